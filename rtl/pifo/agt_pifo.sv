@@ -1,0 +1,34 @@
+// =============================================================================
+// agt_pifo.sv : sorted register array of tier lists
+// =============================================================================
+
+module agt_pifo
+  import agt_pkg::*;
+#(
+  parameter int unsigned ENTRIES = 256
+) (
+  input  logic                                 i_clk,
+  input  logic                                 i_rst_n,
+
+  // Push
+  input  logic                                 i_push_valid,
+  input  pifo_entry_t                          i_push,
+  output logic                                 o_push_ready,
+
+  // Pop
+  output logic                                 o_pop_valid,
+  output pifo_entry_t                          o_pop,
+  input  logic                                 i_pop_ready,
+
+  // Eligibility
+  input  logic [NUM_CLASS-1:0]                 i_class_paused,
+  input  logic [NUM_CLASS-1:0]                 i_class_over_max,
+  input  logic [NUM_CLASS-1:0]                 i_class_under_min,
+  input  logic                                 i_port_over_max,
+  input  logic                                 i_budget_ok,
+
+  // Status
+  output logic [$clog2(ENTRIES+1)-1:0]         o_count
+);
+
+endmodule
