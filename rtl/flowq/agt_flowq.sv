@@ -10,6 +10,7 @@ module agt_flowq
 ) (
   input  logic                                 i_clk,
   input  logic                                 i_rst_n,
+  input  logic [TIME_W-1:0]                    i_now,
   output logic                                 o_init_done,
 
   // Enqueue from ingress

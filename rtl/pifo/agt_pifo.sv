@@ -9,6 +9,7 @@ module agt_pifo
 ) (
   input  logic                                 i_clk,
   input  logic                                 i_rst_n,
+  input  logic [TIME_W-1:0]                    i_now,
 
   // Push
   input  logic                                 i_push_valid,
@@ -26,6 +27,7 @@ module agt_pifo
   input  logic [NUM_CLASS-1:0]                 i_class_under_min,
   input  logic                                 i_port_over_max,
   input  logic                                 i_budget_ok,
+  input  class_cfg_t [NUM_CLASS-1:0]           i_class_cfg,
 
   // Status
   output logic [$clog2(ENTRIES+1)-1:0]         o_count

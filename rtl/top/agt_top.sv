@@ -289,6 +289,7 @@ module agt_top
   ) u_flowq (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
+    .i_now             (now),
     .o_init_done       (unit_init_done[INIT_FLOWQ]),
     .i_enq_valid       (enq_valid),
     .i_enq             (enq),
@@ -420,6 +421,7 @@ module agt_top
   ) u_pifo (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
+    .i_now            (now),
     .i_push_valid     (push_valid),
     .i_push           (push),
     .o_push_ready     (push_ready),
@@ -431,6 +433,7 @@ module agt_top
     .i_class_under_min(class_under_min),
     .i_port_over_max  (port_over_max),
     .i_budget_ok      (budget_ok),
+    .i_class_cfg      (class_cfg),
     .o_count          (pifo_count)
   );
 

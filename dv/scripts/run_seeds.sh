@@ -1,0 +1,20 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_seeds.sh : run one simulation binary on each listed seed
+# =============================================================================
+set -u
+sim=$1 seeds=$2 out=$3 args=$4
+pass=0 fail=0
+[ -x "$sim" ] || { echo "FAIL $(basename "$out"): no binary $sim"; echo "0 1" > "$out.count"; exit 1; }
+for seed in $(grep -v '^#' "$seeds" 2>/dev/null || echo 1); do
+  log="$out.seed$seed.log"
+  # A run passes only if it exits 0, prints PASS and reports no error.
+  if timeout 1200 "$sim" $args +verilator+seed+"$seed" +seed="$seed" > "$log" 2>&1 \
+     && grep -q "PASS" "$log" && ! grep -q "^%Error\|FAIL\|Assertion failed" "$log"; then
+    pass=$((pass + 1)); echo "PASS $(basename "$out") seed $seed"
+  else
+    fail=$((fail + 1)); echo "FAIL $(basename "$out") seed $seed (log $log)"
+  fi
+done
+echo "$pass $fail" > "$out.count"
+[ "$fail" -eq 0 ]
