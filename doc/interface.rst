@@ -1,0 +1,554 @@
+=====================================
+Agouti-TM Interface Specification
+=====================================
+
+.. sectnum::
+
+Overview
+========
+
+Agouti-TM is one 100 GbE egress traffic manager instance. Packets arrive on
+four 512-bit AXI4-Stream sources, are admitted whole on their first beat,
+stored in a shared buffer of 8,192 cells of 256 bytes and queued per flow.
+Backlogged flows wait in one of 256 tier lists (8 classes of 32 tiers). A
+256-entry PIFO orders the lists by the rank of each list's head flow, and the
+chosen packets leave on one 512-bit AXI4-Stream master to the MAC. Firmware
+configures the block through an APB4 slave.
+
+The block has one clock, ``i_clk`` (400 MHz), and one synchronous active-low
+reset, ``i_rst_n``. The APB4 slave runs on the same clock.
+
+The sizes are parameters of ``agt_top``, listed in the table below.
+
+=============== ========= ========= ==============================================
+Parameter       Default   Reduced   Meaning
+=============== ========= ========= ==============================================
+FLOWS           16384     1024      flows, ids 0 to FLOWS-1
+CELLS           8192      1024      buffer cells of 256 bytes
+TIERS           32        4         tiers per class; PIFO entries = 8 x TIERS
+WHEEL_SLOTS     4096      4096      pacing wheel slots
+SLOT_CYCLES     256       256       cycles per wheel slot
+=============== ========= ========= ==============================================
+
+Ports
+=====
+
+The ports of ``agt_top`` are listed below. Source ports are arrays indexed by
+source number ``s`` (0 to 3).
+
+=================== ===== ============ ===============================================
+Port                Dir   Width        Meaning
+=================== ===== ============ ===============================================
+i_clk               in    1            clock
+i_rst_n             in    1            synchronous reset, active low
+i_src_tvalid[s]     in    1            source beat valid
+o_src_tready[s]     out   1            source beat ready
+i_src_tlast[s]      in    1            last beat of a packet
+i_src_tdata[s]      in    512          beat data, byte 0 in bits 7:0
+i_src_tkeep[s]      in    64           byte enables
+i_src_tuser[s]      in    32           descriptor, valid on the first beat only
+o_src_xoff[s]       out   8            per-class XOFF to source ``s``, bit ``c``
+                                       for class ``c``
+o_mac_tvalid        out   1            MAC beat valid
+i_mac_tready        in    1            MAC beat ready
+o_mac_tlast         out   1            last beat of a packet
+o_mac_tdata         out   512          beat data
+o_mac_tkeep         out   64           byte enables
+o_mac_tuser         out   5            class [2:0], CE mark [3], abort [4]
+i_mac_pause         in    8            pause status, bit ``c`` pauses class ``c``
+i_apb_psel          in    1            APB4 select
+i_apb_penable       in    1            APB4 enable
+i_apb_pwrite        in    1            APB4 write
+i_apb_paddr         in    20           APB4 byte address
+i_apb_pwdata        in    32           APB4 write data
+i_apb_pstrb         in    4            APB4 write strobes
+i_apb_pprot         in    3            APB4 protection, ignored
+o_apb_pready        out   1            APB4 ready
+o_apb_prdata        out   32           APB4 read data
+o_apb_pslverr       out   1            APB4 error
+o_irq               out   1            interrupt, level, active high
+=================== ===== ============ ===============================================
+
+Source interface
+================
+
+Handshake
+---------
+
+Each source is an AXI4-Stream slave. A beat transfers in a cycle where
+``i_src_tvalid`` and ``o_src_tready`` are both high. A packet is a run of
+beats ending with ``i_src_tlast``. The first beat after reset or after a
+beat with ``i_src_tlast`` is a first beat. Sources may insert idle cycles
+anywhere. The block may hold ``o_src_tready`` low for any number of cycles.
+
+Descriptor
+----------
+
+``i_src_tuser`` of the first beat carries the descriptor below. It is ignored
+on other beats.
+
+======= ======== ===============================================================
+Bits    Field    Meaning
+======= ======== ===============================================================
+13:0    flow     flow id
+16:14   class    traffic class
+30:17   length   packet length in bytes, 1 to the MTU register
+31      ecn      the packet is ECN-capable and may be CE-marked
+======= ======== ===============================================================
+
+A packet of ``length`` bytes has ``ceil(length/64)`` beats. Byte ``i`` of
+the packet is byte ``i mod 64`` of beat ``floor(i/64)``. ``i_src_tkeep`` must
+be all ones on every beat but the last, and on the last beat exactly the low
+``length mod 64`` bits, or all ones when ``length mod 64`` is 0.
+
+XOFF
+----
+
+``o_src_xoff[s][c]`` high asks source ``s`` to stop sending packets of class
+``c``. A source must start no new packet of class ``c`` later than 32 beats
+after XOFF is asserted; it may finish the packet it is sending. XOFF is only
+asserted for lossless classes, by the admission rules of Section 5.3, and is
+all ones while the block is initializing or in the fatal state.
+
+MAC interface
+=============
+
+The MAC port is an AXI4-Stream master. A packet is sent as ``ceil(length/64)``
+consecutive beats with ``o_mac_tlast`` on the last. ``o_mac_tkeep`` follows
+the rule of Section 3.2. ``o_mac_tuser`` is constant over a packet's beats.
+Payload signals are stable while ``o_mac_tvalid`` is high and
+``i_mac_tready`` is low.
+
+If ``o_mac_tuser[4]`` (abort) is set on the last beat, the packet's data is
+incomplete and the MAC must spoil the frame. This happens only on an
+uncorrectable memory error (Section 9).
+
+``i_mac_pause[c]`` high stops the scheduler from choosing packets of class
+``c``. It acts at packet boundaries. Work already chosen is still sent, so
+after the pause is asserted a class can send at most the packet in flight,
+plus ``BUDGET_BEATS`` (256) beats, plus one packet.
+
+Packet path
+===========
+
+Ingress
+-------
+
+The four sources are merged round-robin at one beat per cycle, so packets
+from different sources are stored interleaved. The first beat of each packet
+is checked and admitted or dropped whole (Sections 5.2 and 5.3). A dropped
+packet's beats are accepted and discarded up to TLAST.
+
+While an admitted packet arrives, its beats are counted:
+
+* the beat after beat ``ceil(length/64)`` with no TLAST seen marks the packet
+  bad (overlength); its remaining beats up to TLAST are discarded;
+* a TLAST before beat ``ceil(length/64)`` marks it bad (early last);
+* a TKEEP against the rule of Section 3.2 marks it bad (keep).
+
+A bad packet is dropped. Its cells are freed and its admission charge is
+released. Sources other than the one with the error keep running.
+
+Per-flow order is the order in which packets' last beats are merged. A
+packet is queued to its flow once all its beats are in the buffer, and
+packets are queued in that order.
+
+Descriptor checks
+-----------------
+
+The checks below are made on the first beat, in this order. The first that
+fails names the error, and the packet is dropped without taking any cell.
+
+==== ================= ==============================================================
+Code Error             Condition
+==== ================= ==============================================================
+1    flow range        flow id is at or above the FLOW_COUNT register
+2    flow invalid      the flow's VALID bit is clear
+3    class disabled    the descriptor's class has ENABLE clear
+4    class mismatch    the descriptor's class differs from the flow's class
+5    flushing          a flush of the flow is in progress
+6    length            length is 0 or above the MTU register
+7    overlength        more beats than the length gives, counted as they arrive
+8    early last        TLAST before the last beat the length gives
+9    keep              TKEEP against the rule of Section 3.2
+==== ================= ==============================================================
+
+Every error drop counts in the source's ERR_DROPS counter and in the global
+ERR_COUNT register of its code.
+
+Admission
+---------
+
+A packet of ``length`` bytes needs ``cells = ceil(length/256)`` cells.
+Admission is decided on the first beat for the whole packet, and the whole
+packet is charged to one pool. The pool, the source, the class and the cell
+count are stored with the packet, and exactly that charge is released when the
+packet leaves the buffer, whether it is sent, flushed or dropped by an error.
+
+For a packet of class ``c`` from source ``s`` the pools are tried in this
+order:
+
+1. **Reserve.** Charged to the class reserve if the class's reserve occupancy
+   plus ``cells`` is at most ``MIN_CELLS[c]``.
+2. **Shared.** Charged to the shared pool if the class's shared occupancy plus
+   ``cells`` is at most ``free_shared >> ALPHA_SHIFT[c]``, where
+   ``free_shared`` is ``SHARED_CELLS`` minus the shared cells in use.
+3. **Lossy classes.** Otherwise the packet is dropped and counted in the
+   class's DROPS and the source's DROPS counters.
+4. **Lossless classes.** Otherwise XOFF is asserted for source ``s`` and class
+   ``c``, and the packet is charged to the class headroom (``HDRM_CELLS[c]``,
+   charged per source and class). If the headroom is also spent, the packet
+   takes free shared-pool cells beyond the threshold. If there are none, the
+   source is held (its TREADY stays low at the first beat) until cells are
+   released. A lossless packet is never dropped for congestion.
+
+Once XOFF is set for source ``s`` and class ``c``, every packet of that pair
+is charged to the headroom. XOFF is released when the pair's headroom charge
+is zero and the class's shared occupancy is below its threshold by
+``XON_OFFSET[c]`` cells. The headroom needed per source and class is the
+staging of 8 beats plus 32 beats of XOFF reaction plus one packet of MTU size
+that starts inside that window, rounded up to cells: 11 cells plus
+``ceil(MTU/256)`` (47 cells at an MTU of 9,216).
+
+A lossy ECN-capable packet that is admitted while the class occupancy (all
+pools) is at or above ``ECN_CELLS[c]`` is CE-marked: ``o_mac_tuser[3]`` is set
+on its beats and it counts in the class's CE_MARKS counter.
+
+The firmware computes ``SHARED_CELLS`` as ``CELLS - sum(MIN_CELLS) -
+sum(HDRM_CELLS)`` and writes it.
+
+Output
+------
+
+A packet is sent on the MAC port with its data, length and class as received,
+and with the CE mark decided at admission. Back-to-back packets leave with no
+idle cycle between them while the MAC is ready and work is queued.
+
+Scheduling
+==========
+
+Lists and ranks
+---------------
+
+Every flow has a class and a tier (FLOW_CFG). A flow with queued packets is
+backlogged and sits in exactly one place: the list ``{class, tier}``, the
+pacing wheel, or in transit between them. A flow is appended at the tail of its
+list when it becomes head-of-line: when its first packet arrives at an empty
+flow (activation), when its head packet departs and packets are left
+(continuation), or when the wheel releases it. Each list is served in FIFO
+order of its flows, one packet per visit. The PIFO holds one entry for every
+non-empty list, with the rank of the list's head flow, and each decision sends
+the head packet of the head flow of the list with the earliest eligible rank.
+
+A rank is the key ``{7 - PRIO[c], value}``. Keys compare first by the
+priority part (a larger PRIO is served first), then by the 32-bit value as a
+serial number: ``a`` precedes ``b`` when ``a - b`` taken as a signed 32-bit
+number is negative. Equal keys are served in the order they entered the PIFO.
+
+The value comes from the class's rank program (CLASS_CFG.RANK), for the head
+packet of length ``L`` of a flow in tier ``t``:
+
+=========== ==== ==================================================================
+Program     Code Value
+=========== ==== ==================================================================
+START_TAG   0    start tag ``S = max(F_prev, V[c])``
+FINISH_TAG  1    finish tag ``F = S + L x INV_WEIGHT[c][t]``
+ARRIVAL     2    the cycle time at which the head packet's last beat was merged
+PACING      3    the flow's eligible time (Section 6.4)
+CONSTANT    4    CONST_VALUE[c]
+=========== ==== ==================================================================
+
+``F_prev`` is the flow's finish tag from its previous packet, and ``F = S + L x
+INV_WEIGHT`` is stored as the new ``F_prev`` when the packet is ranked.
+``max`` is taken in serial order. Tags are computed for every program, so a
+class can change program at any time.
+
+Virtual time
+------------
+
+Each class keeps its own virtual time ``V[c]``, a 32-bit value that is zero
+after reset. When a packet of class ``c`` is chosen, ``V[c]`` moves to its
+start tag (for FINISH_TAG, the chosen value minus ``L x INV_WEIGHT``) if that
+is later in serial order, and otherwise stays: ``V[c]`` never moves backwards.
+A start tag that precedes ``V[c]`` is taken as ``V[c]``. A class that sends
+nothing keeps its ``V``.
+
+A flow idle long enough for ``V[c]`` to pass its ``F_prev`` by 2^30 or more
+restarts at ``S = V[c]``. The block tracks this with a lap count, so tags
+compare correctly however long a flow stays idle.
+
+Eligibility and order of choice
+-------------------------------
+
+A list is eligible when its class is not paused (``i_mac_pause``) and not over
+its maximum rate. The choice is the eligible entry with the earliest key. If
+any eligible entry belongs to a class that is under its minimum rate, the
+earliest such entry is chosen instead. No choice is made while the port is over
+its maximum rate or while the beat budget (Section 4) is spent.
+
+When several classes share a priority with a time-based program (ARRIVAL,
+PACING or CONSTANT) and one of them is blocked, the chosen entry's value is
+copied to the blocked entries of that priority ahead of it, so that they keep
+their place.
+
+A class's configuration must keep values comparable. A CLASS_CFG write is
+refused (PSLVERR, no change) if after it two enabled classes would share a
+priority with different programs, or two enabled classes with a tag program
+(START_TAG or FINISH_TAG) would share a priority.
+
+Time values (arrival and eligible times) that are more than 2^30 cycles old
+are treated as 2^30 cycles old, so that ranks stay ordered however long a
+class is blocked.
+
+Pacing
+------
+
+A flow with a non-zero PACE_INTERVAL is paced. Its eligible time starts at 0
+(in the past). When its head packet of length ``L`` is sent, the eligible time
+becomes ``max(eligible, now) + (L x PACE_INTERVAL) >> 12`` cycles, with
+PACE_INTERVAL in cycles per byte as 12.12 fixed point. When a paced flow
+becomes head-of-line with its eligible time in the future, it waits in the
+pacing wheel and is appended to its list when the wheel reaches its eligible
+time. The wheel has 4,096 slots of 256 cycles, and a flow is released at most
+256 cycles before its eligible time. Flows further ahead than the wheel's
+horizon (2.6 ms) are parked and re-filed as the wheel turns. An eligible time
+that has passed by more than 2^30 cycles counts as passed.
+
+Shapers
+-------
+
+Each class has a minimum and a maximum token bucket and the port has a maximum
+bucket. A bucket gains its rate (bytes per cycle, 8.12 fixed point) every cycle
+up to its burst (bytes), and is charged ``length + 20`` bytes when a packet is
+chosen. A maximum bucket below zero marks its class, or the port, over its
+maximum rate. A minimum bucket above zero marks its class under its minimum
+rate. A rate of zero disables the bucket: never over, never under.
+
+Registers
+=========
+
+Access rules
+------------
+
+Registers are 32 bits at word addresses. Every access takes at least one wait
+state. A write must have PSTRB all ones. Reads return zero in unused bits, and
+writes to them are ignored.
+
+An access ends with PSLVERR, and a write then changes nothing, when:
+
+* the address is not in the map below;
+* a write goes to a read-only register or PSTRB is not all ones;
+* a table index is out of range (a flow at or above FLOWS, a tier at or above
+  TIERS);
+* a CLASS_CFG write is refused (Section 6.3) or names a program above 4;
+* a FLOW_CFG write names a tier at or above TIERS;
+* FLUSH_CTRL is written while a flush is busy.
+
+Until STATUS.INIT_DONE is set, accesses to the flow table and flow counters
+wait with PREADY low. Other registers complete at once.
+
+Global registers
+----------------
+
+The global registers are at the addresses below.
+
+========= ================= ==== ==========================================================
+Address   Name              Type Fields
+========= ================= ==== ==========================================================
+0x00000   ID                RO   0x4147_5401
+0x00004   STATUS            RO   [0] INIT_DONE, [1] FATAL, [2] FLUSH_BUSY, [3] FLUSH_DONE
+0x00008   IRQ_STATUS        W1C  [0] ECC_CORR, [1] ECC_FATAL, [2] FLUSH_DONE
+0x0000C   IRQ_ENABLE        RW   same bits as IRQ_STATUS, reset 0
+0x00010   FLOW_COUNT        RW   [14:0] flows in use, reset FLOWS, at most FLOWS
+0x00014   MTU               RW   [13:0] bytes, reset 9216
+0x00018   SHARED_CELLS      RW   [13:0] shared pool size, reset CELLS
+0x0001C   PORT_MAX_RATE     RW   [19:0] bytes per cycle, 8.12, reset 0 (no limit)
+0x00020   PORT_MAX_BURST    RW   [19:0] bytes, reset 0
+0x00024   FLUSH_CTRL        WO   [13:0] flow, [16] mode (0 discard, 1 drain); starts a flush
+0x00028   ECC_CORR_COUNT    RO   [31:0] corrected single-bit errors, saturating
+0x0002C   FREE_CELLS        RO   [13:0] cells in the free list
+0x00030   SHARED_USED       RO   [13:0] shared-pool cells in use
+0x00034   TIME              RO   [31:0] cycle counter
+0x00040   ERR_COUNT[e]      RO   at 0x00040 + 4e, e = 1 to 9: error drops of code e
+========= ================= ==== ==========================================================
+
+``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
+
+Class table
+-----------
+
+Class ``c`` has a block of registers at ``0x01000 + 0x40 x c``, listed below.
+Every class is disabled after reset.
+
+====== ============ ==== ======================================================================
+Offset Name         Type Fields
+====== ============ ==== ======================================================================
+0x00   CLASS_CFG    RW   [0] ENABLE, [3:1] PRIO, [4] LOSSLESS, [7:5] RANK, [11:8] ALPHA_SHIFT
+0x04   MIN_CELLS    RW   [13:0] reserve, cells
+0x08   HDRM_CELLS   RW   [13:0] headroom, cells
+0x0C   ECN_CELLS    RW   [13:0] CE-mark threshold, cells, reset 0x3FFF
+0x10   XON_OFFSET   RW   [13:0] cells
+0x14   CONST_VALUE  RW   [31:0] value of the CONSTANT program
+0x18   MIN_RATE     RW   [19:0] bytes per cycle, 8.12, 0 for none
+0x1C   MIN_BURST    RW   [19:0] bytes
+0x20   MAX_RATE     RW   [19:0] bytes per cycle, 8.12, 0 for no limit
+0x24   MAX_BURST    RW   [19:0] bytes
+0x28   OCC_CELLS    RO   [13:0] cells charged to the class, all pools
+0x2C   HDRM_USED    RO   [13:0] headroom cells charged, all sources
+====== ============ ==== ======================================================================
+
+Tier table
+----------
+
+``INV_WEIGHT`` of class ``c`` and tier ``t`` is at ``0x04000 + 4 x (32c + t)``,
+bits [15:0], reset 1. The finish tag of a packet grows by ``L x INV_WEIGHT``.
+
+Counters
+--------
+
+Counters are 48 bits wide, free-running and cleared only by reset. Each takes
+two words: the low word at the counter's address and the high 16 bits at the
+next word. Reading a low word latches the high bits of that counter, and a read
+of any high word returns the latched bits, so a counter is read low word first.
+
+The class counters of class ``c`` are at ``0x02000 + 0x40 x c`` and the
+source counters of source ``s`` at ``0x03000 + 0x40 x s``, as listed below.
+
+=========== ====== ================================================================
+Block       Offset Counter
+=========== ====== ================================================================
+class       0x00   PKTS_IN: packets queued to a flow
+class       0x08   BYTES_IN: their lengths
+class       0x10   PKTS_OUT: packets sent without abort
+class       0x18   BYTES_OUT: their lengths
+class       0x20   DROPS: packets dropped for congestion
+class       0x28   CE_MARKS: packets queued with the CE mark
+class       0x30   XOFF_EVENTS: XOFF assertions, all sources
+source      0x00   PKTS_IN: packets queued to a flow
+source      0x08   BYTES_IN: their lengths
+source      0x10   DROPS: packets dropped for congestion
+source      0x18   ERR_DROPS: packets dropped for an error (codes 1 to 9)
+=========== ====== ================================================================
+
+The bytes sent by flow ``f`` (48 bits, packets sent without abort) are at
+``0x80000 + 8f`` (low word) and ``0x80004 + 8f`` (high word).
+
+Flow table
+----------
+
+Flow ``f`` has two words at ``0x40000 + 8f``, listed below.
+
+====== ============== ==== ================================================================
+Offset Name           Type Fields
+====== ============== ==== ================================================================
+0x0    FLOW_CFG       RW   [0] VALID, [3:1] CLASS, [8:4] TIER, [9] FLUSHING (read only)
+0x4    PACE_INTERVAL  RW   [23:0] cycles per byte, 12.12, 0 for an unpaced flow
+====== ============== ==== ================================================================
+
+A write of PACE_INTERVAL is held and takes effect with the next FLOW_CFG write,
+which writes VALID, CLASS, TIER and the held interval together. A flow is
+configured by writing PACE_INTERVAL, then FLOW_CFG. Flows are invalid after
+reset.
+
+Flush
+-----
+
+A write to FLUSH_CTRL starts a flush of one flow. STATUS.FLUSH_BUSY is set
+until it completes, then STATUS.FLUSH_DONE and IRQ_STATUS.FLUSH_DONE are
+set. STATUS.FLUSH_DONE is cleared by the next FLUSH_CTRL write. While a flush
+runs, new packets of the flow are dropped with code 5.
+
+* **DISCARD** frees the flow's queued packets without sending them and
+  releases their charges.
+* **DRAIN** lets the queued packets be sent normally.
+
+Packets already chosen by the scheduler are sent in both modes. Other flows
+keep their service during a flush. The flush completes once the flow has no
+queued packet, no packet is still arriving for it, and the flow has left the
+scheduler, so that a flow may safely be given a new class after its flush is
+done. A DISCARD flush of a flow whose class is paused completes only after
+the pause ends.
+
+Table writes under traffic
+--------------------------
+
+Configuration may change while packets flow. The outcome of each case is
+given below.
+
+* **FLOW_CFG of a flow with packets queued.** Packets already admitted keep the
+  class and charge stored with them. New first beats are checked against the
+  new entry. The flow enters its list with the new class and tier from its next
+  append on. Change a flow's class only after a flush of it has completed,
+  because until then a queued packet can be scheduled under the new class.
+* **CLASS_CFG, tier weights, shaper and pool registers.** Take effect for
+  decisions made from the cycle after the write.
+* **FLOW_COUNT, MTU.** Apply to first beats merged after the write.
+
+Reset, initialization and errors
+================================
+
+Reset
+-----
+
+``i_rst_n`` low in a cycle resets the whole block at the next clock edge:
+every queue, list, counter, table and register returns to its reset state,
+and every stored packet is lost. While ``i_rst_n`` is low, ``o_src_tready``,
+``o_mac_tvalid``, ``o_apb_pready`` and ``o_irq`` are low, and no transfer is
+accepted.
+
+Initialization
+--------------
+
+After reset the block clears its tables and fills its free list. This takes
+about 16,400 cycles at the default size. STATUS.INIT_DONE is then set.
+Until it is set, ``o_src_tready`` is low, ``o_src_xoff`` is all ones,
+``o_mac_tvalid`` is low, register accesses complete, and flow table and flow
+counter accesses wait with PREADY low.
+
+Memory errors
+-------------
+
+The link and list memories carry SECDED codes. A single-bit error is corrected,
+counted in ECC_CORR_COUNT and flagged in IRQ_STATUS.ECC_CORR. A double-bit
+error is fatal: IRQ_STATUS.ECC_FATAL and STATUS.FATAL are set, the packet on
+the MAC port ends at once with TLAST and the abort bit if its data cannot be
+completed, and every source is then held with TREADY low and XOFF all ones
+until reset.
+
+Resources that requests share
+-----------------------------
+
+Where two requests meet on one resource, the outcome is given below. Where no
+outcome is given, the order is free and either is correct.
+
+* **Two sources with a beat ready.** The merge takes them round-robin, one
+  beat per cycle.
+* **A packet's last beat and a later packet of the same flow from another
+  source.** The packet whose last beat is merged first is queued first.
+* **A flow's arrival and its departure in the same cycle.** The arriving
+  packet is queued behind the departing one. If it is the only packet left,
+  the flow continues rather than reactivating.
+* **A flush and a packet of the flow being chosen.** A packet already chosen is
+  sent, and a DISCARD flush frees only packets not yet chosen.
+* **An APB write and traffic on the same table entry.** Section 7.8.
+* **Releases from egress, flush and error drops in the same cycle.** Each is
+  applied exactly once. The order is free.
+
+Performance
+===========
+
+The block is specified for the figures below.
+
+================================================= ==================================
+Figure                                            Target
+================================================= ==================================
+Egress rate, backlogged, 64 B to 9,216 B packets  99.9% of 100 GbE line rate,
+                                                  counting 20 bytes per frame
+Decisions                                         one every two cycles
+Latency in an idle instance, last ingress beat    48 cycles at most
+to first egress beat
+Pacing, below saturation                          99% of paced packets leave within
+                                                  640 ns of their eligible time
+Fairness, flows on tier weights                   99.9% of packets leave within
+                                                  1.47 us of exact WFQ
+================================================= ==================================
