@@ -22,9 +22,12 @@ SIM_FLAGS   := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-s
                --x-assign unique --x-initial unique -CFLAGS -O1
 SIM_RUN     := +verilator+rand+reset+2
 
-.PHONY: all lint test unit top elab mutants clean $(addprefix unit-,$(UNITS))
+.PHONY: all ci lint test unit top elab mutants clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
+
+# The CI entry point
+ci: lint elab test mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -61,16 +64,23 @@ top:
 # -----------------------------------------------------------------------------
 # Elaboration checks
 # -----------------------------------------------------------------------------
+# Yosys drives an undriven net with x after read_slang, so undriven nets and
+# ports are caught by slang's own diagnostics, promoted to errors.
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	@bash syn/elab_check.sh $(BUILD)/elab/yosys.log
+	$(SLANG) -q -D SYNTHESIS -f $(RTL_F) --top agt_top \
+	  -Wunassigned-variable -Wundriven-port \
+	  -Werror=unassigned-variable -Werror=undriven-port
 
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
+# Units whose own tests pass; their rows of dv/mutants/table.tsv run in CI.
+MUTANT_UNITS ?=
+
 mutants:
-	@bash dv/mutants/run.sh $(BUILD)/mutants
+	python3 dv/mutants/mutate.py run --build $(abspath $(BUILD))/mutants --jobs 4 $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

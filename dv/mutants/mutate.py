@@ -1,0 +1,184 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutate.py : draw RTL mutants and run them against their tests
+# =============================================================================
+"""Deliberate test bugs. `draw` picks RTL lines with shuf and a fault for each
+from a fixed operator list and appends them to table.tsv. `run` applies each
+row to a copy of the tree, builds the row's unit test and runs it. A mutant is
+killed when the test fails, including by its cycle watchdog."""
+
+import argparse
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+TABLE = os.path.join(HERE, "table.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+
+# Fixed operator list, in order: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("drop-not", r"!(?=[A-Za-z_(])", ""),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("plus-to-minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus-to-plus", r"(?<=\s)-(?=\s)", "+"),
+    ("lt-to-le", r"(?<=\s)<(?=\s)", "<="),
+    ("gt-to-ge", r"(?<=\s)>(?=\s)", ">="),
+    ("drop-invert", r"~(?=[A-Za-z_(])", ""),
+    ("bitand-to-bitor", r"(?<=\s)&(?=\s)", "|"),
+    ("bitor-to-bitand", r"(?<=\s)\|(?=\s)", "&"),
+]
+
+CONTROL = re.compile(r"\bif\b|\bcase\b|valid|ready|state|_en\b|&&|\|\||done|full|empty")
+
+
+def rtl_files(unit):
+    folder = os.path.join(ROOT, "rtl", unit)
+    return sorted(os.path.join("rtl", unit, name) for name in os.listdir(folder)
+                  if name.endswith(".sv"))
+
+
+def candidate_lines(unit):
+    """Logic lines of a unit, outside assertions, with at least one operator."""
+    rows = []
+    for path in rtl_files(unit):
+        in_check = False
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, start=1):
+                stripped = text.strip()
+                if stripped.startswith("`ifndef SYNTHESIS"):
+                    in_check = True
+                if stripped.startswith("`endif"):
+                    in_check = False
+                if in_check or not stripped or stripped.startswith("//"):
+                    continue
+                if re.match(r"(input|output|logic|localparam|parameter|typedef|import)\b", stripped):
+                    continue
+                if any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
+                    kind = "control" if CONTROL.search(text) else "data"
+                    rows.append((path, number, kind, text.rstrip("\n")))
+    return rows
+
+
+def shuf(lines, seed):
+    source = os.path.join(tempfile.gettempdir(), "agt_mutant_seed")
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    result = subprocess.run(["shuf", "--random-source", source], input="\n".join(lines),
+                            capture_output=True, text=True, check=True)
+    return result.stdout.splitlines()
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    picked = []
+    for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+        pool = []
+        for unit in args.units:
+            for path, number, line_kind, text in candidate_lines(unit):
+                if line_kind == kind and (path, str(number)) not in taken:
+                    pool.append(f"{unit}\t{path}\t{number}")
+        picked += [(kind, entry) for entry in shuf(pool, args.seed)[:count]]
+    chooser = random.Random(args.seed)
+    next_id = len(rows) + 1
+    for kind, entry in picked:
+        unit, path, number = entry.split("\t")
+        with open(os.path.join(ROOT, path)) as handle:
+            text = handle.read().splitlines()[int(number) - 1]
+        usable = [op for op in OPERATORS if re.search(op[1], text)]
+        name, pattern, replacement = usable[chooser.randrange(len(usable))]
+        mutated = re.sub(pattern, replacement, text, count=1)
+        rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": path,
+                     "line": number, "old": text.strip(), "new": mutated.strip(),
+                     "test": f"unit-{unit}", "waiver": ""})
+        next_id += 1
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"table has {len(rows)} rows")
+
+
+def run_one(row, build):
+    work = os.path.join(build, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line-gone"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    result = subprocess.run(["make", "-C", work, "--no-print-directory", row["test"],
+                             f"BUILD={work}/build", "JOBS=2"],
+                            capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    with open(os.path.join(build, row["id"] + ".log"), "w") as handle:
+        handle.write(log)
+    if "%Error" in log and not os.path.exists(os.path.join(work, "build", "unit", row["unit"], "sim")):
+        return "no-build"
+    return "killed" if result.returncode != 0 else "survived"
+
+
+def run(args):
+    enabled = set(args.units)
+    rows = [row for row in read_table() if row["unit"] in enabled]
+    if not rows:
+        print("no mutant rows for the enabled units")
+        return 1
+    os.makedirs(args.build, exist_ok=True)
+    from concurrent.futures import ThreadPoolExecutor
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, args.build), rows))
+    killed = survived = broken = 0
+    for row, outcome in zip(rows, outcomes):
+        waived = bool(row["waiver"].strip())
+        print(f"{row['id']} {row['unit']:8} {outcome:9} {'(waived) ' if waived else ''}"
+              f"{row['file']}:{row['line']}")
+        killed += outcome == "killed"
+        broken += outcome in ("no-build", "line-gone")
+        survived += outcome == "survived" and not waived
+    waivers = sum(1 for row in read_table() if row["waiver"].strip())
+    print(f"{killed} passed, {survived + broken} failed")
+    return 0 if survived == 0 and broken == 0 and waivers <= 2 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_cmd = sub.add_parser("draw")
+    draw_cmd.add_argument("--count", type=int, default=30)
+    draw_cmd.add_argument("--seed", type=int, default=1)
+    draw_cmd.add_argument("units", nargs="+")
+    run_cmd = sub.add_parser("run")
+    run_cmd.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    run_cmd.add_argument("--jobs", type=int, default=4)
+    run_cmd.add_argument("units", nargs="+")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
