@@ -7,96 +7,96 @@ package agt_pkg;
   // ---------------------------------------------------------------------------
   // Fixed sizes
   // ---------------------------------------------------------------------------
-  localparam int unsigned NUM_SRC      = 4;
-  localparam int unsigned NUM_CLASS    = 8;
-  localparam int unsigned MAX_FLOWS    = 16384;
-  localparam int unsigned MAX_CELLS    = 8192;
-  localparam int unsigned MAX_TIERS    = 32;
-  localparam int unsigned MAX_LISTS    = NUM_CLASS * MAX_TIERS;
-  localparam int unsigned CELL_BEATS   = 4;
-  localparam int unsigned BEAT_BYTES   = 64;
-  localparam int unsigned CELL_BYTES   = CELL_BEATS * BEAT_BYTES;
-  localparam int unsigned STAGE_BEATS  = 8;
-  localparam int unsigned FRAME_GAP    = 20;
+  localparam int unsigned NUM_SRC = 4;
+  localparam int unsigned NUM_CLASS = 8;
+  localparam int unsigned MAX_FLOWS = 16384;
+  localparam int unsigned MAX_CELLS = 8192;
+  localparam int unsigned MAX_TIERS = 32;
+  localparam int unsigned MAX_LISTS = NUM_CLASS * MAX_TIERS;
+  localparam int unsigned CELL_BEATS = 4;
+  localparam int unsigned BEAT_BYTES = 64;
+  localparam int unsigned CELL_BYTES = CELL_BEATS * BEAT_BYTES;
+  localparam int unsigned STAGE_BEATS = 8;
+  localparam int unsigned FRAME_GAP = 20;
 
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  localparam int unsigned FLOW_W       = 14;
-  localparam int unsigned CELL_W       = 13;
-  localparam int unsigned CELL_CNT_W   = CELL_W + 1;
-  localparam int unsigned LEN_W        = 14;
-  localparam int unsigned CLASS_W      = 3;
-  localparam int unsigned TIER_W       = 5;
-  localparam int unsigned LIST_W       = CLASS_W + TIER_W;
-  localparam int unsigned SRC_W        = 2;
-  localparam int unsigned PRIO_W       = 3;
-  localparam int unsigned VALUE_W      = 32;
-  localparam int unsigned RANK_W       = PRIO_W + VALUE_W;
-  localparam int unsigned TIME_W       = 32;
-  localparam int unsigned DATA_W       = 512;
-  localparam int unsigned KEEP_W       = DATA_W / 8;
-  localparam int unsigned BEAT_SEL_W   = 2;
-  localparam int unsigned PKT_CELLS_W  = 7;
-  localparam int unsigned PKT_BEATS_W  = 9;
-  localparam int unsigned WEIGHT_W     = 16;
-  localparam int unsigned PACE_W       = 24;
-  localparam int unsigned PACE_FRAC_W  = 12;
-  localparam int unsigned RATE_W       = 20;
-  localparam int unsigned RATE_FRAC_W  = 12;
-  localparam int unsigned BURST_W      = 20;
-  localparam int unsigned WR_SEQ_W     = 16;
-  localparam int unsigned TUSER_IN_W   = 32;
-  localparam int unsigned TUSER_OUT_W  = 5;
-  localparam int unsigned APB_ADDR_W   = 20;
-  localparam int unsigned APB_DATA_W   = 32;
+  localparam int unsigned FLOW_W = 14;
+  localparam int unsigned CELL_W = 13;
+  localparam int unsigned CELL_CNT_W = CELL_W + 1;
+  localparam int unsigned LEN_W = 14;
+  localparam int unsigned CLASS_W = 3;
+  localparam int unsigned TIER_W = 5;
+  localparam int unsigned LIST_W = CLASS_W + TIER_W;
+  localparam int unsigned SRC_W = 2;
+  localparam int unsigned PRIO_W = 3;
+  localparam int unsigned VALUE_W = 32;
+  localparam int unsigned RANK_W = PRIO_W + VALUE_W;
+  localparam int unsigned TIME_W = 32;
+  localparam int unsigned DATA_W = 512;
+  localparam int unsigned KEEP_W = DATA_W / 8;
+  localparam int unsigned BEAT_SEL_W = 2;
+  localparam int unsigned PKT_CELLS_W = 7;
+  localparam int unsigned PKT_BEATS_W = 9;
+  localparam int unsigned WEIGHT_W = 16;
+  localparam int unsigned PACE_W = 24;
+  localparam int unsigned PACE_FRAC_W = 12;
+  localparam int unsigned RATE_W = 20;
+  localparam int unsigned RATE_FRAC_W = 12;
+  localparam int unsigned BURST_W = 20;
+  localparam int unsigned WR_SEQ_W = 16;
+  localparam int unsigned TUSER_IN_W = 32;
+  localparam int unsigned TUSER_OUT_W = 5;
+  localparam int unsigned APB_ADDR_W = 20;
+  localparam int unsigned APB_DATA_W = 32;
 
   // ---------------------------------------------------------------------------
   // Fixed latencies between units
   // ---------------------------------------------------------------------------
   // Cell data read: request in cycle t, data valid in cycle t + CB_RD_LAT.
-  localparam int unsigned CB_RD_LAT    = 2;
+  localparam int unsigned CB_RD_LAT = 2;
   // Cell link read: request in cycle t, corrected link valid in t + CB_LINK_LAT.
-  localparam int unsigned CB_LINK_LAT  = 2;
+  localparam int unsigned CB_LINK_LAT = 2;
   // Admission: request in cycle t, response in cycle t + ADM_LAT.
-  localparam int unsigned ADM_LAT      = 2;
+  localparam int unsigned ADM_LAT = 2;
 
   // Release requesters at the admission release port
-  localparam int unsigned NUM_REL      = 3;
-  localparam int unsigned REL_EGRESS   = 0;
-  localparam int unsigned REL_FLUSH    = 1;
-  localparam int unsigned REL_INGRESS  = 2;
+  localparam int unsigned NUM_REL = 3;
+  localparam int unsigned REL_EGRESS = 0;
+  localparam int unsigned REL_FLUSH = 1;
+  localparam int unsigned REL_INGRESS = 2;
 
   // Packet-free requesters at the cell buffer
   localparam int unsigned NUM_FREE_PKT = 2;
   localparam int unsigned FREE_INGRESS = 0;
-  localparam int unsigned FREE_FLUSH   = 1;
+  localparam int unsigned FREE_FLUSH = 1;
 
   // Flow table copies on the configuration bus
-  localparam int unsigned NUM_CFG      = 3;
-  localparam int unsigned CFG_ADMIT    = 0;
-  localparam int unsigned CFG_RANK     = 1;
-  localparam int unsigned CFG_PACE     = 2;
+  localparam int unsigned NUM_CFG = 3;
+  localparam int unsigned CFG_ADMIT = 0;
+  localparam int unsigned CFG_RANK = 1;
+  localparam int unsigned CFG_PACE = 2;
 
   // Units with an initialization sweep
-  localparam int unsigned NUM_INIT     = 6;
-  localparam int unsigned INIT_ADMIT   = 0;
+  localparam int unsigned NUM_INIT = 6;
+  localparam int unsigned INIT_ADMIT = 0;
   localparam int unsigned INIT_CELLBUF = 1;
-  localparam int unsigned INIT_FLOWQ   = 2;
-  localparam int unsigned INIT_RANK    = 3;
-  localparam int unsigned INIT_PACE    = 4;
-  localparam int unsigned INIT_TIERS   = 5;
+  localparam int unsigned INIT_FLOWQ = 2;
+  localparam int unsigned INIT_RANK = 3;
+  localparam int unsigned INIT_PACE = 4;
+  localparam int unsigned INIT_TIERS = 5;
 
   // Units that report SECDED errors
-  localparam int unsigned NUM_ECC      = 4;
-  localparam int unsigned ECC_CELLBUF  = 0;
-  localparam int unsigned ECC_FLOWQ    = 1;
-  localparam int unsigned ECC_TIERS    = 2;
-  localparam int unsigned ECC_PACE     = 3;
+  localparam int unsigned NUM_ECC = 4;
+  localparam int unsigned ECC_CELLBUF = 0;
+  localparam int unsigned ECC_FLOWQ = 1;
+  localparam int unsigned ECC_TIERS = 2;
+  localparam int unsigned ECC_PACE = 3;
 
   // Egress beat budget for decided but unsent work, in beats.
   localparam int unsigned BUDGET_BEATS = 256;
-  localparam int unsigned BUDGET_W     = 11;
+  localparam int unsigned BUDGET_W = 11;
 
   // ---------------------------------------------------------------------------
   // Enums
@@ -167,10 +167,10 @@ package agt_pkg;
   // Source descriptor (TUSER of the first beat)
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic               ecn;
-    logic [LEN_W-1:0]   len;
-    logic [CLASS_W-1:0] cls;
-    logic [FLOW_W-1:0]  flow;
+    logic                    ecn;
+    logic [LEN_W-1:0]        len;
+    logic [CLASS_W-1:0]      cls;
+    logic [FLOW_W-1:0] flow;
   } src_desc_t;
 
   // MAC TUSER
@@ -220,20 +220,20 @@ package agt_pkg;
 
   typedef struct packed {
     logic [FLOW_W-1:0] flow;
-    logic [CELL_W-1:0] head;
-    pkt_info_t         info;
+    logic [CELL_W-1:0]       head;
+    pkt_info_t               info;
   } enq_req_t;
 
   typedef struct packed {
     logic [FLOW_W-1:0] flow;
-    logic [CELL_W-1:0] head;
-    pkt_info_t         info;
+    logic [CELL_W-1:0]       head;
+    pkt_info_t               info;
   } egr_desc_t;
 
   typedef struct packed {
-    logic [FLOW_W-1:0]  flow;
+    logic [FLOW_W-1:0] flow;
     logic [CLASS_W-1:0] cls;
-    logic [LEN_W-1:0]   charged_len;
+    logic [LEN_W-1:0] charged_len;
   } deq_req_t;
 
   // Sent with every dequeue. actual_len is 0 for an empty pop.
@@ -272,25 +272,25 @@ package agt_pkg;
   // Scheduling events
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    flow_ev_kind_e     kind;
+    flow_ev_kind_e           kind;
     logic [FLOW_W-1:0] flow;
-    logic [LEN_W-1:0]  dep_len;
-    logic [LEN_W-1:0]  head_len;
-    logic [TIME_W-1:0] head_arrival;
+    logic [LEN_W-1:0]        dep_len;
+    logic [LEN_W-1:0]        head_len;
+    logic [TIME_W-1:0]       head_arrival;
   } flow_ev_t;
 
   typedef struct packed {
     logic [FLOW_W-1:0] flow;
-    logic [LEN_W-1:0]  len;
+    logic [LEN_W-1:0] len;
     logic [TIME_W-1:0] arrival;
     logic [TIME_W-1:0] eligible;
   } rank_req_t;
 
   typedef struct packed {
-    logic [LIST_W-1:0]  list;
-    logic [FLOW_W-1:0]  flow;
+    logic [LIST_W-1:0] list;
+    logic [FLOW_W-1:0] flow;
     logic [VALUE_W-1:0] value;
-    logic [LEN_W-1:0]   len;
+    logic [LEN_W-1:0] len;
   } tier_app_t;
 
   typedef struct packed {
@@ -304,10 +304,10 @@ package agt_pkg;
   } pifo_entry_t;
 
   typedef struct packed {
-    logic [LIST_W-1:0]  list;
-    logic [FLOW_W-1:0]  flow;
+    logic [LIST_W-1:0] list;
+    logic [FLOW_W-1:0] flow;
     logic [VALUE_W-1:0] value;
-    logic [LEN_W-1:0]   len;
+    logic [LEN_W-1:0] len;
   } pop_ev_t;
 
   // ---------------------------------------------------------------------------
@@ -322,14 +322,14 @@ package agt_pkg;
   } flow_cfg_t;
 
   typedef struct packed {
-    cfg_op_e           op;
+    cfg_op_e                 op;
     logic [FLOW_W-1:0] flow;
-    flow_cfg_t         data;
+    flow_cfg_t               data;
   } cfg_req_t;
 
   typedef struct packed {
     logic [FLOW_W-1:0] flow;
-    flush_mode_e       mode;
+    flush_mode_e             mode;
   } flush_req_t;
 
   typedef struct packed {
@@ -367,10 +367,10 @@ package agt_pkg;
   } in_stat_t;
 
   typedef struct packed {
-    logic [FLOW_W-1:0]  flow;
-    logic [CLASS_W-1:0] cls;
-    logic [LEN_W-1:0]   len;
-    logic               aborted;
+    logic [FLOW_W-1:0] flow;
+    logic [CLASS_W-1:0]      cls;
+    logic [LEN_W-1:0]        len;
+    logic                    aborted;
   } out_stat_t;
 
   // ---------------------------------------------------------------------------

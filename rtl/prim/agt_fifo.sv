@@ -3,23 +3,23 @@
 // =============================================================================
 
 module agt_fifo #(
-  parameter type         T     = logic [7:0],
-  parameter int unsigned DEPTH = 4,
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  type         T     = logic                           [7:0],
+    parameter  int unsigned DEPTH = 4,
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_wr_valid,
-  output logic             o_wr_ready,
-  input  T                 i_wr_data,
-  output logic             o_rd_valid,
-  input  logic             i_rd_ready,
-  output T                 o_rd_data,
-  output logic [CNT_W-1:0] o_count
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_wr_valid,
+    output logic             o_wr_ready,
+    input  T                 i_wr_data,
+    output logic             o_rd_valid,
+    input  logic             i_rd_ready,
+    output T                 o_rd_data,
+    output logic [CNT_W-1:0] o_count
 );
 
-  T                 data_r [DEPTH];
+  T                 data_r   [DEPTH];
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
   logic [CNT_W-1:0] count_r;
@@ -62,9 +62,10 @@ module agt_fifo #(
   end
 
 `ifndef SYNTHESIS
-  ap_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(count_r) <= DEPTH);
-  ap_wr_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  ap_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
+  ap_wr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_valid && !o_wr_ready |=> i_wr_valid);
 `endif
 

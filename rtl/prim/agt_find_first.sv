@@ -3,13 +3,13 @@
 // =============================================================================
 
 module agt_find_first #(
-  parameter int unsigned N = 16,
-  localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
+    parameter int unsigned N = 16,
+    localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
-  input  logic [N-1:0]     i_vec,
-  output logic             o_found,
-  output logic [IDX_W-1:0] o_idx,
-  output logic [N-1:0]     o_onehot
+    input  logic [    N-1:0] i_vec,
+    output logic             o_found,
+    output logic [IDX_W-1:0] o_idx,
+    output logic [    N-1:0] o_onehot
 );
 
   // Isolate the lowest set bit, then encode it

@@ -3,16 +3,16 @@
 // =============================================================================
 
 module agt_rr_arb #(
-  parameter int unsigned N = 4,
-  localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
+    parameter int unsigned N = 4,
+    localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic [N-1:0]     i_req,
-  input  logic             i_advance,
-  output logic             o_valid,
-  output logic [N-1:0]     o_grant,
-  output logic [IDX_W-1:0] o_grant_idx
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [    N-1:0] i_req,
+    input  logic             i_advance,
+    output logic             o_valid,
+    output logic [    N-1:0] o_grant,
+    output logic [IDX_W-1:0] o_grant_idx
 );
 
   // The requester after the last one granted has the highest priority. The
@@ -45,10 +45,10 @@ module agt_rr_arb #(
   end
 
 `ifndef SYNTHESIS
-  ap_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(o_grant));
-  ap_grant_req : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_grant & ~i_req) == '0);
+  ap_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
+  ap_grant_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
 `endif
 
 endmodule

@@ -3,17 +3,17 @@
 // =============================================================================
 
 module agt_secded_dec #(
-  parameter int unsigned DATA_W = 13,
-  localparam int unsigned PAR_W  = agt_secded_pkg::par_bits(DATA_W),
-  localparam int unsigned CODE_W = DATA_W + PAR_W + 1
+    parameter  int unsigned DATA_W = 13,
+    localparam int unsigned PAR_W  = agt_secded_pkg::par_bits(DATA_W),
+    localparam int unsigned CODE_W = DATA_W + PAR_W + 1
 ) (
-  input  logic [CODE_W-1:0] i_code,
-  output logic [DATA_W-1:0] o_data,
-  output logic              o_corrected,
-  output logic              o_uncorrectable
+    input  logic [CODE_W-1:0] i_code,
+    output logic [DATA_W-1:0] o_data,
+    output logic              o_corrected,
+    output logic              o_uncorrectable
 );
 
-  logic [PAR_W-1:0]  syndrome;
+  logic [ PAR_W-1:0] syndrome;
   logic              parity_odd;
   logic [CODE_W-1:0] fixed;
 

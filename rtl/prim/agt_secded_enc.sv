@@ -3,12 +3,12 @@
 // =============================================================================
 
 module agt_secded_enc #(
-  parameter int unsigned DATA_W = 13,
-  localparam int unsigned PAR_W  = agt_secded_pkg::par_bits(DATA_W),
-  localparam int unsigned CODE_W = DATA_W + PAR_W + 1
+    parameter  int unsigned DATA_W = 13,
+    localparam int unsigned PAR_W  = agt_secded_pkg::par_bits(DATA_W),
+    localparam int unsigned CODE_W = DATA_W + PAR_W + 1
 ) (
-  input  logic [DATA_W-1:0] i_data,
-  output logic [CODE_W-1:0] o_code
+    input  logic [DATA_W-1:0] i_data,
+    output logic [CODE_W-1:0] o_code
 );
 
   // Code bit 0 is the overall parity. Bits 1 to CODE_W-1 are Hamming
