@@ -7,7 +7,12 @@ rtl/prim/agt_rr_arb.sv
 rtl/prim/agt_find_first.sv
 rtl/prim/agt_secded_enc.sv
 rtl/prim/agt_secded_dec.sv
+rtl/ingress/agt_ingress_pkg.sv
+rtl/ingress/agt_ingress_pend.sv
+rtl/ingress/agt_ingress_wr.sv
+rtl/ingress/agt_ingress_cq.sv
 rtl/ingress/agt_ingress.sv
+rtl/admit/agt_admit_acct.sv
 rtl/admit/agt_admit.sv
 rtl/cellbuf/agt_cellbuf.sv
 rtl/flowq/agt_flowq.sv

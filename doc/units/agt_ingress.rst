@@ -1,0 +1,186 @@
+===========
+agt_ingress
+===========
+
+.. sectnum::
+
+Design
+======
+
+``agt_ingress`` takes beats from four 512-bit AXI4-Stream sources, merges them
+into one stream of at most one beat per cycle, writes accepted packets into
+the cell buffer and hands completed packets to ``agt_flowq`` in the order of
+their last beats at the merge. It is built from four modules.
+
+==================== ============================================================
+Module               Contents
+==================== ============================================================
+``agt_ingress``      staging FIFOs, merge, admission request, merged beat queue
+``agt_ingress_pend`` requests waiting for their verdict and write
+``agt_ingress_wr``   per-source write contexts, beat checks, cell and link writes
+``agt_ingress_cq``   completion queue, enqueue, error-drop free and release
+==================== ============================================================
+
+Beat path
+=========
+
+Each source has an 8-beat staging FIFO (two cells). ``o_src_tready[s]`` is
+high while its FIFO has room, ``i_init_done`` is high and ``i_fatal`` is low.
+
+The merge picks one source per cycle round-robin among those whose staging
+FIFO holds a beat, while the merged beat queue (6 entries) has room. A source
+whose next beat is a first beat of class ``c`` is skipped while
+``i_adm_hold[s][c]`` is set. The merged beat is stamped with ``i_now``.
+
+On a first beat the merge registers an admission request, so
+``o_adm_req_valid`` rises in the next cycle, and it adds an entry (with the
+flow) to the pending table. The response, which arrives ``ADM_LAT`` cycles
+after the request, is stored in that entry.
+
+The write stage takes the head of the merged beat queue with the context of
+its source. A first beat waits until its verdict is stored. The write stage
+handles one beat per cycle and stalls on a missing verdict, no free cell
+offered, a full write output register or a full completion queue.
+
+Write contexts
+==============
+
+Each source has one context with the fields below.
+
+================= =============================================================
+Field             Meaning
+================= =============================================================
+state             ``CTX_IDLE``, ``CTX_WRITE`` (admitted, no error yet) or
+                  ``CTX_DISCARD`` (skipping to TLAST)
+current cell      cell being filled
+head              first cell of the packet
+offset            beat within the current cell for the next beat
+beats             beats written so far
+expected beats    ``ceil(len/64)``
+cells             cells allocated so far
+flow, len, CE     from the descriptor and the response
+charge            charge record from the response
+================= =============================================================
+
+For a beat ``k`` (counting from 1) of an admitted packet the rules below are
+applied in order.
+
+======================================= =====================================
+Condition                               Outcome
+======================================= =====================================
+``k > ceil(len/64)``                    bad, ``ERR_OVERLENGTH``
+TLAST and ``k < ceil(len/64)``          bad, ``ERR_EARLY_LAST``
+TKEEP not all ones for
+``k < ceil(len/64)``, or not exactly
+the low ``len mod 64`` bytes (all ones
+when zero) for ``k = ceil(len/64)``     bad, ``ERR_KEEP``
+otherwise                               written
+======================================= =====================================
+
+A written beat that starts a cell (the first beat and every fourth after it)
+takes the offered cell with ``o_alloc_take``. For every cell after the first,
+``o_cb_link_wr`` writes the link from the previous cell in the next cycle. The
+beat goes to ``o_cb_wr`` as (cell, offset, data). A written beat with TLAST
+and ``k = ceil(len/64)`` completes a good packet.
+
+A beat that makes a packet bad is not written and takes no cell. The packet
+is completed as an error drop with the cells taken so far, which are at most
+``ceil(len/256)``, and the context discards beats up to TLAST. A packet whose
+verdict is a drop takes no cell and is discarded to TLAST. Other sources keep
+running in both cases.
+
+Cell writes and completion
+==========================
+
+``o_cb_wr`` comes from a one-entry output register that holds its payload
+until ``i_cb_wr_ready``. Writes leave in the order they are made, and the
+unit numbers them from zero after reset, modulo ``2^16``, exactly as the cell
+buffer numbers accepted writes.
+
+The completion queue (8 entries) receives one entry per packet at the beat
+that decides its outcome: the first beat for an admission drop, the error
+beat for an error drop and the last beat for a good packet. Its head is
+retired as listed below.
+
+================ ==============================================================
+Entry            Retired when
+================ ==============================================================
+good             its last write precedes ``i_cb_wr_done_seq`` in serial order,
+                 then on the ``o_enq`` handshake
+error drop       every write made before the error beat is in the SRAM, then
+                 after the ``o_free`` handshake (skipped with no cells) and the
+                 ``o_rel`` handshake, in either order
+admission drop   at once
+================ ==============================================================
+
+Because the queue retires in order and good entries are made in merge order,
+packets of one flow are enqueued in the order of their last beats at the
+merge, whatever the order in which their beats reach the SRAM. ``o_enq``
+carries the flow, the head cell, the length, the CE mark, the charge and the
+arrival time (``i_now`` when the last beat was merged).
+
+One ``o_stat`` event is sent for each packet in the cycle after its entry is
+retired, with the outcome (``IN_ENQUEUED``, ``IN_DROP_CONG`` or
+``IN_DROP_ERROR`` with its code), CE, source, class and length.
+
+Flush query
+===========
+
+``o_flush_busy`` is high in cycle ``t+1`` when, in cycle ``t``, a packet of
+``i_flush_query_flow`` sits in the pending table (merged, not yet written), in
+a context in ``CTX_WRITE`` or in a good completion-queue entry. A packet moves
+between these places without a gap, so a packet merged before the flush is
+never missed. Beats still in the staging FIFOs are not counted, because their
+admission sees the flushing flag.
+
+Resources and shared points
+===========================
+
+The unit has no RAM. Its storage is in flops: four staging FIFOs (8 × 609
+bits each), the merged beat queue (6 × 644 bits), the pending table
+(6 entries) and the completion queue (8 entries). The points where two
+requests meet are listed below.
+
+======================================== ======================================
+Resource                                 Outcome
+======================================== ======================================
+merge, several sources with a beat       round-robin, one beat per cycle
+cell allocation                          one cell per cycle for the write stage
+write output register, stalled by the    the write stage stops, error and drop
+cell buffer                              beats of other packets wait behind it
+completion queue head                    in order, one retire per cycle
+``o_free`` and ``o_rel`` of one packet   independent handshakes, either order
+======================================== ======================================
+
+Latencies
+=========
+
+The latencies of the unit with no backpressure are listed below.
+
+========================================================== ========
+Path                                                       Cycles
+========================================================== ========
+source beat accepted to merge                              1
+merge to ``o_adm_req_valid``                               1
+merge of a first beat to its write, verdict in time        4
+merge of a non-first beat to its write                     1
+write stage to ``o_cb_wr_valid``                           1
+last write done (``i_cb_wr_done_seq``) to ``o_enq_valid``  0
+retire to ``o_stat_valid``                                 1
+state to ``o_flush_busy``                                  1
+========================================================== ========
+
+Verification
+============
+
+The unit testbench (``dv/unit/ingress``) runs four sources with random gaps,
+an admission model with scripted verdicts and random hold bits, a cell buffer
+model with random write backpressure and banks that finish writes in their
+own time, and a flow queue and egress model that frees cells after each
+enqueue. It checks the admission requests against the packets sent, the data
+of every enqueued packet in its cells, the last-beat order of every flow and
+of all enqueues, the free and release of each error drop, the cell count of
+each packet (dropped packets take none), one statistics event per packet,
+``o_flush_busy``, and TREADY low before init done and in the fatal state. One
+phase sends one flow from two sources with one bank 24 cycles slower than the
+others.

@@ -1,0 +1,710 @@
+// =============================================================================
+// tb_admit.sv : agt_admit unit testbench with admission model
+// =============================================================================
+
+module tb_admit;
+  import agt_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FLOWS = 1024;
+  localparam int unsigned CELLS = 8192;
+  localparam int unsigned FLOW_COUNT = 1000;
+  localparam int unsigned CFG_FLOWS = 48;
+  localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned HOLD_DEPTH = 4;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                                        clk;
+  logic                                        rst_n;
+  logic                                        init_done_in;
+  logic                                        fatal;
+  logic                                        init_done;
+  logic                                        req_valid;
+  adm_req_t                                    req;
+  logic                                        rsp_valid;
+  adm_rsp_t                                    rsp;
+  logic        [   NUM_SRC-1:0][NUM_CLASS-1:0] hold;
+  logic        [   NUM_SRC-1:0][NUM_CLASS-1:0] xoff;
+  logic        [   NUM_REL-1:0]                rel_valid;
+  adm_charge_t [   NUM_REL-1:0]                rel;
+  logic        [   NUM_REL-1:0]                rel_ready;
+  class_cfg_t  [ NUM_CLASS-1:0]                class_cfg;
+  logic        [     LEN_W-1:0]                mtu;
+  logic        [      FLOW_W:0]                flow_count;
+  logic        [CELL_CNT_W-1:0]                shared_cells;
+  logic                                        cfg_valid;
+  cfg_req_t                                    cfg;
+  logic                                        cfg_ack;
+  flow_cfg_t                                   cfg_rdata;
+  adm_occ_t                                    occ;
+  logic        [   NUM_SRC-1:0][NUM_CLASS-1:0] xoff_ev;
+
+  agt_admit #(
+      .FLOWS(FLOWS),
+      .CELLS(CELLS)
+  ) u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_init_done    (init_done_in),
+      .i_fatal        (fatal),
+      .o_init_done    (init_done),
+      .i_adm_req_valid(req_valid),
+      .i_adm_req      (req),
+      .o_adm_rsp_valid(rsp_valid),
+      .o_adm_rsp      (rsp),
+      .o_adm_hold     (hold),
+      .o_src_xoff     (xoff),
+      .i_rel_valid    (rel_valid),
+      .i_rel          (rel),
+      .o_rel_ready    (rel_ready),
+      .i_class_cfg    (class_cfg),
+      .i_mtu          (mtu),
+      .i_flow_count   (flow_count),
+      .i_shared_cells (shared_cells),
+      .i_cfg_valid    (cfg_valid),
+      .i_cfg          (cfg),
+      .o_cfg_ack      (cfg_ack),
+      .o_cfg_rdata    (cfg_rdata),
+      .o_occ          (occ),
+      .o_xoff_ev      (xoff_ev)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Checking
+  // ---------------------------------------------------------------------------
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("FAIL cycle %0d: %s", cycle, msg);
+    if (errors > 10) begin
+      $fatal(1, "FAIL too many errors");
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "FAIL watchdog at cycle %0d", cycle);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit       valid;
+    bit       flushing;
+    bit [2:0] cls;
+  } flow_ent_t;
+
+  flow_ent_t   table_m          [    FLOWS];
+  int          res_m            [NUM_CLASS];
+  int          shr_m            [NUM_CLASS];
+  int          hdrm_m           [NUM_CLASS];
+  int          hsrc_m           [  NUM_SRC] [NUM_CLASS];
+  int          used_m;
+  bit          xoff_m           [  NUM_SRC] [NUM_CLASS];
+  bit          xon_ok_m         [NUM_CLASS];
+  bit          hold_m           [NUM_CLASS];
+  adm_charge_t relq_m           [  NUM_REL] [        $];
+  int          rr_last_m;
+
+  // Requests in the pipeline
+  bit          stage1_valid;
+  adm_req_t    stage1_req;
+  bit          exp_valid;
+  adm_rsp_t    exp_rsp;
+
+  // Outstanding charges available for release
+  adm_charge_t held_q           [        $];
+
+  // Coverage counters
+  int unsigned cov_err          [  NUM_ERR];
+  int unsigned cov_pool         [        4];
+  int unsigned cov_ce;
+  int unsigned cov_cong;
+  int unsigned cov_xoff_ev;
+  int unsigned cov_xon;
+  int unsigned cov_hold;
+  int unsigned cov_rel          [  NUM_REL];
+  int unsigned cov_rel_with_dec;
+  int unsigned cov_alpha        [       16];
+  int unsigned cov_jumbo_beyond;
+  int unsigned cov_lossless_acc;
+
+  bit          check_hold;
+  int          flush_flow;
+
+  // State at the start of the next cycle, for rules that use registered state
+  bit          stage1_touch;
+  bit          xoff_ev_m        [  NUM_SRC] [NUM_CLASS];
+  bit          xoff_ev_exp      [  NUM_SRC] [NUM_CLASS];
+  int          hsrc_prev        [  NUM_SRC] [NUM_CLASS];
+  int          shr_prev         [NUM_CLASS];
+  int          thr_prev         [NUM_CLASS];
+  bit          room_prev        [NUM_CLASS];
+
+  function automatic int cells_of(input int len);
+    return (len + 255) / 256;
+  endfunction
+
+  function automatic int free_m();
+    return int'(shared_cells) - used_m;
+  endfunction
+
+  function automatic int thr_m(input int c);
+    int free;
+    free = free_m();
+    if (free <= 0) return 0;
+    return free >> class_cfg[c].alpha_shift;
+  endfunction
+
+  function automatic err_e err_of(input adm_req_t r);
+    flow_ent_t ent;
+    if (int'(r.desc.flow) >= int'(flow_count) || int'(r.desc.flow) >= FLOWS) return ERR_FLOW_RANGE;
+    ent = table_m[r.desc.flow];
+    if (!ent.valid) return ERR_FLOW_INVALID;
+    if (!class_cfg[r.desc.cls].enable) return ERR_CLASS_DISABLED;
+    if (ent.cls != r.desc.cls) return ERR_CLASS_MISMATCH;
+    if (ent.flushing) return ERR_FLUSHING;
+    if (r.desc.len == 0 || r.desc.len > mtu) return ERR_LENGTH;
+    return ERR_NONE;
+  endfunction
+
+  // Decision of the model, without side effects
+  function automatic adm_rsp_t decide(input adm_req_t r, output bit touch);
+    adm_rsp_t o;
+    int c, s, n;
+    bit rf, sf, hf, bf;
+    o = '0;
+    touch = 0;
+    c = r.desc.cls;
+    s = r.src;
+    n = cells_of(r.desc.len);
+    o.err = err_of(r);
+    o.charge.src = r.src;
+    o.charge.cls = r.desc.cls;
+    if (o.err != ERR_NONE) begin
+      o.verdict = ADM_DROP_ERROR;
+      return o;
+    end
+    rf = res_m[c] + n <= class_cfg[c].min_cells;
+    sf = shr_m[c] + n <= thr_m(c);
+    hf = hdrm_m[c] + n <= class_cfg[c].hdrm_cells;
+    bf = n <= free_m();
+    o.verdict = ADM_ACCEPT;
+    if (!class_cfg[c].lossless) begin
+      if (rf) o.charge.pool = POOL_RESERVE;
+      else if (sf) o.charge.pool = POOL_SHARED;
+      else o.verdict = ADM_DROP_CONGESTION;
+      if (o.verdict == ADM_ACCEPT && r.desc.ecn &&
+          (res_m[c] + shr_m[c] + hdrm_m[c] >= class_cfg[c].ecn_cells))
+        o.ce = 1;
+    end else begin
+      touch = xoff_m[s][c] || (!rf && !sf);
+      if (xoff_m[s][c] && hf) o.charge.pool = POOL_HEADROOM;
+      else if (rf) o.charge.pool = POOL_RESERVE;
+      else if (sf) o.charge.pool = POOL_SHARED;
+      else if (hf) o.charge.pool = POOL_HEADROOM;
+      else if (bf) o.charge.pool = POOL_BEYOND;
+      else o.verdict = ADM_DROP_CONGESTION;
+    end
+    if (o.verdict == ADM_ACCEPT) o.charge.cells = PKT_CELLS_W'(n);
+    else o.charge.pool = POOL_RESERVE;
+    return o;
+  endfunction
+
+  function automatic void apply(input adm_charge_t ch, input int sign);
+    int n;
+    n = int'(ch.cells) * sign;
+    case (ch.pool)
+      POOL_RESERVE: res_m[ch.cls] += n;
+      POOL_HEADROOM: begin
+        hdrm_m[ch.cls] += n;
+        hsrc_m[ch.src][ch.cls] += n;
+      end
+      default: begin
+        shr_m[ch.cls] += n;
+        used_m += n;
+      end
+    endcase
+  endfunction
+
+  function automatic bit room_m(input int c);
+    int hc;
+    hc = HOLD_DEPTH * cells_of(int'(mtu));
+    return (res_m[c] + hc <= class_cfg[c].min_cells) ||
+        (hdrm_m[c] + hc <= class_cfg[c].hdrm_cells) || (free_m() >= hc);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-cycle model
+  // ---------------------------------------------------------------------------
+  bit rel_fire[NUM_REL];
+
+  always @(posedge clk) begin
+    if (rst_n && init_done_in) begin
+      // Outputs of this cycle against the model state
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        if (int'(occ.class_cells[c]) != res_m[c] + shr_m[c] + hdrm_m[c])
+          fail($sformatf(
+               "class %0d cells %0d model %0d",
+               c,
+               occ.class_cells[c],
+               res_m[c] + shr_m[c] + hdrm_m[c]
+               ));
+        if (int'(occ.hdrm_cells[c]) != hdrm_m[c])
+          fail($sformatf("class %0d headroom %0d model %0d", c, occ.hdrm_cells[c], hdrm_m[c]));
+        for (int s = 0; s < NUM_SRC; s++) begin
+          if (xoff[s][c] != xoff_m[s][c])
+            fail($sformatf("xoff[%0d][%0d] %0b model %0b", s, c, xoff[s][c], xoff_m[s][c]));
+          if (check_hold && (hold[s][c] != hold_m[c]))
+            fail($sformatf("hold[%0d][%0d] %0b model %0b", s, c, hold[s][c], hold_m[c]));
+          if (hold[s][c] && class_cfg[c].lossless) cov_hold++;
+          if (xoff_ev[s][c] != xoff_ev_exp[s][c]) fail($sformatf("xoff event [%0d][%0d]", s, c));
+        end
+      end
+      if (int'(occ.shared_cells) != used_m)
+        fail($sformatf("shared cells %0d model %0d", occ.shared_cells, used_m));
+
+      // Response of the request decided last cycle
+      if (rsp_valid != exp_valid) fail("response valid");
+      if (rsp_valid && exp_valid) begin
+        if (rsp.verdict != exp_rsp.verdict || rsp.err != exp_rsp.err || rsp.ce != exp_rsp.ce ||
+            (rsp.verdict == ADM_ACCEPT && rsp.charge != exp_rsp.charge))
+          fail($sformatf("response %p model %p", rsp, exp_rsp));
+        if (rsp.verdict == ADM_ACCEPT) held_q.push_back(rsp.charge);
+      end
+
+      // Decision of the request merged two cycles ago
+      exp_valid = stage1_valid;
+      if (stage1_valid) begin
+        bit touch;
+        int c;
+        int s;
+        c = stage1_req.desc.cls;
+        s = stage1_req.src;
+        exp_rsp = decide(stage1_req, touch);
+        cov_err[exp_rsp.err]++;
+        if (exp_rsp.verdict == ADM_ACCEPT) begin
+          cov_pool[exp_rsp.charge.pool]++;
+          if (class_cfg[c].lossless) cov_lossless_acc++;
+          if (!class_cfg[c].lossless) cov_alpha[class_cfg[c].alpha_shift]++;
+          if (exp_rsp.charge.pool == POOL_BEYOND && exp_rsp.charge.cells >= 32) cov_jumbo_beyond++;
+          if (exp_rsp.ce) cov_ce++;
+          apply(exp_rsp.charge, 1);
+        end
+        if (exp_rsp.verdict == ADM_DROP_CONGESTION) begin
+          cov_cong++;
+          if (class_cfg[c].lossless) fail("lossless packet dropped for congestion");
+        end
+        if (touch && !xoff_m[s][c]) cov_xoff_ev++;
+        stage1_touch = touch;
+      end else begin
+        stage1_touch = 0;
+      end
+
+      // Release applied this cycle: round robin over queues
+      begin
+        int pick;
+        pick = -1;
+        for (int step = 1; step <= NUM_REL; step++) begin
+          int idx;
+          idx = (rr_last_m + step) % NUM_REL;
+          if (pick < 0 && relq_m[idx].size() > 0) pick = idx;
+        end
+        if (pick >= 0) begin
+          apply(relq_m[pick].pop_front(), -1);
+          rr_last_m = pick;
+          if (stage1_valid) cov_rel_with_dec++;
+        end
+      end
+
+      // Releases accepted this cycle become eligible next cycle
+      for (int r = 0; r < NUM_REL; r++) begin
+        if (rel_valid[r] && rel_ready[r]) begin
+          relq_m[r].push_back(rel[r]);
+          cov_rel[r]++;
+        end
+      end
+
+      // XOFF, XON and hold for the next cycle
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        for (int s = 0; s < NUM_SRC; s++) begin
+          bit set;
+          bit clr;
+          set = stage1_valid && stage1_touch && exp_rsp.verdict == ADM_ACCEPT &&
+              stage1_req.desc.cls == c && stage1_req.src == s;
+          clr = xon_ok_m[c] && (hsrc_prev[s][c] == 0);
+          xoff_ev_m[s][c] = set && !xoff_m[s][c];
+          if (xoff_m[s][c] && !set && clr) cov_xon++;
+          xoff_m[s][c] = set || (xoff_m[s][c] && !clr);
+        end
+      end
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        xon_ok_m[c] = !class_cfg[c].lossless ||
+            (shr_prev[c] + class_cfg[c].xon_offset <= thr_prev[c]);
+        hold_m[c] = class_cfg[c].lossless && !room_prev[c];
+      end
+      xoff_ev_exp = xoff_ev_m;
+      snapshot();
+
+      // A configuration write reaches requests from its ack cycle on
+      if (cfg_ack) begin
+        case (cfg.op)
+          CFG_WRITE: begin
+            table_m[cfg.flow].valid = cfg.data.valid;
+            table_m[cfg.flow].cls   = cfg.data.cls;
+          end
+          CFG_FLUSH_SET: table_m[cfg.flow].flushing = 1;
+          CFG_FLUSH_CLR: table_m[cfg.flow].flushing = 0;
+          default: ;
+        endcase
+      end
+
+      // Request driven this cycle is decided next cycle
+      stage1_valid = req_valid;
+      stage1_req   = req;
+    end
+  end
+
+  function automatic void snapshot();
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      shr_prev[c]  = shr_m[c];
+      thr_prev[c]  = thr_m(c);
+      room_prev[c] = room_m(c);
+      for (int s = 0; s < NUM_SRC; s++) hsrc_prev[s][c] = hsrc_m[s][c];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  int unsigned seed;
+  int          req_rate;
+  int          rel_rate;
+  int          jumbo_rate;
+  bit          traffic_on;
+  bit          rel_on;
+  int          src_only;
+  int          cls_only;
+  int          len_fixed;
+
+  function automatic int rnd(input int lo, input int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  // Request generator: merged in cycle m with the hold of cycle m, driven in m+1
+  always @(posedge clk) begin
+    if (!rst_n || !init_done_in) begin
+      req_valid <= 1'b0;
+    end else begin
+      adm_req_t r;
+      bit go;
+      go = traffic_on && (rnd(0, 99) < req_rate);
+      r = '0;
+      r.src = SRC_W'(src_only >= 0 ? src_only : rnd(0, NUM_SRC - 1));
+      case (rnd(
+          0, 19
+      ))
+        0: r.desc.flow = FLOW_W'(rnd(FLOW_COUNT, 16383));
+        1: r.desc.flow = FLOW_W'(rnd(CFG_FLOWS, FLOW_COUNT - 1));
+        default: r.desc.flow = FLOW_W'(rnd(0, CFG_FLOWS - 1));
+      endcase
+      if (flush_flow >= 0 && rnd(0, 1) == 0) r.desc.flow = FLOW_W'(flush_flow);
+      if (cls_only >= 0) r.desc.flow = FLOW_W'(cls_only);
+      r.desc.cls = table_m[r.desc.flow%FLOWS].cls;
+      if (cls_only < 0 && rnd(0, 29) == 0) r.desc.cls = CLASS_W'(rnd(0, NUM_CLASS - 1));
+      case (cls_only >= 0 ? 2 : rnd(
+          0, 39
+      ))
+        0: r.desc.len = '0;
+        1: r.desc.len = LEN_W'(int'(mtu) + rnd(1, 100));
+        default: begin
+          if (rnd(0, 99) < jumbo_rate) r.desc.len = mtu;
+          else r.desc.len = LEN_W'(rnd(1, int'(mtu)));
+        end
+      endcase
+      if (len_fixed > 0) r.desc.len = LEN_W'(len_fixed);
+      r.desc.ecn = 1'(rnd(0, 1));
+      if (hold[r.src][r.desc.cls]) go = 0;
+      req_valid <= go;
+      req       <= r;
+    end
+  end
+
+  // Release drivers, one per requester, valid held until ready
+  for (genvar rq = 0; rq < NUM_REL; rq++) begin : g_rel_drv
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        rel_valid[rq] <= 1'b0;
+      end else if (rel_valid[rq] && !rel_ready[rq]) begin
+        // hold
+      end else if (rel_on && held_q.size() > 0 && rnd(0, 99) < rel_rate) begin
+        int idx;
+        idx = rnd(0, held_q.size() - 1);
+        rel[rq]       <= held_q[idx];
+        rel_valid[rq] <= 1'b1;
+        held_q.delete(idx);
+      end else begin
+        rel_valid[rq] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configuration bus
+  // ---------------------------------------------------------------------------
+  task automatic cfg_op(input cfg_op_e op, input int flow, input bit valid, input int cls,
+                        output flow_cfg_t rdata);
+    int waited;
+    @(negedge clk);
+    cfg_valid      = 1'b1;
+    cfg            = '0;
+    cfg.op         = op;
+    cfg.flow       = FLOW_W'(flow);
+    cfg.data.valid = valid;
+    cfg.data.cls   = CLASS_W'(cls);
+    waited         = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20) fail("configuration ack timeout");
+    end while (!cfg_ack && waited <= 20);
+    rdata = cfg_rdata;
+    @(negedge clk);
+    cfg_valid = 1'b0;
+  endtask
+
+  task automatic check_read(input int flow);
+    flow_cfg_t rd;
+    flow_cfg_t exp;
+    cfg_op(CFG_READ, flow, 0, 0, rd);
+    exp = '0;
+    exp.valid = table_m[flow].valid;
+    exp.flushing = table_m[flow].flushing;
+    exp.cls = table_m[flow].cls;
+    if (rd != exp) fail($sformatf("flow %0d read %p expected %p", flow, rd, exp));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  task automatic set_classes(input int variant);
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      class_cfg[c]             = '0;
+      class_cfg[c].enable      = 1'b1;
+      class_cfg[c].lossless    = (c == 3 || c == 6);
+      class_cfg[c].alpha_shift = 4'((c + variant) % 5);
+      class_cfg[c].min_cells   = CELL_CNT_W'(rnd(0, 40));
+      class_cfg[c].hdrm_cells  = CELL_CNT_W'(class_cfg[c].lossless ? rnd(20, 120) : 0);
+      class_cfg[c].ecn_cells   = CELL_CNT_W'(rnd(10, 200));
+      class_cfg[c].xon_offset  = CELL_CNT_W'(rnd(0, 30));
+    end
+    class_cfg[5].enable = 1'b0;
+  endtask
+
+  // Stimulus changes only at the falling edge
+  task automatic idle(input int n);
+    repeat (n) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  task automatic drain();
+    traffic_on = 0;
+    idle(10);
+    rel_on   = 1;
+    rel_rate = 60;
+    while (held_q.size() > 0 || rel_valid != '0) idle(1);
+    idle(10);
+  endtask
+
+  task automatic check_empty(input string where);
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      if (occ.class_cells[c] != 0 || occ.hdrm_cells[c] != 0)
+        fail($sformatf("%s: class %0d not empty", where, c));
+      if (res_m[c] != 0 || shr_m[c] != 0 || hdrm_m[c] != 0) fail("model not empty");
+    end
+    if (occ.shared_cells != 0) fail($sformatf("%s: shared not empty", where));
+    if (xoff != '0) fail($sformatf("%s: XOFF still set %h", where, xoff));
+  endtask
+
+  // One request from one source, unless the hold stops it
+  task automatic send_one(input int src);
+    src_only   = src;
+    req_rate   = 100;
+    traffic_on = 1;
+    idle(1);
+    traffic_on = 0;
+  endtask
+
+  // Jumbo packets from every source with lossless headroom exactly full
+  task automatic jumbo_phase();
+    int lc;
+    lc = 3;
+    check_hold = 0;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      class_cfg[c]           = '0;
+      class_cfg[c].enable    = 1'b1;
+      class_cfg[c].ecn_cells = 14'h3fff;
+    end
+    class_cfg[lc].lossless   = 1'b1;
+    class_cfg[lc].min_cells  = 0;
+    class_cfg[lc].hdrm_cells = 80;
+    class_cfg[lc].xon_offset = 8;
+    mtu                      = 9216;
+    shared_cells             = 700;
+    begin
+      flow_cfg_t rd;
+      cfg_op(CFG_WRITE, lc, 1, lc, rd);
+    end
+    idle(4);
+    check_hold = 1;
+    cls_only   = lc;
+    len_fixed  = 256;
+    rel_on     = 0;
+    // One-cell packets per source up to XOFF, then 20 headroom cells each
+    for (int s = 0; s < NUM_SRC; s++) begin
+      int guard;
+      guard = 0;
+      while ((!xoff_m[s][lc] || hsrc_m[s][lc] < 20) && guard < 2000) begin
+        send_one(s);
+        idle(4);
+        guard++;
+      end
+    end
+    if (hdrm_m[lc] != 80) fail($sformatf("headroom not exactly full: %0d", hdrm_m[lc]));
+    for (int s = 0; s < NUM_SRC; s++) if (!xoff[s][lc]) fail("XOFF not set on every source");
+    // One jumbo from every source in back-to-back cycles
+    len_fixed = 9216;
+    for (int s = 0; s < NUM_SRC; s++) send_one(s);
+    idle(8);
+    if (cov_jumbo_beyond < NUM_SRC)
+      fail($sformatf("%0d of %0d jumbos taken beyond the threshold", cov_jumbo_beyond, NUM_SRC));
+    // More jumbos until the hold stops them, then releases open it again
+    src_only   = -1;
+    req_rate   = 50;
+    traffic_on = 1;
+    idle(200);
+    rel_on   = 1;
+    rel_rate = 3;
+    idle(400);
+    traffic_on = 0;
+    idle(6);
+    len_fixed = 0;
+    cls_only  = -1;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_admit seed %0d", seed);
+    rst_n        = 1'b0;
+    init_done_in = 1'b0;
+    fatal        = 1'b0;
+    cfg_valid    = 1'b0;
+    cfg          = '0;
+    traffic_on   = 0;
+    rel_on       = 0;
+    src_only     = -1;
+    cls_only     = -1;
+    flush_flow   = -1;
+    len_fixed    = 0;
+    jumbo_rate   = 5;
+    check_hold   = 0;
+    rr_last_m    = NUM_REL - 1;
+    mtu          = 2048;
+    flow_count   = (FLOW_W + 1)'(FLOW_COUNT);
+    shared_cells = 400;
+    set_classes(0);
+    for (int f = 0; f < FLOWS; f++) table_m[f] = '{valid: 0, flushing: 0, cls: 0};
+    idle(5);
+    rst_n = 1'b1;
+    idle(2);
+    if (xoff != '1) fail("XOFF not all ones before init done");
+
+    // Initialization sweep
+    while (!init_done) idle(1);
+    init_done_in = 1'b1;
+    idle(2);
+    if (xoff != '0) fail("XOFF set after init done");
+
+    // Flow table
+    for (int f = 0; f < CFG_FLOWS; f++) begin
+      flow_cfg_t rd;
+      cfg_op(CFG_WRITE, f, 1, f % NUM_CLASS, rd);
+    end
+    for (int f = 0; f < 6; f++) check_read(rnd(0, FLOWS - 1));
+    check_hold = 1;
+
+    // Random traffic at several alpha values
+    for (int variant = 0; variant < 5; variant++) begin
+      flow_cfg_t rd;
+      check_hold = 0;
+      set_classes(variant);
+      shared_cells = CELL_CNT_W'(rnd(150, 900));
+      mtu          = LEN_W'(variant == 4 ? 9216 : 2048);
+      idle(4);
+      check_hold = 1;
+      req_rate   = rnd(40, 100);
+      rel_rate   = rnd(5, 40);
+      rel_on     = 1;
+      traffic_on = 1;
+      repeat (6) begin
+        int f;
+        idle(rnd(200, 600));
+        f = rnd(0, CFG_FLOWS - 1);
+        // Configuration under traffic: flush set, read, clear, class change
+        check_hold = 0;
+        cfg_op(CFG_FLUSH_SET, f, 0, 0, rd);
+        flush_flow = f;
+        idle(rnd(0, 30));
+        check_read(f);
+        cfg_op(CFG_FLUSH_CLR, f, 0, 0, rd);
+        flush_flow = -1;
+        if (rnd(0, 3) == 0) cfg_op(CFG_WRITE, f, 1, rnd(0, 7), rd);
+        idle(4);
+        check_hold = 1;
+      end
+      drain();
+      idle(60);
+      check_empty($sformatf("variant %0d", variant));
+    end
+
+    jumbo_phase();
+    drain();
+    idle(60);
+    check_empty("jumbo");
+
+    // Coverage of the rules exercised
+    for (int e = 0; e < NUM_ERR - 3; e++)
+    if (cov_err[e] == 0) fail($sformatf("error code %0d never seen", e));
+    for (int p = 0; p < 4; p++) if (cov_pool[p] == 0) fail($sformatf("pool %0d never used", p));
+    for (int r = 0; r < NUM_REL; r++) if (cov_rel[r] == 0) fail($sformatf("requester %0d idle", r));
+    for (int a = 0; a < 5; a++) if (cov_alpha[a] == 0) fail($sformatf("alpha %0d unused", a));
+    if (cov_ce == 0) fail("no CE mark");
+    if (cov_cong == 0) fail("no congestion drop");
+    if (cov_xoff_ev == 0 || cov_xon == 0) fail("no XOFF/XON cycle");
+    if (cov_hold == 0) fail("hold never asserted");
+    if (cov_rel_with_dec == 0) fail("no release in a decision cycle");
+    if (cov_jumbo_beyond == 0) fail("no jumbo beyond the threshold");
+    $display("coverage: err %p pool %p ce %0d cong %0d xoff %0d xon %0d hold %0d rel %p", cov_err,
+             cov_pool, cov_ce, cov_cong, cov_xoff_ev, cov_xon, cov_hold, cov_rel);
+    if (errors == 0) begin
+      $display("PASS tb_admit seed %0d cycles %0d", seed, cycle);
+      $finish;
+    end else begin
+      $fatal(1, "FAIL tb_admit %0d errors", errors);
+    end
+  end
+
+endmodule

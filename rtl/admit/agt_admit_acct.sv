@@ -1,0 +1,395 @@
+// =============================================================================
+// agt_admit_acct.sv : pool occupancy, admission decision and XOFF
+// =============================================================================
+
+module agt_admit_acct
+  import agt_pkg::*;
+#(
+    parameter int unsigned HOLD_DEPTH = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Decision request (error-free first beat)
+    input  logic                    i_dec_valid,
+    input  logic  [      SRC_W-1:0] i_dec_src,
+    input  logic  [    CLASS_W-1:0] i_dec_cls,
+    input  logic  [PKT_CELLS_W-1:0] i_dec_cells,
+    input  logic                    i_dec_ecn,
+    output logic                    o_dec_accept,
+    output pool_e                   o_dec_pool,
+    output logic                    o_dec_ce,
+
+    // Charge release
+    input  logic        [NUM_REL-1:0] i_rel_valid,
+    input  adm_charge_t [NUM_REL-1:0] i_rel,
+    output logic        [NUM_REL-1:0] o_rel_ready,
+
+    // Configuration
+    input class_cfg_t [ NUM_CLASS-1:0] i_class_cfg,
+    input logic       [     LEN_W-1:0] i_mtu,
+    input logic       [CELL_CNT_W-1:0] i_shared_cells,
+    input logic                        i_hold_all,
+
+    // Flow control and status
+    output logic     [NUM_SRC-1:0][NUM_CLASS-1:0] o_xoff,
+    output logic     [NUM_SRC-1:0][NUM_CLASS-1:0] o_xoff_ev,
+    output logic     [NUM_SRC-1:0][NUM_CLASS-1:0] o_hold,
+    output adm_occ_t                              o_occ
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SUM_W = CELL_CNT_W + 1;
+  localparam int unsigned FREE_W = CELL_CNT_W + 2;
+  localparam int unsigned HOLD_W = PKT_CELLS_W + $clog2(HOLD_DEPTH + 1);
+  localparam int unsigned REL_IDX_W = $clog2(NUM_REL);
+
+  typedef logic [CELL_CNT_W-1:0] cnt_t;
+  typedef logic signed [FREE_W-1:0] free_t;
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  cnt_t        [NUM_CLASS-1:0]                res_occ_r;
+  cnt_t        [NUM_CLASS-1:0]                shr_occ_r;
+  cnt_t        [NUM_CLASS-1:0]                hdrm_occ_r;
+  cnt_t        [NUM_CLASS-1:0]                cls_occ_r;
+  cnt_t        [  NUM_SRC-1:0][NUM_CLASS-1:0] hdrm_src_r;
+  cnt_t                                       shared_used_r;
+  cnt_t                                       shared_cfg_r;
+  free_t                                      free_r;
+
+  logic        [  NUM_SRC-1:0][NUM_CLASS-1:0] xoff_r;
+  logic        [  NUM_SRC-1:0][NUM_CLASS-1:0] xoff_ev_r;
+  logic        [  NUM_SRC-1:0][NUM_CLASS-1:0] hold_r;
+  logic        [NUM_CLASS-1:0]                xon_ok_r;
+  logic        [   HOLD_W-1:0]                hold_cells_r;
+
+  // ---------------------------------------------------------------------------
+  // Release queues and arbiter
+  // ---------------------------------------------------------------------------
+  logic        [  NUM_REL-1:0]                rel_head_valid;
+  adm_charge_t [  NUM_REL-1:0]                rel_head;
+  logic        [  NUM_REL-1:0]                rel_grant;
+  logic        [REL_IDX_W-1:0]                rel_grant_idx;
+  logic                                       rel_fire;
+  adm_charge_t                                rel_sel;
+  // Queue fill is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  NUM_REL-1:0][          1:0] rel_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar req = 0; req < NUM_REL; req++) begin : g_rel_q
+    agt_fifo #(
+        .T    (adm_charge_t),
+        .DEPTH(2)
+    ) u_rel_q (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_wr_valid(i_rel_valid[req]),
+        .o_wr_ready(o_rel_ready[req]),
+        .i_wr_data (i_rel[req]),
+        .o_rd_valid(rel_head_valid[req]),
+        .i_rd_ready(rel_grant[req]),
+        .o_rd_data (rel_head[req]),
+        .o_count   (rel_count[req])
+    );
+  end
+
+  agt_rr_arb #(
+      .N(NUM_REL)
+  ) u_rel_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (rel_head_valid),
+      .i_advance  (1'b1),
+      .o_valid    (rel_fire),
+      .o_grant    (rel_grant),
+      .o_grant_idx(rel_grant_idx)
+  );
+
+  assign rel_sel = rel_head[rel_grant_idx];
+
+  // ---------------------------------------------------------------------------
+  // Thresholds
+  // ---------------------------------------------------------------------------
+  function automatic cnt_t dyn_threshold(input free_t free, input logic [3:0] alpha_shift);
+    if (free <= 0) begin
+      return '0;
+    end
+    return CELL_CNT_W'($unsigned(free) >> alpha_shift);
+  endfunction
+
+  function automatic logic fits(input cnt_t occ, input logic [PKT_CELLS_W-1:0] cells,
+                                input cnt_t limit);
+    return (SUM_W'(occ) + SUM_W'(cells)) <= SUM_W'(limit);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Decision
+  // ---------------------------------------------------------------------------
+  logic       dec_lossless;
+  logic [3:0] dec_alpha;
+  cnt_t       dec_min;
+  cnt_t       dec_hdrm;
+  cnt_t       dec_ecn;
+  cnt_t       dec_thr;
+  logic       res_fit;
+  logic       shr_fit;
+  logic       hdrm_fit;
+  logic       beyond_fit;
+  logic       dec_xoff;
+  logic       dec_over;
+  logic       xoff_touch;
+
+  assign dec_lossless = i_class_cfg[i_dec_cls].lossless;
+  assign dec_alpha    = i_class_cfg[i_dec_cls].alpha_shift;
+  assign dec_min      = i_class_cfg[i_dec_cls].min_cells;
+  assign dec_hdrm     = i_class_cfg[i_dec_cls].hdrm_cells;
+  assign dec_ecn      = i_class_cfg[i_dec_cls].ecn_cells;
+  assign dec_thr      = dyn_threshold(free_r, dec_alpha);
+  assign res_fit      = fits(res_occ_r[i_dec_cls], i_dec_cells, dec_min);
+  assign shr_fit      = fits(shr_occ_r[i_dec_cls], i_dec_cells, dec_thr);
+  assign hdrm_fit     = fits(hdrm_occ_r[i_dec_cls], i_dec_cells, dec_hdrm);
+  assign beyond_fit   = free_r >= free_t'(i_dec_cells);
+  assign dec_xoff     = xoff_r[i_dec_src][i_dec_cls];
+  assign dec_over     = !res_fit && !shr_fit;
+
+  always_comb begin
+    o_dec_accept = 1'b1;
+    o_dec_pool   = POOL_RESERVE;
+    o_dec_ce     = 1'b0;
+    xoff_touch   = 1'b0;
+    if (!dec_lossless) begin
+      // Lossy: reserve, then shared under the dynamic threshold
+      if (res_fit) begin
+        o_dec_pool = POOL_RESERVE;
+      end else if (shr_fit) begin
+        o_dec_pool = POOL_SHARED;
+      end else begin
+        o_dec_accept = 1'b0;
+      end
+      o_dec_ce = o_dec_accept && i_dec_ecn && (cls_occ_r[i_dec_cls] >= dec_ecn);
+    end else begin
+      // Lossless: headroom first while XOFF is set
+      xoff_touch = dec_xoff || dec_over;
+      if (dec_xoff && hdrm_fit) begin
+        o_dec_pool = POOL_HEADROOM;
+      end else if (res_fit) begin
+        o_dec_pool = POOL_RESERVE;
+      end else if (shr_fit) begin
+        o_dec_pool = POOL_SHARED;
+      end else if (hdrm_fit) begin
+        o_dec_pool = POOL_HEADROOM;
+      end else if (beyond_fit) begin
+        o_dec_pool = POOL_BEYOND;
+      end else begin
+        o_dec_accept = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counter updates
+  // ---------------------------------------------------------------------------
+  logic                    chg;
+  logic                    rel;
+  logic  [PKT_CELLS_W-1:0] chg_cells;
+  logic  [PKT_CELLS_W-1:0] rel_cells;
+  logic                    chg_shared;
+  logic                    rel_shared;
+  free_t                   free_adjust;
+
+  assign chg = i_dec_valid && o_dec_accept;
+  assign rel = rel_fire;
+  assign chg_cells = i_dec_cells;
+  assign rel_cells = rel_sel.cells;
+  assign chg_shared = chg && (o_dec_pool inside {POOL_SHARED, POOL_BEYOND});
+  assign rel_shared = rel && (rel_sel.pool inside {POOL_SHARED, POOL_BEYOND});
+
+  // Release and configuration terms do not depend on the decision, so they are
+  // summed first and the decision adds one term at the end of the cycle.
+  assign free_adjust = (rel_shared ? free_t'(rel_cells) : '0) + free_t'($signed(
+      {2'b0, i_shared_cells}
+  ) - $signed(
+      {2'b0, shared_cfg_r}
+  ));
+
+  function automatic cnt_t upd(input cnt_t value, input logic add, input logic sub,
+                               input logic [PKT_CELLS_W-1:0] add_cells,
+                               input logic [PKT_CELLS_W-1:0] sub_cells);
+    return value + (add ? cnt_t'(add_cells) : '0) - (sub ? cnt_t'(sub_cells) : '0);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_occ_r     <= '0;
+      shr_occ_r     <= '0;
+      hdrm_occ_r    <= '0;
+      cls_occ_r     <= '0;
+      hdrm_src_r    <= '0;
+      shared_used_r <= '0;
+      shared_cfg_r  <= '0;
+      free_r        <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        logic chg_c;
+        logic rel_c;
+        chg_c = chg && (i_dec_cls == CLASS_W'(c));
+        rel_c = rel && (rel_sel.cls == CLASS_W'(c));
+        res_occ_r[c] <= upd(
+            res_occ_r[c],
+            chg_c && (o_dec_pool == POOL_RESERVE),
+            rel_c && (rel_sel.pool == POOL_RESERVE),
+            chg_cells,
+            rel_cells
+        );
+        shr_occ_r[c] <= upd(
+            shr_occ_r[c], chg_c && chg_shared, rel_c && rel_shared, chg_cells, rel_cells
+        );
+        hdrm_occ_r[c] <= upd(
+            hdrm_occ_r[c],
+            chg_c && (o_dec_pool == POOL_HEADROOM),
+            rel_c && (rel_sel.pool == POOL_HEADROOM),
+            chg_cells,
+            rel_cells
+        );
+        cls_occ_r[c] <= upd(cls_occ_r[c], chg_c, rel_c, chg_cells, rel_cells);
+        for (int s = 0; s < NUM_SRC; s++) begin
+          hdrm_src_r[s][c] <= upd(
+              hdrm_src_r[s][c],
+              chg_c && (o_dec_pool == POOL_HEADROOM) && (i_dec_src == SRC_W'(s)),
+              rel_c && (rel_sel.pool == POOL_HEADROOM) && (rel_sel.src == SRC_W'(s)),
+              chg_cells,
+              rel_cells
+          );
+        end
+      end
+      shared_used_r <= upd(shared_used_r, chg_shared, rel_shared, chg_cells, rel_cells);
+      shared_cfg_r  <= i_shared_cells;
+      free_r        <= free_r + free_adjust - (chg_shared ? free_t'(chg_cells) : '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // XOFF and XON
+  // ---------------------------------------------------------------------------
+  // The XON threshold test is registered, so it lags the counters by a cycle.
+  // The headroom-empty test uses the live counter, so XOFF never drops while
+  // the source still holds headroom cells.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xoff_r    <= '0;
+      xoff_ev_r <= '0;
+      xon_ok_r  <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        logic [SUM_W-1:0] xon_level;
+        xon_level = SUM_W'(shr_occ_r[c]) + SUM_W'(i_class_cfg[c].xon_offset);
+        xon_ok_r[c] <= !i_class_cfg[c].lossless || (xon_level <= SUM_W'(dyn_threshold(
+            free_r, i_class_cfg[c].alpha_shift
+        )));
+        for (int s = 0; s < NUM_SRC; s++) begin
+          logic set;
+          logic clr;
+          set = i_dec_valid && dec_lossless && xoff_touch && (i_dec_cls == CLASS_W'(c)) &&
+              (i_dec_src == SRC_W'(s));
+          clr = xon_ok_r[c] && (hdrm_src_r[s][c] == '0);
+          xoff_r[s][c]    <= set || (xoff_r[s][c] && !clr);
+          xoff_ev_r[s][c] <= set && !xoff_r[s][c];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hold
+  // ---------------------------------------------------------------------------
+  // A lossless class is held unless one pool it may draw on still has room for
+  // HOLD_DEPTH MTU packets: the requests already between the merge and the
+  // decision plus the one about to be merged.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_cells_r <= '0;
+      hold_r       <= '1;
+    end else begin
+      hold_cells_r <= HOLD_W'(len_cells(i_mtu)) * HOLD_W'(HOLD_DEPTH);
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        logic room;
+        room = (SUM_W'(res_occ_r[c]) + SUM_W'(hold_cells_r) <= SUM_W'(i_class_cfg[c].min_cells)) ||
+            (SUM_W'(hdrm_occ_r[c]) + SUM_W'(hold_cells_r) <= SUM_W'(i_class_cfg[c].hdrm_cells)) ||
+            (free_r >= free_t'(hold_cells_r));
+        for (int s = 0; s < NUM_SRC; s++) begin
+          hold_r[s][c] <= i_hold_all || (i_class_cfg[c].lossless && !room);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_xoff             = xoff_r;
+  assign o_xoff_ev          = xoff_ev_r;
+  assign o_hold             = hold_r;
+  assign o_occ.class_cells  = cls_occ_r;
+  assign o_occ.hdrm_cells   = hdrm_occ_r;
+  assign o_occ.shared_cells = shared_used_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  function automatic logic rel_underflow(input adm_charge_t charge, input cnt_t [NUM_CLASS-1:0] res,
+                                         input cnt_t [NUM_CLASS-1:0] shr,
+                                         input cnt_t [NUM_SRC-1:0][NUM_CLASS-1:0] hdrm);
+    case (charge.pool)
+      POOL_RESERVE:  return cnt_t'(charge.cells) > res[charge.cls];
+      POOL_HEADROOM: return cnt_t'(charge.cells) > hdrm[charge.src][charge.cls];
+      default:       return cnt_t'(charge.cells) > shr[charge.cls];
+    endcase
+  endfunction
+
+  logic [NUM_CLASS-1:0] occ_sum_ok;
+  logic [NUM_CLASS-1:0] hdrm_sum_ok;
+  always_comb begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      cnt_t hdrm_sum;
+      hdrm_sum = '0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        hdrm_sum = hdrm_sum + hdrm_src_r[s][c];
+      end
+      hdrm_sum_ok[c] = (hdrm_sum == hdrm_occ_r[c]);
+      occ_sum_ok[c]  = (cls_occ_r[c] == res_occ_r[c] + shr_occ_r[c] + hdrm_occ_r[c]);
+    end
+  end
+
+  ap_rel_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel |-> !rel_underflow(
+      rel_sel, res_occ_r, shr_occ_r, hdrm_src_r
+  ));
+  ap_rel_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel |-> (rel_sel.cells != '0));
+  ap_lossless_no_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec_valid && dec_lossless |-> o_dec_accept);
+  ap_free_tracks_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == free_t'($signed(
+      {2'b0, shared_cfg_r}
+  ) - $signed(
+      {2'b0, shared_used_r}
+  )));
+  ap_class_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &occ_sum_ok);
+  ap_hdrm_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &hdrm_sum_ok);
+  ap_rel_one_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rel_grant));
+  ap_xoff_lossless :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec_valid && !dec_lossless |-> !xoff_touch);
+`endif
+
+endmodule
