@@ -205,10 +205,13 @@ order:
 Once XOFF is set for source ``s`` and class ``c``, every packet of that pair
 is charged to the headroom. XOFF is released when the pair's headroom charge
 is zero and the class's shared occupancy is below its threshold by
-``XON_OFFSET[c]`` cells. The headroom needed per source and class is the
-staging of 8 beats plus 32 beats of XOFF reaction plus one packet of MTU size
-that starts inside that window, rounded up to cells: 11 cells plus
-``ceil(MTU/256)`` (47 cells at an MTU of 9,216).
+``XON_OFFSET[c]`` cells. After XOFF is set, a source can still deliver its 8
+staged beats, the 32 beats it may send before it reacts, and the beat merged
+in the deciding cycle. Each of these 41 beats can start a packet of one cell,
+and the last can start a packet of MTU size, so the headroom needed per source
+and class is ``41 + ceil(MTU/256)`` cells (77 cells at an MTU of 9,216).
+``HDRM_CELLS`` is the class total over the four sources, so a class that must
+never reach the fallback needs four times that (308 cells).
 
 A lossy ECN-capable packet that is admitted while the class occupancy (all
 pools) is at or above ``ECN_CELLS[c]`` is CE-marked: ``o_mac_tuser[3]`` is set
