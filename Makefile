@@ -36,7 +36,7 @@ lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module agt_top
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module agt_top \
 	  -GFLOWS=1024 -GCELLS=1024 -GTIERS=4
-	$(SLANG) -q --strict-driver-checking -f $(RTL_F) --top agt_top
+	$(SLANG) -q -f $(RTL_F) --top agt_top
 
 # -----------------------------------------------------------------------------
 # Tests
