@@ -1,4 +1,5 @@
 rtl/pkg/agt_pkg.sv
+rtl/csr/agt_csr_pkg.sv
 rtl/prim/agt_secded_pkg.sv
 rtl/prim/agt_ram_1p.sv
 rtl/prim/agt_ram_1r1w.sv
@@ -21,5 +22,12 @@ rtl/rank/agt_rank.sv
 rtl/pace/agt_pace.sv
 rtl/tiers/agt_tiers.sv
 rtl/pifo/agt_pifo.sv
+rtl/csr/agt_csr_cnt_bank.sv
+rtl/csr/agt_csr_stats.sv
+rtl/csr/agt_csr_flow_bytes.sv
+rtl/csr/agt_csr_cfg.sv
+rtl/csr/agt_csr_flush.sv
+rtl/csr/agt_csr_regs.sv
+rtl/csr/agt_csr_apb.sv
 rtl/csr/agt_csr.sv
 rtl/top/agt_top.sv

@@ -1,0 +1,303 @@
+=======
+agt_csr
+=======
+
+.. sectnum::
+
+Design
+======
+
+``agt_csr`` is the APB4 slave of the block. It holds the class table, tier
+weights and global registers in flops and drives them to the other units,
+fronts the three flow table copies over the configuration bus, runs the flush
+sequence, keeps every statistics counter, and drives the time base, the
+init-done and fatal flags and the interrupt. The register map is the one of
+the interface specification, Section "Registers". The unit is built from the
+modules below.
+
+====================== ==========================================================
+Module                 Function
+====================== ==========================================================
+``agt_csr``            time base, init done, fatal flag, interconnect
+``agt_csr_apb``        APB4 protocol, address decode, access sequencing, counter
+                       high-word latch, PACE_INTERVAL holding register
+``agt_csr_regs``       global registers, class table and its refusal check, tier
+                       weights, IRQ_STATUS, ECC_CORR_COUNT, STATUS.FLUSH_DONE
+``agt_csr_cfg``        configuration bus master, one operation at a time
+``agt_csr_flush``      four-step flush sequencer
+``agt_csr_stats``      class, source and error drop counters
+``agt_csr_cnt_bank``   bank of counters sharing one adder
+``agt_csr_flow_bytes`` per-flow byte counters in a 1R1W RAM
+``agt_csr_pkg``        register map constants and the decoded access type
+====================== ==========================================================
+
+APB access
+==========
+
+An access is captured in its first access-phase cycle, decoded in the second
+and executed in the third. A register or counter access ends with PREADY in
+the fourth cycle, which gives three wait states. A flow table access and a
+flow counter low-word read run further steps before the response, as listed
+below. PREADY is low in every cycle in which ``i_rst_n`` is low.
+
+The table below gives the cycle of PREADY, counted from the first
+access-phase cycle as cycle 1.
+
+============================== ===========================================================
+Access                         PREADY in cycle
+============================== ===========================================================
+global, class, tier, counters  4
+flow counter high word         4 once init is done
+PACE_INTERVAL write            4 once init is done
+FLOW_CFG read or write,        7 + the cycles from ``o_cfg_valid`` to the last
+PACE_INTERVAL read             ``i_cfg_ack``, plus any wait for the bus and for init
+flow counter low word          8, plus one cycle for each cycle with an ``out_stat``
+                               event while the read waits for the RAM read port,
+                               plus any wait for init
+any access ending in PSLVERR   4
+============================== ===========================================================
+
+Errors are decided before the wait for init, so an access that ends in
+PSLVERR never waits. A write that ends in PSLVERR changes nothing, and the
+read data of an error or of a write is zero.
+
+Access errors
+=============
+
+An access ends with PSLVERR in the cases below.
+
+==================================================== ================================
+Case                                                 Regions
+==================================================== ================================
+address not in the map, or PADDR[1:0] not zero       all
+write with PSTRB not all ones                        all
+write to a read-only word                            ID, STATUS, ECC_CORR_COUNT,
+                                                     FREE_CELLS, SHARED_USED, TIME,
+                                                     ERR_COUNT, OCC_CELLS, HDRM_USED,
+                                                     all counters
+tier at or above TIERS                               tier table
+flow at or above FLOWS                               flow table, flow counters,
+                                                     FLUSH_CTRL write
+FLOW_CFG write with TIER at or above TIERS           flow table
+CLASS_CFG write refused (Section 4.1)                class table
+FLUSH_CTRL write while STATUS.FLUSH_BUSY is set      FLUSH_CTRL
+==================================================== ================================
+
+A read of FLUSH_CTRL returns zero without an error. A write to FLOW_COUNT
+above FLOWS stores FLOWS.
+
+Tables
+======
+
+Class table
+-----------
+
+The class table is eight ``class_cfg_t`` entries in flops, driven on
+``o_class_cfg``. A write takes effect on the output in the cycle after the
+access is executed.
+
+A CLASS_CFG write is refused when its program is above 4 (whether the class is
+enabled or not), or when the written class is enabled and some other enabled
+class has the same priority and either a different program or a tag program
+(START_TAG or FINISH_TAG). The written class is not compared with its own old
+setting, and disabling a class is always accepted. Because every accepted
+write keeps the rule, the table always satisfies it.
+
+Tier weights
+------------
+
+``o_inv_weight`` has 256 entries indexed by ``{class, tier}``. Only tiers below
+TIERS are stored, in flops that reset to 1. The outputs for tiers at or above
+TIERS are the constant 1.
+
+Flow table
+==========
+
+The flow table copies sit in ``agt_admit`` (valid, class, flushing),
+``agt_rank`` (class, tier) and ``agt_pace`` (pace interval). ``agt_csr``
+reaches them over one configuration bus, described below.
+
+* ``o_cfg_valid`` is high for one cycle per operation. ``o_cfg`` holds the
+  operation from that cycle until the cycle after the last ack.
+* Each copy acks once with ``i_cfg_ack`` in the valid cycle or later. Acks may
+  come in any order and in different cycles. ``i_cfg_rdata`` is taken from
+  each copy in its ack cycle, and a read returns the OR of the three.
+* The operation is done in the cycle after the last ack. The next operation
+  starts no earlier than the cycle after that, so ``o_cfg_valid`` pulses are
+  at least three cycles apart.
+* No operation starts before ``o_init_done``.
+
+The operations come from two sources. A FLOW_CFG write sends ``CFG_WRITE``
+with the flow, VALID, CLASS, TIER, the held pace interval and ``flushing``
+zero. A FLOW_CFG or PACE_INTERVAL read sends ``CFG_READ`` and returns VALID,
+CLASS, TIER and FLUSHING, or the pace interval, from the OR of the copies. A
+PACE_INTERVAL write only loads the holding register, which resets to zero and
+keeps its value across FLOW_CFG writes. The flush sequencer sends
+``CFG_FLUSH_SET`` (``data.flushing`` one) and ``CFG_FLUSH_CLR`` (all data
+zero). When both sources wait for the bus in one cycle, the flush sequencer
+goes first.
+
+Flush
+=====
+
+A FLUSH_CTRL write that is accepted clears STATUS.FLUSH_DONE, sets
+STATUS.FLUSH_BUSY and runs the steps below.
+
+1. ``CFG_FLUSH_SET`` on the configuration bus, and wait for the three acks.
+2. ``o_flush_valid`` with the flow and mode until ``i_flush_ready``.
+3. Wait for the ``i_flush_done`` pulse.
+4. ``CFG_FLUSH_CLR`` on the configuration bus, and wait for the three acks.
+
+In the cycle after step 4 completes, STATUS.FLUSH_BUSY clears and
+STATUS.FLUSH_DONE and IRQ_STATUS.FLUSH_DONE are set. Flow table accesses
+during a flush use the bus between the two flush operations and complete
+normally. ``i_flush_done`` is expected only in step 3.
+
+Statistics
+==========
+
+Class, source and error counters
+--------------------------------
+
+Every statistics input is registered once, and each counter moves at the end
+of the next cycle. An APB read executed two cycles or more after an event
+includes it. The events are counted as below.
+
+=============================== ==================================================
+Event                           Counters
+=============================== ==================================================
+``in_stat`` IN_ENQUEUED         class and source PKTS_IN, BYTES_IN (+len); class
+                                CE_MARKS when ``ce`` is set
+``in_stat`` IN_DROP_CONG        class and source DROPS
+``in_stat`` IN_DROP_ERROR       source ERR_DROPS, ERR_COUNT[err] for err 1 to 9
+``out_stat`` with aborted clear class PKTS_OUT, BYTES_OUT (+len), flow bytes
+``i_xoff_ev[s][c]``             class ``c`` XOFF_EVENTS, +1 for every source
+``i_ecc_corr``                  ECC_CORR_COUNT, +1 for every unit, and
+                                IRQ_STATUS.ECC_CORR
+``i_ecc_fatal``                 ``o_fatal``, STATUS.FATAL, IRQ_STATUS.ECC_FATAL
+=============================== ==================================================
+
+The 48-bit counters and ERR_COUNT (32 bits) wrap. ECC_CORR_COUNT saturates at
+``0xFFFF_FFFF``. Each group of class or source counters that moves on one
+event shares one adder over its eight or four entries. XOFF_EVENTS has one
+adder per class because several sources can assert in one cycle.
+
+A low-word read returns bits 31:0 and loads bits 47:32 of the same counter,
+sampled in the same cycle, into one latch shared by all counters, flow
+counters included. Every high-word read returns the latch.
+
+Flow byte counters
+------------------
+
+The bytes sent by each flow are kept in a ``FLOWS`` x 48 ``agt_ram_1r1w``. An
+``out_stat`` event with ``aborted`` clear is read, added and written back in a
+three-stage pipeline (A read, B add, C write). Stage B takes the sum of stage
+C, or of the write made in the cycle before (stage D), when the flow matches,
+so back-to-back events of one flow are all counted. Events may come every
+cycle. A low-word APB read travels the same stages with nothing added and no
+write, so it returns the count including every event that entered stage A
+before it.
+
+The table below gives the use of each RAM port per cycle.
+
+=========== ==================================== =====================================
+Port        User                                 Cycle
+=========== ==================================== =====================================
+write       clear sweep                          every cycle for FLOWS cycles after
+                                                 reset, address 0 upwards
+write       event write-back (stage C)           two cycles after the event's read
+read        event (stage A)                      the cycle after ``i_out_stat_valid``
+read        APB low-word read (stage A)          a cycle with no event in stage A,
+                                                 after the sweep
+=========== ==================================== =====================================
+
+No scrubber, flush or configuration operation uses this RAM. Events during
+the sweep are not counted, and none can occur because traffic waits for init.
+Both ports are held off while ``i_rst_n`` is low.
+
+Time base, init and fatal state
+===============================
+
+``o_now`` is zero in the first cycle after reset and counts every cycle,
+wrapping at 2^32. ``o_init_done`` is the AND of the six ``i_init_done`` inputs
+and the end of the flow counter sweep, registered, so it rises at the
+earliest ``FLOWS`` + 1 cycles after reset. ``o_fatal`` is set in the cycle
+after any ``i_ecc_fatal`` pulse and held until reset. ``o_irq`` is
+``|(IRQ_STATUS & IRQ_ENABLE)`` from flops, gated low while ``i_rst_n`` is low.
+
+Requests that meet
+==================
+
+The outcome where two requests meet on one resource or register is given
+below.
+
+========================================================= ====================================
+Case                                                      Outcome
+========================================================= ====================================
+flow counter event and APB read in one cycle              event takes the read port, the read
+                                                          waits
+APB read or event read of a flow whose write-back is      forwarded from stage C or D, so the
+pending or happens in the same cycle                      newest sum is used
+two events of one flow in consecutive cycles              both counted, by forwarding
+IRQ_STATUS W1C and a new event of the same bit            bit stays set
+FLUSH_CTRL write and completion of a flush                cannot meet, a write while busy
+                                                          ends in PSLVERR
+flush operation and APB operation both waiting for bus    flush operation first
+counter event and a read of that counter in one cycle     read returns the value before the
+                                                          event
+CLASS_CFG, tier, shaper or pool write and traffic         new value on the outputs from the
+                                                          cycle after execution
+========================================================= ====================================
+
+Verification
+============
+
+The unit testbench ``dv/unit/csr/tb_csr.sv`` runs the unit at FLOWS 3000,
+CELLS 2048 and TIERS 20, so that the flow and tier range checks fall inside
+the address space. It has an APB master that checks every access for at least
+one wait state, three configuration bus responders that ack after random
+delays of 0 to 5 cycles and keep their own fields, a flow queue responder for
+the flush port, and a register map model written from the interface
+specification. Every access is compared with the model for PSLVERR and read
+data, and the table outputs are compared with the model between accesses.
+
+The test runs the cases below in order.
+
+============================== =================================================================
+Case                           Checks
+============================== =================================================================
+reset                          PREADY and ``o_irq`` low in reset, an ID read in the first
+                               cycle after reset, reset values of every register and counter
+init                           a flow table read waits until ``o_init_done``, which rises only
+                               after every unit input and the sweep
+read and write                 every writable register with random data, FLOW_COUNT limit,
+                               table outputs
+errors                         read-only writes, map holes, unaligned addresses, bad strobes,
+                               tier and flow ranges, FLOW_CFG tier range (no bus operation
+                               issued), FLUSH_CTRL flow range, 300 random addresses
+class rule                     tag classes on one priority, different programs on one
+                               priority, programs above 4, several ARRIVAL classes on one
+                               priority accepted, 300 random CLASS_CFG writes
+flow table                     170 random FLOW_CFG and PACE_INTERVAL writes with read-back,
+                               each copy's stored entry, the holding register kept across
+                               FLOW_CFG writes
+flush                          four flushes: bus order, STATUS.FLUSH_BUSY, a second
+                               FLUSH_CTRL refused, FLUSHING read back during the flush, flow
+                               table accesses during the flush, STATUS and IRQ_STATUS
+                               FLUSH_DONE, ``o_irq``, W1C
+counters                       random ``in_stat``, ``out_stat``, XOFF and ECC events with
+                               several pulses per cycle, flow counter reads under traffic
+                               bounded by the model, exact reads of every counter afterwards
+latch                          270,000 maximum-length events to one class and one flow, then
+                               low-word reads followed by other counters' high words
+fatal                          ``o_fatal`` set and held, STATUS.FATAL, IRQ_STATUS.ECC_FATAL,
+                               ``o_irq``
+reset in operation             reset during a flush with stats running and a flow access
+                               waiting, first-cycle access, flow counter read waits for init
+                               and reads zero
+============================== =================================================================
+
+Each of the four seeds in ``dv/unit/csr/seeds`` passes with about 9,800
+checks. Injected faults in the forwarding path, the class rule, the
+high-word latch, the ack collection and the ECC pulse count were each caught
+by the test or by the unit's assertions.

@@ -1,0 +1,1529 @@
+// =============================================================================
+// tb_csr.sv : agt_csr register map, tables, flush and counters
+// =============================================================================
+
+module tb_csr;
+
+  import agt_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes and limits
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FLOWS = 3000;
+  localparam int unsigned CELLS = 2048;
+  localparam int unsigned TIERS = 20;
+  localparam int unsigned WATCHDOG = 3_000_000;
+  localparam int unsigned BIG_EVENTS = 270_000;
+  localparam int unsigned MAX_LEN = 16383;
+
+  localparam logic [31:0] ID_VALUE = 32'h4147_5401;
+
+  // Register addresses, from the register map
+  localparam logic [19:0] A_ID = 20'h00000;
+  localparam logic [19:0] A_STATUS = 20'h00004;
+  localparam logic [19:0] A_IRQ_STATUS = 20'h00008;
+  localparam logic [19:0] A_IRQ_ENABLE = 20'h0000C;
+  localparam logic [19:0] A_FLOW_COUNT = 20'h00010;
+  localparam logic [19:0] A_MTU = 20'h00014;
+  localparam logic [19:0] A_SHARED_CELLS = 20'h00018;
+  localparam logic [19:0] A_PORT_RATE = 20'h0001C;
+  localparam logic [19:0] A_PORT_BURST = 20'h00020;
+  localparam logic [19:0] A_FLUSH_CTRL = 20'h00024;
+  localparam logic [19:0] A_ECC_CORR = 20'h00028;
+  localparam logic [19:0] A_FREE_CELLS = 20'h0002C;
+  localparam logic [19:0] A_SHARED_USED = 20'h00030;
+  localparam logic [19:0] A_TIME = 20'h00034;
+  localparam logic [19:0] A_ERR_BASE = 20'h00040;
+  localparam logic [19:0] A_CLASS = 20'h01000;
+  localparam logic [19:0] A_CLASS_CNT = 20'h02000;
+  localparam logic [19:0] A_SRC_CNT = 20'h03000;
+  localparam logic [19:0] A_TIER = 20'h04000;
+  localparam logic [19:0] A_FLOW = 20'h40000;
+  localparam logic [19:0] A_FLOW_CNT = 20'h80000;
+
+  // Class counters in register order
+  localparam int CC_PKTS_IN = 0;
+  localparam int CC_BYTES_IN = 1;
+  localparam int CC_PKTS_OUT = 2;
+  localparam int CC_BYTES_OUT = 3;
+  localparam int CC_DROPS = 4;
+  localparam int CC_CE = 5;
+  localparam int CC_XOFF = 6;
+  localparam int SC_PKTS_IN = 0;
+  localparam int SC_BYTES_IN = 1;
+  localparam int SC_DROPS = 2;
+  localparam int SC_ERR_DROPS = 3;
+
+  // Class block word masks (words 1 to 9) and reset values
+  localparam logic [31:0] CLASS_MASK[10] = '{
+      32'h0000_0FFF,
+      32'h0000_3FFF,
+      32'h0000_3FFF,
+      32'h0000_3FFF,
+      32'h0000_3FFF,
+      32'hFFFF_FFFF,
+      32'h000F_FFFF,
+      32'h000F_FFFF,
+      32'h000F_FFFF,
+      32'h000F_FFFF
+  };
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic                                       rst_n = 1'b0;
+  logic                                       psel;
+  logic                                       penable;
+  logic                                       pwrite;
+  logic       [APB_ADDR_W-1:0]                paddr;
+  logic       [APB_DATA_W-1:0]                pwdata;
+  logic       [           3:0]                pstrb;
+  logic       [           2:0]                pprot;
+  logic                                       pready;
+  logic       [APB_DATA_W-1:0]                prdata;
+  logic                                       pslverr;
+  logic                                       irq;
+  logic       [    TIME_W-1:0]                now;
+  logic       [  NUM_INIT-1:0]                unit_init;
+  logic                                       init_done;
+  logic                                       fatal;
+  class_cfg_t [ NUM_CLASS-1:0]                class_cfg;
+  logic       [ MAX_LISTS-1:0][ WEIGHT_W-1:0] inv_weight;
+  logic       [     LEN_W-1:0]                mtu;
+  logic       [      FLOW_W:0]                flow_count;
+  logic       [CELL_CNT_W-1:0]                shared_cells;
+  port_cfg_t                                  port_cfg;
+  logic                                       cfg_valid;
+  cfg_req_t                                   cfg;
+  logic       [   NUM_CFG-1:0]                cfg_ack;
+  flow_cfg_t  [   NUM_CFG-1:0]                cfg_rdata;
+  logic                                       flush_valid;
+  flush_req_t                                 flush;
+  logic                                       flush_ready;
+  logic                                       flush_done;
+  logic                                       in_valid;
+  in_stat_t                                   in_stat;
+  logic                                       out_valid;
+  out_stat_t                                  out_stat;
+  logic       [   NUM_SRC-1:0][NUM_CLASS-1:0] xoff_ev;
+  adm_occ_t                                   occ;
+  logic       [CELL_CNT_W-1:0]                free_count;
+  logic       [   NUM_ECC-1:0]                ecc_corr;
+  logic       [   NUM_ECC-1:0]                ecc_fatal;
+
+  agt_csr #(
+      .FLOWS(FLOWS),
+      .CELLS(CELLS),
+      .TIERS(TIERS)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_apb_psel      (psel),
+      .i_apb_penable   (penable),
+      .i_apb_pwrite    (pwrite),
+      .i_apb_paddr     (paddr),
+      .i_apb_pwdata    (pwdata),
+      .i_apb_pstrb     (pstrb),
+      .i_apb_pprot     (pprot),
+      .o_apb_pready    (pready),
+      .o_apb_prdata    (prdata),
+      .o_apb_pslverr   (pslverr),
+      .o_irq           (irq),
+      .o_now           (now),
+      .i_init_done     (unit_init),
+      .o_init_done     (init_done),
+      .o_fatal         (fatal),
+      .o_class_cfg     (class_cfg),
+      .o_inv_weight    (inv_weight),
+      .o_mtu           (mtu),
+      .o_flow_count    (flow_count),
+      .o_shared_cells  (shared_cells),
+      .o_port_cfg      (port_cfg),
+      .o_cfg_valid     (cfg_valid),
+      .o_cfg           (cfg),
+      .i_cfg_ack       (cfg_ack),
+      .i_cfg_rdata     (cfg_rdata),
+      .o_flush_valid   (flush_valid),
+      .o_flush         (flush),
+      .i_flush_ready   (flush_ready),
+      .i_flush_done    (flush_done),
+      .i_in_stat_valid (in_valid),
+      .i_in_stat       (in_stat),
+      .i_out_stat_valid(out_valid),
+      .i_out_stat      (out_stat),
+      .i_xoff_ev       (xoff_ev),
+      .i_occ           (occ),
+      .i_free_count    (free_count),
+      .i_ecc_corr      (ecc_corr),
+      .i_ecc_fatal     (ecc_fatal)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Random source and failure
+  // ---------------------------------------------------------------------------
+  int unsigned seed;
+  int unsigned checks;
+
+  function automatic int unsigned rnd(input int unsigned n);
+    return (n == 0) ? 0 : ($urandom % n);
+  endfunction
+
+  function automatic void fail(input string msg);
+    $display("FAIL: %s (time %0t)", msg, $time);
+    $fatal(1, "tb_csr mismatch");
+  endfunction
+
+  function automatic void check32(input string what, input logic [31:0] got,
+                                  input logic [31:0] exp);
+    checks++;
+    if (got !== exp) begin
+      fail($sformatf("%s: got %08h expected %08h", what, got, exp));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model state
+  // ---------------------------------------------------------------------------
+  logic            [ 2:0] m_irq_en;
+  logic            [ 2:0] m_irq_status;
+  logic            [14:0] m_flow_count;
+  logic            [13:0] m_mtu;
+  logic            [13:0] m_shared;
+  logic            [19:0] m_port_rate;
+  logic            [19:0] m_port_burst;
+  logic            [31:0] m_class       [NUM_CLASS] [       10];
+  logic            [15:0] m_weight      [NUM_CLASS] [MAX_TIERS];
+  logic            [23:0] m_pace_hold;
+  bit                     m_flow_valid  [    FLOWS];
+  logic            [ 2:0] m_flow_cls    [    FLOWS];
+  logic            [ 4:0] m_flow_tier   [    FLOWS];
+  logic            [23:0] m_flow_pace   [    FLOWS];
+  longint unsigned        m_cc          [NUM_CLASS] [        7];
+  longint unsigned        m_sc          [  NUM_SRC] [        4];
+  longint unsigned        m_fb          [    FLOWS];
+  int unsigned            m_err         [  NUM_ERR];
+  longint unsigned        m_ecc;
+  bit                     m_fatal;
+  bit                     m_init;
+  bit                     m_flush_busy;
+  bit                     m_flush_done;
+  logic            [15:0] m_latch;
+  int unsigned            cfg_ops;
+
+  // Flow table copies: each keeps its own fields
+  bit                     resp_valid    [    FLOWS];
+  logic            [ 2:0] resp_admit_cls[    FLOWS];
+  bit                     resp_flushing [    FLOWS];
+  logic            [ 2:0] resp_rank_cls [    FLOWS];
+  logic            [ 4:0] resp_rank_tier[    FLOWS];
+  logic            [23:0] resp_pace     [    FLOWS];
+
+  task automatic model_reset();
+    m_irq_en     = '0;
+    m_irq_status = '0;
+    m_flow_count = 15'(FLOWS);
+    m_mtu        = 14'd9216;
+    m_shared     = 14'(CELLS);
+    m_port_rate  = '0;
+    m_port_burst = '0;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int w = 0; w < 10; w++) begin
+        m_class[c][w] = (w == 3) ? 32'h3FFF : 32'h0;
+      end
+      for (int t = 0; t < MAX_TIERS; t++) begin
+        m_weight[c][t] = 16'd1;
+      end
+      for (int k = 0; k < 7; k++) begin
+        m_cc[c][k] = 0;
+      end
+    end
+    for (int s = 0; s < NUM_SRC; s++) begin
+      for (int k = 0; k < 4; k++) begin
+        m_sc[s][k] = 0;
+      end
+    end
+    for (int f = 0; f < FLOWS; f++) begin
+      m_flow_valid[f] = 1'b0;
+      m_flow_cls[f]   = '0;
+      m_flow_tier[f]  = '0;
+      m_flow_pace[f]  = '0;
+      m_fb[f]         = 0;
+    end
+    for (int e = 0; e < NUM_ERR; e++) begin
+      m_err[e] = 0;
+    end
+    m_pace_hold  = '0;
+    m_ecc        = 0;
+    m_fatal      = 1'b0;
+    m_init       = 1'b0;
+    m_flush_busy = 1'b0;
+    m_flush_done = 1'b0;
+    m_latch      = '0;
+  endtask
+
+  // A class configuration is accepted when no two enabled classes share a
+  // priority with different programs or with a tag program, and the program
+  // is at most 4.
+  function automatic bit class_cfg_ok(input int cls, input logic [31:0] wd);
+    logic [31:0] cfgs[NUM_CLASS];
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      cfgs[c] = m_class[c][0];
+    end
+    cfgs[cls] = wd & CLASS_MASK[0];
+    if (wd[7:5] > 3'd4) begin
+      return 1'b0;
+    end
+    for (int a = 0; a < NUM_CLASS; a++) begin
+      for (int b = a + 1; b < NUM_CLASS; b++) begin
+        if (cfgs[a][0] && cfgs[b][0] && cfgs[a][3:1] == cfgs[b][3:1]) begin
+          if (cfgs[a][7:5] != cfgs[b][7:5]) begin
+            return 1'b0;
+          end
+          if (cfgs[a][7:5] <= 3'd1) begin
+            return 1'b0;
+          end
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Expected outcome of one access and its effect on the model. chk is clear
+  // for values the caller checks another way (TIME).
+  function automatic void model_access(input bit wr, input logic [19:0] a, input logic [31:0] wd,
+                                       input logic [3:0] strb, output bit err, output bit chk,
+                                       output logic [31:0] rd);
+    int unsigned word;
+    int unsigned idx;
+    err = 1'b0;
+    chk = 1'b1;
+    rd  = '0;
+    if (a[1:0] != 0 || (wr && strb != 4'hF)) begin
+      err = 1'b1;
+      return;
+    end
+    if (a < 20'h00100) begin
+      word = a[7:2];
+      case (word)
+        0: begin
+          err = wr;
+          rd  = ID_VALUE;
+        end
+        1: begin
+          err   = wr;
+          rd[0] = m_init;
+          rd[1] = m_fatal;
+          rd[2] = m_flush_busy;
+          rd[3] = m_flush_done;
+        end
+        2: begin
+          rd = 32'(m_irq_status);
+          if (wr) begin
+            m_irq_status = m_irq_status & ~wd[2:0];
+          end
+        end
+        3: begin
+          rd = 32'(m_irq_en);
+          if (wr) begin
+            m_irq_en = wd[2:0];
+          end
+        end
+        4: begin
+          rd = 32'(m_flow_count);
+          if (wr) begin
+            m_flow_count = (32'(wd[14:0]) > FLOWS) ? 15'(FLOWS) : wd[14:0];
+          end
+        end
+        5: begin
+          rd = 32'(m_mtu);
+          if (wr) begin
+            m_mtu = wd[13:0];
+          end
+        end
+        6: begin
+          rd = 32'(m_shared);
+          if (wr) begin
+            m_shared = wd[13:0];
+          end
+        end
+        7: begin
+          rd = 32'(m_port_rate);
+          if (wr) begin
+            m_port_rate = wd[19:0];
+          end
+        end
+        8: begin
+          rd = 32'(m_port_burst);
+          if (wr) begin
+            m_port_burst = wd[19:0];
+          end
+        end
+        9: begin
+          rd = '0;
+          if (wr) begin
+            if (32'(wd[13:0]) >= FLOWS || m_flush_busy) begin
+              err = 1'b1;
+            end else begin
+              m_flush_busy = 1'b1;
+              m_flush_done = 1'b0;
+            end
+          end
+        end
+        10: begin
+          err = wr;
+          rd  = (m_ecc > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(m_ecc);
+        end
+        11: begin
+          err = wr;
+          rd  = 32'(free_count);
+        end
+        12: begin
+          err = wr;
+          rd  = 32'(occ.shared_cells);
+        end
+        13: begin
+          err = wr;
+          chk = 1'b0;
+        end
+        default: begin
+          if (word >= 17 && word <= 25) begin
+            err = wr;
+            rd  = m_err[word-16];
+          end else begin
+            err = 1'b1;
+          end
+        end
+      endcase
+    end else if (a >= A_CLASS && a < A_CLASS + 20'h200) begin
+      idx  = a[8:6];
+      word = a[5:2];
+      if (word >= 12) begin
+        err = 1'b1;
+      end else if (word >= 10) begin
+        err = wr;
+        rd  = (word == 10) ? 32'(occ.class_cells[idx]) : 32'(occ.hdrm_cells[idx]);
+      end else begin
+        rd = m_class[idx][word];
+        if (wr) begin
+          if (word == 0 && !class_cfg_ok(idx, wd)) begin
+            err = 1'b1;
+          end else begin
+            m_class[idx][word] = wd & CLASS_MASK[word];
+          end
+        end
+      end
+    end else if (a >= A_CLASS_CNT && a < A_CLASS_CNT + 20'h200) begin
+      idx  = a[8:6];
+      word = a[5:2];
+      if (wr || word >= 14) begin
+        err = 1'b1;
+      end else if (word[0]) begin
+        rd = 32'(m_latch);
+      end else begin
+        rd      = m_cc[idx][word/2][31:0];
+        m_latch = m_cc[idx][word/2][47:32];
+      end
+    end else if (a >= A_SRC_CNT && a < A_SRC_CNT + 20'h100) begin
+      idx  = a[7:6];
+      word = a[5:2];
+      if (wr || word >= 8) begin
+        err = 1'b1;
+      end else if (word[0]) begin
+        rd = 32'(m_latch);
+      end else begin
+        rd      = m_sc[idx][word/2][31:0];
+        m_latch = m_sc[idx][word/2][47:32];
+      end
+    end else if (a >= A_TIER && a < A_TIER + 20'h400) begin
+      idx  = a[9:7];
+      word = a[6:2];
+      if (word >= TIERS) begin
+        err = 1'b1;
+      end else begin
+        rd = 32'(m_weight[idx][word]);
+        if (wr) begin
+          m_weight[idx][word] = wd[15:0];
+        end
+      end
+    end else if (a >= A_FLOW && a < A_FLOW + 20'h20000) begin
+      idx = a[16:3];
+      if (idx >= FLOWS) begin
+        err = 1'b1;
+      end else if (a[2]) begin
+        rd = 32'(m_flow_pace[idx]);
+        if (wr) begin
+          m_pace_hold = wd[23:0];
+        end
+      end else begin
+        rd[0]   = m_flow_valid[idx];
+        rd[3:1] = m_flow_cls[idx];
+        rd[8:4] = m_flow_tier[idx];
+        rd[9]   = resp_flushing[idx];
+        if (wr) begin
+          if (32'(wd[8:4]) >= TIERS) begin
+            err = 1'b1;
+          end else begin
+            m_flow_valid[idx] = wd[0];
+            m_flow_cls[idx]   = wd[3:1];
+            m_flow_tier[idx]  = wd[8:4];
+            m_flow_pace[idx]  = m_pace_hold;
+          end
+        end
+      end
+    end else if (a >= A_FLOW_CNT && a < A_FLOW_CNT + 20'h20000) begin
+      idx = a[16:3];
+      if (wr || idx >= FLOWS) begin
+        err = 1'b1;
+      end else if (a[2]) begin
+        rd = 32'(m_latch);
+      end else begin
+        rd      = m_fb[idx][31:0];
+        m_latch = m_fb[idx][47:32];
+      end
+    end else begin
+      err = 1'b1;
+    end
+    if (err || wr) begin
+      rd = '0;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // APB master
+  // ---------------------------------------------------------------------------
+  int unsigned cycle;
+  int unsigned reset_cycle;
+  bit          apb_aborted;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // Runs from a falling edge. Returns with the bus idle after the transfer,
+  // or at once with apb_aborted set if reset is asserted during it.
+  task automatic apb(input bit wr, input logic [19:0] a, input logic [31:0] wd,
+                     input logic [3:0] strb, output logic [31:0] rd, output bit err,
+                     output int unsigned waits);
+    apb_aborted = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = wr;
+    paddr   = a;
+    pwdata  = wr ? wd : 32'($urandom);
+    pstrb   = wr ? strb : 4'h0;
+    pprot   = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    #1;
+    while (!pready) begin
+      if (!rst_n) begin
+        apb_aborted = 1'b1;
+        break;
+      end
+      waits++;
+      @(negedge clk);
+      #1;
+    end
+    rd  = prdata;
+    err = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    if (!apb_aborted && waits == 0) begin
+      fail($sformatf("access to %05h without a wait state", a));
+    end
+  endtask
+
+  // Access checked against the model
+  task automatic access (input bit wr, input logic [19:0] a, input logic [31:0] wd,
+                         input logic [3:0] strb = 4'hF);
+    bit                 exp_err;
+    bit                 chk;
+    logic        [31:0] exp_rd;
+    logic        [31:0] rd;
+    bit                 err;
+    int unsigned        waits;
+    model_access(wr, a, wd, strb, exp_err, chk, exp_rd);
+    apb(wr, a, wd, strb, rd, err, waits);
+    checks++;
+    if (err !== exp_err) begin
+      fail($sformatf(
+           "%s %05h data %08h strb %h: PSLVERR %0d expected %0d",
+           wr ? "write" : "read",
+           a,
+           wd,
+           strb,
+           err,
+           exp_err
+           ));
+    end
+    if (!wr && chk) begin
+      check32($sformatf("read %05h", a), rd, exp_rd);
+    end
+  endtask
+
+  task automatic write(input logic [19:0] a, input logic [31:0] wd);
+    access (1'b1, a, wd);
+  endtask
+
+  task automatic read(input logic [19:0] a);
+    access (1'b0, a, '0);
+  endtask
+
+  task automatic idle(input int unsigned n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Flow table copies
+  // ---------------------------------------------------------------------------
+  // Each copy acks after its own random delay.
+  bit                 op_pending;
+  cfg_req_t           op_req;
+  int                 ack_wait     [NUM_CFG];
+  bit                 acked        [NUM_CFG];
+
+  // Flush sequence seen on the bus: 0 idle, 1 flag set, 2 handed to the flow
+  // queue, 3 done given
+  int                 fl_phase;
+  logic        [13:0] fl_flow;
+  int                 fl_done_wait;
+  bit                 fl_release;
+  int unsigned        flushes_done;
+
+  function automatic flow_cfg_t copy_rdata(input int u, input int f);
+    flow_cfg_t d;
+    d = '0;
+    case (u)
+      CFG_ADMIT: begin
+        d.valid    = resp_valid[f];
+        d.cls      = resp_admit_cls[f];
+        d.flushing = resp_flushing[f];
+      end
+      CFG_RANK: begin
+        d.cls  = resp_rank_cls[f];
+        d.tier = resp_rank_tier[f];
+      end
+      default: begin
+        d.pace_interval = resp_pace[f];
+      end
+    endcase
+    return d;
+  endfunction
+
+  task automatic copy_apply(input int u, input cfg_req_t r);
+    int f;
+    f = int'(r.flow);
+    case (r.op)
+      CFG_WRITE: begin
+        if (r.data.flushing) begin
+          fail("CFG_WRITE with flushing set");
+        end
+        case (u)
+          CFG_ADMIT: begin
+            resp_valid[f]     = r.data.valid;
+            resp_admit_cls[f] = r.data.cls;
+          end
+          CFG_RANK: begin
+            resp_rank_cls[f]  = r.data.cls;
+            resp_rank_tier[f] = r.data.tier;
+          end
+          default: begin
+            resp_pace[f] = r.data.pace_interval;
+          end
+        endcase
+      end
+      CFG_FLUSH_SET: begin
+        if (u == CFG_ADMIT) begin
+          resp_flushing[f] = 1'b1;
+        end
+      end
+      CFG_FLUSH_CLR: begin
+        if (u == CFG_ADMIT) begin
+          resp_flushing[f] = 1'b0;
+        end
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    cfg_ack = '0;
+    for (int u = 0; u < NUM_CFG; u++) begin
+      cfg_rdata[u] = flow_cfg_t'($bits(flow_cfg_t)'({$urandom, $urandom}));
+    end
+    flush_ready = 1'b0;
+    flush_done  = 1'b0;
+    if (!rst_n) begin
+      op_pending = 1'b0;
+      fl_phase   = 0;
+      for (int f = 0; f < FLOWS; f++) begin
+        resp_valid[f]     = 1'b0;
+        resp_admit_cls[f] = '0;
+        resp_flushing[f]  = 1'b0;
+        resp_rank_cls[f]  = '0;
+        resp_rank_tier[f] = '0;
+        resp_pace[f]      = '0;
+      end
+    end else begin
+      // Configuration bus
+      if (cfg_valid) begin
+        if (op_pending) begin
+          fail("configuration operation started before the last one was acked");
+        end
+        if (!init_done) begin
+          fail("configuration operation before init done");
+        end
+        if (32'(cfg.flow) >= FLOWS) begin
+          fail("configuration operation on a flow out of range");
+        end
+        op_pending = 1'b1;
+        op_req     = cfg;
+        cfg_ops++;
+        for (int u = 0; u < NUM_CFG; u++) begin
+          ack_wait[u] = rnd(6);
+          acked[u]    = 1'b0;
+        end
+        if (cfg.op == CFG_FLUSH_SET) begin
+          if (fl_phase != 0 || !m_flush_busy) begin
+            fail("CFG_FLUSH_SET outside a flush");
+          end
+          fl_flow = cfg.flow;
+        end
+        if (cfg.op == CFG_FLUSH_CLR && (fl_phase != 3 || cfg.flow != fl_flow)) begin
+          fail("CFG_FLUSH_CLR before the flow queue finished");
+        end
+      end else if (op_pending && cfg != op_req) begin
+        fail("configuration request changed while pending");
+      end
+      if (op_pending) begin
+        for (int u = 0; u < NUM_CFG; u++) begin
+          if (!acked[u]) begin
+            if (ack_wait[u] == 0) begin
+              copy_apply(u, op_req);
+              cfg_ack[u]   = 1'b1;
+              cfg_rdata[u] = (op_req.op == CFG_READ) ? copy_rdata(u, int'(op_req.flow)) : '0;
+              acked[u]     = 1'b1;
+            end else begin
+              ack_wait[u]--;
+            end
+          end
+        end
+        if (acked[0] && acked[1] && acked[2]) begin
+          op_pending = 1'b0;
+          if (op_req.op == CFG_FLUSH_SET) begin
+            fl_phase = 1;
+          end else if (op_req.op == CFG_FLUSH_CLR) begin
+            fl_phase = 0;
+            flushes_done++;
+          end
+        end
+      end
+
+      // Flow queue flush port
+      if (flush_valid) begin
+        if (fl_phase != 1) begin
+          fail("flush request before the flushing flag was set");
+        end
+        if (flush.flow != fl_flow) begin
+          fail("flush request for another flow");
+        end
+        if (rnd(3) == 0) begin
+          flush_ready  = 1'b1;
+          fl_phase     = 2;
+          fl_done_wait = 1 + rnd(20);
+        end
+      end else if (fl_phase == 2 && fl_release) begin
+        if (fl_done_wait == 0) begin
+          flush_done = 1'b1;
+          fl_phase   = 3;
+        end else begin
+          fl_done_wait--;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Statistics and error sources
+  // ---------------------------------------------------------------------------
+  int unsigned stat_mode;
+  int unsigned big_flow;
+  bit          fatal_req;
+
+  always @(negedge clk) begin
+    in_valid  = 1'b0;
+    in_stat   = in_stat_t'($bits(in_stat_t)'($urandom));
+    out_valid = 1'b0;
+    out_stat  = out_stat_t'($urandom);
+    xoff_ev   = '0;
+    ecc_corr  = '0;
+    ecc_fatal = '0;
+    if (rst_n && fatal_req) begin
+      ecc_fatal = 4'(1 << rnd(NUM_ECC));
+      m_fatal = 1'b1;
+      m_irq_status[1] = 1'b1;
+      fatal_req = 1'b0;
+    end
+    if (rst_n && stat_mode == 1) begin
+      // Random events
+      if (rnd(4) != 0) begin
+        int c;
+        int s;
+        int unsigned len;
+        in_valid        = 1'b1;
+        in_stat.outcome = in_outcome_e'(rnd(3));
+        in_stat.cls     = 3'(rnd(NUM_CLASS));
+        in_stat.src     = 2'(rnd(NUM_SRC));
+        in_stat.len     = 14'(1 + rnd(MAX_LEN));
+        in_stat.ce      = 1'(rnd(2));
+        in_stat.err     = (in_stat.outcome == IN_DROP_ERROR) ? err_e'(1 + rnd(9)) : ERR_NONE;
+        c               = int'(in_stat.cls);
+        s               = int'(in_stat.src);
+        len             = in_stat.len;
+        case (in_stat.outcome)
+          IN_ENQUEUED: begin
+            m_cc[c][CC_PKTS_IN]++;
+            m_cc[c][CC_BYTES_IN] += len;
+            m_sc[s][SC_PKTS_IN]++;
+            m_sc[s][SC_BYTES_IN] += len;
+            if (in_stat.ce) begin
+              m_cc[c][CC_CE]++;
+            end
+          end
+          IN_DROP_CONG: begin
+            m_cc[c][CC_DROPS]++;
+            m_sc[s][SC_DROPS]++;
+          end
+          default: begin
+            m_sc[s][SC_ERR_DROPS]++;
+            m_err[int'(in_stat.err)]++;
+          end
+        endcase
+      end
+      if (rnd(10) != 0) begin
+        int unsigned pick;
+        out_valid = 1'b1;
+        pick = rnd(4);
+        out_stat.flow    = (pick == 0) ? 14'(7) : (pick == 1) ? 14'(8) :
+                           (pick == 2) ? 14'(FLOWS - 1) : 14'(rnd(FLOWS));
+        out_stat.cls = 3'(rnd(NUM_CLASS));
+        out_stat.len = 14'(1 + rnd(MAX_LEN));
+        out_stat.aborted = (rnd(8) == 0);
+        if (!out_stat.aborted) begin
+          m_cc[out_stat.cls][CC_PKTS_OUT]++;
+          m_cc[out_stat.cls][CC_BYTES_OUT] += out_stat.len;
+          m_fb[out_stat.flow] += out_stat.len;
+        end
+      end
+      if (rnd(3) == 0) begin
+        xoff_ev = $urandom;
+        for (int s = 0; s < NUM_SRC; s++) begin
+          for (int c = 0; c < NUM_CLASS; c++) begin
+            m_cc[c][CC_XOFF] += xoff_ev[s][c];
+          end
+        end
+      end
+      if (rnd(5) == 0) begin
+        ecc_corr = 4'($urandom);
+        m_ecc += $countones(ecc_corr);
+        if (ecc_corr != 0) begin
+          m_irq_status[0] = 1'b1;
+        end
+      end
+    end else if (rst_n && stat_mode == 2) begin
+      // Largest packets, one per cycle, to one class and one flow
+      in_valid        = 1'b1;
+      in_stat.outcome = IN_ENQUEUED;
+      in_stat.err     = ERR_NONE;
+      in_stat.cls     = 3'd0;
+      in_stat.src     = 2'd1;
+      in_stat.len     = 14'(MAX_LEN);
+      in_stat.ce      = 1'b0;
+      m_cc[0][CC_PKTS_IN]++;
+      m_cc[0][CC_BYTES_IN] += MAX_LEN;
+      m_sc[1][SC_PKTS_IN]++;
+      m_sc[1][SC_BYTES_IN] += MAX_LEN;
+      out_valid        = 1'b1;
+      out_stat.flow    = 14'(big_flow);
+      out_stat.cls     = 3'd2;
+      out_stat.len     = 14'(MAX_LEN);
+      out_stat.aborted = 1'b0;
+      m_cc[2][CC_PKTS_OUT]++;
+      m_cc[2][CC_BYTES_OUT] += MAX_LEN;
+      m_fb[big_flow] += MAX_LEN;
+    end
+  end
+
+  task automatic quiesce();
+    stat_mode = 0;
+    idle(8);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Continuous checks
+  // ---------------------------------------------------------------------------
+  int unsigned                since_reset;
+  int unsigned                init_all_since;
+  int unsigned                now_exp;
+  logic        [NUM_INIT-1:0] unit_init_q;
+  logic                       rst_seen = 1'b0;
+
+  always @(posedge clk) begin
+    rst_seen <= rst_n;
+  end
+
+  // Sampled after the inputs of the falling edge have settled
+  always @(negedge clk) begin
+    #2;
+    if (!rst_n) begin
+      if (pready) begin
+        fail("PREADY high in reset");
+      end
+      if (irq) begin
+        fail("interrupt high in reset");
+      end
+    end
+    if (!rst_seen) begin
+      since_reset    = 0;
+      init_all_since = 0;
+      now_exp        = 0;
+    end else begin
+      // Time base counts cycles from the end of reset
+      now_exp++;
+    end
+    if (rst_n && now !== now_exp) begin
+      fail($sformatf("time base %0d expected %0d", now, now_exp));
+    end
+    if (rst_seen) begin
+      // Init done: never before every unit and the counter clear, and soon after
+      if (init_done && (unit_init_q != '1 || since_reset < FLOWS)) begin
+        fail("init done early");
+      end
+      if (!init_done && init_all_since > 4 && since_reset > FLOWS + 4) begin
+        fail("init done late");
+      end
+      init_all_since = (unit_init == '1) ? init_all_since + 1 : 0;
+      since_reset++;
+    end
+    unit_init_q = unit_init;
+
+    // Configuration outputs follow the model outside accesses
+    if (rst_n && !psel) begin
+      check_outputs();
+    end
+  end
+
+  function automatic void check_outputs();
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      class_cfg_t e;
+      e.enable      = m_class[c][0][0];
+      e.prio        = m_class[c][0][3:1];
+      e.lossless    = m_class[c][0][4];
+      e.prog        = rank_prog_e'(m_class[c][0][7:5]);
+      e.alpha_shift = m_class[c][0][11:8];
+      e.min_cells   = m_class[c][1][13:0];
+      e.hdrm_cells  = m_class[c][2][13:0];
+      e.ecn_cells   = m_class[c][3][13:0];
+      e.xon_offset  = m_class[c][4][13:0];
+      e.const_value = m_class[c][5];
+      e.min_rate    = m_class[c][6][19:0];
+      e.min_burst   = m_class[c][7][19:0];
+      e.max_rate    = m_class[c][8][19:0];
+      e.max_burst   = m_class[c][9][19:0];
+      if (class_cfg[c] !== e) begin
+        fail($sformatf("class %0d configuration output", c));
+      end
+      for (int t = 0; t < MAX_TIERS; t++) begin
+        logic [15:0] w;
+        w = (t < TIERS) ? m_weight[c][t] : 16'd1;
+        if (inv_weight[c*MAX_TIERS+t] !== w) begin
+          fail($sformatf("inverse weight %0d/%0d output", c, t));
+        end
+      end
+    end
+    if (mtu !== m_mtu || flow_count !== m_flow_count || shared_cells !== m_shared ||
+        port_cfg.max_rate !== m_port_rate || port_cfg.max_burst !== m_port_burst) begin
+      fail("global configuration outputs");
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  // Reset, held for a few cycles, ending on a falling edge
+  task automatic do_reset();
+    rst_n      = 1'b0;
+    unit_init  = '0;
+    stat_mode  = 0;
+    fatal_req  = 1'b0;
+    fl_release = 1'b1;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    model_reset();
+    idle(2 + rnd(6));
+    rst_n       = 1'b1;
+    reset_cycle = cycle;
+  endtask
+
+  // Units finish their own sweeps at random times
+  task automatic release_init();
+    fork
+      begin
+        int unsigned order[NUM_INIT];
+        for (int u = 0; u < NUM_INIT; u++) begin
+          order[u] = rnd(2500);
+        end
+        for (int t = 0; t <= 2500; t++) begin
+          for (int u = 0; u < NUM_INIT; u++) begin
+            if (order[u] == t) begin
+              unit_init[u] = 1'b1;
+            end
+          end
+          @(negedge clk);
+        end
+      end
+    join_none
+  endtask
+
+  function automatic logic [19:0] class_addr(input int c, input int w);
+    return A_CLASS + 20'(c * 'h40 + w * 4);
+  endfunction
+
+  task automatic read_all_regs();
+    for (int w = 0; w < 26; w++) begin
+      read(20'(w * 4));
+    end
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int w = 0; w < 16; w++) begin
+        read(class_addr(c, w));
+      end
+      for (int t = 0; t < MAX_TIERS; t++) begin
+        read(A_TIER + 20'((c * MAX_TIERS + t) * 4));
+      end
+    end
+  endtask
+
+  task automatic read_all_counters();
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int w = 0; w < 16; w++) begin
+        read(A_CLASS_CNT + 20'(c * 'h40 + w * 4));
+      end
+    end
+    for (int s = 0; s < NUM_SRC; s++) begin
+      for (int w = 0; w < 16; w++) begin
+        read(A_SRC_CNT + 20'(s * 'h40 + w * 4));
+      end
+    end
+    for (int e = 1; e < NUM_ERR; e++) begin
+      read(A_ERR_BASE + 20'(e * 4));
+    end
+    read(A_ECC_CORR);
+  endtask
+
+  task automatic read_flow_counter(input int f);
+    read(A_FLOW_CNT + 20'(f * 8));
+    read(A_FLOW_CNT + 20'(f * 8 + 4));
+  endtask
+
+  // Every writable register takes random data and reads back
+  task automatic test_read_write();
+    logic [19:0] addrs[$];
+    addrs.push_back(A_IRQ_ENABLE);
+    addrs.push_back(A_FLOW_COUNT);
+    addrs.push_back(A_MTU);
+    addrs.push_back(A_SHARED_CELLS);
+    addrs.push_back(A_PORT_RATE);
+    addrs.push_back(A_PORT_BURST);
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int w = 1; w < 10; w++) begin
+        addrs.push_back(class_addr(c, w));
+      end
+      for (int t = 0; t < TIERS; t++) begin
+        addrs.push_back(A_TIER + 20'((c * MAX_TIERS + t) * 4));
+      end
+    end
+    addrs.shuffle();
+    foreach (addrs[i]) begin
+      write(addrs[i], $urandom);
+      read(addrs[i]);
+    end
+    // FLOW_COUNT limit
+    write(A_FLOW_COUNT, 32'(FLOWS + 1 + rnd(1000)));
+    read(A_FLOW_COUNT);
+    write(A_FLOW_COUNT, 32'(rnd(FLOWS + 1)));
+    read(A_FLOW_COUNT);
+    write(A_IRQ_ENABLE, 32'h0);
+    read_all_regs();
+  endtask
+
+  // Errors: unmapped, read-only, strobes and table ranges
+  task automatic test_errors();
+    logic [19:0] ro[$];
+    ro = {
+      A_ID,
+      A_STATUS,
+      A_ECC_CORR,
+      A_FREE_CELLS,
+      A_SHARED_USED,
+      A_TIME,
+      A_ERR_BASE + 20'h4,
+      A_ERR_BASE + 20'h24,
+      class_addr(3, 10),
+      class_addr(5, 11),
+      A_CLASS_CNT + 20'h14,
+      A_SRC_CNT + 20'hC4,
+      A_FLOW_CNT + 20'h8,
+      A_FLOW_CNT + 20'h1C
+    };
+    foreach (ro[i]) begin
+      write(ro[i], $urandom);
+    end
+    // Holes in the map
+    read(20'h00038);
+    read(20'h0003C);
+    read(20'h00040);
+    read(20'h00068);
+    read(20'h000FC);
+    read(class_addr(2, 12));
+    read(class_addr(7, 15));
+    read(A_CLASS_CNT + 20'h38);
+    read(A_CLASS_CNT + 20'h1FC);
+    read(A_SRC_CNT + 20'h20);
+    read(A_SRC_CNT + 20'hFC);
+    read(20'h00202);
+    read(20'h01001);
+    read(20'h60000);
+    read(20'hC0000);
+    read(20'hFFFFC);
+    // Tables out of range
+    for (int k = 0; k < 4; k++) begin
+      int c;
+      int t;
+      c = rnd(NUM_CLASS);
+      t = TIERS + rnd(MAX_TIERS - TIERS);
+      read(A_TIER + 20'((c * MAX_TIERS + t) * 4));
+      write(A_TIER + 20'((c * MAX_TIERS + t) * 4), $urandom);
+    end
+    read(A_FLOW + 20'(FLOWS * 8));
+    write(A_FLOW + 20'((FLOWS + rnd(1000)) * 8), 32'h3);
+    write(A_FLOW + 20'((FLOWS + rnd(1000)) * 8 + 4), 32'h5);
+    read(A_FLOW_CNT + 20'(FLOWS * 8));
+    read(A_FLOW_CNT + 20'((FLOWS + rnd(1000)) * 8 + 4));
+    begin
+      int unsigned ops;
+      ops = cfg_ops;
+      write(A_FLOW + 20'(rnd(FLOWS) * 8), 32'((TIERS + rnd(MAX_TIERS - TIERS)) << 4) | 32'h1);
+      if (cfg_ops != ops) begin
+        fail("refused FLOW_CFG write reached the flow table");
+      end
+    end
+    write(A_FLUSH_CTRL, 32'(FLOWS + rnd(1000)));
+    // Strobes
+    for (int k = 0; k < 6; k++) begin
+      logic [3:0] strb;
+      strb = 4'(rnd(15));
+      access (1'b1, A_MTU, $urandom, strb);
+      access (1'b1, class_addr(rnd(NUM_CLASS), 5), $urandom, strb);
+      access (1'b1, A_TIER + 20'(rnd(TIERS) * 4), $urandom, strb);
+      access (1'b1, A_FLOW + 20'(rnd(FLOWS) * 8), 32'h1, strb);
+      access (1'b1, A_FLOW + 20'(rnd(FLOWS) * 8 + 4), 32'h1, strb);
+      access (1'b1, A_IRQ_STATUS, 32'h7, strb);
+      access (1'b1, A_FLUSH_CTRL, 32'h1, strb);
+    end
+    // Random addresses
+    for (int k = 0; k < 300; k++) begin
+      logic [19:0] a;
+      case (rnd(
+          5
+      ))
+        0: a = 20'(rnd(32'h140));
+        1: a = A_CLASS + 20'(rnd(32'h3000));
+        2: a = A_TIER + 20'(rnd(32'h800));
+        3: a = 20'($urandom);
+        default: a = A_FLOW_CNT + 20'(rnd(FLOWS * 8 + 64));
+      endcase
+      if (rnd(2) == 0) begin
+        a[1:0] = 2'b00;
+      end
+      // Writes stay away from FLOW_CTRL and the flow table, tested elsewhere
+      if (rnd(3) == 0 && !(a >= A_FLOW && a < A_FLOW_CNT) && a != A_FLUSH_CTRL) begin
+        access (1'b1, a, $urandom, (rnd(4) == 0) ? 4'(rnd(16)) : 4'hF);
+      end else begin
+        read(a);
+      end
+    end
+    read_all_regs();
+  endtask
+
+  function automatic logic [31:0] class_word(input bit en, input int prio, input int prog);
+    return 32'(en) | 32'(prio << 1) | 32'(rnd(2) << 4) | 32'(prog << 5) | 32'(rnd(16) << 8);
+  endfunction
+
+  // CLASS_CFG refusal rule. The directed cases state their own outcome, which
+  // must also be the model's.
+  task automatic class_case(input int c, input logic [31:0] wd, input bit ok);
+    if (class_cfg_ok(c, wd) != ok) begin
+      fail($sformatf("class rule model disagrees on class %0d data %08h", c, wd));
+    end
+    access (1'b1, class_addr(c, 0), wd);
+  endtask
+
+  task automatic test_class_rule();
+    // Start from every class disabled
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      class_case(c, class_word(0, 0, 0), 1'b1);
+    end
+    // Two tag classes on one priority
+    class_case(1, class_word(1, 2, RANK_START_TAG), 1'b1);
+    class_case(3, class_word(1, 2, RANK_START_TAG), 1'b0);
+    class_case(3, class_word(1, 2, RANK_FINISH_TAG), 1'b0);
+    // Different programs on one priority
+    class_case(3, class_word(1, 2, RANK_ARRIVAL), 1'b0);
+    class_case(3, class_word(1, 3, RANK_ARRIVAL), 1'b1);
+    // Two or more ARRIVAL classes on one priority are accepted
+    class_case(4, class_word(1, 5, RANK_ARRIVAL), 1'b1);
+    class_case(5, class_word(1, 5, RANK_ARRIVAL), 1'b1);
+    class_case(6, class_word(1, 5, RANK_ARRIVAL), 1'b1);
+    class_case(7, class_word(1, 5, RANK_PACING), 1'b0);
+    class_case(7, class_word(1, 5, RANK_START_TAG), 1'b0);
+    // A disabled class may hold any program up to 4
+    class_case(7, class_word(0, 5, RANK_START_TAG), 1'b1);
+    // Programs above 4, enabled or not
+    class_case(2, class_word(1, 6, 5), 1'b0);
+    class_case(2, class_word(0, 6, 7), 1'b0);
+    // A class does not conflict with its own old setting
+    class_case(1, class_word(1, 2, RANK_FINISH_TAG), 1'b1);
+    class_case(4, class_word(1, 5, RANK_CONSTANT), 1'b0);
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      read(class_addr(c, 0));
+    end
+    // Random configurations on few priorities
+    for (int k = 0; k < 300; k++) begin
+      logic [31:0] wd;
+      wd = class_word(rnd(3) != 0, rnd(3), rnd(6));
+      if (rnd(20) == 0) begin
+        wd[7:5] = 3'(5 + rnd(3));
+      end
+      access (1'b1, class_addr(rnd(NUM_CLASS), 0), wd);
+      if (rnd(4) == 0) begin
+        read(class_addr(rnd(NUM_CLASS), 0));
+      end
+    end
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      read(class_addr(c, 0));
+    end
+  endtask
+
+  // Flow table through the three copies
+  task automatic check_copies(input int f);
+    checks++;
+    if (resp_valid[f] !== m_flow_valid[f] || resp_admit_cls[f] !== m_flow_cls[f] ||
+        resp_rank_cls[f] !== m_flow_cls[f] || resp_rank_tier[f] !== m_flow_tier[f] ||
+        resp_pace[f] !== m_flow_pace[f]) begin
+      fail($sformatf("flow %0d copies differ from the written entry", f));
+    end
+  endtask
+
+  task automatic test_flow_table(input int n);
+    int f;
+    for (int k = 0; k < n; k++) begin
+      f = (rnd(4) == 0) ? FLOWS - 1 - rnd(3) : rnd(FLOWS);
+      if (rnd(3) != 0) begin
+        write(A_FLOW + 20'(f * 8 + 4), $urandom);
+      end
+      write(A_FLOW + 20'(f * 8), (32'($urandom) & 32'hFFFF_FC0F) | 32'(rnd(TIERS) << 4));
+      check_copies(f);
+      read(A_FLOW + 20'(f * 8));
+      read(A_FLOW + 20'(f * 8 + 4));
+      if (rnd(4) == 0) begin
+        read(A_FLOW + 20'(rnd(FLOWS) * 8 + 4 * rnd(2)));
+      end
+    end
+  endtask
+
+  // One flush with status, interrupt and a table access while it runs
+  task automatic test_flush(input bit hold);
+    int f;
+    int unsigned guard;
+    f = rnd(FLOWS);
+    fl_release = !hold;
+    write(A_IRQ_ENABLE, 32'h4);
+    write(A_FLUSH_CTRL, 32'(f) | 32'(rnd(2) << 16) | 32'($urandom & 32'hFFFE_C000));
+    if (hold) begin
+      read(A_STATUS);
+      write(A_FLUSH_CTRL, 32'(rnd(FLOWS)));
+      read(A_FLOW + 20'(f * 8));
+      test_flow_table(2);
+      if (irq) begin
+        fail("interrupt before the flush finished");
+      end
+      fl_release = 1'b1;
+    end
+    // Poll for done
+    guard = 0;
+    forever begin
+      logic        [31:0] rd;
+      bit                 err;
+      int unsigned        waits;
+      apb(1'b0, A_STATUS, '0, 4'h0, rd, err, waits);
+      if (rd[3]) begin
+        break;
+      end
+      if (!rd[2]) begin
+        fail("flush neither busy nor done");
+      end
+      guard++;
+      if (guard > 200) begin
+        fail("flush did not finish");
+      end
+    end
+    m_flush_busy    = 1'b0;
+    m_flush_done    = 1'b1;
+    m_irq_status[2] = 1'b1;
+    if (fl_phase != 0) begin
+      fail("flush done before the flushing flag was cleared");
+    end
+    read(A_STATUS);
+    read(A_IRQ_STATUS);
+    read(A_FLOW + 20'(f * 8));
+    idle(1);
+    if (irq !== 1'b1) begin
+      fail("flush done interrupt missing");
+    end
+    write(A_IRQ_STATUS, 32'h4);
+    read(A_IRQ_STATUS);
+    idle(1);
+    if (irq !== 1'b0) begin
+      fail("interrupt stuck after W1C");
+    end
+    write(A_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Counters under random events, then exact after quiescence
+  task automatic test_counters(input int unsigned rounds);
+    longint unsigned last_fb[FLOWS];
+    for (int f = 0; f < FLOWS; f++) begin
+      last_fb[f] = 0;
+    end
+    for (int r = 0; r < rounds; r++) begin
+      stat_mode = 1;
+      // Flow counter reads during traffic lie between the last value read
+      // and the model at the end of the access.
+      for (int k = 0; k < 20; k++) begin
+        int                     f;
+        logic            [31:0] rd;
+        logic            [31:0] rd_hi;
+        bit                     err;
+        int unsigned            waits;
+        longint unsigned        got;
+        f = (rnd(2) == 0) ? 7 + rnd(2) : rnd(FLOWS);
+        apb(1'b0, A_FLOW_CNT + 20'(f * 8), '0, 4'h0, rd, err, waits);
+        apb(1'b0, A_FLOW_CNT + 20'(f * 8 + 4), '0, 4'h0, rd_hi, err, waits);
+        got = {rd_hi[15:0], rd};
+        checks++;
+        if (err || got < last_fb[f] || got > m_fb[f]) begin
+          fail($sformatf("flow %0d counter %0d outside [%0d, %0d]", f, got, last_fb[f], m_fb[f]));
+        end
+        last_fb[f] = got;
+        idle(rnd(20));
+      end
+      quiesce();
+      read_all_counters();
+      read_flow_counter(7);
+      read_flow_counter(8);
+      read_flow_counter(FLOWS - 1);
+      for (int k = 0; k < 20; k++) begin
+        read_flow_counter(rnd(FLOWS));
+      end
+      read(A_IRQ_STATUS);
+      write(A_IRQ_STATUS, 32'h1);
+      read(A_IRQ_STATUS);
+    end
+  endtask
+
+  // Byte counts past 32 bits and the shared high-word latch
+  task automatic test_latch();
+    big_flow  = 1 + rnd(FLOWS - 2);
+    stat_mode = 2;
+    idle(BIG_EVENTS);
+    quiesce();
+    if (m_cc[0][CC_BYTES_IN] < 64'h1_0000_0000 || m_fb[big_flow] < 64'h1_0000_0000) begin
+      fail("latch test counts stay below 2^32");
+    end
+    // Low word of one counter, high word of another
+    read(A_CLASS_CNT + 20'h08);
+    read(A_CLASS_CNT + 20'h40 * 3 + 20'h04);
+    read(A_SRC_CNT + 20'h40 + 20'h0C);
+    read(A_FLOW_CNT + 20'(big_flow * 8));
+    read(A_CLASS_CNT + 20'h0C);
+    read(A_FLOW_CNT + 20'((big_flow + 1) * 8 + 4));
+    read(A_CLASS_CNT + 20'h40 * 2 + 20'h18);
+    read(A_FLOW_CNT + 20'(big_flow * 8 + 4));
+    read(A_CLASS_CNT + 20'h40 * 2 + 20'h1C);
+    read_all_counters();
+  endtask
+
+  task automatic test_fatal();
+    read(A_STATUS);
+    write(A_IRQ_ENABLE, 32'h2);
+    fatal_req = 1'b1;
+    idle(3);
+    if (fatal !== 1'b1) begin
+      fail("fatal not raised");
+    end
+    read(A_STATUS);
+    read(A_IRQ_STATUS);
+    if (irq !== 1'b1) begin
+      fail("fatal interrupt missing");
+    end
+    write(A_IRQ_STATUS, 32'h2);
+    read(A_IRQ_STATUS);
+    idle(20);
+    if (fatal !== 1'b1) begin
+      fail("fatal not held");
+    end
+    read(A_STATUS);
+  endtask
+
+  // Reset in mid-operation: during a flush with a flow access waiting on the
+  // bus and counters running
+  task automatic test_mid_reset();
+    int unsigned        when;
+    logic        [31:0] rd;
+    bit                 err;
+    int unsigned        waits;
+    stat_mode  = 1;
+    fl_release = 1'b0;
+    write(A_FLUSH_CTRL, 32'(rnd(FLOWS)));
+    when = 2 + rnd(6);
+    fork
+      begin
+        idle(when);
+        rst_n = 1'b0;
+      end
+    join_none
+    apb(1'b1, A_FLOW + 20'(rnd(FLOWS) * 8), 32'h1, 4'hF, rd, err, waits);
+    if (!apb_aborted) begin
+      idle(10);
+    end
+    do_reset();
+    // Access in the first cycle after reset
+    read(A_ID);
+    read_all_regs();
+    // Flow counter access waits for init
+    fork
+      begin
+        idle(50);
+        release_init();
+      end
+    join_none
+    begin
+      int unsigned start;
+      start = since_reset;
+      apb(1'b0, A_FLOW_CNT + 20'(7 * 8), '0, 4'h0, rd, err, waits);
+      checks++;
+      if (err || rd !== 0 || !init_done || since_reset < FLOWS) begin
+        fail("flow counter read before init done, or not cleared by reset");
+      end
+    end
+    m_init = 1'b1;
+    read(A_STATUS);
+    read_flow_counter(8);
+    read_flow_counter(FLOWS - 1);
+    read_all_counters();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("tb_csr: seed %0d", seed);
+    checks  = 0;
+    cfg_ops = 0;
+    cycle   = 0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
+    pstrb   = '0;
+    pprot   = '0;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      occ.class_cells[c] = 14'($urandom);
+      occ.hdrm_cells[c]  = 14'($urandom);
+    end
+    occ.shared_cells = 14'($urandom);
+    free_count = 14'($urandom);
+    flushes_done = 0;
+    @(negedge clk);
+    do_reset();
+
+    // Access in the first cycle after reset, then reset values before init
+    read(A_ID);
+    read_all_regs();
+    read_all_counters();
+
+    // A flow table read waits until init is done
+    fork
+      begin
+        idle(20);
+        release_init();
+      end
+    join_none
+    begin
+      logic        [31:0] rd;
+      bit                 err;
+      int unsigned        waits;
+      apb(1'b0, A_FLOW + 20'(rnd(FLOWS) * 8), '0, 4'h0, rd, err, waits);
+      checks++;
+      if (err || rd !== 0 || !init_done) begin
+        fail("flow table read before init done");
+      end
+    end
+    m_init = 1'b1;
+    read(A_STATUS);
+
+    test_read_write();
+    test_errors();
+    test_class_rule();
+    test_flow_table(150);
+
+    // Pace holding register survives a FLOW_CFG write and applies to the next
+    write(A_FLOW + 20'(11 * 8 + 4), 32'h00AB_CDEF);
+    write(A_FLOW + 20'(11 * 8), 32'h0000_0033);
+    write(A_FLOW + 20'(12 * 8), 32'h0000_0045);
+    check_copies(11);
+    check_copies(12);
+    read(A_FLOW + 20'(11 * 8 + 4));
+    read(A_FLOW + 20'(12 * 8 + 4));
+
+    test_flush(1'b1);
+    test_flush(1'b0);
+    test_flush(1'b1);
+    test_counters(3);
+    test_latch();
+    test_fatal();
+    test_mid_reset();
+    test_flow_table(20);
+    test_flush(1'b0);
+    test_counters(1);
+
+    $display("tb_csr: %0d checks, %0d flushes, %0d bus operations", checks, flushes_done, cfg_ops);
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    #(64'd10 * WATCHDOG);
+    fail("watchdog expired");
+  end
+
+endmodule

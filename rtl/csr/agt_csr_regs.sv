@@ -1,0 +1,452 @@
+// =============================================================================
+// agt_csr_regs.sv : global registers, class table and tier weights
+// =============================================================================
+
+module agt_csr_regs
+  import agt_pkg::*;
+  import agt_csr_pkg::*;
+#(
+    parameter int unsigned FLOWS = 16384,
+    parameter int unsigned CELLS = 8192,
+    parameter int unsigned TIERS = 32
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Decoded access
+    input  logic                      i_req_valid,
+    input  csr_req_t                  i_req,
+    output logic     [APB_DATA_W-1:0] o_rdata,
+    output logic                      o_err,
+
+    // Status sources
+    input logic     [    TIME_W-1:0]                i_now,
+    input logic                                     i_init_done,
+    input logic                                     i_fatal,
+    input logic     [   NUM_ECC-1:0]                i_ecc_corr,
+    input logic     [   NUM_ECC-1:0]                i_ecc_fatal,
+    input logic                                     i_flush_busy,
+    input logic                                     i_flush_done,
+    input adm_occ_t                                 i_occ,
+    input logic     [CELL_CNT_W-1:0]                i_free_count,
+    input logic     [   NUM_ERR-1:1][ERR_CNT_W-1:0] i_err_count,
+
+    // Flush start
+    output logic       o_flush_start,
+    output flush_req_t o_flush_start_req,
+
+    // Tables
+    output class_cfg_t [ NUM_CLASS-1:0]               o_class_cfg,
+    output logic       [ MAX_LISTS-1:0][WEIGHT_W-1:0] o_inv_weight,
+    output logic       [     LEN_W-1:0]               o_mtu,
+    output logic       [      FLOW_W:0]               o_flow_count,
+    output logic       [CELL_CNT_W-1:0]               o_shared_cells,
+    output port_cfg_t                                 o_port_cfg,
+    output logic                                      o_irq
+);
+
+  localparam int unsigned ECC_INC_W = $clog2(NUM_ECC + 1);
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  class_cfg_t [ NUM_CLASS-1:0]                          class_r;
+  logic       [ NUM_CLASS-1:0][TIERS-1:0][WEIGHT_W-1:0] weight_r;
+  logic       [     LEN_W-1:0]                          mtu_r;
+  logic       [      FLOW_W:0]                          flow_count_r;
+  logic       [CELL_CNT_W-1:0]                          shared_cells_r;
+  port_cfg_t                                            port_r;
+  logic       [     IRQ_W-1:0]                          irq_status_r;
+  logic       [     IRQ_W-1:0]                          irq_enable_r;
+  logic                                                 flush_done_r;
+  logic       [ ERR_CNT_W-1:0]                          ecc_count_r;
+  logic       [ ECC_INC_W-1:0]                          ecc_inc_r;
+  logic                                                 ecc_corr_r;
+
+  // Access decode
+  logic                                                 wr;
+  logic                                                 rd_global;
+  logic       [   CLASS_W-1:0]                          cls;
+  logic       [   CLASS_W-1:0]                          tier_cls;
+  logic       [    TIER_W-1:0]                          tier;
+  logic       [    WORD_W-1:0]                          word;
+  logic       [APB_DATA_W-1:0]                          wdata;
+  logic                                                 class_refused;
+  logic                                                 flush_refused;
+  logic                                                 wr_ok;
+
+  assign wr        = i_req_valid && i_req.write;
+  assign cls       = i_req.index[CLASS_W-1:0];
+  assign tier_cls  = i_req.index[LIST_W-1:TIER_W];
+  assign tier      = i_req.index[TIER_W-1:0];
+  assign word      = i_req.word;
+  assign wdata     = i_req.wdata;
+
+  assign rd_global = (i_req.region == RGN_GLOBAL);
+
+  // ---------------------------------------------------------------------------
+  // Class configuration check
+  // ---------------------------------------------------------------------------
+  // Refuse a program above CONSTANT, or an enabled class that would share its
+  // priority with another enabled class of a different program, or with any
+  // enabled class when the program is a tag program.
+  always_comb begin
+    logic              new_enable;
+    logic [PRIO_W-1:0] new_prio;
+    logic [       2:0] new_prog;
+    logic              new_tag;
+
+    new_enable    = wdata[0];
+    new_prio      = wdata[3:1];
+    new_prog      = wdata[7:5];
+    new_tag       = (new_prog == RANK_START_TAG) || (new_prog == RANK_FINISH_TAG);
+    class_refused = (new_prog > RANK_CONSTANT);
+    for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+      if (CLASS_W'(c) != cls && new_enable && class_r[c].enable &&
+          class_r[c].prio == new_prio &&
+          (class_r[c].prog != rank_prog_e'(new_prog) || new_tag)) begin
+        class_refused = 1'b1;
+      end
+    end
+  end
+
+  assign flush_refused = i_flush_busy;
+
+  always_comb begin
+    o_err = 1'b0;
+    if (i_req_valid && i_req.write) begin
+      if (i_req.region == RGN_CLASS && word == C_CFG) begin
+        o_err = class_refused;
+      end else if (rd_global && word == G_FLUSH_CTRL) begin
+        o_err = flush_refused;
+      end
+    end
+  end
+
+  assign wr_ok = wr && !o_err;
+
+  // ---------------------------------------------------------------------------
+  // Global registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mtu_r          <= MTU_RESET;
+      flow_count_r   <= (FLOW_W + 1)'(FLOWS);
+      shared_cells_r <= CELL_CNT_W'(CELLS);
+      port_r         <= '0;
+      irq_enable_r   <= '0;
+    end else if (wr_ok && rd_global) begin
+      unique case (word)
+        G_IRQ_ENABLE: begin
+          irq_enable_r <= wdata[IRQ_W-1:0];
+        end
+        G_FLOW_COUNT: begin
+          // Values above FLOWS are held at FLOWS.
+          if (32'(wdata[FLOW_W:0]) > FLOWS) begin
+            flow_count_r <= (FLOW_W + 1)'(FLOWS);
+          end else begin
+            flow_count_r <= wdata[FLOW_W:0];
+          end
+        end
+        G_MTU: begin
+          mtu_r <= wdata[LEN_W-1:0];
+        end
+        G_SHARED_CELLS: begin
+          shared_cells_r <= wdata[CELL_CNT_W-1:0];
+        end
+        G_PORT_RATE: begin
+          port_r.max_rate <= wdata[RATE_W-1:0];
+        end
+        G_PORT_BURST: begin
+          port_r.max_burst <= wdata[BURST_W-1:0];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Flush start and done status
+  assign o_flush_start          = wr_ok && rd_global && (word == G_FLUSH_CTRL);
+  assign o_flush_start_req.flow = wdata[FLOW_W-1:0];
+  assign o_flush_start_req.mode = flush_mode_e'(wdata[FLUSH_MODE_BIT]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_done_r <= 1'b0;
+    end else if (o_flush_start) begin
+      flush_done_r <= 1'b0;
+    end else if (i_flush_done) begin
+      flush_done_r <= 1'b1;
+    end
+  end
+
+  // Interrupt status: a new event wins over a W1C clear in the same cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+    end else begin
+      if (wr_ok && rd_global && word == G_IRQ_STATUS) begin
+        irq_status_r <= irq_status_r & ~wdata[IRQ_W-1:0];
+      end
+      if (ecc_corr_r) begin
+        irq_status_r[IRQ_ECC_CORR] <= 1'b1;
+      end
+      if (|i_ecc_fatal) begin
+        irq_status_r[IRQ_ECC_FATAL] <= 1'b1;
+      end
+      if (i_flush_done) begin
+        irq_status_r[IRQ_FLUSH_DONE] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_irq = i_rst_n && |(irq_status_r & irq_enable_r);
+
+  // ---------------------------------------------------------------------------
+  // Corrected error count
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_inc_r   <= '0;
+      ecc_corr_r  <= 1'b0;
+      ecc_count_r <= '0;
+    end else begin
+      ecc_inc_r  <= ECC_INC_W'($countones(i_ecc_corr));
+      ecc_corr_r <= |i_ecc_corr;
+      begin
+        logic [ERR_CNT_W:0] sum;
+        sum = {1'b0, ecc_count_r} + (ERR_CNT_W + 1)'(ecc_inc_r);
+        ecc_count_r <= sum[ERR_CNT_W] ? '1 : sum[ERR_CNT_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Class table
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+        class_r[c]           <= '0;
+        class_r[c].ecn_cells <= ECN_RESET;
+      end
+    end else if (wr_ok && i_req.region == RGN_CLASS) begin
+      unique case (word)
+        C_CFG: begin
+          class_r[cls].enable      <= wdata[0];
+          class_r[cls].prio        <= wdata[3:1];
+          class_r[cls].lossless    <= wdata[4];
+          class_r[cls].prog        <= rank_prog_e'(wdata[7:5]);
+          class_r[cls].alpha_shift <= wdata[11:8];
+        end
+        C_MIN_CELLS: begin
+          class_r[cls].min_cells <= wdata[CELL_CNT_W-1:0];
+        end
+        C_HDRM_CELLS: begin
+          class_r[cls].hdrm_cells <= wdata[CELL_CNT_W-1:0];
+        end
+        C_ECN_CELLS: begin
+          class_r[cls].ecn_cells <= wdata[CELL_CNT_W-1:0];
+        end
+        C_XON_OFFSET: begin
+          class_r[cls].xon_offset <= wdata[CELL_CNT_W-1:0];
+        end
+        C_CONST_VALUE: begin
+          class_r[cls].const_value <= wdata[VALUE_W-1:0];
+        end
+        C_MIN_RATE: begin
+          class_r[cls].min_rate <= wdata[RATE_W-1:0];
+        end
+        C_MIN_BURST: begin
+          class_r[cls].min_burst <= wdata[BURST_W-1:0];
+        end
+        C_MAX_RATE: begin
+          class_r[cls].max_rate <= wdata[RATE_W-1:0];
+        end
+        C_MAX_BURST: begin
+          class_r[cls].max_burst <= wdata[BURST_W-1:0];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tier weights
+  // ---------------------------------------------------------------------------
+  // Only TIERS weights per class are stored, the rest read as the reset value.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+        for (int unsigned t = 0; t < TIERS; t++) begin
+          weight_r[c][t] <= WEIGHT_W'(1);
+        end
+      end
+    end else if (wr_ok && i_req.region == RGN_TIER) begin
+      weight_r[tier_cls][tier] <= wdata[WEIGHT_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+      for (int unsigned t = 0; t < MAX_TIERS; t++) begin
+        if (t < TIERS) begin
+          o_inv_weight[c*MAX_TIERS+t] = weight_r[c][t];
+        end else begin
+          o_inv_weight[c*MAX_TIERS+t] = WEIGHT_W'(1);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_rdata = '0;
+    unique case (i_req.region)
+      RGN_GLOBAL: begin
+        unique case (word)
+          G_ID: begin
+            o_rdata = ID_VALUE;
+          end
+          G_STATUS: begin
+            o_rdata[ST_INIT_DONE]  = i_init_done;
+            o_rdata[ST_FATAL]      = i_fatal;
+            o_rdata[ST_FLUSH_BUSY] = i_flush_busy;
+            o_rdata[ST_FLUSH_DONE] = flush_done_r;
+          end
+          G_IRQ_STATUS: begin
+            o_rdata[IRQ_W-1:0] = irq_status_r;
+          end
+          G_IRQ_ENABLE: begin
+            o_rdata[IRQ_W-1:0] = irq_enable_r;
+          end
+          G_FLOW_COUNT: begin
+            o_rdata[FLOW_W:0] = flow_count_r;
+          end
+          G_MTU: begin
+            o_rdata[LEN_W-1:0] = mtu_r;
+          end
+          G_SHARED_CELLS: begin
+            o_rdata[CELL_CNT_W-1:0] = shared_cells_r;
+          end
+          G_PORT_RATE: begin
+            o_rdata[RATE_W-1:0] = port_r.max_rate;
+          end
+          G_PORT_BURST: begin
+            o_rdata[BURST_W-1:0] = port_r.max_burst;
+          end
+          G_ECC_CORR: begin
+            o_rdata = ecc_count_r;
+          end
+          G_FREE_CELLS: begin
+            o_rdata[CELL_CNT_W-1:0] = i_free_count;
+          end
+          G_SHARED_USED: begin
+            o_rdata[CELL_CNT_W-1:0] = i_occ.shared_cells;
+          end
+          G_TIME: begin
+            o_rdata = i_now;
+          end
+          default: begin
+            for (int unsigned e = 1; e < NUM_ERR; e++) begin
+              if (word == G_ERR_BASE + WORD_W'(e)) begin
+                o_rdata = i_err_count[e];
+              end
+            end
+          end
+        endcase
+      end
+      RGN_CLASS: begin
+        unique case (word)
+          C_CFG: begin
+            o_rdata[0]    = class_r[cls].enable;
+            o_rdata[3:1]  = class_r[cls].prio;
+            o_rdata[4]    = class_r[cls].lossless;
+            o_rdata[7:5]  = class_r[cls].prog;
+            o_rdata[11:8] = class_r[cls].alpha_shift;
+          end
+          C_MIN_CELLS: begin
+            o_rdata[CELL_CNT_W-1:0] = class_r[cls].min_cells;
+          end
+          C_HDRM_CELLS: begin
+            o_rdata[CELL_CNT_W-1:0] = class_r[cls].hdrm_cells;
+          end
+          C_ECN_CELLS: begin
+            o_rdata[CELL_CNT_W-1:0] = class_r[cls].ecn_cells;
+          end
+          C_XON_OFFSET: begin
+            o_rdata[CELL_CNT_W-1:0] = class_r[cls].xon_offset;
+          end
+          C_CONST_VALUE: begin
+            o_rdata = class_r[cls].const_value;
+          end
+          C_MIN_RATE: begin
+            o_rdata[RATE_W-1:0] = class_r[cls].min_rate;
+          end
+          C_MIN_BURST: begin
+            o_rdata[BURST_W-1:0] = class_r[cls].min_burst;
+          end
+          C_MAX_RATE: begin
+            o_rdata[RATE_W-1:0] = class_r[cls].max_rate;
+          end
+          C_MAX_BURST: begin
+            o_rdata[BURST_W-1:0] = class_r[cls].max_burst;
+          end
+          C_OCC_CELLS: begin
+            o_rdata[CELL_CNT_W-1:0] = i_occ.class_cells[cls];
+          end
+          C_HDRM_USED: begin
+            o_rdata[CELL_CNT_W-1:0] = i_occ.hdrm_cells[cls];
+          end
+          default: begin
+          end
+        endcase
+      end
+      RGN_TIER: begin
+        o_rdata[WEIGHT_W-1:0] = o_inv_weight[i_req.index[LIST_W-1:0]];
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_class_cfg    = class_r;
+  assign o_mtu          = mtu_r;
+  assign o_flow_count   = flow_count_r;
+  assign o_shared_cells = shared_cells_r;
+  assign o_port_cfg     = port_r;
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  for (genvar c = 0; c < NUM_CLASS; c++) begin : g_class_check
+    ap_program_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) class_r[c].prog <= RANK_CONSTANT);
+    for (genvar d = c + 1; d < NUM_CLASS; d++) begin : g_pair
+      ap_shared_prio :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        class_r[c].enable && class_r[d].enable && class_r[c].prio == class_r[d].prio |->
+          class_r[c].prog == class_r[d].prog &&
+          class_r[c].prog != RANK_START_TAG && class_r[c].prog != RANK_FINISH_TAG);
+    end
+  end
+  ap_flush_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush_start |-> !i_flush_busy);
+  ap_flush_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_done |-> i_flush_busy);
+  ap_flow_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(flow_count_r) <= FLOWS);
+  ap_tier_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid && i_req.region == RGN_TIER |-> 32'(tier) < TIERS);
+`endif
+
+endmodule
