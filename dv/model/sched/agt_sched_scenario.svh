@@ -1,0 +1,822 @@
+// =============================================================================
+// agt_sched_scenario.svh : top-level scheduling scenarios
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Environment handle
+// -----------------------------------------------------------------------------
+// The testbench extends this class over its own register tasks, drivers and
+// MAC model. Times are testbench cycles of i_clk.
+virtual class agt_sched_env;
+  // CLASS_CFG and the class shapers through agt_class; pool settings are the
+  // testbench's own defaults
+  pure virtual task set_class(int cls, bit enable, int prio, bit lossless, int rank,
+                              longint const_value, int min_rate, int max_rate, int max_burst,
+                              output bit pslverr);
+  pure virtual task set_tier(int cls, int tier, int inv_weight);
+  pure virtual task set_flow(int flow, int cls, int tier, int pace_interval);
+  pure virtual task apb_write(int address, int data, output bit pslverr);
+  pure virtual task apb_read(int address, output int data, output bit pslverr);
+
+  // queues one packet on a source driver and returns at once with its id
+  pure virtual task send(int flow, int cls, int length, output int id);
+  pure virtual task set_pause(bit [7:0] mask);
+  // 1: the MAC model takes a beat every cycle, 0: it drains at 100 GbE
+  pure virtual task set_mac_full_rate(bit full);
+  pure virtual task wait_cycles(int cycles);
+  pure virtual function longint now();
+
+  // Every packet sent since clear_record(): arrival is the cycle its last beat
+  // was accepted at the source port, first_beat and last_beat the cycles of
+  // its beats at the MAC, each -1 until it happens.
+  pure virtual function void record(ref agt_sched_packet_t packets[$]);
+  pure virtual function void clear_record();
+endclass
+
+// -----------------------------------------------------------------------------
+// Scenario base
+// -----------------------------------------------------------------------------
+virtual class agt_sched_scenario;
+  string           name;
+  agt_sched_env    env;
+  agt_sched_tier   model;
+  agt_sched_random rng;
+  int              checks;
+  int              failures;
+  int              drain_timeout = 400000;
+  protected int    flow_cls[int];
+  protected int    flow_inv[int];
+
+  function new(string name, agt_sched_env env, longint unsigned seed = 1);
+    this.name = name;
+    this.env  = env;
+    rng       = new(seed);
+    model     = new();
+  endfunction
+
+  pure virtual task run();
+
+  function bit passed();
+    return checks > 0 && failures == 0;
+  endfunction
+
+  function void check(bit ok, string text);
+    checks++;
+    if (!ok) begin
+      failures++;
+      $display("[sched] %s: check failed: %s", name, text);
+    end
+  endfunction
+
+  function void summary();
+    $display("[sched] %-28s %0d checks, %0d failed", name, checks, failures);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration, mirrored into the tiered model
+  // ---------------------------------------------------------------------------
+  protected task configure_class(int cls, int prio, int rank, bit lossless = 1,
+                                 longint const_value = 0, int min_rate = 0,
+                                 int max_rate = 0, int max_burst = 0);
+    bit pslverr;
+    env.set_class(cls, 1, prio, lossless, rank, const_value, min_rate, max_rate, max_burst, pslverr);
+    check(!pslverr, $sformatf("class %0d configuration accepted", cls));
+    model.set_class(cls, 1, prio, rank, const_value, min_rate, max_rate);
+  endtask
+
+  protected task release_class(int cls);
+    bit pslverr;
+    env.set_class(cls, 0, 0, 0, RANK_START_TAG, 0, 0, 0, 0, pslverr);
+    model.set_class(cls, 0, 0, RANK_START_TAG);
+  endtask
+
+  protected task configure_tier(int cls, int tier, int inv);
+    env.set_tier(cls, tier, inv);
+    model.set_tier(cls, tier, inv);
+  endtask
+
+  protected task configure_flow(int flow, int cls, int tier, int pace_interval = 0);
+    env.set_flow(flow, cls, tier, pace_interval);
+    model.set_flow(flow, cls, tier, pace_interval);
+    flow_cls[flow] = cls;
+    flow_inv[flow] = model.inv_weight[cls][tier];
+  endtask
+
+  protected task pause(bit [7:0] mask);
+    env.set_pause(mask);
+    model.pause(env.now(), mask);
+  endtask
+
+  protected task send(int flow, int length, output int id);
+    env.send(flow, flow_cls[flow], length, id);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Waiting
+  // ---------------------------------------------------------------------------
+  protected task wait_arrived(int count, int timeout = 200000);
+    agt_sched_packet_t packets[$];
+    int                arrived;
+    for (int waited = 0; waited < timeout; waited += 64) begin
+      env.record(packets);
+      arrived = 0;
+      foreach (packets[i]) if (packets[i].arrival >= 0) arrived++;
+      if (arrived >= count) return;
+      env.wait_cycles(64);
+    end
+    check(0, $sformatf("%0d packets arrived within %0d cycles", count, timeout));
+  endtask
+
+  // Waits until nothing more leaves for 4,096 cycles.
+  protected task wait_drained();
+    agt_sched_packet_t packets[$];
+    int                left, previous, quiet;
+    previous = -1;
+    quiet    = 0;
+    for (int waited = 0; waited < drain_timeout; waited += 256) begin
+      env.record(packets);
+      left = 0;
+      foreach (packets[i]) if (packets[i].last_beat >= 0) left++;
+      if (left == packets.size()) return;
+      quiet    = (left == previous) ? quiet + 256 : 0;
+      previous = left;
+      if (quiet >= 4096) return;
+      env.wait_cycles(256);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Offered load
+  // ---------------------------------------------------------------------------
+  // Sends at bytes_per_cycle for the given cycles, each packet to a flow drawn
+  // by weight. Lengths come from profile: a positive value is one length, 0 is
+  // simple IMIX (64, 576 and 1,518 bytes at 7:4:1), -1 is 64 to 1,518 bytes.
+  protected task offer(int flows[$], real weights[$], real bytes_per_cycle, int cycles,
+                       int profile);
+    real total, credit, pick;
+    int  flow, length, id;
+    total = 0.0;
+    foreach (weights[i]) total += weights[i];
+    credit = 0.0;
+    length = draw_length(profile);
+    repeat (cycles) begin
+      credit += bytes_per_cycle;
+      while (credit >= real'(length)) begin
+        pick = rng.uniform() * total;
+        flow = flows[flows.size() - 1];
+        foreach (weights[i]) begin
+          if (pick < weights[i]) begin
+            flow = flows[i];
+            break;
+          end
+          pick -= weights[i];
+        end
+        send(flow, length, id);
+        credit -= real'(length);
+        length  = draw_length(profile);
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  protected function int draw_length(int profile);
+    int pick;
+    if (profile > 0) return profile;
+    if (profile < 0) return rng.range(64, 1518);
+    pick = rng.range(0, 11);
+    return (pick < 7) ? 64 : (pick < 11) ? 576 : 1518;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Replay into the rule check
+  // ---------------------------------------------------------------------------
+  // Only packets that left are replayed, so call it once traffic has drained.
+  protected function void replay(agt_sched_packet_t packets[$]);
+    longint key_q[$];
+    int     event_q[$];
+    int     sorted[$];
+    foreach (packets[i]) begin
+      if (packets[i].first_beat < 0) continue;
+      key_q.push_back(packets[i].arrival * 2 + 1);
+      event_q.push_back(i);
+      key_q.push_back(packets[i].first_beat * 2);
+      event_q.push_back(-1 - i);
+    end
+    agt_sched_sort_index(key_q, sorted);
+    foreach (sorted[n]) begin
+      if (event_q[sorted[n]] >= 0) model.arrive(packets[event_q[sorted[n]]]);
+      else model.depart(packets[-1 - event_q[sorted[n]]].id,
+                        packets[-1 - event_q[sorted[n]]].first_beat);
+    end
+  endfunction
+
+  // packets that left, in order of their first beat
+  protected function void departures(agt_sched_packet_t packets[$], ref agt_sched_packet_t sent[$]);
+    longint key_q[$];
+    int     index_q[$], sorted[$];
+    sent.delete();
+    foreach (packets[i]) if (packets[i].first_beat >= 0) begin
+      key_q.push_back(packets[i].first_beat);
+      index_q.push_back(i);
+    end
+    agt_sched_sort_index(key_q, sorted);
+    foreach (sorted[n]) sent.push_back(packets[index_q[sorted[n]]]);
+  endfunction
+
+  protected function void check_ideal(agt_sched_packet_t packets[$]);
+    agt_sched_packet_t sent[$];
+    int                ideal[$];
+    int                first_difference;
+    model.ideal_order(packets, ideal);
+    departures(packets, sent);
+    first_difference = -1;
+    foreach (ideal[i])
+      if (i >= sent.size() || sent[i].id != ideal[i]) begin
+        first_difference = i;
+        break;
+      end
+    check(sent.size() == ideal.size() && first_difference < 0,
+          $sformatf("departure order equals the ideal tiered order (%0d of %0d sent, first difference at %0d)",
+                    sent.size(), ideal.size(), first_difference));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Decision rate, 64 and 65 bytes, one or two lists
+// -----------------------------------------------------------------------------
+// All flows are loaded while their class is paused, then served by a MAC that
+// takes a beat every cycle.
+class agt_sched_rate_test extends agt_sched_scenario;
+  int length;
+  int lists;
+  int flows   = 64;
+  int packets = 48;
+  agt_sched_decision_rate rate;
+
+  function new(string name, agt_sched_env env, int length, int lists, longint unsigned seed = 1);
+    super.new(name, env, seed);
+    this.length = length;
+    this.lists  = lists;
+    rate        = new();
+  endfunction
+
+  virtual task run();
+    agt_sched_packet_t record_q[$], sent[$];
+    int                id, from, till;
+
+    configure_class(0, 0, RANK_START_TAG);
+    configure_tier(0, 0, 64);
+    configure_tier(0, 1, 64);
+    for (int f = 0; f < flows; f++) configure_flow(f, 0, (lists == 2) ? f % 2 : 0);
+    env.clear_record();
+    pause(8'h01);
+    for (int p = 0; p < packets; p++)
+      for (int f = 0; f < flows; f++) send(f, length, id);
+    wait_arrived(flows * packets);
+    env.set_mac_full_rate(1);
+    pause(8'h00);
+    wait_drained();
+    env.set_mac_full_rate(0);
+
+    env.record(record_q);
+    departures(record_q, sent);
+    check(sent.size() == flows * packets, $sformatf("%0d of %0d packets sent", sent.size(), flows * packets));
+    foreach (sent[i]) rate.add(sent[i].first_beat);
+    if (sent.size() >= 10) begin
+      from = sent.size() / 10;
+      till = sent.size() - 1 - sent.size() / 10;
+      check(rate.report(name, sent[from].first_beat, sent[till].first_beat), "decision rate");
+    end
+    check_ideal(record_q);
+    replay(record_q);
+    check(model.report(name), "tier rules");
+    release_class(0);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Throughput sweep
+// -----------------------------------------------------------------------------
+// 2,000 flows over 32 tiers of one lossy class, 200 Gb/s offered, MAC at
+// 100 GbE. Drops are expected and not checked here.
+class agt_sched_throughput_test extends agt_sched_scenario;
+  int  profile;
+  int  flows   = 2000;
+  int  warmup  = 4000;
+  int  measure = 20000;
+  real offered = 62.5;
+  agt_sched_throughput meter;
+
+  function new(string name, agt_sched_env env, int profile, longint unsigned seed = 1);
+    super.new(name, env, seed);
+    this.profile = profile;
+    meter        = new();
+  endfunction
+
+  virtual task run();
+    agt_sched_packet_t record_q[$];
+    int                flow_q[$];
+    real               weight_q[$];
+    longint            start;
+
+    configure_class(0, 0, RANK_START_TAG, 0);
+    for (int t = 0; t < TIERS; t++) configure_tier(0, t, 64 + t);
+    for (int f = 0; f < flows; f++) begin
+      configure_flow(f, 0, f % TIERS);
+      flow_q.push_back(f);
+      weight_q.push_back(1.0);
+    end
+    env.clear_record();
+    start = env.now();
+    offer(flow_q, weight_q, offered, warmup + measure, profile);
+    wait_drained();
+
+    env.record(record_q);
+    foreach (record_q[i]) if (record_q[i].last_beat >= 0) meter.add(record_q[i].length, record_q[i].last_beat);
+    check(meter.report(name, start + warmup, start + warmup + measure), "throughput");
+    replay(record_q);
+    check(model.report(name), "tier rules");
+    release_class(0);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Fairness on p-median tiers
+// -----------------------------------------------------------------------------
+// Flow rates are drawn from one of the six distributions, 32 tiers are chosen
+// by the directional p-median program and each flow takes the tier at or
+// above its rate. Every packet has one length, so byte weights in the block
+// and wire weights in the WFQ model agree. Every flow is loaded depth packets
+// deep while the class is paused, so all start together at tag 0 in both the
+// block and WFQ. After the release, every 64 cycles each flow that is on is
+// topped up to depth packets queued, so it never runs empty. Without
+// reactivate every flow is on throughout; with it each flow is on and off in
+// turn, 2,000 to 8,000 cycles each, and restarts from V when it comes back.
+// The class ranks by finish tag, the order WFQ serves in; with START_TAG a
+// flow at 1/100 of the top rate leaves up to one of its own packet times
+// early.
+class agt_sched_fairness_test extends agt_sched_scenario;
+  agt_sched_dist_e   shape;
+  bit                reactivate;
+  int                rank    = RANK_FINISH_TAG;
+  int                flows   = 256;
+  int                length  = 1024;
+  int                depth   = 4;
+  int                cycles  = 40000;
+  agt_sched_fairness meter;
+  agt_sched_pmedian  tiers;
+
+  function new(string name, agt_sched_env env, agt_sched_dist_e shape, bit reactivate,
+               longint unsigned seed = 1);
+    super.new(name, env, seed);
+    this.shape      = shape;
+    this.reactivate = reactivate;
+    meter           = new();
+    tiers           = new();
+  endfunction
+
+  virtual task run();
+    agt_sched_packet_t record_q[$];
+    agt_sched_demand   demand;
+    real               rate_q[$];
+    int                sent[$], left[$], switch_at[$];
+    bit                on[$];
+    int                id;
+    longint            released;
+
+    demand = new(rng.next());
+    demand.draw(shape, flows, 1.0, 100.0, rate_q);
+    void'(tiers.choose(rate_q, TIERS));
+    configure_class(0, 0, rank);
+    foreach (tiers.supply[t]) configure_tier(0, t, tiers.inv_weight(t));
+    for (int f = 0; f < flows; f++) begin
+      configure_flow(f, 0, tiers.tier_of(rate_q[f]));
+      sent.push_back(0);
+      left.push_back(0);
+      on.push_back(1);
+      switch_at.push_back(reactivate ? rng.range(2000, 8000) : cycles);
+    end
+
+    env.clear_record();
+    pause(8'h01);
+    for (int f = 0; f < flows; f++)
+      for (; sent[f] < depth; sent[f]++) send(f, length, id);
+    wait_arrived(flows * depth);
+    released = env.now();
+    pause(8'h00);
+
+    for (int slice = 0; slice < cycles; slice += 64) begin
+      env.record(record_q);
+      foreach (left[f]) left[f] = 0;
+      foreach (record_q[i]) if (record_q[i].first_beat >= 0) left[record_q[i].flow]++;
+      for (int f = 0; f < flows; f++) begin
+        if (switch_at[f] <= slice) begin
+          on[f]        = !on[f];
+          switch_at[f] = slice + rng.range(2000, 8000);
+        end
+        while (on[f] && sent[f] - left[f] < depth) begin
+          send(f, length, id);
+          sent[f]++;
+        end
+      end
+      env.wait_cycles(64);
+    end
+    wait_drained();
+
+    env.record(record_q);
+    meter.add_schedule(record_q, flow_inv, released);
+    check(meter.report(name), "fairness");
+    replay(record_q);
+    check(model.report(name), "tier rules");
+    release_class(0);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Late-activating flow
+// -----------------------------------------------------------------------------
+// Flows 1 to 3 share a tier and are backlogged; flow 4 joins the tier between
+// the second and third decisions. The class is shaped to 10% of the line so
+// decisions are 492 cycles apart and the join falls between them. One FIFO
+// per tier serves flow 4 after the second packets of flows 1 and 2, two
+// places later than WFQ, which is the n - 2 bound for four flows.
+class agt_sched_late_flow_test extends agt_sched_scenario;
+  int length = 1518;
+
+  function new(string name, agt_sched_env env, longint unsigned seed = 1);
+    super.new(name, env, seed);
+  endfunction
+
+  virtual task run();
+    agt_sched_packet_t record_q[$], sent[$];
+    agt_sched_wfq      wfq;
+    int                expected[7] = '{1, 2, 3, 1, 2, 4, 3};
+    int                id, late_id, place, wfq_place;
+    longint            released;
+
+    // 3.125 bytes a cycle in 8.12 and a one-byte burst
+    configure_class(0, 0, RANK_START_TAG, 1, 0, 0, 12800, 1);
+    configure_tier(0, 0, 64);
+    for (int f = 1; f <= 4; f++) configure_flow(f, 0, 0);
+    env.clear_record();
+    pause(8'h01);
+    for (int f = 1; f <= 3; f++) begin
+      for (int p = 0; p < 6; p++) send(f, length, id);
+      wait_arrived(6 * f);
+    end
+    released = env.now();
+    pause(8'h00);
+
+    // join after the second packet has started
+    forever begin
+      env.record(record_q);
+      departures(record_q, sent);
+      if (sent.size() >= 2) break;
+      env.wait_cycles(8);
+    end
+    env.wait_cycles(200);
+    send(4, length, late_id);
+    wait_drained();
+
+    env.record(record_q);
+    departures(record_q, sent);
+    check(sent.size() == 19, $sformatf("%0d of 19 packets sent", sent.size()));
+    foreach (expected[i])
+      check(i < sent.size() && sent[i].flow == expected[i],
+            $sformatf("decision %0d goes to flow %0d", i + 1, expected[i]));
+
+    // WFQ on a link of 10% of the line, the backlog arriving at the release
+    wfq = new();
+    wfq.rate_divisor = 10;
+    foreach (record_q[i])
+      wfq.add(record_q[i].id, record_q[i].flow, 64, record_q[i].length,
+              (record_q[i].arrival > released) ? record_q[i].arrival : released);
+    wfq.run();
+    place     = -1;
+    wfq_place = -1;
+    foreach (sent[i]) if (sent[i].id == late_id) place = i;
+    for (int i = 0; i < wfq.count(); i++) if (wfq.order(i) == late_id) wfq_place = i;
+    $display("[sched] %-28s late flow sent at place %0d, WFQ place %0d", name, place + 1, wfq_place + 1);
+    check(place >= 0 && wfq_place >= 0 && place - wfq_place <= 2, "late flow within n - 2 places of WFQ");
+    replay(record_q);
+    check(model.report(name), "tier rules");
+    release_class(0);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Tag wraparound
+// -----------------------------------------------------------------------------
+// Flows 5 and 8 (0x7FFF) and 6 and 9 (0xFFFF) carry V across 2^32 about every
+// 11 packets. Flow 7 (0x7FFF) sends once at the start and again while V is
+// between 2^31 and 2^32 past its F_prev, modulo 2^32, where a plain serial
+// compare would take the stale F_prev for a future tag. The moment is taken
+// from the ideal order, six decisions into that range.
+class agt_sched_wrap_test extends agt_sched_scenario;
+  int                backlog_ids[$];
+
+  function new(string name, agt_sched_env env, longint unsigned seed = 1);
+    super.new(name, env, seed);
+  endfunction
+
+  virtual task run();
+    agt_sched_packet_t record_q[$], backlog_q[$], sent[$];
+    longint            fprev, distance, rejoined_at;
+    int                id, rejoin, cut, others;
+
+    configure_class(2, 3, RANK_START_TAG);
+    configure_tier(2, 0, 16'hFFFF);
+    configure_tier(2, 1, 16'h7FFF);
+    configure_tier(2, 2, 16'h7FFF);
+    configure_flow(5, 2, 1);
+    configure_flow(8, 2, 1);
+    configure_flow(6, 2, 0);
+    configure_flow(9, 2, 0);
+    configure_flow(7, 2, 2);
+    env.clear_record();
+
+    send(7, 9216, id);
+    wait_drained();
+    pause(8'h04);
+    for (int p = 0; p < 30; p++) begin
+      send(5, 9216, id);
+      send(8, 9216, id);
+    end
+    for (int p = 0; p < 15; p++) begin
+      send(6, 9216, id);
+      send(9, 9216, id);
+    end
+    wait_arrived(91);
+    env.record(record_q);
+    foreach (record_q[i]) if (record_q[i].flow != 7) backlog_q.push_back(record_q[i]);
+    model.ideal_order(backlog_q, backlog_ids);
+
+    // first decision with six more inside the range
+    fprev  = 64'd9216 * 16'h7FFF;
+    rejoin = -1;
+    for (int k = 0; k + 6 < model.ideal_start.size() && rejoin < 0; k++) begin
+      rejoin = k;
+      for (int j = k; j <= k + 6; j++) begin
+        distance = model.ideal_start[j] - fprev;
+        if (distance <= 0 || distance % 64'sd4294967296 <= 64'sd2147483648) rejoin = -1;
+      end
+    end
+    check(rejoin >= 0, "the backlog carries V into the stale-tag range");
+    $display("[sched] %-28s flow 7 rejoins after decision %0d", name, rejoin);
+    if (rejoin < 0) rejoin = 40;
+    pause(8'h00);
+
+    forever begin
+      env.record(record_q);
+      departures(record_q, sent);
+      if (sent.size() >= rejoin + 1) break;
+      env.wait_cycles(64);
+    end
+    send(7, 9216, id);
+    wait_drained();
+
+    env.record(record_q);
+    departures(record_q, sent);
+    check(sent.size() == 92, $sformatf("%0d of 92 packets sent", sent.size()));
+
+    // flow 7 can only cut in after its second arrival
+    cut = -1;
+    for (int i = 0; i < rejoin; i++)
+      if (i + 1 >= sent.size() || sent[i + 1].id != backlog_ids[i]) begin
+        cut = i;
+        break;
+      end
+    check(cut < 0, $sformatf("backlog across 2^32 in the ideal order (first difference at %0d)", cut));
+
+    // at most the decided work and the packet in flight go ahead of flow 7
+    rejoined_at = -1;
+    foreach (record_q[i]) if (record_q[i].id == id) rejoined_at = record_q[i].arrival;
+    others = 0;
+    foreach (sent[i]) begin
+      if (sent[i].id == id) break;
+      if (sent[i].first_beat > rejoined_at) others++;
+    end
+    check(others <= 3, $sformatf("flow 7 restarts at V (%0d packets went ahead of it)", others));
+    replay(record_q);
+    check(model.report(name), "tier rules");
+    release_class(2);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Pause on the class at the PIFO head
+// -----------------------------------------------------------------------------
+// Class 1 (PRIO 6) is loaded with 480 packets of 1,024 bytes at the start,
+// enough to hold the line until well after the release, and class 0 (PRIO 2)
+// is offered the line rate throughout. Only class 0 is offered while class 1
+// is paused, so the test does not rest on the sources queueing per class.
+class agt_sched_pause_test extends agt_sched_scenario;
+  int                  warmup  = 6000;
+  int                  paused  = 8000;
+  int                  after   = 6000;
+  int                  preload = 480;
+  agt_sched_throughput meter;
+
+  function new(string name, agt_sched_env env, longint unsigned seed = 1);
+    super.new(name, env, seed);
+    meter = new();
+  endfunction
+
+  virtual task run();
+    agt_sched_packet_t record_q[$];
+    int                flow_q[$];
+    real               weight_q[$];
+    longint            pause_at, release_at, resumed;
+    int                beats_after, largest, class0_after, id;
+
+    configure_class(1, 6, RANK_START_TAG);
+    configure_class(0, 2, RANK_START_TAG);
+    configure_tier(1, 0, 64);
+    configure_tier(0, 0, 64);
+    for (int f = 0; f < 8; f++) begin
+      configure_flow(10 + f, 1, 0);
+      configure_flow(20 + f, 0, 0);
+      flow_q.push_back(20 + f);
+      weight_q.push_back(1.0);
+    end
+    env.clear_record();
+    for (int p = 0; p < preload; p++) send(10 + p % 8, 1024, id);
+    offer(flow_q, weight_q, LINE_BYTES, warmup, -1);
+    pause_at = env.now();
+    pause(8'h02);
+    offer(flow_q, weight_q, LINE_BYTES, paused, -1);
+    release_at = env.now();
+    pause(8'h00);
+    offer(flow_q, weight_q, LINE_BYTES, after, -1);
+    wait_drained();
+
+    env.record(record_q);
+    beats_after  = 0;
+    largest      = 0;
+    resumed      = -1;
+    class0_after = 0;
+    foreach (record_q[i]) begin
+      if (record_q[i].length > largest) largest = record_q[i].length;
+      if (record_q[i].first_beat < 0) continue;
+      if (flow_cls[record_q[i].flow] == 1 && record_q[i].first_beat > pause_at &&
+          record_q[i].first_beat < release_at)
+        beats_after += (record_q[i].length + 63) / 64;
+      if (flow_cls[record_q[i].flow] == 1 && record_q[i].first_beat >= release_at &&
+          (resumed < 0 || record_q[i].first_beat < resumed))
+        resumed = record_q[i].first_beat;
+      if (flow_cls[record_q[i].flow] == 0 && record_q[i].first_beat > release_at + 2000 &&
+          record_q[i].first_beat < release_at + after)
+        class0_after++;
+      if (record_q[i].last_beat >= 0) meter.add(record_q[i].length, record_q[i].last_beat);
+    end
+    $display("[sched] %-28s %0d beats of the paused class after the pause, %0d allowed", name,
+             beats_after, BUDGET_BEATS + (largest + 63) / 64);
+    check(beats_after <= BUDGET_BEATS + (largest + 63) / 64, "paused class stops within the beat budget");
+    check(meter.report(name, pause_at + 2000, release_at), "other class fills the line during the pause");
+    check(resumed >= 0 && resumed - release_at <= 1200,
+          $sformatf("paused class resumes %0d cycles after release", resumed - release_at));
+    check(class0_after == 0,
+          $sformatf("%0d lower-priority packets started while class 1 was backlogged", class0_after));
+    replay(record_q);
+    check(model.report(name), "tier rules");
+    release_class(0);
+    release_class(1);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Paced flows with mixed lengths
+// -----------------------------------------------------------------------------
+// 32 flows paced at 2 Gb/s each (1.6 cycles a byte), 64 to 1,518 bytes, each
+// offered about 3 Gb/s so that pacing sets the rate.
+class agt_sched_pacing_test extends agt_sched_scenario;
+  int              flows    = 32;
+  int              interval = 6554;
+  int              cycles   = 60000;
+  agt_sched_pacing meter;
+
+  function new(string name, agt_sched_env env, longint unsigned seed = 1);
+    super.new(name, env, seed);
+    meter = new();
+  endfunction
+
+  virtual task run();
+    agt_sched_packet_t record_q[$], sent[$];
+    int                flow_q[$];
+    real               weight_q[$];
+
+    configure_class(0, 0, RANK_PACING);
+    configure_tier(0, 0, 64);
+    for (int f = 0; f < flows; f++) begin
+      configure_flow(100 + f, 0, 0, interval);
+      flow_q.push_back(100 + f);
+      weight_q.push_back(1.0);
+    end
+    env.clear_record();
+    offer(flow_q, weight_q, 3.0 * real'(flows) / 3.2, cycles, -1);
+    wait_drained();
+
+    env.record(record_q);
+    departures(record_q, sent);
+    foreach (sent[i]) meter.add(sent[i].flow, interval, sent[i].length, sent[i].arrival, sent[i].first_beat);
+    check(meter.report(name), "pacing");
+    replay(record_q);
+    check(model.report(name), "tier rules");
+    release_class(0);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Wheel horizon
+// -----------------------------------------------------------------------------
+// After its first 1,024-byte packet each flow is eligible 4,094, 4,095 or
+// 4,096 slots later (PACE_INTERVAL = slots x 1,024). Depending on the phase
+// of the release pointer the flow is filed 4,094 to 4,097 slots ahead, so
+// both the wheel and the parking list are used.
+class agt_sched_horizon_test extends agt_sched_scenario;
+  agt_sched_pacing meter;
+
+  function new(string name, agt_sched_env env, longint unsigned seed = 1);
+    super.new(name, env, seed);
+    meter = new();
+  endfunction
+
+  virtual task run();
+    agt_sched_packet_t record_q[$], sent[$];
+    int                id;
+
+    configure_class(0, 0, RANK_START_TAG);
+    configure_tier(0, 0, 64);
+    for (int slots = 4094; slots <= 4096; slots++) configure_flow(slots - 4094 + 40, 0, 0, slots * 1024);
+    env.clear_record();
+    for (int f = 40; f <= 42; f++) begin
+      send(f, 1024, id);
+      send(f, 1024, id);
+    end
+    for (int waited = 0; waited < 4097 * SLOT_CYCLES + 20000; waited += 1024) begin
+      env.record(record_q);
+      departures(record_q, sent);
+      if (sent.size() == 6) break;
+      env.wait_cycles(1024);
+    end
+
+    env.record(record_q);
+    departures(record_q, sent);
+    check(sent.size() == 6, $sformatf("%0d of 6 packets sent", sent.size()));
+    foreach (sent[i]) meter.add(sent[i].flow, (sent[i].flow - 40 + 4094) * 1024, sent[i].length,
+                                sent[i].arrival, sent[i].first_beat);
+    meter.target = 1.0;
+    check(meter.report(name), "every packet within a slot of its eligible time");
+    check(sent.size() == 6 && sent[3].flow == 40 && sent[4].flow == 41 && sent[5].flow == 42,
+          "second packets leave in order of eligible time");
+    replay(record_q);
+    check(model.report(name), "tier rules");
+    release_class(0);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Refused class configurations
+// -----------------------------------------------------------------------------
+// Raw CLASS_CFG writes: [0] ENABLE, [3:1] PRIO, [4] LOSSLESS, [7:5] RANK.
+class agt_sched_refusal_test extends agt_sched_scenario;
+  function new(string name, agt_sched_env env, longint unsigned seed = 1);
+    super.new(name, env, seed);
+  endfunction
+
+  protected function int class_cfg(bit enable, int prio, int rank);
+    return (rank << 5) | (prio << 1) | enable;
+  endfunction
+
+  protected task write_class(int cls, bit enable, int prio, int rank, bit refused, string text);
+    int old_value, new_value;
+    bit pslverr, read_error;
+    env.apb_read(32'h01000 + 32'h40 * cls, old_value, read_error);
+    env.apb_write(32'h01000 + 32'h40 * cls, class_cfg(enable, prio, rank), pslverr);
+    env.apb_read(32'h01000 + 32'h40 * cls, new_value, read_error);
+    check(pslverr == refused, $sformatf("%s: PSLVERR %0d", text, pslverr));
+    if (refused) check(new_value == old_value, $sformatf("%s: CLASS_CFG unchanged", text));
+    else check(new_value == class_cfg(enable, prio, rank), $sformatf("%s: CLASS_CFG written", text));
+  endtask
+
+  virtual task run();
+    for (int c = 0; c < CLASSES; c++) write_class(c, 0, 0, RANK_START_TAG, 0, $sformatf("class %0d disabled", c));
+
+    write_class(0, 1, 3, RANK_START_TAG,  0, "start tag at PRIO 3");
+    write_class(1, 1, 3, RANK_FINISH_TAG, 1, "second tag program at PRIO 3");
+    write_class(1, 1, 3, RANK_ARRIVAL,    1, "other program at PRIO 3");
+    write_class(1, 1, 3, RANK_START_TAG,  1, "second start tag at PRIO 3");
+    write_class(1, 0, 3, RANK_START_TAG,  0, "disabled class at PRIO 3");
+    write_class(1, 1, 3, RANK_START_TAG,  1, "enabling it");
+    write_class(1, 1, 4, RANK_FINISH_TAG, 0, "finish tag at PRIO 4");
+    write_class(0, 1, 3, RANK_FINISH_TAG, 0, "class 0 changes its own program");
+    write_class(2, 1, 5, RANK_ARRIVAL,    0, "arrival at PRIO 5");
+    write_class(3, 1, 5, RANK_ARRIVAL,    0, "second arrival at PRIO 5");
+    write_class(4, 1, 5, RANK_CONSTANT,   1, "constant beside arrival");
+    write_class(4, 1, 5, RANK_PACING,     1, "pacing beside arrival");
+    write_class(2, 1, 5, RANK_CONSTANT,   1, "arrival class turning constant");
+    for (int rank = 5; rank < 8; rank++) write_class(5, 0, 1, rank, 1, $sformatf("program %0d", rank));
+
+    for (int c = 0; c < CLASSES; c++) write_class(c, 0, 0, RANK_START_TAG, 0, $sformatf("class %0d released", c));
+  endtask
+endclass

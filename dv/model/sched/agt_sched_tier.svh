@@ -1,0 +1,538 @@
+// =============================================================================
+// agt_sched_tier.svh : tiered discipline, ideal order and rule check
+// =============================================================================
+
+// Tags are kept unwrapped in 64 bits. Ordering unwrapped values is what the
+// block's 32-bit serial compare must reproduce, so wraparound is checked
+// against this model rather than modelled in it.
+
+// -----------------------------------------------------------------------------
+// Per-flow rule check state
+// -----------------------------------------------------------------------------
+class agt_sched_tier_flow;
+  int                flow;
+  agt_sched_packet_t queue[$];
+  bit                listed;
+  int                list;
+  longint            append_lo;
+  longint            append_hi;
+  int                cont_decision = -1;
+  longint            v_floor;
+  longint            fprev_lo;
+  longint            fprev_hi;
+  longint            eligible_lo;
+  longint            eligible_hi;
+  longint            raise_hi = -(64'sd1 <<< 62);
+  bit                served;
+  int                last_decision = -1;
+  longint            last_dlo = -(64'sd1 <<< 40);
+  longint            last_dhi = -(64'sd1 <<< 40);
+endclass
+
+class agt_sched_tier;
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  bit     class_enable[CLASSES];
+  int     class_prio[CLASSES];
+  int     class_rank[CLASSES];
+  longint class_const[CLASSES];
+  int     class_min_rate[CLASSES];
+  int     class_max_rate[CLASSES];
+  int     inv_weight[CLASSES][TIERS];
+  int     flow_class[int];
+  int     flow_tier[int];
+  int     flow_pace[int];
+
+  // ---------------------------------------------------------------------------
+  // Timing bounds of the rule check, in cycles
+  // ---------------------------------------------------------------------------
+  int act_min      = 4;      // last beat accepted to list append, least
+  int act_max      = 256;    // and most
+  int cont_max     = 64;     // decision to continuation append
+  int lead_min     = 8;      // decision to first beat at the MAC, least
+  int lead_max     = 1024;   // and most
+  int merge_max    = 48;     // last beat accepted to arrival time stamp
+  int wheel_early  = SLOT_CYCLES;
+  int wheel_late   = 512;
+  int pause_lag    = 16;
+  int max_messages = 20;
+
+  // ---------------------------------------------------------------------------
+  // Rule check results
+  // ---------------------------------------------------------------------------
+  int decisions;
+  int judged;
+  int errors;
+  int errors_by_kind[string];
+
+  // start tag of each decision of the last ideal order
+  longint ideal_start[$];
+
+  // ---------------------------------------------------------------------------
+  // Rule check state
+  // ---------------------------------------------------------------------------
+  protected agt_sched_tier_flow flows[int];
+  protected int                 owner[int];
+  protected int                 members[LISTS][$];
+  protected longint             v_lo[CLASSES];
+  protected longint             v_hi[CLASSES];
+  protected longint             history_dlo[CLASSES][$];
+  protected longint             history_dhi[CLASSES][$];
+  protected longint             history_vlo[CLASSES][$];
+  protected longint             history_vhi[CLASSES][$];
+  protected longint             pause_time[$];
+  protected bit [7:0]           pause_mask[$];
+  protected longint             previous_dlo;
+
+  function new();
+    foreach (inv_weight[c, t]) inv_weight[c][t] = 1;
+    foreach (class_enable[c]) begin
+      class_enable[c]   = 0;
+      class_prio[c]     = 0;
+      class_rank[c]     = RANK_START_TAG;
+      class_const[c]    = 0;
+      class_min_rate[c] = 0;
+      class_max_rate[c] = 0;
+      v_lo[c]           = 0;
+      v_hi[c]           = 0;
+    end
+    previous_dlo = -(64'sd1 <<< 40);
+    decisions    = 0;
+    judged       = 0;
+    errors       = 0;
+  endfunction
+
+  function void set_class(int cls, bit enable, int prio, int rank, longint const_value = 0,
+                          int min_rate = 0, int max_rate = 0);
+    class_enable[cls]   = enable;
+    class_prio[cls]     = prio;
+    class_rank[cls]     = rank;
+    class_const[cls]    = const_value;
+    class_min_rate[cls] = min_rate;
+    class_max_rate[cls] = max_rate;
+  endfunction
+
+  function void set_tier(int cls, int tier, int inv);
+    inv_weight[cls][tier] = inv;
+  endfunction
+
+  function void set_flow(int flow, int cls, int tier, int pace_interval = 0);
+    flow_class[flow] = cls;
+    flow_tier[flow]  = tier;
+    flow_pace[flow]  = pace_interval;
+  endfunction
+
+  function int list_of(int flow);
+    return flow_class[flow] * TIERS + flow_tier[flow];
+  endfunction
+
+  function int weight_of(int flow);
+    return inv_weight[flow_class[flow]][flow_tier[flow]];
+  endfunction
+
+  protected function longint max2(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // ===========================================================================
+  // Ideal order
+  // ===========================================================================
+  // Every packet is queued before the first decision, activations in arrival
+  // order, and a continuation is appended at its decision. Every class is
+  // eligible. Flows start with F_prev at or behind V, as after reset.
+  function void ideal_order(agt_sched_packet_t packets[$], ref int ids[$]);
+    longint v[CLASSES];
+    longint fprev[int];
+    longint head_start[int];
+    longint head_value[int];
+    int     queue[int][$];
+    int     lists[LISTS][$];
+    bit     present[LISTS];
+    longint key_value[LISTS];
+    longint key_seq[LISTS];
+    longint entry_count, key_q[$];
+    int     sorted[$];
+    int     best, flow, index, cls;
+
+    ids.delete();
+    ideal_start.delete();
+    foreach (v[c]) v[c] = 0;
+    foreach (present[l]) present[l] = 0;
+    entry_count = 0;
+    foreach (packets[i]) key_q.push_back(packets[i].arrival);
+    agt_sched_sort_index(key_q, sorted);
+
+    foreach (sorted[n]) begin
+      flow = packets[sorted[n]].flow;
+      queue[flow].push_back(sorted[n]);
+      if (queue[flow].size() == 1) begin
+        ideal_head(flow, packets[sorted[n]], v, fprev, head_start, head_value);
+        lists[list_of(flow)].push_back(flow);
+        if (!present[list_of(flow)]) begin
+          present[list_of(flow)]   = 1;
+          key_value[list_of(flow)] = head_value[flow];
+          key_seq[list_of(flow)]   = entry_count++;
+        end
+      end
+    end
+
+    forever begin
+      best = -1;
+      for (int l = 0; l < LISTS; l++) begin
+        if (!present[l]) continue;
+        if (best < 0 || ideal_before(l, best, key_value, key_seq)) best = l;
+      end
+      if (best < 0) break;
+
+      flow  = lists[best].pop_front();
+      index = queue[flow].pop_front();
+      cls   = flow_class[flow];
+      ids.push_back(packets[index].id);
+      ideal_start.push_back(head_start[flow]);
+      v[cls] = max2(v[cls], head_start[flow]);
+
+      if (lists[best].size() > 0) begin
+        key_value[best] = head_value[lists[best][0]];
+        key_seq[best]   = entry_count++;
+      end else begin
+        present[best] = 0;
+      end
+      if (queue[flow].size() > 0) begin
+        ideal_head(flow, packets[queue[flow][0]], v, fprev, head_start, head_value);
+        lists[best].push_back(flow);
+        if (!present[best]) begin
+          present[best]   = 1;
+          key_value[best] = head_value[flow];
+          key_seq[best]   = entry_count++;
+        end
+      end
+    end
+  endfunction
+
+  protected function bit ideal_before(int a, int b, ref longint key_value[LISTS], ref longint key_seq[LISTS]);
+    int prio_a, prio_b;
+    prio_a = 7 - class_prio[a / TIERS];
+    prio_b = 7 - class_prio[b / TIERS];
+    if (prio_a != prio_b) return prio_a < prio_b;
+    if (key_value[a] != key_value[b]) return key_value[a] < key_value[b];
+    return key_seq[a] < key_seq[b];
+  endfunction
+
+  protected function void ideal_head(int flow, agt_sched_packet_t packet, ref longint v[CLASSES],
+                                     ref longint fprev[int], ref longint head_start[int],
+                                     ref longint head_value[int]);
+    longint start, finish;
+    int     cls;
+    cls = flow_class[flow];
+    if (!fprev.exists(flow)) fprev[flow] = 0;
+    start  = max2(fprev[flow], v[cls]);
+    finish = start + longint'(packet.length) * weight_of(flow);
+    fprev[flow]      = finish;
+    head_start[flow] = start;
+    case (class_rank[cls])
+      RANK_START_TAG:  head_value[flow] = start;
+      RANK_FINISH_TAG: head_value[flow] = finish;
+      RANK_ARRIVAL:    head_value[flow] = packet.arrival;
+      RANK_CONSTANT:   head_value[flow] = class_const[cls];
+      default:         head_value[flow] = 0;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Rule check
+  // ===========================================================================
+  // Feed arrivals, pause changes and departures in cycle order.
+
+  function void pause(longint cycle, bit [7:0] mask);
+    pause_time.push_back(cycle);
+    pause_mask.push_back(mask);
+  endfunction
+
+  protected function bit [7:0] pause_at(longint cycle, output int next);
+    bit [7:0] mask;
+    mask = '0;
+    next = 0;
+    while (next < pause_time.size() && pause_time[next] <= cycle) begin
+      mask = pause_mask[next];
+      next++;
+    end
+    return mask;
+  endfunction
+
+  function bit paused_all(int cls, longint from, longint till);
+    int       next;
+    bit [7:0] mask;
+    mask = pause_at(from, next);
+    if (!mask[cls]) return 0;
+    for (int i = next; i < pause_time.size() && pause_time[i] <= till; i++)
+      if (!pause_mask[i][cls]) return 0;
+    return 1;
+  endfunction
+
+  function bit paused_any(int cls, longint from, longint till);
+    int       next;
+    bit [7:0] mask;
+    mask = pause_at(from, next);
+    if (mask[cls]) return 1;
+    for (int i = next; i < pause_time.size() && pause_time[i] <= till; i++)
+      if (pause_mask[i][cls]) return 1;
+    return 0;
+  endfunction
+
+  // V after the last decision surely before a time, and after the last one
+  // possibly before it
+  protected function longint v_lo_at(int cls, longint cycle);
+    for (int i = history_dhi[cls].size() - 1; i >= 0; i--)
+      if (history_dhi[cls][i] < cycle) return history_vlo[cls][i];
+    return 0;
+  endfunction
+
+  protected function longint v_hi_at(int cls, longint cycle);
+    for (int i = history_dlo[cls].size() - 1; i >= 0; i--)
+      if (history_dlo[cls][i] < cycle) return history_vhi[cls][i];
+    return 0;
+  endfunction
+
+  protected function agt_sched_tier_flow flow_state(int flow);
+    if (!flows.exists(flow)) begin
+      flows[flow]      = new();
+      flows[flow].flow = flow;
+    end
+    return flows[flow];
+  endfunction
+
+  function void arrive(agt_sched_packet_t packet);
+    agt_sched_tier_flow state;
+    state = flow_state(packet.flow);
+    owner[packet.id] = packet.flow;
+    state.queue.push_back(packet);
+    if (state.queue.size() == 1 && !state.listed) head_of_line(state);
+  endfunction
+
+  // The flow's head packet joins its list once it has arrived and the
+  // previous head has been chosen, and, if paced, once the wheel lets it go.
+  protected function void head_of_line(agt_sched_tier_flow state);
+    agt_sched_packet_t packet;
+    longint            lo, hi;
+    int                list, at;
+
+    packet = state.queue[0];
+    lo = max2(packet.arrival + act_min, state.last_dlo + 1);
+    hi = max2(packet.arrival + act_max, state.last_dhi + cont_max);
+    state.cont_decision = (state.served && packet.arrival + act_max <= state.last_dlo) ?
+                          state.last_decision : -1;
+    if (flow_pace[state.flow] != 0 && state.eligible_hi > lo) begin
+      lo = max2(lo, state.eligible_lo - wheel_early);
+      hi = max2(hi, state.eligible_hi + wheel_late);
+      state.cont_decision = -1;
+    end
+
+    list              = list_of(state.flow);
+    state.listed      = 1;
+    state.list        = list;
+    state.append_lo   = lo;
+    state.append_hi   = hi;
+    state.v_floor     = v_lo[flow_class[state.flow]];
+    state.raise_hi    = -(64'sd1 <<< 62);
+    at = members[list].size();
+    while (at > 0 && flows[members[list][at-1]].append_lo > lo) at--;
+    members[list].insert(at, state.flow);
+  endfunction
+
+  // Value range of a listed flow's key, and of its start tag
+  protected function void value_range(agt_sched_tier_flow state, output longint lo, output longint hi,
+                                      output longint start_lo, output longint start_hi);
+    int     cls;
+    longint work;
+    cls      = flow_class[state.flow];
+    work     = longint'(state.queue[0].length) * weight_of(state.flow);
+    start_lo = max2(state.fprev_lo, max2(state.v_floor, v_lo_at(cls, state.append_lo)));
+    start_hi = max2(state.fprev_hi, v_hi_at(cls, state.append_hi));
+    case (class_rank[cls])
+      RANK_START_TAG:  begin lo = start_lo;                 hi = start_hi; end
+      RANK_FINISH_TAG: begin lo = start_lo + work;          hi = start_hi + work; end
+      RANK_ARRIVAL:    begin lo = state.queue[0].arrival;   hi = state.queue[0].arrival + merge_max; end
+      RANK_PACING:     begin lo = state.eligible_lo;        hi = state.eligible_hi; end
+      default:         begin lo = class_const[cls];         hi = class_const[cls]; end
+    endcase
+    hi = max2(hi, state.raise_hi);
+  endfunction
+
+  protected function bit surely_before(agt_sched_tier_flow a, agt_sched_tier_flow b);
+    if (a.append_hi < b.append_lo) return 1;
+    return a.cont_decision >= 0 && b.cont_decision >= 0 && a.cont_decision < b.cont_decision;
+  endfunction
+
+  // Flows of a list that may be its head for a decision no later than dhi
+  protected function void candidates(int list, longint dhi, ref agt_sched_tier_flow heads[$]);
+    agt_sched_tier_flow state;
+    longint             min_hi;
+    bit                 continuation_seen;
+    heads.delete();
+    min_hi            = 64'sh3FFF_FFFF_FFFF_FFFF;
+    continuation_seen = 0;
+    foreach (members[list][i]) begin
+      state = flows[members[list][i]];
+      if (state.append_lo > dhi || state.append_lo > min_hi) break;
+      if (!(state.cont_decision >= 0 && continuation_seen)) heads.push_back(state);
+      if (state.append_hi < min_hi) min_hi = state.append_hi;
+      if (state.cont_decision >= 0) continuation_seen = 1;
+    end
+  endfunction
+
+  protected function bit surely_listed(int list, longint dlo);
+    foreach (members[list][i]) begin
+      if (flows[members[list][i]].append_lo >= dlo) break;
+      if (flows[members[list][i]].append_hi < dlo) return 1;
+    end
+    return 0;
+  endfunction
+
+  protected function void violation(string kind, string text);
+    errors++;
+    if (!errors_by_kind.exists(kind)) errors_by_kind[kind] = 0;
+    errors_by_kind[kind]++;
+    if (errors <= max_messages) $display("[sched] tier rule %s: %s", kind, text);
+  endfunction
+
+  function void depart(int id, longint first_beat);
+    agt_sched_tier_flow state, other;
+    agt_sched_tier_flow heads[$];
+    agt_sched_packet_t  packet;
+    longint             dlo, dhi, chosen_lo, chosen_hi, start_lo, start_hi, head_hi, work;
+    longint             unused_lo, unused_hi;
+    int                 cls, list, other_cls, found;
+    bit                 any_min_rate;
+    string              where;
+
+    dlo = max2(previous_dlo + 2, first_beat - lead_max);
+    dhi = max2(first_beat - lead_min, dlo);
+    previous_dlo = dlo;
+    decisions++;
+    where = $sformatf("decision %0d, packet %0d, first beat %0d", decisions, id, first_beat);
+
+    if (!owner.exists(id)) begin
+      violation("unknown", $sformatf("%s: packet never arrived", where));
+      return;
+    end
+    state = flows[owner[id]];
+    found = -1;
+    foreach (state.queue[i]) if (state.queue[i].id == id) begin found = i; break; end
+    if (found < 0) begin
+      violation("unknown", $sformatf("%s: packet already left", where));
+      return;
+    end
+    if (found != 0) begin
+      violation("flow order", $sformatf("%s: flow %0d head is packet %0d", where, state.flow, state.queue[0].id));
+      state.queue.delete(found);
+      return;
+    end
+
+    packet = state.queue[0];
+    cls    = flow_class[state.flow];
+    list   = state.list;
+
+    // listed in time
+    if (state.append_lo > dhi)
+      violation("early", $sformatf("%s: flow %0d could not be listed before cycle %0d", where,
+                                   state.flow, state.append_lo));
+
+    // eligible
+    if (paused_all(cls, dlo - pause_lag, dhi))
+      violation("paused", $sformatf("%s: class %0d paused", where, cls));
+
+    // one FIFO per list
+    foreach (members[list][i]) begin
+      other = flows[members[list][i]];
+      if (other.append_lo > state.append_lo) break;
+      if (other != state && surely_before(other, state)) begin
+        violation("list order", $sformatf("%s: flow %0d was listed ahead of flow %0d", where,
+                                          other.flow, state.flow));
+        break;
+      end
+    end
+
+    // earliest eligible key
+    value_range(state, chosen_lo, chosen_hi, start_lo, start_hi);
+    any_min_rate = 0;
+    foreach (class_min_rate[c]) if (class_enable[c] && class_min_rate[c] != 0) any_min_rate = 1;
+    if (!any_min_rate) begin
+      judged++;
+      for (int l = 0; l < LISTS; l++) begin
+        if (l == list || members[l].size() == 0) continue;
+        other_cls = l / TIERS;
+        if (!class_enable[other_cls] || class_max_rate[other_cls] != 0) continue;
+        if (paused_any(other_cls, dlo - pause_lag, dhi)) continue;
+        if (class_prio[other_cls] < class_prio[cls]) continue;
+        if (!surely_listed(l, dlo)) continue;
+        if (class_prio[other_cls] > class_prio[cls]) begin
+          violation("priority", $sformatf("%s: class %0d chosen while list %0d of class %0d waits", where,
+                                          cls, l, other_cls));
+          continue;
+        end
+        candidates(l, dhi, heads);
+        head_hi = -(64'sd1 <<< 62);
+        foreach (heads[i]) begin
+          value_range(heads[i], unused_lo, unused_hi, start_lo, start_hi);
+          if (unused_hi > head_hi) head_hi = unused_hi;
+        end
+        if (heads.size() > 0 && head_hi < chosen_lo)
+          violation("rank", $sformatf("%s: value %0d chosen while list %0d holds %0d", where,
+                                      chosen_lo, l, head_hi));
+      end
+    end
+
+    // apply the decision
+    value_range(state, chosen_lo, chosen_hi, start_lo, start_hi);
+    work = longint'(packet.length) * weight_of(state.flow);
+    foreach (members[list][i]) if (members[list][i] == state.flow) begin
+      members[list].delete(i);
+      break;
+    end
+    void'(state.queue.pop_front());
+    state.listed   = 0;
+    state.fprev_lo = start_lo + work;
+    state.fprev_hi = start_hi + work;
+    v_lo[cls]      = max2(v_lo[cls], start_lo);
+    v_hi[cls]      = max2(v_hi[cls], start_hi);
+    history_dlo[cls].push_back(dlo);
+    history_dhi[cls].push_back(dhi);
+    history_vlo[cls].push_back(v_lo[cls]);
+    history_vhi[cls].push_back(v_hi[cls]);
+
+    if (flow_pace[state.flow] != 0) begin
+      work = (longint'(packet.length) * flow_pace[state.flow]) >>> 12;
+      state.eligible_lo = max2(state.eligible_lo, dlo) + work;
+      state.eligible_hi = max2(state.eligible_hi, dhi) + work;
+    end
+
+    // blocked entries of a shared priority keep their place
+    if (class_rank[cls] >= RANK_ARRIVAL) begin
+      for (int l = 0; l < LISTS; l++) begin
+        other_cls = l / TIERS;
+        if (other_cls == cls || class_prio[other_cls] != class_prio[cls] || members[l].size() == 0) continue;
+        candidates(l, dhi, heads);
+        foreach (heads[i]) heads[i].raise_hi = max2(heads[i].raise_hi, chosen_hi);
+      end
+    end
+
+    state.served        = 1;
+    state.last_decision = decisions;
+    state.last_dlo      = dlo;
+    state.last_dhi      = dhi;
+    if (state.queue.size() > 0) head_of_line(state);
+  endfunction
+
+  function bit report(string name);
+    string kinds;
+    bit    met;
+    kinds = "";
+    foreach (errors_by_kind[kind]) kinds = {kinds, $sformatf(" %s %0d", kind, errors_by_kind[kind])};
+    met = (decisions > 0) && (errors == 0);
+    $display("[sched] %-28s tier rules: %0d decisions, %0d judged on rank, %0d violations%s: %s",
+             name, decisions, judged, errors, kinds, met ? "met" : "MISSED");
+    return met;
+  endfunction
+endclass

@@ -1,0 +1,388 @@
+// =============================================================================
+// tb_sched_mock_pkg.sv : stand-in block for the scenario self-test
+// =============================================================================
+package tb_sched_mock_pkg;
+  import agt_sched_pkg::*;
+
+  // A cycle-stepped tiered scheduler written from the specification, with a
+  // one-beat-a-cycle ingress, a 2 MiB buffer, a fixed pipeline and a MAC at
+  // 100 GbE. Fault 1 serves the waiting head packet that arrived first and
+  // ignores ranks. Fault 2 compares a stale F_prev with V as 32-bit serial
+  // numbers with no lap count.
+  class tb_sched_mock_env extends agt_sched_env;
+    int     fault;
+    int     act_latency  = 12;
+    int     cont_latency = 6;
+    int     lead         = 10;
+    longint cycle;
+
+    // configuration
+    bit     class_enable[CLASSES];
+    int     class_prio[CLASSES];
+    bit     class_lossless[CLASSES];
+    int     class_rank[CLASSES];
+    longint class_const[CLASSES];
+    int     class_max_rate[CLASSES];
+    int     class_max_burst[CLASSES];
+    int     class_cfg[CLASSES];
+    int     inv_weight[CLASSES][TIERS];
+    int     flow_class[int];
+    int     flow_tier[int];
+    int     flow_pace[int];
+    bit [7:0] pause_mask;
+    bit     full_rate;
+
+    // packets
+    agt_sched_packet_t packets[$];
+    int     record_start;
+    int     ingress[$];
+    int     beats_done;
+    bit     dropping;
+    int     cells_used;
+    longint enqueue_time[$];
+    int     enqueue_index[$];
+    longint resume_time[$];
+    int     resume_flow[$];
+    longint wheel_time[$];
+    int     wheel_flow[$];
+
+    // scheduler
+    int     flow_queue[int][$];
+    bit     flow_scheduled[int];
+    longint flow_fprev[int];
+    longint flow_start[int];
+    longint flow_value[int];
+    longint flow_eligible[int];
+    longint class_v[CLASSES];
+    longint max_bucket[CLASSES];
+    int     lists[LISTS][$];
+    int     pifo_list[$];
+    longint pifo_value[$];
+    longint pifo_seq[$];
+    longint entry_count;
+
+    // egress
+    int     decided[$];
+    longint decided_time[$];
+    int     unstarted_beats;
+    longint mac_free_tick;
+    longint release_time[$];
+    int     release_cells[$];
+
+    function new();
+      cycle           = 0;
+      entry_count     = 0;
+      cells_used      = 0;
+      beats_done      = 0;
+      unstarted_beats = 0;
+      mac_free_tick   = 0;
+      record_start    = 0;
+      pause_mask      = '0;
+      full_rate       = 0;
+      foreach (inv_weight[c, t]) inv_weight[c][t] = 1;
+      foreach (class_enable[c]) begin
+        class_enable[c] = 0;
+        class_cfg[c]    = 0;
+        class_v[c]      = 0;
+        max_bucket[c]   = 0;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Registers
+    // -------------------------------------------------------------------------
+    protected function bit refused(int cls, int value);
+      bit enable[CLASSES];
+      int prio[CLASSES], rank[CLASSES];
+      if (value[7:5] > 4) return 1;
+      foreach (enable[c]) begin
+        enable[c] = (c == cls) ? value[0] : class_cfg[c][0];
+        prio[c]   = (c == cls) ? value[3:1] : class_cfg[c][3:1];
+        rank[c]   = (c == cls) ? value[7:5] : class_cfg[c][7:5];
+      end
+      foreach (enable[a])
+        for (int b = a + 1; b < CLASSES; b++)
+          if (enable[a] && enable[b] && prio[a] == prio[b] &&
+              (rank[a] != rank[b] || rank[a] <= RANK_FINISH_TAG))
+            return 1;
+      return 0;
+    endfunction
+
+    virtual task apb_write(int address, int data, output bit pslverr);
+      int cls;
+      pslverr = 1;
+      if (address < 32'h01000 || address >= 32'h01200 || address % 32'h40 != 0) return;
+      cls = (address - 32'h01000) / 32'h40;
+      if (refused(cls, data)) return;
+      pslverr             = 0;
+      class_cfg[cls]      = data & 32'hFFF;
+      class_enable[cls]   = data[0];
+      class_prio[cls]     = data[3:1];
+      class_lossless[cls] = data[4];
+      class_rank[cls]     = data[7:5];
+      step();
+    endtask
+
+    virtual task apb_read(int address, output int data, output bit pslverr);
+      pslverr = 1;
+      data    = 0;
+      if (address < 32'h01000 || address >= 32'h01200 || address % 32'h40 != 0) return;
+      pslverr = 0;
+      data    = class_cfg[(address - 32'h01000) / 32'h40];
+      step();
+    endtask
+
+    virtual task set_class(int cls, bit enable, int prio, bit lossless, int rank,
+                           longint const_value, int min_rate, int max_rate, int max_burst,
+                           output bit pslverr);
+      apb_write(32'h01000 + 32'h40 * cls, (rank << 5) | (lossless << 4) | (prio << 1) | enable, pslverr);
+      if (pslverr) return;
+      class_const[cls]     = const_value;
+      class_max_rate[cls]  = max_rate;
+      class_max_burst[cls] = max_burst;
+      max_bucket[cls]      = 0;
+    endtask
+
+    virtual task set_tier(int cls, int tier, int inv);
+      inv_weight[cls][tier] = inv;
+      step();
+    endtask
+
+    virtual task set_flow(int flow, int cls, int tier, int pace_interval);
+      flow_class[flow] = cls;
+      flow_tier[flow]  = tier;
+      flow_pace[flow]  = pace_interval;
+      if (!flow_scheduled.exists(flow)) begin
+        flow_scheduled[flow] = 0;
+        flow_fprev[flow]     = 0;
+        flow_eligible[flow]  = 0;
+      end
+      step();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Traffic
+    // -------------------------------------------------------------------------
+    virtual task send(int flow, int cls, int length, output int id);
+      id = packets.size();
+      packets.push_back('{id: id, flow: flow, cls: cls, length: length, arrival: -1,
+                          first_beat: -1, last_beat: -1});
+      ingress.push_back(id);
+    endtask
+
+    virtual task set_pause(bit [7:0] mask);
+      pause_mask = mask;
+    endtask
+
+    virtual task set_mac_full_rate(bit full);
+      full_rate = full;
+    endtask
+
+    virtual task wait_cycles(int cycles);
+      repeat (cycles) step();
+    endtask
+
+    virtual function longint now();
+      return cycle;
+    endfunction
+
+    virtual function void record(ref agt_sched_packet_t packet_q[$]);
+      packet_q.delete();
+      for (int i = record_start; i < packets.size(); i++) packet_q.push_back(packets[i]);
+    endfunction
+
+    virtual function void clear_record();
+      record_start = packets.size();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // One cycle
+    // -------------------------------------------------------------------------
+    function void step();
+      step_ingress();
+      step_events();
+      step_shapers();
+      if (cycle % 2 == 0) decide();
+      step_mac();
+      cycle++;
+    endfunction
+
+    protected function void step_ingress();
+      int index, cells;
+      if (ingress.size() == 0) return;
+      index = ingress[0];
+      if (beats_done == 0) begin
+        cells = (packets[index].length + 255) / 256;
+        if (cells_used + cells > 8192) begin
+          if (class_lossless[packets[index].cls]) return;
+          dropping = 1;
+        end else begin
+          dropping    = 0;
+          cells_used += cells;
+        end
+      end
+      beats_done++;
+      if (beats_done < (packets[index].length + 63) / 64) return;
+      beats_done = 0;
+      void'(ingress.pop_front());
+      packets[index].arrival = cycle;
+      if (dropping) return;
+      enqueue_time.push_back(cycle + act_latency);
+      enqueue_index.push_back(index);
+    endfunction
+
+    protected function void step_events();
+      int index, flow;
+      while (enqueue_time.size() > 0 && enqueue_time[0] <= cycle) begin
+        index = enqueue_index.pop_front();
+        void'(enqueue_time.pop_front());
+        flow = packets[index].flow;
+        flow_queue[flow].push_back(index);
+        if (!flow_scheduled[flow]) begin
+          flow_scheduled[flow] = 1;
+          head_of_line(flow);
+        end
+      end
+      while (resume_time.size() > 0 && resume_time[0] <= cycle) begin
+        void'(resume_time.pop_front());
+        head_of_line(resume_flow.pop_front());
+      end
+      for (int i = wheel_time.size() - 1; i >= 0; i--)
+        if (wheel_time[i] <= cycle) begin
+          flow = wheel_flow[i];
+          wheel_time.delete(i);
+          wheel_flow.delete(i);
+          append(flow);
+        end
+    endfunction
+
+    protected function void step_shapers();
+      foreach (max_bucket[c])
+        if (class_max_rate[c] != 0) begin
+          max_bucket[c] += class_max_rate[c];
+          if (max_bucket[c] > longint'(class_max_burst[c]) * 4096) max_bucket[c] = longint'(class_max_burst[c]) * 4096;
+        end
+    endfunction
+
+    // released at most one slot early, here 100 cycles
+    protected function void head_of_line(int flow);
+      if (flow_pace[flow] != 0 && flow_eligible[flow] > cycle) begin
+        wheel_time.push_back(flow_eligible[flow] - 100);
+        wheel_flow.push_back(flow);
+      end else begin
+        append(flow);
+      end
+    endfunction
+
+    protected function void append(int flow);
+      int     cls, list, index;
+      longint start, finish;
+      cls    = flow_class[flow];
+      list   = cls * TIERS + flow_tier[flow];
+      index  = flow_queue[flow][0];
+      start  = (flow_fprev[flow] > class_v[cls]) ? flow_fprev[flow] : class_v[cls];
+      if (fault == 2 && flow_fprev[flow] < class_v[cls] && int'(flow_fprev[flow] - class_v[cls]) > 0)
+        start = class_v[cls] + int'(flow_fprev[flow] - class_v[cls]);
+      finish = start + longint'(packets[index].length) * inv_weight[cls][flow_tier[flow]];
+      flow_fprev[flow] = finish;
+      flow_start[flow] = start;
+      case (class_rank[cls])
+        RANK_START_TAG:  flow_value[flow] = start;
+        RANK_FINISH_TAG: flow_value[flow] = finish;
+        RANK_ARRIVAL:    flow_value[flow] = packets[index].arrival;
+        RANK_PACING:     flow_value[flow] = flow_eligible[flow];
+        default:         flow_value[flow] = class_const[cls];
+      endcase
+      lists[list].push_back(flow);
+      if (lists[list].size() == 1) push(list, flow_value[flow]);
+    endfunction
+
+    protected function void push(int list, longint value);
+      int at, prio_part, other;
+      prio_part = 7 - class_prio[list / TIERS];
+      at = pifo_list.size();
+      while (at > 0) begin
+        other = 7 - class_prio[pifo_list[at-1] / TIERS];
+        if (other < prio_part || (other == prio_part && pifo_value[at-1] <= value)) break;
+        at--;
+      end
+      pifo_list.insert(at, list);
+      pifo_value.insert(at, value);
+      pifo_seq.insert(at, entry_count++);
+    endfunction
+
+    protected function bit eligible(int cls);
+      if (pause_mask[cls]) return 0;
+      return class_max_rate[cls] == 0 || max_bucket[cls] >= 0;
+    endfunction
+
+    protected function void decide();
+      int     pick, list, flow, index, cls;
+      longint oldest;
+      if (unstarted_beats >= BUDGET_BEATS) return;
+      pick = -1;
+      foreach (pifo_list[i]) begin
+        if (!eligible(pifo_list[i] / TIERS)) continue;
+        if (fault != 1) begin
+          pick = i;
+          break;
+        end
+        index = flow_queue[lists[pifo_list[i]][0]][0];
+        if (pick < 0 || packets[index].arrival < oldest) begin
+          pick   = i;
+          oldest = packets[index].arrival;
+        end
+      end
+      if (pick < 0) return;
+
+      list = pifo_list[pick];
+      pifo_list.delete(pick);
+      pifo_value.delete(pick);
+      pifo_seq.delete(pick);
+      flow  = lists[list].pop_front();
+      if (lists[list].size() > 0) push(list, flow_value[lists[list][0]]);
+      index = flow_queue[flow].pop_front();
+      cls   = flow_class[flow];
+      if (flow_start[flow] > class_v[cls]) class_v[cls] = flow_start[flow];
+      if (class_max_rate[cls] != 0) max_bucket[cls] -= longint'(packets[index].length + FRAME_OVERHEAD) * 4096;
+      if (flow_pace[flow] != 0)
+        flow_eligible[flow] = ((flow_eligible[flow] > cycle) ? flow_eligible[flow] : cycle) +
+                              ((longint'(packets[index].length) * flow_pace[flow]) >>> 12);
+      decided.push_back(index);
+      decided_time.push_back(cycle);
+      unstarted_beats += (packets[index].length + 63) / 64;
+      if (flow_queue[flow].size() > 0) begin
+        resume_time.push_back(cycle + cont_latency);
+        resume_flow.push_back(flow);
+      end else begin
+        flow_scheduled[flow] = 0;
+      end
+    endfunction
+
+    protected function void step_mac();
+      int     index, beats;
+      longint start;
+      while (release_time.size() > 0 && release_time[0] <= cycle) begin
+        void'(release_time.pop_front());
+        cells_used -= release_cells.pop_front();
+      end
+      if (decided.size() == 0 || decided_time[0] + lead > cycle) return;
+      if (mac_free_tick > (cycle + 1) * TICKS_PER_CYCLE - 1) return;
+      index = decided.pop_front();
+      void'(decided_time.pop_front());
+      beats = (packets[index].length + 63) / 64;
+      unstarted_beats -= beats;
+      packets[index].first_beat = cycle;
+      if (full_rate) begin
+        packets[index].last_beat = cycle + beats - 1;
+        mac_free_tick = (cycle + beats) * TICKS_PER_CYCLE;
+      end else begin
+        start = (mac_free_tick > cycle * TICKS_PER_CYCLE) ? mac_free_tick : cycle * TICKS_PER_CYCLE;
+        mac_free_tick = start + TICKS_PER_BYTE * (packets[index].length + FRAME_OVERHEAD);
+        packets[index].last_beat = (mac_free_tick - 1) / TICKS_PER_CYCLE;
+      end
+      release_time.push_back(packets[index].last_beat);
+      release_cells.push_back((packets[index].length + 255) / 256);
+    endfunction
+  endclass
+endpackage
