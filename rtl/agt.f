@@ -1,6 +1,11 @@
 rtl/pkg/agt_pkg.sv
 rtl/csr/agt_csr_pkg.sv
 rtl/prim/agt_secded_pkg.sv
+rtl/rank/agt_rank_pkg.sv
+rtl/pace/agt_pace_pkg.sv
+rtl/pifo/agt_pifo_pkg.sv
+rtl/tiers/agt_tiers_pkg.sv
+rtl/egress/agt_egress_pkg.sv
 rtl/prim/agt_ram_1p.sv
 rtl/prim/agt_ram_1r1w.sv
 rtl/prim/agt_fifo.sv
@@ -15,12 +20,29 @@ rtl/ingress/agt_ingress_cq.sv
 rtl/ingress/agt_ingress.sv
 rtl/admit/agt_admit_acct.sv
 rtl/admit/agt_admit.sv
+rtl/cellbuf/agt_cellbuf_bank.sv
+rtl/cellbuf/agt_cellbuf_data.sv
+rtl/cellbuf/agt_cellbuf_freelist.sv
+rtl/cellbuf/agt_cellbuf_links.sv
+rtl/cellbuf/agt_cellbuf_walker.sv
 rtl/cellbuf/agt_cellbuf.sv
 rtl/flowq/agt_flowq.sv
+rtl/egress/agt_egress_fetch.sv
+rtl/egress/agt_egress_budget.sv
 rtl/egress/agt_egress.sv
+rtl/rank/agt_rank_vtime.sv
+rtl/rank/agt_rank_scrub.sv
 rtl/rank/agt_rank.sv
+rtl/pace/agt_pace_bucket.sv
+rtl/pace/agt_pace_shaper.sv
+rtl/pace/agt_pace_scrub.sv
+rtl/pace/agt_pace_event.sv
+rtl/pace/agt_pace_wheel.sv
 rtl/pace/agt_pace.sv
+rtl/tiers/agt_tiers_pushq.sv
+rtl/tiers/agt_tiers_node.sv
 rtl/tiers/agt_tiers.sv
+rtl/pifo/agt_pifo_group.sv
 rtl/pifo/agt_pifo.sv
 rtl/csr/agt_csr_cnt_bank.sv
 rtl/csr/agt_csr_stats.sv

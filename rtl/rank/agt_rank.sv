@@ -4,36 +4,494 @@
 
 module agt_rank
   import agt_pkg::*;
+  import agt_rank_pkg::*;
 #(
-  parameter int unsigned FLOWS = 16384,
-  parameter int unsigned TIERS = 32
+    parameter int unsigned FLOWS   = 16384,
+    parameter int unsigned TIERS   = 32,
+    parameter int unsigned SCRUB_W = 17
 ) (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  input  logic [TIME_W-1:0]                    i_now,
-  output logic                                 o_init_done,
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Time values reach the unit inside each request.
+    input  logic [TIME_W-1:0] i_now,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic              o_init_done,
 
-  // Requests from pacing
-  input  logic                                 i_req_valid,
-  input  rank_req_t                            i_req,
-  output logic                                 o_req_ready,
+    // Requests from pacing
+    input  logic      i_req_valid,
+    input  rank_req_t i_req,
+    output logic      o_req_ready,
 
-  // Appends to the tier lists
-  output logic                                 o_app_valid,
-  output tier_app_t                            o_app,
-  input  logic                                 i_app_ready,
+    // Appends to the tier lists
+    output logic      o_app_valid,
+    output tier_app_t o_app,
+    input  logic      i_app_ready,
 
-  // Pops, for virtual time
-  input  logic                                 i_pop_ev_valid,
-  input  pop_ev_t                              i_pop_ev,
+    // Pops, for virtual time
+    input logic    i_pop_ev_valid,
+    input pop_ev_t i_pop_ev,
+
+    // Configuration
+    input  class_cfg_t [NUM_CLASS-1:0]               i_class_cfg,
+    input  logic       [MAX_LISTS-1:0][WEIGHT_W-1:0] i_inv_weight,
+    input  logic                                     i_cfg_valid,
+    input  cfg_req_t                                 i_cfg,
+    output logic                                     o_cfg_ack,
+    output flow_cfg_t                                o_cfg_rdata
+);
+
+  localparam int unsigned FIDX_W = $clog2(FLOWS);
+  localparam int unsigned SCHED_W = $bits(flow_sched_t);
+  localparam int unsigned REC_W = $bits(tag_rec_t);
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+
+  typedef enum logic [2:0] {
+    CFG_IDLE,
+    CFG_ACCESS,
+    CFG_READ_DATA,
+    CFG_UPDATE,
+    CFG_CLEAR,
+    CFG_ACK
+  } cfg_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  // Initialization
+  logic                                     init_busy_r;
+  logic                                     init_done_r;
+  logic        [   FIDX_W-1:0]              init_ptr_r;
 
   // Configuration
-  input  class_cfg_t [NUM_CLASS-1:0]           i_class_cfg,
-  input  logic [MAX_LISTS-1:0][WEIGHT_W-1:0]   i_inv_weight,
-  input  logic                                 i_cfg_valid,
-  input  cfg_req_t                             i_cfg,
-  output logic                                 o_cfg_ack,
-  output flow_cfg_t                            o_cfg_rdata
-);
+  cfg_state_e                               cfg_state_r;
+  cfg_op_e                                  cfg_op_r;
+  logic        [   FIDX_W-1:0]              cfg_flow_r;
+  flow_sched_t                              cfg_sched_r;
+  logic                                     cfg_ack_r;
+  flow_cfg_t                                cfg_rdata_r;
+
+  // Memory ports
+  logic                                     rd_en;
+  logic        [   FIDX_W-1:0]              rd_flow;
+  flow_sched_t                              sched_rdata;
+  tag_rec_t                                 tag_rdata;
+  logic                                     sched_we;
+  logic        [   FIDX_W-1:0]              sched_waddr;
+  flow_sched_t                              sched_wdata;
+  logic                                     tag_we;
+  logic        [   FIDX_W-1:0]              tag_waddr;
+  tag_rec_t                                 tag_wdata;
+  logic                                     wr_last_valid_r;
+  logic        [   FIDX_W-1:0]              wr_last_flow_r;
+  tag_rec_t                                 wr_last_rec_r;
+
+  // Read slot owners
+  logic                                     accept;
+  logic                                     stall;
+  logic                                     cfg_grant;
+  logic                                     scrub_grant;
+  logic                                     scrub_want;
+  logic                                     scrub_force;
+  logic        [   FIDX_W-1:0]              scrub_flow;
+  logic                                     scrub_wr_valid;
+  logic        [   FIDX_W-1:0]              scrub_wr_flow;
+  tag_rec_t                                 scrub_wr_rec;
+  logic                                     scrub_wr_grant;
+  logic                                     cfg_clear_grant;
+
+  // Virtual time
+  logic        [NUM_CLASS-1:0][VALUE_W-1:0] vtime;
+  logic        [NUM_CLASS-1:0][  LAP_W-1:0] lap;
+
+  // Lookup stage
+  logic                                     look_valid_r;
+  rank_req_t                                look_req_r;
+  tag_rec_t                                 look_rec;
+  logic        [   LIST_W-1:0]              look_list;
+  logic        [  VALUE_W-1:0]              look_vtime;
+  logic        [    LAP_W-1:0]              look_lap;
+  logic        [    LAP_W-1:0]              look_lap_diff;
+  logic                                     look_behind;
+  logic                                     look_ahead;
+  logic                                     look_use_prev;
+
+  // Tag stage
+  logic                                     tag_valid_r;
+  logic        [   FIDX_W-1:0]              tag_flow_r;
+  logic        [    LEN_W-1:0]              tag_len_r;
+  logic        [   TIME_W-1:0]              tag_arrival_r;
+  logic        [   TIME_W-1:0]              tag_eligible_r;
+  logic        [   LIST_W-1:0]              tag_list_r;
+  rank_prog_e                               tag_prog_r;
+  logic        [  VALUE_W-1:0]              tag_const_r;
+  logic        [  VALUE_W-1:0]              tag_start_r;
+  logic        [    LAP_W-1:0]              tag_start_lap_r;
+  logic        [   SPAN_W-1:0]              tag_span_r;
+  logic        [  VALUE_W-1:0]              tag_finish;
+  logic        [    LAP_W-1:0]              tag_finish_lap;
+  tier_app_t                                tag_app;
+
+  // Output queue
+  logic                                     out_wr_ready;
+  logic        [OUT_CNT_W-1:0]              out_count;
+  logic                                     out_room;
+
+  // ---------------------------------------------------------------------------
+  // Initialization sweep
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_busy_r <= 1'b1;
+      init_done_r <= 1'b0;
+      init_ptr_r  <= '0;
+    end else if (init_busy_r) begin
+      init_ptr_r <= init_ptr_r + FIDX_W'(1);
+      if (32'(init_ptr_r) == FLOWS - 1) begin
+        init_busy_r <= 1'b0;
+        init_done_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // ---------------------------------------------------------------------------
+  // Read slot
+  // ---------------------------------------------------------------------------
+  // Priority: hazard re-read, configuration, request, scrubber.
+  assign stall = look_valid_r && tag_valid_r && (FIDX_W'(look_req_r.flow) == tag_flow_r);
+  assign out_room = (32'(out_count) + 32'(look_valid_r) + 32'(tag_valid_r)) < OUT_DEPTH;
+  assign o_req_ready = init_done_r && !stall && (cfg_state_r != CFG_ACCESS) && !scrub_force
+                       && out_room;
+  assign accept = i_req_valid && o_req_ready;
+  assign cfg_grant = init_done_r && !stall && (cfg_state_r == CFG_ACCESS);
+  assign scrub_grant = init_done_r && !stall && !cfg_grant && !accept && scrub_want;
+
+  always_comb begin
+    rd_en   = 1'b1;
+    rd_flow = scrub_flow;
+    if (stall) begin
+      rd_flow = FIDX_W'(look_req_r.flow);
+    end else if (cfg_grant) begin
+      rd_flow = cfg_flow_r;
+    end else if (accept) begin
+      rd_flow = FIDX_W'(i_req.flow);
+    end else if (!scrub_grant) begin
+      rd_en = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memories
+  // ---------------------------------------------------------------------------
+  logic [SCHED_W-1:0] sched_rdata_raw;
+  logic [  REC_W-1:0] tag_rdata_raw;
+
+  agt_ram_1r1w #(
+      .DEPTH(FLOWS),
+      .WIDTH(SCHED_W)
+  ) u_sched_ram (
+      .i_clk  (i_clk),
+      .i_re   (rd_en),
+      .i_raddr(rd_flow),
+      .o_rdata(sched_rdata_raw),
+      .i_we   (sched_we),
+      .i_waddr(sched_waddr),
+      .i_wdata(sched_wdata)
+  );
+
+  agt_ram_1r1w #(
+      .DEPTH(FLOWS),
+      .WIDTH(REC_W)
+  ) u_tag_ram (
+      .i_clk  (i_clk),
+      .i_re   (rd_en),
+      .i_raddr(rd_flow),
+      .o_rdata(tag_rdata_raw),
+      .i_we   (tag_we),
+      .i_waddr(tag_waddr),
+      .i_wdata(tag_wdata)
+  );
+
+  assign sched_rdata = flow_sched_t'(sched_rdata_raw);
+  assign tag_rdata   = tag_rec_t'(tag_rdata_raw);
+
+  // Flow table writes
+  always_comb begin
+    sched_we    = 1'b0;
+    sched_waddr = cfg_flow_r;
+    sched_wdata = cfg_sched_r;
+    if (init_busy_r) begin
+      sched_we    = 1'b1;
+      sched_waddr = init_ptr_r;
+      sched_wdata = '0;
+    end else if (cfg_state_r == CFG_UPDATE) begin
+      sched_we = 1'b1;
+    end
+  end
+
+  // Tag writes: sweep, append, configuration clear, scrubber
+  always_comb begin
+    tag_we          = 1'b1;
+    tag_waddr       = tag_flow_r;
+    tag_wdata       = '0;
+    cfg_clear_grant = 1'b0;
+    scrub_wr_grant  = 1'b0;
+    if (init_busy_r) begin
+      tag_waddr = init_ptr_r;
+    end else if (tag_valid_r) begin
+      tag_wdata.finish = tag_finish;
+      tag_wdata.lap    = tag_finish_lap;
+      tag_wdata.valid  = 1'b1;
+    end else if (cfg_state_r == CFG_CLEAR) begin
+      tag_waddr       = cfg_flow_r;
+      cfg_clear_grant = 1'b1;
+    end else if (scrub_wr_valid) begin
+      tag_waddr      = scrub_wr_flow;
+      tag_wdata      = scrub_wr_rec;
+      scrub_wr_grant = 1'b1;
+    end else begin
+      tag_we = 1'b0;
+    end
+  end
+
+  // Last write, for the read issued in the same cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_last_valid_r <= 1'b0;
+    end else begin
+      wr_last_valid_r <= tag_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_last_flow_r <= tag_waddr;
+    wr_last_rec_r  <= tag_wdata;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Virtual time and scrubber
+  // ---------------------------------------------------------------------------
+  agt_rank_vtime u_vtime (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_pop_ev_valid(i_pop_ev_valid),
+      .i_pop_ev      (i_pop_ev),
+      .i_class_cfg   (i_class_cfg),
+      .i_inv_weight  (i_inv_weight),
+      .o_vtime       (vtime),
+      .o_lap         (lap)
+  );
+
+  agt_rank_scrub #(
+      .FLOWS  (FLOWS),
+      .SCRUB_W(SCRUB_W)
+  ) u_scrub (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_enable  (init_done_r),
+      .o_want    (scrub_want),
+      .o_force   (scrub_force),
+      .o_rd_flow (scrub_flow),
+      .i_rd_grant(scrub_grant),
+      .i_rd_rec  (tag_rdata),
+      .i_rd_cls  (sched_rdata.cls),
+      .i_lap     (lap),
+      .i_app_wr  (tag_valid_r),
+      .i_app_flow(tag_flow_r),
+      .o_wr_valid(scrub_wr_valid),
+      .o_wr_flow (scrub_wr_flow),
+      .o_wr_rec  (scrub_wr_rec),
+      .i_wr_grant(scrub_wr_grant)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lookup stage: start tag compare and span multiply
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_valid_r <= 1'b0;
+    end else if (!stall) begin
+      look_valid_r <= accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      look_req_r <= i_req;
+    end
+  end
+
+  // The read misses a write made in its own cycle, so that write is forwarded.
+  always_comb begin
+    look_rec = tag_rdata;
+    if (wr_last_valid_r && (wr_last_flow_r == FIDX_W'(look_req_r.flow))) begin
+      look_rec = wr_last_rec_r;
+    end
+  end
+
+  assign look_list     = {sched_rdata.cls, sched_rdata.tier};
+  assign look_vtime    = vtime[sched_rdata.cls];
+  assign look_lap      = lap[sched_rdata.cls];
+  // The lap difference settles the order when it is outside {0, 1}, and the
+  // serial compare is exact inside it.
+  assign look_lap_diff = look_lap - look_rec.lap;
+  assign look_behind   = !look_lap_diff[LAP_W-1] && (look_lap_diff[LAP_W-2:1] != '0);
+  assign look_ahead    = look_lap_diff[LAP_W-1] || serial_lt(look_vtime, look_rec.finish);
+  assign look_use_prev = look_rec.valid && !look_behind && look_ahead;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_valid_r <= 1'b0;
+    end else begin
+      tag_valid_r <= look_valid_r && !stall;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tag_flow_r      <= FIDX_W'(look_req_r.flow);
+    tag_len_r       <= look_req_r.len;
+    tag_arrival_r   <= look_req_r.arrival;
+    tag_eligible_r  <= look_req_r.eligible;
+    tag_list_r      <= look_list;
+    tag_prog_r      <= i_class_cfg[sched_rdata.cls].prog;
+    tag_const_r     <= i_class_cfg[sched_rdata.cls].const_value;
+    tag_start_r     <= look_use_prev ? look_rec.finish : look_vtime;
+    tag_start_lap_r <= look_use_prev ? look_rec.lap : look_lap;
+    tag_span_r      <= SPAN_W'(look_req_r.len) * SPAN_W'(i_inv_weight[look_list]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag stage: finish tag and rank value
+  // ---------------------------------------------------------------------------
+  assign tag_finish = tag_start_r + VALUE_W'(tag_span_r);
+  assign tag_finish_lap = tag_start_lap_r + lap_step(
+      tag_start_r[VALUE_W-1-:QUARTER_W], tag_finish[VALUE_W-1-:QUARTER_W]
+  );
+
+  always_comb begin
+    tag_app.list = tag_list_r;
+    tag_app.flow = FLOW_W'(tag_flow_r);
+    tag_app.len  = tag_len_r;
+    unique case (tag_prog_r)
+      RANK_START_TAG:  tag_app.value = tag_start_r;
+      RANK_FINISH_TAG: tag_app.value = tag_finish;
+      RANK_ARRIVAL:    tag_app.value = tag_arrival_r;
+      RANK_PACING:     tag_app.value = tag_eligible_r;
+      default:         tag_app.value = tag_const_r;
+    endcase
+  end
+
+  agt_fifo #(
+      .T    (tier_app_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(tag_valid_r),
+      .o_wr_ready(out_wr_ready),
+      .i_wr_data (tag_app),
+      .o_rd_valid(o_app_valid),
+      .i_rd_ready(i_app_ready),
+      .o_rd_data (o_app),
+      .o_count   (out_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_state_r <= CFG_IDLE;
+      cfg_ack_r   <= 1'b0;
+    end else begin
+      cfg_ack_r <= 1'b0;
+      unique case (cfg_state_r)
+        CFG_IDLE: begin
+          if (i_cfg_valid) begin
+            if ((i_cfg.op == CFG_WRITE) || (i_cfg.op == CFG_READ)) begin
+              cfg_state_r <= CFG_ACCESS;
+            end else begin
+              cfg_ack_r <= 1'b1;
+            end
+          end
+        end
+        CFG_ACCESS: begin
+          if (cfg_grant) begin
+            cfg_state_r <= (cfg_op_r == CFG_READ) ? CFG_READ_DATA : CFG_UPDATE;
+          end
+        end
+        CFG_READ_DATA: begin
+          cfg_state_r <= CFG_ACK;
+        end
+        CFG_UPDATE: begin
+          cfg_state_r <= (sched_rdata.cls != cfg_sched_r.cls) ? CFG_CLEAR : CFG_ACK;
+        end
+        CFG_CLEAR: begin
+          if (cfg_clear_grant) begin
+            cfg_state_r <= CFG_ACK;
+          end
+        end
+        CFG_ACK: begin
+          cfg_ack_r   <= 1'b1;
+          cfg_state_r <= CFG_IDLE;
+        end
+        default: cfg_state_r <= CFG_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((cfg_state_r == CFG_IDLE) && i_cfg_valid) begin
+      cfg_op_r         <= i_cfg.op;
+      cfg_flow_r       <= FIDX_W'(i_cfg.flow);
+      cfg_sched_r.cls  <= i_cfg.data.cls;
+      cfg_sched_r.tier <= i_cfg.data.tier;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_rdata_r <= '0;
+    end else if (cfg_state_r == CFG_READ_DATA) begin
+      cfg_rdata_r      <= '0;
+      cfg_rdata_r.cls  <= sched_rdata.cls;
+      cfg_rdata_r.tier <= sched_rdata.tier;
+    end
+  end
+
+  assign o_cfg_ack   = cfg_ack_r;
+  assign o_cfg_rdata = cfg_rdata_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  ap_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid && !o_req_ready |=> i_req_valid && $stable(
+      i_req
+  ));
+  ap_app_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_app_valid && !i_app_ready |=> o_app_valid && $stable(
+      o_app
+  ));
+  ap_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_valid_r |-> out_wr_ready);
+  ap_stall_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |=> !stall);
+  ap_no_req_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !o_req_ready);
+  ap_ack_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_ack |=> !o_cfg_ack);
+  ap_flow_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> (32'(i_req.flow) < FLOWS));
+  ap_tiers_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tag_valid_r |-> (32'(tag_list_r[TIER_W-1:0]) < TIERS));
+`endif
 
 endmodule

@@ -1,0 +1,265 @@
+=====================================
+agt_pace
+=====================================
+
+.. sectnum::
+
+Function
+========
+
+``agt_pace`` takes every flow event from ``agt_flowq``, keeps each flow's
+eligible time and sends flows on to ``agt_rank`` either at once or from a
+timing wheel when their eligible time comes. It also holds the class and port
+token buckets that mark classes over their maximum or under their minimum
+rate.
+
+On ``FEV_CONTINUE`` and ``FEV_IDLE`` the eligible time becomes::
+
+   eligible = max(eligible, now) + dep_len x PACE_INTERVAL
+
+with ``PACE_INTERVAL`` in cycles per byte as 12.12 fixed point. The eligible
+time is kept with its 12 fraction bits. ``max`` takes the stored time only
+when its whole cycle is later than ``now``. On ``FEV_ACTIVATE`` and
+``FEV_CONTINUE`` the flow goes to rank with its head length, arrival time and
+eligible time (``max(eligible, now)`` for an activation) when its interval is
+zero or the eligible time is not in the future. Otherwise its head length,
+arrival time and eligible time are written to the head record and the flow is
+filed in the wheel.
+
+Parameters and ports
+====================
+
+The parameters are listed below.
+
+============ ======= ======================================================
+Parameter    Default Meaning
+============ ======= ======================================================
+FLOWS        16384   flow count
+WHEEL_SLOTS  4096    wheel slots
+SLOT_CYCLES  256     cycles per slot
+SCRUB_W      17      scrubber period is 2^SCRUB_W cycles
+============ ======= ======================================================
+
+The ports are those of the unit contract, used as below.
+
+=================== ===== ===================================================
+Port                Dir   Use
+=================== ===== ===================================================
+i_fev_*             in    flow events, valid/ready, 4-entry input queue
+o_req_*             out   rank requests, valid/ready, registered output
+i_pop_ev_*          in    shaper charge, valid only
+i_refund_*          in    shaper refund, valid only
+o_class_over_max    out   class maximum bucket below zero
+o_class_under_min   out   class minimum bucket above zero
+o_port_over_max     out   port maximum bucket below zero
+i_cfg_*, o_cfg_*    in    pace table operations, as in ``agt_rank``
+o_ecc_corr          out   one-cycle pulse per corrected wheel memory read
+o_ecc_fatal         out   one-cycle pulse per uncorrectable wheel memory read
+o_init_done         out   set once all sweeps are finished
+=================== ===== ===================================================
+
+``o_fev_ready`` is low until ``o_init_done`` is set.
+
+Event pipeline
+==============
+
+An event accepted from the input queue in cycle ``t`` reads the pace table
+and the time record in ``t``. The lookup stage (``t+1``) picks the base time
+and multiplies ``dep_len x PACE_INTERVAL`` (14 x 24 bits). The update stage
+(``t+2``) adds them and writes the time record for CONTINUE and IDLE events.
+The route stage (``t+3``) compares the new eligible time with ``now`` and
+pushes the flow into the direct queue or the filing queue (6 entries each).
+An event is accepted only when both queues have room for every event in
+flight, so the pipeline never stops. An unpaced flow reaches ``o_req_valid``
+six cycles after its event is pushed when all queues are empty.
+
+Timing wheel
+============
+
+The wheel has WHEEL_SLOTS slots of SLOT_CYCLES cycles. Each slot holds a
+linked list of flows (head, tail, valid), linked through the wheel node
+memory. The release pointer is the absolute number of the slot being
+released (32 bits of time less the slot bits). It moves to the next slot once
+the current slot's list is empty and ``now`` has reached the next slot, so a
+backlog carries over into the following slots in time order.
+
+Filing
+------
+
+One filing operation is issued per cycle, from the filing queue or the
+re-filing queue. The distance is the slot of the eligible time less the
+release pointer.
+
+=============================== ===========================================
+Distance                        Outcome
+=============================== ===========================================
+0 or negative                   sent to rank at once (the slot is current
+                                or already passed)
+1 to WHEEL_SLOTS - 2            appended to the slot's list
+WHEEL_SLOTS - 1 or more         appended to the parking list
+=============================== ===========================================
+
+A filed flow is released no earlier than the start of the slot that holds its
+eligible time, so at most one slot early. Because the distance is counted
+from the release pointer, a flow can never land in the slot being released,
+also while the wheel lags.
+
+Release
+-------
+
+When the pointer moves, the slot's list is read into the release walker and
+the slot is cleared in the same read-modify-write. The walker releases one
+flow every two cycles (node and head record read, then the request). The
+first flow of a slot reaches ``o_req_valid`` five cycles after ``now``
+enters the slot when the wheel is idle.
+
+Parking
+-------
+
+The parking list is handed to the park walker each time the pointer enters
+slot 0 or slot WHEEL_SLOTS / 2, and a new list is started. The walker reads
+each parked flow (one every two cycles, in the cycles the release walker
+leaves free) and queues it for re-filing, where it is filed, parked again or
+sent to rank. Handing over every half revolution, rather than once per
+revolution, keeps a flow parked at distance WHEEL_SLOTS - 1 from passing its
+slot before it is re-filed.
+
+Shapers
+=======
+
+Each class has a minimum and a maximum bucket and the port has a maximum
+bucket. A level is signed, in bytes with 12 fraction bits. Every cycle a
+level becomes ``min(level + rate, burst) + delta``, where ``delta`` is the
+net of the refund and the charge of that bucket's class (all classes for the
+port bucket). A pop charges ``len + 20`` bytes. A refund returns
+``charged_len + 20`` for an empty pop and ``charged_len - actual_len``
+otherwise, which may be negative. Charges stop at a floor of -2^20 bytes. A
+bucket whose rate is zero is held at zero and drives no flag. A pop or refund
+in cycle ``t`` shows in the flags of cycle ``t+3``.
+
+Scrubber
+========
+
+The scrubber visits one flow's time record per visit, in idle read slots of
+the event pipeline, and rewrites as invalid a valid record whose eligible time
+is not after ``now``. When no visit has happened for
+``2^SCRUB_W / FLOWS - 1`` cycles the next read slot is reserved for it, so
+every record is visited at least once per 2^SCRUB_W cycles. A flow idle for
+2^31 cycles or more therefore finds its record invalid and starts from
+``now``.
+
+Memories
+========
+
+Every memory is an ``agt_ram_1r1w`` wrapper. The wheel memories carry SECDED.
+
+============== ======================== ===============================================
+Memory         Depth x width            Content
+============== ======================== ===============================================
+pace table     FLOWS x 24               pace interval
+time record    FLOWS x 45               eligible time, fraction, valid
+head record    FLOWS x 78               head length, arrival, eligible time
+wheel node     FLOWS x 20               next flow (14 bits with SECDED)
+wheel slot     WHEEL_SLOTS x 36         head, tail, valid (29 bits with SECDED)
+============== ======================== ===============================================
+
+Port use per cycle
+------------------
+
+The port users are listed below, with the priority where more than one can
+ask in the same cycle.
+
+============== ====== =========================================== ==========================
+Memory         Port   Users, by priority                          Cycle
+============== ====== =========================================== ==========================
+pace table     read   hazard re-read, configuration, event,       accept cycle
+                      scrubber (shared address with time record)
+pace table     write  sweep, configuration write                  FLOWS cycles, cfg access
+time record    read   as pace table                               accept cycle
+time record    write  sweep, event update, scrubber mark          update stage, free cycle
+head record    read   release walker, park walker                 walker issue cycle
+head record    write  route stage of a waiting flow               route stage
+wheel node     read   release walker, park walker                 walker issue cycle
+wheel node     write  filing link or parking link                 slot stage
+wheel slot     read   slot load, then filing                      issue stage
+wheel slot     write  sweep, slot clear on load, filing append    slot stage
+============== ====== =========================================== ==========================
+
+The two walkers never read in the same cycle, because each waits a cycle for
+its data and the release walker has priority.
+
+Collisions
+----------
+
+The outcome of each meeting on one address or resource is listed below.
+
+============================================ ===========================================
+Case                                         Outcome
+============================================ ===========================================
+time record read and write in one cycle      the write is forwarded to the lookup
+event one cycle after one of the same flow   lookup stalls one cycle, then forwarded
+IDLE then ACTIVATE of one flow               the activation sees the new eligible time
+scrubber mark and event write, one flow      the event write wins
+slot read and write of one slot in a cycle   the write is forwarded to the slot stage
+filing and slot load of the next slot        in issue order, so the load sees the filing
+parking and hand-over in the same cycle      the hand-over waits one cycle
+configuration write and event, one flow      events read before the write use the old
+                                             interval, later ones the new
+pace interval changed                        the stored eligible time is kept
+several queues ready for ``o_req``           round robin among release, due-at-filing
+                                             and direct queues
+flush operations                             acked in the next cycle, nothing changes
+============================================ ===========================================
+
+Initialization and errors
+=========================
+
+After reset the pace table and time records are cleared (FLOWS cycles) and
+every wheel slot is written empty with its check bits (WHEEL_SLOTS cycles).
+The release pointer starts at the current slot. ``o_init_done`` is set when
+all sweeps are done.
+
+A single-bit error in a slot or node read is corrected and pulses
+``o_ecc_corr`` one cycle after the read data is used. A double-bit error
+pulses ``o_ecc_fatal``, and the unit goes on with the uncorrected data while
+the block enters its fatal state. Node words read past the end of a list are
+not checked, because they were never written.
+
+Verification
+============
+
+``tb_pace`` runs at FLOWS = 64, SLOT_CYCLES = 16 and WHEEL_SLOTS = 4096 on
+three seeds, with ``now`` starting at 0xFFFF0000 so that time wraps. Its
+model keeps each eligible time as a range of exact 64-bit values, because the
+cycle in which the unit reads ``now`` lies within a window of the push, and
+narrows the range to each value seen.
+
+================================ ========================================================
+Test                             Checks
+================================ ========================================================
+random traffic                   40 flows, unpaced and paced (up to 5 cycles per byte),
+                                 mixed lengths, continuations, idles and reactivations;
+                                 eligible time, length and arrival of every request;
+                                 no paced release before its slot starts; lateness at
+                                 most 24 cycles plus 2 per release in between; unpaced
+                                 flows through in 16 cycles
+backpressure                     the same with random ``i_req_ready``, values only
+horizon                          flows at 4,094, 4,095, 4,096 and 10,000 slots: filed,
+                                 parked, parked, parked three times or more; all
+                                 released on time
+horizon with lag                 48 flows due in one slot delay the pointer by three
+                                 slots; flows at 4,091 to 4,096 slots from ``now`` are
+                                 parked or filed by their distance from the pointer and
+                                 released on time
+token buckets                    6,000 cycles of random pops and refunds (empty pops and
+                                 negative refunds included) checked every cycle against
+                                 a bucket model: class maximum, class minimum, port
+                                 maximum, zero rates
+configuration                    read-back of every write, flush ack in one cycle
+================================ ========================================================
+
+The scrubber, the SECDED paths and the parking walk at full size were not
+exercised by this testbench. Timing was not checked by synthesis. The
+longest paths are the 14 x 24 multiply, the 44-bit eligible time add, the
+slot distance compare with the operation select, and the three-input bucket
+update.

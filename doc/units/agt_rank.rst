@@ -1,0 +1,262 @@
+=====================================
+agt_rank
+=====================================
+
+.. sectnum::
+
+Function
+========
+
+``agt_rank`` turns each rank request from ``agt_pace`` into a tier-list
+append for ``agt_tiers``. It looks up the flow's class and tier in its own
+copy of the flow table, computes the start and finish tags of the head packet
+and picks the rank value by the class program. The tag equations are those
+of weighted fair queueing (Tiered-Service Fair Queueing thesis, Section 3.3,
+equations 3.8 and 3.9), with the virtual time taken as the start tag of the
+packet last sent in the class::
+
+   S = max(F_prev, V[c])            (serial order)
+   F = S + L x INV_WEIGHT[c][t]
+
+``F`` is stored as the flow's new ``F_prev`` at every append, whatever the
+class program. The value sent is chosen as follows.
+
+=========== =====================================
+Program     Value
+=========== =====================================
+START_TAG   ``S``
+FINISH_TAG  ``F``
+ARRIVAL     request arrival time
+PACING      request eligible time
+CONSTANT    ``CONST_VALUE`` of the class
+=========== =====================================
+
+The unit accepts one request per cycle and keeps requests in order.
+
+Parameters and ports
+====================
+
+The parameters are listed below.
+
+========= ======= ==========================================================
+Parameter Default Meaning
+========= ======= ==========================================================
+FLOWS     16384   flow table and tag record depth
+TIERS     32      tiers per class (assertion bound only)
+SCRUB_W   17      scrubber period is 2^SCRUB_W cycles
+========= ======= ==========================================================
+
+The ports are those of the unit contract. Their use is summarized below.
+
+============== ===== ====================================================
+Port           Dir   Use
+============== ===== ====================================================
+i_req_*        in    rank requests, valid/ready
+o_app_*        out   tier-list appends, valid/ready
+i_pop_ev_*     in    pops, valid only, move the class virtual time
+i_class_cfg    in    ``prog`` and ``const_value`` per class
+i_inv_weight   in    inverse weight per list ``{class, tier}``
+i_cfg_*        in    flow table operations, ``i_cfg_valid`` is one cycle
+o_cfg_ack      out   one-cycle pulse when an operation is done
+o_cfg_rdata    out   ``cls`` and ``tier`` after a read, other fields 0
+o_init_done    out   set once the table sweep is finished
+i_now          in    not used, time values arrive with each request
+============== ===== ====================================================
+
+``o_req_ready`` depends only on registered state. It is low during the
+initialization sweep, in the cycle after a same-flow hazard, in a cycle
+reserved for a configuration access or a forced scrubber visit, and when the
+output queue (4 entries) could not take every request in flight.
+
+Pipeline and latency
+====================
+
+A request accepted in cycle ``t`` reads both memories in cycle ``t``. In
+cycle ``t+1`` the lookup stage compares ``F_prev`` with ``V`` and multiplies
+``L x INV_WEIGHT`` (14 x 16 bits). In cycle ``t+2`` the tag stage adds the
+finish tag, writes the tag record and pushes the append into the output
+queue. The append is valid at ``o_app_valid`` in cycle ``t+3`` when the queue
+is empty.
+
+A pop event in cycle ``p`` moves ``V`` in four steps: capture and weight
+lookup, the span multiply, the candidate subtraction (FINISH_TAG only) and
+the serial compare. The new ``V`` is used by lookups from cycle ``p+4`` on.
+
+The latencies of configuration operations, from the cycle where
+``i_cfg_valid`` is high, are below, without waits for the read slot.
+
+================ ================================================
+Operation        Ack
+================ ================================================
+CFG_FLUSH_SET    cycle +1
+CFG_FLUSH_CLR    cycle +1
+CFG_READ         cycle +4
+CFG_WRITE        cycle +4, or later when the class changes
+================ ================================================
+
+Virtual time
+============
+
+Each class ``c`` keeps ``V[c]`` (32 bits) and a 16-bit lap count, the number
+of times ``V[c]`` has crossed a multiple of 2^30. Both are zero after reset.
+For a pop of a START_TAG class the candidate is the popped value, and for a
+FINISH_TAG class it is the popped value minus ``L x INV_WEIGHT[list]``.
+``V[c]`` takes the candidate only if the candidate follows it in serial
+order, so ``V`` never moves backwards and a start tag that precedes ``V`` is
+taken as ``V``. Pops of other programs leave ``V`` unchanged. The lap count
+grows by the number of 2^30 boundaries crossed (two top bits of the
+difference), so its two low bits always equal bits 31 and 30 of ``V``.
+
+Tag records
+===========
+
+The tag record of a flow holds ``F_prev``, the lap count of ``F_prev``
+itself (the lap count ``V`` will have when it reaches ``F_prev``) and a valid
+bit. The lookup stage takes ``d = lap(V) - lap(F_prev)`` as a signed 16-bit
+number and decides:
+
+============================= =====================================
+Condition                     Start tag
+============================= =====================================
+record invalid                ``V``
+``d >= 2``                    ``V`` (``V`` has passed ``F_prev``)
+``d < 0``                     ``F_prev`` (``F_prev`` is laps ahead)
+``d`` is 0 or 1               serial maximum of ``F_prev`` and ``V``
+============================= =====================================
+
+The serial compare is exact for ``d`` of 0 or 1 because the two values are
+then less than 2^31 apart. The lap count of ``F`` is the lap count of ``S``
+plus the boundaries crossed by the add.
+
+Value range
+-----------
+
+``L x INV_WEIGHT`` is below 2^30. When the pops of a class are taken in key
+order, as the PIFO does, and a flow has one value queued at a time, every
+value held for class ``c`` lies in the range below, with ``V`` the class
+virtual time at any moment the value is held.
+
+=========== ================================
+Program     Range
+=========== ================================
+START_TAG   ``[V - 2^30, V + 2^30)``
+FINISH_TAG  ``[V - 2^30, V + 2^31)``
+=========== ================================
+
+The lower bound is reached by a flow appended behind a flow with a larger
+start tag in the same tier list. A stored ``F_prev`` lies in
+``[V - 2^30, V + 2^31)`` while the flow is queued and below ``V + 2^30`` once
+its last packet was sent. For classes with another program ``V`` stands
+still, records keep growing and the lap sign keeps them ordered while they
+are less than 2^15 laps ahead.
+
+Scrubber
+--------
+
+The scrubber walks the flows in order and reads the tag record and the class
+of one flow per visit. A valid record with ``d >= 2`` is rewritten invalid.
+Visits use idle read slots. When no visit has happened for
+``2^SCRUB_W / FLOWS - 1`` cycles (7 at the default size) the next read slot
+is reserved for it, so every flow is visited at least once per 2^SCRUB_W
+cycles. The lap count can advance by at most ``L x INV_WEIGHT`` per pop, so
+with pops limited by bytes sent it advances by far less than 2^15 laps in one
+scrubber period, and ``d`` never aliases.
+
+Memories
+========
+
+Both memories are ``agt_ram_1r1w`` wrappers, read with one address per cycle.
+
+============== ============== =====================================
+Memory         Depth x width  Content
+============== ============== =====================================
+flow schedule  FLOWS x 8      class, tier
+tag record     FLOWS x 49     ``F_prev``, lap count, valid
+============== ============== =====================================
+
+Port use per cycle
+------------------
+
+The two read ports share the address. One requester owns them per cycle, in
+the priority order below.
+
+======== ================================ ================================
+Priority Requester                        Cycle
+======== ================================ ================================
+1        hazard re-read of the lookup     cycle after a same-flow stall
+2        configuration access             first cycle of a read or write
+3        rank request                     accept cycle
+4        scrubber                         idle or reserved slot
+======== ================================ ================================
+
+The write ports are used as below. The flow schedule write port has only the
+sweep and the configuration write, which never meet.
+
+========== =============================== ======== =========================
+Memory     Writer                          Priority Cycle
+========== =============================== ======== =========================
+schedule   initialization sweep            1        FLOWS cycles after reset
+schedule   configuration write             2        cycle after the read
+tag        initialization sweep            1        FLOWS cycles after reset
+tag        append                          2        tag stage
+tag        configuration clear             3        next free cycle
+tag        scrubber stale mark             4        next free cycle
+========== =============================== ======== =========================
+
+Collisions
+----------
+
+The outcome of each meeting on one address or resource is listed below.
+
+============================================ ========================================
+Case                                         Outcome
+============================================ ========================================
+read and write of one flow in one cycle      the write is forwarded to the lookup
+request one cycle after one of the same flow lookup stalls one cycle, then forwarded
+scrubber mark and append of the same flow    append wins, the mark is dropped
+configuration write and request, one flow    requests read before the write use the
+                                             old class and tier, later ones the new
+CFG_WRITE that changes the class             tag record cleared, next start is ``V``
+CFG_WRITE that keeps the class               tag record kept
+pop and request of one class                 request sees ``V`` as of its lookup
+flush operations                             acked, nothing changes
+============================================ ========================================
+
+Initialization and errors
+=========================
+
+After reset the unit writes both memories, clearing every flow to class 0,
+tier 0 and an invalid tag record, in FLOWS cycles. ``o_init_done`` is then
+set, and requests and configuration accesses are taken. The memories carry
+no ECC. Flow ids must be below FLOWS, which ``agt_admit`` ensures, and an
+assertion checks it.
+
+Verification
+============
+
+``tb_rank`` runs at FLOWS = 64 and SCRUB_W = 10 on four seeds. Its model
+keeps ``V`` and every tag as exact 64-bit numbers and checks every append
+against them.
+
+==================================== ====================================================
+Test                                 Checks
+==================================== ====================================================
+random traffic                       250 rounds, all five programs, weights up to 65,535,
+                                     lengths to 16,383, output backpressure, pops in key
+                                     order per class, values wrapping past 2^32
+virtual time never backwards         tiers of weight 32,768 and 64, 1,500-byte packets:
+                                     activation in the light tier starts at 49,152,000
+same-flow hazard                     back-to-back and one-apart requests of one flow
+reactivation                         ``V`` past ``F_prev`` by 2^31 + 2^29, where a plain
+                                     serial compare would pick ``F_prev``
+scrubber                             after one period every record with ``d >= 2`` is
+                                     invalid and every other record matches the model;
+                                     then ``V`` runs 2^15 laps on and the flow restarts
+                                     at ``V``
+throughput                           48 distinct requests within the scrubber bound
+configuration                        read-back of every write, flush ack in one cycle
+==================================== ====================================================
+
+Timing was not checked by synthesis. The longest paths are the 256-way
+weight select followed by the 14 x 16 multiply, and the serial compare of the
+candidate against ``V``.

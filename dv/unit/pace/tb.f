@@ -1,0 +1,15 @@
+rtl/pkg/agt_pkg.sv
+rtl/prim/agt_secded_pkg.sv
+rtl/prim/agt_ram_1r1w.sv
+rtl/prim/agt_fifo.sv
+rtl/prim/agt_rr_arb.sv
+rtl/prim/agt_secded_enc.sv
+rtl/prim/agt_secded_dec.sv
+rtl/pace/agt_pace_pkg.sv
+rtl/pace/agt_pace_bucket.sv
+rtl/pace/agt_pace_shaper.sv
+rtl/pace/agt_pace_scrub.sv
+rtl/pace/agt_pace_event.sv
+rtl/pace/agt_pace_wheel.sv
+rtl/pace/agt_pace.sv
+dv/unit/pace/tb_pace.sv

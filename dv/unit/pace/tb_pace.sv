@@ -1,0 +1,720 @@
+// =============================================================================
+// tb_pace.sv : agt_pace unit testbench
+// =============================================================================
+
+module tb_pace;
+  import agt_pkg::*;
+
+  localparam int unsigned FLOWS = 64;
+  localparam int unsigned WHEEL_SLOTS = 4096;
+  localparam int unsigned SLOT_CYCLES = 16;
+  localparam int unsigned SCRUB_W = 12;
+  localparam longint FX = 4096;
+  localparam longint NOW_START = 64'hFFFF_0000;
+  localparam longint WATCHDOG = 2000000;
+  localparam longint LOOK_MIN = 1;
+  localparam longint LOOK_MAX = 16;
+  localparam longint PASS_LAT = 16;
+  localparam longint RELEASE_LAT = 24;
+  localparam int unsigned RAND_FLOWS = 40;
+
+  typedef enum int {
+    F_IDLE,
+    F_WAIT,
+    F_SCHED
+  } flow_state_e;
+
+  typedef struct {
+    longint   due;
+    flow_ev_t ev;
+  } pend_ev_t;
+
+  // ---------------------------------------------------------------------------
+  // Clock, time and device under test
+  // ---------------------------------------------------------------------------
+  logic                       clk;
+  logic                       rst_n;
+  logic       [   TIME_W-1:0] now;
+  longint                     now_abs;
+  logic                       init_done;
+  logic                       fev_valid;
+  flow_ev_t                   fev;
+  logic                       fev_ready;
+  logic                       req_valid;
+  rank_req_t                  req;
+  logic                       req_ready;
+  logic                       pop_valid;
+  pop_ev_t                    pop;
+  logic                       refund_valid;
+  refund_t                    refund;
+  logic       [NUM_CLASS-1:0] over_max;
+  logic       [NUM_CLASS-1:0] under_min;
+  logic                       port_over;
+  class_cfg_t [NUM_CLASS-1:0] class_cfg;
+  port_cfg_t                  port_cfg;
+  logic                       cfg_valid;
+  cfg_req_t                   cfg;
+  logic                       cfg_ack;
+  flow_cfg_t                  cfg_rdata;
+  logic                       ecc_corr;
+  logic                       ecc_fatal;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    now_abs <= now_abs + 1;
+  end
+
+  assign now = now_abs[TIME_W-1:0];
+
+  agt_pace #(
+      .FLOWS      (FLOWS),
+      .WHEEL_SLOTS(WHEEL_SLOTS),
+      .SLOT_CYCLES(SLOT_CYCLES),
+      .SCRUB_W    (SCRUB_W)
+  ) dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_now            (now),
+      .o_init_done      (init_done),
+      .i_fev_valid      (fev_valid),
+      .i_fev            (fev),
+      .o_fev_ready      (fev_ready),
+      .o_req_valid      (req_valid),
+      .o_req            (req),
+      .i_req_ready      (req_ready),
+      .i_pop_ev_valid   (pop_valid),
+      .i_pop_ev         (pop),
+      .i_refund_valid   (refund_valid),
+      .i_refund         (refund),
+      .o_class_over_max (over_max),
+      .o_class_under_min(under_min),
+      .o_port_over_max  (port_over),
+      .i_class_cfg      (class_cfg),
+      .i_port_cfg       (port_cfg),
+      .i_cfg_valid      (cfg_valid),
+      .i_cfg            (cfg),
+      .o_cfg_ack        (cfg_ack),
+      .o_cfg_rdata      (cfg_rdata),
+      .o_ecc_corr       (ecc_corr),
+      .o_ecc_fatal      (ecc_fatal)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Random source
+  // ---------------------------------------------------------------------------
+  longint unsigned rng_state;
+
+  function automatic int unsigned rnd32();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int unsigned rnd(input int unsigned n);
+    return rnd32() % n;
+  endfunction
+
+  function automatic longint lmax(input longint a, input longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic longint lmin(input longint a, input longint b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Nearest absolute time to a reference with these low 32 bits
+  function automatic longint unwrap(input logic [31:0] value, input longint ref_time);
+    longint diff;
+    diff = longint'(signed'(value - ref_time[31:0]));
+    return ref_time + diff;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model of eligible times
+  // ---------------------------------------------------------------------------
+  // The eligible time is kept as a range [lo, hi] in 1/4096 cycle, because the
+  // cycle at which the unit reads the time lies within a window of the push.
+  flow_state_e state         [FLOWS];
+  longint      interval      [FLOWS];
+  bit          rec_valid     [FLOWS];
+  longint      elig_lo       [FLOWS];
+  longint      elig_hi       [FLOWS];
+  longint      exp_lo        [FLOWS];
+  longint      exp_hi        [FLOWS];
+  longint      push_time     [FLOWS];
+  bit          push_paced    [FLOWS];
+  flow_ev_t    inflight      [FLOWS];
+  bit          auto_next     [FLOWS];
+  pend_ev_t    pending       [    $];
+  longint      out_times     [    $];
+  bit          timing_on;
+  int unsigned outputs;
+  int unsigned checks;
+  int unsigned released_late;
+  longint      max_late;
+  longint      cycle;
+
+  // Base time: the record if its whole cycle is later than now, else now
+  function automatic void model_push(input flow_ev_t ev, input longint t);
+    int unsigned flow;
+    longint      lo;
+    longint      hi;
+    longint      span;
+    flow = ev.flow;
+    if (rec_valid[flow] && ((elig_lo[flow] / FX) > t + LOOK_MAX)) begin
+      lo = elig_lo[flow];
+      hi = elig_hi[flow];
+    end else begin
+      lo = (t + LOOK_MIN) * FX;
+      hi = (t + LOOK_MAX) * FX;
+      if (rec_valid[flow]) begin
+        lo = lmax((elig_lo[flow] / FX) * FX, lo);
+        hi = lmax(elig_hi[flow], hi);
+      end
+    end
+    span = (ev.kind == FEV_ACTIVATE) ? 0 : longint'(ev.dep_len) * interval[flow];
+    lo += span;
+    hi += span;
+    if (ev.kind != FEV_ACTIVATE) begin
+      rec_valid[flow] = 1'b1;
+      elig_lo[flow]   = lo;
+      elig_hi[flow]   = hi;
+    end
+    if (ev.kind != FEV_IDLE) begin
+      state[flow]      = F_WAIT;
+      exp_lo[flow]     = lo / FX;
+      exp_hi[flow]     = hi / FX;
+      push_time[flow]  = t;
+      push_paced[flow] = (interval[flow] != 0);
+      inflight[flow]   = ev;
+    end else begin
+      state[flow] = F_IDLE;
+    end
+  endfunction
+
+  function automatic int unsigned outputs_since(input longint t);
+    int unsigned count;
+    count = 0;
+    foreach (out_times[i]) begin
+      if (out_times[i] >= t) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic flow_ev_t make_ev(input flow_ev_kind_e kind, input int unsigned flow,
+                                       input int unsigned dep_len);
+    flow_ev_t ev;
+    ev.kind         = kind;
+    ev.flow         = FLOW_W'(flow);
+    ev.dep_len      = LEN_W'(dep_len);
+    ev.head_len     = LEN_W'(1 + rnd(16383));
+    ev.head_arrival = rnd32();
+    return ev;
+  endfunction
+
+  function automatic void schedule(input longint due, input flow_ev_t ev);
+    pend_ev_t p;
+    p.due = due;
+    p.ev  = ev;
+    pending.push_back(p);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Output monitor
+  // ---------------------------------------------------------------------------
+  bit bp_enable;
+
+  always @(negedge clk) begin
+    req_ready = bp_enable ? (rnd(4) != 0) : 1'b1;
+    if (rst_n && req_valid && req_ready) begin
+      int unsigned flow;
+      longint      elig;
+      longint      start;
+      longint      late;
+      flow = req.flow;
+      if (state[flow] != F_WAIT) begin
+        $fatal(1, "FAIL: release of flow %0d that is not waiting", flow);
+      end
+      elig = unwrap(req.eligible, exp_lo[flow]);
+      if (elig < exp_lo[flow] || elig > exp_hi[flow]) begin
+        $fatal(1, "FAIL: flow %0d eligible %0d outside [%0d, %0d]", flow, elig, exp_lo[flow],
+               exp_hi[flow]);
+      end
+      if (req.len !== inflight[flow].head_len || req.arrival !== inflight[flow].head_arrival) begin
+        $fatal(1, "FAIL: flow %0d head len %0d arrival %h, expected %0d %h", flow, req.len,
+               req.arrival, inflight[flow].head_len, inflight[flow].head_arrival);
+      end
+
+      // A paced flow leaves at most one slot early
+      if (push_paced[flow] && now_abs < (elig / SLOT_CYCLES) * SLOT_CYCLES) begin
+        $fatal(1, "FAIL: flow %0d released at %0d, eligible %0d", flow, now_abs, elig);
+      end
+
+      // Late only behind other releases
+      if (timing_on) begin
+        start = push_paced[flow] ? lmax(elig, push_time[flow]) : push_time[flow];
+        late  = now_abs - start;
+        if (late > RELEASE_LAT + 2 * longint'(outputs_since(start))) begin
+          $fatal(1, "FAIL: flow %0d released %0d cycles after %0d with %0d releases between", flow,
+                 late, start, outputs_since(start));
+        end
+        if (late > RELEASE_LAT) released_late++;
+        if (late > max_late) max_late = late;
+        if (!push_paced[flow] && (now_abs - push_time[flow]) > PASS_LAT) begin
+          $fatal(1, "FAIL: unpaced flow %0d took %0d cycles", flow, now_abs - push_time[flow]);
+        end
+      end
+
+      // Narrow the model to the value seen
+      if (inflight[flow].kind == FEV_CONTINUE) begin
+        elig_lo[flow] = lmax(elig_lo[flow], elig * FX);
+        elig_hi[flow] = lmin(elig_hi[flow], elig * FX + FX - 1);
+      end
+      state[flow] = F_SCHED;
+      out_times.push_back(now_abs);
+      if (out_times.size() > 256) void'(out_times.pop_front());
+      outputs++;
+      checks++;
+
+      // Departure of the head packet, some cycles later
+      if (auto_next[flow]) begin
+        if (rnd(10) < 7) begin
+          schedule(now_abs + 4 + rnd(40), make_ev(FEV_CONTINUE, flow, req.len));
+        end else begin
+          schedule(now_abs + 4 + rnd(40), make_ev(FEV_IDLE, flow, req.len));
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "FAIL: watchdog at cycle %0d", cycle);
+    if (rst_n && (ecc_corr || ecc_fatal)) $fatal(1, "FAIL: memory error reported");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event driver
+  // ---------------------------------------------------------------------------
+  // One event is offered at a time, the earliest due one first. An IDLE event
+  // makes the flow activate again later.
+  bit driver_on;
+
+  always @(negedge clk) begin
+    if (rst_n && driver_on) begin
+      if (fev_valid && fev_ready) begin
+        model_push(fev, now_abs);
+        if (fev.kind == FEV_IDLE && auto_next[fev.flow]) begin
+          schedule(now_abs + 1 + rnd(3000), make_ev(FEV_ACTIVATE, fev.flow, 0));
+        end
+        fev_valid = 1'b0;
+      end
+      if (!fev_valid) begin
+        int best;
+        best = -1;
+        foreach (pending[i]) begin
+          if (pending[i].due <= now_abs && (best < 0 || pending[i].due < pending[best].due)) begin
+            best = i;
+          end
+        end
+        if (best >= 0) begin
+          fev       = pending[best].ev;
+          fev_valid = 1'b1;
+          pending.delete(best);
+        end
+      end
+    end
+  end
+
+  task automatic idle(input int unsigned n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_quiet(input longint limit);
+    longint start;
+    start = cycle;
+    forever begin
+      bit busy;
+      busy = fev_valid || (pending.size() != 0);
+      for (int unsigned f = 0; f < FLOWS; f++) begin
+        if (state[f] == F_WAIT) busy = 1'b1;
+      end
+      if (!busy) break;
+      if (cycle - start > limit) begin
+        for (int unsigned f = 0; f < FLOWS; f++) begin
+          if (state[f] == F_WAIT) begin
+            $display("flow %0d waits, eligible %0d to %0d, now %0d", f, exp_lo[f], exp_hi[f],
+                     now_abs);
+          end
+        end
+        $fatal(1, "FAIL: flows still waiting after %0d cycles", limit);
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic cfg_op(input cfg_op_e op, input int unsigned flow, input int unsigned value,
+                        output flow_cfg_t rdata);
+    int unsigned guard;
+    cfg_valid              = 1'b1;
+    cfg                    = '0;
+    cfg.op                 = op;
+    cfg.flow               = FLOW_W'(flow);
+    cfg.data.valid         = 1'b1;
+    cfg.data.pace_interval = PACE_W'(value);
+    @(negedge clk);
+    cfg_valid = 1'b0;
+    guard     = 0;
+    while (!cfg_ack) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 200) $fatal(1, "FAIL: no configuration ack for op %0d", op);
+    end
+    if (((op == CFG_FLUSH_SET) || (op == CFG_FLUSH_CLR)) && (guard > 0)) begin
+      $fatal(1, "FAIL: flush op acked after %0d cycles", guard);
+    end
+    rdata = cfg_rdata;
+    @(negedge clk);
+  endtask
+
+  task automatic set_interval(input int unsigned flow, input int unsigned value);
+    flow_cfg_t rdata;
+    flow_cfg_t expect_rdata;
+    cfg_op(CFG_WRITE, flow, value, rdata);
+    interval[flow] = value;
+    cfg_op(CFG_READ, flow, 0, rdata);
+    expect_rdata               = '0;
+    expect_rdata.pace_interval = PACE_W'(value);
+    if (rdata !== expect_rdata) $fatal(1, "FAIL: flow %0d interval reads %h", flow, rdata);
+    checks++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random paced and unpaced traffic
+  // ---------------------------------------------------------------------------
+  task automatic test_random(input longint cycles);
+    for (int unsigned f = 0; f < RAND_FLOWS; f++) begin
+      int unsigned kind;
+      kind = rnd(4);
+      if (kind == 0) begin
+        set_interval(f, 0);
+      end else if (kind == 1) begin
+        set_interval(f, 1 + rnd(FX));
+      end else begin
+        set_interval(f, FX + rnd(4 * FX));
+      end
+      auto_next[f] = 1'b1;
+      schedule(now_abs + rnd(200), make_ev(FEV_ACTIVATE, f, 0));
+    end
+    idle(cycles);
+    for (int unsigned f = 0; f < RAND_FLOWS; f++) begin
+      auto_next[f] = 1'b0;
+    end
+    // Remaining departures go idle
+    foreach (pending[i]) begin
+      if (pending[i].ev.kind != FEV_IDLE) pending[i].ev.kind = FEV_IDLE;
+    end
+    wait_quiet(400000);
+    for (int unsigned f = 0; f < RAND_FLOWS; f++) begin
+      if (state[f] == F_SCHED) begin
+        schedule(now_abs, make_ev(FEV_IDLE, f, 64));
+      end
+    end
+    wait_quiet(1000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Horizon: flows filed 4,094 to 4,096 slots and far ahead, with and
+  // without release lag
+  // ---------------------------------------------------------------------------
+  int unsigned filed_seen [FLOWS];
+  int unsigned parked_seen[FLOWS];
+  int unsigned lag_seen   [FLOWS];
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      if (32'(dut.u_wheel.op) == 2 || 32'(dut.u_wheel.op) == 3) begin
+        if (filed_seen[dut.u_wheel.cand.flow] + parked_seen[dut.u_wheel.cand.flow] == 0) begin
+          lag_seen[dut.u_wheel.cand.flow] = 32'(dut.u_wheel.lead);
+        end
+      end
+      if (32'(dut.u_wheel.op) == 2) filed_seen[dut.u_wheel.cand.flow]++;
+      if (32'(dut.u_wheel.op) == 3) parked_seen[dut.u_wheel.cand.flow]++;
+    end
+  end
+
+  // Continuation that puts the flow `slots` slots past the current one, exactly
+  // when sent at the start of a slot
+  task automatic prepare_ahead(input int unsigned flow, input int unsigned slots);
+    set_interval(flow, slots * SLOT_CYCLES + 2);
+  endtask
+
+  task automatic fire_ahead(input int unsigned flow, input bit align);
+    if (align) begin
+      while ((now_abs % SLOT_CYCLES) != 0) @(negedge clk);
+    end
+    schedule(now_abs, make_ev(FEV_CONTINUE, flow, FX));
+    @(negedge clk);
+    while (fev_valid) @(negedge clk);
+  endtask
+
+  task automatic test_horizon();
+    int unsigned base;
+    longint      target;
+    base = 48;
+
+    // No lag
+    prepare_ahead(base + 0, 4094);
+    prepare_ahead(base + 1, 4095);
+    prepare_ahead(base + 2, 4096);
+    prepare_ahead(base + 3, 10000);
+    for (int unsigned i = 0; i < 4; i++) fire_ahead(base + i, 1'b1);
+
+    // Lag: 48 flows due in one slot hold the pointer back by about six slots
+    prepare_ahead(base + 5, 4094);
+    prepare_ahead(base + 4, 4091);
+    prepare_ahead(base + 6, 4095);
+    prepare_ahead(base + 7, 4096);
+    for (int unsigned f = 0; f < 48; f++) set_interval(f, FX);
+    target = ((now_abs + 200) / SLOT_CYCLES) * SLOT_CYCLES + 4;
+    for (int unsigned f = 0; f < 48; f++) begin
+      schedule(now_abs, make_ev(FEV_CONTINUE, f, target - now_abs - f));
+    end
+    while (pending.size() != 0 || fev_valid) @(negedge clk);
+    while (dut.u_wheel.lead < 3) @(negedge clk);
+    fire_ahead(base + 5, 1'b0);
+    fire_ahead(base + 4, 1'b0);
+    fire_ahead(base + 6, 1'b0);
+    fire_ahead(base + 7, 1'b0);
+
+    wait_quiet(10000 * SLOT_CYCLES + 20000);
+
+    if (filed_seen[base+0] == 0 || parked_seen[base+0] != 0) $fatal(1, "FAIL: 4,094 not filed");
+    if (parked_seen[base+1] == 0) $fatal(1, "FAIL: 4,095 not parked");
+    if (parked_seen[base+2] == 0) $fatal(1, "FAIL: 4,096 not parked");
+    if (parked_seen[base+3] < 3) $fatal(1, "FAIL: far flow parked %0d times", parked_seen[base+3]);
+    if (filed_seen[base+1] == 0 || filed_seen[base+2] == 0 || filed_seen[base+3] == 0) begin
+      $fatal(1, "FAIL: parked flow never re-filed");
+    end
+    if (lag_seen[base+5] < 2) $fatal(1, "FAIL: lag case ran without lag (%0d)", lag_seen[base+5]);
+    if (parked_seen[base+5] == 0) $fatal(1, "FAIL: 4,094 with lag not parked");
+    $display("horizon: lag %0d slots, far flow parked %0d times", lag_seen[base+5],
+             parked_seen[base+3]);
+    for (int unsigned f = 0; f < FLOWS; f++) begin
+      if (state[f] == F_SCHED) schedule(now_abs, make_ev(FEV_IDLE, f, 64));
+    end
+    wait_quiet(1000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Token buckets against a cycle model
+  // ---------------------------------------------------------------------------
+  longint      lvl_min       [NUM_CLASS];
+  longint      lvl_max       [NUM_CLASS];
+  longint      lvl_port;
+  longint      delta_class   [NUM_CLASS];
+  longint      delta_port;
+  bit          cap_pop_valid;
+  pop_ev_t     cap_pop;
+  bit          cap_ref_valid;
+  refund_t     cap_ref;
+  bit          bucket_check;
+  int unsigned seen_over;
+  int unsigned seen_under;
+  int unsigned seen_port;
+  int unsigned seen_empty;
+  int unsigned seen_negative;
+
+  function automatic longint bucket_step(input longint level, input int unsigned rate,
+                                         input int unsigned burst, input longint delta);
+    longint cap;
+    if (rate == 0) return 0;
+    if (level < -((longint'(1) << 20) * FX) && delta < 0) delta = 0;
+    cap = longint'(burst) * FX;
+    return lmin(level + rate, cap) + delta * FX;
+  endfunction
+
+  function automatic longint refund_amount(input refund_t r);
+    if (r.empty) return longint'(r.charged_len) + FRAME_GAP;
+    return longint'(r.charged_len) - longint'(r.actual_len);
+  endfunction
+
+  // A pop or refund in cycle t shows in the flags of cycle t + 3
+  always @(posedge clk) begin
+    if (rst_n && bucket_check) begin
+      for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+        lvl_min[c] =
+            bucket_step(lvl_min[c], class_cfg[c].min_rate, class_cfg[c].min_burst, delta_class[c]);
+        lvl_max[c] =
+            bucket_step(lvl_max[c], class_cfg[c].max_rate, class_cfg[c].max_burst, delta_class[c]);
+      end
+      lvl_port = bucket_step(lvl_port, port_cfg.max_rate, port_cfg.max_burst, delta_port);
+      for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+        delta_class[c] = 0;
+        if (cap_ref_valid && cap_ref.cls == c) delta_class[c] += refund_amount(cap_ref);
+        if (cap_pop_valid && cap_pop.list[7:5] == c) delta_class[c] -= cap_pop.len + FRAME_GAP;
+      end
+      delta_port = 0;
+      if (cap_ref_valid) delta_port += refund_amount(cap_ref);
+      if (cap_pop_valid) delta_port -= cap_pop.len + FRAME_GAP;
+      cap_pop_valid = pop_valid;
+      cap_pop       = pop;
+      cap_ref_valid = refund_valid;
+      cap_ref       = refund;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && bucket_check) begin
+      for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+        if (over_max[c] !== (class_cfg[c].max_rate != 0 && lvl_max[c] < 0)) begin
+          $fatal(1, "FAIL: class %0d over max %0b, model level %0d", c, over_max[c], lvl_max[c]);
+        end
+        if (under_min[c] !== (class_cfg[c].min_rate != 0 && lvl_min[c] > 0)) begin
+          $fatal(1, "FAIL: class %0d under min %0b, model level %0d", c, under_min[c], lvl_min[c]);
+        end
+        if (over_max[c]) seen_over++;
+        if (under_min[c]) seen_under++;
+      end
+      if (port_over !== (port_cfg.max_rate != 0 && lvl_port < 0)) begin
+        $fatal(1, "FAIL: port over max %0b, model level %0d", port_over, lvl_port);
+      end
+      if (port_over) seen_port++;
+      checks++;
+    end
+  end
+
+  task automatic test_buckets();
+    for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+      lvl_min[c]     = 0;
+      lvl_max[c]     = 0;
+      delta_class[c] = 0;
+    end
+    lvl_port               = 0;
+    delta_port             = 0;
+    cap_pop_valid          = 1'b0;
+    cap_ref_valid          = 1'b0;
+
+    // Rates in bytes per cycle, 8.12; classes 4 to 7 have no buckets
+    class_cfg[0].max_rate  = 20'h00800;
+    class_cfg[0].max_burst = 3000;
+    class_cfg[0].min_rate  = 20'h00400;
+    class_cfg[0].min_burst = 2000;
+    class_cfg[1].max_rate  = 20'h02000;
+    class_cfg[1].max_burst = 20000;
+    class_cfg[2].min_rate  = 20'h10000;
+    class_cfg[2].min_burst = 500;
+    class_cfg[3].max_rate  = 20'h00001;
+    class_cfg[3].max_burst = 100;
+    port_cfg.max_rate      = 20'h06000;
+    port_cfg.max_burst     = 30000;
+
+    // Reset all levels to the model's starting point
+    rst_n                  = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    bucket_check = 1'b1;
+    for (int unsigned i = 0; i < 6000; i++) begin
+      pop_valid          = (rnd(10) < 3);
+      pop                = '0;
+      pop.list           = LIST_W'({3'(rnd(8)), 5'(rnd(32))});
+      pop.len            = LEN_W'(64 + rnd(1500));
+      refund_valid       = (rnd(10) < 3);
+      refund             = '0;
+      refund.cls         = CLASS_W'(rnd(8));
+      refund.charged_len = LEN_W'(64 + rnd(1500));
+      refund.empty       = (rnd(4) == 0);
+      refund.actual_len  = refund.empty ? '0 : LEN_W'(64 + rnd(1500));
+      if (refund_valid && refund.empty) seen_empty++;
+      if (refund_valid && !refund.empty && refund.actual_len > refund.charged_len) seen_negative++;
+      @(negedge clk);
+    end
+    pop_valid    = 1'b0;
+    refund_valid = 1'b0;
+    idle(2000);
+    bucket_check = 1'b0;
+    if (seen_over == 0 || seen_under == 0 || seen_port == 0 || seen_empty == 0
+        || seen_negative == 0) begin
+      $fatal(1, "FAIL: bucket cases not covered %0d %0d %0d %0d %0d", seen_over, seen_under,
+             seen_port, seen_empty, seen_negative);
+    end
+    $display("buckets: over %0d under %0d port %0d cycles", seen_over, seen_under, seen_port);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned seed;
+    flow_cfg_t   rdata;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
+    void'(rnd32());
+
+    now_abs       = NOW_START;
+    cycle         = 0;
+    checks        = 0;
+    outputs       = 0;
+    released_late = 0;
+    max_late      = 0;
+    timing_on     = 1'b1;
+    bp_enable     = 1'b0;
+    driver_on     = 1'b1;
+    bucket_check  = 1'b0;
+    seen_over     = 0;
+    seen_under    = 0;
+    seen_port     = 0;
+    seen_empty    = 0;
+    seen_negative = 0;
+    rst_n         = 1'b0;
+    fev_valid     = 1'b0;
+    fev           = '0;
+    pop_valid     = 1'b0;
+    pop           = '0;
+    refund_valid  = 1'b0;
+    refund        = '0;
+    cfg_valid     = 1'b0;
+    cfg           = '0;
+    class_cfg     = '0;
+    port_cfg      = '0;
+    for (int unsigned f = 0; f < FLOWS; f++) begin
+      state[f]       = F_IDLE;
+      interval[f]    = 0;
+      rec_valid[f]   = 1'b0;
+      auto_next[f]   = 1'b0;
+      filed_seen[f]  = 0;
+      parked_seen[f] = 0;
+      lag_seen[f]    = 0;
+    end
+
+    idle(4);
+    rst_n = 1'b1;
+    while (!init_done) begin
+      if (fev_ready) $fatal(1, "FAIL: event ready during initialization");
+      @(negedge clk);
+    end
+    cfg_op(CFG_FLUSH_SET, 5, 0, rdata);
+    cfg_op(CFG_FLUSH_CLR, 5, 0, rdata);
+
+    test_random(60000);
+    bp_enable = 1'b1;
+    timing_on = 1'b0;
+    test_random(10000);
+    bp_enable = 1'b0;
+    timing_on = 1'b1;
+    test_horizon();
+    driver_on = 1'b0;
+    test_buckets();
+
+    $display("tb_pace: %0d checks, %0d releases, %0d later than %0d cycles (max %0d), %0d cycles",
+             checks, outputs, released_late, RELEASE_LAT, max_late, cycle);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,685 @@
+// =============================================================================
+// tb_rank.sv : agt_rank unit testbench
+// =============================================================================
+
+module tb_rank;
+  import agt_pkg::*;
+
+  localparam int unsigned FLOWS = 64;
+  localparam int unsigned TIERS = 32;
+  localparam int unsigned SCRUB_W = 10;
+  localparam int unsigned VISIT_GAP = (2 ** SCRUB_W) / FLOWS - 1;
+  localparam int unsigned RAND_FLOWS = 48;
+  localparam int unsigned RAND_CLASS = 6;
+  localparam int unsigned ROUNDS = 250;
+  localparam longint LAP = 64'd1 << 30;
+  localparam longint WATCHDOG = 400000;
+
+  // Directed flows and lists
+  localparam int unsigned FLOW_X = 48;
+  localparam int unsigned FLOW_Y = 49;
+  localparam int unsigned FLOW_Z = 50;
+  localparam int unsigned FLOW_HAZ_A = 51;
+  localparam int unsigned FLOW_HAZ_B = 52;
+  localparam int unsigned FLOW_REACT = 54;
+  localparam int unsigned FLOW_PUSHER = 55;
+
+  typedef struct {
+    int unsigned flow;
+    int unsigned       list;
+    longint            value;
+    int unsigned       len;
+  } entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and device under test
+  // ---------------------------------------------------------------------------
+  logic                                     clk;
+  logic                                     rst_n;
+  logic                                     init_done;
+  logic                                     req_valid;
+  rank_req_t                                req;
+  logic                                     req_ready;
+  logic                                     app_valid;
+  tier_app_t                                app;
+  logic                                     app_ready;
+  logic                                     pop_valid;
+  pop_ev_t                                  pop;
+  class_cfg_t [NUM_CLASS-1:0]               class_cfg;
+  logic       [MAX_LISTS-1:0][WEIGHT_W-1:0] inv_weight;
+  logic                                     cfg_valid;
+  cfg_req_t                                 cfg;
+  logic                                     cfg_ack;
+  flow_cfg_t                                cfg_rdata;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  agt_rank #(
+      .FLOWS  (FLOWS),
+      .TIERS  (TIERS),
+      .SCRUB_W(SCRUB_W)
+  ) dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_now         ('0),
+      .o_init_done   (init_done),
+      .i_req_valid   (req_valid),
+      .i_req         (req),
+      .o_req_ready   (req_ready),
+      .o_app_valid   (app_valid),
+      .o_app         (app),
+      .i_app_ready   (app_ready),
+      .i_pop_ev_valid(pop_valid),
+      .i_pop_ev      (pop),
+      .i_class_cfg   (class_cfg),
+      .i_inv_weight  (inv_weight),
+      .i_cfg_valid   (cfg_valid),
+      .i_cfg         (cfg),
+      .o_cfg_ack     (cfg_ack),
+      .o_cfg_rdata   (cfg_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Random source
+  // ---------------------------------------------------------------------------
+  longint unsigned rng_state;
+
+  function automatic int unsigned rnd32();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int unsigned rnd(input int unsigned n);
+    return rnd32() % n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model: exact 64-bit virtual times and tags
+  // ---------------------------------------------------------------------------
+  longint      vext        [NUM_CLASS];
+  longint      fext        [    FLOWS];
+  bit          fvalid      [    FLOWS];
+  int unsigned m_cls       [    FLOWS];
+  int unsigned m_tier      [    FLOWS];
+  bit          busy        [    FLOWS];
+  entry_t      inflight    [        $];
+  tier_app_t   expq        [        $];
+  longint      exp_ext_q   [        $];
+  longint      last_start;
+  int unsigned wraps_seen;
+  int unsigned checks;
+  int unsigned stalls_seen;
+
+  function automatic bit tag_prog(input int unsigned cls);
+    return (class_cfg[cls].prog == RANK_START_TAG) || (class_cfg[cls].prog == RANK_FINISH_TAG);
+  endfunction
+
+  function automatic longint lmax(input longint a, input longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // One request: S = max(F_prev, V), F = S + L x inv_weight
+  function automatic void model_req(input rank_req_t r);
+    int unsigned flow;
+    int unsigned cls;
+    int unsigned list;
+    longint      start;
+    longint      finish;
+    longint      value;
+    tier_app_t   exp_app;
+    flow = r.flow;
+    cls    = m_cls[flow];
+    list   = cls * MAX_TIERS + m_tier[flow];
+    start  = (fvalid[flow] && (fext[flow] > vext[cls])) ? fext[flow] : vext[cls];
+    finish = start + longint'(r.len) * longint'(inv_weight[list]);
+    unique case (class_cfg[cls].prog)
+      RANK_START_TAG:  value = start;
+      RANK_FINISH_TAG: value = finish;
+      RANK_ARRIVAL:    value = longint'(r.arrival);
+      RANK_PACING:     value = longint'(r.eligible);
+      default:         value = longint'(class_cfg[cls].const_value);
+    endcase
+    fext[flow]    = finish;
+    fvalid[flow]  = 1'b1;
+    busy[flow]    = 1'b1;
+    last_start    = start;
+    exp_app.list  = LIST_W'(list);
+    exp_app.flow  = FLOW_W'(flow);
+    exp_app.value = value[31:0];
+    exp_app.len   = r.len;
+    expq.push_back(exp_app);
+    exp_ext_q.push_back(value);
+    if (tag_prog(cls) && (value >= (64'd1 << 32))) begin
+      wraps_seen++;
+    end
+  endfunction
+
+  // One pop: V = max(V, candidate)
+  function automatic void model_pop(input entry_t e);
+    int unsigned cls;
+    longint      cand;
+    cls = e.list / MAX_TIERS;
+    if (class_cfg[cls].prog == RANK_START_TAG) begin
+      cand      = e.value;
+      vext[cls] = lmax(vext[cls], cand);
+    end else if (class_cfg[cls].prog == RANK_FINISH_TAG) begin
+      cand      = e.value - longint'(e.len) * longint'(inv_weight[e.list]);
+      vext[cls] = lmax(vext[cls], cand);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Output monitor and backpressure
+  // ---------------------------------------------------------------------------
+  bit     bp_enable;
+  longint cycle;
+
+  // Ready is set first, then the transfer it allows at the next edge is checked
+  always @(negedge clk) begin
+    app_ready = bp_enable ? (rnd(10) < 7) : 1'b1;
+    if (rst_n && app_valid && app_ready) begin
+      tier_app_t exp_app;
+      longint    exp_ext;
+      entry_t    e;
+      if (expq.size() == 0) begin
+        $fatal(1, "FAIL: unexpected append flow %0d", app.flow);
+      end
+      exp_app = expq.pop_front();
+      exp_ext = exp_ext_q.pop_front();
+      if (app !== exp_app) begin
+        $fatal(
+            1,
+            "FAIL: append flow %0d list %0h value %0h len %0d, expected flow %0d list %0h value %0h len %0d",
+            app.flow, app.list, app.value, app.len, exp_app.flow, exp_app.list, exp_app.value,
+            exp_app.len);
+      end
+      checks++;
+      e.flow  = app.flow;
+      e.list  = app.list;
+      e.value = exp_ext;
+      e.len   = app.len;
+      inflight.push_back(e);
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "FAIL: watchdog at cycle %0d", cycle);
+    end
+    if (rst_n && dut.stall) begin
+      stalls_seen++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+  task automatic idle(input int unsigned n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic send_req(input rank_req_t r);
+    req_valid = 1'b1;
+    req       = r;
+    forever begin
+      if (req_ready) begin
+        model_req(r);
+        @(negedge clk);
+        break;
+      end
+      @(negedge clk);
+    end
+    req_valid = 1'b0;
+  endtask
+
+  function automatic rank_req_t make_req(input int unsigned flow, input int unsigned len);
+    rank_req_t r;
+    r.flow     = FLOW_W'(flow);
+    r.len      = LEN_W'(len);
+    r.arrival  = rnd32();
+    r.eligible = rnd32();
+    return r;
+  endfunction
+
+  task automatic drain_outputs();
+    int unsigned guard;
+    guard = 0;
+    while (expq.size() != 0) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 1000) $fatal(1, "FAIL: outputs stuck, %0d missing", expq.size());
+    end
+  endtask
+
+  task automatic send_pop(input entry_t e);
+    pop_valid = 1'b1;
+    pop.list  = LIST_W'(e.list);
+    pop.flow  = FLOW_W'(e.flow);
+    pop.value = e.value[31:0];
+    pop.len   = LEN_W'(e.len);
+    model_pop(e);
+    @(negedge clk);
+    pop_valid = 1'b0;
+  endtask
+
+  // Pop the earliest entry of a class, as the PIFO would
+  task automatic pop_class_min(input int unsigned cls);
+    int best;
+    best = -1;
+    foreach (inflight[i]) begin
+      if ((inflight[i].list / MAX_TIERS) == cls) begin
+        if ((best < 0) || (inflight[i].value < inflight[best].value)) begin
+          best = i;
+        end
+      end
+    end
+    if (best >= 0) begin
+      busy[inflight[best].flow] = 1'b0;
+      send_pop(inflight[best]);
+      inflight.delete(best);
+    end
+  endtask
+
+  task automatic pop_all();
+    while (inflight.size() != 0) begin
+      pop_class_min(inflight[0].list / MAX_TIERS);
+    end
+    idle(8);
+  endtask
+
+  // Pop of a made-up value, to move one class's virtual time
+  task automatic push_vtime(input int unsigned cls, input longint value);
+    entry_t e;
+    e.flow  = FLOW_PUSHER;
+    e.list  = cls * MAX_TIERS + 6;
+    e.value = value;
+    e.len   = 0;
+    send_pop(e);
+  endtask
+
+  task automatic cfg_op(input cfg_op_e op, input int unsigned flow, input int unsigned cls,
+                        input int unsigned tier, output flow_cfg_t rdata);
+    int unsigned guard;
+    cfg_valid      = 1'b1;
+    cfg            = '0;
+    cfg.op         = op;
+    cfg.flow       = FLOW_W'(flow);
+    cfg.data.cls   = CLASS_W'(cls);
+    cfg.data.tier  = TIER_W'(tier);
+    cfg.data.valid = 1'b1;
+    @(negedge clk);
+    cfg_valid = 1'b0;
+    guard     = 0;
+    while (!cfg_ack) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 200) $fatal(1, "FAIL: no configuration ack for op %0d", op);
+    end
+    if (((op == CFG_FLUSH_SET) || (op == CFG_FLUSH_CLR)) && (guard > 0)) begin
+      $fatal(1, "FAIL: flush op acked after %0d cycles", guard);
+    end
+    rdata = cfg_rdata;
+    @(negedge clk);
+    if (cfg_ack) $fatal(1, "FAIL: ack longer than one cycle");
+  endtask
+
+  task automatic set_flow(input int unsigned flow, input int unsigned cls, input int unsigned tier);
+    flow_cfg_t rdata;
+    flow_cfg_t expect_rdata;
+    cfg_op(CFG_WRITE, flow, cls, tier, rdata);
+    // A class change restarts the flow's tags
+    if (m_cls[flow] != cls) fvalid[flow] = 1'b0;
+    m_cls[flow]  = cls;
+    m_tier[flow] = tier;
+    cfg_op(CFG_READ, flow, 0, 0, rdata);
+    expect_rdata      = '0;
+    expect_rdata.cls  = CLASS_W'(cls);
+    expect_rdata.tier = TIER_W'(tier);
+    if (rdata !== expect_rdata) begin
+      $fatal(1, "FAIL: flow %0d reads back %p", flow, rdata);
+    end
+    checks++;
+  endtask
+
+  function automatic int unsigned rand_weight();
+    int unsigned kind;
+    kind = rnd(10);
+    if (kind < 3) return rnd(256);
+    if (kind < 7) return 256 + rnd(8192 - 256);
+    return 8192 + rnd(65536 - 8192);
+  endfunction
+
+  function automatic int unsigned rand_len();
+    int unsigned kind;
+    kind = rnd(10);
+    if (kind < 4) return 64 + rnd(1455);
+    if (kind < 7) return 1 + rnd(16383);
+    return 9000 + rnd(7384);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Directed: virtual time never moves back
+  // ---------------------------------------------------------------------------
+  task automatic test_vtime_forward();
+    rank_req_t   r;
+    int unsigned z_index;
+    set_flow(FLOW_X, 7, 3);
+    set_flow(FLOW_Y, 7, 3);
+    set_flow(FLOW_Z, 7, 4);
+    inv_weight[7*MAX_TIERS+3] = 16'd32768;
+    inv_weight[7*MAX_TIERS+4] = 16'd64;
+    idle(2);
+
+    // X sent once and requeued behind its own finish tag
+    send_req(make_req(FLOW_X, 1500));
+    drain_outputs();
+    pop_class_min(7);
+    idle(8);
+    send_req(make_req(FLOW_X, 1500));
+    send_req(make_req(FLOW_Y, 1500));
+    drain_outputs();
+    if (inflight[0].value != 64'd49152000 || inflight[1].value != 0) begin
+      $fatal(1, "FAIL: requeue tags %0d %0d", inflight[0].value, inflight[1].value);
+    end
+
+    // X then Y sent, then Z activates in U
+    send_pop(inflight[0]);
+    send_pop(inflight[1]);
+    busy[FLOW_X] = 1'b0;
+    busy[FLOW_Y] = 1'b0;
+    inflight.delete(0);
+    inflight.delete(0);
+    idle(8);
+    send_req(make_req(FLOW_Z, 1500));
+    drain_outputs();
+    z_index = inflight.size() - 1;
+    if (inflight[z_index].value != 64'd49152000) begin
+      $fatal(1, "FAIL: activation after a late pop got %0d", inflight[z_index].value);
+    end
+    checks++;
+    pop_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: same-flow requests back to back
+  // ---------------------------------------------------------------------------
+  task automatic test_hazard();
+    int unsigned seq[8] = '{
+        FLOW_HAZ_A,
+        FLOW_HAZ_A,
+        FLOW_HAZ_B,
+        FLOW_HAZ_A,
+        FLOW_HAZ_B,
+        FLOW_HAZ_B,
+        FLOW_HAZ_B,
+        FLOW_HAZ_A
+    };
+    int unsigned stalls_before;
+    set_flow(FLOW_HAZ_A, 6, 1);
+    set_flow(FLOW_HAZ_B, 6, 2);
+    inv_weight[6*MAX_TIERS+1] = 16'd1000;
+    inv_weight[6*MAX_TIERS+2] = 16'd3000;
+    stalls_before = stalls_seen;
+    foreach (seq[i]) begin
+      send_req(make_req(seq[i], 64 + rnd(1400)));
+    end
+    drain_outputs();
+    if (stalls_seen == stalls_before) $fatal(1, "FAIL: hazard sequence never stalled");
+    pop_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: reactivation after V passed F_prev by more than 2^31
+  // ---------------------------------------------------------------------------
+  task automatic test_reactivate();
+    longint      f_prev;
+    longint      target;
+    int unsigned last;
+    set_flow(FLOW_REACT, 7, 5);
+    inv_weight[7*MAX_TIERS+5] = 16'hFFFF;
+    send_req(make_req(FLOW_REACT, 16000));
+    drain_outputs();
+    pop_all();
+    f_prev = fext[FLOW_REACT];
+    target = f_prev + (64'd1 << 31) + (64'd1 << 29);
+    while (vext[7] < target) begin
+      push_vtime(7, lmax(vext[7], lmax(target - vext[7], 0) > LAP - 1 ? vext[7] + LAP - 1 : target
+                 ));
+    end
+    idle(8);
+    // A plain serial compare would pick F_prev here
+    if (!serial_lt(vext[7][31:0], f_prev[31:0])) $fatal(1, "FAIL: reactivation case not sensitive");
+    send_req(make_req(FLOW_REACT, 100));
+    drain_outputs();
+    last = inflight.size() - 1;
+    if (inflight[last].value != vext[7]) begin
+      $fatal(1, "FAIL: reactivated start %0h, V %0h", inflight[last].value, vext[7]);
+    end
+    checks++;
+    pop_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random traffic
+  // ---------------------------------------------------------------------------
+  task automatic test_random();
+    int unsigned picks [$];
+    int unsigned count;
+    int unsigned flow;
+    int unsigned cls;
+    for (int unsigned round = 0; round < ROUNDS; round++) begin
+      bp_enable = (rnd(3) != 0);
+
+      // Occasional reconfiguration of an idle flow
+      if (rnd(8) == 0) begin
+        flow = rnd(RAND_FLOWS);
+        if (!busy[flow]) begin
+          set_flow(flow, rnd(RAND_CLASS), rnd(TIERS));
+        end
+      end
+
+      // Requests for idle flows
+      picks.delete();
+      count = 1 + rnd(24);
+      for (int unsigned i = 0; i < count; i++) begin
+        flow = rnd(RAND_FLOWS);
+        if (!busy[flow]) begin
+          busy[flow] = 1'b1;
+          picks.push_back(flow);
+        end
+      end
+      foreach (picks[i]) begin
+        busy[picks[i]] = 1'b0;
+      end
+      foreach (picks[i]) begin
+        send_req(make_req(picks[i], rand_len()));
+        if (rnd(3) == 0) idle(1 + rnd(2));
+      end
+      drain_outputs();
+      idle(2);
+
+      // Pops, earliest first within a class
+      count = rnd(inflight.size() + 1);
+      for (int unsigned i = 0; i < count; i++) begin
+        cls = inflight[rnd(inflight.size())].list / MAX_TIERS;
+        pop_class_min(cls);
+        if (rnd(2) == 0) idle(1);
+      end
+      idle(8);
+    end
+    bp_enable = 1'b0;
+    pop_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Throughput with distinct flows and no backpressure
+  // ---------------------------------------------------------------------------
+  task automatic test_throughput();
+    longint start_cycle;
+    longint cycles;
+    start_cycle = cycle;
+    for (int unsigned flow = 0; flow < RAND_FLOWS; flow ++) begin
+      send_req(make_req(flow, rand_len()));
+    end
+    cycles = cycle - start_cycle;
+    if (cycles > RAND_FLOWS + RAND_FLOWS / (VISIT_GAP - 1) + 4) begin
+      $fatal(1, "FAIL: %0d requests took %0d cycles", RAND_FLOWS, cycles);
+    end
+    drain_outputs();
+    pop_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scrubber: every record whose lap lag reached two is marked stale
+  // ---------------------------------------------------------------------------
+  task automatic check_records();
+    logic [$bits(agt_rank_pkg::tag_rec_t)-1:0] raw;
+    agt_rank_pkg::tag_rec_t rec;
+    longint lag;
+    int unsigned marked;
+    marked = 0;
+    for (int unsigned flow = 0; flow < FLOWS; flow ++) begin
+      raw = tb_rank.dut.u_tag_ram.g_model.mem_r[flow];
+      rec = agt_rank_pkg::tag_rec_t'(raw);
+      lag = (vext[m_cls[flow]] / LAP) - (fext[flow] / LAP);
+      if (fvalid[flow] && (lag >= 2)) begin
+        if (rec.valid) $fatal(1, "FAIL: flow %0d lag %0d laps not scrubbed", flow, lag);
+        marked++;
+      end else if (rec.valid !== fvalid[flow]) begin
+        $fatal(1, "FAIL: flow %0d record valid %0b, expected %0b", flow, rec.valid, fvalid[flow]);
+      end else if (fvalid[flow] && ((rec.finish !== fext[flow][31:0])
+                                    || (rec.lap !== 16'(fext[flow] / LAP)))) begin
+        $fatal(1, "FAIL: flow %0d record %h/%h, expected %h/%h", flow, rec.finish, rec.lap,
+               fext[flow][31:0], 16'(fext[flow] / LAP));
+      end
+      checks++;
+    end
+    $display("scrub check: %0d stale records marked", marked);
+    if (marked == 0) $fatal(1, "FAIL: scrub check found no stale record to test");
+  endtask
+
+  // Lap count aliasing: V runs 2^15 laps past a scrubbed record
+  task automatic test_scrub_alias();
+    longint      f_prev;
+    longint      v_target;
+    longint      lag;
+    int unsigned last;
+    int unsigned pops;
+    set_flow(FLOW_REACT, 7, 5);
+    send_req(make_req(FLOW_REACT, 16000));
+    drain_outputs();
+    pop_all();
+    f_prev = fext[FLOW_REACT];
+    push_vtime(7, vext[7] + LAP - 1);
+    push_vtime(7, vext[7] + LAP - 1);
+    push_vtime(7, vext[7] + LAP - 1);
+    idle(2 ** SCRUB_W + 64);
+    check_records();
+
+    // Find a V whose signed lap lag looks small and whose low bits trail F_prev
+    v_target = vext[7] + (64'd1 << 45);
+    forever begin
+      lag = (v_target / LAP) - (f_prev / LAP);
+      if ((lag % 65536 >= 32768) && serial_lt(v_target[31:0], f_prev[31:0])) break;
+      v_target += 64'd12345679;
+    end
+    pops = 0;
+    while (vext[7] < v_target) begin
+      push_vtime(7, (v_target - vext[7] > LAP - 1) ? vext[7] + LAP - 1 : v_target);
+      pops++;
+    end
+    idle(8);
+    send_req(make_req(FLOW_REACT, 100));
+    drain_outputs();
+    last = inflight.size() - 1;
+    if (inflight[last].value != vext[7]) begin
+      $fatal(1, "FAIL: aliased record used, start %0h, V %0h", inflight[last].value, vext[7]);
+    end
+    $display("scrub alias: %0d pops, lag %0d laps", pops, lag);
+    checks++;
+    pop_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned seed;
+    flow_cfg_t   rdata;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
+    void'(rnd32());
+
+    cycle       = 0;
+    checks      = 0;
+    wraps_seen  = 0;
+    stalls_seen = 0;
+    bp_enable   = 1'b0;
+    rst_n       = 1'b0;
+    req_valid   = 1'b0;
+    req         = '0;
+    pop_valid   = 1'b0;
+    pop         = '0;
+    cfg_valid   = 1'b0;
+    cfg         = '0;
+    app_ready   = 1'b1;
+    class_cfg   = '0;
+    foreach (vext[c]) vext[c] = 0;
+    for (int unsigned f = 0; f < FLOWS; f++) begin
+      fext[f]   = 0;
+      fvalid[f] = 1'b0;
+      busy[f]   = 1'b0;
+      m_cls[f]  = 0;
+      m_tier[f] = 0;
+    end
+    for (int unsigned l = 0; l < MAX_LISTS; l++) begin
+      inv_weight[l] = WEIGHT_W'(rand_weight());
+    end
+    class_cfg[0].prog = RANK_START_TAG;
+    class_cfg[1].prog = RANK_FINISH_TAG;
+    class_cfg[2].prog = RANK_ARRIVAL;
+    class_cfg[3].prog = RANK_PACING;
+    class_cfg[4].prog = RANK_CONSTANT;
+    class_cfg[5].prog = (rnd(2) == 0) ? RANK_START_TAG : RANK_FINISH_TAG;
+    class_cfg[6].prog = RANK_FINISH_TAG;
+    class_cfg[7].prog = RANK_START_TAG;
+    for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+      class_cfg[c].const_value = rnd32();
+    end
+
+    idle(4);
+    rst_n = 1'b1;
+    while (!init_done) begin
+      if (req_ready) $fatal(1, "FAIL: ready during initialization");
+      @(negedge clk);
+    end
+
+    // Flush ops are acked at once
+    cfg_op(CFG_FLUSH_SET, 3, 0, 0, rdata);
+    cfg_op(CFG_FLUSH_CLR, 3, 0, 0, rdata);
+
+    for (int unsigned f = 0; f < RAND_FLOWS; f++) begin
+      set_flow(f, rnd(RAND_CLASS), rnd(TIERS));
+    end
+
+    test_vtime_forward();
+    test_hazard();
+    test_reactivate();
+    test_random();
+    test_throughput();
+    test_scrub_alias();
+
+    if (wraps_seen == 0) $fatal(1, "FAIL: no tag value crossed 2^32");
+    $display("tb_rank: %0d checks, %0d wrapped tags, %0d hazard stalls, %0d cycles", checks,
+             wraps_seen, stalls_seen, cycle);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

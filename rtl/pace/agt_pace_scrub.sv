@@ -1,0 +1,132 @@
+// =============================================================================
+// agt_pace_scrub.sv : passed eligible time scrubber
+// =============================================================================
+
+module agt_pace_scrub
+  import agt_pkg::*;
+  import agt_pace_pkg::*;
+#(
+    parameter  int unsigned FLOWS   = 16384,
+    parameter  int unsigned SCRUB_W = 17,
+    localparam int unsigned FIDX_W  = $clog2(FLOWS)
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_enable,
+    input logic [TIME_W-1:0] i_now,
+
+    // Read slot
+    output logic                   o_want,
+    output logic                   o_force,
+    output logic      [FIDX_W-1:0] o_rd_flow,
+    input  logic                   i_rd_grant,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Whole cycles decide whether an eligible time has passed.
+    input  time_rec_t              i_rd_rec,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Event writes to the record memory this cycle
+    input logic              i_evt_wr,
+    input logic [FIDX_W-1:0] i_evt_flow,
+
+    // Write slot
+    output logic                   o_wr_valid,
+    output logic      [FIDX_W-1:0] o_wr_flow,
+    output time_rec_t              o_wr_rec,
+    input  logic                   i_wr_grant
+);
+
+  localparam int unsigned VISIT_GAP = (2 ** SCRUB_W) / FLOWS - 1;
+  localparam int unsigned GAP_W = $clog2(VISIT_GAP + 1);
+
+  // ---------------------------------------------------------------------------
+  // Visit pacing
+  // ---------------------------------------------------------------------------
+  logic [ GAP_W-1:0] gap_r;
+  logic [FIDX_W-1:0] ptr_r;
+  logic              check_valid_r;
+  logic [FIDX_W-1:0] check_flow_r;
+  logic              check_cancel_r;
+  logic              pend_valid_r;
+  logic [FIDX_W-1:0] pend_flow_r;
+
+  assign o_want    = i_enable && !check_valid_r && !pend_valid_r;
+  assign o_force   = i_enable && (gap_r == GAP_W'(VISIT_GAP - 1));
+  assign o_rd_flow = ptr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_r <= '0;
+      ptr_r <= '0;
+    end else if (i_rd_grant) begin
+      gap_r <= '0;
+      ptr_r <= (32'(ptr_r) == FLOWS - 1) ? '0 : ptr_r + FIDX_W'(1);
+    end else if (i_enable && !o_force) begin
+      gap_r <= gap_r + GAP_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Check
+  // ---------------------------------------------------------------------------
+  logic passed;
+  logic evt_hit_check;
+
+  assign passed        = i_rd_rec.valid && !serial_lt(i_now, i_rd_rec.elig);
+  assign evt_hit_check = i_evt_wr && (i_evt_flow == check_flow_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_valid_r <= 1'b0;
+    end else begin
+      check_valid_r <= i_rd_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_grant) begin
+      check_flow_r   <= ptr_r;
+      check_cancel_r <= i_evt_wr && (i_evt_flow == ptr_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pending stale mark
+  // ---------------------------------------------------------------------------
+  // An event write to the flow supersedes the mark.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= 1'b0;
+    end else if (check_valid_r) begin
+      pend_valid_r <= passed && !check_cancel_r && !evt_hit_check;
+    end else if (i_wr_grant || (i_evt_wr && (i_evt_flow == pend_flow_r))) begin
+      pend_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (check_valid_r) begin
+      pend_flow_r <= check_flow_r;
+    end
+  end
+
+  assign o_wr_valid = pend_valid_r;
+  assign o_wr_flow  = pend_flow_r;
+  assign o_wr_rec   = '0;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (VISIT_GAP >= 3)
+    else $fatal(1, "scrub period too short for the flow count");
+  end
+
+  ap_grant_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_grant |-> o_want);
+  ap_no_wr_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_grant |-> !i_evt_wr);
+`endif
+
+endmodule

@@ -1,0 +1,568 @@
+// =============================================================================
+// agt_pace_wheel.sv : timing wheel, parking list and releases
+// =============================================================================
+
+module agt_pace_wheel
+  import agt_pkg::*;
+  import agt_pace_pkg::*;
+#(
+    parameter  int unsigned FLOWS       = 16384,
+    parameter  int unsigned WHEEL_SLOTS = 4096,
+    parameter  int unsigned SLOT_CYCLES = 256,
+    localparam int unsigned FIDX_W      = $clog2(FLOWS)
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The wheel works in whole slots.
+    input  logic [TIME_W-1:0] i_now,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic              o_init_done,
+
+    // Flows to file
+    input  logic      i_file_valid,
+    input  rank_req_t i_file,
+    output logic      o_file_ready,
+
+    // Head record write
+    input logic                   i_head_we,
+    input logic      [FIDX_W-1:0] i_head_waddr,
+    input head_rec_t              i_head_wdata,
+
+    // Released flows
+    output logic      o_release_valid,
+    output rank_req_t o_release,
+    input  logic      i_release_ready,
+
+    // Flows found due at filing
+    output logic      o_pass_valid,
+    output rank_req_t o_pass,
+    input  logic      i_pass_ready,
+
+    // Status
+    output logic o_ecc_corr,
+    output logic o_ecc_fatal
+);
+
+  localparam int unsigned SIDX_W = $clog2(WHEEL_SLOTS);
+  localparam int unsigned SLOT_SHIFT = $clog2(SLOT_CYCLES);
+  localparam int unsigned ABS_W = TIME_W - SLOT_SHIFT;
+  localparam int unsigned HALF_SLOTS = WHEEL_SLOTS / 2;
+  localparam int unsigned SLOT_W = 2 * FIDX_W + 1;
+  localparam int unsigned SLOT_CODE_W = agt_secded_pkg::code_bits(SLOT_W);
+  localparam int unsigned NODE_CODE_W = agt_secded_pkg::code_bits(FIDX_W);
+  localparam int unsigned HEAD_W = $bits(head_rec_t);
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+
+  typedef struct packed {
+    logic [FIDX_W-1:0] head;
+    logic [FIDX_W-1:0] tail;
+    logic              valid;
+  } slot_rec_t;
+
+  typedef enum logic [2:0] {
+    OP_NONE,
+    OP_LOAD,
+    OP_FILE,
+    OP_PARK,
+    OP_PASS
+  } op_e;
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  logic                        init_busy_r;
+  logic                        init_done_r;
+  logic      [     SIDX_W-1:0] init_ptr_r;
+
+  logic      [      ABS_W-1:0] rel_ptr_r;
+  logic      [      ABS_W-1:0] now_slot;
+  logic      [      ABS_W-1:0] lead;
+  logic                        load_due;
+
+  // Issue stage
+  logic                        refile_valid;
+  rank_req_t                   refile;
+  logic                        refile_take;
+  logic                        file_take;
+  rank_req_t                   cand;
+  logic      [      ABS_W-1:0] cand_dist;
+  op_e                         op;
+  logic      [     SIDX_W-1:0] op_idx;
+
+  // Slot stage
+  op_e                         op2_r;
+  logic      [     SIDX_W-1:0] op2_idx_r;
+  logic      [     FIDX_W-1:0] op2_flow_r;
+  logic      [SLOT_CODE_W-1:0] slot_rcode;
+  slot_rec_t                   slot_rdata;
+  logic                        slot_corr;
+  logic                        slot_fatal;
+  slot_rec_t                   slot_cur;
+  logic                        slot_fwd;
+  logic                        slot_we;
+  logic      [     SIDX_W-1:0] slot_waddr;
+  slot_rec_t                   slot_wdata;
+  logic      [SLOT_CODE_W-1:0] slot_wcode;
+  logic                        slot_last_valid_r;
+  logic      [     SIDX_W-1:0] slot_last_idx_r;
+  slot_rec_t                   slot_last_rec_r;
+
+  // Nodes
+  logic                        node_we;
+  logic      [     FIDX_W-1:0] node_waddr;
+  logic      [     FIDX_W-1:0] node_wdata;
+  logic      [NODE_CODE_W-1:0] node_wcode;
+  logic      [NODE_CODE_W-1:0] node_rcode;
+  logic      [     FIDX_W-1:0] node_next;
+  logic                        node_corr;
+  logic                        node_fatal;
+  logic                        node_re;
+  logic      [     FIDX_W-1:0] node_raddr;
+  head_rec_t                   head_rdata;
+
+  // Parking list
+  logic                        park_valid_r;
+  logic      [     FIDX_W-1:0] park_head_r;
+  logic      [     FIDX_W-1:0] park_tail_r;
+  logic                        detach_pend_r;
+  logic                        detach;
+
+  // Release walker
+  logic                        cur_active_r;
+  logic      [     FIDX_W-1:0] cur_head_r;
+  logic      [     FIDX_W-1:0] cur_tail_r;
+  logic                        rel_wait_r;
+  logic                        rel_last_r;
+  logic      [     FIDX_W-1:0] rel_flow_r;
+  logic                        rel_issue;
+
+  // Park walker
+  logic                        pw_active_r;
+  logic      [     FIDX_W-1:0] pw_head_r;
+  logic      [     FIDX_W-1:0] pw_tail_r;
+  logic                        pw_wait_r;
+  logic                        pw_last_r;
+  logic      [     FIDX_W-1:0] pw_flow_r;
+  logic                        pw_issue;
+
+  // Queues
+  rank_req_t                   walk_req;
+  logic                        release_wr_ready;
+  logic      [ FIFO_CNT_W-1:0] release_count;
+  logic                        refile_wr_ready;
+  logic      [ FIFO_CNT_W-1:0] refile_count;
+  logic                        pass_wr_ready;
+  logic      [ FIFO_CNT_W-1:0] pass_count_unused;
+
+  logic                        ecc_corr_r;
+  logic                        ecc_fatal_r;
+
+  // ---------------------------------------------------------------------------
+  // Initialization sweep
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_busy_r <= 1'b1;
+      init_done_r <= 1'b0;
+      init_ptr_r  <= '0;
+    end else if (init_busy_r) begin
+      init_ptr_r <= init_ptr_r + SIDX_W'(1);
+      if (32'(init_ptr_r) == WHEEL_SLOTS - 1) begin
+        init_busy_r <= 1'b0;
+        init_done_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // ---------------------------------------------------------------------------
+  // Release pointer
+  // ---------------------------------------------------------------------------
+  // The pointer names the slot being released. It moves on once that slot is
+  // empty and time has reached the next one, so a backlog carries over.
+  assign now_slot = i_now[TIME_W-1:SLOT_SHIFT];
+  assign lead = now_slot - rel_ptr_r;
+  assign load_due = init_done_r && !cur_active_r && (op2_r != OP_LOAD) && !lead[ABS_W-1]
+                    && (lead != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || init_busy_r) begin
+      rel_ptr_r <= now_slot;
+    end else if (op == OP_LOAD) begin
+      rel_ptr_r <= rel_ptr_r + ABS_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue stage
+  // ---------------------------------------------------------------------------
+  // Priority: slot load, new filing, parked flow re-filing. A flow due in the
+  // slot being released, or earlier, goes straight to rank. One 4,095 or more
+  // slots ahead is parked, so it can never land in the slot being released.
+  assign o_file_ready = init_done_r && !load_due && pass_wr_ready;
+  assign file_take    = i_file_valid && o_file_ready;
+  assign refile_take  = refile_valid && init_done_r && !load_due && pass_wr_ready && !i_file_valid;
+  assign cand         = i_file_valid ? i_file : refile;
+  assign cand_dist    = cand.eligible[TIME_W-1:SLOT_SHIFT] - rel_ptr_r;
+
+  always_comb begin
+    op     = OP_NONE;
+    op_idx = cand.eligible[SLOT_SHIFT+:SIDX_W];
+    if (load_due) begin
+      op     = OP_LOAD;
+      op_idx = SIDX_W'(rel_ptr_r + ABS_W'(1));
+    end else if (file_take || refile_take) begin
+      if (cand_dist[ABS_W-1] || (cand_dist == '0)) begin
+        op = OP_PASS;
+      end else if (cand_dist >= ABS_W'(WHEEL_SLOTS - 1)) begin
+        op = OP_PARK;
+      end else begin
+        op = OP_FILE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op2_r <= OP_NONE;
+    end else begin
+      op2_r <= op;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    op2_idx_r  <= op_idx;
+    op2_flow_r <= FIDX_W'(cand.flow);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot memory
+  // ---------------------------------------------------------------------------
+  agt_ram_1r1w #(
+      .DEPTH(WHEEL_SLOTS),
+      .WIDTH(SLOT_CODE_W)
+  ) u_slot_ram (
+      .i_clk  (i_clk),
+      .i_re   ((op == OP_LOAD) || (op == OP_FILE)),
+      .i_raddr(op_idx),
+      .o_rdata(slot_rcode),
+      .i_we   (slot_we),
+      .i_waddr(slot_waddr),
+      .i_wdata(slot_wcode)
+  );
+
+  agt_secded_dec #(
+      .DATA_W(SLOT_W)
+  ) u_slot_dec (
+      .i_code         (slot_rcode),
+      .o_data         (slot_rdata),
+      .o_corrected    (slot_corr),
+      .o_uncorrectable(slot_fatal)
+  );
+
+  agt_secded_enc #(
+      .DATA_W(SLOT_W)
+  ) u_slot_enc (
+      .i_data(slot_wdata),
+      .o_code(slot_wcode)
+  );
+
+  // The read misses a write made in its own cycle, so that write is forwarded.
+  assign slot_fwd = slot_last_valid_r && (slot_last_idx_r == op2_idx_r);
+  assign slot_cur = slot_fwd ? slot_last_rec_r : slot_rdata;
+
+  always_comb begin
+    slot_we    = 1'b0;
+    slot_waddr = op2_idx_r;
+    slot_wdata = '0;
+    if (init_busy_r) begin
+      slot_we    = 1'b1;
+      slot_waddr = init_ptr_r;
+    end else if (op2_r == OP_LOAD) begin
+      slot_we = 1'b1;
+    end else if (op2_r == OP_FILE) begin
+      slot_we          = 1'b1;
+      slot_wdata.head  = slot_cur.valid ? slot_cur.head : op2_flow_r;
+      slot_wdata.tail  = op2_flow_r;
+      slot_wdata.valid = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_last_valid_r <= 1'b0;
+    end else begin
+      slot_last_valid_r <= slot_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    slot_last_idx_r <= slot_waddr;
+    slot_last_rec_r <= slot_wdata;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Node and head memories
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    node_we    = 1'b0;
+    node_waddr = slot_cur.tail;
+    node_wdata = op2_flow_r;
+    if ((op2_r == OP_FILE) && slot_cur.valid) begin
+      node_we = 1'b1;
+    end else if ((op2_r == OP_PARK) && park_valid_r) begin
+      node_we    = 1'b1;
+      node_waddr = park_tail_r;
+    end
+  end
+
+  assign node_re    = rel_issue || pw_issue;
+  assign node_raddr = rel_issue ? cur_head_r : pw_head_r;
+
+  agt_secded_enc #(
+      .DATA_W(FIDX_W)
+  ) u_node_enc (
+      .i_data(node_wdata),
+      .o_code(node_wcode)
+  );
+
+  agt_ram_1r1w #(
+      .DEPTH(FLOWS),
+      .WIDTH(NODE_CODE_W)
+  ) u_node_ram (
+      .i_clk  (i_clk),
+      .i_re   (node_re),
+      .i_raddr(node_raddr),
+      .o_rdata(node_rcode),
+      .i_we   (node_we),
+      .i_waddr(node_waddr),
+      .i_wdata(node_wcode)
+  );
+
+  agt_secded_dec #(
+      .DATA_W(FIDX_W)
+  ) u_node_dec (
+      .i_code         (node_rcode),
+      .o_data         (node_next),
+      .o_corrected    (node_corr),
+      .o_uncorrectable(node_fatal)
+  );
+
+  logic [HEAD_W-1:0] head_rdata_raw;
+
+  agt_ram_1r1w #(
+      .DEPTH(FLOWS),
+      .WIDTH(HEAD_W)
+  ) u_head_ram (
+      .i_clk  (i_clk),
+      .i_re   (node_re),
+      .i_raddr(node_raddr),
+      .o_rdata(head_rdata_raw),
+      .i_we   (i_head_we),
+      .i_waddr(i_head_waddr),
+      .i_wdata(i_head_wdata)
+  );
+
+  assign head_rdata = head_rec_t'(head_rdata_raw);
+
+  // ---------------------------------------------------------------------------
+  // Parking list
+  // ---------------------------------------------------------------------------
+  // The list is handed to the park walker every half revolution, so a parked
+  // flow is always re-filed before its slot comes round.
+  assign detach = detach_pend_r && !pw_active_r && !pw_wait_r && (op2_r != OP_PARK);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_valid_r  <= 1'b0;
+      detach_pend_r <= 1'b0;
+    end else begin
+      if ((op2_r == OP_LOAD) && ((32'(op2_idx_r) % HALF_SLOTS) == 0)) begin
+        detach_pend_r <= 1'b1;
+      end else if (detach) begin
+        detach_pend_r <= 1'b0;
+      end
+      if (op2_r == OP_PARK) begin
+        park_valid_r <= 1'b1;
+      end else if (detach) begin
+        park_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op2_r == OP_PARK) begin
+      park_tail_r <= op2_flow_r;
+      if (!park_valid_r) begin
+        park_head_r <= op2_flow_r;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Release walker
+  // ---------------------------------------------------------------------------
+  assign rel_issue = cur_active_r && !rel_wait_r
+                     && ((32'(release_count) + 32'(rel_wait_r)) < FIFO_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_active_r <= 1'b0;
+      rel_wait_r   <= 1'b0;
+    end else begin
+      rel_wait_r <= rel_issue;
+      if (op2_r == OP_LOAD) begin
+        cur_active_r <= slot_cur.valid;
+      end else if (rel_issue && (cur_head_r == cur_tail_r)) begin
+        cur_active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op2_r == OP_LOAD) begin
+      cur_head_r <= slot_cur.head;
+      cur_tail_r <= slot_cur.tail;
+    end else if (rel_wait_r && !rel_last_r) begin
+      cur_head_r <= node_next;
+    end
+    if (rel_issue) begin
+      rel_flow_r <= cur_head_r;
+      rel_last_r <= (cur_head_r == cur_tail_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Park walker
+  // ---------------------------------------------------------------------------
+  assign pw_issue = pw_active_r && !pw_wait_r && !rel_issue
+                    && ((32'(refile_count) + 32'(pw_wait_r)) < FIFO_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pw_active_r <= 1'b0;
+      pw_wait_r   <= 1'b0;
+    end else begin
+      pw_wait_r <= pw_issue;
+      if (detach) begin
+        pw_active_r <= park_valid_r;
+      end else if (pw_issue && (pw_head_r == pw_tail_r)) begin
+        pw_active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (detach) begin
+      pw_head_r <= park_head_r;
+      pw_tail_r <= park_tail_r;
+    end else if (pw_wait_r && !pw_last_r) begin
+      pw_head_r <= node_next;
+    end
+    if (pw_issue) begin
+      pw_flow_r <= pw_head_r;
+      pw_last_r <= (pw_head_r == pw_tail_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queues
+  // ---------------------------------------------------------------------------
+  assign walk_req.flow     = FLOW_W'(rel_wait_r ? rel_flow_r : pw_flow_r);
+  assign walk_req.len      = head_rdata.len;
+  assign walk_req.arrival  = head_rdata.arrival;
+  assign walk_req.eligible = head_rdata.elig;
+
+  agt_fifo #(
+      .T    (rank_req_t),
+      .DEPTH(FIFO_DEPTH)
+  ) u_release_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(rel_wait_r),
+      .o_wr_ready(release_wr_ready),
+      .i_wr_data (walk_req),
+      .o_rd_valid(o_release_valid),
+      .i_rd_ready(i_release_ready),
+      .o_rd_data (o_release),
+      .o_count   (release_count)
+  );
+
+  agt_fifo #(
+      .T    (rank_req_t),
+      .DEPTH(FIFO_DEPTH)
+  ) u_refile_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(pw_wait_r),
+      .o_wr_ready(refile_wr_ready),
+      .i_wr_data (walk_req),
+      .o_rd_valid(refile_valid),
+      .i_rd_ready(refile_take),
+      .o_rd_data (refile),
+      .o_count   (refile_count)
+  );
+
+  agt_fifo #(
+      .T    (rank_req_t),
+      .DEPTH(FIFO_DEPTH)
+  ) u_pass_fifo (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(op == OP_PASS),
+      .o_wr_ready(pass_wr_ready),
+      .i_wr_data (cand),
+      .o_rd_valid(o_pass_valid),
+      .i_rd_ready(i_pass_ready),
+      .o_rd_data (o_pass),
+      .o_count   (pass_count_unused)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memory errors
+  // ---------------------------------------------------------------------------
+  logic slot_used;
+  logic node_used;
+
+  assign slot_used = ((op2_r == OP_LOAD) || (op2_r == OP_FILE)) && !slot_fwd;
+  assign node_used = (rel_wait_r && !rel_last_r) || (pw_wait_r && !pw_last_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_corr_r  <= 1'b0;
+      ecc_fatal_r <= 1'b0;
+    end else begin
+      ecc_corr_r  <= (slot_used && slot_corr) || (node_used && node_corr);
+      ecc_fatal_r <= (slot_used && slot_fatal) || (node_used && node_fatal);
+    end
+  end
+
+  assign o_ecc_corr  = ecc_corr_r;
+  assign o_ecc_fatal = ecc_fatal_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  ap_file_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_file_valid && !o_file_ready |=> i_file_valid && $stable(
+      i_file
+  ));
+  ap_release_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_wait_r |-> release_wr_ready);
+  ap_refile_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pw_wait_r |-> refile_wr_ready);
+  ap_one_walker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rel_wait_r && pw_wait_r));
+  ap_never_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (op == OP_FILE) |-> (op_idx != SIDX_W'(rel_ptr_r)));
+  ap_ptr_not_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r |-> !lead[ABS_W-1]);
+`endif
+
+endmodule

@@ -1,0 +1,40 @@
+// =============================================================================
+// agt_rank_pkg.sv : rank unit types
+// =============================================================================
+
+package agt_rank_pkg;
+
+  import agt_pkg::*;
+
+  // Lap count: crossings of a multiple of 2^30 by the class virtual time
+  localparam int unsigned LAP_W = 16;
+  localparam int unsigned QUARTER_W = 2;
+  localparam int unsigned SPAN_W = LEN_W + WEIGHT_W;
+
+  // Flow tag record
+  typedef struct packed {
+    logic [VALUE_W-1:0] finish;
+    logic [LAP_W-1:0]   lap;
+    logic               valid;
+  } tag_rec_t;
+
+  // Rank copy of the flow table
+  typedef struct packed {
+    logic [CLASS_W-1:0] cls;
+    logic [TIER_W-1:0]  tier;
+  } flow_sched_t;
+
+  // Boundaries crossed going forward from a to b, given the top two bits of
+  // each and a distance below 3 x 2^30
+  function automatic logic [LAP_W-1:0] lap_step(input logic [QUARTER_W-1:0] a,
+                                                input logic [QUARTER_W-1:0] b);
+    logic [QUARTER_W-1:0] diff;
+    diff = b - a;
+    return LAP_W'(diff);
+  endfunction
+
+  function automatic logic is_tag_prog(input rank_prog_e prog);
+    return (prog == RANK_START_TAG) || (prog == RANK_FINISH_TAG);
+  endfunction
+
+endpackage
