@@ -111,7 +111,8 @@ Ingress to cell buffer
   data, valid/ready. The cell buffer numbers accepted writes from zero after
   reset, modulo ``2^WR_SEQ_W``. ``o_wr_done_seq`` is the number of the oldest
   write not yet in the SRAM, or the next number to be given when none is
-  pending. Write ``s`` is in the SRAM when ``serial_lt`` of the 16-bit values
+  pending. It is registered, so it can trail the SRAM by one cycle but is
+  never early. Write ``s`` is in the SRAM when ``serial_lt`` of the 16-bit values
   says ``s`` precedes ``o_wr_done_seq``. ``agt_ingress`` keeps the same count
   and retires a completion-queue entry only when its last beat is in.
 * **Link write.** ``i_link_wr`` (cell, next) writes the cell-link memory in the
@@ -203,8 +204,14 @@ Pops
 sends a dequeue request (flow, class, length from the list record) to
 ``agt_flowq``, and broadcasts a pop event (list, flow, value, length) to
 ``agt_rank`` (virtual time), ``agt_pace`` (shaper charge) and ``agt_egress``
-(beat budget). The interface between ``agt_tiers`` and ``agt_pifo`` is owned
-by those two units.
+(beat budget).
+
+The PIFO works in two-cycle slots and marks the last cycle of each with
+``o_slot_end``. A push must be valid in the first cycle of a slot to be taken
+in it. ``o_pop_valid`` is a one-cycle pulse in the second cycle of the slot,
+and ``agt_tiers`` takes every pop. ``i_pop_ready``, the class flags,
+``i_budget_ok``, ``i_port_over_max`` and ``i_now`` are sampled in the last
+cycle of a slot and apply to the next one.
 
 Eligibility
 -----------

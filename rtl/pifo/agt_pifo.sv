@@ -4,33 +4,449 @@
 
 module agt_pifo
   import agt_pkg::*;
+  import agt_pifo_pkg::*;
 #(
-  parameter int unsigned ENTRIES = 256
+    parameter int unsigned ENTRIES = 256
 ) (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  input  logic [TIME_W-1:0]                    i_now,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [TIME_W-1:0] i_now,
 
-  // Push
-  input  logic                                 i_push_valid,
-  input  pifo_entry_t                          i_push,
-  output logic                                 o_push_ready,
+    // Push
+    input  logic        i_push_valid,
+    input  pifo_entry_t i_push,
+    output logic        o_push_ready,
 
-  // Pop
-  output logic                                 o_pop_valid,
-  output pifo_entry_t                          o_pop,
-  input  logic                                 i_pop_ready,
+    // Pop
+    output logic        o_pop_valid,
+    output pifo_entry_t o_pop,
+    input  logic        i_pop_ready,
+    output logic        o_slot_end,
 
-  // Eligibility
-  input  logic [NUM_CLASS-1:0]                 i_class_paused,
-  input  logic [NUM_CLASS-1:0]                 i_class_over_max,
-  input  logic [NUM_CLASS-1:0]                 i_class_under_min,
-  input  logic                                 i_port_over_max,
-  input  logic                                 i_budget_ok,
-  input  class_cfg_t [NUM_CLASS-1:0]           i_class_cfg,
+    // Eligibility
+    input logic       [NUM_CLASS-1:0] i_class_paused,
+    input logic       [NUM_CLASS-1:0] i_class_over_max,
+    input logic       [NUM_CLASS-1:0] i_class_under_min,
+    input logic                       i_port_over_max,
+    input logic                       i_budget_ok,
+    input class_cfg_t [NUM_CLASS-1:0] i_class_cfg,
 
-  // Status
-  output logic [$clog2(ENTRIES+1)-1:0]         o_count
+    // Status
+    output logic [$clog2(ENTRIES+1)-1:0] o_count
 );
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LOG2_ENTRIES = $clog2(ENTRIES);
+  localparam int unsigned GRP_SIZE = 1 << ((LOG2_ENTRIES + 1) / 2);
+  localparam int unsigned NUM_GRP = ENTRIES / GRP_SIZE;
+  localparam int unsigned CNT_W = $clog2(ENTRIES + 1);
+
+  if ((1 << LOG2_ENTRIES) != ENTRIES || ENTRIES < 4) begin : g_bad_size
+    $error("agt_pifo: ENTRIES must be a power of two, at least 4");
+  end
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  pifo_phase_e                 phase_r;
+  pifo_entry_t [  ENTRIES-1:0] entry_r;
+  logic        [  ENTRIES-1:0] valid_r;
+  logic        [    CNT_W-1:0] count_r;
+
+  // Slot inputs, sampled in the last cycle of the previous slot
+  logic        [NUM_CLASS-1:0] class_eligible_r;
+  logic        [NUM_CLASS-1:0] class_under_min_r;
+  logic        [NUM_CLASS-1:0] class_time_r;
+  logic                        pop_ok_r;
+  logic        [  VALUE_W-1:0] threshold_r;
+
+  // Push, sampled in phase A
+  logic                        push_valid_r;
+  pifo_entry_t                 push_r;
+  logic                        push_eligible_r;
+  logic                        push_under_min_r;
+
+  // ---------------------------------------------------------------------------
+  // Phase A: push key
+  // ---------------------------------------------------------------------------
+  logic        [  CLASS_W-1:0] push_class;
+  logic                        push_stale;
+  pifo_entry_t                 push_clamped;
+
+  assign push_class = i_push.list[LIST_W-1-:CLASS_W];
+  assign push_stale = class_time_r[push_class] && !serial_lt(threshold_r, i_push.rank.value);
+
+  always_comb begin
+    push_clamped = i_push;
+    if (push_stale) begin
+      push_clamped.rank.value = threshold_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase A: compare and first-level select per group
+  // ---------------------------------------------------------------------------
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] grp_le;
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] grp_stale;
+  logic        [NUM_GRP-1:0]               grp_el_found;
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] grp_el_onehot;
+  pifo_entry_t [NUM_GRP-1:0]               grp_el_entry;
+  logic        [NUM_GRP-1:0]               grp_el_stale;
+  logic        [NUM_GRP-1:0]               grp_el_le;
+  logic        [NUM_GRP-1:0]               grp_um_found;
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] grp_um_onehot;
+  pifo_entry_t [NUM_GRP-1:0]               grp_um_entry;
+  logic        [NUM_GRP-1:0]               grp_um_stale;
+  logic        [NUM_GRP-1:0]               grp_um_le;
+
+  for (genvar grp = 0; grp < NUM_GRP; grp++) begin : g_grp
+    agt_pifo_group #(
+        .SIZE(GRP_SIZE)
+    ) u_group (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_load           (phase_r == PHASE_A),
+        .i_entry          (entry_r[grp*GRP_SIZE+:GRP_SIZE]),
+        .i_valid          (valid_r[grp*GRP_SIZE+:GRP_SIZE]),
+        .i_push_valid     (i_push_valid),
+        .i_push_rank      (i_push.rank),
+        .i_push_stale     (push_stale),
+        .i_threshold      (threshold_r),
+        .i_class_eligible (class_eligible_r),
+        .i_class_under_min(class_under_min_r),
+        .i_class_time     (class_time_r),
+        .o_le             (grp_le[grp]),
+        .o_stale          (grp_stale[grp]),
+        .o_el_found       (grp_el_found[grp]),
+        .o_el_onehot      (grp_el_onehot[grp]),
+        .o_el_entry       (grp_el_entry[grp]),
+        .o_el_stale       (grp_el_stale[grp]),
+        .o_el_le          (grp_el_le[grp]),
+        .o_um_found       (grp_um_found[grp]),
+        .o_um_onehot      (grp_um_onehot[grp]),
+        .o_um_entry       (grp_um_entry[grp]),
+        .o_um_stale       (grp_um_stale[grp]),
+        .o_um_le          (grp_um_le[grp])
+    );
+  end
+
+  // Push state for phase B
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_valid_r <= 1'b0;
+    end else if (phase_r == PHASE_A) begin
+      push_valid_r <= i_push_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == PHASE_A) begin
+      push_r           <= push_clamped;
+      push_eligible_r  <= class_eligible_r[push_class];
+      push_under_min_r <= class_eligible_r[push_class] && class_under_min_r[push_class];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase B: second-level select
+  // ---------------------------------------------------------------------------
+  logic                                    any_el;
+  logic                                    any_um;
+  logic        [NUM_GRP-1:0]               el_grp_onehot;
+  logic        [NUM_GRP-1:0]               um_grp_onehot;
+  logic        [NUM_GRP-1:0]               sel_grp_onehot;
+  logic        [NUM_GRP-1:0]               sel_grp_before;
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] sel_loc_onehot;
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] sel_loc_before;
+  logic                                    el_cand_le;
+  logic                                    um_cand_le;
+  pifo_entry_t                             cand_entry;
+  logic                                    cand_stale;
+  logic                                    cand_le;
+  rank_t                                   pop_rank;
+
+  // Only the one-hot form of the result is used
+  /* verilator lint_off PINCONNECTEMPTY */
+  agt_find_first #(
+      .N(NUM_GRP)
+  ) u_el_grp_first (
+      .i_vec   (grp_el_found),
+      .o_found (any_el),
+      .o_idx   (),
+      .o_onehot(el_grp_onehot)
+  );
+
+  agt_find_first #(
+      .N(NUM_GRP)
+  ) u_um_grp_first (
+      .i_vec   (grp_um_found),
+      .o_found (any_um),
+      .o_idx   (),
+      .o_onehot(um_grp_onehot)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // An eligible entry of an under-minimum class wins over the first eligible
+  assign sel_grp_onehot = any_um ? um_grp_onehot : el_grp_onehot;
+
+  always_comb begin
+    el_cand_le = 1'b0;
+    um_cand_le = 1'b0;
+    cand_entry = '0;
+    cand_stale = 1'b0;
+    for (int unsigned grp = 0; grp < NUM_GRP; grp++) begin
+      el_cand_le = el_cand_le | (el_grp_onehot[grp] & grp_el_le[grp]);
+      um_cand_le = um_cand_le | (um_grp_onehot[grp] & grp_um_le[grp]);
+      if (any_um) begin
+        cand_entry = cand_entry | ({$bits(pifo_entry_t) {um_grp_onehot[grp]}} & grp_um_entry[grp]);
+        cand_stale = cand_stale | (um_grp_onehot[grp] & grp_um_stale[grp]);
+      end else begin
+        cand_entry = cand_entry | ({$bits(pifo_entry_t) {el_grp_onehot[grp]}} & grp_el_entry[grp]);
+        cand_stale = cand_stale | (el_grp_onehot[grp] & grp_el_stale[grp]);
+      end
+    end
+    cand_le = any_um ? um_cand_le : el_cand_le;
+  end
+
+  always_comb begin
+    pop_rank = cand_entry.rank;
+    if (cand_stale) begin
+      pop_rank.value = threshold_r;
+    end
+  end
+
+  // Positions ahead of the popped entry, as thermometer codes
+  always_comb begin
+    logic reached;
+    reached = 1'b0;
+    for (int unsigned grp = 0; grp < NUM_GRP; grp++) begin
+      reached             = reached | sel_grp_onehot[grp];
+      sel_grp_before[grp] = !reached;
+      sel_loc_onehot[grp] = any_um ? grp_um_onehot[grp] : grp_el_onehot[grp];
+      sel_loc_before[grp] = sel_loc_onehot[grp] - GRP_SIZE'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase B: replace decision
+  // ---------------------------------------------------------------------------
+  logic        phase_b;
+  logic        bypass;
+  logic        bypass_do;
+  logic        pop_do;
+  logic        push_do;
+  logic        push_ahead;
+  logic        subst;
+  pifo_entry_t push_new;
+
+  assign phase_b = (phase_r == PHASE_B);
+
+  // The push key is popped itself when the selection over the array and the
+  // push key together picks it. It lands behind entries of an equal key.
+  always_comb begin
+    if (push_under_min_r) begin
+      bypass = !any_um || !um_cand_le;
+    end else begin
+      bypass = !any_um && (!any_el || !el_cand_le);
+    end
+    bypass = bypass && push_valid_r && push_eligible_r;
+  end
+
+  assign bypass_do = phase_b && pop_ok_r && bypass;
+  assign pop_do = phase_b && pop_ok_r && !bypass && any_el;
+  assign push_do    = phase_b && push_valid_r && !bypass_do
+                      && ((count_r != CNT_W'(ENTRIES)) || pop_do);
+  assign push_ahead = !cand_le;
+
+  // A push of the popped priority that lands ahead of the popped entry takes
+  // its value and its place, because the entries ahead of it are raised.
+  assign subst = pop_do && push_do
+                 && (push_r.rank.prio_inv == cand_entry.rank.prio_inv) && push_ahead;
+
+  always_comb begin
+    push_new = push_r;
+    if (subst) begin
+      push_new.rank.value = pop_rank.value;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase B: raise, clamp and shift
+  // ---------------------------------------------------------------------------
+  logic        [ENTRIES-1:0] le;
+  logic        [ENTRIES-1:0] stale;
+  logic        [ENTRIES-1:0] pop_onehot;
+  logic        [ENTRIES-1:0] pop_before;
+  pifo_entry_t [ENTRIES-1:0] src_entry;
+  pifo_entry_t [ENTRIES-1:0] entry_nxt;
+  logic        [ENTRIES-1:0] valid_nxt;
+
+  assign le    = grp_le;
+  assign stale = grp_stale;
+
+  for (genvar idx = 0; idx < ENTRIES; idx++) begin : g_entry
+    localparam int unsigned GRP = idx / GRP_SIZE;
+    localparam int unsigned LOC = idx % GRP_SIZE;
+
+    logic le_prev;
+    logic le_next;
+    logic ins_here;
+    logic ins_last;
+    logic raise;
+    logic sel_push;
+    logic sel_up;
+    logic sel_down;
+
+    assign le_prev = (idx == 0) ? 1'b1 : le[(idx+ENTRIES-1)%ENTRIES];
+    assign le_next = (idx == ENTRIES - 1) ? 1'b0 : le[(idx+1)%ENTRIES];
+
+    assign pop_onehot[idx] = sel_grp_onehot[GRP] && sel_loc_onehot[GRP][LOC];
+    assign pop_before[idx] = sel_grp_before[GRP]
+                             || (sel_grp_onehot[GRP] && sel_loc_before[GRP][LOC]);
+
+    // Source entry after raise and clamp
+    assign raise = pop_do && pop_before[idx]
+                   && (entry_r[idx].rank.prio_inv == cand_entry.rank.prio_inv);
+
+    always_comb begin
+      src_entry[idx] = entry_r[idx];
+      if (raise) begin
+        src_entry[idx].rank.value = pop_rank.value;
+      end else if (stale[idx]) begin
+        src_entry[idx].rank.value = threshold_r;
+      end
+    end
+
+    // Insert at the first entry behind the push key, or one earlier when the
+    // popped entry sits ahead of it
+    assign ins_here = !le[idx] && le_prev;
+    assign ins_last = le[idx] && !le_next;
+
+    always_comb begin
+      if (subst) begin
+        sel_push = pop_onehot[idx];
+      end else if (!pop_do || push_ahead) begin
+        sel_push = push_do && ins_here;
+      end else begin
+        sel_push = push_do && ins_last;
+      end
+    end
+
+    assign sel_up = pop_do && !subst && !pop_before[idx] && (!push_do || (!push_ahead && le_next));
+    assign sel_down = push_do && !subst && (idx != 0) && !le_prev
+                      && (!pop_do || (push_ahead && (pop_before[idx] || pop_onehot[idx])));
+
+    always_comb begin
+      entry_nxt[idx] = src_entry[idx];
+      valid_nxt[idx] = valid_r[idx];
+      if (sel_push) begin
+        entry_nxt[idx] = push_new;
+        valid_nxt[idx] = 1'b1;
+      end else if (sel_up) begin
+        entry_nxt[idx] = (idx == ENTRIES - 1) ? src_entry[idx] : src_entry[(idx+1)%ENTRIES];
+        valid_nxt[idx] = (idx == ENTRIES - 1) ? 1'b0 : valid_r[(idx+1)%ENTRIES];
+      end else if (sel_down) begin
+        entry_nxt[idx] = src_entry[(idx+ENTRIES-1)%ENTRIES];
+        valid_nxt[idx] = valid_r[(idx+ENTRIES-1)%ENTRIES];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r           <= PHASE_A;
+      valid_r           <= '0;
+      count_r           <= '0;
+      class_eligible_r  <= '0;
+      class_under_min_r <= '0;
+      class_time_r      <= '0;
+      pop_ok_r          <= 1'b0;
+      threshold_r       <= '0;
+    end else begin
+      phase_r <= phase_b ? PHASE_A : PHASE_B;
+      if (phase_b) begin
+        valid_r           <= valid_nxt;
+        count_r           <= count_r + CNT_W'(push_do) - CNT_W'(pop_do);
+        class_eligible_r  <= ~i_class_paused & ~i_class_over_max;
+        class_under_min_r <= i_class_under_min;
+        pop_ok_r          <= i_pop_ready && i_budget_ok && !i_port_over_max;
+        threshold_r       <= age_threshold(i_now);
+        for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+          class_time_r[cls] <= (i_class_cfg[cls].prog == RANK_ARRIVAL)
+                               || (i_class_cfg[cls].prog == RANK_PACING);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (phase_b) begin
+      entry_r <= entry_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_push_ready = push_valid_r && (bypass_do || push_do);
+  assign o_pop_valid  = bypass_do || pop_do;
+  assign o_pop        = bypass_do ? push_r : '{rank: pop_rank, list: cand_entry.list};
+  assign o_slot_end   = phase_b;
+  assign o_count      = count_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [MAX_LISTS-1:0] list_seen;
+  logic                 list_dup;
+  logic [    CNT_W-1:0] valid_count;
+
+  always_comb begin
+    list_seen   = '0;
+    list_dup    = 1'b0;
+    valid_count = '0;
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      if (valid_r[idx]) begin
+        list_dup                     = list_dup | list_seen[entry_r[idx].list];
+        list_seen[entry_r[idx].list] = 1'b1;
+        valid_count                  = valid_count + CNT_W'(1);
+      end
+    end
+  end
+
+  for (genvar idx = 0; idx + 1 < ENTRIES; idx++) begin : g_sorted
+    ap_sorted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[idx+1] |-> key_le(
+        entry_r[idx].rank, entry_r[idx+1].rank
+    ));
+    ap_valid_prefix :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[idx+1] |-> valid_r[idx]);
+  end
+
+  ap_one_entry_per_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !list_dup);
+  ap_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_count == count_r);
+  ap_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= ENTRIES);
+  ap_push_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_push_valid && !o_push_ready |=> i_push_valid && $stable(
+      i_push
+  ));
+  ap_pop_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop_valid |-> phase_b && pop_ok_r);
+  ap_push_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_push_ready |-> phase_b && i_push_valid);
+  ap_one_move :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bypass_do && (pop_do || push_do)));
+`endif
 
 endmodule

@@ -4,41 +4,521 @@
 
 module agt_tiers
   import agt_pkg::*;
+  import agt_tiers_pkg::*;
 #(
-  parameter int unsigned FLOWS = 16384,
-  parameter int unsigned TIERS = 32
+    parameter int unsigned FLOWS = 16384,
+    parameter int unsigned TIERS = 32
 ) (
-  input  logic                                 i_clk,
-  input  logic                                 i_rst_n,
-  input  logic [TIME_W-1:0]                    i_now,
-  output logic                                 o_init_done,
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic [TIME_W-1:0] i_now,
+    output logic              o_init_done,
 
-  // Appends from rank
-  input  logic                                 i_app_valid,
-  input  tier_app_t                            i_app,
-  output logic                                 o_app_ready,
+    // Appends from rank
+    input  logic      i_app_valid,
+    input  tier_app_t i_app,
+    output logic      o_app_ready,
 
-  // PIFO
-  output logic                                 o_push_valid,
-  output pifo_entry_t                          o_push,
-  input  logic                                 i_push_ready,
-  input  logic                                 i_pop_valid,
-  input  pifo_entry_t                          i_pop,
-  output logic                                 o_pop_ready,
+    // PIFO
+    output logic        o_push_valid,
+    output pifo_entry_t o_push,
+    input  logic        i_push_ready,
+    input  logic        i_pop_valid,
+    input  pifo_entry_t i_pop,
+    output logic        o_pop_ready,
+    input  logic        i_slot_end,
 
-  // Dequeues
-  output logic                                 o_deq_valid,
-  output deq_req_t                             o_deq,
-  input  logic                                 i_deq_ready,
-  output logic                                 o_pop_ev_valid,
-  output pop_ev_t                              o_pop_ev,
+    // Dequeues
+    output logic     o_deq_valid,
+    output deq_req_t o_deq,
+    input  logic     i_deq_ready,
+    output logic     o_pop_ev_valid,
+    output pop_ev_t  o_pop_ev,
 
-  // Configuration
-  input  class_cfg_t [NUM_CLASS-1:0]           i_class_cfg,
+    // Configuration
+    input class_cfg_t [NUM_CLASS-1:0] i_class_cfg,
 
-  // Status
-  output logic                                 o_ecc_corr,
-  output logic                                 o_ecc_fatal
+    // Status
+    output logic o_ecc_corr,
+    output logic o_ecc_fatal
 );
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TIER_IDX_W = $clog2(TIERS);
+  localparam int unsigned LISTS = NUM_CLASS * TIERS;
+  localparam int unsigned LIDX_W = CLASS_W + TIER_IDX_W;
+  localparam int unsigned DEQ_DEPTH = 4;
+  localparam int unsigned STAGE_DEPTH = 4;
+
+  if ((1 << TIER_IDX_W) != TIERS || TIERS < 2 || TIERS > MAX_TIERS) begin : g_bad_tiers
+    $error("agt_tiers: TIERS must be a power of two from 2 to MAX_TIERS");
+  end
+
+  // Tier bits above TIER_IDX_W are zero at reduced sizes
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [LIDX_W-1:0] list_index(input logic [LIST_W-1:0] list);
+    return {list[LIST_W-1-:CLASS_W], list[TIER_IDX_W-1:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  list_ctl_t                   ctl_r           [LISTS];
+  list_dat_t                   dat_r           [LISTS];
+  logic        [NUM_CLASS-1:0] class_time_r;
+  logic        [  VALUE_W-1:0] threshold_r;
+  logic        [   LIDX_W-1:0] scrub_idx_r;
+
+  // Pop in the cycle after the PIFO decision
+  logic                        pop_r;
+  pifo_entry_t                 pop_entry_r;
+  logic                        repush_r;
+  logic                        refill_r;
+  logic        [   LIDX_W-1:0] refill_idx_r;
+
+  // Push register and queue arbitration
+  logic                        push_valid_r;
+  pifo_entry_t                 push_r;
+  logic                        queue_lost_r;
+
+  // Pop event
+  logic                        pop_ev_valid_r;
+  pop_ev_t                     pop_ev_r;
+
+  // ---------------------------------------------------------------------------
+  // Node memory
+  // ---------------------------------------------------------------------------
+  logic                        node_wr_valid;
+  logic        [   FLOW_W-1:0] node_wr_flow;
+  tier_node_t                  node_wr;
+  logic                        node_rd_valid;
+  logic        [   FLOW_W-1:0] node_rd_flow;
+  logic                        node_data_valid;
+  // The class field of a refilled node is only used by the scrubber
+  /* verilator lint_off UNUSEDSIGNAL */
+  tier_node_t                  node_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        node_hold;
+  logic                        init_done;
+
+  agt_tiers_node #(
+      .FLOWS(FLOWS)
+  ) u_node (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_init_done (init_done),
+      .i_wr_valid  (node_wr_valid),
+      .i_wr_flow   (node_wr_flow),
+      .i_wr_node   (node_wr),
+      .i_rd_valid  (node_rd_valid),
+      .i_rd_flow   (node_rd_flow),
+      .o_rd_valid  (node_data_valid),
+      .o_rd_node   (node_data),
+      .o_wr_hold   (node_hold),
+      .i_threshold (threshold_r),
+      .i_class_time(class_time_r),
+      .o_ecc_corr  (o_ecc_corr),
+      .o_ecc_fatal (o_ecc_fatal)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decision cycle: re-push key of the popped list
+  // ---------------------------------------------------------------------------
+  // The key is read in the cycle of the PIFO decision so that it is compared
+  // in the very next slot. An append to the list in this cycle counts.
+  logic                     app_fire;
+  logic        [LIDX_W-1:0] app_idx;
+  logic        [LIDX_W-1:0] dec_idx;
+  logic                     dec_app_same;
+  logic                     repush_valid;
+  pifo_entry_t              repush;
+
+  assign app_fire     = i_app_valid && o_app_ready;
+  assign app_idx      = list_index(i_app.list);
+  assign dec_idx      = list_index(i_pop.list);
+  assign dec_app_same = app_fire && (app_idx == dec_idx);
+  assign repush_valid = i_pop_valid && (ctl_r[dec_idx].next1_valid || dec_app_same);
+
+  always_comb begin
+    repush.list          = i_pop.list;
+    repush.rank.prio_inv = ~i_class_cfg[i_pop.list[LIST_W-1-:CLASS_W]].prio;
+    repush.rank.value    = ctl_r[dec_idx].next1_valid ? dat_r[dec_idx].next1.value : i_app.value;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Push register, queue and activation staging
+  // ---------------------------------------------------------------------------
+  logic        queue_valid;
+  pifo_entry_t queue_head;
+  logic        queue_take;
+  logic        queue_wr;
+  pifo_entry_t queue_wr_data;
+  logic        push_free;
+  logic        use_queue;
+  logic        use_repush;
+  logic        repush_displaced;
+  logic        stage_wr;
+  pifo_entry_t stage_wr_data;
+  logic        stage_wr_ready;
+  logic        stage_valid;
+  pifo_entry_t stage_head;
+  logic        stage_take;
+
+  // Loaded only at slot ends, so that a key is always seen in phase A
+  assign push_free = !push_valid_r || i_push_ready;
+
+  // The re-push goes first. A queued push that has lost once wins the next
+  // contest, and the re-push then waits in the queue.
+  always_comb begin
+    use_queue        = 1'b0;
+    use_repush       = 1'b0;
+    repush_displaced = 1'b0;
+    if (i_slot_end && push_free) begin
+      if (repush_valid && queue_valid) begin
+        use_queue        = queue_lost_r;
+        use_repush       = !queue_lost_r;
+        repush_displaced = queue_lost_r;
+      end else begin
+        use_repush = repush_valid;
+        use_queue  = queue_valid;
+      end
+    end else begin
+      repush_displaced = repush_valid;
+    end
+  end
+
+  assign queue_take    = use_queue;
+  assign stage_take    = stage_valid && !repush_displaced;
+  assign queue_wr      = repush_displaced || stage_take;
+  assign queue_wr_data = repush_displaced ? repush : stage_head;
+
+  agt_tiers_pushq #(
+      .DEPTH(LISTS)
+  ) u_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_wr_valid  (queue_wr),
+      .i_wr_data   (queue_wr_data),
+      .o_head_valid(queue_valid),
+      .o_head      (queue_head),
+      .i_head_take (queue_take)
+  );
+
+  // Only the full flag of the staging FIFO is used
+  /* verilator lint_off PINCONNECTEMPTY */
+  agt_fifo #(
+      .T    (pifo_entry_t),
+      .DEPTH(STAGE_DEPTH)
+  ) u_stage (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(stage_wr),
+      .o_wr_ready(stage_wr_ready),
+      .i_wr_data (stage_wr_data),
+      .o_rd_valid(stage_valid),
+      .i_rd_ready(stage_take),
+      .o_rd_data (stage_head),
+      .o_count   ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_valid_r <= 1'b0;
+      queue_lost_r <= 1'b0;
+    end else begin
+      if (use_repush || use_queue) begin
+        push_valid_r <= 1'b1;
+      end else if (i_push_ready) begin
+        push_valid_r <= 1'b0;
+      end
+      if (i_slot_end && push_free) begin
+        queue_lost_r <= queue_valid && use_repush;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (use_repush) begin
+      push_r <= repush;
+    end else if (use_queue) begin
+      push_r <= queue_head;
+    end
+  end
+
+  assign o_push_valid = push_valid_r;
+  assign o_push       = push_r;
+
+  // ---------------------------------------------------------------------------
+  // Record updates
+  // ---------------------------------------------------------------------------
+  logic      [ LIDX_W-1:0] pop_idx;
+  list_ctl_t               pop_ctl;
+  list_dat_t               pop_dat;
+  logic                    pop_more;
+  list_ctl_t               refill_ctl;
+  list_dat_t               refill_dat;
+  list_ctl_t               app_ctl_in;
+  list_dat_t               app_dat_in;
+  list_ctl_t               app_ctl;
+  list_dat_t               app_dat;
+  logic                    activate;
+  logic                    scrub_skip;
+  list_dat_t               scrub_dat;
+  logic      [CLASS_W-1:0] scrub_class;
+
+  assign pop_idx = list_index(pop_entry_r.list);
+  assign pop_more = ctl_r[pop_idx].next2_valid
+                    && (dat_r[pop_idx].next2.flow != dat_r[pop_idx].tail);
+
+  // Pop: the head leaves, the prefetch moves up, the second next flow is
+  // refilled from the node of the old one when the list goes on past it
+  always_comb begin
+    pop_ctl             = ctl_r[pop_idx];
+    pop_dat             = dat_r[pop_idx];
+    pop_ctl.head_valid  = ctl_r[pop_idx].next1_valid;
+    pop_ctl.next1_valid = ctl_r[pop_idx].next2_valid;
+    pop_ctl.next2_valid = 1'b0;
+    pop_ctl.refill      = pop_more;
+    pop_ctl.queued      = repush_r;
+    pop_dat.head_flow   = dat_r[pop_idx].next1.flow;
+    pop_dat.head_len    = dat_r[pop_idx].next1.len;
+    pop_dat.next1       = dat_r[pop_idx].next2;
+  end
+
+  // Refill return
+  always_comb begin
+    refill_ctl             = ctl_r[refill_idx_r];
+    refill_dat             = dat_r[refill_idx_r];
+    refill_ctl.next2_valid = 1'b1;
+    refill_ctl.refill      = 1'b0;
+    refill_dat.next2.flow  = node_data.next;
+    refill_dat.next2.value = node_data.value;
+    refill_dat.next2.len   = node_data.len;
+  end
+
+  // Append on top of any pop or refill of the same list in this cycle
+  always_comb begin
+    if (pop_r && (pop_idx == app_idx)) begin
+      app_ctl_in = pop_ctl;
+      app_dat_in = pop_dat;
+    end else if (node_data_valid && (refill_idx_r == app_idx)) begin
+      app_ctl_in = refill_ctl;
+      app_dat_in = refill_dat;
+    end else begin
+      app_ctl_in = ctl_r[app_idx];
+      app_dat_in = dat_r[app_idx];
+    end
+
+    app_ctl       = app_ctl_in;
+    app_dat       = app_dat_in;
+    app_dat.tail  = i_app.flow;
+    activate      = 1'b0;
+    node_wr_valid = 1'b0;
+    if (!app_ctl_in.head_valid) begin
+      app_ctl.head_valid = 1'b1;
+      app_dat.head_flow  = i_app.flow;
+      app_dat.head_len   = i_app.len;
+      activate           = !app_ctl_in.queued;
+      app_ctl.queued     = 1'b1;
+    end else begin
+      node_wr_valid = app_fire;
+      if (!app_ctl_in.refill && !app_ctl_in.next1_valid) begin
+        app_ctl.next1_valid = 1'b1;
+        app_dat.next1       = '{flow : i_app.flow, value: i_app.value, len: i_app.len};
+      end else if (!app_ctl_in.refill && !app_ctl_in.next2_valid) begin
+        app_ctl.next2_valid = 1'b1;
+        app_dat.next2       = '{flow : i_app.flow, value: i_app.value, len: i_app.len};
+      end
+    end
+  end
+
+  assign node_wr_flow = app_dat_in.tail;
+
+  always_comb begin
+    node_wr.cls   = i_app.list[LIST_W-1-:CLASS_W];
+    node_wr.next  = i_app.flow;
+    node_wr.value = i_app.value;
+    node_wr.len   = i_app.len;
+  end
+
+  assign node_rd_valid = pop_r && pop_more;
+  assign node_rd_flow = dat_r[pop_idx].next2.flow;
+
+  assign stage_wr = app_fire && activate;
+  assign stage_wr_data.list = i_app.list;
+  assign stage_wr_data.rank.prio_inv = ~i_class_cfg[i_app.list[LIST_W-1-:CLASS_W]].prio;
+  assign stage_wr_data.rank.value = i_app.value;
+
+  // Age clamp of one record per cycle, skipped when the record is written
+  assign scrub_class = scrub_idx_r[LIDX_W-1-:CLASS_W];
+  assign scrub_skip  = (pop_r && (pop_idx == scrub_idx_r))
+                       || (node_data_valid && (refill_idx_r == scrub_idx_r))
+                       || (app_fire && (app_idx == scrub_idx_r));
+
+  always_comb begin
+    scrub_dat = dat_r[scrub_idx_r];
+    if (class_time_r[scrub_class]) begin
+      if (ctl_r[scrub_idx_r].next1_valid && !serial_lt(
+              threshold_r, dat_r[scrub_idx_r].next1.value
+          )) begin
+        scrub_dat.next1.value = threshold_r;
+      end
+      if (ctl_r[scrub_idx_r].next2_valid && !serial_lt(
+              threshold_r, dat_r[scrub_idx_r].next2.value
+          )) begin
+        scrub_dat.next2.value = threshold_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned idx = 0; idx < LISTS; idx++) begin
+        ctl_r[idx] <= '0;
+      end
+    end else begin
+      if (pop_r) begin
+        ctl_r[pop_idx] <= pop_ctl;
+      end
+      if (node_data_valid) begin
+        ctl_r[refill_idx_r] <= refill_ctl;
+      end
+      if (app_fire) begin
+        ctl_r[app_idx] <= app_ctl;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!scrub_skip) begin
+      dat_r[scrub_idx_r] <= scrub_dat;
+    end
+    if (pop_r) begin
+      dat_r[pop_idx] <= pop_dat;
+    end
+    if (node_data_valid) begin
+      dat_r[refill_idx_r] <= refill_dat;
+    end
+    if (app_fire) begin
+      dat_r[app_idx] <= app_dat;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pop stage, dequeue and pop event
+  // ---------------------------------------------------------------------------
+  logic                               deq_wr_ready;
+  logic     [$clog2(DEQ_DEPTH+1)-1:0] deq_count;
+  deq_req_t                           deq_wr;
+
+  assign deq_wr.flow        = dat_r[pop_idx].head_flow;
+  assign deq_wr.cls         = pop_entry_r.list[LIST_W-1-:CLASS_W];
+  assign deq_wr.charged_len = dat_r[pop_idx].head_len;
+
+  agt_fifo #(
+      .T    (deq_req_t),
+      .DEPTH(DEQ_DEPTH)
+  ) u_deq (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(pop_r),
+      .o_wr_ready(deq_wr_ready),
+      .i_wr_data (deq_wr),
+      .o_rd_valid(o_deq_valid),
+      .i_rd_ready(i_deq_ready),
+      .o_rd_data (o_deq),
+      .o_count   (deq_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pop_r          <= 1'b0;
+      repush_r       <= 1'b0;
+      refill_r       <= 1'b0;
+      pop_ev_valid_r <= 1'b0;
+      class_time_r   <= '0;
+      scrub_idx_r    <= '0;
+    end else begin
+      pop_r          <= i_pop_valid;
+      repush_r       <= repush_valid;
+      refill_r       <= node_rd_valid;
+      pop_ev_valid_r <= pop_r;
+      scrub_idx_r    <= scrub_idx_r + LIDX_W'(1);
+      for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+        class_time_r[cls] <= is_time_prog(i_class_cfg[cls].prog);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pop_entry_r    <= i_pop;
+    refill_idx_r   <= pop_idx;
+    threshold_r    <= age_threshold(i_now);
+    pop_ev_r.list  <= pop_entry_r.list;
+    pop_ev_r.flow  <= dat_r[pop_idx].head_flow;
+    pop_ev_r.value <= pop_entry_r.rank.value;
+    pop_ev_r.len   <= dat_r[pop_idx].head_len;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  // A pop is let through only with room for it and for one already decided
+  assign o_pop_ready    = init_done && (32'(deq_count) + 2 <= DEQ_DEPTH);
+  assign o_app_ready    = init_done && !node_hold && stage_wr_ready;
+  assign o_init_done    = init_done;
+  assign o_pop_ev_valid = pop_ev_valid_r;
+  assign o_pop_ev       = pop_ev_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Lists holding a PIFO entry, in the push register, queue or staging FIFO
+  logic [LISTS-1:0] nonempty;
+  logic [LISTS-1:0] queued;
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < LISTS; idx++) begin
+      nonempty[idx] = ctl_r[idx].head_valid;
+      queued[idx]   = ctl_r[idx].queued;
+    end
+  end
+
+  ap_queued_iff_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pop_r |-> (nonempty == queued));
+  ap_pop_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pop_valid |-> ctl_r[dec_idx].head_valid && ctl_r[dec_idx].queued);
+  ap_pop_after_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop_valid |-> i_slot_end);
+  ap_pop_refill_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(pop_r && node_data_valid && (pop_idx == refill_idx_r)));
+  ap_pop_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pop_r && !repush_r |-> !ctl_r[pop_idx].next1_valid);
+  ap_refill_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill_r |-> node_data_valid);
+  ap_push_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_slot_end && push_valid_r |-> i_push_ready);
+  ap_deq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_r |-> deq_wr_ready);
+  ap_push_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_push_valid && !i_push_ready |=> o_push_valid && $stable(
+      o_push
+  ));
+  ap_app_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_app_valid && !o_app_ready |=> i_app_valid && $stable(
+      i_app
+  ));
+`endif
 
 endmodule

@@ -146,6 +146,7 @@ module agt_top
   logic                               pop_valid;
   pifo_entry_t                        pop;
   logic                               pop_ready;
+  logic                               slot_end;
   logic                               pop_ev_valid;
   pop_ev_t                            pop_ev;
   logic [NUM_CLASS-1:0]               class_over_max;
@@ -403,6 +404,7 @@ module agt_top
     .i_pop_valid   (pop_valid),
     .i_pop         (pop),
     .o_pop_ready   (pop_ready),
+    .i_slot_end    (slot_end),
     .o_deq_valid   (deq_valid),
     .o_deq         (deq),
     .i_deq_ready   (deq_ready),
@@ -428,6 +430,7 @@ module agt_top
     .o_pop_valid      (pop_valid),
     .o_pop            (pop),
     .i_pop_ready      (pop_ready),
+    .o_slot_end       (slot_end),
     .i_class_paused   (i_mac_pause),
     .i_class_over_max (class_over_max),
     .i_class_under_min(class_under_min),

@@ -1,0 +1,178 @@
+========
+agt_pifo
+========
+
+.. sectnum::
+
+Design
+======
+
+``agt_pifo`` keeps one entry for every list that holds a PIFO entry, sorted
+earliest key first in a register array of ``ENTRIES`` entries (256 at full
+size, 32 at the reduced size, 8 for formal). An entry is a ``pifo_entry_t``,
+``{prio_inv, value, list}``, and the class of an entry is ``list[7:5]``. Keys
+compare by ``prio_inv`` first, smaller first, and then by ``value`` as a
+32-bit serial number (``serial_lt``), so values may wrap. Among equal keys the
+entry pushed first stays ahead.
+
+The unit works in two-cycle slots and makes one fused replace in every slot:
+an optional pop and an optional push. Phase A is the first cycle after reset
+and every second cycle after it, and phase B is the last cycle of the slot
+(``o_slot_end`` high). The unit is built from ``agt_pifo`` (slot control,
+second-level select, replace) and one ``agt_pifo_group`` per group of
+entries (compare, age check and first-level select).
+
+Pipeline
+========
+
+The array is written only at the end of phase B, so both cycles of a slot see
+the same array. The table below gives the work of each phase.
+
+======= =====================================================================
+Phase   Action
+======= =====================================================================
+A       Serial compare of the push key against every entry, age check of
+        every entry and of the push key, per-entry eligibility from the class
+        flags, first-level find-first in every group of ``G`` entries for the
+        first eligible entry and the first eligible entry of an
+        under-minimum class, and the candidate entry of each group. All
+        results are registered.
+B       Second-level find-first over the ``ENTRIES/G`` groups, bypass
+        decision, pop and insert positions as thermometer codes, raise, age
+        clamp and shift. ``o_pop_valid``, ``o_pop`` and ``o_push_ready`` are
+        driven, and the array is written at the end of the cycle.
+======= =====================================================================
+
+The group size is ``G = 2^ceil(log2(ENTRIES)/2)``, which gives 16 groups of 16
+at full size, 4 groups of 8 at 32 entries and 2 groups of 4 at 8 entries.
+``ENTRIES`` must be a power of two of at least 4.
+
+The longest phase A path is the 32-bit serial subtract of the push key
+against an entry, followed by the fix for a stale push key and a 16-input
+AND-OR that gives the compare result of the group candidate. The longest phase
+B path is the second-level find-first, the 16-way candidate mux, the bypass
+decision and the 4-way shift mux of each entry, with the fanout of the pop
+position to every entry.
+
+Interface
+=========
+
+The ports between ``agt_tiers`` and ``agt_pifo`` are listed below.
+
+=============== ===== ============================================================
+Port            Dir   Timing
+=============== ===== ============================================================
+i_push_valid    in    Valid/ready. A push is considered in a slot only if it is
+i_push                valid in phase A. It must stay valid and stable until
+o_push_ready    out   ``o_push_ready``, which is high only in phase B.
+o_pop_valid     out   Valid only, one cycle in phase B. The receiver must take it.
+o_pop                 ``o_pop`` carries the popped entry with its clamped value.
+i_pop_ready     in    Sampled in phase B. High allows a pop in the next slot.
+o_slot_end      out   High in phase B.
+=============== ===== ============================================================
+
+``i_class_paused``, ``i_class_over_max``, ``i_class_under_min``,
+``i_port_over_max``, ``i_budget_ok``, the program of each class in
+``i_class_cfg`` and ``i_now`` are also sampled in phase B and apply to the
+next slot. An entry of class ``c`` is eligible when ``i_class_paused[c]`` and
+``i_class_over_max[c]`` are low. A class uses time values when its program is
+``RANK_ARRIVAL`` or ``RANK_PACING``.
+
+Replace rules
+=============
+
+A pop is allowed in a slot when ``i_pop_ready`` and ``i_budget_ok`` were high
+and ``i_port_over_max`` was low. The selection applied to a sequence of keys
+takes the first eligible entry of an under-minimum class if there is one, and
+otherwise the first eligible entry.
+
+1. The push key is placed behind every entry whose key is at or ahead of it.
+   The selection is applied to the array and the push key together. If it
+   picks the push key, the slot pops the push key (bypass) and the array
+   stays as it is.
+2. Otherwise, if the selection picks an array entry ``p``, that entry is
+   popped. Every entry ahead of ``p`` with the priority of ``p`` is raised to
+   the value of ``p``. The push key, if any, is then inserted by key, except
+   that a push key of the priority of ``p`` that would land ahead of ``p``
+   takes the value of ``p`` and its place.
+3. Otherwise the push key, if any, is inserted by key, unless the array is
+   full, in which case ``o_push_ready`` stays low and the push waits.
+
+The raise keeps the array sorted because the raised entries form the tail of
+the run of their priority ahead of ``p``. It only changes values when classes
+that share a priority use time values and one of them is blocked, or when a
+class under its minimum is served ahead of an eligible class of its priority.
+A bypass does not raise.
+
+Age clamp
+=========
+
+In every slot, the value of every entry of a class that uses time values and
+lies at or before ``T = now - 2^30`` (``now`` as sampled for the slot) is
+written as ``T``. A push key of such a class is clamped the same way before it
+is placed, and the compare counts the clamped entries of its priority as tied
+with it. Clamping raises a prefix of the run of each priority to one value,
+so the array stays sorted, and it costs no slot.
+
+State and collisions
+====================
+
+The unit has no memory. The table below lists its registers.
+
+================== ================ =============================================
+Register           Reset            Written
+================== ================ =============================================
+entry_r            none             end of every phase B
+valid_r, count_r   empty            end of every phase B
+phase_r            phase A          every cycle
+slot inputs        0 (no pop, no    end of every phase B
+                   eligible class)
+group results      found bits 0     end of every phase A
+================== ================ =============================================
+
+A push of a list that is already in the array is a protocol error of the
+sender and is caught by the one-entry-per-list assertion. Pops, pushes, raises
+and clamps of one slot all act on the same write, so no two requests meet on
+an entry.
+
+Latency
+=======
+
+A push that is valid in phase A is in the array, or popped, at the end of
+phase B of the same slot. With eligible entries and the pop allowed, exactly
+one pop is made every two cycles, including the case where one list is pushed
+back in every slot.
+
+Assertions
+==========
+
+The array is sorted, valid entries form a prefix, ``count_r`` matches the
+valid entries, every list appears at most once, pops and push transfers
+happen only in phase B, the push stays stable until taken, and a bypass never
+comes with an array pop or insert. Each group checks that its find-first
+results are one-hot and that its compare results form a prefix.
+
+Verification
+============
+
+``dv/unit/pifo`` runs two instances side by side, at 256 and at 8 entries,
+each against a sorted-list model written from the rules above. Every slot
+checks the pop and the push handshake, and the whole array is compared with
+the model after every slot. The stimulus covers random pushes, pops and
+re-pushes across every fill level, full and empty arrays, ties, values across
+the wrap of the 32-bit space, a paused class at the head, slots with nothing
+eligible, the bypass with one list pushed back in every slot, an
+under-minimum class against a high-priority list pushed back in every slot,
+the push, pop and raise in one slot (array X(class 1, 100, over maximum),
+Y(class 2, 300) at one priority with arrival values, push Z(200) in the slot
+that pops Y, result [X(300), Z(300)]), the decision rate, and the age clamp
+after a jump of the time base. The results are below.
+
+======================================== ============ ========
+Run                                      Seeds        Result
+======================================== ============ ========
+``tb_pifo``, 256 and 8 entries           1, 7, 42,    pass
+                                         1234
+======================================== ============ ========
+
+A formal proof at 8 entries is not yet written.

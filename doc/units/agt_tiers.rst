@@ -1,0 +1,205 @@
+=========
+agt_tiers
+=========
+
+.. sectnum::
+
+Design
+======
+
+``agt_tiers`` holds the backlogged flows of every tier list in arrival order
+and keeps exactly one PIFO entry for every list that is not empty. There are
+``LISTS = 8 x TIERS`` lists, and list ``{class, tier}`` has record index
+``class x TIERS + tier``. ``TIERS`` must be a power of two from 2 to 32.
+
+A list is singly linked through the tier-node memory. The node of flow ``f``
+holds the flow that follows ``f`` in its list, with that flow's rank value,
+head packet length and class, so one read gives everything about the next
+flow. The list record, in flops, holds the head flow and its length, the next
+two flows with their values and lengths, and the tail. Because the next flow's
+value is in flops, a popped list can be pushed back with it in the very next
+slot, and one list alone is served in every slot.
+
+The unit is built from ``agt_tiers`` (records, pop path, push selection),
+``agt_tiers_node`` (node memory, SECDED, initialization sweep, scrubber) and
+``agt_tiers_pushq`` (queue of pending PIFO pushes in a RAM).
+
+Normal operation
+================
+
+Append
+------
+
+An append is taken in every cycle in which ``o_app_ready`` is high. The flow
+becomes the tail. If the list was empty the flow becomes the head. Otherwise
+the node of the old tail is written with the new flow, and the flow also fills
+the first free next slot of the record when no refill is pending and no flow
+lies between the record and the tail.
+
+An append to a list without a PIFO entry is an activation. It queues the push
+``{7 - prio, value, list}``, with ``prio`` from ``i_class_cfg`` of the list's
+class, through a 4-entry staging FIFO into the push queue.
+
+Pop
+---
+
+The PIFO decision is made in its phase B cycle ``d``. The table below gives
+the steps of a pop of list ``L``.
+
+====== =======================================================================
+Cycle  Action
+====== =======================================================================
+d      The first next flow's value is read from the record of ``L`` (or taken
+       from an append to ``L`` in the same cycle) and loaded into the push
+       register as the push-back of ``L``.
+d+1    The record moves up: the first next flow becomes the head and the
+       second becomes the first. The dequeue request (head flow, class, head
+       length) is written to the dequeue FIFO. If flows lie beyond the second
+       next flow, the node of the old second next flow is read.
+d+2    ``o_pop_ev`` (list, head flow, popped value, head length). The refill
+       read returns and becomes the second next flow. ``o_deq_valid`` if the
+       dequeue FIFO was empty.
+====== =======================================================================
+
+A list with no next flow in cycle ``d`` and no append to it in that cycle
+loses its PIFO entry at ``d+1``. An append to it at ``d+1`` or later is an
+activation.
+
+Push selection
+--------------
+
+The push register is loaded only in the PIFO's phase B (``i_slot_end``), so a
+push is always seen by the PIFO in phase A and taken in the same slot. When a
+push-back and a queued push both want the register, the push-back goes first.
+A queued push that has lost once wins the next contest, and the push-back
+then waits in the push queue. Every list has at most one entry in the PIFO,
+the push register, the push queue or the staging FIFO, so the push queue never
+holds more than ``LISTS`` entries.
+
+``o_pop_ready`` is high while the dequeue FIFO (4 entries) holds at most two
+requests, leaving room for a pop already decided and the next one.
+
+Interface with the PIFO
+=======================
+
+The handshake with ``agt_pifo`` is given in the PIFO datasheet. ``i_pop`` is
+used in the cycle it is valid, so the path from the PIFO's phase B select
+through the record mux of the next value into the push register is one
+cycle. ``i_slot_end`` comes from ``o_slot_end`` of the PIFO. ``agt_pifo`` must
+have at least ``LISTS`` entries.
+
+Memories
+========
+
+The unit has one memory, the tier-node memory: ``FLOWS`` words of 63 data
+bits (class, next flow, value, length) and 8 SECDED bits in an
+``agt_ram_1r1w``. The table below gives its port use.
+
+========== ================================================= ===============
+Port       User, in order of priority                        Cycle
+========== ================================================= ===============
+write      initialization sweep, one word per cycle          first ``FLOWS``
+                                                             cycles after
+                                                             reset
+write      append to a non-empty list, node of the old tail  cycle of the
+                                                             append
+write      scrubber write-back when the port is idle         any later cycle
+read       refill of the second next flow                    ``d+1``
+read       scrubber read when the port is idle               any other cycle
+========== ================================================= ===============
+
+The list records, tails, the push register and the dequeue and staging FIFOs
+are flops. The push queue is an ``agt_ram_1r1w`` of ``LISTS`` entries with a
+head register. Records are reset to empty. No sweep of the records is needed,
+and the node sweep only gives every word a valid code so that the scrubber
+reads no error. ``o_init_done`` rises ``FLOWS`` cycles after reset, and
+``o_app_ready`` and ``o_pop_ready`` stay low until then.
+
+Collisions
+==========
+
+The outcome wherever two requests meet on one address or record is listed
+below.
+
+======================================== ======================================
+Requests                                 Outcome
+======================================== ======================================
+pop update and append, same list, same   The append is applied to the record
+cycle                                    after the pop.
+refill return and append, same list,     The append is applied after the
+same cycle                               refill.
+pop update and refill return, same list  Cannot occur: pops of one list are
+                                         two cycles apart (asserted).
+refill read and append write of the      Cannot occur: the read is made only
+same node                                when the second next flow is not the
+                                         tail, and appends write the tail.
+scrubber read and append write of the    The append wins. A write-back of that
+same node, at the read or before the     node is dropped.
+write-back
+scrubber write-back and append           The append takes the write port. After
+                                         8 cycles of waiting the scrubber holds
+                                         ``o_app_ready`` low for one cycle.
+record age clamp and any record update   The clamp of that record is skipped
+                                         until the next pass.
+======================================== ======================================
+
+Age clamp
+=========
+
+Values of classes whose program is ``RANK_ARRIVAL`` or ``RANK_PACING`` are
+cycle times, and a value at or before ``T = now - 2^30`` is clamped to ``T``.
+Record values are checked one record per cycle, so every record is visited
+every ``LISTS`` cycles. Nodes are checked by the scrubber, which walks every
+node address with idle read cycles and writes a clamped (or corrected) word
+back. At most one refill read is made every two cycles, so a scrubber pass
+takes at most about ``2 x FLOWS`` cycles plus the write-back waits, far less
+than ``2^30``. A refilled value is clamped on its way into the record. Values
+in the push queue wait for at most ``LISTS`` slots and are clamped by the
+PIFO.
+
+Errors
+======
+
+Every node read is decoded. A corrected error pulses ``o_ecc_corr`` and the
+corrected word is used; a scrubber read also writes it back. A double error
+pulses ``o_ecc_fatal``. On a refill the uncorrected flow is placed in the
+record, so the list may be corrupt until reset, which the fatal state
+requires.
+
+Assertions
+==========
+
+Every list that is not empty has its PIFO entry flag set and no other list
+has it, a popped list is not empty, a pop comes only at a slot end, a
+refill is answered in the next cycle, the push register is taken at every
+slot end, the dequeue FIFO has room for every pop, and the push and append
+handshakes are stable. The node module checks that the sweep sees no access
+and that a scrubber hold frees the write port.
+
+Verification
+============
+
+``dv/unit/tiers`` runs ``agt_tiers`` with ``agt_pifo`` at ``TIERS = 4`` and
+1,024 flows. A model of flow lists checks every pop event and dequeue request
+against the first flow appended to the list (flow, length, value and class),
+and after a dequeue the flow is appended again while it has packets, as the
+flow queue would. Every cycle the number of lists with a PIFO entry flag is
+compared with the entries in the PIFO, the push register, the push queue and
+the staging FIFO. The runs cover one list at peak (32 flows), two lists of one
+class, every list with appends in every cycle, dequeue back-pressure with
+append gaps and random pauses, and arrival values of a paused class through
+three jumps of the time base by more than ``2^30`` cycles. The results are
+below.
+
+======================================== ============ ======================
+Run                                      Seeds        Result
+======================================== ============ ======================
+one list at peak                         1, 7, 42,    200 pops in 400 cycles
+                                         1234
+two lists                                same         200 pops in 400 cycles
+all lists, appends every cycle           same         500 pops in 1,000
+                                                      cycles
+``tb_tiers`` overall                     same         pass
+======================================== ============ ======================
+
+SECDED errors are not injected by this testbench.

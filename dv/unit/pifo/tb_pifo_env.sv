@@ -1,0 +1,761 @@
+// =============================================================================
+// tb_pifo_env.sv : PIFO stimulus, sorted-list model and checks
+// =============================================================================
+
+module tb_pifo_env
+  import agt_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 256
+) (
+    input  logic        i_clk,
+    input  int unsigned i_seed,
+    output logic        o_done,
+    output int unsigned o_errors
+);
+
+  localparam int unsigned CNT_W = $clog2(ENTRIES + 1);
+  localparam int unsigned AGE_LIMIT = 32'h4000_0000;
+  localparam int unsigned RUN = (ENTRIES < 128) ? 128 : ENTRIES;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                        rst_n;
+  logic        [   TIME_W-1:0] now;
+  logic                        push_valid;
+  pifo_entry_t                 push;
+  logic                        push_ready;
+  logic                        pop_valid;
+  pifo_entry_t                 pop;
+  logic                        pop_ready;
+  logic                        slot_end;
+  logic        [NUM_CLASS-1:0] class_paused;
+  logic        [NUM_CLASS-1:0] class_over_max;
+  logic        [NUM_CLASS-1:0] class_under_min;
+  logic                        port_over_max;
+  logic                        budget_ok;
+  class_cfg_t  [NUM_CLASS-1:0] class_cfg;
+  logic        [    CNT_W-1:0] count;
+
+  agt_pifo #(
+      .ENTRIES(ENTRIES)
+  ) u_dut (
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_now            (now),
+      .i_push_valid     (push_valid),
+      .i_push           (push),
+      .o_push_ready     (push_ready),
+      .o_pop_valid      (pop_valid),
+      .o_pop            (pop),
+      .i_pop_ready      (pop_ready),
+      .o_slot_end       (slot_end),
+      .i_class_paused   (class_paused),
+      .i_class_over_max (class_over_max),
+      .i_class_under_min(class_under_min),
+      .i_port_over_max  (port_over_max),
+      .i_budget_ok      (budget_ok),
+      .i_class_cfg      (class_cfg),
+      .o_count          (count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slot inputs as the DUT samples them
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [NUM_CLASS-1:0] paused;
+    logic [NUM_CLASS-1:0] over_max;
+    logic [NUM_CLASS-1:0] under_min;
+    logic                 pop_ready;
+    logic                 budget_ok;
+    logic                 port_over;
+    logic [TIME_W-1:0]    now;
+  } slot_in_t;
+
+  // ---------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------
+  pifo_entry_t                 model_q       [$];
+  logic        [NUM_CLASS-1:0] model_time;
+  slot_in_t                    cur_in;
+  int unsigned                 errors;
+  bit                          verbose;
+  int unsigned                 slots;
+  int unsigned                 pops;
+  int unsigned                 bypasses;
+  int unsigned                 raises;
+  int unsigned                 clamps;
+  int unsigned                 full_refusals;
+
+  function automatic logic [CLASS_W-1:0] cls_of(input pifo_entry_t entry);
+    return entry.list[LIST_W-1-:CLASS_W];
+  endfunction
+
+  // a - b negative as a signed 32-bit number
+  function automatic bit serial_before(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] diff;
+    diff = a - b;
+    return diff[31];
+  endfunction
+
+  // Strict key order: priority, then serial value
+  function automatic bit key_before(input pifo_entry_t a, input pifo_entry_t b);
+    if (a.rank.prio_inv < b.rank.prio_inv) return 1'b1;
+    if (a.rank.prio_inv > b.rank.prio_inv) return 1'b0;
+    return serial_before(a.rank.value, b.rank.value);
+  endfunction
+
+  function automatic bit eligible(input pifo_entry_t entry, input slot_in_t in);
+    return !in.paused[cls_of(entry)] && !in.over_max[cls_of(entry)];
+  endfunction
+
+  function automatic bit wants_min(input pifo_entry_t entry, input slot_in_t in);
+    return eligible(entry, in) && in.under_min[cls_of(entry)];
+  endfunction
+
+  // Position after every entry whose key is at or ahead of the key
+  function automatic int insert_pos(input pifo_entry_t key);
+    foreach (model_q[idx]) begin
+      if (key_before(key, model_q[idx])) return idx;
+    end
+    return model_q.size();
+  endfunction
+
+  function automatic void fail(input string what);
+    errors++;
+    $display("FAIL tb_pifo[%0d] t=%0t: %s", ENTRIES, $time, what);
+  endfunction
+
+  // One replace slot
+  function automatic void model_slot(input bit push_v, input pifo_entry_t push_key,
+                                     input slot_in_t in, output bit exp_pop_v,
+                                     output pifo_entry_t exp_pop, output bit exp_taken);
+    logic        [31:0] threshold;
+    pifo_entry_t        key;
+    pifo_entry_t        merged    [$];
+    int                 ins;
+    int                 pick;
+    bit                 pop_ok;
+
+    exp_pop_v = 1'b0;
+    exp_pop   = '0;
+    exp_taken = 1'b0;
+    threshold = in.now - AGE_LIMIT;
+
+    // Age clamp of the array and of the push key
+    foreach (model_q[idx]) begin
+      if (model_time[cls_of(
+              model_q[idx]
+          )] && !serial_before(
+              threshold, model_q[idx].rank.value
+          )) begin
+        if (model_q[idx].rank.value != threshold) clamps++;
+        model_q[idx].rank.value = threshold;
+      end
+    end
+    key = push_key;
+    if (push_v && model_time[cls_of(key)] && !serial_before(threshold, key.rank.value)) begin
+      key.rank.value = threshold;
+    end
+
+    // Selection over the array with the push key merged in
+    merged = model_q;
+    ins    = insert_pos(key);
+    if (push_v) merged.insert(ins, key);
+    pick = -1;
+    foreach (merged[idx]) begin
+      if (pick < 0 && wants_min(merged[idx], in)) pick = idx;
+    end
+    if (pick < 0) begin
+      foreach (merged[idx]) begin
+        if (pick < 0 && eligible(merged[idx], in)) pick = idx;
+      end
+    end
+    pop_ok = in.pop_ready && in.budget_ok && !in.port_over;
+
+    if (pop_ok && pick >= 0 && push_v && pick == ins) begin
+      // Bypass
+      exp_pop_v = 1'b1;
+      exp_pop   = key;
+      exp_taken = 1'b1;
+      bypasses++;
+    end else if (pop_ok && pick >= 0) begin
+      int          at;
+      pifo_entry_t popped;
+      at        = (push_v && pick > ins) ? pick - 1 : pick;
+      popped    = model_q[at];
+      exp_pop_v = 1'b1;
+      exp_pop   = popped;
+      for (int idx = 0; idx < at; idx++) begin
+        if (model_q[idx].rank.prio_inv == popped.rank.prio_inv) begin
+          if (model_q[idx].rank.value != popped.rank.value) raises++;
+          model_q[idx].rank.value = popped.rank.value;
+        end
+      end
+      model_q.delete(at);
+      if (push_v) begin
+        exp_taken = 1'b1;
+        if (ins <= at && key.rank.prio_inv == popped.rank.prio_inv) begin
+          key.rank.value = popped.rank.value;
+          model_q.insert(at, key);
+        end else begin
+          model_q.insert(insert_pos(key), key);
+        end
+      end
+    end else if (push_v) begin
+      if (model_q.size() < ENTRIES) begin
+        exp_taken = 1'b1;
+        model_q.insert(ins, key);
+      end else begin
+        full_refusals++;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Array check against the model
+  // ---------------------------------------------------------------------------
+  task automatic check_array();
+    bit [MAX_LISTS-1:0] seen;
+    if (32'(count) != model_q.size()) begin
+      fail($sformatf("count %0d, model %0d", count, model_q.size()));
+    end
+    seen = '0;
+    for (int idx = 0; idx < ENTRIES; idx++) begin
+      if (idx < model_q.size()) begin
+        if (!u_dut.valid_r[idx] || u_dut.entry_r[idx] != model_q[idx]) begin
+          fail($sformatf(
+               "entry %0d is %0d:%h:%h, model %h:%h:%h",
+               idx,
+               u_dut.valid_r[idx],
+               u_dut.entry_r[idx].list,
+               u_dut.entry_r[idx].rank,
+               model_q[idx].list,
+               model_q[idx].rank.prio_inv,
+               model_q[idx].rank.value
+               ));
+          return;
+        end
+        if (idx > 0 && key_before(model_q[idx], model_q[idx-1])) begin
+          fail($sformatf("model unsorted at %0d", idx));
+        end
+        if (seen[model_q[idx].list]) fail($sformatf("list %h twice", model_q[idx].list));
+        seen[model_q[idx].list] = 1'b1;
+      end else if (u_dut.valid_r[idx]) begin
+        fail($sformatf("entry %0d valid past the end", idx));
+        return;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus state
+  // ---------------------------------------------------------------------------
+  logic        [31:0] tag_base   [NUM_CLASS];
+  logic        [31:0] const_val  [NUM_CLASS];
+  bit                 push_hold;
+  bit                 last_pop_v;
+  pifo_entry_t        last_pop;
+  bit                 slot_pop_v;
+  pifo_entry_t        slot_pop;
+  bit                 slot_taken;
+
+  function automatic bit is_time(input rank_prog_e prog);
+    return prog == RANK_ARRIVAL || prog == RANK_PACING;
+  endfunction
+
+  function automatic bit list_busy(input logic [LIST_W-1:0] list);
+    foreach (model_q[idx]) begin
+      if (model_q[idx].list == list) return 1'b1;
+    end
+    return push_hold && push.list == list;
+  endfunction
+
+  // Value for a new head of a list of the class
+  function automatic logic [31:0] new_value(input logic [CLASS_W-1:0] cls);
+    case (class_cfg[cls].prog)
+      RANK_ARRIVAL, RANK_PACING: return now - 32'($urandom_range(0, 6000));
+      RANK_CONSTANT:             return const_val[cls];
+      default: begin
+        tag_base[cls] = tag_base[cls] + 32'($urandom_range(0, 40));
+        return tag_base[cls] + 32'($urandom_range(0, 3000));
+      end
+    endcase
+  endfunction
+
+  function automatic pifo_entry_t make_key(input logic [LIST_W-1:0] list, input logic [31:0] value);
+    pifo_entry_t key;
+    key.list          = list;
+    key.rank.prio_inv = 3'd7 - class_cfg[list[LIST_W-1-:CLASS_W]].prio;
+    key.rank.value    = value;
+    return key;
+  endfunction
+
+  // Class table: classes that share a priority share a program
+  task automatic random_config(input bit wrap);
+    rank_prog_e prog_of_prio[8];
+    logic [31:0] base_of_prio[8];
+    for (int prio = 0; prio < 8; prio++) begin
+      prog_of_prio[prio] = rank_prog_e'($urandom_range(0, 4));
+      base_of_prio[prio] = wrap ? 32'hFFFF_F000 - 32'($urandom_range(0, 4096)) : $urandom;
+    end
+    // Values of one priority stay within a window so that serial order holds
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      class_cfg[cls]      = '0;
+      class_cfg[cls].prio = 3'($urandom_range(0, 7));
+      if ($urandom_range(0, 2) == 0) class_cfg[cls].prio = 3'd4;
+      class_cfg[cls].prog = prog_of_prio[class_cfg[cls].prio];
+      tag_base[cls]       = base_of_prio[class_cfg[cls].prio];
+      const_val[cls]      = base_of_prio[class_cfg[cls].prio] + 32'($urandom_range(0, 5000));
+    end
+  endtask
+
+  function automatic slot_in_t quiet_in();
+    slot_in_t in;
+    in           = '0;
+    in.pop_ready = 1'b1;
+    in.budget_ok = 1'b1;
+    in.now       = now + 32'd2;
+    return in;
+  endfunction
+
+  // Flags drift slowly so that runs of the same state occur
+  function automatic slot_in_t random_in(input int unsigned pop_pct);
+    slot_in_t in;
+    in = cur_in;
+    if ($urandom_range(0, 7) == 0) in.paused = 8'($urandom) & 8'($urandom);
+    if ($urandom_range(0, 7) == 0) in.over_max = 8'($urandom) & 8'($urandom);
+    if ($urandom_range(0, 5) == 0) in.under_min = 8'($urandom) & 8'($urandom);
+    in.pop_ready = ($urandom_range(0, 99) < pop_pct);
+    in.budget_ok = ($urandom_range(0, 15) != 0);
+    in.port_over = ($urandom_range(0, 15) == 0);
+    in.now       = now + 32'd2;
+    return in;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One slot: push in phase A, check in phase B, array check after
+  // ---------------------------------------------------------------------------
+  task automatic run_slot(input bit want_push, input pifo_entry_t new_push,
+                          input slot_in_t next_in);
+    bit          push_v;
+    pifo_entry_t push_key;
+
+    // Phase A
+    if (!push_hold) begin
+      push_valid = want_push;
+      push       = new_push;
+    end
+    push_v   = push_valid;
+    push_key = push;
+    if (slot_end !== 1'b0) fail("slot end in phase A");
+    @(negedge i_clk);
+    if (slot_end !== 1'b1) fail("no slot end in phase B");
+
+    // Phase B
+    if (verbose) begin
+      $display("[%0d] slot %0d push %0d %h:%h:%h in %p", ENTRIES, slots, push_v, push_key.list,
+               push_key.rank.prio_inv, push_key.rank.value, cur_in);
+      foreach (model_q[idx])
+      $display(
+          "   m%0d %h:%h:%h",
+          idx,
+          model_q[idx].list,
+          model_q[idx].rank.prio_inv,
+          model_q[idx].rank.value
+      );
+    end
+    model_slot(push_v, push_key, cur_in, slot_pop_v, slot_pop, slot_taken);
+    if (verbose)
+      $display(
+          "   pop %0d %h:%h:%h taken %0d",
+          slot_pop_v,
+          slot_pop.list,
+          slot_pop.rank.prio_inv,
+          slot_pop.rank.value,
+          slot_taken
+      );
+    slots++;
+    if (pop_valid !== slot_pop_v) begin
+      fail($sformatf("pop_valid %b, model %b", pop_valid, slot_pop_v));
+    end else if (slot_pop_v && pop !== slot_pop) begin
+      fail($sformatf(
+           "popped %h:%h:%h, model %h:%h:%h",
+           pop.list,
+           pop.rank.prio_inv,
+           pop.rank.value,
+           slot_pop.list,
+           slot_pop.rank.prio_inv,
+           slot_pop.rank.value
+           ));
+    end
+    if (push_ready !== slot_taken) begin
+      fail($sformatf("push_ready %b, model %b", push_ready, slot_taken));
+    end
+    if (slot_pop_v) pops++;
+    push_hold       = push_v && !slot_taken;
+    last_pop_v      = slot_pop_v;
+    last_pop        = slot_pop;
+
+    class_paused    = next_in.paused;
+    class_over_max  = next_in.over_max;
+    class_under_min = next_in.under_min;
+    pop_ready       = next_in.pop_ready;
+    budget_ok       = next_in.budget_ok;
+    port_over_max   = next_in.port_over;
+    now             = next_in.now;
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      model_time[cls] = is_time(class_cfg[cls].prog);
+    end
+    cur_in = next_in;
+    @(negedge i_clk);
+
+    // Next phase A
+    if (!push_hold) push_valid = 1'b0;
+    check_array();
+  endtask
+
+  // Random push: a re-push of the list just popped, or a new list
+  task automatic random_push(input int unsigned push_pct, input int unsigned repush_pct,
+                             output bit want, output pifo_entry_t key);
+    logic [LIST_W-1:0] list;
+    want = 1'b0;
+    key  = '0;
+    if (last_pop_v && $urandom_range(0, 99) < repush_pct) begin
+      want = 1'b1;
+      key  = make_key(last_pop.list, new_value(cls_of(last_pop)));
+      return;
+    end
+    if ($urandom_range(0, 99) >= push_pct) return;
+    for (int tries = 0; tries < 8; tries++) begin
+      list = LIST_W'($urandom);
+      if (!list_busy(list)) begin
+        want = 1'b1;
+        key  = make_key(list, new_value(list[LIST_W-1-:CLASS_W]));
+        return;
+      end
+    end
+  endtask
+
+  task automatic random_slots(input int unsigned count_slots, input int unsigned push_pct,
+                              input int unsigned repush_pct, input int unsigned pop_pct);
+    bit          want;
+    pifo_entry_t key;
+    for (int unsigned slot = 0; slot < count_slots; slot++) begin
+      random_push(push_pct, repush_pct, want, key);
+      run_slot(want, key, random_in(pop_pct));
+    end
+  endtask
+
+  // Pop everything with every class eligible
+  task automatic drain();
+    int unsigned guard;
+    guard = 0;
+    while ((model_q.size() != 0 || push_hold) && guard < 4 * ENTRIES + 8) begin
+      run_slot(1'b0, '0, quiet_in());
+      guard++;
+    end
+    run_slot(1'b0, '0, quiet_in());
+    if (model_q.size() != 0) fail("drain did not empty the array");
+  endtask
+
+  // Fill with new lists while pops are off
+  task automatic fill(input int unsigned target);
+    slot_in_t    in;
+    bit          want;
+    pifo_entry_t key;
+    in           = quiet_in();
+    in.pop_ready = 1'b0;
+    run_slot(1'b0, '0, in);
+    while (model_q.size() < target) begin
+      in.now = now + 32'd2;
+      random_push(100, 0, want, key);
+      run_slot(want, key, in);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+  // A list re-pushed every slot is popped every slot. Inputs given to a slot
+  // take effect in the slot after it.
+  task automatic case_bypass();
+    slot_in_t                 in;
+    logic        [LIST_W-1:0] list;
+    logic        [      31:0] value;
+    int unsigned              served;
+    drain();
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      class_cfg[cls].prio = 3'd3;
+      class_cfg[cls].prog = RANK_START_TAG;
+      tag_base[cls]       = 32'h1000_0000;
+    end
+    fill((ENTRIES > 4) ? ENTRIES - 2 : ENTRIES - 1);
+    list = 8'h00;
+    while (list_busy(list)) list++;
+    value = 32'h0FFF_0000;
+    in    = quiet_in();
+    run_slot(1'b0, '0, in);
+    run_slot(1'b1, make_key(list, value), in);
+    served = 0;
+    for (int slot = 0; slot < 40; slot++) begin
+      if (!(last_pop_v && last_pop.list == list)) break;
+      served++;
+      value  = value + 32'd7;
+      in.now = now + 32'd2;
+      run_slot(1'b1, make_key(list, value), in);
+    end
+    if (served != 40 || !(last_pop_v && last_pop.list == list)) begin
+      fail($sformatf("bypass served the list in %0d of 41 slots", served));
+    end
+
+    // Other classes paused: the list still goes every slot
+    in.paused = ~(8'(1) << list[LIST_W-1-:CLASS_W]);
+    for (int slot = 0; slot < 20 && last_pop_v && last_pop.list == list; slot++) begin
+      value  = value + 32'd7;
+      in.now = now + 32'd2;
+      run_slot(1'b1, make_key(list, value), in);
+      if (!(last_pop_v && last_pop.list == list)) fail("bypass missed a slot");
+    end
+    drain();
+  endtask
+
+  // H re-pushed in the slot after its pop must not bypass the under-minimum M
+  task automatic case_min_rate();
+    slot_in_t              in;
+    logic     [LIST_W-1:0] high;
+    logic     [LIST_W-1:0] mid;
+    drain();
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      class_cfg[cls].prio = 3'd1;
+      class_cfg[cls].prog = RANK_START_TAG;
+    end
+    class_cfg[0].prio = 3'd7;
+    class_cfg[3].prio = 3'd2;
+    high              = {3'd0, 5'd1};
+    mid               = {3'd3, 5'd2};
+    in                = quiet_in();
+    in.pop_ready      = 1'b0;
+    run_slot(1'b0, '0, in);
+    run_slot(1'b1, make_key(mid, 32'd500), in);
+    in.pop_ready = 1'b1;
+    run_slot(1'b1, make_key(high, 32'd100), in);
+    in.under_min = 8'b0000_1000;
+    run_slot(1'b0, '0, in);
+    if (!(last_pop_v && last_pop.list == high))
+      fail("H was not served while M is not under minimum");
+    run_slot(1'b1, make_key(high, 32'd101), in);
+    if (!(last_pop_v && last_pop.list == mid)) fail("H bypassed the under-minimum M");
+    run_slot(1'b0, '0, in);
+    if (!(last_pop_v && last_pop.list == high)) fail("H not served after M");
+    run_slot(1'b1, make_key(high, 32'd102), in);
+    if (!(last_pop_v && last_pop.list == high)) fail("H not bypassed once M is gone");
+    drain();
+  endtask
+
+  // Push, pop and raise in one slot with a blocked entry of the same priority
+  task automatic case_raise_push();
+    slot_in_t in;
+    drain();
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      class_cfg[cls].prio = 3'd0;
+      class_cfg[cls].prog = RANK_START_TAG;
+    end
+    for (int cls = 1; cls <= 3; cls++) begin
+      class_cfg[cls].prio = 3'd4;
+      class_cfg[cls].prog = RANK_ARRIVAL;
+    end
+    in           = quiet_in();
+    in.now       = 32'd10000;
+    in.pop_ready = 1'b0;
+    run_slot(1'b0, '0, in);
+    run_slot(1'b1, make_key(8'h20, 32'd100), in);
+    in.over_max  = 8'b0000_0010;
+    in.pop_ready = 1'b1;
+    run_slot(1'b1, make_key(8'h40, 32'd300), in);
+    run_slot(1'b1, make_key(8'h21, 32'd200), in);
+    if (!(last_pop_v && last_pop.list == 8'h40 && last_pop.rank.value == 32'd300)) begin
+      fail("Y was not popped");
+    end
+    if (model_q.size() != 2 || u_dut.entry_r[0] != make_key(
+            8'h20, 32'd300
+        ) || u_dut.entry_r[1] != make_key(
+            8'h21, 32'd300
+        ) || count != 2) begin
+      fail("raise with push: array is not [X(300), Z(300)]");
+    end
+
+    // Same case with the push landing behind the popped entry
+    in.over_max = 8'b0000_0110;
+    run_slot(1'b1, make_key(8'h60, 32'd400), in);
+    in.over_max = 8'b0000_0010;
+    run_slot(1'b1, make_key(8'h41, 32'd500), in);
+    run_slot(1'b0, '0, in);
+    drain();
+  endtask
+
+  // A paused class at the head, then nothing eligible
+  task automatic case_paused_head();
+    slot_in_t    in;
+    pifo_entry_t head;
+    drain();
+    random_config(1'b0);
+    fill(ENTRIES / 2 + 1);
+    head      = model_q[0];
+    in        = quiet_in();
+    in.paused = 8'(1) << cls_of(head);
+    run_slot(1'b0, '0, in);
+    run_slot(1'b0, '0, in);
+    if (last_pop_v && cls_of(last_pop) == cls_of(head)) fail("paused class popped");
+    if (model_q[0] != head && cls_of(model_q[0]) != cls_of(head)) fail("paused head moved");
+    in.paused = 8'hFF;
+    for (int slot = 0; slot < 4; slot++) begin
+      run_slot(1'b0, '0, in);
+      if (slot > 0 && last_pop_v) fail("pop with no eligible entry");
+    end
+    in.paused   = 8'h00;
+    in.over_max = 8'hFF;
+    for (int slot = 0; slot < 3; slot++) begin
+      run_slot(1'b0, '0, in);
+      if (slot > 0 && last_pop_v) fail("pop with every class over maximum");
+    end
+    drain();
+  endtask
+
+  // Every slot with an eligible entry pops
+  task automatic case_rate();
+    slot_in_t    in;
+    int unsigned taken;
+    drain();
+    random_config(1'b0);
+    fill(ENTRIES);
+    in    = quiet_in();
+    taken = 0;
+    run_slot(1'b0, '0, in);
+    for (int slot = 0; slot < 2 * ENTRIES; slot++) begin
+      bit          want;
+      pifo_entry_t key;
+      random_push(50, 80, want, key);
+      in.now = now + 32'd2;
+      run_slot(want, key, in);
+      if (last_pop_v) taken++;
+    end
+    if (taken != 2 * ENTRIES) begin
+      fail($sformatf("%0d pops in %0d slots with eligible entries", taken, 2 * ENTRIES));
+    end
+    $display("tb_pifo[%0d]: %0d pops in %0d slots, one per two cycles", ENTRIES, taken,
+             2 * ENTRIES);
+    drain();
+  endtask
+
+  // Time values past the age limit are clamped, tags are not
+  task automatic case_aging();
+    slot_in_t                 in;
+    int unsigned              before_clamps;
+    logic        [LIST_W-1:0] stale_list;
+    drain();
+    random_config(1'b0);
+    class_cfg[2].prog = RANK_ARRIVAL;
+    class_cfg[5].prog = RANK_PACING;
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      if (class_cfg[cls].prio == class_cfg[2].prio) class_cfg[cls].prog = RANK_ARRIVAL;
+      if (class_cfg[cls].prio == class_cfg[5].prio) class_cfg[cls].prog = RANK_PACING;
+    end
+    run_slot(1'b0, '0, quiet_in());
+    fill((ENTRIES > 64) ? ENTRIES - 16 : ENTRIES - 1);
+    stale_list = {3'd2, 5'd0};
+    while (list_busy(stale_list) && stale_list != {3'd2, 5'd31}) stale_list++;
+    if (list_busy(stale_list)) stale_list = {3'd5, 5'd0};
+    while (list_busy(stale_list) && stale_list != {3'd5, 5'd31}) stale_list++;
+    before_clamps = clamps;
+    in            = quiet_in();
+    in.pop_ready  = 1'b0;
+    in.now        = now + AGE_LIMIT + 32'd3000;
+    run_slot(1'b0, '0, in);
+    in.now = now + 32'd2;
+    if (list_busy(stale_list)) fail("no free list of a time class");
+    run_slot(1'b1, make_key(stale_list, now - AGE_LIMIT - 32'd100), in);
+    in.now = now + 32'd2;
+    run_slot(1'b0, '0, in);
+    $display("tb_pifo[%0d]: %0d entries clamped", ENTRIES, clamps - before_clamps);
+    random_slots(200, 50, 50, 80);
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    void'($urandom(i_seed + ENTRIES));
+    verbose         = $test$plusargs("verbose");
+    o_done          = 1'b0;
+    errors          = 0;
+    slots           = 0;
+    pops            = 0;
+    bypasses        = 0;
+    raises          = 0;
+    clamps          = 0;
+    full_refusals   = 0;
+    rst_n           = 1'b0;
+    now             = 32'hFFFF_F000;
+    push_valid      = 1'b0;
+    push            = '0;
+    pop_ready       = 1'b0;
+    class_paused    = '0;
+    class_over_max  = '0;
+    class_under_min = '0;
+    port_over_max   = 1'b0;
+    budget_ok       = 1'b1;
+    push_hold       = 1'b0;
+    last_pop_v      = 1'b0;
+    last_pop        = '0;
+    random_config(1'b1);
+    model_time = '0;
+    repeat (4) @(negedge i_clk);
+    rst_n = 1'b1;
+
+    // The first slot runs on the reset state of the sampled inputs
+    cur_in = '0;
+    cur_in.now = 32'h0;
+    run_slot(1'b0, '0, quiet_in());
+
+    // Random traffic across fill levels, values across the wrap
+    random_slots(3 * RUN, 90, 30, 40);
+    random_slots(6 * RUN, 50, 60, 90);
+    random_slots(4 * RUN, 20, 20, 95);
+    drain();
+    random_config(1'b1);
+    fill(ENTRIES);
+    random_slots(2 * RUN, 100, 50, 30);
+    drain();
+
+    // Ties: one priority, one value
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      class_cfg[cls].prio = 3'd5;
+      class_cfg[cls].prog = RANK_CONSTANT;
+      const_val[cls]      = 32'h8000_0000;
+    end
+    random_slots(4 * RUN, 70, 40, 60);
+    drain();
+
+    case_bypass();
+    case_min_rate();
+    case_raise_push();
+    case_paused_head();
+    case_rate();
+    case_aging();
+
+    random_config(1'b1);
+    random_slots(4 * RUN, 60, 50, 70);
+    drain();
+
+    $display(
+        "tb_pifo[%0d]: %0d slots, %0d pops, %0d bypasses, %0d raises, %0d clamps, %0d full refusals",
+        ENTRIES, slots, pops, bypasses, raises, clamps, full_refusals);
+    if (bypasses == 0 || raises == 0 || clamps == 0) fail("a rule was never exercised");
+    if (ENTRIES <= 64 && full_refusals == 0) fail("full array never refused a push");
+    o_errors = errors;
+    o_done   = 1'b1;
+  end
+
+endmodule

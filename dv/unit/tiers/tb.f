@@ -1,0 +1,15 @@
+rtl/pkg/agt_pkg.sv
+rtl/prim/agt_secded_pkg.sv
+rtl/prim/agt_ram_1r1w.sv
+rtl/prim/agt_fifo.sv
+rtl/prim/agt_find_first.sv
+rtl/prim/agt_secded_enc.sv
+rtl/prim/agt_secded_dec.sv
+rtl/pifo/agt_pifo_pkg.sv
+rtl/pifo/agt_pifo_group.sv
+rtl/pifo/agt_pifo.sv
+rtl/tiers/agt_tiers_pkg.sv
+rtl/tiers/agt_tiers_pushq.sv
+rtl/tiers/agt_tiers_node.sv
+rtl/tiers/agt_tiers.sv
+dv/unit/tiers/tb_tiers.sv

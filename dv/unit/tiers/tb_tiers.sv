@@ -1,0 +1,457 @@
+// =============================================================================
+// tb_tiers.sv : tier list unit testbench with the PIFO
+// =============================================================================
+
+module tb_tiers;
+
+  import agt_pkg::*;
+
+  localparam int unsigned FLOWS = 1024;
+  localparam int unsigned TIERS = 4;
+  localparam int unsigned LISTS = NUM_CLASS * TIERS;
+  localparam int unsigned CNT_W = $clog2(LISTS + 1);
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned AGE_LIMIT = 32'h4000_0000;
+
+  // ---------------------------------------------------------------------------
+  // DUT and PIFO
+  // ---------------------------------------------------------------------------
+  logic                        clk;
+  logic                        rst_n;
+  logic        [   TIME_W-1:0] now;
+  logic                        init_done;
+  logic                        app_valid;
+  tier_app_t                   app;
+  logic                        app_ready;
+  logic                        push_valid;
+  pifo_entry_t                 push;
+  logic                        push_ready;
+  logic                        pop_valid;
+  pifo_entry_t                 pop;
+  logic                        pop_ready;
+  logic                        slot_end;
+  logic                        deq_valid;
+  deq_req_t                    deq;
+  logic                        deq_ready;
+  logic                        pop_ev_valid;
+  pop_ev_t                     pop_ev;
+  class_cfg_t  [NUM_CLASS-1:0] class_cfg;
+  logic                        ecc_corr;
+  logic                        ecc_fatal;
+  logic        [NUM_CLASS-1:0] class_paused;
+  logic        [    CNT_W-1:0] pifo_count;
+
+  agt_tiers #(
+      .FLOWS(FLOWS),
+      .TIERS(TIERS)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_now         (now),
+      .o_init_done   (init_done),
+      .i_app_valid   (app_valid),
+      .i_app         (app),
+      .o_app_ready   (app_ready),
+      .o_push_valid  (push_valid),
+      .o_push        (push),
+      .i_push_ready  (push_ready),
+      .i_pop_valid   (pop_valid),
+      .i_pop         (pop),
+      .o_pop_ready   (pop_ready),
+      .i_slot_end    (slot_end),
+      .o_deq_valid   (deq_valid),
+      .o_deq         (deq),
+      .i_deq_ready   (deq_ready),
+      .o_pop_ev_valid(pop_ev_valid),
+      .o_pop_ev      (pop_ev),
+      .i_class_cfg   (class_cfg),
+      .o_ecc_corr    (ecc_corr),
+      .o_ecc_fatal   (ecc_fatal)
+  );
+
+  agt_pifo #(
+      .ENTRIES(LISTS)
+  ) u_pifo (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_now            (now),
+      .i_push_valid     (push_valid),
+      .i_push           (push),
+      .o_push_ready     (push_ready),
+      .o_pop_valid      (pop_valid),
+      .o_pop            (pop),
+      .i_pop_ready      (pop_ready),
+      .o_slot_end       (slot_end),
+      .i_class_paused   (class_paused),
+      .i_class_over_max ('0),
+      .i_class_under_min('0),
+      .i_port_over_max  (1'b0),
+      .i_budget_ok      (1'b1),
+      .i_class_cfg      (class_cfg),
+      .o_count          (pifo_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model: flows, lists and expected pops
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [FLOW_W-1:0] flow;
+    logic [VALUE_W-1:0] value;
+    logic [LEN_W-1:0] len;
+  } queued_flow_t;
+
+  int unsigned         seed;
+  int unsigned         errors;
+  int unsigned         packets_left   [FLOWS];
+  logic         [31:0] list_value     [LISTS];
+  queued_flow_t        model_list     [LISTS] [$];
+  tier_app_t           app_q          [    $];
+  deq_req_t            deq_expect     [    $];
+  int unsigned         pops;
+  int unsigned         deqs;
+  int unsigned         appends;
+  int unsigned         app_stalls;
+  bit                  check_values;
+  logic         [31:0] value_floor;
+  bit                  value_floor_on;
+
+  function automatic void fail(input string what);
+    errors++;
+    $display("FAIL tb_tiers t=%0t: %s", $time, what);
+  endfunction
+
+  function automatic logic [LIST_W-1:0] list_of_flow(input int unsigned flow, input bit one_list);
+    logic [CLASS_W-1:0] cls;
+    logic [ TIER_W-1:0] tier;
+    if (one_list) return '0;
+    cls  = CLASS_W'(flow % NUM_CLASS);
+    tier = TIER_W'((flow / NUM_CLASS) % TIERS);
+    return {cls, tier};
+  endfunction
+
+  function automatic int unsigned list_slot(input logic [LIST_W-1:0] list);
+    return 32'(list[LIST_W-1-:CLASS_W]) * TIERS + 32'(list[TIER_W-1:0]);
+  endfunction
+
+  bit one_list_mode;
+
+  // A flow becomes head of line: queue its append
+  function automatic void schedule_flow(input int unsigned flow);
+    tier_app_t                 entry;
+    int unsigned               slot;
+    logic        [CLASS_W-1:0] cls;
+    entry.list = list_of_flow(flow, one_list_mode);
+    slot       = list_slot(entry.list);
+    cls        = entry.list[LIST_W-1-:CLASS_W];
+    entry.flow = FLOW_W'(flow);
+    entry.len  = LEN_W'($urandom_range(64, 9216));
+    if (class_cfg[cls].prog == RANK_ARRIVAL) begin
+      entry.value = now - 32'($urandom_range(0, 100));
+    end else begin
+      list_value[slot] = list_value[slot] + 32'($urandom_range(0, 400));
+      entry.value      = list_value[slot];
+    end
+    app_q.push_back(entry);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clock, append driver and monitors
+  // ---------------------------------------------------------------------------
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int unsigned deq_ready_pct;
+  int unsigned app_gap_pct;
+  int unsigned cycle;
+
+  // Inputs change at the falling edge; transfers are sampled at the rising edge
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (app_valid && app_ready) begin
+        void'(app_q.pop_front());
+      end
+      if (app_valid && !app_ready) app_stalls++;
+      app_valid <= (app_q.size() != 0) && ($urandom_range(0, 99) >= app_gap_pct);
+      if (app_q.size() != 0) app <= app_q[0];
+      deq_ready <= ($urandom_range(0, 99) < deq_ready_pct);
+      now       <= now + 32'd1;
+    end
+  end
+
+  // Transfers at the rising edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (app_valid && app_ready) begin
+        int unsigned slot;
+        slot = list_slot(app.list);
+        model_list[slot].push_back('{flow : app.flow, value: app.value, len: app.len});
+        appends++;
+      end
+
+      if (pop_ev_valid) begin
+        int unsigned  slot;
+        queued_flow_t head;
+        slot = list_slot(pop_ev.list);
+        pops++;
+        if (model_list[slot].size() == 0) begin
+          fail($sformatf("pop of empty list %h", pop_ev.list));
+        end else begin
+          head = model_list[slot].pop_front();
+          if (pop_ev.flow != head.flow || pop_ev.len != head.len) begin
+            fail($sformatf(
+                 "list %h popped flow %0d len %0d, expected flow %0d len %0d",
+                 pop_ev.list,
+                 pop_ev.flow,
+                 pop_ev.len,
+                 head.flow,
+                 head.len
+                 ));
+          end
+          if (check_values && pop_ev.value != head.value) begin
+            fail($sformatf(
+                 "list %h flow %0d value %h, expected %h",
+                 pop_ev.list,
+                 pop_ev.flow,
+                 pop_ev.value,
+                 head.value
+                 ));
+          end
+          if (value_floor_on && class_cfg[pop_ev.list[LIST_W-1-:CLASS_W]].prog == RANK_ARRIVAL
+              && ((pop_ev.value - value_floor) >> 31 != 0 || (now - pop_ev.value) >> 31 != 0)) begin
+            fail($sformatf(
+                 "flow %0d arrival value %h outside [%h, %h]",
+                 pop_ev.flow,
+                 pop_ev.value,
+                 value_floor,
+                 now
+                 ));
+          end
+          deq_expect.push_back('{flow : head.flow, cls: pop_ev.list[LIST_W-1-:CLASS_W],
+                               charged_len: head.len});
+        end
+      end
+
+      if (deq_valid && deq_ready) begin
+        deqs++;
+        if (deq_expect.size() == 0) begin
+          fail("dequeue without a pop");
+        end else if (deq != deq_expect[0]) begin
+          fail($sformatf(
+               "dequeue %0d/%0d/%0d, expected %0d/%0d/%0d",
+               deq.flow,
+               deq.cls,
+               deq.charged_len,
+               deq_expect[0].flow,
+               deq_expect[0].cls,
+               deq_expect[0].charged_len
+               ));
+          void'(deq_expect.pop_front());
+        end else begin
+          void'(deq_expect.pop_front());
+          // Continuation: the flow is appended again while it has packets
+          packets_left[deq.flow]--;
+          if (packets_left[deq.flow] != 0) schedule_flow(deq.flow);
+        end
+      end
+
+      if (ecc_corr || ecc_fatal) fail("ECC error reported");
+    end
+  end
+
+  // Every list with a PIFO entry holds exactly one, counting the push path
+  always @(negedge clk) begin
+    if (rst_n && init_done) begin
+      int unsigned queued_lists;
+      int unsigned entries;
+      queued_lists = 0;
+      for (int idx = 0; idx < LISTS; idx++) begin
+        if (u_dut.ctl_r[idx].queued) queued_lists++;
+        if (u_dut.ctl_r[idx].queued != u_dut.ctl_r[idx].head_valid && !u_dut.pop_r) begin
+          fail($sformatf(
+               "list slot %0d queued %b non-empty %b",
+               idx,
+               u_dut.ctl_r[idx].queued,
+               u_dut.ctl_r[idx].head_valid
+               ));
+        end
+      end
+      entries = 32'(pifo_count) + 32'(u_dut.push_valid_r) + 32'(u_dut.u_queue.ram_count_r)
+                + 32'(u_dut.u_queue.head_valid_r) + 32'(u_dut.u_queue.read_pending_r)
+                + 32'(u_dut.u_stage.count_r) + 32'(u_dut.pop_r && !u_dut.repush_r);
+      if (entries != queued_lists) begin
+        fail($sformatf("%0d PIFO entries and pushes for %0d non-empty lists", entries, queued_lists
+             ));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  task automatic wait_idle(input int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while ((app_q.size() != 0 || deq_expect.size() != 0 || pifo_count != 0 || push_valid
+            || appends != pops) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail("traffic did not drain");
+    repeat (20) @(posedge clk);
+    for (int idx = 0; idx < LISTS; idx++) begin
+      if (model_list[idx].size() != 0) fail($sformatf("list slot %0d not empty", idx));
+      if (u_dut.ctl_r[idx].head_valid) fail($sformatf("record %0d not empty", idx));
+    end
+  endtask
+
+  // Count pops in a window of steady traffic
+  task automatic measure(input string what, input int unsigned cycles_window);
+    int unsigned start;
+    start = pops;
+    repeat (cycles_window) @(posedge clk);
+    $display("tb_tiers: %s: %0d pops in %0d cycles", what, pops - start, cycles_window);
+    if (pops - start != cycles_window / 2) begin
+      fail($sformatf(
+           "%s: %0d pops in %0d cycles, expected one per slot", what, pops - start, cycles_window));
+    end
+  endtask
+
+  task automatic load(input int unsigned first, input int unsigned count_flows,
+                      input int unsigned step, input int unsigned packets_min,
+                      input int unsigned packets_max);
+    for (int unsigned idx = 0; idx < count_flows; idx++) begin
+      int unsigned flow;
+      flow               = (first + idx * step) % FLOWS;
+      packets_left[flow] = $urandom_range(packets_min, packets_max);
+      schedule_flow(flow);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_tiers: seed %0d", seed);
+    errors         = 0;
+    pops           = 0;
+    deqs           = 0;
+    appends        = 0;
+    app_stalls     = 0;
+    cycle          = 0;
+    check_values   = 1'b1;
+    value_floor    = '0;
+    value_floor_on = 1'b0;
+    one_list_mode  = 1'b0;
+    rst_n          = 1'b0;
+    now            = 32'hFFFF_0000;
+    app_valid      = 1'b0;
+    app            = '0;
+    deq_ready      = 1'b1;
+    class_paused   = '0;
+    deq_ready_pct  = 100;
+    app_gap_pct    = 0;
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      class_cfg[cls]      = '0;
+      class_cfg[cls].prio = 3'(cls);
+      class_cfg[cls].prog = RANK_START_TAG;
+    end
+    for (int idx = 0; idx < LISTS; idx++) list_value[idx] = 32'hFFFF_F000 + 32'(idx);
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(negedge clk);
+
+    // One list at peak: every slot serves it
+    one_list_mode = 1'b1;
+    load(0, 32, 1, 30, 40);
+    repeat (100) @(posedge clk);
+    measure("one list", 400);
+    wait_idle(20000);
+
+    // Two lists in one class
+    one_list_mode = 1'b0;
+    load(0, 16, LISTS, 20, 30);
+    load(NUM_CLASS, 16, LISTS, 20, 30);
+    repeat (100) @(posedge clk);
+    measure("two lists", 400);
+    wait_idle(20000);
+
+    // Every list at peak, appends every cycle
+    load(0, FLOWS, 1, 1, 6);
+    repeat (200) @(posedge clk);
+    measure("all lists", 1000);
+    wait_idle(60000);
+
+    // Back-pressure on dequeues, gaps in appends, paused classes
+    deq_ready_pct = 60;
+    app_gap_pct   = 30;
+    load($urandom_range(0, FLOWS - 1), FLOWS / 2, 1, 1, 5);
+    for (int step = 0; step < 40; step++) begin
+      class_paused = 8'($urandom) & 8'($urandom);
+      repeat ($urandom_range(50, 400)) @(posedge clk);
+    end
+    class_paused = '0;
+    wait_idle(80000);
+
+    // Arrival values of a blocked class are clamped on the way
+    deq_ready_pct     = 100;
+    app_gap_pct       = 0;
+    class_cfg[2].prog = RANK_ARRIVAL;
+    class_paused      = 8'b0000_0100;
+    repeat (20) @(posedge clk);
+    load(2, 64, NUM_CLASS, 3, 6);
+    repeat (4000) @(posedge clk);
+    check_values = 1'b0;
+    // Three jumps of more than the age limit: a value left unclamped would
+    // then read as lying in the near future
+    for (int jump = 0; jump < 3; jump++) begin
+      @(negedge clk);
+      now = now + AGE_LIMIT + 32'd5000;
+      @(negedge clk);
+      value_floor = now - AGE_LIMIT;
+      repeat (4 * FLOWS + 4 * LISTS) @(posedge clk);
+    end
+    for (int idx = 0; idx < LISTS; idx++) begin
+      if (idx / TIERS == 2) begin
+        if (u_dut.ctl_r[idx].next1_valid
+            && (u_dut.dat_r[idx].next1.value - value_floor) >> 31 != 0) begin
+          fail($sformatf("record %0d next value %h not clamped", idx, u_dut.dat_r[idx].next1.value
+               ));
+        end
+        if (u_dut.ctl_r[idx].next2_valid
+            && (u_dut.dat_r[idx].next2.value - value_floor) >> 31 != 0) begin
+          fail($sformatf(
+               "record %0d second next value %h not clamped", idx, u_dut.dat_r[idx].next2.value));
+        end
+      end
+    end
+    value_floor_on = 1'b1;
+    class_paused   = '0;
+    wait_idle(40000);
+    value_floor_on = 1'b0;
+
+    $display("tb_tiers: %0d appends, %0d pops, %0d dequeues, %0d append stall cycles", appends,
+             pops, deqs, app_stalls);
+    if (errors != 0) begin
+      $display("FAIL tb_tiers: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS tb_tiers seed %0d", seed);
+    $finish;
+  end
+
+  initial begin
+    int unsigned cycles;
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG_CYCLES) begin
+        $display("FAIL tb_tiers: watchdog after %0d cycles", cycles);
+        $fatal(1);
+      end
+    end
+  end
+
+endmodule
