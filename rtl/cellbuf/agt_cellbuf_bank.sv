@@ -5,29 +5,29 @@
 module agt_cellbuf_bank
   import agt_pkg::*;
 #(
-  parameter int unsigned CELLS      = 8192,
-  parameter int unsigned SKID_DEPTH = 4,
-  localparam int unsigned ADDR_W    = $clog2(CELLS),
-  localparam int unsigned SKID_CNT_W = $clog2(SKID_DEPTH + 1)
+    parameter  int unsigned CELLS      = 8192,
+    parameter  int unsigned SKID_DEPTH = 4,
+    localparam int unsigned ADDR_W     = $clog2(CELLS),
+    localparam int unsigned SKID_CNT_W = $clog2(SKID_DEPTH + 1)
 ) (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // Read
-  input  logic                i_rd,
-  input  logic [ADDR_W-1:0]   i_rd_addr,
-  output logic [DATA_W-1:0]   o_rd_data,
+    // Read
+    input  logic              i_rd,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [DATA_W-1:0] o_rd_data,
 
-  // Write
-  input  logic                i_wr,
-  input  logic [ADDR_W-1:0]   i_wr_addr,
-  input  logic [WR_SEQ_W-1:0] i_wr_seq,
-  input  logic [DATA_W-1:0]   i_wr_data,
+    // Write
+    input logic                i_wr,
+    input logic [  ADDR_W-1:0] i_wr_addr,
+    input logic [WR_SEQ_W-1:0] i_wr_seq,
+    input logic [  DATA_W-1:0] i_wr_data,
 
-  // Skid state
-  output logic                o_skid_room,
-  output logic                o_skid_valid,
-  output logic [WR_SEQ_W-1:0] o_skid_seq
+    // Skid state
+    output logic                o_skid_room,
+    output logic                o_skid_valid,
+    output logic [WR_SEQ_W-1:0] o_skid_seq
 );
 
   typedef struct packed {
@@ -36,18 +36,18 @@ module agt_cellbuf_bank
     logic [DATA_W-1:0]   data;
   } skid_entry_t;
 
-  skid_entry_t           skid_in;
-  skid_entry_t           skid_head;
-  logic                  skid_push;
-  logic                  skid_pop;
-  logic                  skid_valid;
-  logic                  skid_ready;
-  logic [SKID_CNT_W-1:0] skid_count;
-  logic                  direct;
-  logic                  ram_req;
-  logic                  ram_we;
-  logic [ADDR_W-1:0]     ram_addr;
-  logic [DATA_W-1:0]     ram_wdata;
+  skid_entry_t                  skid_in;
+  skid_entry_t                  skid_head;
+  logic                         skid_push;
+  logic                         skid_pop;
+  logic                         skid_valid;
+  logic                         skid_ready;
+  logic        [SKID_CNT_W-1:0] skid_count;
+  logic                         direct;
+  logic                         ram_req;
+  logic                         ram_we;
+  logic        [    ADDR_W-1:0] ram_addr;
+  logic        [    DATA_W-1:0] ram_wdata;
 
   // ---------------------------------------------------------------------------
   // Bank port
@@ -65,15 +65,15 @@ module agt_cellbuf_bank
   assign ram_wdata = skid_valid ? skid_head.data : i_wr_data;
 
   agt_ram_1p #(
-    .DEPTH(CELLS),
-    .WIDTH(DATA_W)
+      .DEPTH(CELLS),
+      .WIDTH(DATA_W)
   ) u_ram (
-    .i_clk  (i_clk),
-    .i_req  (ram_req),
-    .i_we   (ram_we),
-    .i_addr (ram_addr),
-    .i_wdata(ram_wdata),
-    .o_rdata(o_rd_data)
+      .i_clk  (i_clk),
+      .i_req  (ram_req),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(o_rd_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -84,18 +84,18 @@ module agt_cellbuf_bank
   assign skid_in.data = i_wr_data;
 
   agt_fifo #(
-    .T    (skid_entry_t),
-    .DEPTH(SKID_DEPTH)
+      .T    (skid_entry_t),
+      .DEPTH(SKID_DEPTH)
   ) u_skid (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_wr_valid(skid_push),
-    .o_wr_ready(skid_ready),
-    .i_wr_data (skid_in),
-    .o_rd_valid(skid_valid),
-    .i_rd_ready(skid_pop),
-    .o_rd_data (skid_head),
-    .o_count   (skid_count)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(skid_push),
+      .o_wr_ready(skid_ready),
+      .i_wr_data (skid_in),
+      .o_rd_valid(skid_valid),
+      .i_rd_ready(skid_pop),
+      .o_rd_data (skid_head),
+      .o_count   (skid_count)
   );
 
   assign o_skid_room  = skid_ready;
@@ -103,14 +103,14 @@ module agt_cellbuf_bank
   assign o_skid_seq   = skid_head.seq;
 
 `ifndef SYNTHESIS
-  ap_push_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    skid_push |-> skid_ready);
-  ap_one_access : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({i_rd, skid_pop, direct}));
-  ap_drain : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    skid_valid && !i_rd |-> skid_pop);
-  ap_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(skid_count) <= SKID_DEPTH);
+  ap_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_push |-> skid_ready);
+  ap_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_rd, skid_pop, direct}));
+  ap_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid && !i_rd |-> skid_pop);
+  ap_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(skid_count) <= SKID_DEPTH);
 `endif
 
 endmodule

@@ -1,0 +1,200 @@
+==========
+agt_egress
+==========
+
+.. sectnum::
+
+Design
+======
+
+``agt_egress`` reads chosen packets out of the cell buffer and sends them to
+the MAC at one beat per cycle. A packet's first beat is read in the cycle
+after the previous packet's last beat, so back-to-back packets of any length
+leave with no idle cycle while the MAC is ready and descriptors are queued.
+The unit also keeps the beat budget that bounds decided but unsent work.
+
+The unit is built from three modules and a package.
+
+===================== =======================================================
+Module                Contents
+===================== =======================================================
+``agt_egress``        decision queue, output FIFO, MAC master, statistics,
+                      release FIFO
+``agt_egress_fetch``  beat reads, link reads, cell frees, abort and halt
+``agt_egress_budget`` beat budget
+``agt_egress_pkg``    queue depths, per-beat control, TKEEP rule
+===================== =======================================================
+
+The queues are listed below.
+
+============== ===== =========================================================
+Queue          Depth Contents
+============== ===== =========================================================
+decision queue 4     ``egr_desc_t`` from ``agt_flowq``
+output FIFO    6     beat data, TKEEP, TLAST, TUSER, flow and length
+release FIFO   8     ``adm_charge_t`` of finished packets
+============== ===== =========================================================
+
+Fetch
+=====
+
+Beat reads
+----------
+
+The fetch holds one packet: its current cell, beat and remaining beats. In
+every cycle in which it issues, it registers one read (``o_rd``) that is
+presented in the next cycle. A beat is issued when all of the conditions
+below hold.
+
+* The output FIFO has room for this beat and for every read in flight
+  (``count + in flight < 6``, with up to three reads in flight).
+* For a packet's last beat, the release FIFO has room.
+* When moving to the next cell, its link is known.
+
+The next descriptor is loaded from the decision queue in the cycle the
+current packet's last beat is issued, so its first beat is issued in the
+following cycle.
+
+Links
+-----
+
+The link of a cell that is not the packet's last is read together with the
+cell's beat 0 (``o_link_rd`` in the same cycle as that ``o_rd``). The result
+arrives ``CB_LINK_LAT`` (2) cycles later, in the cycle in which beat 3 can
+first be issued, and is used directly from ``i_link_rd_next`` or from a
+register. Following links therefore never stalls the fetch.
+
+Frees and releases
+------------------
+
+A cell is freed on ``o_free_valid`` in the same cycle as the read of its last
+beat (``o_rd_valid``). When the packet's last beat is issued its charge is
+pushed into the release FIFO, so ``o_rel_valid`` rises in the cycle of the
+last free. The release FIFO holds eight charges, which keeps the fetch from
+waiting on the release port in normal operation.
+
+Timing
+------
+
+The table below follows one beat issued in cycle ``t``.
+
+====== ========================================================================
+Cycle  Action
+====== ========================================================================
+t      issue decided, fetch state advanced
+t+1    ``o_rd`` (and ``o_link_rd`` for beat 0, ``o_free`` for a cell's last
+       beat)
+t+3    ``i_rd_data`` written into the output FIFO with its control
+t+4    first cycle the beat can be sent on the MAC port
+====== ========================================================================
+
+MAC port
+========
+
+The output FIFO head drives the MAC master, and a beat leaves in a cycle
+where ``o_mac_tvalid`` and ``i_mac_tready`` are both high. Payload is held
+while ``i_mac_tready`` is low. The fields are set as follows.
+
+=============== ==============================================================
+Signal          Value
+=============== ==============================================================
+``o_mac_tkeep`` all ones, except on a packet's last beat, where it is the low
+                ``len mod 64`` bytes (all ones when that is 0)
+``o_mac_tlast`` high on a packet's last beat, or on the beat that ends an
+                aborted packet
+``o_mac_tuser`` ``{aborted, ce, cls}``, where ``cls`` is the class of the
+                stored charge and ``aborted`` is set only on the last beat of
+                an aborted packet
+=============== ==============================================================
+
+``o_stat`` (flow, class, length, aborted) is valid for one cycle, in the
+cycle after each packet's last beat leaves.
+
+While ``i_rst_n`` is low, ``o_egr_ready``, ``o_mac_tvalid`` and
+``o_rel_valid`` are low.
+
+Beat budget
+===========
+
+The budget starts at ``BUDGET_BEATS`` (256) after reset and changes in every
+cycle as below.
+
+================================ ============================================
+Event                            Change
+================================ ============================================
+pop event                        ``- ceil(len/64)``
+refund                           ``+ ceil(charged_len/64) - ceil(actual_len/64)``
+beat sent on the MAC port        ``+ 1``
+================================ ============================================
+
+Events are registered first and added in the next cycle, so
+``o_budget_ok`` (budget above zero) includes every event of cycle ``t`` from
+cycle ``t+2``. All events of one cycle are applied together. The budget is an
+11-bit signed count, and an assertion checks that it never wraps.
+
+Errors and the fatal state
+==========================
+
+An uncorrectable link (``i_link_rd_uncorr``) can arrive only while the fetch
+is still in the cell whose link was read. The next beat issued for that cell
+is marked as the packet's last, with TLAST, the abort bit and TKEEP all ones.
+That cell is freed with it, and no cell past it is freed. The packet's charge
+is released and its ``o_stat`` carries the abort bit. The fetch then halts and
+starts no other packet until reset.
+
+When ``i_fatal`` rises, the packet being fetched is completed normally,
+because its data can still be read, and no further packet is started. A
+descriptor loaded in the cycle before ``i_fatal`` rose has its first read
+presented at most one cycle after it. Packets already in the output FIFO are
+sent. Descriptors are still taken into the decision queue until it is full,
+and they are never sent.
+
+Requests that meet
+==================
+
+Where two requests meet on one resource, the outcome is the one given below.
+
+============================================== ================================
+Case                                           Outcome
+============================================== ================================
+pop event, refund and beat sent in one cycle   all three applied together
+release FIFO full at a packet's last beat      the fetch waits; nothing is lost
+output FIFO without room                       no read is issued
+link result and its use in one cycle           the result is used directly
+============================================== ================================
+
+Verification
+============
+
+``tb_egress`` drives the unit with a behavioral cell buffer that holds known
+random data, answers reads and link reads exactly two cycles later, and can
+mark a cell's link uncorrectable. A scheduler model pops packets while
+``o_budget_ok`` is high, hands over each descriptor three cycles after its
+pop with its refund, and adds empty pops and refunds whose charged length
+differs from the packet length. The checks are listed below.
+
+* Every MAC beat has the expected data, TKEEP, TLAST and TUSER, and the
+  payload holds while the MAC stalls.
+* Beats of a cell are read in order, and only cells of packets in flight are
+  read.
+* Each cell is freed once, in the cycle of or after the read of its last
+  beat, and never read after its free.
+* Releases come in decision order with the stored charge, after the packet's
+  last free.
+* ``o_stat`` comes one cycle after each last beat with its fields.
+* ``o_budget_ok`` equals (model budget two cycles earlier above zero) in
+  every cycle, and the budget returns to 256 when all work is done.
+
+The sequence covers a descriptor in the first cycle after reset;
+back-to-back 64, 65, 129, 256, 1,518 and 9,216-byte packets with the MAC
+always ready, where every cycle from the third to the third-last packet must
+carry a beat; 65-byte packets at one decision every two cycles, which must
+also leave no idle cycle; 300 packets of random length under random MAC and
+release backpressure; a held release port that fills the release FIFO; 400
+packets with the budget held near zero; reset with packets in flight; the
+fatal state during jumbo packets; and uncorrectable links in the head cell and
+in later cells, with and without MAC backpressure. All measured sweeps run at
+one beat per cycle.
+
+The result of ``make unit-egress`` on the four seeds in
+``dv/unit/egress/seeds`` is four passes, under one second each.

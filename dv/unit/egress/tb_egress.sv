@@ -1,0 +1,836 @@
+// =============================================================================
+// tb_egress.sv : agt_egress unit testbench
+// =============================================================================
+
+module tb_egress;
+  import agt_pkg::*;
+
+  localparam int unsigned CELLS = 8192;
+  localparam longint WATCHDOG = 400000;
+
+  typedef struct {
+    int flow;
+    int          len;
+    bit          ce;
+    adm_charge_t charge;
+    int          cells[$];
+    int          bad_cell;
+    int          beats;
+    int          sent;
+    int          freed;
+    bit          done_mac;
+    bit          done_rel;
+    bit          done_stat;
+    bit          aborted;
+    longint      first_cycle;
+    longint      last_cycle;
+  } pkt_t;
+
+  typedef struct {
+    longint            due;
+    logic [DATA_W-1:0] data;
+  } rd_ret_t;
+
+  typedef struct {
+    longint due;
+    int     next;
+    bit     uncorr;
+  } link_ret_t;
+
+  typedef struct {
+    longint due;
+    int     charged;
+    int     actual;
+  } refund_plan_t;
+
+  typedef struct {
+    longint due;
+    int     id;
+    int     charged;
+  } deq_plan_t;
+
+  localparam int DEQ_DELAY = 3;
+
+  // ---------------------------------------------------------------------------
+  // Clock and design
+  // ---------------------------------------------------------------------------
+  logic                     clk = 1'b0;
+  logic                     rst_n;
+  logic                     fatal;
+
+  logic                     egr_valid;
+  egr_desc_t                egr;
+  logic                     egr_ready;
+  logic                     refund_valid;
+  refund_t                  refund;
+  logic                     pop_ev_valid;
+  pop_ev_t                  pop_ev;
+  logic                     budget_ok;
+  logic                     rd_valid;
+  cb_rd_t                   rd;
+  logic                     rd_data_valid;
+  logic        [DATA_W-1:0] rd_data;
+  logic                     link_rd_valid;
+  logic        [CELL_W-1:0] link_rd_cell;
+  logic                     link_res_valid;
+  logic        [CELL_W-1:0] link_res_next;
+  logic                     link_res_uncorr;
+  logic                     free_valid;
+  logic        [CELL_W-1:0] free_cell;
+  logic                     rel_valid;
+  adm_charge_t              rel;
+  logic                     rel_ready;
+  logic                     mac_tvalid;
+  logic                     mac_tready;
+  logic                     mac_tlast;
+  logic        [DATA_W-1:0] mac_tdata;
+  logic        [KEEP_W-1:0] mac_tkeep;
+  mac_user_t                mac_tuser;
+  logic                     stat_valid;
+  out_stat_t                stat;
+
+  always #1 clk = ~clk;
+
+  agt_egress dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_fatal         (fatal),
+      .i_egr_valid     (egr_valid),
+      .i_egr           (egr),
+      .o_egr_ready     (egr_ready),
+      .i_refund_valid  (refund_valid),
+      .i_refund        (refund),
+      .i_pop_ev_valid  (pop_ev_valid),
+      .i_pop_ev        (pop_ev),
+      .o_budget_ok     (budget_ok),
+      .o_rd_valid      (rd_valid),
+      .o_rd            (rd),
+      .i_rd_valid      (rd_data_valid),
+      .i_rd_data       (rd_data),
+      .o_link_rd_valid (link_rd_valid),
+      .o_link_rd_cell  (link_rd_cell),
+      .i_link_rd_valid (link_res_valid),
+      .i_link_rd_next  (link_res_next),
+      .i_link_rd_uncorr(link_res_uncorr),
+      .o_free_valid    (free_valid),
+      .o_free_cell     (free_cell),
+      .o_rel_valid     (rel_valid),
+      .o_rel           (rel),
+      .i_rel_ready     (rel_ready),
+      .o_mac_tvalid    (mac_tvalid),
+      .i_mac_tready    (mac_tready),
+      .o_mac_tlast     (mac_tlast),
+      .o_mac_tdata     (mac_tdata),
+      .o_mac_tkeep     (mac_tkeep),
+      .o_mac_tuser     (mac_tuser),
+      .o_stat_valid    (stat_valid),
+      .o_stat          (stat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Random source and failure reporting
+  // ---------------------------------------------------------------------------
+  longint unsigned rng_state;
+  longint          cycle = 0;
+  int              errors = 0;
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[47:16];
+  endfunction
+
+  function automatic int unsigned urange(int unsigned n);
+    return (n == 0) ? 0 : rnd() % n;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] rnd_data();
+    logic [DATA_W-1:0] value;
+    for (int word = 0; word < DATA_W / 32; word++) value[word*32+:32] = rnd();
+    return value;
+  endfunction
+
+  task automatic fail(input string msg);
+    $display("FAIL cycle %0d: %s", cycle, msg);
+    errors++;
+    $fatal(1, "tb_egress: check failed");
+  endtask
+
+  // Reference rules
+  function automatic int beats_of(input int len);
+    return (len + BEAT_BYTES - 1) / BEAT_BYTES;
+  endfunction
+
+  function automatic int cells_of(input int len);
+    return (len + CELL_BYTES - 1) / CELL_BYTES;
+  endfunction
+
+  function automatic logic [KEEP_W-1:0] keep_of(input int len);
+    logic [KEEP_W-1:0] keep;
+    int tail;
+    tail = len % BEAT_BYTES;
+    keep = '1;
+    if (tail != 0) begin
+      keep = '0;
+      for (int byte_idx = 0; byte_idx < tail; byte_idx++) keep[byte_idx] = 1'b1;
+    end
+    return keep;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Knobs
+  // ---------------------------------------------------------------------------
+  int                        mac_ready_pct;
+  int                        rel_ready_pct;
+  int                        desc_gap;
+  int                        pop_gap;
+  int                        empty_pct;
+  int                        stale_pct;
+  bit                        mac_hold;
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+  // Cell buffer contents
+  logic         [DATA_W-1:0] cell_data          [int];
+  int                        cell_next          [CELLS];
+  bit                        cell_bad           [CELLS];
+  int                        cell_pkt           [CELLS];
+  int                        cell_reads         [CELLS];
+  bit                        cell_freed         [CELLS];
+  int                        cell_pool          [    $];
+
+  // Packets, in decision order
+  pkt_t                      pkts               [int];
+  int                        pkt_next;
+  int                        desc_q             [    $];
+  int                        mac_q              [    $];
+  int                        rel_q              [    $];
+  int                        stat_q             [    $];
+  int                        gap_count;
+  int                        mac_beat;
+
+  // Cell buffer return paths
+  rd_ret_t                   rd_ret             [    $];
+  link_ret_t                 link_ret           [    $];
+
+  // Budget
+  int                        budget_model;
+  int                        budget_hist        [    3];
+  refund_plan_t              refund_plan        [    $];
+  int                        budget_low_cycles;
+  int                        budget_high_cycles;
+  int                        pops;
+  int                        empty_pops;
+
+  // MAC payload hold check
+  bit                        mac_stall_prev;
+  logic         [DATA_W-1:0] mac_data_prev;
+  logic         [KEEP_W-1:0] mac_keep_prev;
+  logic                      mac_last_prev;
+  mac_user_t                 mac_user_prev;
+
+  // Fatal handling
+  longint                    fatal_cycle;
+  bit                        halted_expected;
+
+  // Measurements
+  longint                    mac_beats;
+  longint                    mac_idle;
+  int                        pkts_sent;
+  int                        frees_seen;
+  int                        aborted_pkts;
+  longint                    first_cycle_of     [int];
+  longint                    last_cycle_of      [int];
+  int                        pop_wait;
+  int                        pend_q             [    $];
+  deq_plan_t                 deq_q              [    $];
+  bit                        egr_fired;
+
+  task automatic model_reset();
+    cell_data.delete();
+    cell_pool.delete();
+    for (int cid = 0; cid < CELLS; cid++) begin
+      cell_pkt[cid]   = -1;
+      cell_bad[cid]   = 0;
+      cell_reads[cid] = 0;
+      cell_freed[cid] = 0;
+      cell_pool.push_back(cid);
+    end
+    pkts.delete();
+    desc_q.delete();
+    mac_q.delete();
+    rel_q.delete();
+    stat_q.delete();
+    rd_ret.delete();
+    link_ret.delete();
+    refund_plan.delete();
+    pend_q.delete();
+    deq_q.delete();
+    pop_wait        = 0;
+    budget_model    = BUDGET_BEATS;
+    budget_hist     = '{BUDGET_BEATS, BUDGET_BEATS, BUDGET_BEATS};
+    mac_beat        = 0;
+    gap_count       = 0;
+    mac_stall_prev  = 0;
+    fatal_cycle     = -1;
+    halted_expected = 0;
+    egr_fired       = 0;
+  endtask
+
+  // Build a packet in free cells and queue its descriptor
+  task automatic make_pkt(input int len, input int bad_cell);
+    pkt_t pkt;
+    int   id;
+    pkt.flow = int'(urange(1 << FLOW_W));
+    pkt.len = len;
+    pkt.ce = urange(2) == 1;
+    pkt.charge.pool = pool_e'(urange(4));
+    pkt.charge.src = SRC_W'(urange(NUM_SRC));
+    pkt.charge.cls = CLASS_W'(urange(NUM_CLASS));
+    pkt.charge.cells = PKT_CELLS_W'(cells_of(len));
+    pkt.bad_cell = bad_cell;
+    pkt.beats = beats_of(len);
+    pkt.sent = 0;
+    pkt.freed = 0;
+    pkt.done_mac = 0;
+    pkt.done_rel = 0;
+    pkt.done_stat = 0;
+    pkt.aborted = 0;
+    pkt.first_cycle = -1;
+    pkt.last_cycle = -1;
+    id = pkt_next++;
+    if (cell_pool.size() < cells_of(len)) fail("testbench cell pool empty");
+    for (int cell_idx = 0; cell_idx < cells_of(len); cell_idx++) begin
+      int cid;
+      cid = cell_pool.pop_front();
+      pkt.cells.push_back(cid);
+      cell_pkt[cid]   = id;
+      cell_reads[cid] = 0;
+      cell_freed[cid] = 0;
+      cell_bad[cid]   = (cell_idx == bad_cell);
+      for (int beat = 0; beat < CELL_BEATS; beat++) cell_data[cid*CELL_BEATS+beat] = rnd_data();
+    end
+    for (int cell_idx = 0; cell_idx < cells_of(len); cell_idx++) begin
+      cell_next[pkt.cells[cell_idx]] = (cell_idx + 1 < cells_of(len)) ? pkt.cells[cell_idx+1] :
+          int'(urange(CELLS));
+    end
+    pkts[id] = pkt;
+    pend_q.push_back(id);
+  endtask
+
+  function automatic int cell_beats(input int id, input int cell_idx);
+    int rest;
+    rest = pkts[id].beats - cell_idx * CELL_BEATS;
+    return (rest > CELL_BEATS) ? CELL_BEATS : rest;
+  endfunction
+
+  function automatic int cell_index(input int id, input int cid);
+    foreach (pkts[id].cells[cell_idx]) if (pkts[id].cells[cell_idx] == cid) return cell_idx;
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One cycle: drive inputs, then check outputs against the model
+  // ---------------------------------------------------------------------------
+  task automatic step();
+    bit mac_fire;
+    bit rel_fire;
+
+    // Cell buffer returns due in this cycle
+    rd_data_valid = 0;
+    rd_data = 'x;
+    if (rd_ret.size() != 0 && rd_ret[0].due == cycle) begin
+      rd_data_valid = 1;
+      rd_data = rd_ret.pop_front().data;
+    end
+    link_res_valid  = 0;
+    link_res_next   = 'x;
+    link_res_uncorr = 0;
+    if (link_ret.size() != 0 && link_ret[0].due == cycle) begin
+      link_res_valid  = 1;
+      link_res_next   = CELL_W'(link_ret[0].next);
+      link_res_uncorr = link_ret[0].uncorr;
+      void'(link_ret.pop_front());
+    end
+    // Sinks
+    mac_tready = !mac_hold && (urange(100) < mac_ready_pct);
+    rel_ready  = urange(100) < rel_ready_pct;
+
+    // Decision queue, at most one descriptor every desc_gap cycles
+    if (egr_fired) egr_valid = 0;
+
+    if (!egr_valid && desc_q.size() != 0 && gap_count == 0) begin
+      int id;
+      id = desc_q[0];
+      egr_valid = 1;
+      egr.flow = FLOW_W'(pkts[id].flow);
+      egr.head = CELL_W'(pkts[id].cells[0]);
+      egr.info.len = LEN_W'(pkts[id].len);
+      egr.info.ce = pkts[id].ce;
+      egr.info.arrival = TIME_W'(rnd());
+      egr.info.charge = pkts[id].charge;
+    end
+    if (gap_count != 0) gap_count--;
+
+    // Budget events
+    pop_ev_valid = 0;
+    pop_ev = '0;
+    refund_valid = 0;
+    refund = '0;
+    // Scheduler model: a pop charges the budget, and the dequeue a few
+    // cycles later hands the descriptor over and sends the refund
+    if (pop_wait != 0) pop_wait--;
+    else if (budget_ok) begin
+      int charged;
+      if (pend_q.size() != 0 && urange(100) < empty_pct) begin
+        charged = (urange(8) == 0) ? 1 + int'(urange(16383)) : 1 + int'(urange(2000));
+        refund_plan.push_back('{due: cycle + DEQ_DELAY, charged: charged, actual: 0});
+        pop_ev_valid = 1;
+        empty_pops++;
+      end else if (pend_q.size() != 0) begin
+        int id;
+        id = pend_q.pop_front();
+        charged = pkts[id].len;
+        if (urange(100) < stale_pct) charged = 1 + int'(urange(9216));
+        deq_q.push_back('{due: cycle + DEQ_DELAY, id: id, charged: charged});
+        pop_ev_valid = 1;
+      end
+      if (pop_ev_valid) begin
+        pop_ev.list = LIST_W'(rnd());
+        pop_ev.flow = FLOW_W'(rnd());
+        pop_ev.value = rnd();
+        pop_ev.len = LEN_W'(charged);
+        pop_wait = pop_gap;
+        pops++;
+      end
+    end
+    if (deq_q.size() != 0 && deq_q[0].due <= cycle) begin
+      desc_q.push_back(deq_q[0].id);
+      refund_plan.push_back('{due: cycle, charged: deq_q[0].charged,
+                            actual: pkts[deq_q[0].id].len});
+      void'(deq_q.pop_front());
+    end
+    if (refund_plan.size() != 0 && refund_plan[0].due <= cycle) begin
+      refund_valid = 1;
+      refund.cls = CLASS_W'(rnd());
+      refund.charged_len = LEN_W'(refund_plan[0].charged);
+      refund.actual_len = LEN_W'(refund_plan[0].actual);
+      refund.empty = (refund_plan[0].actual == 0);
+      void'(refund_plan.pop_front());
+    end
+
+    // Budget check: o_budget_ok reflects the events of two cycles before
+    if (budget_ok !== (budget_hist[1] > 0)) begin
+      fail($sformatf("budget ok %0b, model budget %0d", budget_ok, budget_hist[1]));
+    end
+    if (budget_ok) budget_high_cycles++;
+    else budget_low_cycles++;
+
+    // Descriptor handshake, taken at the coming edge
+    egr_fired = egr_valid && egr_ready;
+    if (egr_fired) begin
+      mac_q.push_back(desc_q[0]);
+      rel_q.push_back(desc_q[0]);
+      stat_q.push_back(desc_q[0]);
+      void'(desc_q.pop_front());
+      gap_count = desc_gap;
+    end
+
+    // Beat reads
+    if (rd_valid) begin
+      int cid;
+      int id;
+      cid = int'(rd.cell_id);
+      id  = cell_pkt[cid];
+      if (id < 0 || cell_freed[cid]) fail($sformatf("read of cell %0d outside a packet", cid));
+      if (halted_expected && cell_reads[cid] == 0 && pkts[id].cells[0] == cid && int'(rd.beat) == 0
+          && cycle > fatal_cycle + 1) begin
+        fail("packet started after the fatal state");
+      end
+      if (int'(rd.beat) != cell_reads[cid]) fail("beats of a cell read out of order");
+      cell_reads[cid]++;
+      rd_ret.push_back('{due: cycle + CB_RD_LAT, data: cell_data[cid*CELL_BEATS+int'(rd.beat)]});
+    end
+
+    // Link reads
+    if (link_rd_valid) begin
+      int cid;
+      int id;
+      int cell_idx;
+      cid = int'(link_rd_cell);
+      id  = cell_pkt[cid];
+      if (id < 0 || cell_freed[cid]) fail("link read outside a packet");
+      cell_idx = cell_index(id, cid);
+      if (cell_idx + 1 >= pkts[id].cells.size()) fail("link read of a last cell");
+      link_ret.push_back('{due: cycle + CB_LINK_LAT, next: cell_next[cid], uncorr: cell_bad[cid]
+                         });
+    end
+
+    // Cell frees
+    if (free_valid) begin
+      int cid;
+      int id;
+      int cell_idx;
+      cid = int'(free_cell);
+      id  = cell_pkt[cid];
+      if (id < 0 || cell_freed[cid]) fail($sformatf("free of cell %0d not in a packet", cid));
+      cell_idx = cell_index(id, cid);
+      if (pkts[id].bad_cell >= 0 && cell_idx > pkts[id].bad_cell)
+        fail("cell past a bad link freed");
+      if (!(pkts[id].bad_cell >= 0 && cell_idx == pkts[id].bad_cell)
+          && cell_reads[cid] != cell_beats(
+              id, cell_idx
+          )) begin
+        fail($sformatf(
+             "cell %0d freed after %0d of %0d reads", cid, cell_reads[cid], cell_beats(id, cell_idx)
+             ));
+      end
+      if (cell_reads[cid] == 0) fail("cell freed before any read");
+      cell_freed[cid] = 1;
+      pkts[id].freed++;
+      frees_seen++;
+    end
+
+    // MAC beats
+    mac_fire = mac_tvalid && mac_tready;
+    if (mac_stall_prev) begin
+      if (!mac_tvalid || mac_tdata !== mac_data_prev || mac_tkeep !== mac_keep_prev
+          || mac_tlast !== mac_last_prev || mac_tuser !== mac_user_prev) begin
+        fail("MAC payload changed while stalled");
+      end
+    end
+    mac_stall_prev = mac_tvalid && !mac_tready;
+    mac_data_prev  = mac_tdata;
+    mac_keep_prev  = mac_tkeep;
+    mac_last_prev  = mac_tlast;
+    mac_user_prev  = mac_tuser;
+    if (mac_fire) begin
+      int id;
+      int cid;
+      int beat;
+      if (mac_q.size() == 0) fail("MAC beat without a packet");
+      id   = mac_q[0];
+      cid  = pkts[id].cells[mac_beat/CELL_BEATS];
+      beat = mac_beat % CELL_BEATS;
+      if (mac_beat == 0) first_cycle_of[id] = cycle;
+      if (mac_tdata !== cell_data[cid*CELL_BEATS+beat])
+        fail($sformatf("MAC data, beat %0d", mac_beat));
+      if (mac_tuser.ce !== pkts[id].ce || mac_tuser.cls !== pkts[id].charge.cls) fail("MAC TUSER");
+      if (pkts[id].bad_cell >= 0 && mac_beat >= pkts[id].bad_cell * CELL_BEATS && mac_tlast) begin
+        // A bad link ends the packet inside the cell that holds the link
+        if (!mac_tuser.aborted) fail("aborted packet without the abort bit");
+        if (mac_tkeep !== '1) fail("aborted beat keep");
+        if (mac_beat >= (pkts[id].bad_cell + 1) * CELL_BEATS) fail("abort too late");
+        pkts[id].aborted = 1;
+        aborted_pkts++;
+      end else begin
+        if (mac_tuser.aborted) fail("abort bit on a good packet");
+        if (mac_tlast !== (mac_beat == pkts[id].beats - 1))
+          fail($sformatf("TLAST at beat %0d", mac_beat));
+        if (mac_tkeep !== ((mac_beat == pkts[id].beats - 1) ? keep_of(pkts[id].len) : '1)) begin
+          fail("TKEEP");
+        end
+      end
+      mac_beat++;
+      mac_beats++;
+      if (mac_tlast) begin
+        pkts[id].done_mac   = 1;
+        pkts[id].last_cycle = cycle;
+        last_cycle_of[id]   = cycle;
+        void'(mac_q.pop_front());
+        mac_beat = 0;
+        pkts_sent++;
+      end
+    end else if (mac_q.size() != 0) begin
+      mac_idle++;
+    end
+
+    // Releases, in decision order, after the packet's last free
+    rel_fire = rel_valid && rel_ready;
+    if (rel_fire) begin
+      int id;
+      int expect_freed;
+      if (rel_q.size() == 0) fail("release without a packet");
+      id = rel_q.pop_front();
+      if (rel !== pkts[id].charge) fail("release charge");
+      expect_freed = (pkts[id].bad_cell >= 0) ? pkts[id].bad_cell + 1 : pkts[id].cells.size();
+      if (pkts[id].freed != expect_freed)
+        fail($sformatf("release after %0d of %0d frees", pkts[id].freed, expect_freed));
+      pkts[id].done_rel = 1;
+    end
+
+    // Statistics, one per packet, the cycle after its last beat
+    if (stat_valid) begin
+      int id;
+      if (stat_q.size() == 0) fail("statistics without a packet");
+      id = stat_q.pop_front();
+      if (!pkts[id].done_mac || pkts[id].last_cycle != cycle - 1) fail("statistics timing");
+      if (int'(stat.flow) != pkts[id].flow || int'(stat.len) != pkts[id].len
+          || stat.cls !== pkts[id].charge.cls || stat.aborted !== pkts[id].aborted) begin
+        fail("statistics fields");
+      end
+      pkts[id].done_stat = 1;
+    end
+
+    // Budget model update for this cycle's events
+    if (pop_ev_valid) budget_model -= beats_of(int'(pop_ev.len));
+    if (refund_valid) begin
+      budget_model += beats_of(int'(refund.charged_len)) - beats_of(int'(refund.actual_len));
+    end
+    if (mac_fire) budget_model++;
+    budget_hist[1] = budget_hist[0];
+    budget_hist[0] = budget_model;
+
+
+  endtask
+
+  // Cells of packets that are done return to the pool
+  task automatic recycle();
+    int ids[$];
+    foreach (pkts[id]) begin
+      if (pkts[id].done_mac && pkts[id].done_rel && pkts[id].done_stat) ids.push_back(id);
+    end
+    foreach (ids[idx]) begin
+      int id;
+      id = ids[idx];
+      foreach (pkts[id].cells[cell_idx]) begin
+        int cid;
+        cid = pkts[id].cells[cell_idx];
+        if (pkts[id].bad_cell < 0 || cell_idx <= pkts[id].bad_cell) begin
+          if (!cell_freed[cid]) fail($sformatf("cell %0d never freed", cid));
+        end else if (cell_freed[cid]) begin
+          fail("cell past a bad link freed");
+        end
+        cell_pkt[cid] = -1;
+        cell_pool.push_back(cid);
+      end
+      pkts.delete(id);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Driver
+  // ---------------------------------------------------------------------------
+  initial begin : driver
+    egr_valid = 0;
+    forever begin
+      @(negedge clk);
+      cycle++;
+      if (cycle > WATCHDOG) begin
+        $display("FAIL watchdog at cycle %0d", cycle);
+        $fatal(1, "tb_egress: watchdog");
+      end
+      if (!rst_n) begin
+        egr_valid = 0;
+        egr = '0;
+        rd_data_valid = 0;
+        link_res_valid = 0;
+        pop_ev_valid = 0;
+        refund_valid = 0;
+        mac_tready = 0;
+        rel_ready = 0;
+        if (egr_ready) fail("decision port ready in reset");
+        if (mac_tvalid) fail("MAC valid in reset");
+        model_reset();
+      end else begin
+        step();
+        if (cycle % 64 == 0) recycle();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test sequence tasks
+  // ---------------------------------------------------------------------------
+  task automatic cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    int guard;
+    guard = 0;
+    while (pend_q.size() != 0 || deq_q.size() != 0 || refund_plan.size() != 0
+           || desc_q.size() != 0 || mac_q.size() != 0 || rel_q.size() != 0 || stat_q.size() != 0
+           || egr_valid) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 100000) fail("traffic does not drain");
+    end
+    cycles(4);
+    recycle();
+  endtask
+
+  task automatic knobs_default();
+    mac_ready_pct = 100;
+    rel_ready_pct = 100;
+    desc_gap = 0;
+    pop_gap = 0;
+    empty_pct = 0;
+    stale_pct = 0;
+    mac_hold = 0;
+  endtask
+
+  // Back-to-back packets of one length with the MAC always ready: every
+  // cycle from the first beat of the third packet to the last beat of the
+  // third from last carries a beat.
+  task automatic sweep(input int len, input int count, input int gap);
+    int     first_id;
+    longint start;
+    longint stop;
+    longint beats;
+    knobs_default();
+    desc_gap = gap;
+    pop_gap  = gap;
+    first_id = pkt_next;
+    for (int idx = 0; idx < count; idx++) make_pkt(len, -1);
+    wait_idle();
+    start = first_cycle_of.exists(first_id + 2) ? first_cycle_of[first_id+2] : -1;
+    stop  = last_cycle_of.exists(first_id + count - 3) ? last_cycle_of[first_id+count-3] : -1;
+    if (start < 0 || stop < 0) fail("sweep packets missing");
+    beats = longint'(count - 4) * beats_of(len);
+    if (stop - start + 1 != beats) begin
+      fail($sformatf("%0d-byte packets: %0d beats in %0d cycles", len, beats, stop - start + 1));
+    end
+    $display("tb_egress: %0d-byte packets, %0d beats in %0d cycles", len, beats, stop - start + 1);
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 0;
+    fatal = 0;
+    cycles(3);
+    rst_n = 1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin : test_seq
+    int seed;
+    int lengths[6];
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 64'hD1B5_4A32_D192_ED03 ^ longint'(seed);
+    $display("tb_egress: seed %0d", seed);
+    knobs_default();
+    pkt_next = 0;
+    mac_beats = 0;
+    mac_idle = 0;
+    pkts_sent = 0;
+    frees_seen = 0;
+    aborted_pkts = 0;
+    budget_low_cycles = 0;
+    budget_high_cycles = 0;
+    pops = 0;
+    empty_pops = 0;
+    fatal = 0;
+    rst_n = 0;
+    cycles(4);
+    rst_n = 1;
+
+    // A descriptor in the first cycle after reset
+    make_pkt(65, -1);
+    wait_idle();
+
+    // Back-to-back sweeps at full rate
+    lengths = '{64, 65, 129, 256, 1518, 9216};
+    foreach (lengths[idx]) sweep(lengths[idx], (lengths[idx] > 2000) ? 12 : 40, 0);
+
+    // 65-byte packets at one decision every two cycles still fill the wire
+    sweep(65, 200, 1);
+
+    // Random lengths with MAC and release backpressure
+    knobs_default();
+    mac_ready_pct = 60;
+    rel_ready_pct = 50;
+    for (int idx = 0; idx < 300; idx++) begin
+      make_pkt(1 + int'(urange(9216)), -1);
+      if (idx % 20 == 0) begin
+        desc_gap = int'(urange(4));
+        mac_ready_pct = 20 + int'(urange(81));
+      end
+    end
+    wait_idle();
+    $display("tb_egress: random lengths done");
+
+    // Releases held off long enough to fill the release FIFO
+    knobs_default();
+    rel_ready_pct = 0;
+    for (int idx = 0; idx < 40; idx++) make_pkt(64 + int'(urange(200)), -1);
+    cycles(300);
+    rel_ready_pct = 100;
+    wait_idle();
+
+    // Beat budget around zero, with empty pops, while packets flow
+    knobs_default();
+    budget_low_cycles = 0;
+    empty_pct = 15;
+    stale_pct = 10;
+    pop_gap = 1;
+    mac_ready_pct = 70;
+    for (int idx = 0; idx < 400; idx++) make_pkt(1 + int'(urange(3000)), -1);
+    while (pend_q.size() != 0) @(posedge clk);
+    empty_pct = 0;
+    stale_pct = 0;
+    wait_idle();
+    cycles(4);
+    if (budget_hist[0] != BUDGET_BEATS) fail("budget not back to its start value");
+    if (budget_low_cycles < 100 || empty_pops == 0) fail("budget never spent");
+    $display("tb_egress: budget done, %0d pops, %0d empty, %0d cycles spent", pops, empty_pops,
+             budget_low_cycles);
+
+    // Reset with packets in flight
+    knobs_default();
+    mac_ready_pct = 50;
+    for (int idx = 0; idx < 20; idx++) make_pkt(1 + int'(urange(2000)), -1);
+    cycles(150);
+    do_reset();
+    make_pkt(300, -1);
+    wait_idle();
+    $display("tb_egress: reset in traffic done");
+
+    // Fatal state from another unit: the packet in progress completes and
+    // nothing new starts
+    knobs_default();
+    for (int idx = 0; idx < 6; idx++) make_pkt(9216, -1);
+    cycles(200);
+    @(negedge clk);
+    fatal = 1;
+    fatal_cycle = cycle;
+    halted_expected = 1;
+    cycles(1500);
+    if (mac_tvalid) fail("MAC still busy after the fatal state");
+    if (mac_q.size() == 0 || mac_beat != 0) fail("fatal state cut a packet or sent everything");
+    $display("tb_egress: fatal state done, %0d packets left unsent", mac_q.size());
+    do_reset();
+    wait_idle();
+
+    // Uncorrectable links mid-packet and in the head cell
+    for (int round = 0; round < 3; round++) begin
+      knobs_default();
+      mac_ready_pct = (round == 2) ? 40 : 100;
+      make_pkt(1000, -1);
+      make_pkt(1500 + int'(urange(4000)), (round == 0) ? 0 : 1 + int'(urange(4)));
+      make_pkt(500, -1);
+      make_pkt(500, -1);
+      cycles(400);
+      // The good packet and the aborted one leave; the packets behind do not
+      if (mac_q.size() != 2 || rel_q.size() != 2 || stat_q.size() != 2) begin
+        fail("egress did not stop after an uncorrectable link");
+      end
+      if (aborted_pkts != round + 1) fail("packet with a bad link not aborted");
+      do_reset();
+      wait_idle();
+    end
+    $display("tb_egress: uncorrectable links done");
+
+    if (errors == 0) begin
+      $display("tb_egress: %0d packets, %0d beats, %0d frees", pkts_sent, mac_beats, frees_seen);
+      $display("PASS tb_egress seed %0d", seed);
+    end
+    $finish;
+  end
+
+endmodule
