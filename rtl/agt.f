@@ -6,6 +6,7 @@ rtl/pace/agt_pace_pkg.sv
 rtl/pifo/agt_pifo_pkg.sv
 rtl/tiers/agt_tiers_pkg.sv
 rtl/egress/agt_egress_pkg.sv
+rtl/flowq/agt_flowq_pkg.sv
 rtl/prim/agt_ram_1p.sv
 rtl/prim/agt_ram_1r1w.sv
 rtl/prim/agt_fifo.sv
@@ -26,6 +27,8 @@ rtl/cellbuf/agt_cellbuf_freelist.sv
 rtl/cellbuf/agt_cellbuf_links.sv
 rtl/cellbuf/agt_cellbuf_walker.sv
 rtl/cellbuf/agt_cellbuf.sv
+rtl/flowq/agt_flowq_pipe.sv
+rtl/flowq/agt_flowq_flush.sv
 rtl/flowq/agt_flowq.sv
 rtl/egress/agt_egress_fetch.sv
 rtl/egress/agt_egress_budget.sv
