@@ -9,8 +9,6 @@ package agt_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned NUM_SRC = 4;
   localparam int unsigned NUM_CLASS = 8;
-  localparam int unsigned MAX_FLOWS = 16384;
-  localparam int unsigned MAX_CELLS = 8192;
   localparam int unsigned MAX_TIERS = 32;
   localparam int unsigned MAX_LISTS = NUM_CLASS * MAX_TIERS;
   localparam int unsigned CELL_BEATS = 4;
@@ -32,7 +30,6 @@ package agt_pkg;
   localparam int unsigned SRC_W = 2;
   localparam int unsigned PRIO_W = 3;
   localparam int unsigned VALUE_W = 32;
-  localparam int unsigned RANK_W = PRIO_W + VALUE_W;
   localparam int unsigned TIME_W = 32;
   localparam int unsigned DATA_W = 512;
   localparam int unsigned KEEP_W = DATA_W / 8;
@@ -57,7 +54,10 @@ package agt_pkg;
   // Cell data read: request in cycle t, data valid in cycle t + CB_RD_LAT.
   localparam int unsigned CB_RD_LAT = 2;
   // Cell link read: request in cycle t, corrected link valid in t + CB_LINK_LAT.
+  // The link pipeline is built to this value and the testbenches check it.
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned CB_LINK_LAT = 2;
+  /* verilator lint_on UNUSEDPARAM */
   // Admission: request in cycle t, response in cycle t + ADM_LAT.
   localparam int unsigned ADM_LAT = 2;
 

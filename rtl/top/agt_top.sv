@@ -153,7 +153,6 @@ module agt_top
   logic [NUM_CLASS-1:0]               class_under_min;
   logic                               port_over_max;
   logic                               budget_ok;
-  logic [$clog2(ENTRIES+1)-1:0]       pifo_count;
 
   // Statistics
   logic                               in_stat_valid;
@@ -437,7 +436,10 @@ module agt_top
     .i_port_over_max  (port_over_max),
     .i_budget_ok      (budget_ok),
     .i_class_cfg      (class_cfg),
-    .o_count          (pifo_count)
+    // Occupancy is read by the unit testbenches only
+    /* verilator lint_off PINCONNECTEMPTY */
+    .o_count          ()
+    /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------------------
