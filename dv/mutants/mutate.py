@@ -40,6 +40,9 @@ OPERATORS = [
     ("bitor-to-bitand", r"(?<=\s)\|(?=\s)", "&"),
 ]
 
+NOTE = ("# Deliberate test bugs. Each row is a one-line fault applied to a copy of the\n"
+        "# tree by `make mutants`, never to the product. Rows are only added.\n")
+
 CONTROL = re.compile(r"\bif\b|\bcase\b|valid|ready|state|_en\b|&&|\|\||done|full|empty")
 
 
@@ -84,7 +87,8 @@ def read_table():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE) as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def draw(args):
@@ -112,6 +116,7 @@ def draw(args):
                      "test": f"unit-{unit}", "waiver": ""})
         next_id += 1
     with open(TABLE, "w", newline="") as handle:
+        handle.write(NOTE)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
         writer.writeheader()
         writer.writerows(rows)
