@@ -1,0 +1,64 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration, ASAP7
+# =============================================================================
+
+# The design, its parameters and its sources are set by the project Makefile
+# (targets synth and pnr), so one file serves every unit and the top.
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+export PLATFORM             = asap7
+export DESIGN_NAME          = $(SYN_DESIGN)
+export DESIGN_NICKNAME      = $(SYN_NICKNAME)
+export VERILOG_FILES        = $(SYN_SOURCES)
+export VERILOG_TOP_PARAMS   = $(SYN_PARAMS)
+export VERILOG_DEFINES      = -D AGT_ASAP7_MACROS -D SYNTHESIS
+export SDC_FILE             = $(SYN_ROOT)/syn/constraint.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+
+# Shallow FIFOs are flop arrays by design (ingress staging is 8 x 609 bits),
+# so the inferred-memory guard is raised to 8 kbit. Arrays in the RAM wrappers
+# over 4,096 bits never reach it, because they map to macros.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+# The platform adder map is left out on purpose, so that adders go through
+# the Kogge-Stone carry map and ABC like the rest of the logic.
+export ADDER_MAP_FILE       =
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+# The RAM wrappers tile arrays over 4,096 bits from these five macros. The
+# macros have no GDS, so their empty cells are allowed in the final merge.
+SYN_MACROS                  = fakeram7_256x256 \
+                              fakeram7_64x256  \
+                              fakeram7_2048x39 \
+                              fakeram7_256x32  \
+                              fakeregfile_128x64
+
+export ADDITIONAL_LEFS      = $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS      = $(foreach m,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY      = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION    ?= 40
+export CORE_ASPECT_RATIO   ?= 1
+export CORE_MARGIN         ?= 2
+export PLACE_DENSITY       ?= 0.55
+export MACRO_PLACE_HALO     = 2 2
