@@ -125,8 +125,9 @@ after XOFF goes from low to high.
 
 XOFF is cleared when the source's headroom charge for the class is zero and
 the class shared cells plus ``xon_offset`` are at most ``T(c)``. The
-threshold test uses the counters of the previous cycle, and the headroom test
-uses the current ones. A set in the same cycle wins over a clear.
+threshold test uses the counters of the previous cycle and is void in any
+cycle after a shared or beyond charge, so XON is never granted on counters
+that the charge has overtaken. The headroom test uses the current counters. A set in the same cycle wins over a clear.
 
 ``o_src_xoff`` is the XOFF state ORed with all ones while ``i_init_done`` is
 low or ``i_fatal`` is high.

@@ -277,8 +277,10 @@ module agt_admit_acct
   // XOFF and XON
   // ---------------------------------------------------------------------------
   // The XON threshold test is registered, so it lags the counters by a cycle.
-  // The headroom-empty test uses the live counter, so XOFF never drops while
-  // the source still holds headroom cells.
+  // A shared charge can push a class back over its threshold in that cycle,
+  // so the test is voided after any shared charge to keep XON from coming
+  // early. The headroom-empty test uses the live counter, so XOFF never drops
+  // while the source still holds headroom cells.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       xoff_r    <= '0;
@@ -288,9 +290,8 @@ module agt_admit_acct
       for (int c = 0; c < NUM_CLASS; c++) begin
         logic [SUM_W-1:0] xon_level;
         xon_level = SUM_W'(shr_occ_r[c]) + SUM_W'(i_class_cfg[c].xon_offset);
-        xon_ok_r[c] <= !i_class_cfg[c].lossless || (xon_level <= SUM_W'(dyn_threshold(
-            free_r, i_class_cfg[c].alpha_shift
-        )));
+        xon_ok_r[c] <= !i_class_cfg[c].lossless || (!chg_shared && (xon_level <= SUM_W'(
+            dyn_threshold(free_r, i_class_cfg[c].alpha_shift))));
         for (int s = 0; s < NUM_SRC; s++) begin
           logic set;
           logic clr;

@@ -114,6 +114,7 @@ module tb_admit;
   int          used_m;
   bit          xoff_m           [  NUM_SRC] [NUM_CLASS];
   bit          xon_ok_m         [NUM_CLASS];
+  bit          shared_charge;
   bit          hold_m           [NUM_CLASS];
   adm_charge_t relq_m           [  NUM_REL] [        $];
   int          rr_last_m;
@@ -338,6 +339,8 @@ module tb_admit;
       end
 
       // XOFF, XON and hold for the next cycle
+      shared_charge = stage1_valid && exp_rsp.verdict == ADM_ACCEPT &&
+          exp_rsp.charge.pool inside {POOL_SHARED, POOL_BEYOND};
       for (int c = 0; c < NUM_CLASS; c++) begin
         for (int s = 0; s < NUM_SRC; s++) begin
           bit set;
@@ -351,8 +354,10 @@ module tb_admit;
         end
       end
       for (int c = 0; c < NUM_CLASS; c++) begin
+        // A shared charge in this cycle voids the lagged threshold test, so
+        // XON is never granted on counters the charge has already overtaken.
         xon_ok_m[c] = !class_cfg[c].lossless ||
-            (shr_prev[c] + class_cfg[c].xon_offset <= thr_prev[c]);
+            (!shared_charge && (shr_prev[c] + class_cfg[c].xon_offset <= thr_prev[c]));
         hold_m[c] = class_cfg[c].lossless && !room_prev[c];
       end
       xoff_ev_exp = xoff_ev_m;
