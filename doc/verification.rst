@@ -1,0 +1,336 @@
+=====================================
+Agouti-TM Top-Level Verification Plan
+=====================================
+
+.. sectnum::
+
+Testbench
+=========
+
+The top-level testbench drives one ``agt_top`` instance from its ports only.
+It is written from the Agouti-TM Interface Specification and never looks
+inside the design. It is built from plain SystemVerilog classes and runs in
+Verilator with assertions on, random initial state
+(``--x-initial unique``, ``+verilator+rand+reset+2``) and a fixed seed per
+run.
+
+The clock is 400 MHz (2.5 ns). Every testbench process samples the ports at
+the rising edge and drives them with non-blocking assignments, so the design
+sees new values from the next edge on. Time is counted in cycles by
+``agt_sys_if``.
+
+The components are listed below.
+
+=================== ============================== ===============================================
+Component           File                           Role
+=================== ============================== ===============================================
+``tb_top``          ``dv/tb/tb_top.sv``            clock, DUT, interfaces, watchdog, assertions
+interfaces          ``dv/tb/agt_tb_if.sv``         system, source, MAC and APB interfaces
+``agt_src_driver``  ``dv/tb/agt_src_driver.svh``   AXI4-Stream source with XOFF and faults
+``agt_mac_model``   ``dv/tb/agt_mac_model.svh``    100 GbE sink, protocol and pause checks
+``agt_apb_agent``   ``dv/tb/agt_apb_agent.svh``    APB4 master
+``agt_regs``        ``dv/tb/agt_apb_agent.svh``    register tasks of the firmware interface
+``agt_scoreboard``  ``dv/tb/agt_scoreboard.svh``   matching, order, rule checks, counters
+``agt_env``         ``dv/tb/agt_env.svh``          construction, reset, drain, end-of-test checks
+tests               ``dv/tb/agt_tests.svh``        one class per test
+reference model     ``dv/model/agt_model_pkg.sv``  packet record, register mirror, admission
+=================== ============================== ===============================================
+
+The default build uses the default parameters. The reduced build sets
+``FLOWS=1024``, ``CELLS=1024`` and ``TIERS=4`` on ``tb_top`` with ``-G``, and
+runs the tests that depend on the table sizes.
+
+Stimulus
+========
+
+Sources
+-------
+
+Each source driver holds a queue of packets and sends them as the
+specification's descriptor and beat rules require. The descriptor is placed on
+TUSER of the first beat, and the other beats carry random TUSER. Disabled
+bytes of the last beat and every idle cycle carry random data. Idle cycles are
+inserted between packets to reach a set load (``load_pct``) and between beats
+of a packet (``beat_gap_pct``). TVALID is never withdrawn before its
+handshake.
+
+A packet of class ``c`` is started only while ``o_src_xoff[s][c]`` is low. In
+lazy mode a packet may still be started up to 32 cycles after XOFF rose,
+which is never later than the 32 beats that the specification allows. A
+packet whose class is held waits while packets of other classes go ahead,
+which keeps the order of every flow.
+
+The payload of beat ``b`` of a packet is a hash of the packet's uid and ``b``,
+and bytes 0 to 3 of the first beat carry the uid. Lengths are drawn from the
+profiles below.
+
+=========== ===========================================================================
+Profile     Lengths
+=========== ===========================================================================
+fixed       64, 65, 129, 256, 1,518 or 9,216 bytes
+mixed       30% 64, 10% 65, 10% 1 to 63, 15% 66 to 600, 15% 601 to 1,518,
+            7% 1,518, 8% 1,519 to MTU, 5% MTU
+small       1 to 200
+any         1 to MTU
+=========== ===========================================================================
+
+Faults are injected per packet: a descriptor with an out-of-range or invalid
+flow, a disabled or mismatched class, a flow being flushed, a length of 0 or
+above the MTU (codes 1 to 6), a missing TLAST followed by extra beats (7),
+TLAST before the last beat (8) and a wrong TKEEP on a chosen beat (9), with
+a bit flipped, the enables inverted or none set. The
+first beat after a missing TLAST carries a valid descriptor, as the next
+packet's first beat would, and must not start a packet.
+
+MAC
+---
+
+The MAC model drains at exactly 100 GbE. A credit counter in quarter bytes
+gains 125 per cycle (31.25 bytes) up to a cap of 128 bytes, and is charged
+the enabled bytes of every beat plus 20 bytes at TLAST. ``i_mac_tready`` is
+high while the credit is positive, and an optional random backpressure lowers
+it further. ``i_mac_pause`` is driven by the test.
+
+APB and register tasks
+----------------------
+
+The APB agent runs one transfer at a time with a setup and an access phase
+and waits for PREADY with a time-out. Every transfer must take at least one
+wait state. The register tasks are listed below. Each checks PSLVERR against
+the register mirror and updates the mirror only when the write is accepted.
+
+=============================================================== ==============================================
+Task                                                            Registers
+=============================================================== ==============================================
+``agt_class(inst, cls, prio, lossless, rank, min_cells,``       MIN_CELLS, HDRM_CELLS, ECN_CELLS, XON_OFFSET,
+``hdrm_cells, alpha_shift, ecn_cells, max_gbps, min_gbps,``     CONST_VALUE, MIN_RATE, MIN_BURST, MAX_RATE,
+``xon_offset, const_value, enable, max_burst, min_burst)``      MAX_BURST, CLASS_CFG, then SHARED_CELLS
+``agt_tier(inst, cls, tier, inv_weight)``                       INV_WEIGHT
+``agt_flow(inst, flow, cls, tier, pace_mbps, valid)``           PACE_INTERVAL, then FLOW_CFG
+``agt_flush(inst, flow, mode)``                                 FLUSH_CTRL, then STATUS until FLUSH_DONE
+``agt_stats(inst, cls)``                                        the seven class counters, low word first
+=============================================================== ==============================================
+
+``inst`` must be 1, because the testbench holds one instance. Rates are
+converted in the tasks: a pace in Mb/s becomes
+``round(400e6 x 4096 / (mbps x 1e6 / 8))`` cycles per byte in 12.12 format,
+and a rate in Gb/s becomes ``round(gbps x 1e9 / 8 / 400e6 x 4096)`` bytes per
+cycle in 8.12 format. ``agt_class`` writes ``SHARED_CELLS`` as ``CELLS`` less
+every class's reserve and headroom, as the firmware does.
+
+Reference model and scoreboard
+==============================
+
+Packet matching
+---------------
+
+Every packet is recorded when its first and last beats are accepted at the
+source port. Its descriptor is checked against the register mirror in the
+order of the specification, and a packet that fails a check, or carries a
+beat fault, is expected to be dropped with that error code. Every other packet
+is expected at the MAC, queued to its flow in the order of its last beat.
+
+An egress frame is named by the uid in its first four bytes. A frame shorter
+than four bytes is matched by length, class and data against the pending short
+packets. The length, class and every enabled byte are compared with the
+record.
+
+Exact checks and rule checks
+----------------------------
+
+Some outcomes depend on cycle timing that the ports do not show. For those the
+scoreboard checks the rule of the specification instead of a prediction. The
+checks are listed below.
+
+================================== ======== ===============================================================
+Check                              Kind     Condition
+================================== ======== ===============================================================
+data, length, class                exact    every byte under TKEEP equals the record
+no duplicate, no unknown packet    exact    every frame names a pending packet of the current reset epoch
+error drops                        exact    each faulty packet is absent and counted under its code
+per-flow order, one source         exact    packets of one flow and source leave in their order
+per-flow order, several sources    rule     packets from different sources whose last beats were accepted
+                                            within ``order_window`` cycles (64, or 2 in ``two_source``)
+                                            may leave in either order, because their merge order is not
+                                            visible. A packet staged behind a lossless first beat of its
+                                            own source (within 12 beats) may be passed without limit,
+                                            because that source can be held at the merge
+lossless                           exact    a missing lossless packet is an error
+congestion drop                    rule     allowed only if the class's cells charged at that time could
+                                            exceed both its reserve and its dynamic threshold (see below)
+CE mark set                        rule     the packet is ECN-capable and lossy, and its class occupancy
+                                            bound reaches ECN_CELLS
+CE mark clear                      exact    checked only in tests that run the admission model
+admission, pools, XOFF             exact    in ``admission`` and the first part of ``headroom``, where
+                                            the class is paused and packets arrive one at a time
+XOFF only on lossless classes      exact    every cycle after initialization
+pause budget                       rule     after a pause rises, the frames of the class that start later,
+                                            less the largest one, are at most 256 beats
+DISCARD flush, paused class        exact    no packet queued before the flush is sent
+DISCARD flush, running class       rule     any queued packet may be sent or discarded, in order
+================================== ======== ===============================================================
+
+The congestion bound for a dropped packet ``p`` of class ``c`` with ``n``
+cells is formed from every admitted packet whose first beat was accepted no
+later than ``admit_slack`` (1,024) cycles after ``p``'s last beat and whose
+release, taken as its last egress beat, came after ``p``'s first beat. With
+``U_c`` the cells of such packets in class ``c`` and ``U`` those of all
+classes, the drop is allowed when
+``max(0, MIN_CELLS + 1 - n) + max(0, (max(0, SHARED_CELLS - U) >> ALPHA_SHIFT) + 1 - n) <= U_c``.
+This condition is necessary for the specification's drop rule, so a drop that
+fails it is a design fault. For a packet that may have been held behind a
+lossless first beat, the horizon is the end of the test.
+
+Admission model
+---------------
+
+``agt_model_admit`` follows Section 5.3 of the Interface Specification:
+reserve, then the shared pool under ``free_shared >> ALPHA_SHIFT``, then a
+drop for a lossy class, or XOFF and the headroom for a lossless one, then free
+shared cells beyond the threshold. HDRM_CELLS is taken as the headroom of the
+class as a whole, with the charge kept per source for XON. Cells taken beyond
+the threshold count in the class's shared occupancy and in SHARED_USED. Releases return
+exactly the stored charge. The model is used where packets are admitted and
+released in a known order.
+
+End-of-test checks
+==================
+
+Every test ends by draining the block. The environment waits until the
+sources are idle and every expected packet has left, or until the ports have
+been quiet for 20,000 cycles, and then checks the items below against the
+model's counts.
+
+* ``FREE_CELLS`` equals ``CELLS``, ``SHARED_USED`` is zero, and every class's
+  ``OCC_CELLS`` and ``HDRM_USED`` are zero.
+* ``STATUS.FATAL`` is clear and every XOFF bit is low.
+* Each class's PKTS_IN, BYTES_IN, PKTS_OUT, BYTES_OUT and DROPS match. CE_MARKS
+  lies between the marks seen at the MAC and that figure plus the discarded
+  ECN-capable packets. XOFF_EVENTS equals the model's count, or the rises seen
+  at the ports where the model does not run.
+* Each source's PKTS_IN, BYTES_IN, DROPS and ERR_DROPS match.
+* ``ERR_COUNT[1]`` to ``ERR_COUNT[9]`` match.
+* The bytes sent by every flow used in the test match.
+
+A run passes only if it makes at least one check, finds no error, trips no
+assertion and ends before its cycle limit. It then prints ``PASS`` and exits
+with status 0. Any error prints ``FAIL`` and exits with a non-zero status.
+
+Port assertions
+---------------
+
+``tb_top`` carries the concurrent assertions below.
+
+=================== ===============================================================
+Assertion           Property
+=================== ===============================================================
+a_reset_outputs     from the second cycle of a reset, source TREADY, MAC TVALID,
+                    PREADY and ``o_irq`` are low
+a_mac_hold          MAC TVALID and payload are held while TREADY is low
+a_mac_known         MAC TVALID is never unknown out of reset
+a_src_ready_known   source TREADY is never unknown out of reset
+a_apb_known         PREADY is never unknown during a transfer
+=================== ===============================================================
+
+Tests
+=====
+
+The tests are listed below with their build and what they check. The seeds
+and cycle limits are in ``dv/tb/tests.list``. A test marked for both builds
+runs at the reduced size under the name ``<test>_reduced``.
+
+================ ======== ===================================================================
+Test             Build    Checks
+================ ======== ===================================================================
+smoke            default  reset values, one packet at a time for lengths 1 to 9,216
+latency          default  last ingress beat to first egress beat on an idle instance,
+                          against the 48-cycle target
+random           both     a configuration drawn from the seed: 3 to 8 classes on distinct
+                          priorities with random programs, reserves, alpha, ECN thresholds
+                          and up to two lossless classes, 8 to 120 flows, random tiers and
+                          weights, four sources at 15 to 60% load with gaps and lazy XOFF,
+                          up to 50% MAC backpressure with long stalls, drops and CE marks by
+                          rule, PKTS_OUT read under traffic
+many_flows       both     2,000 flows (1,000 at the reduced size) over eight classes and
+                          eight tiers, four rank programs, 80% load, no loss allowed
+two_source       default  one flow alternating between two sources back to back under
+                          backpressure, order kept
+reset            default  reset in mid-traffic and during a flush, an ID read and a source
+                          beat in the first cycle after reset, no beat accepted before
+                          INIT_DONE, XOFF all ones during initialization, flush status
+                          cleared, traffic again, then a flow table read and a flow
+                          counter read in the first cycle after further resets, each
+                          waiting for INIT_DONE
+errors           default  codes 1 to 9 on every source among running traffic, code 5 with
+                          a busy flush, ERR_COUNT and ERR_DROPS, no cell leaked
+flow_range       reduced  flow ids against the default and a reduced FLOW_COUNT, a
+                          FLOW_COUNT write above FLOWS, table indices out of range
+headroom         default  headroom filled exactly with the class paused, then a jumbo
+                          packet from another source, pools and XOFF against the model,
+                          then a source held while no shared cell is free
+lossless         default  two lossless classes and a lossy one under congestion with 50%
+                          backpressure and lazy XOFF, no lossless drop
+flush            default  DRAIN and DISCARD in mid-traffic, DISCARD and DRAIN with the class
+                          paused and code 5 for new packets, FLUSH_DONE interrupt, six more
+                          flushes of random flows and modes under traffic
+admission        default  reserve, threshold, drops and CE marks predicted exactly for two
+                          paused classes, registers against the model
+apb              default  reset values, read-only and unmapped addresses, partial strobes,
+                          unused bits, refused CLASS_CFG writes, TIME, FLUSH_CTRL while busy
+pause            default  random pauses of four classes under load, two of them sharing a
+                          priority with the ARRIVAL program, pause budget
+shaper           default  class maximum rates of 30 and 20 Gb/s and a port maximum of
+                          60 Gb/s under overload, measured within 1%
+pace             default  two paced flows at 2,000 and 500 Mb/s, no departure earlier than
+                          the pacing interval less one wheel slot, mean gap within 2%
+reconfig         default  tier changes under traffic, VALID cleared with packets queued,
+                          a class change after a DRAIN flush
+throughput_*     default  egress rate with 2,000 flows and 200 Gb/s offered, for 64, 65,
+                          129, 256, 1,518 and 9,216 bytes and the mixed profile, against
+                          the 99.9% target
+================ ======== ===================================================================
+
+The cover points of the tests are listed below. Each is reached by the named
+test, which checks it with an exact check or a rule check.
+
+======================================================== =================================
+Cover point                                              Test
+======================================================== =================================
+every length class: 1, 63, 64, 65, 256, 257, MTU         smoke, random
+packet interleave of four sources                        random, many_flows
+one flow over several sources                            random, two_source
+backpressure with a frame in flight                      random, two_source
+congestion drop of a lossy class                         random, admission
+CE mark                                                  random, admission
+XOFF rise and XON, lazy source                           random, lossless
+headroom exactly full, jumbo from another source         headroom
+lossless packet beyond the threshold                     headroom
+lossless source held with no free shared cell            headroom
+every error code 1 to 9 on every source                  errors
+reset in mid-frame on source and MAC ports               reset
+access and beat in the first cycle after reset           reset
+flow table access waiting for INIT_DONE                  reset
+flush DRAIN and DISCARD, running and paused              flush
+new packet of a flushing flow                            errors, flush
+FLUSH_CTRL while busy                                    apb
+refused CLASS_CFG                                        apb
+flow id at FLOW_COUNT and at FLOWS                       flow_range
+MTU change between packets                               errors
+pause of the class at the PIFO head                      pause
+blocked class sharing a priority with a time program     pause
+reset during a flush                                     reset
+FLOW_CFG write with packets queued                       reconfig
+class and port maximum rate                              shaper
+paced flow                                               pace
+======================================================== =================================
+
+Running
+=======
+
+``make top`` builds both testbench binaries under ``$(BUILD)/top`` and runs
+every test of ``dv/tb/tests.list`` on its seeds, in parallel. Each run writes
+``$(BUILD)/results/top-<test>.seed<n>.log``, and each test writes
+``$(BUILD)/results/top-<test>.count`` with its passed and failed runs. A
+failing test that is listed in ``dv/tb/known_fail.list`` with its reason is
+reported but does not fail the target. A single run is started as
+``$(BUILD)/top/full/sim +verilator+rand+reset+2 +verilator+seed+<n> +seed=<n> +test=<name>``.

@@ -1,0 +1,6 @@
+-f rtl/agt.f
++incdir+dv/tb
+dv/model/agt_model_pkg.sv
+dv/tb/agt_tb_if.sv
+dv/tb/agt_tb_pkg.sv
+dv/tb/tb_top.sv
