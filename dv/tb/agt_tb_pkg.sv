@@ -72,6 +72,7 @@ package agt_tb_pkg;
   `include "agt_mac_model.svh"
   `include "agt_apb_agent.svh"
   `include "agt_env.svh"
+  `include "agt_sched_adapter.svh"
   `include "agt_tests.svh"
 
 endpackage

@@ -284,6 +284,14 @@ class agt_test_reset extends agt_test;
     bit          slverr;
     longint      t0;
     env.power_on();
+
+    // Resets at random points of the traffic
+    repeat (2) begin
+      traffic(2000);
+      env.wait_cycles(env.rng.range(500, 8000));
+      env.reset_dut(.cycles(env.rng.range(1, 20)));
+      env.wait_init();
+    end
     traffic(2000);
     env.wait_cycles(3000 + env.rng.range(0, 2000));
 
@@ -1091,6 +1099,37 @@ class agt_test_pace extends agt_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// lossless_all: every class lossless, sources held often
+// -----------------------------------------------------------------------------
+class agt_test_lossless_all extends agt_test;
+  function new(agt_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    int        flows [$];
+    agt_rank_e programs [4] = '{START_TAG, FINISH_TAG, ARRIVAL, CONSTANT};
+    env.power_on();
+    env.sb.no_drop = 1;
+    for (int c = 0; c < NUM_CLASS; c++)
+      env.regs.agt_class(.inst(1), .cls(c), .prio(c), .lossless(1), .rank(programs[c % 4]),
+                         .min_cells(env.rng.range(4, 32)), .hdrm_cells(env.cfg.cells / 48),
+                         .alpha_shift(env.rng.range(1, 4)), .xon_offset(env.rng.range(2, 12)));
+    setup_flows(env.rng.range(0, env.cfg.flows - 64), 40, NUM_CLASS, env.cfg.tiers, flows);
+    env.mac.backpressure_pct  = 60;
+    env.mac.stall_per_million = 200;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      env.src[s].lazy_xoff    = (s % 2 == 0);
+      env.src[s].beat_gap_pct = 5;
+    end
+    env.random_traffic(2500, flows, 'hF, LEN_MIXED, 50);
+    env.end_of_test();
+    for (int c = 0; c < NUM_CLASS; c++)
+      tb_info($sformatf("class %0d XOFF assertions seen at the ports: %0d", c, env.sb.xoff_rises[c]));
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
 // Test selection
 // -----------------------------------------------------------------------------
 task automatic run_test(string name, agt_env env);
@@ -1108,6 +1147,8 @@ task automatic run_test(string name, agt_env env);
     "flow_range": begin agt_test_flow_range t = new(env); test = t; end
     "lossless":   begin agt_test_lossless   t = new(env); test = t; end
     "headroom":   begin agt_test_headroom   t = new(env); test = t; end
+    "lossless_all",
+    "lossless_all_reduced": begin agt_test_lossless_all t = new(env); test = t; end
     "shaper":     begin agt_test_shaper     t = new(env); test = t; end
     "reconfig":   begin agt_test_reconfig   t = new(env); test = t; end
     "pace":       begin agt_test_pace       t = new(env); test = t; end
@@ -1123,7 +1164,10 @@ task automatic run_test(string name, agt_env env);
     "throughput_9216":  begin agt_test_throughput t = new(env, LEN_9216);  test = t; end
     "throughput_mixed": begin agt_test_throughput t = new(env, LEN_MIXED); test = t; end
     default: begin
-      tb_error($sformatf("unknown test %s", name));
+      // Scheduling scenarios have their own dispatch
+      bit found;
+      run_sched_test(name, env, found);
+      if (!found) tb_error($sformatf("unknown test %s", name));
       return;
     end
   endcase
