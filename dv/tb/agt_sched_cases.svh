@@ -1,0 +1,471 @@
+// =============================================================================
+// agt_sched_cases.svh : scheduling corner cases at the top level
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Case base
+// -----------------------------------------------------------------------------
+virtual class agt_sched_case extends agt_sched_pkg::agt_sched_scenario;
+  agt_env tb;
+
+  function new(string name, agt_tb_sched_env handle, longint unsigned seed);
+    super.new(name, handle, seed);
+    tb = handle.tb;
+  endfunction
+
+  protected function bit find(int id, output agt_sched_pkg::agt_sched_packet_t packet);
+    agt_sched_pkg::agt_sched_packet_t record_q[$];
+    env.record(record_q);
+    foreach (record_q[i])
+      if (record_q[i].id == id) begin
+        packet = record_q[i];
+        return 1;
+      end
+    return 0;
+  endfunction
+
+  protected function int count_arrived(int ids[$]);
+    agt_sched_pkg::agt_sched_packet_t packet;
+    int                               count;
+    count = 0;
+    foreach (ids[i]) if (find(ids[i], packet) && packet.arrival >= 0) count++;
+    return count;
+  endfunction
+
+  protected function int count_left(int ids[$]);
+    agt_sched_pkg::agt_sched_packet_t packet;
+    int                               count;
+    count = 0;
+    foreach (ids[i]) if (find(ids[i], packet) && packet.last_beat >= 0) count++;
+    return count;
+  endfunction
+
+  protected task wait_ids_arrived(int ids[$], int timeout = 50000);
+    for (int waited = 0; waited < timeout; waited += 16) begin
+      if (count_arrived(ids) == ids.size()) return;
+      env.wait_cycles(16);
+    end
+    check(0, $sformatf("%0d packets arrived within %0d cycles", ids.size(), timeout));
+  endtask
+
+  protected task wait_ids_left(int ids[$], int timeout, output bit left);
+    left = 0;
+    for (int waited = 0; waited < timeout; waited += 16) begin
+      if (count_left(ids) == ids.size()) begin
+        left = 1;
+        return;
+      end
+      env.wait_cycles(16);
+    end
+  endtask
+
+  protected task flush_status(output bit busy, output bit done);
+    logic [31:0] status;
+    tb.regs.read(REG_STATUS, status);
+    busy = status[STATUS_FLUSH_BUSY];
+    done = status[STATUS_FLUSH_DONE];
+  endtask
+
+  // Tops each flow up to depth packets queued and not yet sent
+  protected task top_up(int flows[$], int length, int depth, ref int sent[int]);
+    agt_sched_pkg::agt_sched_packet_t record_q[$];
+    int                               left[int];
+    int                               id;
+    env.record(record_q);
+    foreach (flows[i]) left[flows[i]] = 0;
+    foreach (record_q[i]) if (record_q[i].last_beat >= 0 && left.exists(record_q[i].flow)) left[record_q[i].flow]++;
+    foreach (flows[i]) begin
+      if (!sent.exists(flows[i])) sent[flows[i]] = 0;
+      while (sent[flows[i]] - left[flows[i]] < depth) begin
+        send(flows[i], length, id);
+        sent[flows[i]]++;
+      end
+    end
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Case 1: empty pops after DISCARD flushes
+// -----------------------------------------------------------------------------
+// Four flows wait in one list of paused class 1 with a 9,216-byte packet
+// each. One of them is flushed, which can only complete once the pause ends
+// and the flow's list entry is popped with nothing left to send. In every
+// other round the flushed flow gets a 64-byte packet as soon as the flush is
+// done. If a pop charged the beat budget for a packet that never leaves, a
+// few rounds spend the budget and the port stops. Class 1 is lossy because
+// the scoreboard takes a discarded lossless packet for a lost one.
+class agt_case_flush_budget extends agt_sched_case;
+  int                                 rounds  = 20;
+  int                                 waiting = 4;
+  int                                 warmup  = 4000;
+  int                                 measure = 20000;
+  agt_sched_pkg::agt_sched_throughput meter;
+
+  function new(string name, agt_tb_sched_env handle, longint unsigned seed = 1);
+    super.new(name, handle, seed);
+    meter = new();
+  endfunction
+
+  virtual task run();
+    agt_sched_pkg::agt_sched_packet_t record_q[$];
+    int                               flow_q[$];
+    real                              weight_q[$];
+    int                               sent_ids[$], all_ids[$];
+    int                               id, flushed;
+    bit                               busy, done, left;
+    longint                           start;
+
+    configure_class(1, 5, agt_sched_pkg::RANK_START_TAG, 0);
+    configure_class(0, 2, agt_sched_pkg::RANK_START_TAG);
+    configure_tier(1, 0, 64);
+    configure_tier(0, 0, 64);
+    for (int f = 0; f < waiting; f++) configure_flow(200 + f, 1, 0);
+    for (int f = 0; f < 64; f++) begin
+      configure_flow(400 + f, 0, 0);
+      flow_q.push_back(400 + f);
+      weight_q.push_back(1.0);
+    end
+    env.clear_record();
+
+    // Flush rounds
+    for (int round = 0; round < rounds; round++) begin
+      flushed = 200 + round % waiting;
+      sent_ids.delete();
+      all_ids.delete();
+      pause(8'h02);
+      env.wait_cycles(32);
+      for (int f = 0; f < waiting; f++) begin
+        send(200 + f, 9216, id);
+        all_ids.push_back(id);
+        if (200 + f != flushed) sent_ids.push_back(id);
+      end
+      wait_ids_arrived(all_ids);
+      env.wait_cycles(200);
+
+      tb.regs.agt_flush(.inst(1), .flow(flushed), .mode(DISCARD), .wait_done(0), .paused(1));
+      env.wait_cycles(400);
+      flush_status(busy, done);
+      check(busy && !done, $sformatf("round %0d: flush of flow %0d waits for the pause to end", round, flushed));
+      pause(8'h00);
+      tb.regs.flush_wait(flushed);
+      if (round % 2 == 1) begin
+        send(flushed, 64, id);
+        sent_ids.push_back(id);
+      end
+
+      wait_ids_left(sent_ids, 20000, left);
+      check(left, $sformatf("round %0d: %0d of %0d packets sent after the empty pop of flow %0d", round,
+                            count_left(sent_ids), sent_ids.size(), flushed));
+      if (!left) break;
+    end
+
+    // Backlogged 64-byte traffic at 1.2 times the line rate
+    start = env.now();
+    offer(flow_q, weight_q, 1.2 * agt_sched_pkg::LINE_BYTES, warmup + measure, 64);
+    wait_drained();
+
+    env.record(record_q);
+    foreach (record_q[i])
+      if (record_q[i].cls == 0 && record_q[i].last_beat >= 0) meter.add(record_q[i].length, record_q[i].last_beat);
+    check(meter.report(name, start + warmup, start + warmup + measure), "line rate after the empty pops");
+    replay(record_q);
+    check(model.report(name), "tier rules");
+    release_class(0);
+    release_class(1);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Case 2: a flow given a new class after its flush
+// -----------------------------------------------------------------------------
+// Flow F of class 1 waits in its list while class 1 is paused and is
+// DISCARD-flushed. Once the flush is done F moves to class 3, class 3 is
+// paused and class 1 released, and F sends a class 3 packet. Flush done
+// means that F has left the scheduler, so no stale class 1 entry may carry
+// the packet past the pause of class 3. Each flow waits a different time
+// between the flush and its new packet. Class 1 is lossy for the same
+// scoreboard reason as in case 1.
+class agt_case_flush_reassign extends agt_sched_case;
+  int delays[4] = '{0, 16, 64, 256};
+  int held      = 3000;
+
+  function new(string name, agt_tb_sched_env handle, longint unsigned seed = 1);
+    super.new(name, handle, seed);
+  endfunction
+
+  virtual task run();
+    agt_sched_pkg::agt_sched_packet_t record_q[$], packet;
+    int                               old_ids[$], new_ids[$];
+    int                               id, flow;
+    bit                               busy, done, early, left;
+    longint                           release_at;
+
+    configure_class(1, 1, agt_sched_pkg::RANK_START_TAG, 0);
+    configure_class(3, 3, agt_sched_pkg::RANK_START_TAG);
+    configure_tier(1, 0, 64);
+    configure_tier(3, 0, 64);
+    env.clear_record();
+
+    foreach (delays[k]) begin
+      flow = 300 + k;
+      old_ids.delete();
+      new_ids.delete();
+      configure_flow(flow, 1, 0);
+      pause(8'h02);
+      env.wait_cycles(32);
+      for (int p = 0; p < 2; p++) begin
+        send(flow, 1500, id);
+        old_ids.push_back(id);
+      end
+      wait_ids_arrived(old_ids);
+      env.wait_cycles(200);
+
+      // The flush must stay busy while class 1 is paused
+      tb.regs.agt_flush(.inst(1), .flow(flow), .mode(DISCARD), .wait_done(0), .paused(1));
+      early = 0;
+      for (int poll = 0; poll < 8 && !early; poll++) begin
+        env.wait_cycles(250);
+        flush_status(busy, done);
+        early = !busy && done;
+      end
+      check(!early, $sformatf("flow %0d: DISCARD flush of a paused class done before the pause ended", flow));
+
+      if (early) begin
+        tb.regs.flush_wait(flow);
+        configure_flow(flow, 3, 0);
+        pause(8'h08);
+      end else begin
+        pause(8'h08);
+        tb.regs.flush_wait(flow);
+        configure_flow(flow, 3, 0);
+      end
+      env.wait_cycles(delays[k]);
+      send(flow, 64, id);
+      new_ids.push_back(id);
+      send(flow, 1500, id);
+      new_ids.push_back(id);
+      env.wait_cycles(held);
+      release_at = env.now();
+      pause(8'h00);
+
+      wait_ids_left(new_ids, 20000, left);
+      check(left, $sformatf("flow %0d: class 3 packets sent once class 3 is released", flow));
+      foreach (new_ids[i])
+        if (find(new_ids[i], packet))
+          check(packet.first_beat < 0 || packet.first_beat > release_at,
+                $sformatf("flow %0d: class 3 packet %0d started at cycle %0d while class 3 was paused (release at %0d)",
+                          flow, new_ids[i], packet.first_beat, release_at));
+      foreach (old_ids[i])
+        if (find(old_ids[i], packet))
+          check(packet.first_beat < 0, $sformatf("flow %0d: flushed packet %0d was sent", flow, old_ids[i]));
+    end
+
+    wait_drained();
+    env.record(record_q);
+    replay(record_q);
+    check(model.report(name), "tier rules");
+    release_class(1);
+    release_class(3);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Case 3: virtual time never moves backwards
+// -----------------------------------------------------------------------------
+// Class 0 ranks by start tag, tier 0 (T) has inverse weight 32,768 and tiers
+// 1 (U) and 2 (R) have 64, all with 1,500-byte packets. X in T sends once
+// and requeues with tag 1,500 x 32,768 = 512 x 96,000. Y then activates in T
+// behind X with tag 0. U1 in U and R1 in R are served until V reaches X's
+// tag, which takes 512 packets each. X and then Y are sent, and Y's stale
+// tag must leave V where it is. W then activates alone in U once U1 stops,
+// and must start at V, sharing the line with R1 packet by packet rather than
+// running ahead with a tag from the start of the run.
+class agt_case_virtual_time extends agt_sched_case;
+  int length     = 1500;
+  int depth      = 8;
+  int late_count = 64;
+  int run_limit  = 4;
+
+  localparam int X  = 500;
+  localparam int Y  = 501;
+  localparam int U1 = 502;
+  localparam int W  = 503;
+  localparam int R1 = 504;
+
+  function new(string name, agt_tb_sched_env handle, longint unsigned seed = 1);
+    super.new(name, handle, seed);
+  endfunction
+
+  virtual task run();
+    agt_sched_pkg::agt_sched_packet_t record_q[$], sent_q[$], packet;
+    int                               sent[int], first_ids[$], late_ids[$], topped[$];
+    int                               id, x1_id, x2_id, y_id, ahead, between, run, longest;
+    int                               x2_place, y_place;
+    bit                               left;
+
+    configure_class(0, 4, agt_sched_pkg::RANK_START_TAG);
+    configure_tier(0, 0, 32768);
+    configure_tier(0, 1, 64);
+    configure_tier(0, 2, 64);
+    configure_flow(X, 0, 0);
+    configure_flow(Y, 0, 0);
+    configure_flow(U1, 0, 1);
+    configure_flow(W, 0, 1);
+    configure_flow(R1, 0, 2);
+    env.clear_record();
+
+    // X ahead of U1 and R1, all from tag 0
+    pause(8'h01);
+    send(X, length, x1_id);
+    first_ids.push_back(x1_id);
+    wait_ids_arrived(first_ids);
+    send(X, length, x2_id);
+    first_ids.push_back(x2_id);
+    topped = '{U1, R1};
+    top_up(topped, length, depth, sent);
+    wait_ids_arrived(first_ids);
+    env.wait_cycles(400);
+    pause(8'h00);
+
+    // Y joins T once X has requeued
+    first_ids = '{x1_id};
+    wait_ids_left(first_ids, 20000, left);
+    check(left, "X's first packet sent");
+    env.wait_cycles(100);
+    send(Y, length, y_id);
+
+    // U1 and R1 backlogged until Y has left
+    for (int waited = 0; waited < 200000; waited += 64) begin
+      if (find(y_id, packet) && packet.first_beat >= 0) break;
+      top_up(topped, length, depth, sent);
+      env.wait_cycles(64);
+    end
+
+    // W joins U behind what U1 has left, R1 stays backlogged
+    for (int p = 0; p < late_count; p++) begin
+      send(W, length, id);
+      late_ids.push_back(id);
+    end
+    topped = '{R1};
+    for (int waited = 0; waited < 200000; waited += 64) begin
+      if (count_left(late_ids) == late_count) break;
+      top_up(topped, length, depth, sent);
+      env.wait_cycles(64);
+    end
+    wait_drained();
+
+    env.record(record_q);
+    departures(record_q, sent_q);
+    check(count_left(late_ids) == late_count, $sformatf("%0d of %0d packets of W sent", count_left(late_ids), late_count));
+
+    // X's second packet waits for 512 packets each of U1 and R1
+    x2_place = -1;
+    y_place  = -1;
+    foreach (sent_q[i]) begin
+      if (sent_q[i].id == x2_id) x2_place = i;
+      if (sent_q[i].id == y_id) y_place = i;
+    end
+    ahead = 0;
+    if (x2_place >= 0)
+      for (int i = 0; i < x2_place; i++) if (sent_q[i].flow == U1 || sent_q[i].flow == R1) ahead++;
+    $display("[sched] %-28s %0d packets of U1 and R1 ahead of X, %0d expected", name, ahead, 1024);
+    check(x2_place >= 0 && ahead >= 1022 && ahead <= 1026,
+          $sformatf("X sent once V reaches its tag (%0d packets ahead, 1,022 to 1,026 allowed)", ahead));
+    between = y_place - x2_place - 1;
+    check(x2_place >= 0 && y_place > x2_place && between <= 2,
+          $sformatf("Y follows X (%0d packets between them)", between));
+
+    // W shares the line with R1
+    run     = 0;
+    longest = 0;
+    foreach (sent_q[i]) begin
+      run = (sent_q[i].flow == W) ? run + 1 : 0;
+      if (run > longest) longest = run;
+    end
+    $display("[sched] %-28s longest run of W %0d packets, %0d allowed", name, longest, run_limit);
+    check(longest <= run_limit, $sformatf("W sends %0d packets in a row while R1 waits", longest));
+
+    replay(record_q);
+    check(model.report(name), "tier rules");
+    release_class(0);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Case 4: minimum rate against a higher priority
+// -----------------------------------------------------------------------------
+// H (class 2, PRIO 6) and M (class 1, PRIO 2, minimum 50 Gb/s) are both
+// backlogged with 64-byte packets. M must get its minimum over the window,
+// less the bucket burst, one frame and the decided work that has not reached
+// the MAC by the window end (256 beats of 64-byte frames).
+class agt_case_min_rate extends agt_sched_case;
+  int  warmup   = 4000;
+  int  measure  = 40000;
+  int  preload  = 200;
+  int  min_rate = 64000;
+
+  function new(string name, agt_tb_sched_env handle, longint unsigned seed = 1);
+    super.new(name, handle, seed);
+  endfunction
+
+  virtual task run();
+    agt_sched_pkg::agt_sched_packet_t record_q[$];
+    int                               flow_q[$], load_ids[$];
+    real                              weight_q[$];
+    int                               id;
+    longint                           start, from, till, m_bytes, h_bytes, allowed;
+    real                              rate_bytes, share;
+
+    configure_class(2, 6, agt_sched_pkg::RANK_START_TAG);
+    configure_class(1, 2, agt_sched_pkg::RANK_START_TAG, 1, 0, min_rate);
+    configure_tier(2, 0, 64);
+    configure_tier(1, 0, 64);
+    for (int f = 0; f < 8; f++) begin
+      configure_flow(600 + f, 2, 0);
+      configure_flow(610 + f, 1, 0);
+      flow_q.push_back(600 + f);
+      flow_q.push_back(610 + f);
+      weight_q.push_back(1.0);
+      weight_q.push_back(1.0);
+    end
+    env.clear_record();
+
+    // Both backlogged from the release on, each offered 60% of the line
+    pause(8'h06);
+    for (int p = 0; p < preload; p++) begin
+      send(600 + p % 8, 64, id);
+      load_ids.push_back(id);
+      send(610 + p % 8, 64, id);
+      load_ids.push_back(id);
+    end
+    wait_ids_arrived(load_ids);
+    pause(8'h00);
+    start = env.now();
+    offer(flow_q, weight_q, 1.2 * agt_sched_pkg::LINE_BYTES, warmup + measure, 64);
+    wait_drained();
+
+    env.record(record_q);
+    from    = start + warmup;
+    till    = from + measure;
+    m_bytes = 0;
+    h_bytes = 0;
+    foreach (record_q[i])
+      if (record_q[i].last_beat > from && record_q[i].last_beat <= till) begin
+        if (record_q[i].cls == 1) m_bytes += record_q[i].length + agt_sched_pkg::FRAME_OVERHEAD;
+        else h_bytes += record_q[i].length + agt_sched_pkg::FRAME_OVERHEAD;
+      end
+    rate_bytes = real'(min_rate) / 4096.0 * real'(measure);
+    allowed    = agt_tb_sched_env::MIN_BURST_BYTES + 84 + agt_sched_pkg::BUDGET_BEATS * 84;
+    share      = real'(m_bytes) / (agt_sched_pkg::LINE_BYTES * real'(measure));
+    $display("[sched] %-28s M %0d bytes (%0.2f%% of the line, %0.2f Gb/s), H %0d bytes, minimum %0.0f less %0d allowed: %s",
+             name, m_bytes, 100.0 * share, real'(m_bytes) * 3.2 / real'(measure), h_bytes, rate_bytes, allowed,
+             agt_sched_pkg::agt_sched_verdict(real'(m_bytes) >= rate_bytes - real'(allowed)));
+    check(real'(m_bytes) >= rate_bytes - real'(allowed), "class 1 gets its minimum rate");
+    check(h_bytes > 0, "class 2 is served beside the minimum");
+
+    replay(record_q);
+    check(model.report(name), "tier rules");
+    release_class(1);
+    release_class(2);
+  endtask
+endclass
