@@ -255,7 +255,8 @@ many_flows       both     2,000 flows (1,000 at the reduced size) over eight cla
                           eight tiers, four rank programs, 80% load, no loss allowed
 two_source       default  one flow alternating between two sources back to back under
                           backpressure, order kept
-reset            default  reset in mid-traffic and during a flush, an ID read and a source
+reset            default  three resets at random points of the traffic, the last during a
+                          flush, an ID read and a source
                           beat in the first cycle after reset, no beat accepted before
                           INIT_DONE, XOFF all ones during initialization, flush status
                           cleared, traffic again, then a flow table read and a flow
@@ -270,6 +271,8 @@ headroom         default  headroom filled exactly with the class paused, then a 
                           then a source held while no shared cell is free
 lossless         default  two lossless classes and a lossy one under congestion with 50%
                           backpressure and lazy XOFF, no lossless drop
+lossless_all     both     every class lossless with small reserves and headroom, 60%
+                          backpressure with long stalls, sources held often, no drop
 flush            default  DRAIN and DISCARD in mid-traffic, DISCARD and DRAIN with the class
                           paused and code 5 for new packets, FLUSH_DONE interrupt, six more
                           flushes of random flows and modes under traffic
@@ -334,3 +337,40 @@ every test of ``dv/tb/tests.list`` on its seeds, in parallel. Each run writes
 failing test that is listed in ``dv/tb/known_fail.list`` with its reason is
 reported but does not fail the target. A single run is started as
 ``$(BUILD)/top/full/sim +verilator+rand+reset+2 +verilator+seed+<n> +seed=<n> +test=<name>``.
+
+Results
+=======
+
+The results below were measured by ``make top`` with all the tests of
+``dv/tb/tests.list``: 46 runs on 28 tests, every run passed, and
+``dv/tb/known_fail.list`` is empty. The suite takes about seven minutes on eight
+cores, of which about three are spent building the two binaries.
+
+The performance figures measured by the tests are listed below.
+
+======================================================= ============= ================
+Figure                                                  Target        Measured
+======================================================= ============= ================
+idle latency, last ingress beat to first egress beat    48 cycles     41 to 42 cycles
+egress rate, 64 B                                       99.9%         100.000%
+egress rate, 65 B                                       99.9%         100.000%
+egress rate, 129 B                                      99.9%         99.999%
+egress rate, 256 B                                      99.9%         99.998%
+egress rate, 1,518 B                                    99.9%         100.002%
+egress rate, 9,216 B                                    99.9%         100.000%
+egress rate, mixed profile                              99.9%         99.997%
+initialization after reset, default size                about 16,400  16,391 cycles
+======================================================= ============= ================
+
+The egress rate is the wire bytes (length plus 20) of the frames that ended
+inside a window of about 40,000 cycles, divided by the line rate over the
+window. A figure slightly above 100% comes from the MAC credit of up to 128
+bytes held at the start of the window.
+
+The following are not covered by these tests. Memory errors (SECDED
+correction, the fatal state and the abort bit) cannot be caused from the
+ports. The high-word latch of the 48-bit counters is exercised only with
+values below 2^32. The scheduling order, fairness against exact WFQ and
+pacing accuracy are measured by the scheduling models, and the ``pace`` and
+``shaper`` tests check only the rate rules of Sections 6.4 and 6.5 of the
+Interface Specification.

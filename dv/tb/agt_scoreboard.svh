@@ -182,6 +182,8 @@ class agt_scoreboard;
   function void skip(agt_pkt q);
     q.fate = FATE_SKIPPED;
     drop_from_short(q);
+    // A DISCARD flush may free any queued packet, lossless or not
+    if (q.may_discard) return;
     if (q.lossless)
       tb_error($sformatf("lossless packet missing or reordered: %s", q.image()));
     else if (q.exact)

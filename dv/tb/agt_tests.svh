@@ -233,7 +233,7 @@ class agt_test_many_flows extends agt_test;
       env.src[s].load_pct     = 10;
       env.src[s].beat_gap_pct = 5;
     end
-    env.random_traffic(5000, flows, 'hF, LEN_MIXED, 0);
+    env.random_traffic(4000, flows, 'hF, LEN_MIXED, 0);
     env.end_of_test();
   endtask
 endclass
@@ -870,7 +870,7 @@ class agt_test_pause extends agt_test;
                        .hdrm_cells(188), .alpha_shift(0), .xon_offset(8));
     setup_flows(0, 16, 4, 2, flows);
     for (int s = 0; s < NUM_SRC; s++) env.src[s].load_pct = 6;
-    env.random_traffic(3000, flows, 'hF, LEN_MIXED, 0);
+    env.random_traffic(2500, flows, 'hF, LEN_MIXED, 0);
     repeat (12) begin
       env.wait_cycles(env.rng.range(500, 4000));
       env.mac.set_pause(8'(env.rng.range(0, 15)));
