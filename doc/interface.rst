@@ -200,7 +200,9 @@ order:
    charged per source and class). If the headroom is also spent, the packet
    takes free shared-pool cells beyond the threshold. If there are none, the
    source is held (its TREADY stays low at the first beat) until cells are
-   released. A lossless packet is never dropped for congestion.
+   released. A lossless packet is never dropped for congestion. Cells taken
+   beyond the threshold count in the class's shared occupancy and in the
+   shared cells in use.
 
 Once XOFF is set for source ``s`` and class ``c``, every packet of that pair
 is charged to the headroom. XOFF is released when the pair's headroom charge
@@ -362,7 +364,7 @@ Address   Name              Type Fields
 0x00004   STATUS            RO   [0] INIT_DONE, [1] FATAL, [2] FLUSH_BUSY, [3] FLUSH_DONE
 0x00008   IRQ_STATUS        W1C  [0] ECC_CORR, [1] ECC_FATAL, [2] FLUSH_DONE
 0x0000C   IRQ_ENABLE        RW   same bits as IRQ_STATUS, reset 0
-0x00010   FLOW_COUNT        RW   [14:0] flows in use, reset FLOWS, at most FLOWS
+0x00010   FLOW_COUNT        RW   [14:0] flows in use, reset FLOWS; a larger value is stored as FLOWS
 0x00014   MTU               RW   [13:0] bytes, reset 9216
 0x00018   SHARED_CELLS      RW   [13:0] shared pool size, reset CELLS
 0x0001C   PORT_MAX_RATE     RW   [19:0] bytes per cycle, 8.12, reset 0 (no limit)
@@ -372,7 +374,7 @@ Address   Name              Type Fields
 0x0002C   FREE_CELLS        RO   [13:0] cells in the free list
 0x00030   SHARED_USED       RO   [13:0] shared-pool cells in use
 0x00034   TIME              RO   [31:0] cycle counter
-0x00040   ERR_COUNT[e]      RO   at 0x00040 + 4e, e = 1 to 9: error drops of code e
+0x00044   ERR_COUNT[e]      RO   at 0x00040 + 4e, e = 1 to 9: error drops of code e
 ========= ================= ==== ==========================================================
 
 ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
