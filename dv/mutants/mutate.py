@@ -5,7 +5,9 @@
 """Deliberate test bugs. `draw` picks RTL lines with shuf and a fault for each
 from a fixed operator list and appends them to table.tsv. `run` applies each
 row to a copy of the tree, builds the row's unit test and runs it. A mutant is
-killed when the test fails, including by its cycle watchdog."""
+killed when the test fails, including by its cycle watchdog. A row with a
+config in eqy/<id>.eqy is instead proved equivalent to the original by eqy,
+and an eqy failure or time-out counts as a surviving mutant."""
 
 import argparse
 import csv
@@ -20,6 +22,8 @@ import tempfile
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "table.tsv")
+EQY_DIR = os.path.join(HERE, "eqy")
+EQY_TIMEOUT = 1800
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 # Fixed operator list, in order: (name, pattern, replacement)
@@ -136,6 +140,9 @@ def run_one(row, build):
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    config = os.path.join(EQY_DIR, row["id"] + ".eqy")
+    if os.path.exists(config):
+        return prove_one(row, build, work, config)
     result = subprocess.run(["make", "-C", work, "--no-print-directory", row["test"],
                              f"BUILD={work}/build", "JOBS=2"],
                             capture_output=True, text=True)
@@ -147,9 +154,26 @@ def run_one(row, build):
     return "killed" if result.returncode != 0 else "survived"
 
 
+def prove_one(row, build, work, config):
+    """The gate is the mutated copy; gold/ points at the unmodified tree."""
+    os.symlink(ROOT, os.path.join(work, "gold"))
+    log_path = os.path.join(build, row["id"] + ".log")
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run(["eqy", "-j", "2", "-f", config, "-d", "eqy"], cwd=work,
+                                    stdout=log, stderr=subprocess.STDOUT, timeout=EQY_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            log.write(f"\neqy timed out after {EQY_TIMEOUT} s\n")
+            return "eqy-timeout"
+    return "proved" if result.returncode == 0 else "eqy-fail"
+
+
 def run(args):
     enabled = set(args.units)
     rows = [row for row in read_table() if row["unit"] in enabled]
+    if args.rows:
+        wanted = set(args.rows.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         print("no mutant rows for the enabled units")
         return 1
@@ -160,11 +184,11 @@ def run(args):
     killed = survived = broken = 0
     for row, outcome in zip(rows, outcomes):
         waived = bool(row["waiver"].strip())
-        print(f"{row['id']} {row['unit']:8} {outcome:9} {'(waived) ' if waived else ''}"
+        print(f"{row['id']} {row['unit']:8} {outcome:11} {'(waived) ' if waived else ''}"
               f"{row['file']}:{row['line']}")
-        killed += outcome == "killed"
+        killed += outcome in ("killed", "proved")
         broken += outcome in ("no-build", "line-gone")
-        survived += outcome == "survived" and not waived
+        survived += outcome in ("survived", "eqy-fail", "eqy-timeout") and not waived
     waivers = sum(1 for row in read_table() if row["waiver"].strip())
     print(f"{killed} passed, {survived + broken} failed")
     return 0 if survived == 0 and broken == 0 and waivers <= 2 else 1
@@ -180,6 +204,7 @@ def main():
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     run_cmd.add_argument("--jobs", type=int, default=4)
+    run_cmd.add_argument("--rows", default="", help="comma-separated row ids, e.g. M07,M19")
     run_cmd.add_argument("units", nargs="+")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)

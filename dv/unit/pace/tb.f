@@ -12,4 +12,5 @@ rtl/pace/agt_pace_scrub.sv
 rtl/pace/agt_pace_event.sv
 rtl/pace/agt_pace_wheel.sv
 rtl/pace/agt_pace.sv
+dv/unit/pace/tb_pace_scrub_mon.sv
 dv/unit/pace/tb_pace.sv

@@ -17,6 +17,9 @@ module tb_pace;
   localparam longint PASS_LAT = 16;
   localparam longint RELEASE_LAT = 24;
   localparam int unsigned RAND_FLOWS = 40;
+  localparam int unsigned LONG_SLOT_CYCLES = 1 << 20;
+  localparam int unsigned LONG_WHEEL_SLOTS = 64;
+  localparam longint LONG_STEP = 1 << 17;
 
   typedef enum int {
     F_IDLE,
@@ -101,6 +104,116 @@ module tb_pace;
       .o_cfg_rdata      (cfg_rdata),
       .o_ecc_corr       (ecc_corr),
       .o_ecc_fatal      (ecc_fatal)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Long idle instance
+  // ---------------------------------------------------------------------------
+  // Slots of 2^20 cycles let the release pointer follow a time base that moves
+  // by LONG_STEP per cycle, so 2^31 cycles pass in a few thousand cycles.
+  logic                       long_rst_n;
+  longint                     long_now_abs;
+  longint                     long_step;
+  logic       [   TIME_W-1:0] long_now;
+  logic                       long_init_done;
+  logic                       long_fev_valid;
+  flow_ev_t                   long_fev;
+  logic                       long_fev_ready;
+  logic                       long_req_valid;
+  rank_req_t                  long_req;
+  logic                       long_cfg_valid;
+  cfg_req_t                   long_cfg;
+  logic                       long_cfg_ack;
+  flow_cfg_t                  long_cfg_rdata;
+  logic       [NUM_CLASS-1:0] long_over_max;
+  logic       [NUM_CLASS-1:0] long_under_min;
+  logic                       long_port_over;
+  logic                       long_ecc_corr;
+  logic                       long_ecc_fatal;
+
+  always @(posedge clk) begin
+    long_now_abs <= long_now_abs + long_step;
+  end
+
+  assign long_now = long_now_abs[TIME_W-1:0];
+
+  agt_pace #(
+      .FLOWS      (FLOWS),
+      .WHEEL_SLOTS(LONG_WHEEL_SLOTS),
+      .SLOT_CYCLES(LONG_SLOT_CYCLES),
+      .SCRUB_W    (SCRUB_W)
+  ) long_dut (
+      .i_clk            (clk),
+      .i_rst_n          (long_rst_n),
+      .i_now            (long_now),
+      .o_init_done      (long_init_done),
+      .i_fev_valid      (long_fev_valid),
+      .i_fev            (long_fev),
+      .o_fev_ready      (long_fev_ready),
+      .o_req_valid      (long_req_valid),
+      .o_req            (long_req),
+      .i_req_ready      (1'b1),
+      .i_pop_ev_valid   (1'b0),
+      .i_pop_ev         ('0),
+      .i_refund_valid   (1'b0),
+      .i_refund         ('0),
+      .o_class_over_max (long_over_max),
+      .o_class_under_min(long_under_min),
+      .o_port_over_max  (long_port_over),
+      .i_class_cfg      ('0),
+      .i_port_cfg       ('0),
+      .i_cfg_valid      (long_cfg_valid),
+      .i_cfg            (long_cfg),
+      .o_cfg_ack        (long_cfg_ack),
+      .o_cfg_rdata      (long_cfg_rdata),
+      .o_ecc_corr       (long_ecc_corr),
+      .o_ecc_fatal      (long_ecc_fatal)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scrubber monitors
+  // ---------------------------------------------------------------------------
+  int unsigned      scrub_marks;
+  longint           scrub_max_age;
+  logic [FLOWS-1:0] scrub_rec_valid;
+  int unsigned      long_marks;
+  longint           long_max_age;
+  logic [FLOWS-1:0] long_rec_valid;
+
+  tb_pace_scrub_mon #(
+      .NAME   ("dut"),
+      .FLOWS  (FLOWS),
+      .SCRUB_W(SCRUB_W)
+  ) u_scrub_mon (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_init_done(dut.u_event.o_init_done),
+      .i_now      (now),
+      .i_rec_we   (dut.u_event.rec_we),
+      .i_rec_waddr(dut.u_event.rec_waddr),
+      .i_rec_wdata(dut.u_event.rec_wdata),
+      .i_scrub_wr (dut.u_event.scrub_wr_grant),
+      .o_marks    (scrub_marks),
+      .o_max_age  (scrub_max_age),
+      .o_rec_valid(scrub_rec_valid)
+  );
+
+  tb_pace_scrub_mon #(
+      .NAME   ("long_dut"),
+      .FLOWS  (FLOWS),
+      .SCRUB_W(SCRUB_W)
+  ) u_long_mon (
+      .i_clk      (clk),
+      .i_rst_n    (long_rst_n),
+      .i_init_done(long_dut.u_event.o_init_done),
+      .i_now      (long_now),
+      .i_rec_we   (long_dut.u_event.rec_we),
+      .i_rec_waddr(long_dut.u_event.rec_waddr),
+      .i_rec_wdata(long_dut.u_event.rec_wdata),
+      .i_scrub_wr (long_dut.u_event.scrub_wr_grant),
+      .o_marks    (long_marks),
+      .o_max_age  (long_max_age),
+      .o_rec_valid(long_rec_valid)
   );
 
   // ---------------------------------------------------------------------------
@@ -296,6 +409,9 @@ module tb_pace;
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) $fatal(1, "FAIL: watchdog at cycle %0d", cycle);
     if (rst_n && (ecc_corr || ecc_fatal)) $fatal(1, "FAIL: memory error reported");
+    if (long_rst_n && (long_ecc_corr || long_ecc_fatal)) begin
+      $fatal(1, "FAIL: long_dut memory error reported");
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -512,6 +628,101 @@ module tb_pace;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Long idle: a paced flow back after more than 2^31 cycles
+  // ---------------------------------------------------------------------------
+  task automatic long_cfg_write(input int unsigned flow, input int unsigned value);
+    int unsigned guard;
+    long_cfg_valid              = 1'b1;
+    long_cfg                    = '0;
+    long_cfg.op                 = CFG_WRITE;
+    long_cfg.flow               = FLOW_W'(flow);
+    long_cfg.data.valid         = 1'b1;
+    long_cfg.data.pace_interval = PACE_W'(value);
+    @(negedge clk);
+    long_cfg_valid = 1'b0;
+    guard          = 0;
+    while (!long_cfg_ack) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 200) $fatal(1, "FAIL: long_dut gave no configuration ack");
+    end
+    @(negedge clk);
+  endtask
+
+  // Ready is stable from the falling edge, so the event is taken at the next
+  // rising edge when it is seen high here.
+  task automatic long_send(input flow_ev_t ev, output longint pushed);
+    long_fev       = ev;
+    long_fev_valid = 1'b1;
+    while (!long_fev_ready) @(negedge clk);
+    @(negedge clk);
+    long_fev_valid = 1'b0;
+    pushed         = long_now_abs;
+  endtask
+
+  // The request must follow within PASS_LAT cycles with now as eligible time
+  task automatic long_pass(input flow_ev_t ev, input string what);
+    longint      pushed;
+    longint      elig;
+    int unsigned waited;
+    long_send(ev, pushed);
+    waited = 0;
+    while (!long_req_valid) begin
+      @(negedge clk);
+      waited++;
+      if (waited > PASS_LAT) begin
+        $fatal(1, "FAIL: %s: flow %0d not sent on within %0d cycles (record valid %0b)", what,
+               ev.flow, PASS_LAT, long_rec_valid[ev.flow]);
+      end
+    end
+    elig = unwrap(long_req.eligible, pushed);
+    if (long_req.flow != ev.flow || elig < pushed + LOOK_MIN || elig > pushed + LOOK_MAX) begin
+      $fatal(1, "FAIL: %s: request for flow %0d eligible %0d, expected flow %0d in [%0d, %0d]",
+             what, long_req.flow, elig, ev.flow, pushed + LOOK_MIN, pushed + LOOK_MAX);
+    end
+    if (long_req.len !== ev.head_len || long_req.arrival !== ev.head_arrival) begin
+      $fatal(1, "FAIL: %s: flow %0d head len %0d arrival %h", what, ev.flow, long_req.len,
+             long_req.arrival);
+    end
+    checks++;
+    @(negedge clk);
+  endtask
+
+  task automatic test_long_idle();
+    int unsigned flow;
+    longint      pushed;
+    longint      elig;
+    flow       = 9;
+    long_rst_n = 1'b1;
+    while (!long_init_done) @(negedge clk);
+    long_cfg_write(flow, 4 * FX);
+
+    // First activation: no record yet
+    long_pass(make_ev(FEV_ACTIVATE, flow, 0), "first activation");
+
+    // Idle with 1,500 bytes sent, so the eligible time lies 6,000 cycles ahead
+    long_send(make_ev(FEV_IDLE, flow, 1500), pushed);
+    idle(8);
+    if (!long_rec_valid[flow] || !serial_lt(long_now + 32'd1000, u_long_mon.shadow[flow].elig)) begin
+      $fatal(1, "FAIL: idle event left flow %0d no eligible time ahead", flow);
+    end
+    elig = unwrap(u_long_mon.shadow[flow].elig, long_now_abs);
+
+    // Skip 3 x 2^30 cycles past it, where an unmarked record reads 2^30 ahead
+    long_step = LONG_STEP;
+    while (long_now_abs < elig + (longint'(3) << 30)) @(negedge clk);
+    long_step = 1;
+    @(negedge clk);
+    if (long_rec_valid[flow]) begin
+      $fatal(1, "FAIL: record of flow %0d not marked stale %0d cycles after its eligible time",
+             flow, long_now_abs - elig);
+    end
+    long_pass(make_ev(FEV_ACTIVATE, flow, 0), "activation after 3 x 2^30 idle cycles");
+    $display("long idle: flow %0d back after %0d cycles, %0d stale marks, oldest passed record %0d",
+             flow, long_now_abs - elig, long_marks, long_max_age);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Token buckets against a cycle model
   // ---------------------------------------------------------------------------
   longint      lvl_min       [NUM_CLASS];
@@ -673,6 +884,13 @@ module tb_pace;
     seen_negative = 0;
     rst_n         = 1'b0;
     fev_valid     = 1'b0;
+    long_rst_n    = 1'b0;
+    long_now_abs  = NOW_START;
+    long_step     = 1;
+    long_fev      = '0;
+    long_cfg      = '0;
+    long_fev_valid = 1'b0;
+    long_cfg_valid = 1'b0;
     fev           = '0;
     pop_valid     = 1'b0;
     pop           = '0;
@@ -708,8 +926,13 @@ module tb_pace;
     bp_enable = 1'b0;
     timing_on = 1'b1;
     test_horizon();
+    test_long_idle();
     driver_on = 1'b0;
     test_buckets();
+
+    if (scrub_marks == 0) $fatal(1, "FAIL: the scrubber marked no record");
+    $display("scrubber: %0d stale marks, oldest passed record %0d cycles", scrub_marks,
+             scrub_max_age);
 
     $display("tb_pace: %0d checks, %0d releases, %0d later than %0d cycles (max %0d), %0d cycles",
              checks, outputs, released_late, RELEASE_LAT, max_late, cycle);

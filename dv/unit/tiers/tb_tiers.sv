@@ -12,6 +12,8 @@ module tb_tiers;
   localparam int unsigned CNT_W = $clog2(LISTS + 1);
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned AGE_LIMIT = 32'h4000_0000;
+  localparam int unsigned SCRUB_WAIT = 8;
+  localparam int unsigned AGED_CLASS = 5;
 
   // ---------------------------------------------------------------------------
   // DUT and PIFO
@@ -166,11 +168,16 @@ module tb_tiers;
   int unsigned app_gap_pct;
   int unsigned cycle;
 
-  // Inputs change at the falling edge; transfers are sampled at the rising edge
+  // Inputs change at the falling edge; transfers are sampled at the rising edge.
+  // The append queue moves on the transfer seen at the rising edge, because a
+  // one-cycle scrubber hold is already over at the falling edge.
+  bit app_taken;
+
   always @(negedge clk) begin
     if (rst_n) begin
-      if (app_valid && app_ready) begin
+      if (app_taken) begin
         void'(app_q.pop_front());
+        app_taken = 1'b0;
       end
       if (app_valid && !app_ready) app_stalls++;
       app_valid <= (app_q.size() != 0) && ($urandom_range(0, 99) >= app_gap_pct);
@@ -184,6 +191,7 @@ module tb_tiers;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
+      app_taken = app_valid && app_ready;
       if (app_valid && app_ready) begin
         int unsigned slot;
         slot = list_slot(app.list);
@@ -288,6 +296,32 @@ module tb_tiers;
     end
   end
 
+  // A scrubber write-back waits for SCRUB_WAIT cycles of appends and then holds
+  // o_app_ready low for exactly one cycle
+  bit          hold_check;
+  bit          held_last;
+  int unsigned taken_run;
+  int unsigned holds;
+
+  always @(posedge clk) begin
+    if (rst_n && hold_check) begin
+      if (app_valid && !app_ready) begin
+        if (held_last) begin
+          fail("append held for more than one cycle");
+        end else if (taken_run < SCRUB_WAIT) begin
+          fail($sformatf("append held after %0d appends in a row, expected at least %0d",
+                         taken_run, SCRUB_WAIT));
+        end
+        holds++;
+        held_last = 1'b1;
+        taken_run = 0;
+      end else begin
+        held_last = 1'b0;
+        taken_run = (app_valid && app_ready) ? taken_run + 1 : 0;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Phases
   // ---------------------------------------------------------------------------
@@ -343,6 +377,11 @@ module tb_tiers;
     check_values   = 1'b1;
     value_floor    = '0;
     value_floor_on = 1'b0;
+    app_taken      = 1'b0;
+    hold_check     = 1'b0;
+    held_last      = 1'b0;
+    taken_run      = 0;
+    holds          = 0;
     one_list_mode  = 1'b0;
     rst_n          = 1'b0;
     now            = 32'hFFFF_0000;
@@ -426,6 +465,39 @@ module tb_tiers;
         end
       end
     end
+    value_floor_on = 1'b1;
+    class_paused   = '0;
+    wait_idle(40000);
+    value_floor_on = 1'b0;
+
+    // Aged arrival values appended in every cycle to a paused class: every
+    // node written needs a clamp write-back while appends hold the port
+    class_cfg[AGED_CLASS].prog = RANK_ARRIVAL;
+    class_paused               = 8'(1 << AGED_CLASS);
+    repeat (20) @(posedge clk);
+    for (int unsigned flow = 0; flow < FLOWS; flow++) begin
+      tier_app_t entry;
+      entry.list         = {CLASS_W'(AGED_CLASS), TIER_W'(flow % TIERS)};
+      entry.flow         = FLOW_W'(flow);
+      entry.len          = LEN_W'($urandom_range(64, 9216));
+      entry.value        = now - AGE_LIMIT - 32'($urandom_range(1000, 2000));
+      packets_left[flow] = 1;
+      app_q.push_back(entry);
+    end
+    value_floor = now - AGE_LIMIT;
+    hold_check  = 1'b1;
+    while (app_q.size() != 0) @(posedge clk);
+    hold_check = 1'b0;
+    if (holds == 0) fail("no scrubber hold during appends in every cycle");
+    $display("tb_tiers: aged appends: %0d holds in %0d appends", holds, FLOWS);
+
+    // One scrubber pass, then a jump past the age limit: a node missed by the
+    // write-back would then read as lying in the future
+    repeat (4 * FLOWS + 4 * LISTS) @(posedge clk);
+    @(negedge clk);
+    now = now + AGE_LIMIT + 32'd5000;
+    @(negedge clk);
+    value_floor    = now - AGE_LIMIT;
     value_floor_on = 1'b1;
     class_paused   = '0;
     wait_idle(40000);
