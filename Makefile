@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, simulation, elaboration and mutation runs
+# Makefile : lint, tests, coverage, formal, mutants and synthesis
 # =============================================================================
 
 SHELL       := /bin/bash
@@ -19,15 +19,19 @@ UNITS       := $(sort $(notdir $(wildcard dv/unit/*)))
 # Simulation build flags. Random initial state comes from --x-initial unique
 # and the +verilator+rand+reset+2 run argument.
 SIM_FLAGS   := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique -CFLAGS -O1
+               --x-assign unique --x-initial unique -CFLAGS -O1 \
+               --coverage-line --coverage-user
 SIM_RUN     := +verilator+rand+reset+2
+
+# Each run writes its own coverage file (dv/scripts/run_seeds.sh, run_top.sh).
+export COVERAGE := 1
 
 .PHONY: all ci lint test unit top elab mutants clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
 # The CI entry point
-ci: lint elab test mutants
+ci: lint elab test coverage mutants formal
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -77,10 +81,107 @@ elab:
 # Mutants
 # -----------------------------------------------------------------------------
 # Units whose own tests pass; their rows of dv/mutants/table.tsv run in CI.
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= ingress admit cellbuf flowq egress rank pace tiers pifo csr
 
 mutants:
 	python3 dv/mutants/mutate.py run --build $(abspath $(BUILD))/mutants --jobs 4 $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Synthesis and layout
+# -----------------------------------------------------------------------------
+# make synth UNIT=<module> SYN_PARAMS="NAME=value ..." synthesizes and times
+# one unit, or the full-size top by default. make pnr takes the reduced top
+# through the whole flow. Both use syn/config.mk and syn/constraint.sdc.
+UNIT        ?= agt_top
+SYN_PARAMS  ?=
+PNR_PARAMS  := FLOWS=1024 CELLS=1024 TIERS=4
+
+SYN_MACRO_SRCS := rtl/prim/agt_ram_1p_macro.sv rtl/prim/agt_ram_1r1w_macro.sv
+SYN_SRCS       := $(abspath $(RTL_SRCS) $(filter-out $(RTL_SRCS),$(SYN_MACRO_SRCS)))
+
+syn_empty :=
+syn_space := $(syn_empty) $(syn_empty)
+syn_tag    = $(1)$(if $(strip $(2)),_$(subst =,,$(subst $(syn_space),_,$(strip $(2)))))
+
+# ORFS runs in a clean make environment. abc stalls when TERM is unset or
+# TMPDIR is long, so both are set here.
+define syn_flow
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=$${TERM:-dumb} \
+	  make --no-print-directory -C $(FLOW_HOME) \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(BUILD)/syn/$(2)) \
+	  SYN_ROOT=$(CURDIR) SYN_DESIGN=$(1) SYN_NICKNAME=$(2) \
+	  SYN_PARAMS="$(subst =, ,$(3))" SYN_SOURCES="$(SYN_SRCS)" \
+	  SYN_STAGE=$(4) SYN_REPORT_DIR=$(abspath $(BUILD)/syn/$(2)) \
+	  $(5)
+endef
+
+SYN_TAG := $(call syn_tag,$(UNIT),$(SYN_PARAMS))
+PNR_TAG := $(call syn_tag,agt_top,$(PNR_PARAMS))
+
+.PHONY: synth pnr syn-check
+
+syn-check:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "syn: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
+
+synth: syn-check
+	@mkdir -p $(BUILD)/syn/$(SYN_TAG)
+	@rm -f $(BUILD)/syn/$(SYN_TAG)/summary.txt
+	$(call syn_flow,$(UNIT),$(SYN_TAG),$(SYN_PARAMS),synth,synth)
+	$(call syn_flow,$(UNIT),$(SYN_TAG),$(SYN_PARAMS),synth,\
+	  run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=report)
+	@cp $(BUILD)/syn/$(SYN_TAG)/reports/asap7/$(SYN_TAG)/base/synth_stat.txt $(BUILD)/syn/$(SYN_TAG)/
+	@test -s $(BUILD)/syn/$(SYN_TAG)/summary.txt
+
+pnr: syn-check
+	@mkdir -p $(BUILD)/syn/$(PNR_TAG)
+	@rm -f $(BUILD)/syn/$(PNR_TAG)/summary.txt
+	$(call syn_flow,agt_top,$(PNR_TAG),$(PNR_PARAMS),final,finish)
+	$(call syn_flow,agt_top,$(PNR_TAG),$(PNR_PARAMS),final,\
+	  run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=report)
+	@test -s $(BUILD)/syn/$(PNR_TAG)/summary.txt
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# Every simulation build carries block and branch counters, and every run of
+# the test target leaves its own coverage file beside its log in
+# $(BUILD)/results. The coverage target merges them and reports each unit
+# against the target, so it runs after test.
+COV_BUILD  := $(BUILD)/cov
+COV_TARGET := 90
+COV_RUNS   := $(addprefix unit-,$(UNITS)) top
+
+.PHONY: coverage
+
+coverage:
+	@rm -rf $(COV_BUILD) && mkdir -p $(COV_BUILD)
+	@dats=$$(ls $(BUILD)/results/*.dat 2>/dev/null); \
+	  if [ -n "$$dats" ]; then verilator_coverage --write $(COV_BUILD)/merged.dat $$dats && \
+	  verilator_coverage --annotate $(COV_BUILD)/annotate --annotate-all $(COV_BUILD)/merged.dat; \
+	  else echo "coverage: no coverage files in $(BUILD)/results"; fi
+	python3 dv/coverage/cov_report.py --data $(COV_BUILD)/merged.dat --runs $(BUILD)/results \
+	  --exclude dv/coverage/exclusions --target $(COV_TARGET) \
+	  --uncovered $(COV_BUILD)/uncovered.txt $(COV_RUNS)
+
+# -----------------------------------------------------------------------------
+# Formal
+# -----------------------------------------------------------------------------
+# Bounded proofs and covers of agt_pifo (8 entries) and the cell buffer free
+# list (16 cells), and a random run of the same properties in Verilator.
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_JOBS  := dv/formal/pifo/agt_pifo.sby:bmc \
+                dv/formal/pifo/agt_pifo.sby:cover \
+                dv/formal/freelist/agt_cellbuf_freelist.sby:bmc \
+                dv/formal/freelist/agt_cellbuf_freelist.sby:cover \
+                sim:tb_pifo_fv:dv/formal/sim/pifo.f \
+                sim:tb_cellbuf_freelist_fv:dv/formal/sim/freelist.f
+
+.PHONY: formal
+
+formal:
+	@bash dv/formal/run.sh $(FORMAL_BUILD) $(VERILATOR) $(FORMAL_JOBS)

@@ -14,16 +14,21 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name size limit seeds;
   for seed in $seeds; do echo "$name $size $limit $seed"; done
 done > "$jobs_file"
 
+# With COVERAGE set, each run writes its own coverage file and must leave it,
+# because parallel runs would otherwise share the default coverage.dat.
 run_one() {
   local name=$1 size=$2 limit=$3 seed=$4 top=$5 results=$6 args=$7
   local sim=$top/$size/sim log=$results/top-$name.seed$seed.log
+  local dat=$results/top-$name.seed$seed.dat cov=()
+  [ -n "${COVERAGE:-}" ] && cov=(+verilator+coverage+file+"$dat") && rm -f "$dat"
   rm -f "$results/top-$name.seed$seed.ok"
   if [ ! -x "$sim" ]; then
     echo "no binary $sim" > "$log"
-  elif timeout 900 "$sim" $args +verilator+seed+"$seed" +seed="$seed" +test="$name" \
+  elif timeout 900 "$sim" $args "${cov[@]}" +verilator+seed+"$seed" +seed="$seed" +test="$name" \
          +max_cycles="$limit" > "$log" 2>&1 \
        && grep -q "^PASS $name" "$log" \
-       && ! grep -q "^ERROR\|^FAIL\|%Error\|%Fatal\|Assertion failed" "$log"; then
+       && ! grep -q "^ERROR\|^FAIL\|%Error\|%Fatal\|Assertion failed" "$log" \
+       && { [ -z "${COVERAGE:-}" ] || [ -s "$dat" ]; }; then
     touch "$results/top-$name.seed$seed.ok"
   fi
   if [ -f "$results/top-$name.seed$seed.ok" ]; then echo "PASS top-$name seed $seed"
@@ -49,5 +54,6 @@ for name in $(cut -d' ' -f1 "$jobs_file" | sort -u); do
     else unexpected=$((unexpected + 1)); fi
   fi
 done
+echo "$total_pass $unexpected" > "$results/top.count"
 echo "top: $total_pass passed, $total_fail failed"
 [ "$unexpected" -eq 0 ]

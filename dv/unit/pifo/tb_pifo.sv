@@ -44,6 +44,8 @@ module tb_pifo;
   initial begin
     int unsigned cycles;
     cycles = 0;
+    // Done flags start from random values, so look only after the first edge
+    @(posedge clk);
     while (!(full_done === 1'b1 && small_done === 1'b1)) begin
       @(posedge clk);
       cycles++;
