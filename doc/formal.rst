@@ -1,0 +1,293 @@
+===================================
+Agouti-TM Formal Verification
+===================================
+
+.. sectnum::
+
+Method
+======
+
+Two units are checked with SymbiYosys at small sizes: ``agt_pifo`` at 8
+entries and the cell buffer free list (``agt_cellbuf_freelist``) at 16 cells.
+Each unit is instantiated in a formal wrapper that holds the environment
+assumptions, the auxiliary state, the properties and the cover statements.
+The wrapper reads the unit's registers by hierarchical reference, so the RTL
+carries nothing for the proofs.
+
+Yosys takes only immediate assertions, so every property is written twice in
+the same wrapper: as an immediate assertion under ``FORMAL`` and as a
+concurrent SVA property otherwise. The concurrent form is run in Verilator by
+a random testbench that drives the wrapper within the same assumptions, which
+Verilator checks as assertions. Formal traces start in reset, and every
+property is checked in every cycle with reset released.
+
+The files are listed below.
+
+=================================================== =========================================
+File                                                Contents
+=================================================== =========================================
+``dv/formal/pifo/agt_pifo_fv.sv``                   PIFO wrapper, properties in both forms
+``dv/formal/pifo/agt_pifo.sby``                     PIFO tasks ``bmc``, ``cover``, ``prove``
+``dv/formal/freelist/agt_cellbuf_freelist_fv.sv``   free list wrapper, properties in both forms
+``dv/formal/freelist/agt_cellbuf_freelist.sby``     free list tasks ``bmc``, ``cover``, ``prove``
+``dv/formal/sim/tb_pifo_fv.sv``                     random PIFO run of the concurrent form
+``dv/formal/sim/tb_cellbuf_freelist_fv.sv``         random free list run of the concurrent form
+``dv/formal/sim/pifo.f``, ``freelist.f``            file lists of the two runs
+``dv/formal/run.sh``                                parallel runner and summary
+=================================================== =========================================
+
+The ``prove`` tasks (k-induction) are kept in the ``.sby`` files but are not
+part of ``make formal``, because neither has concluded (Section 5).
+
+PIFO at 8 entries
+=================
+
+Environment
+-----------
+
+Eight lists exist, one per entry: classes 0 to 3 with tiers 0 and 1 (list
+``{class, tier}`` with ``list[7]`` and ``list[4:1]`` zero). The wrapper keeps
+a held bit per list, set when a push is taken and cleared by the pop of that
+list. The assumptions below hold whenever reset is released.
+
+================== ================================================ ===========================================
+Assumption         Rule                                             Source
+================== ================================================ ===========================================
+am_push_stable     A push stays valid with a stable payload until   Agouti-TM Microarchitecture, Handshakes
+                   ``o_push_ready``.
+am_push_legal      The pushed list is one of the eight and is not   agt_pifo unit description, State and
+                   held.                                            collisions
+am_push_legal      ``prio_inv`` is the inverted priority of the     Agouti-TM Interface Specification, Lists
+                   list's class.                                    and ranks
+am_push_legal      A time value (ARRIVAL or PACING) is at most 256  Agouti-TM Interface Specification, Pacing
+                   cycles ahead of ``i_now`` and less than
+                   2^31 - 256 behind it. In the first two slots
+                   after reset it is at most 8 cycles behind,
+                   because ``i_now`` counts from the end of reset.
+am_push_legal      Any other value keeps the values of its priority Agouti-TM Interface Specification,
+                   in the array and the push within one window of   Eligibility and order of choice
+                   less than 2^31 (the push is not both before the
+                   first and after the last entry of its priority).
+am_class_rule      Classes that share a priority share a program.   Agouti-TM Interface Specification,
+                                                                    Eligibility and order of choice
+am_class_static    Priority and program of every class are          formal scope
+                   constant.
+am_time_base       ``i_now`` advances by one every cycle, from any  Agouti-TM Microarchitecture, Time base
+                   value after reset.
+================== ================================================ ===========================================
+
+The pause, maximum, minimum, short and near flags, the port and budget inputs
+and ``i_pop_ready`` are free in every cycle. The window rule is checked against the array, which
+matches the real contract, in which values stay comparable for as long as they
+are held. The two tag programs are not restricted to separate priorities,
+which makes the proof more general than the class table rule.
+
+Properties
+----------
+
+The wrapper samples the class flags and the pop enable in phase B and the push
+in phase A, as the unit description gives them, and checks the unit against
+these copies. The sampled eligibility and pop enable include the charge hold
+given in the agt_pifo unit description, Interface, including the budget
+near flag. The reference selection clamps the array and the push key with
+``now - 2^30``, places the push key behind every entry at or ahead of it, and
+takes the first eligible entry of an under-minimum class, or else the first
+eligible entry.
+
+================================ =============================================================
+Property                         Statement
+================================ =============================================================
+ap_sorted                        Every valid entry is at or behind every entry ahead of it:
+                                 lower ``prio_inv`` first, and within a priority ``b - a``
+                                 below 2^31 for ``a`` ahead of ``b``. This holds for all
+                                 pairs, not only neighbours, so each priority lies in one
+                                 window and the serial order is consistent.
+ap_prefix                        Valid entries form a prefix and ``o_count`` counts them.
+ap_one_entry_per_list            No list appears twice among the valid entries.
+ap_no_loss                       The lists in the array are exactly the held lists, and every
+                                 entry is one of the eight lists.
+ap_pop_once                      A pop is of a held list or of the push taken in that cycle
+                                 (bypass), so every taken push is popped exactly once.
+ap_pop_eligible                  A pop comes in phase B of a slot whose pop enable was set and
+                                 is of a class that was eligible for that slot.
+ap_pop_first                     The popped entry, with its clamped value, equals the
+                                 reference selection.
+ap_pop_progress                  If pops are enabled for the slot and an eligible entry or an
+                                 eligible push is present, a pop is made in that slot.
+ap_push_taken                    A push valid in phase A is taken in phase B of the same slot.
+ap_push_phase                    ``o_push_ready`` is high only in phase B for a push that was
+                                 valid in phase A.
+ap_slot                          ``o_slot_end`` is high in every second cycle from reset.
+ap_entry_prio                    Every entry carries the priority of its class (lemma).
+ap_entry_recent                  From the third slot on, every time value in the array lies
+                                 within ``2^30 + 512`` cycles before ``i_now + 256`` (lemma).
+ap_slot_inputs                   The unit's slot registers equal the wrapper's copies (lemma).
+ap_first_slots                   The array is empty in the first slot and holds at most one
+                                 entry in the second, and the sampled programs match the class
+                                 table (lemma).
+ap_threshold                     The sampled clamp threshold is ``now - 2^30`` of the last
+                                 phase B (lemma).
+================================ =============================================================
+
+The cover statements below show that the properties are not vacuous. Each
+was reached from reset at the step given.
+
+================ ======================================================= =====
+Cover            Scenario                                                Step
+================ ======================================================= =====
+cp_push          push inserted without a pop                             2
+cp_pop           array entry popped                                      4
+cp_bypass        push popped in its own slot                             4
+cp_replace       pop and insert in one slot                              4
+cp_subst         push takes the popped entry's value and place           4
+cp_paused_head   pop while the head entry is not eligible                4
+cp_wrap          two entries of one priority across the 2^32 wrap        5
+cp_raise         entries ahead of the popped one raised to its value     6
+cp_under_min     under-minimum entry popped ahead of the first eligible  6
+cp_clamp         array entry clamped to the age threshold                8
+cp_full          all eight entries valid                                 17
+================ ======================================================= =====
+
+Free list at 16 cells
+=====================
+
+Environment
+-----------
+
+``agt_cellbuf_freelist`` is checked with ``CELLS = 16`` and the 16-entry
+prefetch of the full design, so the prefetch can hold every cell. The wrapper
+keeps an owned bit per cell, set at allocation and cleared at an egress or
+walker free, and the number of cycles since each cell's last egress free. The
+list memory is the behavioral model of ``agt_ram_1r1w``, so no ECC error is
+injected.
+
+================== ================================================ ===========================================
+Assumption         Rule                                             Source
+================== ================================================ ===========================================
+am_take_valid      ``i_alloc_take`` only with ``o_alloc_valid``.    Agouti-TM Microarchitecture, Ingress to
+                                                                    cell buffer
+am_free_owned      An egress free names an owned cell below 16 that agt_cellbuf unit description, Frees
+                   is not the walker's pending cell.
+am_walk_owned      A walker free names an owned cell below 16.      agt_cellbuf unit description, Packet free
+                                                                    walker
+am_walk_stable     A walker free stays valid and stable until       Agouti-TM Microarchitecture, Handshakes
+                   ``o_walk_ready``.
+================== ================================================ ===========================================
+
+Properties
+----------
+
+A free cell can sit in four places: the list words between the read and write
+pointers, the list read in flight, the prefetch entries and the free delay
+line. These 35 places are checked together with the owned bits.
+
+================ =================================================================
+Property         Statement
+================ =================================================================
+ap_owned_once    No two used places hold the same cell, and no used place holds
+                 an owned cell.
+ap_conserved     After the sweep, ``o_free_count`` plus the owned cells is 16, and
+                 every cell is in a free place or owned. With ap_owned_once, every
+                 cell is in exactly one place.
+ap_alloc_fresh   ``o_alloc_cell`` is below 16 and not owned whenever
+                 ``o_alloc_valid`` is high.
+ap_reuse_gap     A cell is allocated no earlier than 5 cycles after its egress
+                 free, the figure the unit description gives.
+ap_sweep         During the sweep, list address ``i`` and prefetch entry ``i``
+                 hold cell ``i``, nothing is owned, nothing is in the delay line,
+                 and ``o_free_count`` equals the cells written.
+ap_sweep_done    In the first cycle of ``o_init_done`` every cell is in a free
+                 place, none is owned and ``o_free_count`` is 16.
+ap_no_ecc        ``o_ecc_corr`` and ``o_ecc_fatal`` stay low, so every list word
+                 decodes to the cell written.
+ap_places_known  Every used place holds a valid code of a cell below 16 (lemma).
+ap_pointers      List and prefetch pointers match their counts, and
+                 ``o_free_count`` equals the used places (lemma).
+ap_freed_behind  A cell freed less than 5 cycles ago is not in the prefetch, and
+                 one freed less than 4 cycles ago is not being read (lemma).
+================ =================================================================
+
+The cover statements below were reached from reset at the step given. Two
+cases need every other cell allocated first and lie deeper than the formal
+run: all 16 cells allocated (``cp_all_owned``) and a cell allocated exactly 5
+cycles after its egress free (``cp_reuse``). They are concurrent covers in
+the random run, and its testbench fails unless both occur.
+
+================= ============================================= =====
+Cover             Scenario                                      Step
+================= ============================================= =====
+cp_sweep_done     first cycle of ``o_init_done``                17
+cp_alloc          allocation                                    17
+cp_walk           walker free taken                             18
+cp_free           egress free                                   18
+cp_pf_full        prefetch holds all 16 cells                   19
+cp_walk_blocked   walker free held by an egress free            20
+================= ============================================= =====
+
+Running
+=======
+
+``make formal`` runs the jobs below in parallel, prints one line per job and
+closes with ``N passed, N failed``. It fails if any proof fails or does not
+finish, any cover is unreached, or a simulation fails. Build output goes to
+``build/formal``. The results of one run on an 8-core machine are listed
+below. The whole target took 2 minutes 29 seconds.
+
+=============================== ======================================== ====== ======
+Job                             Content                                  Time   Result
+=============================== ======================================== ====== ======
+agt_pifo ``bmc``                all PIFO properties, bounded, depth 8,   113 s  pass
+                                smtbmc bitwuzla
+agt_pifo ``cover``              11 covers, depth 18                      149 s  pass
+agt_cellbuf_freelist ``bmc``    all free list properties, bounded,       85 s   pass
+                                depth 22, smtbmc yices
+agt_cellbuf_freelist ``cover``  6 covers, depth 21                       21 s   pass
+``tb_pifo_fv``                  concurrent form, seeds 1, 7, 42,         35 s   pass
+                                100,000 cycles each
+``tb_cellbuf_freelist_fv``      concurrent form, seeds 1, 7, 42,         72 s   pass
+                                100,000 cycles each
+=============================== ======================================== ====== ======
+
+The times include the build. The depth counts cycles from the reset cycle, so
+depth 8 reaches the end of the fourth slot and depth 22 reaches five cycles
+past the end of the sweep.
+
+Results and limits
+==================
+
+No property failed in any run, so there is no known failure.
+
+The PIFO properties are proved from reset to depth 8 only. Each further step
+roughly doubles the solver time, and depth 10 did not finish in ten minutes.
+The free list properties are proved from reset to depth 22, which covers the
+sweep and five cycles after it. Deeper behavior (reuse of a freed cell, the
+list running empty, all cells allocated) is only reached by the random runs,
+which make 100,000 cycles on each of seeds 1, 7 and 42 with a reset at cycle
+40,000.
+
+Unbounded proofs were attempted and did not conclude. For the PIFO, before
+its charge-hold inputs were added, k-induction at depth 4 with yices ran for
+more than ten minutes on the induction step without an answer, and
+``abc pdr`` ran for twelve minutes without an answer. For the free list,
+k-induction at depth 4 with yices and with bitwuzla ran for eight minutes on
+the induction step, and ``abc pdr`` did not converge in eight minutes. The
+properties marked as lemmas are the strengthening those attempts needed so
+far, and they are checked like the others. Both units therefore have bounded
+results only.
+
+The following points limit what the proofs say.
+
+* The PIFO order is proved only for values of one priority that lie within
+  2^31 of each other. The agt_rank unit description, Value range, gives
+  FINISH_TAG values the range ``[V - 2^30, V + 2^31)``, which is wider than
+  that window. Two such values more than 2^31 apart would be misordered by
+  any serial compare.
+* In the first slot after reset the unit clamps nothing, because the sampled
+  programs are reset to zero. A time value more than 2^30 old pushed in that
+  slot would be stored unclamped and compared raw in the next slot. This
+  cannot happen in the instance, because ``now`` restarts at zero with reset,
+  and the environment encodes it.
+* Class priorities and programs are held constant. A program change of a
+  class with entries in the PIFO is not covered.
+* The free list is checked without ECC errors, and ``agt_cellbuf`` around it
+  (data banks, links, walker) is not part of the proof.

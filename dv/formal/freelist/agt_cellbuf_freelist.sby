@@ -1,0 +1,33 @@
+# =============================================================================
+# agt_cellbuf_freelist.sby : free list proofs and covers at sixteen cells
+# =============================================================================
+
+[tasks]
+prove
+cover
+bmc
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 21
+bmc: mode bmc
+bmc: depth 22
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv
+prep -top agt_cellbuf_freelist_fv
+
+[files]
+rtl/pkg/agt_pkg.sv
+rtl/prim/agt_secded_pkg.sv
+rtl/prim/agt_secded_enc.sv
+rtl/prim/agt_secded_dec.sv
+rtl/prim/agt_ram_1r1w.sv
+rtl/prim/agt_fifo.sv
+rtl/cellbuf/agt_cellbuf_freelist.sv
+dv/formal/freelist/agt_cellbuf_freelist_fv.sv

@@ -1,0 +1,619 @@
+// =============================================================================
+// agt_pifo_fv.sv : agt_pifo properties at eight entries
+// =============================================================================
+
+module agt_pifo_fv
+  import agt_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 8
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [TIME_W-1:0] i_now,
+
+    // Push
+    input  logic        i_push_valid,
+    input  pifo_entry_t i_push,
+    output logic        o_push_ready,
+
+    // Pop
+    output logic        o_pop_valid,
+    output pifo_entry_t o_pop,
+    input  logic        i_pop_ready,
+    output logic        o_slot_end,
+
+    // Eligibility
+    input logic       [NUM_CLASS-1:0] i_class_paused,
+    input logic       [NUM_CLASS-1:0] i_class_over_max,
+    input logic       [NUM_CLASS-1:0] i_class_under_min,
+    input logic                       i_port_over_max,
+    input logic       [NUM_CLASS-1:0] i_class_max_short,
+    input logic       [NUM_CLASS-1:0] i_class_max_near,
+    input logic                       i_port_max_short,
+    input logic                       i_port_max_near,
+    input logic                       i_budget_ok,
+    input logic                       i_budget_near,
+    input class_cfg_t [NUM_CLASS-1:0] i_class_cfg
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes and limits
+  // ---------------------------------------------------------------------------
+  // One list per entry: classes 0 to 3, tiers 0 and 1.
+  localparam int unsigned NUM_LISTS = ENTRIES;
+  localparam int unsigned LIST_IDX_W = $clog2(NUM_LISTS);
+  localparam int unsigned CNT_W = $clog2(ENTRIES + 1);
+
+  localparam logic [VALUE_W-1:0] HALF_RANGE = 32'h8000_0000;
+  localparam logic [VALUE_W-1:0] AGE_LIMIT = 32'h4000_0000;
+  localparam logic [VALUE_W-1:0] TIME_LEAD = 32'd256;
+  localparam logic [VALUE_W-1:0] TIME_SPAN = AGE_LIMIT + 32'd512;
+
+  // ---------------------------------------------------------------------------
+  // Key order and list ids
+  // ---------------------------------------------------------------------------
+  function automatic logic [CLASS_W-1:0] class_of(input logic [LIST_W-1:0] list);
+    return list[LIST_W-1-:CLASS_W];
+  endfunction
+
+  function automatic logic list_known(input logic [LIST_W-1:0] list);
+    return !list[LIST_W-1] && (list[TIER_W-1:1] == '0);
+  endfunction
+
+  function automatic logic [LIST_IDX_W-1:0] list_index(input logic [LIST_W-1:0] list);
+    return {list[LIST_W-2-:2], list[0]};
+  endfunction
+
+  // b - a below half the value space: a is at or before b
+  function automatic logic value_le(input logic [VALUE_W-1:0] a, input logic [VALUE_W-1:0] b);
+    return (b - a) < HALF_RANGE;
+  endfunction
+
+  function automatic logic rank_le(input rank_t a, input rank_t b);
+    if (a.prio_inv != b.prio_inv) begin
+      return a.prio_inv < b.prio_inv;
+    end
+    return value_le(a.value, b.value);
+  endfunction
+
+  function automatic logic is_time_prog(input rank_prog_e prog);
+    return (prog == RANK_ARRIVAL) || (prog == RANK_PACING);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  logic [CNT_W-1:0] count;
+
+  agt_pifo #(
+      .ENTRIES(ENTRIES)
+  ) u_pifo (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_now            (i_now),
+      .i_push_valid     (i_push_valid),
+      .i_push           (i_push),
+      .o_push_ready     (o_push_ready),
+      .o_pop_valid      (o_pop_valid),
+      .o_pop            (o_pop),
+      .i_pop_ready      (i_pop_ready),
+      .o_slot_end       (o_slot_end),
+      .i_class_paused   (i_class_paused),
+      .i_class_over_max (i_class_over_max),
+      .i_class_under_min(i_class_under_min),
+      .i_port_over_max  (i_port_over_max),
+      .i_class_max_short(i_class_max_short),
+      .i_class_max_near (i_class_max_near),
+      .i_port_max_short (i_port_max_short),
+      .i_port_max_near  (i_port_max_near),
+      .i_budget_ok      (i_budget_ok),
+      .i_budget_near    (i_budget_near),
+      .i_class_cfg      (i_class_cfg),
+      .o_count          (count)
+  );
+
+  pifo_entry_t [ENTRIES-1:0] entry;
+  logic        [ENTRIES-1:0] valid;
+
+  assign entry = u_pifo.entry_r;
+  assign valid = u_pifo.valid_r;
+
+  // ---------------------------------------------------------------------------
+  // Class table
+  // ---------------------------------------------------------------------------
+  logic [NUM_CLASS-1:0]             class_time;
+  logic [NUM_CLASS-1:0][PRIO_W-1:0] class_prio_inv;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+      class_time[cls]     = is_time_prog(i_class_cfg[cls].prog);
+      class_prio_inv[cls] = ~i_class_cfg[cls].prio;
+    end
+  end
+
+  // Class of the pop in this cycle, for the charge hold
+  logic [NUM_CLASS-1:0] popped_class;
+
+  always_comb begin
+    popped_class = '0;
+    popped_class[class_of(o_pop.list)] = o_pop_valid;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot model
+  // ---------------------------------------------------------------------------
+  // Slot inputs are sampled in phase B and the push in phase A, as the unit
+  // description gives them, so the DUT registers are checked, not reused.
+  logic                        phase_b_r;
+  logic                        slot_seen_r;
+  logic                        clamp_seen_r;
+  logic        [NUM_CLASS-1:0] slot_eligible_r;
+  logic        [NUM_CLASS-1:0] slot_under_min_r;
+  logic        [NUM_CLASS-1:0] slot_time_r;
+  logic                        slot_pop_ok_r;
+  logic        [  VALUE_W-1:0] slot_threshold_r;
+  logic                        push_sampled_r;
+  pifo_entry_t                 push_sampled_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_b_r        <= 1'b0;
+      slot_seen_r      <= 1'b0;
+      clamp_seen_r     <= 1'b0;
+      slot_eligible_r  <= '0;
+      slot_under_min_r <= '0;
+      slot_time_r      <= '0;
+      slot_pop_ok_r    <= 1'b0;
+      slot_threshold_r <= '0;
+      push_sampled_r   <= 1'b0;
+    end else begin
+      phase_b_r <= !phase_b_r;
+      if (phase_b_r) begin
+        slot_seen_r <= 1'b1;
+        clamp_seen_r <= slot_seen_r;
+        slot_eligible_r  <= ~i_class_paused & ~i_class_over_max & ~i_class_max_short
+                            & ~(i_class_max_near & popped_class);
+        slot_under_min_r <= i_class_under_min;
+        slot_time_r <= class_time;
+        slot_pop_ok_r    <= i_pop_ready && i_budget_ok && !i_port_over_max
+                            && !i_port_max_short && !((i_port_max_near || i_budget_near) && o_pop_valid);
+        slot_threshold_r <= i_now - AGE_LIMIT;
+      end else begin
+        push_sampled_r <= i_push_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!phase_b_r) begin
+      push_sampled_entry_r <= i_push;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Environment history
+  // ---------------------------------------------------------------------------
+  logic                        live_r;
+  logic        [   TIME_W-1:0] now_r;
+  logic                        push_wait_r;
+  pifo_entry_t                 push_r;
+  class_cfg_t  [NUM_CLASS-1:0] cfg_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r      <= 1'b0;
+      push_wait_r <= 1'b0;
+    end else begin
+      live_r      <= 1'b1;
+      push_wait_r <= i_push_valid && !o_push_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    now_r  <= i_now;
+    push_r <= i_push;
+    cfg_r  <= i_class_cfg;
+  end
+
+  // ---------------------------------------------------------------------------
+  // List ownership
+  // ---------------------------------------------------------------------------
+  logic                 push_xfer;
+  logic [NUM_LISTS-1:0] held_r;
+  logic [NUM_LISTS-1:0] held_nxt;
+  logic [NUM_LISTS-1:0] in_array;
+  logic [NUM_LISTS-1:0] list_dup;
+
+  assign push_xfer = i_push_valid && o_push_ready;
+
+  always_comb begin
+    held_nxt = held_r;
+    if (push_xfer) begin
+      held_nxt[list_index(i_push.list)] = 1'b1;
+    end
+    if (o_pop_valid) begin
+      held_nxt[list_index(o_pop.list)] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= held_nxt;
+    end
+  end
+
+  always_comb begin
+    in_array = '0;
+    list_dup = '0;
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      if (valid[idx] && list_known(entry[idx].list)) begin
+        list_dup[list_index(entry[idx].list)] = in_array[list_index(entry[idx].list)];
+        in_array[list_index(entry[idx].list)] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Array shape
+  // ---------------------------------------------------------------------------
+  logic             sorted;
+  logic             prefix;
+  logic [CNT_W-1:0] valid_count;
+  logic             entries_known;
+  logic             entries_prio;
+  logic             entries_recent;
+
+  always_comb begin
+    sorted         = 1'b1;
+    prefix         = 1'b1;
+    valid_count    = '0;
+    entries_known  = 1'b1;
+    entries_prio   = 1'b1;
+    entries_recent = 1'b1;
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      if (valid[idx]) begin
+        valid_count = valid_count + CNT_W'(1);
+        entries_known = entries_known && list_known(entry[idx].list);
+        entries_prio = entries_prio &&
+            (entry[idx].rank.prio_inv == class_prio_inv[class_of(entry[idx].list)]);
+        if (class_time[class_of(entry[idx].list)]) begin
+          entries_recent = entries_recent && (!clamp_seen_r
+                           || ((i_now + TIME_LEAD - entry[idx].rank.value) < TIME_SPAN));
+        end
+      end
+      if (idx > 0 && valid[idx] && !valid[idx-1]) begin
+        prefix = 1'b0;
+      end
+      for (int unsigned later = idx + 1; later < ENTRIES; later++) begin
+        if (valid[later] && !rank_le(entry[idx].rank, entry[later].rank)) begin
+          sorted = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference selection
+  // ---------------------------------------------------------------------------
+  // The selection runs over the clamped array with the clamped push key placed
+  // behind every entry at or ahead of it.
+  pifo_entry_t [ENTRIES-1:0] clamped;
+  pifo_entry_t               push_clamped;
+  logic                      el_found;
+  logic                      um_found;
+  logic        [ENTRIES-1:0] el_first;
+  logic        [ENTRIES-1:0] um_first;
+  logic                      push_el;
+  logic                      push_um;
+  logic                      el_ahead;
+  logic                      um_ahead;
+  logic                      pick_push;
+  logic                      expect_pop;
+  pifo_entry_t               expect_entry;
+  logic                      any_stale;
+
+  always_comb begin
+    push_clamped = push_sampled_entry_r;
+    if (slot_time_r[class_of(
+            push_clamped.list
+        )] && value_le(
+            push_clamped.rank.value, slot_threshold_r
+        )) begin
+      push_clamped.rank.value = slot_threshold_r;
+    end
+
+    el_found  = 1'b0;
+    um_found  = 1'b0;
+    el_first  = '0;
+    um_first  = '0;
+    el_ahead  = 1'b0;
+    um_ahead  = 1'b0;
+    any_stale = 1'b0;
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      logic [CLASS_W-1:0] cls;
+      logic               eligible;
+      cls = class_of(entry[idx].list);
+      clamped[idx] = entry[idx];
+      if (valid[idx] && slot_time_r[cls] && value_le(entry[idx].rank.value, slot_threshold_r)) begin
+        clamped[idx].rank.value = slot_threshold_r;
+        any_stale = 1'b1;
+      end
+      eligible = valid[idx] && slot_eligible_r[cls];
+      if (eligible && !el_found) begin
+        el_found      = 1'b1;
+        el_first[idx] = 1'b1;
+        el_ahead      = rank_le(clamped[idx].rank, push_clamped.rank);
+      end
+      if (eligible && slot_under_min_r[cls] && !um_found) begin
+        um_found      = 1'b1;
+        um_first[idx] = 1'b1;
+        um_ahead      = rank_le(clamped[idx].rank, push_clamped.rank);
+      end
+    end
+
+    push_el = push_sampled_r && slot_eligible_r[class_of(push_clamped.list)];
+    push_um = push_el && slot_under_min_r[class_of(push_clamped.list)];
+    if (um_found || push_um) begin
+      pick_push = push_um && (!um_found || !um_ahead);
+    end else begin
+      pick_push = push_el && (!el_found || !el_ahead);
+    end
+
+    expect_pop   = slot_pop_ok_r && (el_found || push_el);
+    expect_entry = push_clamped;
+    if (!pick_push) begin
+      for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+        if ((um_found && um_first[idx]) || (!um_found && el_first[idx])) begin
+          expect_entry = clamped[idx];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Property terms
+  // ---------------------------------------------------------------------------
+  logic pop_held;
+  logic pop_eligible;
+  logic pop_first;
+  logic slot_match;
+  logic slot_inputs_match;
+
+  assign pop_held = held_r[list_index(o_pop.list)] || (push_xfer && (i_push.list == o_pop.list));
+  assign pop_eligible = phase_b_r && slot_pop_ok_r && list_known(
+      o_pop.list
+  ) && slot_eligible_r[class_of(
+      o_pop.list
+  )];
+  assign pop_first = (o_pop == expect_entry);
+  assign slot_match = (o_slot_end == phase_b_r);
+  assign slot_inputs_match = (u_pifo.class_eligible_r == slot_eligible_r)
+                             && (u_pifo.class_under_min_r == slot_under_min_r)
+                             && (u_pifo.class_time_r == slot_time_r)
+                             && (u_pifo.pop_ok_r == slot_pop_ok_r)
+                             && (u_pifo.threshold_r == slot_threshold_r)
+                             && (!phase_b_r || (u_pifo.push_valid_r == push_sampled_r));
+
+  // Environment terms
+  logic push_window;
+  logic push_recent;
+  logic class_rule;
+  logic class_static;
+
+  always_comb begin
+    logic               found;
+    logic [VALUE_W-1:0] low;
+    logic [VALUE_W-1:0] high;
+    found = 1'b0;
+    low   = '0;
+    high  = '0;
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      if (valid[idx] && entry[idx].rank.prio_inv == i_push.rank.prio_inv) begin
+        if (!found) begin
+          low = entry[idx].rank.value;
+        end
+        found = 1'b1;
+        high  = entry[idx].rank.value;
+      end
+    end
+    push_window = !found || value_le(low, i_push.rank.value) || value_le(i_push.rank.value, high);
+    // A time value cannot predate the reset in the first two slots, because
+    // the time base restarts with it. Later slots allow any age.
+    if (clamp_seen_r) begin
+      push_recent = (i_now + TIME_LEAD - i_push.rank.value) < HALF_RANGE;
+    end else begin
+      push_recent = (i_now + TIME_LEAD - i_push.rank.value) < TIME_LEAD + 32'd8;
+    end
+
+    class_rule   = 1'b1;
+    class_static = 1'b1;
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+      class_static = class_static && (cfg_r[cls].prio == i_class_cfg[cls].prio)
+                     && (cfg_r[cls].prog == i_class_cfg[cls].prog);
+      for (int unsigned other = cls + 1; other < NUM_CLASS; other++) begin
+        if (i_class_cfg[cls].prio == i_class_cfg[other].prio
+            && i_class_cfg[cls].prog != i_class_cfg[other].prog) begin
+          class_rule = 1'b0;
+        end
+      end
+    end
+  end
+
+  logic push_legal;
+
+  assign push_legal = list_known(
+      i_push.list
+  ) && !held_r[list_index(
+      i_push.list
+  )] && (i_push.rank.prio_inv == class_prio_inv[class_of(
+      i_push.list
+  )]) && (class_time[class_of(
+      i_push.list
+  )] ? push_recent : push_window);
+
+  // Cover terms
+  logic cover_raise;
+
+  always_comb begin
+    cover_raise = 1'b0;
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      if (u_pifo.pop_do && u_pifo.pop_before[idx] && valid[idx]
+          && entry[idx].rank.prio_inv == o_pop.rank.prio_inv
+          && entry[idx].rank.value != o_pop.rank.value) begin
+        cover_raise = 1'b1;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // ===========================================================================
+  // Formal checks
+  // ===========================================================================
+  // Formal traces start in reset
+  logic start_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    start_r <= 1'b0;
+  end
+
+  // Assumptions
+  always_comb begin
+    if (start_r) begin
+      am_start_in_reset : assume (!i_rst_n);
+    end
+    am_class_rule : assume (class_rule);
+    am_class_static : assume (class_static);
+    if (live_r) begin
+      am_time_base : assume (i_now == now_r + TIME_W'(1));
+    end
+    if (i_rst_n) begin
+      if (push_wait_r) begin
+        am_push_stable : assume (i_push_valid && i_push == push_r);
+      end
+      if (i_push_valid) begin
+        am_push_legal : assume (push_legal);
+      end
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (i_rst_n) begin
+      ap_sorted : assert (sorted);
+      ap_prefix : assert (prefix && valid_count == count);
+      ap_one_entry_per_list : assert (list_dup == '0);
+      ap_no_loss : assert (entries_known && in_array == held_r);
+      ap_pop_once : assert (!o_pop_valid || pop_held);
+      ap_pop_eligible : assert (!o_pop_valid || pop_eligible);
+      ap_pop_first : assert (!o_pop_valid || pop_first);
+      ap_pop_progress : assert (!(phase_b_r && expect_pop) || o_pop_valid);
+      ap_push_taken : assert (!(phase_b_r && push_sampled_r) || o_push_ready);
+      ap_push_phase : assert (!o_push_ready || (phase_b_r && push_sampled_r && i_push_valid));
+      ap_slot : assert (slot_match);
+      // Induction lemmas
+      ap_entry_prio : assert (entries_prio);
+      ap_entry_recent : assert (entries_recent);
+      ap_slot_inputs : assert (slot_inputs_match);
+      ap_first_slots :
+      assert ((slot_seen_r || valid == '0) && (clamp_seen_r || count <= CNT_W'(1))
+                               && (!clamp_seen_r || slot_seen_r)
+                               && (!slot_seen_r || slot_time_r == class_time)
+                               && (slot_seen_r || (slot_time_r == '0 && slot_threshold_r == '0
+                                                   && slot_eligible_r == '0 && !slot_pop_ok_r)));
+      ap_threshold :
+      assert (!slot_seen_r || slot_threshold_r == i_now - AGE_LIMIT
+                             - (phase_b_r ? TIME_W'(2) : TIME_W'(1)));
+    end
+  end
+
+  // Reachability
+  always_comb begin
+    if (i_rst_n) begin
+      cp_pop : cover (u_pifo.pop_do);
+      cp_bypass : cover (u_pifo.bypass_do);
+      cp_push : cover (u_pifo.push_do && !u_pifo.pop_do);
+      cp_replace : cover (u_pifo.pop_do && u_pifo.push_do);
+      cp_raise : cover (cover_raise);
+      cp_subst : cover (u_pifo.subst);
+      cp_clamp : cover (phase_b_r && any_stale);
+      cp_full : cover (count == CNT_W'(ENTRIES));
+      cp_under_min : cover (o_pop_valid && um_found && (um_first != el_first));
+      cp_paused_head : cover (o_pop_valid && valid[0] && !slot_eligible_r[class_of(entry[0].list)]);
+      cp_wrap :
+      cover (valid[1] && entry[0].rank.prio_inv == entry[1].rank.prio_inv
+                       && entry[0].rank.value > entry[1].rank.value);
+    end
+  end
+
+`else
+  // ===========================================================================
+  // Simulation checks
+  // ===========================================================================
+  // Environment
+  am_class_rule :
+  assume property (@(posedge i_clk) class_rule);
+  am_time_base :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) live_r |-> i_now == now_r + TIME_W'(1));
+  am_push_stable :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_push_valid && !o_push_ready |=> i_push_valid && $stable(
+      i_push
+  ));
+  am_push_legal :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |-> push_legal);
+
+  // Properties
+  ap_sorted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sorted);
+  ap_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prefix && valid_count == count);
+  ap_one_entry_per_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) list_dup == '0);
+  ap_no_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entries_known && in_array == held_r);
+  ap_pop_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop_valid |-> pop_held);
+  ap_pop_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop_valid |-> pop_eligible);
+  ap_pop_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop_valid |-> pop_first);
+  ap_pop_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r && expect_pop |-> o_pop_valid);
+  ap_push_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_slot_end && i_push_valid |=> o_push_ready);
+  ap_push_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_push_ready |-> o_slot_end && i_push_valid && $past(
+      i_push_valid
+  ));
+  ap_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_match);
+  ap_entry_prio :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entries_prio);
+  ap_entry_recent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entries_recent);
+  ap_slot_inputs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_inputs_match);
+
+  // Reachability
+  cp_pop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_pifo.pop_do);
+  cp_bypass :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_pifo.bypass_do);
+  cp_replace :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_pifo.pop_do && u_pifo.push_do);
+  cp_raise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_raise);
+  cp_subst :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_pifo.subst);
+  cp_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) count == CNT_W'(ENTRIES));
+  cp_under_min :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pop_valid && um_found && (um_first != el_first));
+`endif
+
+endmodule

@@ -1,0 +1,208 @@
+// =============================================================================
+// tb_pifo_fv.sv : random run of the agt_pifo properties
+// =============================================================================
+
+module tb_pifo_fv;
+
+  import agt_pkg::*;
+
+  localparam int unsigned ENTRIES = 8;
+  localparam int unsigned CYCLES = 100000;
+  localparam int unsigned RESET_AT = 40000;
+
+  logic                        clk;
+  logic                        rst_n;
+  logic        [   TIME_W-1:0] now;
+  logic                        push_valid;
+  pifo_entry_t                 push;
+  logic                        push_ready;
+  logic                        pop_valid;
+  pifo_entry_t                 pop;
+  logic                        pop_ready;
+  logic                        slot_end;
+  logic        [NUM_CLASS-1:0] class_paused;
+  logic        [NUM_CLASS-1:0] class_over_max;
+  logic        [NUM_CLASS-1:0] class_under_min;
+  logic                        port_over_max;
+  logic        [NUM_CLASS-1:0] class_max_short;
+  logic        [NUM_CLASS-1:0] class_max_near;
+  logic                        port_max_short;
+  logic                        port_max_near;
+  logic                        budget_ok;
+  logic                        budget_near;
+  class_cfg_t  [NUM_CLASS-1:0] class_cfg;
+
+  agt_pifo_fv #(
+      .ENTRIES(ENTRIES)
+  ) u_fv (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_now            (now),
+      .i_push_valid     (push_valid),
+      .i_push           (push),
+      .o_push_ready     (push_ready),
+      .o_pop_valid      (pop_valid),
+      .o_pop            (pop),
+      .i_pop_ready      (pop_ready),
+      .o_slot_end       (slot_end),
+      .i_class_paused   (class_paused),
+      .i_class_over_max (class_over_max),
+      .i_class_under_min(class_under_min),
+      .i_port_over_max  (port_over_max),
+      .i_class_max_short(class_max_short),
+      .i_class_max_near (class_max_near),
+      .i_port_max_short (port_max_short),
+      .i_port_max_near  (port_max_near),
+      .i_budget_ok      (budget_ok),
+      .i_budget_near    (budget_near),
+      .i_class_cfg      (class_cfg)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  int unsigned               seed;
+  logic        [ENTRIES-1:0] held;
+  logic        [VALUE_W-1:0] base        [1<<PRIO_W];
+  int unsigned               since_reset;
+  int unsigned               pops;
+  int unsigned               pushes;
+
+  function automatic logic [LIST_W-1:0] list_of(input int unsigned index);
+    return LIST_W'({index[2:1], 4'b0000, index[0]});
+  endfunction
+
+  function automatic logic is_time(input logic [CLASS_W-1:0] cls);
+    return (class_cfg[cls].prog == RANK_ARRIVAL) || (class_cfg[cls].prog == RANK_PACING);
+  endfunction
+
+  task automatic next_push(output pifo_entry_t entry, output logic valid);
+    int unsigned               start;
+    logic        [CLASS_W-1:0] cls;
+    entry = '0;
+    valid = 1'b0;
+    start = $urandom % ENTRIES;
+    for (int unsigned step = 0; step < ENTRIES; step++) begin
+      int unsigned index;
+      index = (start + step) % ENTRIES;
+      if (!held[index]) begin
+        entry.list = list_of(index);
+        cls = entry.list[LIST_W-1-:CLASS_W];
+        entry.rank.prio_inv = ~class_cfg[cls].prio;
+        if (is_time(cls)) begin
+          if (since_reset > 16 && ($urandom % 8) == 0) begin
+            entry.rank.value = now + 256 - (32'h4000_0000 + ($urandom % 32'h3fff_0000));
+          end else begin
+            entry.rank.value = now + 256 - ($urandom % 260);
+          end
+        end else begin
+          entry.rank.value = base[class_cfg[cls].prio] + ($urandom % 32'h0010_0000);
+          base[class_cfg[cls].prio] = base[class_cfg[cls].prio] + ($urandom % 1024);
+        end
+        valid = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  initial begin
+    rank_prog_e prio_prog[1<<PRIO_W];
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    // Classes that share a priority share a program
+    for (int unsigned prio = 0; prio < (1 << PRIO_W); prio++) begin
+      prio_prog[prio] = rank_prog_e'($urandom % 5);
+      base[prio] = 32'hfff0_0000 + ($urandom % 32'h0008_0000);
+    end
+    class_cfg = '0;
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+      class_cfg[cls].prio = PRIO_W'($urandom % 3);
+      class_cfg[cls].prog = prio_prog[class_cfg[cls].prio];
+    end
+
+    now             = $urandom;
+    rst_n           = 1'b0;
+    push_valid      = 1'b0;
+    push            = '0;
+    pop_ready       = 1'b1;
+    class_paused    = '0;
+    class_over_max  = '0;
+    class_under_min = '0;
+    port_over_max   = 1'b0;
+    class_max_short = '0;
+    class_max_near  = '0;
+    port_max_short  = 1'b0;
+    port_max_near   = 1'b0;
+    budget_ok       = 1'b1;
+    budget_near     = 1'b0;
+    held            = '0;
+    since_reset     = 0;
+    pops            = 0;
+    pushes          = 0;
+
+    for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
+      logic        next_rst_n;
+      logic        next_valid;
+      pifo_entry_t next_push_entry;
+
+      // Transfers of this cycle, taken at the coming edge
+      @(negedge clk);
+      next_valid      = push_valid;
+      next_push_entry = push;
+      if (rst_n) begin
+        if (push_valid && push_ready) begin
+          held[{push.list[6:5], push.list[0]}] = 1'b1;
+          next_valid = 1'b0;
+          pushes++;
+        end
+        if (pop_valid) begin
+          held[{pop.list[6:5], pop.list[0]}] = 1'b0;
+          pops++;
+        end
+      end
+
+      // Reset at the start and once in mid-run
+      next_rst_n = !(cycle < 3 || (cycle >= RESET_AT && cycle < RESET_AT + 2));
+      if (!next_rst_n) begin
+        next_valid  = 1'b0;
+        held        = '0;
+        since_reset = 0;
+      end else begin
+        since_reset++;
+      end
+
+      if (next_rst_n && !next_valid && ($urandom % 4) != 0) begin
+        next_push(next_push_entry, next_valid);
+      end
+
+      @(posedge clk);
+      rst_n      <= next_rst_n;
+      now        <= now + 1;
+      push_valid <= next_valid;
+      push       <= next_push_entry;
+      if (($urandom % 16) == 0) begin
+        class_paused    <= NUM_CLASS'($urandom) & NUM_CLASS'($urandom);
+        class_over_max  <= NUM_CLASS'($urandom) & NUM_CLASS'($urandom) & NUM_CLASS'($urandom);
+        class_under_min <= NUM_CLASS'($urandom) & NUM_CLASS'($urandom);
+      end
+      pop_ready       <= ($urandom % 10) != 0;
+      budget_ok       <= ($urandom % 10) != 0;
+      port_over_max   <= ($urandom % 20) == 0;
+      class_max_short <= NUM_CLASS'($urandom) & NUM_CLASS'($urandom) & NUM_CLASS'($urandom);
+      class_max_near  <= NUM_CLASS'($urandom) & NUM_CLASS'($urandom);
+      port_max_short  <= ($urandom % 20) == 0;
+      port_max_near   <= ($urandom % 4) == 0;
+      budget_near     <= ($urandom % 8) == 0;
+    end
+
+    $display("PASS tb_pifo_fv seed %0d: %0d pushes, %0d pops", seed, pushes, pops);
+    $finish;
+  end
+
+endmodule
