@@ -1,0 +1,187 @@
+=====================================
+Agouti-TM Design Review
+=====================================
+
+.. sectnum::
+
+Findings
+========
+
+The architecture was reviewed before design work by reviewers who had no part
+in it. They worked concrete cases through the plan and recomputed its
+budgets. A second review of the plan against the requirements added the five
+cases R18 to R22. Each finding is listed below with its failing case, its
+severity, the fix taken and the test or run that covers it. Unit tests are run
+by ``make unit-NAME`` and top-level tests by ``make top`` (test name given).
+A cover that is not yet in place names the known issue in the README that
+stands in for it.
+
+Ordinary operation
+------------------
+
+The findings on ordinary operation are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - One backlogged list is popped, returns to the array two slots later, and gets a decision every other slot (67% of line rate at 64 bytes).
+     - high
+     - List records keep the next two flows with values, the list is pushed back in the next slot, and a replace pops its own push key when that key would be chosen.
+     - unit-pifo (bypass every slot), unit-tiers (one list at peak, two lists), top throughput_64 and throughput_65
+   * - R2
+     - A fused replace with a raise leaves the array unsorted: [X(100, blocked), Y(300)], push Z(200) while Y is popped.
+     - high
+     - A push key of the popped priority that lands ahead of the popped entry takes the popped value and place.
+     - unit-pifo (array X, Y with push Z), sortedness assertion, formal proof of agt_pifo at 8 entries
+   * - R3
+     - Lengths reach egress after the pop, so several jumbo decisions are made before any is charged and a paused class sends far past its pause.
+     - high
+     - Tier nodes and list records carry the head length, and the pop charges the budget and shapers with it.
+     - unit-egress (budget model), top pause
+   * - R4
+     - A flow released by the wheel has no length or arrival time for its rank.
+     - high
+     - Flow events carry the head length and arrival time, and the pace record keeps them while the flow waits.
+     - unit-pace (paced flows with mixed lengths), unit-rank
+   * - R5
+     - Two packets of one flow from two sources complete out of order when the first waits in a bank skid.
+     - medium
+     - Completion queue in merge order; its head retires only when every beat is in the SRAM.
+     - unit-ingress (one flow on two sources, one bank 24 cycles slow), top two_source
+
+Limits, errors and mode changes
+-------------------------------
+
+The findings on limits, errors and mode changes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R6
+     - A packet longer than its descriptor with no TLAST takes every cell and the block deadlocks.
+     - high
+     - Beat count per source; allocation stops at the first beat past the length, the rest is discarded to TLAST and the packet is dropped with its cells freed.
+     - unit-ingress (over-length, missing and early TLAST, bad TKEEP mid-traffic), top errors
+   * - R7
+     - Only egress releases admission charges, so a discard flush or an error drop leaks the charge and XOFF stays set.
+     - high a
+     - One release port in agt_admit fed by egress, flush discards nd error drops, undoing the stored charge.
+     - unit-admit (releases from all three requesters), top flush and errors (counters back to zero)
+   * - R8
+     - An idle flow's eligible time wraps after 2^31 cycles and it is parked for seconds.
+     - high
+     - A scrubber marks pace records whose eligible time has passed.
+     - unit-pace covers the wheel; the pace scrubber has no test yet (README known issues)
+   * - R9
+     - Values of a paused tag class fall more than 2^31 behind a shared V and starve.
+     - high
+     - V per class, one tag class per priority and one program per priority (refused by the class table), time values in tier nodes aged.
+     - unit-rank (V per class, wraparound), unit-csr (refused class configurations), unit-tiers (arrival values across time jumps)
+   * - R10
+     - A double-bit error in a cell link mid-packet follows a bad pointer or leaves the MAC without TLAST.
+     - high
+     - The packet ends at once with TLAST and abort, no cell past the last good link is freed, and the block enters its fatal state.
+     - unit-egress (uncorrectable link in head and later cells), unit-cellbuf (double-bit link error)
+   * - R11
+     - A flow exactly 4,096 slots ahead wraps into the slot being released and leaves 2.6 ms early.
+     - medium
+     - Distance counted from the release pointer; 4,095 or more slots ahead goes to the parking list.
+     - unit-pace (4,094, 4,095, 4,096 and 10,000 slots, with and without release lag)
+   * - R12
+     - A flow id beyond the configured count aliases onto a low flow.
+     - medium
+     - Dropped and counted as error code 1.
+     - unit-admit (error codes), top flow_range (reduced size)
+   * - R13
+     - The lossless fallback takes other classes' reserves when a jumbo arrives inside the XOFF window.
+     - medium
+     - The fallback takes only shared cells beyond the threshold, then holds the source; the headroom per source and class is stated in the specification.
+     - unit-admit (jumbo from every source with headroom exactly full), top headroom
+
+Budgets
+-------
+
+The findings on budgets are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R14
+     - Multiply and add in one rank stage do not close at 400 MHz, nor do the finish-tag V update and the pacing update.
+     - high
+     - Multiply and serial compare in one stage, add in the next, in rank, virtual time and pacing.
+     - make synth (timing report per unit)
+   * - R15
+     - With one FIFO per tier, a flow that activates after its tier-mates were served leaves late against exact WFQ.
+     - high
+     - None: one FIFO per tier is the customer's discipline. Both fairness profiles are measured and each figure reported.
+     - unit-sched_model (scenarios on the model); the top-level fairness runs are a known issue in the README until they run
+   * - R16
+     - The full-size PIFO does not place and route in the machine's memory.
+     - high
+     - make pnr runs 1,024 flows, 1,024 cells and 4 tiers per class; the full size is synthesized and timed.
+     - make pnr and make synth (not yet run, README known issues)
+   * - R17
+     - Appends and pops need 1.5 reads and writes per cycle of one 1R1W list-record memory.
+     - medium
+     - List tails in flops, list heads and next flows in flops.
+     - unit-tiers (appends and pops at peak on one list and all lists)
+
+Second review
+-------------
+
+The cases of the second review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R18
+     - A discard flush frees a flow's packets while it waits in a list. Its empty pop charges the beat budget for a packet that is never sent, until the budget is spent for good.
+     - high
+     - Every dequeue sends a refund with the charged and the actual length, and egress and the shapers undo the difference, which is the whole charge for an empty pop.
+     - unit-egress (empty-pop and stale-length refunds), unit-pace (bucket refunds, empty pop), unit-flowq (empty pops after a discard flush)
+   * - R19
+     - A flow reassigned to a paused lossless class after its flush completes is still in its old list and sends during the pause.
+     - high
+     - Flush done waits until the flow has left the scheduler (``scheduled`` clear) and ingress holds no packet of it.
+     - unit-flowq (busy holds done back, flush during an in-flight dequeue), top flush
+   * - R20
+     - V falls back after a flow with a late start tag is served, and a flow activating in a light tier then sends about 512 packets in a row.
+     - high
+     - V never moves backwards; a start tag before V is taken as V.
+     - unit-rank (weights 32,768 and 64, the new flow must start at exactly 49,152,000)
+   * - R21
+     - Arrival times in the PIFO wrap when a class is blocked for over 5.4 seconds.
+     - medium
+     - Time values more than 2^30 cycles old are clamped in the PIFO, list records, tier nodes and at the flow queue head.
+     - unit-pifo (age clamp after a time jump), unit-tiers (three time jumps), unit-flowq (arrival aging)
+   * - R22
+     - The push bypass overrides the minimum-rate choice, holding an under-minimum class near 34 Gb/s.
+     - medium
+     - The minimum-rate rule is applied to the array and the push key together; the bypass is taken only when the push key is that choice.
+     - unit-pifo (H must not bypass an under-minimum M)
