@@ -328,6 +328,11 @@ up to its burst (bytes), and is charged ``length + 20`` bytes when a packet is
 chosen. A maximum bucket below zero marks its class, or the port, over its
 maximum rate. A minimum bucket above zero marks its class under its minimum
 rate. A rate of zero disables the bucket: never over, never under.
+A class, or the port, is never chosen while its maximum bucket less the
+charges of all earlier choices is below zero, so a maximum bucket goes below
+zero by at most one packet, and while that bucket holds less than the MTU plus
+20 bytes the class, or the port, is chosen at most once in two consecutive
+decision slots (four cycles).
 
 Registers
 =========

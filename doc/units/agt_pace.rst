@@ -52,6 +52,13 @@ i_refund_*          in    shaper refund, valid only
 o_class_over_max    out   class maximum bucket below zero
 o_class_under_min   out   class minimum bucket above zero
 o_port_over_max     out   port maximum bucket below zero
+o_class_max_short   out   class maximum bucket, less the charges not yet
+                          applied, below zero
+o_class_max_near    out   the same below MTU + 20 bytes
+o_port_max_short    out   port maximum bucket, less the charges not yet
+                          applied, below zero
+o_port_max_near     out   the same below MTU + 20 bytes
+i_mtu               in    MTU register, for the near flags
 i_cfg_*, o_cfg_*    in    pace table operations, as in ``agt_rank``
 o_ecc_corr          out   one-cycle pulse per corrected wheel memory read
 o_ecc_fatal         out   one-cycle pulse per uncorrectable wheel memory read
@@ -136,6 +143,18 @@ port bucket). A pop charges ``len + 20`` bytes. A refund returns
 otherwise, which may be negative. Charges stop at a floor of -2^20 bytes. A
 bucket whose rate is zero is held at zero and drives no flag. A pop or refund
 in cycle ``t`` shows in the flags of cycle ``t+3``.
+
+The PIFO decides every two cycles, and a charge reaches the over flags three
+cycles after its pop event, which comes two cycles after the decision. The
+maximum buckets therefore also drive projected flags: the level plus the
+charges and refunds still in the capture and net stages plus the pop event of
+the current cycle. ``short`` is set when the projection is below zero and
+``near`` when it is below ``MTU + 20`` bytes, where one more packet could take
+it below zero. The projection covers every decision but the one the PIFO
+makes in the same cycle; the PIFO holds a near class (or, for the port, every
+class) for one slot after its pop to cover that one. Both flags come from
+``level_r`` and registers of the shaper and from ``i_pop_ev``; the sign is
+taken from the whole bytes of the level, so the add is 23 bits wide.
 
 Scrubber
 ========
@@ -254,7 +273,10 @@ horizon with lag                 48 flows due in one slot delay the pointer by t
 token buckets                    6,000 cycles of random pops and refunds (empty pops and
                                  negative refunds included) checked every cycle against
                                  a bucket model: class maximum, class minimum, port
-                                 maximum, zero rates
+                                 maximum, zero rates; short and near flags of every
+                                 class and the port against the model level with the
+                                 pending charges, including cycles where a pop shows
+                                 in the short flag before the over flag
 configuration                    read-back of every write, flush ack in one cycle
 ================================ ========================================================
 

@@ -72,17 +72,33 @@ o_slot_end      out   High in phase B.
 =============== ===== ============================================================
 
 ``i_class_paused``, ``i_class_over_max``, ``i_class_under_min``,
-``i_port_over_max``, ``i_budget_ok``, the program of each class in
-``i_class_cfg`` and ``i_now`` are also sampled in phase B and apply to the
-next slot. An entry of class ``c`` is eligible when ``i_class_paused[c]`` and
-``i_class_over_max[c]`` are low. A class uses time values when its program is
+``i_port_over_max``, ``i_class_max_short``, ``i_class_max_near``,
+``i_port_max_short``, ``i_port_max_near``, ``i_budget_ok``,
+``i_budget_near``, the program of
+each class in ``i_class_cfg`` and ``i_now`` are also sampled in phase B and
+apply to the next slot. An entry of class ``c`` is eligible when
+``i_class_paused[c]``, ``i_class_over_max[c]`` and ``i_class_max_short[c]``
+are low, and ``i_class_max_near[c]`` is low or the pop of the sampling cycle
+was not of class ``c``. A class uses time values when its program is
 ``RANK_ARRIVAL`` or ``RANK_PACING``.
+
+The short and near flags from ``agt_pace`` include the charge of every pop
+but the one made in the cycle they are sampled. That pop is covered by the
+hold: a class within one packet of its maximum (near) is not eligible in the
+slot after its pop, and the port near flag with a pop in the sampling cycle
+stops the pop of the next slot. A maximum bucket then goes below zero by at
+most one packet, and a class, or the port, with at least ``MTU + 20`` bytes is
+never held.
 
 Replace rules
 =============
 
-A pop is allowed in a slot when ``i_pop_ready`` and ``i_budget_ok`` were high
-and ``i_port_over_max`` was low. The selection applied to a sequence of keys
+A pop is allowed in a slot when ``i_pop_ready`` and ``i_budget_ok`` were high,
+``i_port_over_max`` and ``i_port_max_short`` were low, and
+``i_port_max_near`` and ``i_budget_near`` were low or there was no pop in
+the sampling cycle. ``i_budget_near`` marks a beat budget within one packet of
+zero and works as the port near flag does; ``agt_top`` ties it low until the
+egress budget drives it. The selection applied to a sequence of keys
 takes the first eligible entry of an under-minimum class if there is one, and
 otherwise the first eligible entry.
 
@@ -147,8 +163,9 @@ Assertions
 ==========
 
 The array is sorted, valid entries form a prefix, ``count_r`` matches the
-valid entries, every list appears at most once, pops and push transfers
-happen only in phase B, the push stays stable until taken, and a bypass never
+valid entries, every list appears at most once, a pop is of an eligible
+class, a near class is not popped in the slot after its pop, pops and push
+transfers happen only in phase B, the push stays stable until taken, and a bypass never
 comes with an array pop or insert. Each group checks that its find-first
 results are one-hot and that its compare results form a prefix.
 
@@ -165,7 +182,11 @@ eligible, the bypass with one list pushed back in every slot, an
 under-minimum class against a high-priority list pushed back in every slot,
 the push, pop and raise in one slot (array X(class 1, 100, over maximum),
 Y(class 2, 300) at one priority with arrival values, push Z(200) in the slot
-that pops Y, result [X(300), Z(300)]), the decision rate, and the age clamp
+that pops Y, result [X(300), Z(300)]), the decision rate, the charge hold (a
+near class re-pushed every slot is never popped in two slots running while
+another class fills the slots between, and a near port pops at most every
+other slot, as does a near budget), random short and near flags in the
+model, and the age clamp
 after a jump of the time base. The results are below.
 
 ======================================== ============ ========

@@ -34,10 +34,15 @@ module agt_pace
     output logic    [NUM_CLASS-1:0] o_class_over_max,
     output logic    [NUM_CLASS-1:0] o_class_under_min,
     output logic                    o_port_over_max,
+    output logic    [NUM_CLASS-1:0] o_class_max_short,
+    output logic    [NUM_CLASS-1:0] o_class_max_near,
+    output logic                    o_port_max_short,
+    output logic                    o_port_max_near,
 
     // Configuration
     input  class_cfg_t [NUM_CLASS-1:0] i_class_cfg,
     input  port_cfg_t                  i_port_cfg,
+    input  logic       [    LEN_W-1:0] i_mtu,
     input  logic                       i_cfg_valid,
     input  cfg_req_t                   i_cfg,
     output logic                       o_cfg_ack,
@@ -184,9 +189,14 @@ module agt_pace
       .i_refund         (i_refund),
       .i_class_cfg      (i_class_cfg),
       .i_port_cfg       (i_port_cfg),
+      .i_mtu            (i_mtu),
       .o_class_over_max (o_class_over_max),
       .o_class_under_min(o_class_under_min),
-      .o_port_over_max  (o_port_over_max)
+      .o_port_over_max  (o_port_over_max),
+      .o_class_max_short(o_class_max_short),
+      .o_class_max_near (o_class_max_near),
+      .o_port_max_short (o_port_max_short),
+      .o_port_max_near  (o_port_max_near)
   );
 
   // ---------------------------------------------------------------------------

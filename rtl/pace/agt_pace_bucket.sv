@@ -12,7 +12,8 @@ module agt_pace_bucket
     input  logic        [BURST_W-1:0] i_burst,
     input  logic signed [DELTA_W-1:0] i_delta,
     output logic                      o_below,
-    output logic                      o_above
+    output logic                      o_above,
+    output logic signed [LEVEL_W-1:0] o_level
 );
 
   logic signed [LEVEL_W-1:0] level_r;
@@ -49,6 +50,7 @@ module agt_pace_bucket
 
   assign o_below = enable && level_r[LEVEL_W-1];
   assign o_above = enable && !level_r[LEVEL_W-1] && (level_r != '0);
+  assign o_level = level_r;
 
 `ifndef SYNTHESIS
   ap_level_range :

@@ -28,7 +28,12 @@ module agt_pifo
     input logic       [NUM_CLASS-1:0] i_class_over_max,
     input logic       [NUM_CLASS-1:0] i_class_under_min,
     input logic                       i_port_over_max,
+    input logic       [NUM_CLASS-1:0] i_class_max_short,
+    input logic       [NUM_CLASS-1:0] i_class_max_near,
+    input logic                       i_port_max_short,
+    input logic                       i_port_max_near,
     input logic                       i_budget_ok,
+    input logic                       i_budget_near,
     input class_cfg_t [NUM_CLASS-1:0] i_class_cfg,
 
     // Status
@@ -355,6 +360,25 @@ module agt_pifo
   end
 
   // ---------------------------------------------------------------------------
+  // Charge hold
+  // ---------------------------------------------------------------------------
+  // The shaper and budget flags of this cycle include every earlier pop but
+  // not this one. A class, the port or the budget within one packet of its
+  // limit is held for the next slot, by when this pop's charge has reached
+  // the flags.
+  logic [NUM_CLASS-1:0] pop_class;
+  logic [NUM_CLASS-1:0] class_hold;
+  logic                 port_hold;
+
+  always_comb begin
+    pop_class = '0;
+    pop_class[o_pop.list[LIST_W-1-:CLASS_W]] = o_pop_valid;
+  end
+
+  assign class_hold = i_class_max_short | (i_class_max_near & pop_class);
+  assign port_hold  = i_port_max_short || ((i_port_max_near || i_budget_near) && o_pop_valid);
+
+  // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
@@ -372,9 +396,9 @@ module agt_pifo
       if (phase_b) begin
         valid_r           <= valid_nxt;
         count_r           <= count_r + CNT_W'(push_do) - CNT_W'(pop_do);
-        class_eligible_r  <= ~i_class_paused & ~i_class_over_max;
+        class_eligible_r  <= ~i_class_paused & ~i_class_over_max & ~class_hold;
         class_under_min_r <= i_class_under_min;
-        pop_ok_r          <= i_pop_ready && i_budget_ok && !i_port_over_max;
+        pop_ok_r          <= i_pop_ready && i_budget_ok && !i_port_over_max && !port_hold;
         threshold_r       <= age_threshold(i_now);
         for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
           class_time_r[cls] <= (i_class_cfg[cls].prog == RANK_ARRIVAL)
@@ -445,6 +469,13 @@ module agt_pifo
   ap_push_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_push_ready |-> phase_b && i_push_valid);
+  ap_pop_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pop_valid |-> class_eligible_r[o_pop.list[LIST_W-1-:CLASS_W]]);
+  ap_hold_after_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pop_valid && i_class_max_near[o_pop.list[LIST_W-1-:CLASS_W]] |=> ##1
+    !(o_pop_valid && (o_pop.list[LIST_W-1-:CLASS_W] == $past(o_pop.list[LIST_W-1-:CLASS_W], 2))));
   ap_one_move :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bypass_do && (pop_do || push_do)));
 `endif

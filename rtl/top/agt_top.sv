@@ -151,6 +151,10 @@ module agt_top
   pop_ev_t                            pop_ev;
   logic [NUM_CLASS-1:0]               class_over_max;
   logic [NUM_CLASS-1:0]               class_under_min;
+  logic [NUM_CLASS-1:0]               class_max_short;
+  logic [NUM_CLASS-1:0]               class_max_near;
+  logic                               port_max_short;
+  logic                               port_max_near;
   logic                               port_over_max;
   logic                               budget_ok;
 
@@ -346,8 +350,13 @@ module agt_top
     .o_class_over_max (class_over_max),
     .o_class_under_min(class_under_min),
     .o_port_over_max  (port_over_max),
+    .o_class_max_short(class_max_short),
+    .o_class_max_near (class_max_near),
+    .o_port_max_short (port_max_short),
+    .o_port_max_near  (port_max_near),
     .i_class_cfg      (class_cfg),
     .i_port_cfg       (port_cfg),
+    .i_mtu            (mtu),
     .i_cfg_valid      (cfg_valid),
     .i_cfg            (cfg),
     .o_cfg_ack        (cfg_ack[CFG_PACE]),
@@ -434,7 +443,13 @@ module agt_top
     .i_class_over_max (class_over_max),
     .i_class_under_min(class_under_min),
     .i_port_over_max  (port_over_max),
+    .i_class_max_short(class_max_short),
+    .i_class_max_near (class_max_near),
+    .i_port_max_short (port_max_short),
+    .i_port_max_near  (port_max_near),
     .i_budget_ok      (budget_ok),
+    // The egress budget drives no near flag
+    .i_budget_near    (1'b0),
     .i_class_cfg      (class_cfg),
     // Occupancy is read by the unit testbenches only
     /* verilator lint_off PINCONNECTEMPTY */

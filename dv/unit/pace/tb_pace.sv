@@ -53,6 +53,11 @@ module tb_pace;
   logic       [NUM_CLASS-1:0] over_max;
   logic       [NUM_CLASS-1:0] under_min;
   logic                       port_over;
+  logic       [NUM_CLASS-1:0] max_short;
+  logic       [NUM_CLASS-1:0] max_near;
+  logic                       port_short;
+  logic                       port_near;
+  logic       [    LEN_W-1:0] mtu;
   class_cfg_t [NUM_CLASS-1:0] class_cfg;
   port_cfg_t                  port_cfg;
   logic                       cfg_valid;
@@ -96,8 +101,13 @@ module tb_pace;
       .o_class_over_max (over_max),
       .o_class_under_min(under_min),
       .o_port_over_max  (port_over),
+      .o_class_max_short(max_short),
+      .o_class_max_near (max_near),
+      .o_port_max_short (port_short),
+      .o_port_max_near  (port_near),
       .i_class_cfg      (class_cfg),
       .i_port_cfg       (port_cfg),
+      .i_mtu            (mtu),
       .i_cfg_valid      (cfg_valid),
       .i_cfg            (cfg),
       .o_cfg_ack        (cfg_ack),
@@ -128,6 +138,10 @@ module tb_pace;
   logic       [NUM_CLASS-1:0] long_over_max;
   logic       [NUM_CLASS-1:0] long_under_min;
   logic                       long_port_over;
+  logic       [NUM_CLASS-1:0] long_max_short;
+  logic       [NUM_CLASS-1:0] long_max_near;
+  logic                       long_port_short;
+  logic                       long_port_near;
   logic                       long_ecc_corr;
   logic                       long_ecc_fatal;
 
@@ -160,8 +174,13 @@ module tb_pace;
       .o_class_over_max (long_over_max),
       .o_class_under_min(long_under_min),
       .o_port_over_max  (long_port_over),
+      .o_class_max_short(long_max_short),
+      .o_class_max_near (long_max_near),
+      .o_port_max_short (long_port_short),
+      .o_port_max_near  (long_port_near),
       .i_class_cfg      ('0),
       .i_port_cfg       ('0),
+      .i_mtu            (LEN_W'(1518)),
       .i_cfg_valid      (long_cfg_valid),
       .i_cfg            (long_cfg),
       .o_cfg_ack        (long_cfg_ack),
@@ -755,9 +774,62 @@ module tb_pace;
     return longint'(r.charged_len) - longint'(r.actual_len);
   endfunction
 
+  // The short and near flags project each maximum level with the pop of this
+  // cycle and the charges and refunds not yet applied.
+  int unsigned seen_short;
+  int unsigned seen_short_early;
+  int unsigned seen_near;
+  int unsigned seen_port_short;
+
+  function automatic bit proj_below(input longint level, input longint pend, input bit enable);
+    return enable && (level + pend * FX < 0);
+  endfunction
+
+  task automatic check_projection();
+    begin
+      longint pend_class[NUM_CLASS];
+      longint pend_port;
+      longint gap;
+      gap       = longint'(mtu) + FRAME_GAP;
+      pend_port = delta_port;
+      if (cap_ref_valid) pend_port += refund_amount(cap_ref);
+      if (cap_pop_valid) pend_port -= cap_pop.len + FRAME_GAP;
+      if (pop_valid) pend_port -= pop.len + FRAME_GAP;
+      for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+        bit en;
+        en            = class_cfg[c].max_rate != 0;
+        pend_class[c] = delta_class[c];
+        if (cap_ref_valid && cap_ref.cls == c) pend_class[c] += refund_amount(cap_ref);
+        if (cap_pop_valid && cap_pop.list[7:5] == c) pend_class[c] -= cap_pop.len + FRAME_GAP;
+        if (pop_valid && pop.list[7:5] == c) pend_class[c] -= pop.len + FRAME_GAP;
+        if (max_short[c] !== proj_below(lvl_max[c], pend_class[c], en)) begin
+          $fatal(1, "FAIL: class %0d max short %0b, model level %0d pending %0d", c, max_short[c],
+                 lvl_max[c], pend_class[c]);
+        end
+        if (max_near[c] !== proj_below(lvl_max[c], pend_class[c] - gap, en)) begin
+          $fatal(1, "FAIL: class %0d max near %0b, model level %0d pending %0d", c, max_near[c],
+                 lvl_max[c], pend_class[c]);
+        end
+        if (max_short[c]) seen_short++;
+        if (max_short[c] && !over_max[c]) seen_short_early++;
+        if (max_near[c] && !max_short[c]) seen_near++;
+      end
+      if (port_short !== proj_below(lvl_port, pend_port, port_cfg.max_rate != 0)) begin
+        $fatal(1, "FAIL: port max short %0b, model level %0d pending %0d", port_short, lvl_port,
+               pend_port);
+      end
+      if (port_near !== proj_below(lvl_port, pend_port - gap, port_cfg.max_rate != 0)) begin
+        $fatal(1, "FAIL: port max near %0b, model level %0d pending %0d", port_near, lvl_port,
+               pend_port);
+      end
+      if (port_short) seen_port_short++;
+    end
+  endtask
+
   // A pop or refund in cycle t shows in the flags of cycle t + 3
   always @(posedge clk) begin
     if (rst_n && bucket_check) begin
+      check_projection();
       for (int unsigned c = 0; c < NUM_CLASS; c++) begin
         lvl_min[c] =
             bucket_step(lvl_min[c], class_cfg[c].min_rate, class_cfg[c].min_burst, delta_class[c]);
@@ -850,11 +922,14 @@ module tb_pace;
     idle(2000);
     bucket_check = 1'b0;
     if (seen_over == 0 || seen_under == 0 || seen_port == 0 || seen_empty == 0
-        || seen_negative == 0) begin
+        || seen_negative == 0 || seen_short_early == 0 || seen_near == 0
+        || seen_port_short == 0) begin
       $fatal(1, "FAIL: bucket cases not covered %0d %0d %0d %0d %0d", seen_over, seen_under,
              seen_port, seen_empty, seen_negative);
     end
     $display("buckets: over %0d under %0d port %0d cycles", seen_over, seen_under, seen_port);
+    $display("buckets: short %0d (%0d before the over flag), near %0d, port short %0d cycles",
+             seen_short, seen_short_early, seen_near, seen_port_short);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -882,6 +957,10 @@ module tb_pace;
     seen_port     = 0;
     seen_empty    = 0;
     seen_negative = 0;
+    seen_short       = 0;
+    seen_short_early = 0;
+    seen_near        = 0;
+    seen_port_short  = 0;
     rst_n         = 1'b0;
     fev_valid     = 1'b0;
     long_rst_n    = 1'b0;
@@ -900,6 +979,7 @@ module tb_pace;
     cfg           = '0;
     class_cfg     = '0;
     port_cfg      = '0;
+    mtu           = LEN_W'(1518);
     for (int unsigned f = 0; f < FLOWS; f++) begin
       state[f]       = F_IDLE;
       interval[f]    = 0;

@@ -33,7 +33,12 @@ module tb_pifo_env
   logic        [NUM_CLASS-1:0] class_over_max;
   logic        [NUM_CLASS-1:0] class_under_min;
   logic                        port_over_max;
+  logic        [NUM_CLASS-1:0] class_max_short;
+  logic        [NUM_CLASS-1:0] class_max_near;
+  logic                        port_max_short;
+  logic                        port_max_near;
   logic                        budget_ok;
+  logic                        budget_near;
   class_cfg_t  [NUM_CLASS-1:0] class_cfg;
   logic        [    CNT_W-1:0] count;
 
@@ -54,7 +59,12 @@ module tb_pifo_env
       .i_class_over_max (class_over_max),
       .i_class_under_min(class_under_min),
       .i_port_over_max  (port_over_max),
+      .i_class_max_short(class_max_short),
+      .i_class_max_near (class_max_near),
+      .i_port_max_short (port_max_short),
+      .i_port_max_near  (port_max_near),
       .i_budget_ok      (budget_ok),
+      .i_budget_near    (budget_near),
       .i_class_cfg      (class_cfg),
       .o_count          (count)
   );
@@ -69,6 +79,13 @@ module tb_pifo_env
     logic                 pop_ready;
     logic                 budget_ok;
     logic                 port_over;
+    logic [NUM_CLASS-1:0] max_short;
+    logic [NUM_CLASS-1:0] max_near;
+    logic                 port_short;
+    logic                 port_near;
+    logic                 budget_near;
+    logic [NUM_CLASS-1:0] held;
+    logic                 port_held;
     logic [TIME_W-1:0]    now;
   } slot_in_t;
 
@@ -106,7 +123,8 @@ module tb_pifo_env
   endfunction
 
   function automatic bit eligible(input pifo_entry_t entry, input slot_in_t in);
-    return !in.paused[cls_of(entry)] && !in.over_max[cls_of(entry)];
+    return !in.paused[cls_of(entry)] && !in.over_max[cls_of(entry)]
+           && !in.max_short[cls_of(entry)] && !in.held[cls_of(entry)];
   endfunction
 
   function automatic bit wants_min(input pifo_entry_t entry, input slot_in_t in);
@@ -171,7 +189,7 @@ module tb_pifo_env
         if (pick < 0 && eligible(merged[idx], in)) pick = idx;
       end
     end
-    pop_ok = in.pop_ready && in.budget_ok && !in.port_over;
+    pop_ok = in.pop_ready && in.budget_ok && !in.port_over && !in.port_short && !in.port_held;
 
     if (pop_ok && pick >= 0 && push_v && pick == ins) begin
       // Bypass
@@ -329,7 +347,12 @@ module tb_pifo_env
     in.pop_ready = ($urandom_range(0, 99) < pop_pct);
     in.budget_ok = ($urandom_range(0, 15) != 0);
     in.port_over = ($urandom_range(0, 15) == 0);
-    in.now       = now + 32'd2;
+    if ($urandom_range(0, 7) == 0) in.max_short = 8'($urandom) & 8'($urandom) & 8'($urandom);
+    if ($urandom_range(0, 3) == 0) in.max_near = 8'($urandom);
+    in.port_short = ($urandom_range(0, 31) == 0);
+    in.port_near  = ($urandom_range(0, 3) == 0);
+    in.budget_near = ($urandom_range(0, 3) == 0);
+    in.now        = now + 32'd2;
     return in;
   endfunction
 
@@ -403,7 +426,16 @@ module tb_pifo_env
     pop_ready       = next_in.pop_ready;
     budget_ok       = next_in.budget_ok;
     port_over_max   = next_in.port_over;
+    class_max_short = next_in.max_short;
+    class_max_near  = next_in.max_near;
+    port_max_short  = next_in.port_short;
+    port_max_near   = next_in.port_near;
+    budget_near     = next_in.budget_near;
     now             = next_in.now;
+    // The flags are sampled with this slot's pop, whose charge they lack
+    next_in.held      = '0;
+    next_in.port_held = slot_pop_v && (next_in.port_near || next_in.budget_near);
+    if (slot_pop_v) next_in.held[cls_of(slot_pop)] = next_in.max_near[cls_of(slot_pop)];
     for (int cls = 0; cls < NUM_CLASS; cls++) begin
       model_time[cls] = is_time(class_cfg[cls].prog);
     end
@@ -648,6 +680,84 @@ module tb_pifo_env
     drain();
   endtask
 
+  // A class within one packet of its maximum is not popped in the slot after
+  // its pop, since that pop's charge is not yet in the flags; other classes
+  // are. The port hold stops every pop for that slot.
+  task automatic case_charge_hold();
+    slot_in_t                 in;
+    logic        [LIST_W-1:0] near_list;
+    logic        [LIST_W-1:0] free_list;
+    int unsigned              near_pops;
+    int unsigned              free_pops;
+    bit                       prev_near;
+    drain();
+    random_config(1'b0);
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      class_cfg[cls].prio = 3'd3;
+      class_cfg[cls].prog = RANK_CONSTANT;
+      const_val[cls]      = 32'd1000;
+    end
+    near_list   = {3'd1, 5'd0};
+    free_list   = {3'd2, 5'd0};
+    in           = quiet_in();
+    in.max_near  = 8'h02;
+    in.pop_ready = 1'b0;
+    run_slot(1'b0, '0, in);
+    run_slot(1'b1, make_key(near_list, 32'd10), in);
+    in.pop_ready = 1'b1;
+    run_slot(1'b1, make_key(free_list, 32'd20), in);
+    near_pops = 0;
+    free_pops = 0;
+    prev_near = 1'b0;
+    for (int slot = 0; slot < 40; slot++) begin
+      in.now = now + 32'd2;
+      if (last_pop_v) begin
+        run_slot(1'b1, make_key(last_pop.list, last_pop.rank.value + 32'd1), in);
+      end else begin
+        run_slot(1'b0, '0, in);
+      end
+      if (last_pop_v && last_pop.list == near_list) begin
+        if (prev_near) fail("class within one packet of its maximum popped in two slots running");
+        near_pops++;
+      end
+      if (last_pop_v && last_pop.list == free_list) free_pops++;
+      if (!last_pop_v) fail("no pop with an eligible class");
+      prev_near = last_pop_v && last_pop.list == near_list;
+    end
+    if (near_pops == 0 || free_pops == 0) fail("charge hold case not exercised");
+    // Port within one packet: at most one pop in two slots
+    in.max_near  = '0;
+    in.port_near = 1'b1;
+    prev_near    = 1'b0;
+    for (int slot = 0; slot < 20; slot++) begin
+      in.now = now + 32'd2;
+      if (last_pop_v) begin
+        run_slot(1'b1, make_key(last_pop.list, last_pop.rank.value + 32'd1), in);
+      end else begin
+        run_slot(1'b0, '0, in);
+      end
+      if (last_pop_v && prev_near) fail("port within one packet of its maximum popped in two slots running");
+      prev_near = last_pop_v;
+    end
+    // Budget within one packet: the same
+    in.port_near   = 1'b0;
+    in.budget_near = 1'b1;
+    prev_near      = 1'b0;
+    for (int slot = 0; slot < 20; slot++) begin
+      in.now = now + 32'd2;
+      if (last_pop_v) begin
+        run_slot(1'b1, make_key(last_pop.list, last_pop.rank.value + 32'd1), in);
+      end else begin
+        run_slot(1'b0, '0, in);
+      end
+      if (last_pop_v && prev_near) fail("budget within one packet popped in two slots running");
+      prev_near = last_pop_v;
+    end
+    $display("tb_pifo[%0d]: charge hold, %0d pops of the held class, %0d of the other", ENTRIES,
+             near_pops, free_pops);
+    drain();
+  endtask
+
   // Time values past the age limit are clamped, tags are not
   task automatic case_aging();
     slot_in_t                 in;
@@ -705,7 +815,12 @@ module tb_pifo_env
     class_over_max  = '0;
     class_under_min = '0;
     port_over_max   = 1'b0;
+    class_max_short = '0;
+    class_max_near  = '0;
+    port_max_short  = 1'b0;
+    port_max_near   = 1'b0;
     budget_ok       = 1'b1;
+    budget_near     = 1'b0;
     push_hold       = 1'b0;
     last_pop_v      = 1'b0;
     last_pop        = '0;
@@ -743,6 +858,7 @@ module tb_pifo_env
     case_raise_push();
     case_paused_head();
     case_rate();
+    case_charge_hold();
     case_aging();
 
     random_config(1'b1);

@@ -88,7 +88,12 @@ module tb_tiers;
       .i_class_over_max ('0),
       .i_class_under_min('0),
       .i_port_over_max  (1'b0),
+      .i_class_max_short('0),
+      .i_class_max_near ('0),
+      .i_port_max_short (1'b0),
+      .i_port_max_near  (1'b0),
       .i_budget_ok      (1'b1),
+      .i_budget_near    (1'b0),
       .i_class_cfg      (class_cfg),
       .o_count          (pifo_count)
   );
