@@ -134,9 +134,14 @@ def run_one(row, build):
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
+    # A line that moved with an edit is found by its text; a line whose text
+    # is gone, or is no longer unique, takes the row out of the run.
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line-gone"
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line-gone"
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
@@ -151,6 +156,9 @@ def run_one(row, build):
         handle.write(log)
     if "%Error" in log and not os.path.exists(os.path.join(work, "build", "unit", row["unit"], "sim")):
         return "no-build"
+    # A wall-clock time-out is no kill; only the testbench's own failure is
+    if re.search(r"^TIMEOUT ", log, re.MULTILINE):
+        return "timeout"
     return "killed" if result.returncode != 0 else "survived"
 
 
@@ -187,7 +195,7 @@ def run(args):
         print(f"{row['id']} {row['unit']:8} {outcome:11} {'(waived) ' if waived else ''}"
               f"{row['file']}:{row['line']}")
         killed += outcome in ("killed", "proved")
-        broken += outcome in ("no-build", "line-gone")
+        broken += outcome in ("no-build", "line-gone", "timeout")
         survived += outcome in ("survived", "eqy-fail", "eqy-timeout") and not waived
     waivers = sum(1 for row in read_table() if row["waiver"].strip())
     print(f"{killed} passed, {survived + broken} failed")

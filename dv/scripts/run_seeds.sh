@@ -11,12 +11,15 @@ for seed in $(grep -v '^#' "$seeds" 2>/dev/null || echo 1); do
   log="$out.seed$seed.log" dat="$out.seed$seed.dat" cov=()
   [ -n "${COVERAGE:-}" ] && cov=(+verilator+coverage+file+"$dat") && rm -f "$dat"
   # A run passes only if it exits 0, prints PASS and reports no error.
-  if timeout 1200 "$sim" $args "${cov[@]}" +verilator+seed+"$seed" +seed="$seed" > "$log" 2>&1 \
+  if { timeout 1200 "$sim" $args "${cov[@]}" +verilator+seed+"$seed" +seed="$seed" > "$log" 2>&1 \
+       || { [ $? -eq 124 ] && echo "TIMEOUT after 1200 s" >> "$log"; false; }; } \
      && grep -q "PASS" "$log" && ! grep -q "^%Error\|FAIL\|Assertion failed" "$log" \
      && { [ -z "${COVERAGE:-}" ] || [ -s "$dat" ]; }; then
     pass=$((pass + 1)); echo "PASS $(basename "$out") seed $seed"
   else
     fail=$((fail + 1)); echo "FAIL $(basename "$out") seed $seed (log $log)"
+    # A wall-clock limit is not the testbench's own verdict, so say so
+    grep -q "^TIMEOUT" "$log" 2>/dev/null && echo "TIMEOUT $(basename "$out") seed $seed"
   fi
 done
 echo "$pass $fail" > "$out.count"
