@@ -168,6 +168,10 @@ which keeps it from failing CI.
   platform, so narrow tables fill the macros poorly (1,842 macros at full
   size).
 - No induction proof finished for either formal target; both are bounded.
+- Verilator's line coverage counts lines inside procedural blocks only, so
+  continuous assignments are measured through their branch points at most.
+  Toggle and expression coverage are not collected, and the cover points of
+  the test plan count as reached when their named tests pass.
 - Memory errors, the fatal state and the abort bit are tested in the unit
   testbenches only, because they cannot be caused from the ports. The aging of
   time values past 2^30 cycles is tested in the unit testbenches only.
