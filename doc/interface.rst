@@ -259,7 +259,7 @@ Program     Code Value
 START_TAG   0    start tag ``S = max(F_prev, V[c])``
 FINISH_TAG  1    finish tag ``F = S + L x INV_WEIGHT[c][t]``
 ARRIVAL     2    the cycle time at which the head packet's last beat was merged
-PACING      3    the flow's eligible time (Section 6.4)
+PACING      3    the head packet's due cycle (Section 6.4)
 CONSTANT    4    CONST_VALUE[c]
 =========== ==== ==================================================================
 
@@ -308,16 +308,43 @@ class is blocked.
 Pacing
 ------
 
-A flow with a non-zero PACE_INTERVAL is paced. Its eligible time starts at 0
-(in the past). When its head packet of length ``L`` is sent, the eligible time
-becomes ``max(eligible, now) + (L x PACE_INTERVAL) >> 12`` cycles, with
-PACE_INTERVAL in cycles per byte as 12.12 fixed point. When a paced flow
-becomes head-of-line with its eligible time in the future, it waits in the
-pacing wheel and is appended to its list when the wheel reaches its eligible
-time. The wheel has 4,096 slots of 256 cycles, and a flow is released at most
-256 cycles before its eligible time. Flows further ahead than the wheel's
-horizon (2.6 ms) are parked and re-filed as the wheel turns. An eligible time
-that has passed by more than 2^30 cycles counts as passed.
+A flow with a non-zero PACE_INTERVAL is paced. PACE_INTERVAL is given in
+cycles per byte as 12.12 fixed point. Every packet queued to a flow has an
+eligible time, which follows from port events alone. For the packets of one
+flow, numbered ``k = 1, 2, ...`` in per-flow order, with ``L[k]`` the length
+of packet ``k``:
+
+* ``A[k]`` is the cycle in which the last beat of packet ``k`` is transferred
+  on its source port (``i_src_tvalid``, ``o_src_tready`` and
+  ``i_src_tlast`` high);
+* ``E[k]`` is the eligible time of packet ``k`` in units of 2^-12 cycle,
+  with ``E[1] = A[1] x 4096`` and
+  ``E[k+1] = max(E[k] + L[k] x PACE_INTERVAL, A[k+1] x 4096)``;
+* the due cycle of packet ``k`` is ``floor(E[k] / 4096)``.
+
+Successive packets of a flow are therefore due at least their length times
+the interval apart, and a flow that has been idle is due again at the arrival
+of its next packet, with no credit for the idle time. Packet 1 is the first
+packet queued to the flow after reset. Packets dropped at ingress and packets
+discarded by a flush take no place in the sequence. The interval used for
+``L[k] x PACE_INTERVAL`` is the one in force when packet ``k`` is chosen, and a
+FLOW_CFG write keeps the flow's eligible time. If a packet is sent 2^30 cycles
+or more after its due cycle, the next packet may be due at its own arrival.
+The block takes ``A[k]`` as the cycle in which the last beat is merged, as
+for the ARRIVAL program, so its own eligible times can be later than those
+above by the merge delay. The PACING program uses the block's value.
+
+Departure is the first MAC beat: the cycle in which ``o_mac_tvalid`` and
+``i_mac_tready`` are high on the packet's first beat. Below saturation, at
+least 99% of paced packets depart within 256 cycles (640 ns) of their due
+cycle, before or after. At any load, no paced packet departs more than 256
+cycles before its due cycle.
+
+A paced flow that becomes head-of-line ahead of its due cycle waits in the
+pacing wheel and is appended to its list early enough to cover the delay from
+the decision to the MAC port. The wheel has 4,096 slots of 256 cycles. Flows
+further ahead than the wheel's horizon (2.6 ms) are parked and re-filed as the
+wheel turns.
 
 Shapers
 -------
