@@ -6,10 +6,11 @@ module agt_pace
   import agt_pkg::*;
   import agt_pace_pkg::*;
 #(
-    parameter int unsigned FLOWS       = 16384,
-    parameter int unsigned WHEEL_SLOTS = 4096,
-    parameter int unsigned SLOT_CYCLES = 256,
-    parameter int unsigned SCRUB_W     = 17
+    parameter int unsigned FLOWS        = 16384,
+    parameter int unsigned WHEEL_SLOTS  = 4096,
+    parameter int unsigned SLOT_CYCLES  = 256,
+    parameter int unsigned RELEASE_LEAD = 96,
+    parameter int unsigned SCRUB_W      = 17
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -117,9 +118,10 @@ module agt_pace
   // Timing wheel
   // ---------------------------------------------------------------------------
   agt_pace_wheel #(
-      .FLOWS      (FLOWS),
-      .WHEEL_SLOTS(WHEEL_SLOTS),
-      .SLOT_CYCLES(SLOT_CYCLES)
+      .FLOWS       (FLOWS),
+      .WHEEL_SLOTS (WHEEL_SLOTS),
+      .SLOT_CYCLES (SLOT_CYCLES),
+      .RELEASE_LEAD(RELEASE_LEAD)
   ) u_wheel (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -81,6 +81,7 @@ module agt_pace_event
   logic          [     FIDX_W-1:0] scrub_wr_flow;
   time_rec_t                       scrub_wr_rec;
   logic                            scrub_wr_grant;
+  logic          [     TIME_W-1:0] scrub_now;
 
   logic                            rd_en;
   logic          [     FIDX_W-1:0] rd_flow;
@@ -98,9 +99,13 @@ module agt_pace_event
 
   // Lookup stage
   logic                            look_valid_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The departed length is not needed, because spans are taken at the head.
   flow_ev_t                        look_ev_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   time_rec_t                       look_rec;
-  logic                            look_future;
+  logic                            look_rec_later;
+  logic          [     TIME_W-1:0] look_arrival;
 
   // Update stage
   logic                            upd_valid_r;
@@ -109,9 +114,10 @@ module agt_pace_event
   logic          [      LEN_W-1:0] upd_len_r;
   logic          [     TIME_W-1:0] upd_arrival_r;
   logic                            upd_paced_r;
+  logic                            upd_write;
   logic          [  ELIG_FX_W-1:0] upd_base_r;
   logic          [PACE_SPAN_W-1:0] upd_span_r;
-  logic          [  ELIG_FX_W-1:0] upd_elig;
+  logic          [  ELIG_FX_W-1:0] upd_next;
 
   // Route stage
   logic                            route_valid_r;
@@ -253,9 +259,9 @@ module agt_pace_event
     scrub_wr_grant = 1'b0;
     if (init_busy_r) begin
       rec_waddr = init_ptr_r;
-    end else if (upd_valid_r && (upd_kind_r != FEV_ACTIVATE)) begin
-      rec_wdata.elig  = upd_elig[ELIG_FX_W-1-:TIME_W];
-      rec_wdata.frac  = upd_elig[PACE_FRAC_W-1:0];
+    end else if (upd_write) begin
+      rec_wdata.elig  = upd_next[ELIG_FX_W-1-:TIME_W];
+      rec_wdata.frac  = upd_next[PACE_FRAC_W-1:0];
       rec_wdata.valid = 1'b1;
     end else if (scrub_wr_valid) begin
       rec_waddr      = scrub_wr_flow;
@@ -279,6 +285,10 @@ module agt_pace_event
     wr_last_rec_r  <= rec_wdata;
   end
 
+  // A record is marked stale only once it lies SCRUB_AGE cycles in the past,
+  // because a recent earliest time still spaces the next head.
+  assign scrub_now = i_now - TIME_W'(SCRUB_AGE);
+
   agt_pace_scrub #(
       .FLOWS  (FLOWS),
       .SCRUB_W(SCRUB_W)
@@ -286,13 +296,13 @@ module agt_pace_event
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_enable  (init_done_r),
-      .i_now     (i_now),
+      .i_now     (scrub_now),
       .o_want    (scrub_want),
       .o_force   (scrub_force),
       .o_rd_flow (scrub_flow),
       .i_rd_grant(scrub_grant),
       .i_rd_rec  (rec_rdata),
-      .i_evt_wr  (upd_valid_r && (upd_kind_r != FEV_ACTIVATE)),
+      .i_evt_wr  (upd_write),
       .i_evt_flow(upd_flow_r),
       .o_wr_valid(scrub_wr_valid),
       .o_wr_flow (scrub_wr_flow),
@@ -301,7 +311,7 @@ module agt_pace_event
   );
 
   // ---------------------------------------------------------------------------
-  // Lookup stage: base time and departure span
+  // Lookup stage: eligible time and span of the new head
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -325,7 +335,10 @@ module agt_pace_event
     end
   end
 
-  assign look_future = look_rec.valid && serial_lt(i_now, look_rec.elig);
+  // The record holds the earliest time for the flow's next head, so the new
+  // head is due at that time or at its own arrival, whichever is later.
+  assign look_arrival   = look_ev_r.head_arrival;
+  assign look_rec_later = look_rec.valid && !serial_lt(look_rec.elig, look_arrival);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -336,29 +349,29 @@ module agt_pace_event
   end
 
   always_ff @(posedge i_clk) begin
-    upd_kind_r    <= look_ev_r.kind;
-    upd_flow_r    <= FIDX_W'(look_ev_r.flow);
-    upd_len_r     <= look_ev_r.head_len;
-    upd_arrival_r <= look_ev_r.head_arrival;
-    upd_paced_r   <= (interval_rdata != '0);
-    upd_base_r    <= look_future ? {look_rec.elig, look_rec.frac} : {i_now, {PACE_FRAC_W{1'b0}}};
-    if (look_ev_r.kind == FEV_ACTIVATE) begin
-      upd_span_r <= '0;
-    end else begin
-      upd_span_r <= PACE_SPAN_W'(look_ev_r.dep_len) * PACE_SPAN_W'(interval_rdata);
-    end
+    upd_kind_r <= look_ev_r.kind;
+    upd_flow_r <= FIDX_W'(look_ev_r.flow);
+    upd_len_r <= look_ev_r.head_len;
+    upd_arrival_r <= look_arrival;
+    upd_paced_r <= (interval_rdata != '0);
+    upd_base_r    <= look_rec_later ? {look_rec.elig, look_rec.frac} :
+        {look_arrival, {PACE_FRAC_W{1'b0}}};
+    upd_span_r <= PACE_SPAN_W'(look_ev_r.head_len) * PACE_SPAN_W'(interval_rdata);
   end
 
   // ---------------------------------------------------------------------------
-  // Update stage: new eligible time
+  // Update stage: earliest time for the head after this one
   // ---------------------------------------------------------------------------
-  assign upd_elig = upd_base_r + ELIG_FX_W'(upd_span_r);
+  // An IDLE event changes nothing, because the departed head already left its
+  // successor's earliest time in the record.
+  assign upd_write = upd_valid_r && (upd_kind_r != FEV_IDLE);
+  assign upd_next  = upd_base_r + ELIG_FX_W'(upd_span_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       route_valid_r <= 1'b0;
     end else begin
-      route_valid_r <= upd_valid_r && (upd_kind_r != FEV_IDLE);
+      route_valid_r <= upd_write;
     end
   end
 
@@ -367,7 +380,7 @@ module agt_pace_event
     route_len_r     <= upd_len_r;
     route_arrival_r <= upd_arrival_r;
     route_paced_r   <= upd_paced_r;
-    route_elig_r    <= upd_elig[ELIG_FX_W-1-:TIME_W];
+    route_elig_r    <= upd_base_r[ELIG_FX_W-1-:TIME_W];
   end
 
   // ---------------------------------------------------------------------------

@@ -9,6 +9,9 @@ package agt_pace_pkg;
   localparam int unsigned PACE_SPAN_W = LEN_W + PACE_W;
   localparam int unsigned ELIG_FX_W = TIME_W + PACE_FRAC_W;
 
+  // Age at which a stored earliest time counts as passed
+  localparam logic [TIME_W-1:0] SCRUB_AGE = TIME_W'(1) << 30;
+
   // Bucket level in bytes, 8.12 units, signed with 21 integer bits
   localparam int unsigned LEVEL_W = 34;
   localparam int unsigned DELTA_W = LEN_W + 3;

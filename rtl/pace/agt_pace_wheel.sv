@@ -6,10 +6,11 @@ module agt_pace_wheel
   import agt_pkg::*;
   import agt_pace_pkg::*;
 #(
-    parameter  int unsigned FLOWS       = 16384,
-    parameter  int unsigned WHEEL_SLOTS = 4096,
-    parameter  int unsigned SLOT_CYCLES = 256,
-    localparam int unsigned FIDX_W      = $clog2(FLOWS)
+    parameter  int unsigned FLOWS        = 16384,
+    parameter  int unsigned WHEEL_SLOTS  = 4096,
+    parameter  int unsigned SLOT_CYCLES  = 256,
+    parameter  int unsigned RELEASE_LEAD = 96,
+    localparam int unsigned FIDX_W       = $clog2(FLOWS)
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -54,6 +55,11 @@ module agt_pace_wheel
   localparam int unsigned HEAD_W = $bits(head_rec_t);
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned KEY_OFFSET = SLOT_CYCLES / 2 - RELEASE_LEAD;
+
+  if (RELEASE_LEAD > SLOT_CYCLES / 2) begin : g_bad_lead
+    $error("agt_pace_wheel: RELEASE_LEAD must be at most half a slot");
+  end
 
   typedef struct packed {
     logic [FIDX_W-1:0] head;
@@ -77,6 +83,7 @@ module agt_pace_wheel
   logic      [     SIDX_W-1:0] init_ptr_r;
 
   logic      [      ABS_W-1:0] rel_ptr_r;
+  logic      [      ABS_W-1:0] rel_ptr_less_r;
   logic      [      ABS_W-1:0] now_slot;
   logic      [      ABS_W-1:0] lead;
   logic                        load_due;
@@ -87,6 +94,8 @@ module agt_pace_wheel
   logic                        refile_take;
   logic                        file_take;
   rank_req_t                   cand;
+  logic      [      ABS_W-1:0] cand_slot;
+  logic                        cand_carry;
   logic      [      ABS_W-1:0] cand_dist;
   op_e                         op;
   logic      [     SIDX_W-1:0] op_idx;
@@ -190,27 +199,37 @@ module agt_pace_wheel
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || init_busy_r) begin
-      rel_ptr_r <= now_slot;
+      rel_ptr_r      <= now_slot;
+      rel_ptr_less_r <= now_slot - ABS_W'(1);
     end else if (op == OP_LOAD) begin
-      rel_ptr_r <= rel_ptr_r + ABS_W'(1);
+      rel_ptr_r      <= rel_ptr_r + ABS_W'(1);
+      rel_ptr_less_r <= rel_ptr_r;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Issue stage
   // ---------------------------------------------------------------------------
-  // Priority: slot load, new filing, parked flow re-filing. A flow due in the
-  // slot being released, or earlier, goes straight to rank. One 4,095 or more
-  // slots ahead is parked, so it can never land in the slot being released.
+  // Priority: slot load, new filing, parked flow re-filing. A flow is filed by
+  // its eligible time plus KEY_OFFSET, so that it is released between half a
+  // slot before and half a slot after RELEASE_LEAD cycles ahead of its time.
+  // A flow whose key falls in the slot being released, or earlier, goes
+  // straight to rank. One 4,095 or more slots ahead is parked, so it can never
+  // land in the slot being released.
   assign o_file_ready = init_done_r && !load_due && pass_wr_ready;
   assign file_take    = i_file_valid && o_file_ready;
   assign refile_take  = refile_valid && init_done_r && !load_due && pass_wr_ready && !i_file_valid;
   assign cand         = i_file_valid ? i_file : refile;
-  assign cand_dist    = cand.eligible[TIME_W-1:SLOT_SHIFT] - rel_ptr_r;
+  assign cand_slot    = cand.eligible[TIME_W-1:SLOT_SHIFT];
+  assign cand_carry   = 32'(cand.eligible[SLOT_SHIFT-1:0]) >= SLOT_CYCLES - KEY_OFFSET;
+
+  // The carry into the next slot is taken from the pointer side, so the
+  // distance stays one subtraction.
+  assign cand_dist    = cand_slot - (cand_carry ? rel_ptr_less_r : rel_ptr_r);
 
   always_comb begin
     op     = OP_NONE;
-    op_idx = cand.eligible[SLOT_SHIFT+:SIDX_W];
+    op_idx = SIDX_W'(cand_slot) + SIDX_W'(cand_carry);
     if (load_due) begin
       op     = OP_LOAD;
       op_idx = SIDX_W'(rel_ptr_r + ABS_W'(1));
@@ -561,6 +580,17 @@ module agt_pace_wheel
   ap_never_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (op == OP_FILE) |-> (op_idx != SIDX_W'(rel_ptr_r)));
+  ap_ptr_less :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_done_r |-> (rel_ptr_less_r == rel_ptr_r - ABS_W'(1)));
+  ap_release_not_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_wait_r |-> serial_lt(
+      head_rdata.elig + TIME_W'(KEY_OFFSET), i_now + TIME_W'(SLOT_CYCLES)
+  ));
+  ap_pass_not_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (op == OP_PASS) |-> serial_lt(
+      cand.eligible + TIME_W'(KEY_OFFSET), i_now + TIME_W'(SLOT_CYCLES)
+  ));
   ap_ptr_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r |-> !lead[ABS_W-1]);
 `endif

@@ -8,12 +8,12 @@ module tb_pace;
   localparam int unsigned FLOWS = 64;
   localparam int unsigned WHEEL_SLOTS = 4096;
   localparam int unsigned SLOT_CYCLES = 16;
+  localparam int unsigned RELEASE_LEAD = 5;
+  localparam longint KEY_OFFSET = SLOT_CYCLES / 2 - RELEASE_LEAD;
   localparam int unsigned SCRUB_W = 12;
   localparam longint FX = 4096;
   localparam longint NOW_START = 64'hFFFF_0000;
   localparam longint WATCHDOG = 2000000;
-  localparam longint LOOK_MIN = 1;
-  localparam longint LOOK_MAX = 16;
   localparam longint PASS_LAT = 16;
   localparam longint RELEASE_LAT = 24;
   localparam int unsigned RAND_FLOWS = 40;
@@ -79,10 +79,11 @@ module tb_pace;
   assign now = now_abs[TIME_W-1:0];
 
   agt_pace #(
-      .FLOWS      (FLOWS),
-      .WHEEL_SLOTS(WHEEL_SLOTS),
-      .SLOT_CYCLES(SLOT_CYCLES),
-      .SCRUB_W    (SCRUB_W)
+      .FLOWS       (FLOWS),
+      .WHEEL_SLOTS (WHEEL_SLOTS),
+      .SLOT_CYCLES (SLOT_CYCLES),
+      .RELEASE_LEAD(RELEASE_LEAD),
+      .SCRUB_W     (SCRUB_W)
   ) dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
@@ -269,15 +270,13 @@ module tb_pace;
   // ---------------------------------------------------------------------------
   // Reference model of eligible times
   // ---------------------------------------------------------------------------
-  // The eligible time is kept as a range [lo, hi] in 1/4096 cycle, because the
-  // cycle at which the unit reads the time lies within a window of the push.
+  // Each flow's record holds the earliest time of its next head in 1/4096
+  // cycle. A new head is due at that time or at its arrival, whichever is later.
   flow_state_e state         [FLOWS];
   longint      interval      [FLOWS];
   bit          rec_valid     [FLOWS];
-  longint      elig_lo       [FLOWS];
-  longint      elig_hi       [FLOWS];
-  longint      exp_lo        [FLOWS];
-  longint      exp_hi        [FLOWS];
+  longint      rec_time      [FLOWS];
+  longint      exp_elig      [FLOWS];
   longint      push_time     [FLOWS];
   bit          push_paced    [FLOWS];
   flow_ev_t    inflight      [FLOWS];
@@ -288,45 +287,36 @@ module tb_pace;
   int unsigned outputs;
   int unsigned checks;
   int unsigned released_late;
+  int unsigned seen_rec_later;
+  int unsigned seen_arrival_later;
   longint      max_late;
+  longint      max_early;
   longint      cycle;
 
-  // Base time: the record if its whole cycle is later than now, else now
   function automatic void model_push(input flow_ev_t ev, input longint t);
     int unsigned flow;
-    longint      lo;
-    longint      hi;
-    longint      span;
+    longint      arrival;
+    longint      elig;
     flow = ev.flow;
-    if (rec_valid[flow] && ((elig_lo[flow] / FX) > t + LOOK_MAX)) begin
-      lo = elig_lo[flow];
-      hi = elig_hi[flow];
-    end else begin
-      lo = (t + LOOK_MIN) * FX;
-      hi = (t + LOOK_MAX) * FX;
-      if (rec_valid[flow]) begin
-        lo = lmax((elig_lo[flow] / FX) * FX, lo);
-        hi = lmax(elig_hi[flow], hi);
-      end
-    end
-    span = (ev.kind == FEV_ACTIVATE) ? 0 : longint'(ev.dep_len) * interval[flow];
-    lo += span;
-    hi += span;
-    if (ev.kind != FEV_ACTIVATE) begin
-      rec_valid[flow] = 1'b1;
-      elig_lo[flow]   = lo;
-      elig_hi[flow]   = hi;
-    end
-    if (ev.kind != FEV_IDLE) begin
-      state[flow]      = F_WAIT;
-      exp_lo[flow]     = lo / FX;
-      exp_hi[flow]     = hi / FX;
-      push_time[flow]  = t;
-      push_paced[flow] = (interval[flow] != 0);
-      inflight[flow]   = ev;
-    end else begin
+    if (ev.kind == FEV_IDLE) begin
       state[flow] = F_IDLE;
+      return;
     end
+    arrival = unwrap(ev.head_arrival, t);
+    if (rec_valid[flow] && (rec_time[flow] / FX >= arrival)) begin
+      elig = rec_time[flow];
+      seen_rec_later++;
+    end else begin
+      elig = arrival * FX;
+      seen_arrival_later++;
+    end
+    rec_valid[flow]  = 1'b1;
+    rec_time[flow]   = elig + longint'(ev.head_len) * interval[flow];
+    state[flow]      = F_WAIT;
+    exp_elig[flow]   = elig / FX;
+    push_time[flow]  = t;
+    push_paced[flow] = (interval[flow] != 0);
+    inflight[flow]   = ev;
   endfunction
 
   function automatic int unsigned outputs_since(input longint t);
@@ -345,7 +335,7 @@ module tb_pace;
     ev.flow         = FLOW_W'(flow);
     ev.dep_len      = LEN_W'(dep_len);
     ev.head_len     = LEN_W'(1 + rnd(16383));
-    ev.head_arrival = rnd32();
+    ev.head_arrival = TIME_W'(now_abs - ((rnd(4) == 0) ? rnd(6000) : rnd(64)));
     return ev;
   endfunction
 
@@ -372,25 +362,27 @@ module tb_pace;
       if (state[flow] != F_WAIT) begin
         $fatal(1, "FAIL: release of flow %0d that is not waiting", flow);
       end
-      elig = unwrap(req.eligible, exp_lo[flow]);
-      if (elig < exp_lo[flow] || elig > exp_hi[flow]) begin
-        $fatal(1, "FAIL: flow %0d eligible %0d outside [%0d, %0d]", flow, elig, exp_lo[flow],
-               exp_hi[flow]);
+      elig = unwrap(req.eligible, exp_elig[flow]);
+      if (elig != exp_elig[flow]) begin
+        $fatal(1, "FAIL: flow %0d eligible %0d, expected %0d", flow, elig, exp_elig[flow]);
       end
       if (req.len !== inflight[flow].head_len || req.arrival !== inflight[flow].head_arrival) begin
         $fatal(1, "FAIL: flow %0d head len %0d arrival %h, expected %0d %h", flow, req.len,
                req.arrival, inflight[flow].head_len, inflight[flow].head_arrival);
       end
 
-      // A paced flow leaves at most one slot early
-      if (push_paced[flow] && now_abs < (elig / SLOT_CYCLES) * SLOT_CYCLES) begin
+      // A paced flow leaves less than a slot before its release key
+      if (push_paced[flow] && now_abs <= elig + KEY_OFFSET - SLOT_CYCLES) begin
         $fatal(1, "FAIL: flow %0d released at %0d, eligible %0d", flow, now_abs, elig);
       end
+      if (push_paced[flow] && elig - now_abs > max_early) max_early = elig - now_abs;
 
       // Late only behind other releases
       if (timing_on) begin
-        start = push_paced[flow] ? lmax(elig, push_time[flow]) : push_time[flow];
-        late  = now_abs - start;
+        start = push_paced[flow] ?
+            lmax(((elig + KEY_OFFSET) / SLOT_CYCLES) * SLOT_CYCLES, push_time[flow]) :
+            push_time[flow];
+        late = now_abs - start;
         if (late > RELEASE_LAT + 2 * longint'(outputs_since(start))) begin
           $fatal(1, "FAIL: flow %0d released %0d cycles after %0d with %0d releases between", flow,
                  late, start, outputs_since(start));
@@ -402,11 +394,6 @@ module tb_pace;
         end
       end
 
-      // Narrow the model to the value seen
-      if (inflight[flow].kind == FEV_CONTINUE) begin
-        elig_lo[flow] = lmax(elig_lo[flow], elig * FX);
-        elig_hi[flow] = lmin(elig_hi[flow], elig * FX + FX - 1);
-      end
       state[flow] = F_SCHED;
       out_times.push_back(now_abs);
       if (out_times.size() > 256) void'(out_times.pop_front());
@@ -483,8 +470,7 @@ module tb_pace;
       if (cycle - start > limit) begin
         for (int unsigned f = 0; f < FLOWS; f++) begin
           if (state[f] == F_WAIT) begin
-            $display("flow %0d waits, eligible %0d to %0d, now %0d", f, exp_lo[f], exp_hi[f],
-                     now_abs);
+            $display("flow %0d waits, eligible %0d, now %0d", f, exp_elig[f], now_abs);
           end
         end
         $fatal(1, "FAIL: flows still waiting after %0d cycles", limit);
@@ -567,32 +553,71 @@ module tb_pace;
   // Horizon: flows filed 4,094 to 4,096 slots and far ahead, with and
   // without release lag
   // ---------------------------------------------------------------------------
+  localparam int unsigned OP_FILE = 2;
+  localparam int unsigned OP_PARK = 3;
+  localparam int unsigned OP_PASS = 4;
+  localparam int unsigned PTR_W = TIME_W - $clog2(SLOT_CYCLES);
+
   int unsigned filed_seen [FLOWS];
   int unsigned parked_seen[FLOWS];
   int unsigned lag_seen   [FLOWS];
+  int          dist_seen  [FLOWS];
+  int unsigned filings;
 
+  // Every filing decision is recomputed from the key slot and the pointer
   always @(posedge clk) begin
     if (rst_n && init_done) begin
-      if (32'(dut.u_wheel.op) == 2 || 32'(dut.u_wheel.op) == 3) begin
-        if (filed_seen[dut.u_wheel.cand.flow] + parked_seen[dut.u_wheel.cand.flow] == 0) begin
-          lag_seen[dut.u_wheel.cand.flow] = 32'(dut.u_wheel.lead);
+      int unsigned op;
+      int unsigned flow;
+      int          distance;
+      int unsigned expect_op;
+      op   = 32'(dut.u_wheel.op);
+      flow = dut.u_wheel.cand.flow;
+      if (op == OP_FILE || op == OP_PARK || op == OP_PASS) begin
+        distance = int'(signed'(PTR_W'(((dut.u_wheel.cand.eligible + TIME_W'(KEY_OFFSET))
+                                    >> $clog2(SLOT_CYCLES)) - dut.u_wheel.rel_ptr_r)));
+        expect_op = (distance <= 0) ? OP_PASS : (distance < WHEEL_SLOTS - 1) ? OP_FILE : OP_PARK;
+        if (op != expect_op) begin
+          $fatal(1, "FAIL: flow %0d at distance %0d from the pointer: op %0d, expected %0d",
+                 flow, distance, op, expect_op);
+        end
+        filings++;
+      end
+      if (op == OP_FILE || op == OP_PARK) begin
+        if (filed_seen[flow] + parked_seen[flow] == 0) begin
+          lag_seen[flow]  = 32'(dut.u_wheel.lead);
+          dist_seen[flow] = distance;
         end
       end
-      if (32'(dut.u_wheel.op) == 2) filed_seen[dut.u_wheel.cand.flow]++;
-      if (32'(dut.u_wheel.op) == 3) parked_seen[dut.u_wheel.cand.flow]++;
+      if (op == OP_FILE) filed_seen[flow]++;
+      if (op == OP_PARK) parked_seen[flow]++;
     end
   end
 
-  // Continuation that puts the flow `slots` slots past the current one, exactly
-  // when sent at the start of a slot
-  task automatic prepare_ahead(input int unsigned flow, input int unsigned slots);
-    set_interval(flow, slots * SLOT_CYCLES + 2);
+  // Sends an activation of a FX-byte head that arrives now, at an interval
+  // that leaves the next head due at cycle `due`
+  task automatic prime(input int unsigned flow, input longint due);
+    flow_ev_t ev;
+    longint   arrival;
+    arrival = now_abs;
+    set_interval(flow, int'(due - arrival));
+    ev              = make_ev(FEV_ACTIVATE, flow, 0);
+    ev.head_len     = LEN_W'(FX);
+    ev.head_arrival = TIME_W'(arrival);
+    if (rec_valid[flow] && rec_time[flow] / FX >= arrival) begin
+      $fatal(1, "FAIL: horizon flow %0d still has a record ahead", flow);
+    end
+    schedule(now_abs, ev);
+    while (state[flow] != F_SCHED) @(negedge clk);
   endtask
 
-  task automatic fire_ahead(input int unsigned flow, input bit align);
-    if (align) begin
-      while ((now_abs % SLOT_CYCLES) != 0) @(negedge clk);
-    end
+  // Continuation, pushed in the first half of the slot `slots` before the
+  // head's key slot
+  task automatic fire_ahead(input int unsigned flow, input int unsigned slots);
+    longint fire_at;
+    fire_at = (((rec_time[flow] / FX) + KEY_OFFSET) / SLOT_CYCLES - slots) * SLOT_CYCLES;
+    if (now_abs > fire_at + SLOT_CYCLES / 2) $fatal(1, "FAIL: horizon flow %0d primed too late", flow);
+    while (now_abs < fire_at) @(negedge clk);
     schedule(now_abs, make_ev(FEV_CONTINUE, flow, FX));
     @(negedge clk);
     while (fev_valid) @(negedge clk);
@@ -600,46 +625,54 @@ module tb_pace;
 
   task automatic test_horizon();
     int unsigned base;
+    int unsigned ahead[4];
     longint      target;
-    base = 48;
+    longint      burst_slot;
+    base  = 48;
+    ahead = '{4094, 4095, 4096, 10000};
 
     // No lag
-    prepare_ahead(base + 0, 4094);
-    prepare_ahead(base + 1, 4095);
-    prepare_ahead(base + 2, 4096);
-    prepare_ahead(base + 3, 10000);
-    for (int unsigned i = 0; i < 4; i++) fire_ahead(base + i, 1'b1);
-
-    // Lag: 48 flows due in one slot hold the pointer back by about six slots
-    prepare_ahead(base + 5, 4094);
-    prepare_ahead(base + 4, 4091);
-    prepare_ahead(base + 6, 4095);
-    prepare_ahead(base + 7, 4096);
-    for (int unsigned f = 0; f < 48; f++) set_interval(f, FX);
-    target = ((now_abs + 200) / SLOT_CYCLES) * SLOT_CYCLES + 4;
-    for (int unsigned f = 0; f < 48; f++) begin
-      schedule(now_abs, make_ev(FEV_CONTINUE, f, target - now_abs - f));
+    for (int unsigned i = 0; i < 4; i++) begin
+      prime(base + i, (now_abs / SLOT_CYCLES + 6 + ahead[i]) * SLOT_CYCLES);
+      fire_ahead(base + i, ahead[i]);
     end
-    while (pending.size() != 0 || fev_valid) @(negedge clk);
-    while (dut.u_wheel.lead < 3) @(negedge clk);
-    fire_ahead(base + 5, 1'b0);
-    fire_ahead(base + 4, 1'b0);
-    fire_ahead(base + 6, 1'b0);
-    fire_ahead(base + 7, 1'b0);
+
+    // Lag: 48 flows due in one slot hold the pointer back by about six slots.
+    // The lag flows are pushed four slots after that slot starts.
+    for (int unsigned f = 0; f < 48; f++) set_interval(f, FX);
+    target = now_abs + 600;
+    for (int unsigned f = 0; f < 48; f++) begin
+      if (rec_valid[f]) target = lmax(target, rec_time[f] / FX + 1);
+    end
+    target     = (target / SLOT_CYCLES + 1) * SLOT_CYCLES;
+    burst_slot = (target + KEY_OFFSET) / SLOT_CYCLES;
+    ahead      = '{4091, 4094, 4095, 4096};
+    for (int unsigned i = 0; i < 4; i++) begin
+      prime(base + 4 + i, (burst_slot + 4 + ahead[i]) * SLOT_CYCLES);
+    end
+    for (int unsigned f = 0; f < 48; f++) begin
+      flow_ev_t ev;
+      ev              = make_ev(FEV_ACTIVATE, f, 0);
+      ev.head_arrival = TIME_W'(target);
+      schedule(now_abs, ev);
+    end
+    for (int unsigned i = 0; i < 4; i++) fire_ahead(base + 4 + i, ahead[i]);
 
     wait_quiet(10000 * SLOT_CYCLES + 20000);
 
-    if (filed_seen[base+0] == 0 || parked_seen[base+0] != 0) $fatal(1, "FAIL: 4,094 not filed");
-    if (parked_seen[base+1] == 0) $fatal(1, "FAIL: 4,095 not parked");
-    if (parked_seen[base+2] == 0) $fatal(1, "FAIL: 4,096 not parked");
+    if (filed_seen[base+0] == 0 || parked_seen[base+0] != 0 || dist_seen[base+0] != 4094) begin
+      $fatal(1, "FAIL: 4,094 not filed (distance %0d)", dist_seen[base+0]);
+    end
+    if (parked_seen[base+1] == 0 || dist_seen[base+1] != 4095) $fatal(1, "FAIL: 4,095 not parked");
+    if (parked_seen[base+2] == 0 || dist_seen[base+2] != 4096) $fatal(1, "FAIL: 4,096 not parked");
     if (parked_seen[base+3] < 3) $fatal(1, "FAIL: far flow parked %0d times", parked_seen[base+3]);
     if (filed_seen[base+1] == 0 || filed_seen[base+2] == 0 || filed_seen[base+3] == 0) begin
       $fatal(1, "FAIL: parked flow never re-filed");
     end
     if (lag_seen[base+5] < 2) $fatal(1, "FAIL: lag case ran without lag (%0d)", lag_seen[base+5]);
     if (parked_seen[base+5] == 0) $fatal(1, "FAIL: 4,094 with lag not parked");
-    $display("horizon: lag %0d slots, far flow parked %0d times", lag_seen[base+5],
-             parked_seen[base+3]);
+    $display("horizon: lag %0d slots, far flow parked %0d times, %0d filing decisions",
+             lag_seen[base+5], parked_seen[base+3], filings);
     for (int unsigned f = 0; f < FLOWS; f++) begin
       if (state[f] == F_SCHED) schedule(now_abs, make_ev(FEV_IDLE, f, 64));
     end
@@ -679,10 +712,20 @@ module tb_pace;
     pushed         = long_now_abs;
   endtask
 
-  // The request must follow within PASS_LAT cycles with now as eligible time
+  function automatic flow_ev_t long_ev(input flow_ev_kind_e kind, input int unsigned flow,
+                                       input int unsigned head_len);
+    flow_ev_t ev;
+    ev              = make_ev(kind, flow, 0);
+    ev.head_len     = LEN_W'(head_len);
+    ev.head_arrival = TIME_W'(long_now_abs - 3);
+    return ev;
+  endfunction
+
+  // The request must follow within PASS_LAT cycles, due at its arrival
   task automatic long_pass(input flow_ev_t ev, input string what);
     longint      pushed;
     longint      elig;
+    longint      arrival;
     int unsigned waited;
     long_send(ev, pushed);
     waited = 0;
@@ -694,10 +737,11 @@ module tb_pace;
                ev.flow, PASS_LAT, long_rec_valid[ev.flow]);
       end
     end
-    elig = unwrap(long_req.eligible, pushed);
-    if (long_req.flow != ev.flow || elig < pushed + LOOK_MIN || elig > pushed + LOOK_MAX) begin
-      $fatal(1, "FAIL: %s: request for flow %0d eligible %0d, expected flow %0d in [%0d, %0d]",
-             what, long_req.flow, elig, ev.flow, pushed + LOOK_MIN, pushed + LOOK_MAX);
+    elig    = unwrap(long_req.eligible, pushed);
+    arrival = unwrap(ev.head_arrival, pushed);
+    if (long_req.flow != ev.flow || elig != arrival) begin
+      $fatal(1, "FAIL: %s: request for flow %0d eligible %0d, expected flow %0d at %0d", what,
+             long_req.flow, elig, ev.flow, arrival);
     end
     if (long_req.len !== ev.head_len || long_req.arrival !== ev.head_arrival) begin
       $fatal(1, "FAIL: %s: flow %0d head len %0d arrival %h", what, ev.flow, long_req.len,
@@ -716,14 +760,13 @@ module tb_pace;
     while (!long_init_done) @(negedge clk);
     long_cfg_write(flow, 4 * FX);
 
-    // First activation: no record yet
-    long_pass(make_ev(FEV_ACTIVATE, flow, 0), "first activation");
-
-    // Idle with 1,500 bytes sent, so the eligible time lies 6,000 cycles ahead
-    long_send(make_ev(FEV_IDLE, flow, 1500), pushed);
+    // First activation with a 1,500-byte head: no record yet, and the next
+    // head is due 6,000 cycles later
+    long_pass(long_ev(FEV_ACTIVATE, flow, 1500), "first activation");
+    long_send(long_ev(FEV_IDLE, flow, 64), pushed);
     idle(8);
     if (!long_rec_valid[flow] || !serial_lt(long_now + 32'd1000, u_long_mon.shadow[flow].elig)) begin
-      $fatal(1, "FAIL: idle event left flow %0d no eligible time ahead", flow);
+      $fatal(1, "FAIL: flow %0d has no earliest time ahead after its head", flow);
     end
     elig = unwrap(u_long_mon.shadow[flow].elig, long_now_abs);
 
@@ -733,11 +776,11 @@ module tb_pace;
     long_step = 1;
     @(negedge clk);
     if (long_rec_valid[flow]) begin
-      $fatal(1, "FAIL: record of flow %0d not marked stale %0d cycles after its eligible time",
+      $fatal(1, "FAIL: record of flow %0d not marked stale %0d cycles after its earliest time",
              flow, long_now_abs - elig);
     end
-    long_pass(make_ev(FEV_ACTIVATE, flow, 0), "activation after 3 x 2^30 idle cycles");
-    $display("long idle: flow %0d back after %0d cycles, %0d stale marks, oldest passed record %0d",
+    long_pass(long_ev(FEV_ACTIVATE, flow, 64), "activation after 3 x 2^30 idle cycles");
+    $display("long idle: flow %0d back after %0d cycles, %0d stale marks, oldest aged record %0d",
              flow, long_now_abs - elig, long_marks, long_max_age);
   endtask
 
@@ -948,6 +991,10 @@ module tb_pace;
     outputs       = 0;
     released_late = 0;
     max_late      = 0;
+    max_early     = 0;
+    filings       = 0;
+    seen_rec_later     = 0;
+    seen_arrival_later = 0;
     timing_on     = 1'b1;
     bp_enable     = 1'b0;
     driver_on     = 1'b1;
@@ -1010,12 +1057,19 @@ module tb_pace;
     driver_on = 1'b0;
     test_buckets();
 
-    if (scrub_marks == 0) $fatal(1, "FAIL: the scrubber marked no record");
-    $display("scrubber: %0d stale marks, oldest passed record %0d cycles", scrub_marks,
-             scrub_max_age);
+    // Records of the main instance never age 2^30 cycles, so only the long
+    // instance may mark them.
+    if (scrub_marks != 0) $fatal(1, "FAIL: the scrubber marked %0d young records", scrub_marks);
+    if (long_marks == 0) $fatal(1, "FAIL: the scrubber marked no aged record");
+    if (seen_rec_later == 0 || seen_arrival_later == 0) begin
+      $fatal(1, "FAIL: heads due at the record %0d times, at arrival %0d times", seen_rec_later,
+             seen_arrival_later);
+    end
+    $display("eligible times: %0d from the record, %0d from the arrival", seen_rec_later,
+             seen_arrival_later);
 
-    $display("tb_pace: %0d checks, %0d releases, %0d later than %0d cycles (max %0d), %0d cycles",
-             checks, outputs, released_late, RELEASE_LAT, max_late, cycle);
+    $display("tb_pace: %0d checks, %0d releases, %0d later than %0d cycles (max %0d), earliest %0d cycles ahead, %0d cycles",
+             checks, outputs, released_late, RELEASE_LAT, max_late, max_early, cycle);
     $display("PASS");
     $finish;
   end

@@ -10,6 +10,7 @@ module tb_pace_scrub_mon
     parameter  int unsigned FLOWS       = 64,
     parameter  int unsigned SCRUB_W     = 12,
     parameter  int unsigned WRITE_SLACK = 16,
+    parameter  longint      AGE         = longint'(1) << 30,
     localparam int unsigned FIDX_W      = $clog2(FLOWS)
 ) (
     input logic              i_clk,
@@ -33,6 +34,10 @@ module tb_pace_scrub_mon
   time_rec_t shadow   [FLOWS];
   longint    passed_at[FLOWS];
   longint    cycle;
+  logic [TIME_W-1:0] aged_now;
+
+  // A record may be marked once it lies AGE cycles behind now
+  assign aged_now = i_now - TIME_W'(AGE);
 
   initial begin
     cycle     = 0;
@@ -60,23 +65,23 @@ module tb_pace_scrub_mon
         $fatal(1, "FAIL: %s scrubber marked flow %0d, whose record is not valid", NAME,
                i_rec_waddr);
       end
-      if (serial_lt(i_now, shadow[i_rec_waddr].elig)) begin
-        $fatal(1, "FAIL: %s scrubber marked flow %0d, eligible %h is after now %h", NAME,
-               i_rec_waddr, shadow[i_rec_waddr].elig, i_now);
+      if (serial_lt(aged_now, shadow[i_rec_waddr].elig)) begin
+        $fatal(1, "FAIL: %s scrubber marked flow %0d, earliest time %h is less than %0d cycles before %h",
+               NAME, i_rec_waddr, shadow[i_rec_waddr].elig, AGE, i_now);
       end
       o_marks++;
     end
 
     // Record ages
     for (int unsigned f = 0; f < FLOWS; f++) begin
-      if (!i_rst_n || !i_init_done || !shadow[f].valid || serial_lt(i_now, shadow[f].elig)) begin
+      if (!i_rst_n || !i_init_done || !shadow[f].valid || serial_lt(aged_now, shadow[f].elig)) begin
         passed_at[f] = -1;
       end else if (passed_at[f] < 0) begin
         passed_at[f] = cycle;
       end else begin
         if (cycle - passed_at[f] > o_max_age) o_max_age = cycle - passed_at[f];
         if (cycle - passed_at[f] > PERIOD + WRITE_SLACK) begin
-          $fatal(1, "FAIL: %s flow %0d record passed %0d cycles ago and is still valid", NAME, f,
+          $fatal(1, "FAIL: %s flow %0d record aged out %0d cycles ago and is still valid", NAME, f,
                  cycle - passed_at[f]);
         end
       end
