@@ -11,17 +11,19 @@ module agt_egress
     input logic i_fatal,
 
     // Decisions
-    input  logic      i_egr_valid,
-    input  egr_desc_t i_egr,
-    output logic      o_egr_ready,
-    input  logic      i_refund_valid,
+    input  logic                  i_egr_valid,
+    input  egr_desc_t             i_egr,
+    output logic                  o_egr_ready,
+    input  logic                  i_refund_valid,
     // The budget takes only the lengths of refunds and pop events.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  refund_t   i_refund,
-    input  logic      i_pop_ev_valid,
-    input  pop_ev_t   i_pop_ev,
+    input  refund_t               i_refund,
+    input  logic                  i_pop_ev_valid,
+    input  pop_ev_t               i_pop_ev,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic      o_budget_ok,
+    input  logic      [LEN_W-1:0] i_mtu,
+    output logic                  o_budget_ok,
+    output logic                  o_budget_near,
 
     // Cell buffer reads
     output logic                o_rd_valid,
@@ -220,7 +222,9 @@ module agt_egress
       .i_refund_charged_len(i_refund.charged_len),
       .i_refund_actual_len (i_refund.actual_len),
       .i_beat_sent         (beat_sent),
-      .o_budget_ok         (o_budget_ok)
+      .i_mtu               (i_mtu),
+      .o_budget_ok         (o_budget_ok),
+      .o_budget_near       (o_budget_near)
   );
 
 `ifndef SYNTHESIS

@@ -13,62 +13,74 @@ module agt_egress_budget
     input  logic [LEN_W-1:0] i_refund_charged_len,
     input  logic [LEN_W-1:0] i_refund_actual_len,
     input  logic             i_beat_sent,
-    output logic             o_budget_ok
+    input  logic [LEN_W-1:0] i_mtu,
+    output logic             o_budget_ok,
+    output logic             o_budget_near
 );
 
-  typedef logic signed [BUDGET_W-1:0] budget_t;
-  typedef logic signed [BUDGET_W+1:0] sum_t;
+  typedef logic signed [BUDGET_W-1:0] count_t;
 
-  budget_t budget_r;
-  budget_t charge_r;
-  budget_t refund_r;
-  logic    sent_r;
-  budget_t charge_nxt;
-  budget_t refund_nxt;
-  sum_t    budget_sum;
+  count_t unsent_r;
+  count_t credit_r;
+  count_t limit_r;
+  count_t charge;
+  count_t credit_nxt;
+  count_t unsent_nxt;
 
   // ---------------------------------------------------------------------------
-  // Event stage
+  // Events
   // ---------------------------------------------------------------------------
+  // Pop charges count in the cycle they arrive, because the scheduler samples
+  // the flags in that cycle. Refunds and sent beats only give budget back, so
+  // they are registered first.
   always_comb begin
-    charge_nxt = '0;
-    refund_nxt = '0;
+    charge     = '0;
+    credit_nxt = count_t'(i_beat_sent);
     if (i_pop_valid) begin
-      charge_nxt = budget_t'(len_beats(i_pop_len));
+      charge = count_t'(len_beats(i_pop_len));
     end
     if (i_refund_valid) begin
-      refund_nxt = budget_t'(len_beats(i_refund_charged_len)) -
-          budget_t'(len_beats(i_refund_actual_len));
+      credit_nxt = credit_nxt + count_t'(len_beats(i_refund_charged_len)) -
+          count_t'(len_beats(i_refund_actual_len));
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Budget
+  // Unsent beats
   // ---------------------------------------------------------------------------
-  assign budget_sum = sum_t'(budget_r) - sum_t'(charge_r) + sum_t'(refund_r) + sum_t'({1'b0, sent_r});
+  assign unsent_nxt = unsent_r + charge - credit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      charge_r <= '0;
-      refund_r <= '0;
-      sent_r   <= 1'b0;
-      budget_r <= budget_t'(BUDGET_BEATS);
+      unsent_r <= '0;
+      credit_r <= '0;
+      limit_r  <= count_t'(BUDGET_BEATS);
     end else begin
-      charge_r <= charge_nxt;
-      refund_r <= refund_nxt;
-      sent_r   <= i_beat_sent;
-      budget_r <= budget_t'(budget_sum);
+      unsent_r <= unsent_nxt;
+      credit_r <= credit_nxt;
+      limit_r  <= count_t'(len_beats(i_mtu)) + count_t'(BUDGET_BEATS);
     end
   end
 
-  assign o_budget_ok = budget_r > budget_t'(0);
+  // ---------------------------------------------------------------------------
+  // Flags
+  // ---------------------------------------------------------------------------
+  // Near means one packet of MTU size could use up the budget, so a pop in the
+  // sampling cycle holds the next slot.
+  assign o_budget_ok   = unsent_nxt < limit_r;
+  assign o_budget_near = unsent_nxt >= count_t'(BUDGET_BEATS);
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // The budget goes below zero by at most the pops in flight and must never
-  // wrap.
-  ap_budget_range :
+  ap_unsent_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    budget_sum == sum_t'(budget_t'(budget_sum)));
+    (unsent_r >= count_t'(0)) && (unsent_r < limit_r + count_t'(2 ** PKT_BEATS_W)));
+  ap_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (BUDGET_W + 2)'(unsent_nxt) == (BUDGET_W + 2)'(unsent_r) + (BUDGET_W + 2)'(charge)
+        - (BUDGET_W + 2)'(credit_r));
 `endif
 
 endmodule

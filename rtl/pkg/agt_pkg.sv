@@ -94,8 +94,9 @@ package agt_pkg;
   localparam int unsigned ECC_TIERS = 2;
   localparam int unsigned ECC_PACE = 3;
 
-  // Egress beat budget for decided but unsent work, in beats.
-  localparam int unsigned BUDGET_BEATS = 256;
+  // Egress beat budget for decided but unsent work beyond one packet of MTU
+  // size, in beats.
+  localparam int unsigned BUDGET_BEATS = 32;
   localparam int unsigned BUDGET_W = 11;
 
   // ---------------------------------------------------------------------------

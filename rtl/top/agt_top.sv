@@ -157,6 +157,7 @@ module agt_top
   logic                               port_max_near;
   logic                               port_over_max;
   logic                               budget_ok;
+  logic                               budget_near;
 
   // Statistics
   logic                               in_stat_valid;
@@ -448,8 +449,7 @@ module agt_top
     .i_port_max_short (port_max_short),
     .i_port_max_near  (port_max_near),
     .i_budget_ok      (budget_ok),
-    // The egress budget drives no near flag
-    .i_budget_near    (1'b0),
+    .i_budget_near    (budget_near),
     .i_class_cfg      (class_cfg),
     // Occupancy is read by the unit testbenches only
     /* verilator lint_off PINCONNECTEMPTY */
@@ -471,7 +471,9 @@ module agt_top
     .i_refund        (refund),
     .i_pop_ev_valid  (pop_ev_valid),
     .i_pop_ev        (pop_ev),
+    .i_mtu           (mtu),
     .o_budget_ok     (budget_ok),
+    .o_budget_near   (budget_near),
     .o_rd_valid      (cb_rd_valid),
     .o_rd            (cb_rd),
     .i_rd_valid      (cb_rd_data_valid),

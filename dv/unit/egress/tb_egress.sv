@@ -66,6 +66,8 @@ module tb_egress;
   logic                     pop_ev_valid;
   pop_ev_t                  pop_ev;
   logic                     budget_ok;
+  logic                     budget_near;
+  logic        [ LEN_W-1:0] mtu;
   logic                     rd_valid;
   cb_rd_t                   rd;
   logic                     rd_data_valid;
@@ -102,7 +104,9 @@ module tb_egress;
       .i_refund        (refund),
       .i_pop_ev_valid  (pop_ev_valid),
       .i_pop_ev        (pop_ev),
+      .i_mtu           (mtu),
       .o_budget_ok     (budget_ok),
+      .o_budget_near   (budget_near),
       .o_rd_valid      (rd_valid),
       .o_rd            (rd),
       .i_rd_valid      (rd_data_valid),
@@ -185,6 +189,7 @@ module tb_egress;
   int                        rel_ready_pct;
   int                        desc_gap;
   int                        pop_gap;
+  bit                        sched_slots;
   int                        empty_pct;
   int                        stale_pct;
   bit                        mac_hold;
@@ -215,9 +220,14 @@ module tb_egress;
   rd_ret_t                   rd_ret             [    $];
   link_ret_t                 link_ret           [    $];
 
-  // Budget
-  int                        budget_model;
-  int                        budget_hist        [    3];
+  // Budget and scheduler
+  int                        unsent_model;
+  int                        credit_prev;
+  int                        limit_model;
+  bit                        sched_allow;
+  bit                        sched_phase;
+  int                        near_holds;
+  longint                    pop_due            [    $];
   refund_plan_t              refund_plan        [    $];
   int                        budget_low_cycles;
   int                        budget_high_cycles;
@@ -269,8 +279,12 @@ module tb_egress;
     pend_q.delete();
     deq_q.delete();
     pop_wait        = 0;
-    budget_model    = BUDGET_BEATS;
-    budget_hist     = '{BUDGET_BEATS, BUDGET_BEATS, BUDGET_BEATS};
+    unsent_model    = 0;
+    credit_prev     = 0;
+    limit_model     = BUDGET_BEATS;
+    sched_allow     = 0;
+    sched_phase     = 0;
+    pop_due.delete();
     mac_beat        = 0;
     gap_count       = 0;
     mac_stall_prev  = 0;
@@ -382,7 +396,7 @@ module tb_egress;
     // Scheduler model: a pop charges the budget, and the dequeue a few
     // cycles later hands the descriptor over and sends the refund
     if (pop_wait != 0) pop_wait--;
-    else if (budget_ok) begin
+    else if (sched_slots ? (pop_due.size() != 0 && pop_due[0] == cycle) : sched_allow) begin
       int charged;
       if (pend_q.size() != 0 && urange(100) < empty_pct) begin
         charged = (urange(8) == 0) ? 1 + int'(urange(16383)) : 1 + int'(urange(2000));
@@ -421,12 +435,7 @@ module tb_egress;
       void'(refund_plan.pop_front());
     end
 
-    // Budget check: o_budget_ok reflects the events of two cycles before
-    if (budget_ok !== (budget_hist[1] > 0)) begin
-      fail($sformatf("budget ok %0b, model budget %0d", budget_ok, budget_hist[1]));
-    end
-    if (budget_ok) budget_high_cycles++;
-    else budget_low_cycles++;
+    while (pop_due.size() != 0 && pop_due[0] <= cycle) void'(pop_due.pop_front());
 
     // Descriptor handshake, taken at the coming edge
     egr_fired = egr_valid && egr_ready;
@@ -574,15 +583,6 @@ module tb_egress;
       pkts[id].done_stat = 1;
     end
 
-    // Budget model update for this cycle's events
-    if (pop_ev_valid) budget_model -= beats_of(int'(pop_ev.len));
-    if (refund_valid) begin
-      budget_model += beats_of(int'(refund.charged_len)) - beats_of(int'(refund.actual_len));
-    end
-    if (mac_fire) budget_model++;
-    budget_hist[1] = budget_hist[0];
-    budget_hist[0] = budget_model;
-
 
   endtask
 
@@ -609,6 +609,57 @@ module tb_egress;
       pkts.delete(id);
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Budget flags and scheduler timing
+  // ---------------------------------------------------------------------------
+  // Sampled before each edge. A pop event counts in the flags of its own
+  // cycle, refunds and sent beats from the next cycle on. With sched_slots
+  // the scheduler decides in every second cycle from the flags it sampled in
+  // the previous decision cycle, holds the next slot when the near flag and a
+  // pop meet, and its pop event arrives two cycles after the decision.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int charge;
+      int credit;
+      int expect_unsent;
+      bit decide;
+      charge        = pop_ev_valid ? beats_of(int'(pop_ev.len)) : 0;
+      expect_unsent = unsent_model + charge - credit_prev;
+      if (budget_ok !== (expect_unsent < limit_model)) begin
+        fail($sformatf("budget ok %0b, model %0d unsent of %0d", budget_ok, expect_unsent,
+                       limit_model));
+      end
+      if (budget_near !== (expect_unsent >= BUDGET_BEATS)) begin
+        fail($sformatf("budget near %0b, model %0d unsent", budget_near, expect_unsent));
+      end
+      if (sched_slots && expect_unsent >= limit_model + beats_of(16383)) begin
+        fail($sformatf("%0d beats unsent, more than one packet over the budget", expect_unsent));
+      end
+      if (budget_ok) budget_high_cycles++;
+      else budget_low_cycles++;
+
+      credit = int'(mac_tvalid && mac_tready);
+      if (refund_valid) begin
+        credit += beats_of(int'(refund.charged_len)) - beats_of(int'(refund.actual_len));
+      end
+      unsent_model = expect_unsent;
+      credit_prev  = credit;
+      limit_model  = beats_of(int'(mtu)) + BUDGET_BEATS;
+
+      if (!sched_slots) begin
+        sched_allow = budget_ok;
+      end else begin
+        sched_phase = !sched_phase;
+        if (sched_phase) begin
+          decide = sched_allow && (pend_q.size() > pop_due.size());
+          if (decide) pop_due.push_back(cycle + 2);
+          if (decide && budget_near && budget_ok) near_holds++;
+          sched_allow = budget_ok && !(budget_near && decide);
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Driver
@@ -667,6 +718,7 @@ module tb_egress;
     rel_ready_pct = 100;
     desc_gap = 0;
     pop_gap = 0;
+    sched_slots = 0;
     empty_pct = 0;
     stale_pct = 0;
     mac_hold = 0;
@@ -726,6 +778,7 @@ module tb_egress;
     pops = 0;
     empty_pops = 0;
     fatal = 0;
+    mtu = LEN_W'(9216);
     rst_n = 0;
     cycles(4);
     rst_n = 1;
@@ -763,12 +816,15 @@ module tb_egress;
     rel_ready_pct = 100;
     wait_idle();
 
-    // Beat budget around zero, with empty pops, while packets flow
+    // Beat budget around zero, with empty pops, while packets flow, at the
+    // scheduler's slot timing and a 3,000-byte MTU
     knobs_default();
     budget_low_cycles = 0;
+    near_holds = 0;
+    mtu = LEN_W'(3000);
     empty_pct = 15;
     stale_pct = 10;
-    pop_gap = 1;
+    sched_slots = 1;
     mac_ready_pct = 70;
     for (int idx = 0; idx < 400; idx++) make_pkt(1 + int'(urange(3000)), -1);
     while (pend_q.size() != 0) @(posedge clk);
@@ -776,10 +832,11 @@ module tb_egress;
     stale_pct = 0;
     wait_idle();
     cycles(4);
-    if (budget_hist[0] != BUDGET_BEATS) fail("budget not back to its start value");
-    if (budget_low_cycles < 100 || empty_pops == 0) fail("budget never spent");
-    $display("tb_egress: budget done, %0d pops, %0d empty, %0d cycles spent", pops, empty_pops,
-             budget_low_cycles);
+    if (unsent_model != 0) fail("unsent beats left when all work is done");
+    if (budget_low_cycles < 100 || empty_pops == 0 || near_holds == 0) fail("budget never spent");
+    $display("tb_egress: budget done, %0d pops, %0d empty, %0d cycles spent, %0d near holds",
+             pops, empty_pops, budget_low_cycles, near_holds);
+    mtu = LEN_W'(9216);
 
     // Reset with packets in flight
     knobs_default();
