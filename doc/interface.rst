@@ -325,11 +325,13 @@ of packet ``k``:
 Successive packets of a flow are therefore due at least their length times
 the interval apart, and a flow that has been idle is due again at the arrival
 of its next packet, with no credit for the idle time. Packet 1 is the first
-packet queued to the flow after reset. Packets dropped at ingress and packets
-discarded by a flush take no place in the sequence. The interval used for
-``L[k] x PACE_INTERVAL`` is the one in force when packet ``k`` is chosen, and a
-FLOW_CFG write keeps the flow's eligible time. If a packet is sent 2^30 cycles
-or more after its due cycle, the next packet may be due at its own arrival.
+packet queued to the flow after reset. Packets dropped at ingress take no place
+in the sequence. Packets discarded by a DISCARD flush are left out too, except
+that the first of them may count. A FLOW_CFG write keeps the flow's eligible
+time, and if it changes PACE_INTERVAL while the flow has packets queued, the
+spacing after each of those packets may use either interval. If a packet is
+sent 2^30 cycles or more after its due cycle, the next packet may be due at
+its own arrival.
 The block takes ``A[k]`` as the cycle in which the last beat is merged, as
 for the ARRIVAL program, so its own eligible times can be later than those
 above by the merge delay. The PACING program uses the block's value.
