@@ -40,6 +40,7 @@ rtl/pace/agt_pace_bucket.sv
 rtl/pace/agt_pace_shaper.sv
 rtl/pace/agt_pace_scrub.sv
 rtl/pace/agt_pace_event.sv
+rtl/pace/agt_pace_hold.sv
 rtl/pace/agt_pace_wheel.sv
 rtl/pace/agt_pace.sv
 rtl/tiers/agt_tiers_pushq.sv

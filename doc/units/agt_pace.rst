@@ -13,18 +13,25 @@ timing wheel when their eligible time comes. It also holds the class and port
 token buckets that mark classes over their maximum or under their minimum
 rate.
 
-On ``FEV_CONTINUE`` and ``FEV_IDLE`` the eligible time becomes::
+Each flow has a time record that holds the earliest time of its next head.
+On ``FEV_ACTIVATE`` and ``FEV_CONTINUE`` the new head of length ``head_len``
+and arrival time ``head_arrival`` is given::
 
-   eligible = max(eligible, now) + dep_len x PACE_INTERVAL
+   eligible = max(record, head_arrival)
+   record   = eligible + head_len x PACE_INTERVAL
 
-with ``PACE_INTERVAL`` in cycles per byte as 12.12 fixed point. The eligible
-time is kept with its 12 fraction bits. ``max`` takes the stored time only
-when its whole cycle is later than ``now``. On ``FEV_ACTIVATE`` and
-``FEV_CONTINUE`` the flow goes to rank with its head length, arrival time and
-eligible time (``max(eligible, now)`` for an activation) when its interval is
-zero or the eligible time is not in the future. Otherwise its head length,
-arrival time and eligible time are written to the head record and the flow is
-filed in the wheel.
+with ``PACE_INTERVAL`` in cycles per byte as 12.12 fixed point. The record is
+kept with its 12 fraction bits, and ``max`` takes the record when its whole
+cycle is not before the arrival. An invalid record counts as far in the past.
+``FEV_IDLE`` changes nothing, because the departed head has already left the
+earliest time of its successor in the record. The eligible time therefore
+follows the port-level rule of the specification, with the arrival taken at
+the merge. Nothing depends on the cycle in which the event is handled.
+
+The flow goes to rank with its head length, arrival time and eligible time
+when its interval is zero or the eligible time is not in the future.
+Otherwise its head length, arrival time and eligible time are written to the
+head record and the flow is filed in the wheel.
 
 Parameters and ports
 ====================
@@ -37,6 +44,8 @@ Parameter    Default Meaning
 FLOWS        16384   flow count
 WHEEL_SLOTS  4096    wheel slots
 SLOT_CYCLES  256     cycles per slot
+RELEASE_LEAD 24      cycles from the release cycle to the eligible time
+HOLD_DEPTH   16      entries of the release hold
 SCRUB_W      17      scrubber period is 2^SCRUB_W cycles
 ============ ======= ======================================================
 
@@ -71,11 +80,12 @@ Event pipeline
 ==============
 
 An event accepted from the input queue in cycle ``t`` reads the pace table
-and the time record in ``t``. The lookup stage (``t+1``) picks the base time
-and multiplies ``dep_len x PACE_INTERVAL`` (14 x 24 bits). The update stage
-(``t+2``) adds them and writes the time record for CONTINUE and IDLE events.
-The route stage (``t+3``) compares the new eligible time with ``now`` and
-pushes the flow into the direct queue or the filing queue (6 entries each).
+and the time record in ``t``. The lookup stage (``t+1``) takes the later of
+the record and the arrival as the eligible time and multiplies
+``head_len x PACE_INTERVAL`` (14 x 24 bits). The update stage (``t+2``) adds
+them and writes the time record for ACTIVATE and CONTINUE events. The route
+stage (``t+3``) compares the eligible time with ``now`` and pushes the flow
+into the direct queue or the filing queue (6 entries each).
 An event is accepted only when both queues have room for every event in
 flight, so the pipeline never stops. An unpaced flow reaches ``o_req_valid``
 six cycles after its event is pushed when all queues are empty.
@@ -90,35 +100,55 @@ released (32 bits of time less the slot bits). It moves to the next slot once
 the current slot's list is empty and ``now`` has reached the next slot, so a
 backlog carries over into the following slots in time order.
 
+A flow is released at its release cycle, ``eligible - RELEASE_LEAD``. The
+lead covers the delay from a release to the first MAC beat in an idle block
+(about 27 cycles), so a paced packet reaches the wire at its eligible time
+plus the wait behind work already decided. Because a release never comes
+more than a slot early, even when the hold is full, a paced packet never
+leaves more than a slot before its eligible time.
+
 Filing
 ------
 
 One filing operation is issued per cycle, from the filing queue or the
-re-filing queue. The distance is the slot of the eligible time less the
-release pointer.
+re-filing queue. The distance is the slot of the release cycle less the
+release pointer. The borrow of ``- RELEASE_LEAD`` from the slot number is
+taken on the pointer side (the pointer plus one is kept in a register), so
+the distance is one subtraction.
 
 =============================== ===========================================
 Distance                        Outcome
 =============================== ===========================================
-0 or negative                   sent to rank at once (the slot is current
-                                or already passed)
+0 or negative                   sent to rank at once, or to the hold when
+                                the release cycle is later in the current
+                                slot
 1 to WHEEL_SLOTS - 2            appended to the slot's list
 WHEEL_SLOTS - 1 or more         appended to the parking list
 =============================== ===========================================
 
-A filed flow is released no earlier than the start of the slot that holds its
-eligible time, so at most one slot early. Because the distance is counted
-from the release pointer, a flow can never land in the slot being released,
-also while the wheel lags.
+Because the distance is counted from the release pointer, a flow can never
+land in the slot being released, also while the wheel lags.
 
 Release
 -------
 
 When the pointer moves, the slot's list is read into the release walker and
-the slot is cleared in the same read-modify-write. The walker releases one
-flow every two cycles (node and head record read, then the request). The
-first flow of a slot reaches ``o_req_valid`` five cycles after ``now``
-enters the slot when the wheel is idle.
+the slot is cleared in the same read-modify-write. The walker reads one flow
+every two cycles (node and head record read, then the request). A flow whose
+release cycle lies later in the current slot goes to the hold; any other
+flow goes to the release queue. The first flow of a slot reaches
+``o_req_valid`` five cycles after ``now`` enters the slot when the wheel is
+idle.
+
+Hold
+----
+
+The hold (``agt_pace_hold``) keeps up to HOLD_DEPTH flows with the low
+SLOT_CYCLES bits of their release cycle and the parity of their slot. An
+entry becomes due, and stays due, once ``now`` reaches its cycle or its slot
+ends. The lowest due entry is written to the release queue in a cycle the
+walker leaves free. A flow that finds the hold full, or a passing flow that
+meets a walker write to the hold in the same cycle, goes on at once.
 
 Parking
 -------
@@ -160,12 +190,14 @@ Scrubber
 ========
 
 The scrubber visits one flow's time record per visit, in idle read slots of
-the event pipeline, and rewrites as invalid a valid record whose eligible time
-is not after ``now``. When no visit has happened for
-``2^SCRUB_W / FLOWS - 1`` cycles the next read slot is reserved for it, so
-every record is visited at least once per 2^SCRUB_W cycles. A flow idle for
-2^31 cycles or more therefore finds its record invalid and starts from
-``now``.
+the event pipeline, and rewrites as invalid a valid record that lies 2^30
+cycles or more before ``now`` (the scrubber is given ``now - 2^30``). A
+younger record still spaces the flow's next head, so it is kept. When no
+visit has happened for ``2^SCRUB_W / FLOWS - 1`` cycles the next read slot is
+reserved for it, so every record is visited at least once per 2^SCRUB_W
+cycles. A record is therefore never read more than ``2^30 + 2^SCRUB_W``
+cycles after its time, well inside the 2^31 range of the serial compare, and
+a flow idle that long starts again at the arrival of its next head.
 
 Memories
 ========
@@ -178,6 +210,7 @@ Memory         Depth x width            Content
 pace table     FLOWS x 24               pace interval
 time record    FLOWS x 45               eligible time, fraction, valid
 head record    FLOWS x 78               head length, arrival, eligible time
+hold           HOLD_DEPTH x 102 (flops) request, release cycle bits, slot parity
 wheel node     FLOWS x 20               next flow (14 bits with SECDED)
 wheel slot     WHEEL_SLOTS x 36         head, tail, valid (29 bits with SECDED)
 ============== ======================== ===============================================
@@ -217,7 +250,8 @@ Case                                         Outcome
 ============================================ ===========================================
 time record read and write in one cycle      the write is forwarded to the lookup
 event one cycle after one of the same flow   lookup stalls one cycle, then forwarded
-IDLE then ACTIVATE of one flow               the activation sees the new eligible time
+IDLE then ACTIVATE of one flow               the activation sees the record of the
+                                             departed head
 scrubber mark and event write, one flow      the event write wins
 slot read and write of one slot in a cycle   the write is forwarded to the slot stage
 filing and slot load of the next slot        in issue order, so the load sees the filing
@@ -227,6 +261,10 @@ configuration write and event, one flow      events read before the write use th
 pace interval changed                        the stored eligible time is kept
 several queues ready for ``o_req``           round robin among release, due-at-filing
                                              and direct queues
+walker and hold both ready to write the      the walker writes, the hold waits a cycle
+release queue
+walker and a passing flow both bound for     the walker's flow is held, the passing
+the hold                                     flow goes on at once
 flush operations                             acked in the next cycle, nothing changes
 ============================================ ===========================================
 
@@ -247,29 +285,39 @@ not checked, because they were never written.
 Verification
 ============
 
-``tb_pace`` runs at FLOWS = 64, SLOT_CYCLES = 16 and WHEEL_SLOTS = 4096 on
-three seeds, with ``now`` starting at 0xFFFF0000 so that time wraps. Its
-model keeps each eligible time as a range of exact 64-bit values, because the
-cycle in which the unit reads ``now`` lies within a window of the push, and
-narrows the range to each value seen.
+``tb_pace`` runs at FLOWS = 64, SLOT_CYCLES = 16, WHEEL_SLOTS = 4096,
+RELEASE_LEAD = 5 and HOLD_DEPTH = 4 on three seeds, with ``now`` starting at
+0xFFFF0000 so that time wraps. Its model keeps each flow's record exactly, in
+1/4096 cycle, and gives the exact eligible time of every request. A second
+instance with slots of 2^20 cycles runs on a time base that steps 2^17 cycles
+a clock, so that records age past 2^30 cycles.
 
 ================================ ========================================================
 Test                             Checks
 ================================ ========================================================
 random traffic                   40 flows, unpaced and paced (up to 5 cycles per byte),
-                                 mixed lengths, continuations, idles and reactivations;
-                                 eligible time, length and arrival of every request;
-                                 no paced release before its slot starts; lateness at
-                                 most 24 cycles plus 2 per release in between; unpaced
-                                 flows through in 16 cycles
+                                 mixed lengths, arrivals up to 6,000 cycles back,
+                                 continuations, idles and reactivations; eligible time,
+                                 length and arrival of every request, with heads due
+                                 both at the record and at their arrival; no paced
+                                 release before its release cycle unless the wheel sent
+                                 it on with the hold full, and never a slot early;
+                                 lateness from the release cycle at most 24 cycles plus
+                                 2 per release in between; unpaced flows through in 16
+                                 cycles
 backpressure                     the same with random ``i_req_ready``, values only
-horizon                          flows at 4,094, 4,095, 4,096 and 10,000 slots: filed,
-                                 parked, parked, parked three times or more; all
-                                 released on time
-horizon with lag                 48 flows due in one slot delay the pointer by three
-                                 slots; flows at 4,091 to 4,096 slots from ``now`` are
-                                 parked or filed by their distance from the pointer and
-                                 released on time
+filing decisions                 every pass, filing and parking decision recomputed from
+                                 the slot of the release cycle and the pointer
+horizon                          flows at 4,094, 4,095, 4,096 and 10,000 slots from the
+                                 pointer: filed, parked, parked, parked three times or
+                                 more; all released on time
+horizon with lag                 48 flows due at the end of one slot delay the pointer
+                                 by about four slots and overflow the hold; flows at
+                                 4,091 to 4,096 slots from ``now`` are parked or filed
+                                 by their distance from the pointer and released on time
+long idle                        a record 6,000 cycles ahead is marked stale once it is
+                                 2^30 cycles old and the flow is due at its next
+                                 arrival; no record of the main instance is ever marked
 token buckets                    6,000 cycles of random pops and refunds (empty pops and
                                  negative refunds included) checked every cycle against
                                  a bucket model: class maximum, class minimum, port
@@ -280,8 +328,9 @@ token buckets                    6,000 cycles of random pops and refunds (empty 
 configuration                    read-back of every write, flush ack in one cycle
 ================================ ========================================================
 
-The scrubber, the SECDED paths and the parking walk at full size were not
+The result of ``make unit-pace`` on the seeds in ``dv/unit/pace/seeds`` is
+three passes. The SECDED paths and the parking walk at full size are not
 exercised by this testbench. Timing was not checked by synthesis. The
-longest paths are the 14 x 24 multiply, the 44-bit eligible time add, the
-slot distance compare with the operation select, and the three-input bucket
-update.
+longest paths are the 14 x 24 multiply, the 44-bit record add, the slot
+distance compare with the operation select, the hold's due select, and the
+three-input bucket update.

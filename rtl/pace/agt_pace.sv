@@ -9,7 +9,8 @@ module agt_pace
     parameter int unsigned FLOWS        = 16384,
     parameter int unsigned WHEEL_SLOTS  = 4096,
     parameter int unsigned SLOT_CYCLES  = 256,
-    parameter int unsigned RELEASE_LEAD = 96,
+    parameter int unsigned RELEASE_LEAD = 24,
+    parameter int unsigned HOLD_DEPTH   = 16,
     parameter int unsigned SCRUB_W      = 17
 ) (
     input  logic              i_clk,
@@ -121,7 +122,8 @@ module agt_pace
       .FLOWS       (FLOWS),
       .WHEEL_SLOTS (WHEEL_SLOTS),
       .SLOT_CYCLES (SLOT_CYCLES),
-      .RELEASE_LEAD(RELEASE_LEAD)
+      .RELEASE_LEAD(RELEASE_LEAD),
+      .HOLD_DEPTH  (HOLD_DEPTH)
   ) u_wheel (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

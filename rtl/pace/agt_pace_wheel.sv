@@ -9,15 +9,13 @@ module agt_pace_wheel
     parameter  int unsigned FLOWS        = 16384,
     parameter  int unsigned WHEEL_SLOTS  = 4096,
     parameter  int unsigned SLOT_CYCLES  = 256,
-    parameter  int unsigned RELEASE_LEAD = 96,
+    parameter  int unsigned RELEASE_LEAD = 24,
+    parameter  int unsigned HOLD_DEPTH   = 16,
     localparam int unsigned FIDX_W       = $clog2(FLOWS)
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The wheel works in whole slots.
     input  logic [TIME_W-1:0] i_now,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic              o_init_done,
 
     // Flows to file
@@ -55,10 +53,10 @@ module agt_pace_wheel
   localparam int unsigned HEAD_W = $bits(head_rec_t);
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned KEY_OFFSET = SLOT_CYCLES / 2 - RELEASE_LEAD;
+  localparam int unsigned HOLD_CNT_W = $clog2(HOLD_DEPTH) + 1;
 
-  if (RELEASE_LEAD > SLOT_CYCLES / 2) begin : g_bad_lead
-    $error("agt_pace_wheel: RELEASE_LEAD must be at most half a slot");
+  if (RELEASE_LEAD >= SLOT_CYCLES) begin : g_bad_lead
+    $error("agt_pace_wheel: RELEASE_LEAD must be less than a slot");
   end
 
   typedef struct packed {
@@ -83,7 +81,7 @@ module agt_pace_wheel
   logic      [     SIDX_W-1:0] init_ptr_r;
 
   logic      [      ABS_W-1:0] rel_ptr_r;
-  logic      [      ABS_W-1:0] rel_ptr_less_r;
+  logic      [      ABS_W-1:0] rel_ptr_next_r;
   logic      [      ABS_W-1:0] now_slot;
   logic      [      ABS_W-1:0] lead;
   logic                        load_due;
@@ -95,8 +93,10 @@ module agt_pace_wheel
   logic                        file_take;
   rank_req_t                   cand;
   logic      [      ABS_W-1:0] cand_slot;
-  logic                        cand_carry;
+  logic                        cand_borrow;
+  logic      [ SLOT_SHIFT-1:0] cand_at;
   logic      [      ABS_W-1:0] cand_dist;
+  logic                        pass_hold;
   op_e                         op;
   logic      [     SIDX_W-1:0] op_idx;
 
@@ -156,7 +156,15 @@ module agt_pace_wheel
   logic      [     FIDX_W-1:0] pw_flow_r;
   logic                        pw_issue;
 
-  // Queues
+  // Hold and queues
+  logic      [ SLOT_SHIFT-1:0] now_at;
+  logic      [ SLOT_SHIFT-1:0] walk_at;
+  logic                        walk_hold;
+  logic                        hold_room;
+  logic                        hold_valid;
+  rank_req_t                   hold_req;
+  logic                        hold_drain;
+  logic      [ HOLD_CNT_W-1:0] hold_count;
   rank_req_t                   walk_req;
   logic                        release_wr_ready;
   logic      [ FIFO_CNT_W-1:0] release_count;
@@ -193,6 +201,7 @@ module agt_pace_wheel
   // The pointer names the slot being released. It moves on once that slot is
   // empty and time has reached the next one, so a backlog carries over.
   assign now_slot = i_now[TIME_W-1:SLOT_SHIFT];
+  assign now_at = i_now[SLOT_SHIFT-1:0];
   assign lead = now_slot - rel_ptr_r;
   assign load_due = init_done_r && !cur_active_r && (op2_r != OP_LOAD) && !lead[ABS_W-1]
                     && (lead != '0);
@@ -200,10 +209,10 @@ module agt_pace_wheel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || init_busy_r) begin
       rel_ptr_r      <= now_slot;
-      rel_ptr_less_r <= now_slot - ABS_W'(1);
+      rel_ptr_next_r <= now_slot + ABS_W'(1);
     end else if (op == OP_LOAD) begin
-      rel_ptr_r      <= rel_ptr_r + ABS_W'(1);
-      rel_ptr_less_r <= rel_ptr_r;
+      rel_ptr_r      <= rel_ptr_next_r;
+      rel_ptr_next_r <= rel_ptr_next_r + ABS_W'(1);
     end
   end
 
@@ -211,25 +220,26 @@ module agt_pace_wheel
   // Issue stage
   // ---------------------------------------------------------------------------
   // Priority: slot load, new filing, parked flow re-filing. A flow is filed by
-  // its eligible time plus KEY_OFFSET, so that it is released between half a
-  // slot before and half a slot after RELEASE_LEAD cycles ahead of its time.
-  // A flow whose key falls in the slot being released, or earlier, goes
-  // straight to rank. One 4,095 or more slots ahead is parked, so it can never
-  // land in the slot being released.
+  // its release cycle, RELEASE_LEAD cycles ahead of its eligible time. A flow
+  // whose release cycle falls in the slot being released, or earlier, goes
+  // straight to rank, or to the hold when that cycle is still to come. One
+  // 4,095 or more slots ahead is parked, so it can never land in the slot
+  // being released.
   assign o_file_ready = init_done_r && !load_due && pass_wr_ready;
   assign file_take    = i_file_valid && o_file_ready;
   assign refile_take  = refile_valid && init_done_r && !load_due && pass_wr_ready && !i_file_valid;
   assign cand         = i_file_valid ? i_file : refile;
   assign cand_slot    = cand.eligible[TIME_W-1:SLOT_SHIFT];
-  assign cand_carry   = 32'(cand.eligible[SLOT_SHIFT-1:0]) >= SLOT_CYCLES - KEY_OFFSET;
+  assign cand_borrow  = 32'(cand.eligible[SLOT_SHIFT-1:0]) < RELEASE_LEAD;
+  assign cand_at      = cand.eligible[SLOT_SHIFT-1:0] - SLOT_SHIFT'(RELEASE_LEAD);
 
-  // The carry into the next slot is taken from the pointer side, so the
+  // The borrow from the slot number is taken on the pointer side, so the
   // distance stays one subtraction.
-  assign cand_dist    = cand_slot - (cand_carry ? rel_ptr_less_r : rel_ptr_r);
+  assign cand_dist    = cand_slot - (cand_borrow ? rel_ptr_next_r : rel_ptr_r);
 
   always_comb begin
     op     = OP_NONE;
-    op_idx = SIDX_W'(cand_slot) + SIDX_W'(cand_carry);
+    op_idx = SIDX_W'(cand_slot) - SIDX_W'(cand_borrow);
     if (load_due) begin
       op     = OP_LOAD;
       op_idx = SIDX_W'(rel_ptr_r + ABS_W'(1));
@@ -425,7 +435,7 @@ module agt_pace_wheel
   // Release walker
   // ---------------------------------------------------------------------------
   assign rel_issue = cur_active_r && !rel_wait_r
-                     && ((32'(release_count) + 32'(rel_wait_r)) < FIFO_DEPTH);
+                     && ((32'(release_count) + 32'(hold_drain)) < FIFO_DEPTH);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -490,10 +500,39 @@ module agt_pace_wheel
   // ---------------------------------------------------------------------------
   // Queues
   // ---------------------------------------------------------------------------
-  assign walk_req.flow     = FLOW_W'(rel_wait_r ? rel_flow_r : pw_flow_r);
-  assign walk_req.len      = head_rdata.len;
-  assign walk_req.arrival  = head_rdata.arrival;
+  assign walk_req.flow = FLOW_W'(rel_wait_r ? rel_flow_r : pw_flow_r);
+  assign walk_req.len = head_rdata.len;
+  assign walk_req.arrival = head_rdata.arrival;
   assign walk_req.eligible = head_rdata.elig;
+
+  // ---------------------------------------------------------------------------
+  // Hold
+  // ---------------------------------------------------------------------------
+  // A released flow whose release cycle is still to come in the current slot
+  // waits in the hold, which gives releases a precision of a cycle rather than
+  // a slot. When the hold is full the flow goes on at once, up to a slot early.
+  assign walk_at = head_rdata.elig[SLOT_SHIFT-1:0] - SLOT_SHIFT'(RELEASE_LEAD);
+  assign walk_hold = rel_wait_r && (lead == '0) && (walk_at > now_at) && hold_room;
+  assign pass_hold = (op == OP_PASS) && (cand_dist == '0) && (lead == '0) && (cand_at > now_at)
+                     && hold_room && !walk_hold;
+  assign hold_drain = hold_valid && !rel_wait_r && release_wr_ready;
+
+  agt_pace_hold #(
+      .DEPTH     (HOLD_DEPTH),
+      .SLOT_SHIFT(SLOT_SHIFT)
+  ) u_hold (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_now     (i_now),
+      .i_wr_valid(walk_hold || pass_hold),
+      .i_wr      (walk_hold ? walk_req : cand),
+      .i_wr_at   (walk_hold ? walk_at : cand_at),
+      .o_wr_room (hold_room),
+      .o_rd_valid(hold_valid),
+      .o_rd      (hold_req),
+      .i_rd_ready(hold_drain),
+      .o_count   (hold_count)
+  );
 
   agt_fifo #(
       .T    (rank_req_t),
@@ -501,9 +540,9 @@ module agt_pace_wheel
   ) u_release_fifo (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_wr_valid(rel_wait_r),
+      .i_wr_valid((rel_wait_r && !walk_hold) || hold_drain),
       .o_wr_ready(release_wr_ready),
-      .i_wr_data (walk_req),
+      .i_wr_data (rel_wait_r ? walk_req : hold_req),
       .o_rd_valid(o_release_valid),
       .i_rd_ready(i_release_ready),
       .o_rd_data (o_release),
@@ -531,7 +570,7 @@ module agt_pace_wheel
   ) u_pass_fifo (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_wr_valid(op == OP_PASS),
+      .i_wr_valid((op == OP_PASS) && !pass_hold),
       .o_wr_ready(pass_wr_ready),
       .i_wr_data (cand),
       .o_rd_valid(o_pass_valid),
@@ -580,17 +619,24 @@ module agt_pace_wheel
   ap_never_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (op == OP_FILE) |-> (op_idx != SIDX_W'(rel_ptr_r)));
-  ap_ptr_less :
+  ap_ptr_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    init_done_r |-> (rel_ptr_less_r == rel_ptr_r - ABS_W'(1)));
-  ap_release_not_early :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_wait_r |-> serial_lt(
-      head_rdata.elig + TIME_W'(KEY_OFFSET), i_now + TIME_W'(SLOT_CYCLES)
+    init_done_r |-> (rel_ptr_next_r == rel_ptr_r + ABS_W'(1)));
+  ap_release_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_wait_r && !walk_hold |-> serial_lt(
+      head_rdata.elig - TIME_W'(RELEASE_LEAD), i_now + TIME_W'(SLOT_CYCLES)
   ));
-  ap_pass_not_early :
+  ap_release_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rel_wait_r && !walk_hold && hold_room |-> !serial_lt(
+      i_now, head_rdata.elig - TIME_W'(RELEASE_LEAD)
+  ));
+  ap_pass_in_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (op == OP_PASS) |-> serial_lt(
-      cand.eligible + TIME_W'(KEY_OFFSET), i_now + TIME_W'(SLOT_CYCLES)
+      cand.eligible - TIME_W'(RELEASE_LEAD), i_now + TIME_W'(SLOT_CYCLES)
   ));
+  ap_hold_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(hold_count) <= HOLD_DEPTH);
   ap_ptr_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r |-> !lead[ABS_W-1]);
 `endif

@@ -3,6 +3,7 @@ rtl/prim/agt_secded_pkg.sv
 rtl/prim/agt_ram_1r1w.sv
 rtl/prim/agt_fifo.sv
 rtl/prim/agt_rr_arb.sv
+rtl/prim/agt_find_first.sv
 rtl/prim/agt_secded_enc.sv
 rtl/prim/agt_secded_dec.sv
 rtl/pace/agt_pace_pkg.sv
@@ -10,6 +11,7 @@ rtl/pace/agt_pace_bucket.sv
 rtl/pace/agt_pace_shaper.sv
 rtl/pace/agt_pace_scrub.sv
 rtl/pace/agt_pace_event.sv
+rtl/pace/agt_pace_hold.sv
 rtl/pace/agt_pace_wheel.sv
 rtl/pace/agt_pace.sv
 dv/unit/pace/tb_pace_scrub_mon.sv

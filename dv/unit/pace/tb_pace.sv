@@ -9,7 +9,7 @@ module tb_pace;
   localparam int unsigned WHEEL_SLOTS = 4096;
   localparam int unsigned SLOT_CYCLES = 16;
   localparam int unsigned RELEASE_LEAD = 5;
-  localparam longint KEY_OFFSET = SLOT_CYCLES / 2 - RELEASE_LEAD;
+  localparam int unsigned HOLD_DEPTH = 4;
   localparam int unsigned SCRUB_W = 12;
   localparam longint FX = 4096;
   localparam longint NOW_START = 64'hFFFF_0000;
@@ -83,6 +83,7 @@ module tb_pace;
       .WHEEL_SLOTS (WHEEL_SLOTS),
       .SLOT_CYCLES (SLOT_CYCLES),
       .RELEASE_LEAD(RELEASE_LEAD),
+      .HOLD_DEPTH  (HOLD_DEPTH),
       .SCRUB_W     (SCRUB_W)
   ) dut (
       .i_clk            (clk),
@@ -287,6 +288,10 @@ module tb_pace;
   int unsigned outputs;
   int unsigned checks;
   int unsigned released_late;
+  int unsigned released_early;
+  bit          bypassed      [FLOWS];
+  int unsigned hold_writes;
+  int unsigned hold_full;
   int unsigned seen_rec_later;
   int unsigned seen_arrival_later;
   longint      max_late;
@@ -371,17 +376,24 @@ module tb_pace;
                req.arrival, inflight[flow].head_len, inflight[flow].head_arrival);
       end
 
-      // A paced flow leaves less than a slot before its release key
-      if (push_paced[flow] && now_abs <= elig + KEY_OFFSET - SLOT_CYCLES) begin
+      // A paced flow leaves at its release cycle, or less than a slot before
+      // it when the hold had no room
+      if (push_paced[flow] && now_abs <= elig - RELEASE_LEAD - SLOT_CYCLES) begin
         $fatal(1, "FAIL: flow %0d released at %0d, eligible %0d", flow, now_abs, elig);
       end
+      if (push_paced[flow] && now_abs < elig - RELEASE_LEAD) begin
+        if (!bypassed[flow]) begin
+          $fatal(1, "FAIL: flow %0d released at %0d before its release cycle %0d", flow, now_abs,
+                 elig - RELEASE_LEAD);
+        end
+        released_early++;
+      end
+      bypassed[flow] = 1'b0;
       if (push_paced[flow] && elig - now_abs > max_early) max_early = elig - now_abs;
 
       // Late only behind other releases
       if (timing_on) begin
-        start = push_paced[flow] ?
-            lmax(((elig + KEY_OFFSET) / SLOT_CYCLES) * SLOT_CYCLES, push_time[flow]) :
-            push_time[flow];
+        start = push_paced[flow] ? lmax(elig - RELEASE_LEAD, push_time[flow]) : push_time[flow];
         late = now_abs - start;
         if (late > RELEASE_LAT + 2 * longint'(outputs_since(start))) begin
           $fatal(1, "FAIL: flow %0d released %0d cycles after %0d with %0d releases between", flow,
@@ -574,7 +586,7 @@ module tb_pace;
       op   = 32'(dut.u_wheel.op);
       flow = dut.u_wheel.cand.flow;
       if (op == OP_FILE || op == OP_PARK || op == OP_PASS) begin
-        distance = int'(signed'(PTR_W'(((dut.u_wheel.cand.eligible + TIME_W'(KEY_OFFSET))
+        distance = int'(signed'(PTR_W'(((dut.u_wheel.cand.eligible - TIME_W'(RELEASE_LEAD))
                                     >> $clog2(SLOT_CYCLES)) - dut.u_wheel.rel_ptr_r)));
         expect_op = (distance <= 0) ? OP_PASS : (distance < WHEEL_SLOTS - 1) ? OP_FILE : OP_PARK;
         if (op != expect_op) begin
@@ -591,6 +603,33 @@ module tb_pace;
       end
       if (op == OP_FILE) filed_seen[flow]++;
       if (op == OP_PARK) parked_seen[flow]++;
+    end
+  end
+
+  // Flows that the wheel sends on ahead of their release cycle, which it may
+  // do only when the hold has no room or its one write is taken
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      longint release_at;
+      bit     walk_early;
+      bit     pass_early;
+      release_at = longint'(signed'(dut.u_wheel.head_rdata.elig - TIME_W'(RELEASE_LEAD) - now));
+      walk_early = dut.u_wheel.rel_wait_r && !dut.u_wheel.walk_hold && release_at > 0;
+      if (walk_early) begin
+        if (dut.u_wheel.hold_room) $fatal(1, "FAIL: walker passed the hold with room");
+        bypassed[dut.u_wheel.rel_flow_r] = 1'b1;
+        hold_full++;
+      end
+      release_at = longint'(signed'(dut.u_wheel.cand.eligible - TIME_W'(RELEASE_LEAD) - now));
+      pass_early = (32'(dut.u_wheel.op) == OP_PASS) && !dut.u_wheel.pass_hold && release_at > 0;
+      if (pass_early) begin
+        if (dut.u_wheel.hold_room && !dut.u_wheel.walk_hold) begin
+          $fatal(1, "FAIL: flow due later in the slot passed the hold with room");
+        end
+        bypassed[dut.u_wheel.cand.flow] = 1'b1;
+        hold_full++;
+      end
+      if (dut.u_wheel.walk_hold || dut.u_wheel.pass_hold) hold_writes++;
     end
   end
 
@@ -612,10 +651,10 @@ module tb_pace;
   endtask
 
   // Continuation, pushed in the first half of the slot `slots` before the
-  // head's key slot
+  // slot of the head's release cycle
   task automatic fire_ahead(input int unsigned flow, input int unsigned slots);
     longint fire_at;
-    fire_at = (((rec_time[flow] / FX) + KEY_OFFSET) / SLOT_CYCLES - slots) * SLOT_CYCLES;
+    fire_at = (((rec_time[flow] / FX) - RELEASE_LEAD) / SLOT_CYCLES - slots) * SLOT_CYCLES;
     if (now_abs > fire_at + SLOT_CYCLES / 2) $fatal(1, "FAIL: horizon flow %0d primed too late", flow);
     while (now_abs < fire_at) @(negedge clk);
     schedule(now_abs, make_ev(FEV_CONTINUE, flow, FX));
@@ -633,27 +672,29 @@ module tb_pace;
 
     // No lag
     for (int unsigned i = 0; i < 4; i++) begin
-      prime(base + i, (now_abs / SLOT_CYCLES + 6 + ahead[i]) * SLOT_CYCLES);
+      prime(base + i, (now_abs / SLOT_CYCLES + 6 + ahead[i]) * SLOT_CYCLES + RELEASE_LEAD);
       fire_ahead(base + i, ahead[i]);
     end
 
-    // Lag: 48 flows due in one slot hold the pointer back by about six slots.
-    // The lag flows are pushed four slots after that slot starts.
+    // Lag: 48 flows due at the end of one slot hold the pointer back by about
+    // six slots, and more of them come out of the walker before that cycle
+    // than the hold takes. The lag flows are pushed four slots after that slot
+    // starts.
     for (int unsigned f = 0; f < 48; f++) set_interval(f, FX);
     target = now_abs + 600;
     for (int unsigned f = 0; f < 48; f++) begin
       if (rec_valid[f]) target = lmax(target, rec_time[f] / FX + 1);
     end
     target     = (target / SLOT_CYCLES + 1) * SLOT_CYCLES;
-    burst_slot = (target + KEY_OFFSET) / SLOT_CYCLES;
+    burst_slot = target / SLOT_CYCLES;
     ahead      = '{4091, 4094, 4095, 4096};
     for (int unsigned i = 0; i < 4; i++) begin
-      prime(base + 4 + i, (burst_slot + 4 + ahead[i]) * SLOT_CYCLES);
+      prime(base + 4 + i, (burst_slot + 4 + ahead[i]) * SLOT_CYCLES + RELEASE_LEAD);
     end
     for (int unsigned f = 0; f < 48; f++) begin
       flow_ev_t ev;
       ev              = make_ev(FEV_ACTIVATE, f, 0);
-      ev.head_arrival = TIME_W'(target);
+      ev.head_arrival = TIME_W'(target + RELEASE_LEAD + SLOT_CYCLES - 1);
       schedule(now_abs, ev);
     end
     for (int unsigned i = 0; i < 4; i++) fire_ahead(base + 4 + i, ahead[i]);
@@ -992,6 +1033,9 @@ module tb_pace;
     released_late = 0;
     max_late      = 0;
     max_early     = 0;
+    released_early = 0;
+    hold_writes   = 0;
+    hold_full     = 0;
     filings       = 0;
     seen_rec_later     = 0;
     seen_arrival_later = 0;
@@ -1031,6 +1075,7 @@ module tb_pace;
       state[f]       = F_IDLE;
       interval[f]    = 0;
       rec_valid[f]   = 1'b0;
+      bypassed[f]    = 1'b0;
       auto_next[f]   = 1'b0;
       filed_seen[f]  = 0;
       parked_seen[f] = 0;
@@ -1061,6 +1106,12 @@ module tb_pace;
     // instance may mark them.
     if (scrub_marks != 0) $fatal(1, "FAIL: the scrubber marked %0d young records", scrub_marks);
     if (long_marks == 0) $fatal(1, "FAIL: the scrubber marked no aged record");
+    if (hold_writes == 0 || hold_full == 0 || released_early == 0) begin
+      $fatal(1, "FAIL: hold writes %0d, flows sent on early %0d, released early %0d", hold_writes,
+             hold_full, released_early);
+    end
+    $display("hold: %0d writes, %0d flows sent on early with the hold full", hold_writes,
+             hold_full);
     if (seen_rec_later == 0 || seen_arrival_later == 0) begin
       $fatal(1, "FAIL: heads due at the record %0d times, at arrival %0d times", seen_rec_later,
              seen_arrival_later);
