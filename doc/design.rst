@@ -164,14 +164,16 @@ packet's charge to the release port.
 Beat budget
 -----------
 
-The budget counts beats that have been decided but not yet sent. It starts at
-``BUDGET_BEATS``. It is charged ``ceil(len/64)`` beats for every pop event
-(length from the list record), given back one beat for every beat sent on the
-MAC port, and corrected at every refund by
-``ceil(charged_len/64) - ceil(actual_len/64)``, which is zero for a normal
-dequeue and the whole charge for an empty pop. ``o_budget_ok`` is high while
-the remaining budget is above zero. The budget may go negative by up to one
-packet.
+The budget counts beats that have been decided but not yet sent. The count
+grows by ``ceil(len/64)`` at every pop event (length from the list record),
+falls by one for every beat sent on the MAC port, and is corrected at every
+refund by ``ceil(charged_len/64) - ceil(actual_len/64)``, which is zero for a
+normal dequeue and the whole charge for an empty pop. A pop event counts in
+the flags of its own cycle. ``o_budget_ok`` is high while the count is below
+``ceil(MTU/64) + BUDGET_BEATS`` and ``o_budget_near`` while it is at least
+``BUDGET_BEATS``, so that one more packet of MTU size could use up the budget.
+The PIFO holds the slot after a pop made while the near flag is high, so the
+count passes the budget by at most one packet.
 
 Scheduling path
 ===============

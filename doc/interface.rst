@@ -124,9 +124,12 @@ incomplete and the MAC must spoil the frame. This happens only on an
 uncorrectable memory error (Section 9).
 
 ``i_mac_pause[c]`` high stops the scheduler from choosing packets of class
-``c``. It acts at packet boundaries. Work already chosen is still sent, so
-after the pause is asserted a class can send at most the packet in flight,
-plus ``BUDGET_BEATS`` (256) beats, plus one packet.
+``c``. It acts at packet boundaries. Work already chosen is still sent. The
+beat budget bounds that work: a packet is chosen only while fewer than
+``ceil(MTU/64) + 32`` beats of chosen packets are still to be sent on the MAC
+port. After the pause is asserted a class can therefore send at most the
+packet in flight, plus ``ceil(MTU/64) + 32`` beats, plus one packet (176 beats
+and two packets at an MTU of 9,216).
 
 Packet path
 ===========

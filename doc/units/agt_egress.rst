@@ -116,21 +116,46 @@ While ``i_rst_n`` is low, ``o_egr_ready``, ``o_mac_tvalid`` and
 Beat budget
 ===========
 
-The budget starts at ``BUDGET_BEATS`` (256) after reset and changes in every
-cycle as below.
+The budget counts the beats that have been decided but not yet sent, and it
+allows ``BUDGET_BEATS`` (32) beats more than one packet of MTU size. The
+count is zero after reset and changes as below.
 
 ================================ ============================================
 Event                            Change
 ================================ ============================================
-pop event                        ``- ceil(len/64)``
-refund                           ``+ ceil(charged_len/64) - ceil(actual_len/64)``
-beat sent on the MAC port        ``+ 1``
+pop event                        ``+ ceil(len/64)``
+refund                           ``- ceil(charged_len/64) + ceil(actual_len/64)``
+beat sent on the MAC port        ``- 1``
 ================================ ============================================
 
-Events are registered first and added in the next cycle, so
-``o_budget_ok`` (budget above zero) includes every event of cycle ``t`` from
-cycle ``t+2``. All events of one cycle are applied together. The budget is an
-11-bit signed count, and an assertion checks that it never wraps.
+A pop event counts in the flags of the cycle in which it arrives, because the
+PIFO samples the flags in that cycle. Refunds and sent beats only give budget
+back, so they are registered first and count from the next cycle. The flags
+are listed below, with ``unsent`` the count including the pop event of the
+current cycle.
+
+================= =====================================================
+Flag              Condition
+================= =====================================================
+``o_budget_ok``   ``unsent < ceil(MTU/64) + BUDGET_BEATS``
+``o_budget_near`` ``unsent >= BUDGET_BEATS``
+================= =====================================================
+
+The pop event of a PIFO decision arrives two cycles after it, in the next
+sampling cycle, so the flags include every decision but the one made in the
+sampling cycle. The PIFO covers that one with the near flag: a decision in a
+cycle where ``o_budget_near`` is high holds the next slot. Every pop is
+therefore made with fewer than ``ceil(MTU/64) + BUDGET_BEATS`` beats unsent,
+and the count stays below twice the MTU in beats plus ``BUDGET_BEATS`` while
+packets are no longer than the MTU.
+
+``BUDGET_BEATS`` is what line rate needs beyond the near margin. At 100 GbE
+a beat leaves every 2.0 to 2.7 cycles, and a decision reaches the MAC about
+25 cycles after it is made, so about 12 beats are in flight at line rate. 32
+beats keep the wire full with margin. A paced packet then waits behind at
+most ``ceil(MTU/64) + 32`` beats of decided work (11.3 KB, 0.9 us at an MTU of
+9,216, and 2.0 KB at 1,518). The count is an 11-bit signed value, and
+assertions check that it never wraps and stays within that range.
 
 Errors and the fatal state
 ==========================
@@ -168,9 +193,10 @@ Verification
 
 ``tb_egress`` drives the unit with a behavioral cell buffer that holds known
 random data, answers reads and link reads exactly two cycles later, and can
-mark a cell's link uncorrectable. A scheduler model pops packets while
-``o_budget_ok`` is high, hands over each descriptor three cycles after its
-pop with its refund, and adds empty pops and refunds whose charged length
+mark a cell's link uncorrectable. A scheduler model pops packets from the
+flags it sampled in the cycle before, or at the PIFO's slot timing with the
+near hold, hands over each descriptor three cycles after its pop with its
+refund, and adds empty pops and refunds whose charged length
 differs from the packet length. The checks are listed below.
 
 * Every MAC beat has the expected data, TKEEP, TLAST and TUSER, and the
@@ -182,8 +208,11 @@ differs from the packet length. The checks are listed below.
 * Releases come in decision order with the stored charge, after the packet's
   last free.
 * ``o_stat`` comes one cycle after each last beat with its fields.
-* ``o_budget_ok`` equals (model budget two cycles earlier above zero) in
-  every cycle, and the budget returns to 256 when all work is done.
+* ``o_budget_ok`` and ``o_budget_near`` equal the model's flags in every
+  cycle, with pop events counted in their own cycle, and the count returns
+  to zero when all work is done.
+* With the scheduler at the PIFO's slot timing and the near hold, the count
+  never passes the budget by more than one packet.
 
 The sequence covers a descriptor in the first cycle after reset;
 back-to-back 64, 65, 129, 256, 1,518 and 9,216-byte packets with the MAC
@@ -191,7 +220,8 @@ always ready, where every cycle from the third to the third-last packet must
 carry a beat; 65-byte packets at one decision every two cycles, which must
 also leave no idle cycle; 300 packets of random length under random MAC and
 release backpressure; a held release port that fills the release FIFO; 400
-packets with the budget held near zero; reset with packets in flight; the
+packets with the budget held near its limit at a 3,000-byte MTU, with the
+scheduler deciding at the PIFO's slot timing, so that the near hold acts; reset with packets in flight; the
 fatal state during jumbo packets; and uncorrectable links in the head cell and
 in later cells, with and without MAC backpressure. All measured sweeps run at
 one beat per cycle.
