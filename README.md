@@ -79,9 +79,11 @@ Everything below runs in the full top-level testbench (`make top`).
 - Per-class virtual time and 32-bit start and finish tags with lap counts,
   five rank programs, 256 tier lists with two-deep list records, and a PIFO
   with fused replace, bypass, raise and time-value aging.
-- Per-flow pacing on a 4,096-slot wheel with a parking list, class minimum
-  and maximum shapers and a port shaper.
-- Egress with next-packet prefetch, a beat budget, MAC pause handling
+- Per-flow pacing on a 4,096-slot wheel with a parking list and a release
+  hold that times each release to the cycle, class minimum and maximum
+  shapers and a port shaper.
+- Egress with next-packet prefetch, a beat budget of one MTU packet plus 32
+  beats that counts each decision in the cycle it arrives, MAC pause handling
   through the scheduler, and the abort bit on an uncorrectable link.
 - APB4 registers, class and tier tables, a flow table with three copies,
   class, source, error and per-flow byte counters, interrupt, and the C
@@ -99,7 +101,8 @@ default size unless stated. The targets are the requirements' figures.
 | Decisions, 64 and 65 bytes, one list and two lists | one per 2 cycles | 0.5000 per cycle | yes | `make top` (sched_rate_*) |
 | Fairness, backlogged flows, p-median weights from the six distributions | 99.9% within 1.47 us of exact WFQ | 100% (uniform, triangle, increasing, decreasing), 99.73% (unimodal), 99.82% (bimodal) | 4 of 6 | `make top` (sched_fairness_*) |
 | Fairness, flows that go idle and reactivate | 99.9% within 1.47 us of exact WFQ | 100% (decreasing), 99.908% (uniform, triangle), 99.77% (increasing), 99.63% (bimodal), 99.45% (unimodal) | 3 of 6 | `make top` (sched_fairness_*_onoff) |
-| Pacing below saturation | 99% within 640 ns of the eligible time | 78.4% | no | `make top` (sched_pacing) |
+| Pacing below saturation | 99% within 640 ns of the eligible time | 100% (worst 234 cycles early, 138 late) | yes | `make top` (sched_pacing) |
+| Pacing at the wheel horizon, every packet | within 640 ns of the eligible time | 6 of 6 (worst 101 cycles early, 124 late) | yes | `make top` (sched_horizon) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.19, 19.89 and 59.99 Gb/s | | `make top` (shaper) |
 | Initialization after reset | | 16,391 cycles | | `make top` (smoke) |
 | Line and branch coverage of every unit | 90% | 96.8% to 100% | yes | `make coverage` |
@@ -148,15 +151,10 @@ which keeps it from failing CI.
   packet sent, as the requirements state, so a returning flow can restart
   behind GPS virtual time and one FIFO per tier lets a late flow wait behind
   its tier-mates.
-- `sched_pacing`: 78.4% within 640 ns against 99%, and `sched_horizon`: one
-  packet of six 259 cycles early. The meter takes the first MAC beat as the
-  decision time, which makes the block look early, so the figure is not a
-  true measure of the block. The exact measure needs the decision cycle in the
-  testbench record.
-- `sched_wrap`: the beat-budget flag of egress lags the pops by two cycles, so
-  up to three decisions can pass together and both flows of a tier can be in
-  transit when the next is chosen, which gives a choice out of tag order. A
-  fix that counts the current pop in the flag is known and not yet in.
+- The pacing meter of the top-level testbench still derives eligible times
+  from departures, taking the first MAC beat as the decision time, rather
+  than from the port events of the specification's pacing rule, so the
+  pacing figures above are measured against that older reference.
 - `case_3`: the test expects an order that the specification does not
   require, because the three lists were empty with their flows in transit.
   The scenario needs a second flow in each light tier.
