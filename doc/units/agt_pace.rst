@@ -315,6 +315,9 @@ horizon with lag                 48 flows due at the end of one slot delay the p
                                  by about four slots and overflow the hold; flows at
                                  4,091 to 4,096 slots from ``now`` are parked or filed
                                  by their distance from the pointer and released on time
+back-to-back events              two heads of one paced flow pushed 0 to 3 cycles apart:
+                                 the second is due at the record the first wrote, through
+                                 the lookup stall and the write forward
 long idle                        a record 6,000 cycles ahead is marked stale once it is
                                  2^30 cycles old and the flow is due at its next
                                  arrival; no record of the main instance is ever marked

@@ -283,6 +283,9 @@ module tb_pace;
   flow_ev_t    inflight      [FLOWS];
   bit          auto_next     [FLOWS];
   pend_ev_t    pending       [    $];
+  bit          hazard_flow   [FLOWS];
+  longint      hazard_expect [FLOWS][$];
+  int unsigned hazard_checks;
   longint      out_times     [    $];
   bit          timing_on;
   int unsigned outputs;
@@ -317,6 +320,10 @@ module tb_pace;
     end
     rec_valid[flow]  = 1'b1;
     rec_time[flow]   = elig + longint'(ev.head_len) * interval[flow];
+    if (hazard_flow[flow]) begin
+      hazard_expect[flow].push_back(elig / FX);
+      return;
+    end
     state[flow]      = F_WAIT;
     exp_elig[flow]   = elig / FX;
     push_time[flow]  = t;
@@ -358,7 +365,19 @@ module tb_pace;
 
   always @(negedge clk) begin
     req_ready = bp_enable ? (rnd(4) != 0) : 1'b1;
-    if (rst_n && req_valid && req_ready) begin
+    if (rst_n && req_valid && req_ready && hazard_flow[req.flow]) begin
+      int unsigned flow;
+      longint      elig;
+      flow = req.flow;
+      elig = unwrap(req.eligible, now_abs);
+      if (hazard_expect[flow].size() == 0) $fatal(1, "FAIL: unexpected request of flow %0d", flow);
+      if (elig != hazard_expect[flow][0]) begin
+        $fatal(1, "FAIL: flow %0d eligible %0d, expected %0d after back-to-back events", flow, elig,
+               hazard_expect[flow][0]);
+      end
+      void'(hazard_expect[flow].pop_front());
+      hazard_checks++;
+    end else if (rst_n && req_valid && req_ready) begin
       int unsigned flow;
       longint      elig;
       longint      start;
@@ -721,6 +740,35 @@ module tb_pace;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Back-to-back events of one flow
+  // ---------------------------------------------------------------------------
+  // Two heads of one paced flow pushed 0 to 3 cycles apart: the second must
+  // see the record the first wrote, through the stall and the write forward.
+  // The block never does this, but the unit's contract allows it.
+  task automatic test_hazard();
+    for (int unsigned gap = 0; gap < 4; gap++) begin
+      int unsigned flow;
+      flow_ev_t    first;
+      flow_ev_t    second;
+      flow              = FLOWS - 4 + gap;
+      hazard_flow[flow] = 1'b1;
+      set_interval(flow, 2 * FX);
+      first              = make_ev(FEV_ACTIVATE, flow, 0);
+      first.head_len     = LEN_W'(100);
+      first.head_arrival = TIME_W'(now_abs - 10);
+      second             = make_ev(FEV_CONTINUE, flow, 100);
+      second.head_arrival = TIME_W'(now_abs - 5);
+      schedule(now_abs, first);
+      schedule(now_abs + gap, second);
+      while (pending.size() != 0 || fev_valid) @(negedge clk);
+    end
+    for (int unsigned gap = 0; gap < 4; gap++) begin
+      while (hazard_expect[FLOWS-4+gap].size() != 0) @(negedge clk);
+    end
+    $display("hazard: %0d requests after back-to-back events", hazard_checks);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Long idle: a paced flow back after more than 2^31 cycles
   // ---------------------------------------------------------------------------
   task automatic long_cfg_write(input int unsigned flow, input int unsigned value);
@@ -1034,6 +1082,7 @@ module tb_pace;
     max_late      = 0;
     max_early     = 0;
     released_early = 0;
+    hazard_checks  = 0;
     hold_writes   = 0;
     hold_full     = 0;
     filings       = 0;
@@ -1076,6 +1125,7 @@ module tb_pace;
       interval[f]    = 0;
       rec_valid[f]   = 1'b0;
       bypassed[f]    = 1'b0;
+      hazard_flow[f] = 1'b0;
       auto_next[f]   = 1'b0;
       filed_seen[f]  = 0;
       parked_seen[f] = 0;
@@ -1098,6 +1148,7 @@ module tb_pace;
     bp_enable = 1'b0;
     timing_on = 1'b1;
     test_horizon();
+    test_hazard();
     test_long_idle();
     driver_on = 1'b0;
     test_buckets();
