@@ -46,6 +46,7 @@ module agt_pace_event
   localparam int unsigned OUT_DEPTH = 6;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned REC_W = $bits(time_rec_t);
+  localparam logic [PACE_FRAC_W-1:0] FRAC_ZERO = '0;
 
   typedef enum logic [2:0] {
     CFG_IDLE,
@@ -106,6 +107,7 @@ module agt_pace_event
   time_rec_t                       look_rec;
   logic                            look_rec_later;
   logic          [     TIME_W-1:0] look_arrival;
+  logic          [  ELIG_FX_W-1:0] look_base;
 
   // Update stage
   logic                            upd_valid_r;
@@ -337,8 +339,9 @@ module agt_pace_event
 
   // The record holds the earliest time for the flow's next head, so the new
   // head is due at that time or at its own arrival, whichever is later.
-  assign look_arrival   = look_ev_r.head_arrival;
+  assign look_arrival = look_ev_r.head_arrival;
   assign look_rec_later = look_rec.valid && !serial_lt(look_rec.elig, look_arrival);
+  assign look_base = look_rec_later ? {look_rec.elig, look_rec.frac} : {look_arrival, FRAC_ZERO};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -349,14 +352,13 @@ module agt_pace_event
   end
 
   always_ff @(posedge i_clk) begin
-    upd_kind_r <= look_ev_r.kind;
-    upd_flow_r <= FIDX_W'(look_ev_r.flow);
-    upd_len_r <= look_ev_r.head_len;
+    upd_kind_r    <= look_ev_r.kind;
+    upd_flow_r    <= FIDX_W'(look_ev_r.flow);
+    upd_len_r     <= look_ev_r.head_len;
     upd_arrival_r <= look_arrival;
-    upd_paced_r <= (interval_rdata != '0);
-    upd_base_r    <= look_rec_later ? {look_rec.elig, look_rec.frac} :
-        {look_arrival, {PACE_FRAC_W{1'b0}}};
-    upd_span_r <= PACE_SPAN_W'(look_ev_r.head_len) * PACE_SPAN_W'(interval_rdata);
+    upd_paced_r   <= (interval_rdata != '0);
+    upd_base_r    <= look_base;
+    upd_span_r    <= PACE_SPAN_W'(look_ev_r.head_len) * PACE_SPAN_W'(interval_rdata);
   end
 
   // ---------------------------------------------------------------------------
