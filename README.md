@@ -97,13 +97,13 @@ default size unless stated. The targets are the requirements' figures.
 | Figure | Target | Measured | Target met | Make target (test) |
 |---|---|---|---|---|
 | Idle latency, last ingress beat to first egress beat | 48 cycles | 41 to 42 cycles | yes | `make top` (latency) |
-| Egress rate, 2,000 backlogged flows, 200 Gb/s offered, 64, 65, 129, 256, 1,518, 9,216 bytes and mixed | 99.9% of line rate | 99.997% to 100.002% | yes | `make top` (throughput_*) |
+| Egress rate, 2,000 backlogged flows, 200 Gb/s offered, 64, 65, 129, 256, 1,518, 9,216 bytes and mixed | 99.9% of line rate | 99.998% to 100.002% | yes | `make top` (throughput_*) |
 | Decisions, 64 and 65 bytes, one list and two lists | one per 2 cycles | 0.5000 per cycle | yes | `make top` (sched_rate_*) |
 | Fairness, backlogged flows, p-median weights from the six distributions | 99.9% within 1.47 us of exact WFQ | 100% (uniform, triangle, increasing, decreasing), 99.73% (unimodal), 99.82% (bimodal) | 4 of 6 | `make top` (sched_fairness_*) |
 | Fairness, flows that go idle and reactivate | 99.9% within 1.47 us of exact WFQ | 100% (decreasing), 99.908% (uniform, triangle), 99.77% (increasing), 99.63% (bimodal), 99.45% (unimodal) | 3 of 6 | `make top` (sched_fairness_*_onoff) |
 | Pacing below saturation | 99% within 640 ns of the eligible time | 100% (worst 234 cycles early, 138 late) | yes | `make top` (sched_pacing) |
 | Pacing at the wheel horizon, every packet | within 640 ns of the eligible time | 6 of 6 (worst 101 cycles early, 124 late) | yes | `make top` (sched_horizon) |
-| Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.19, 19.89 and 59.99 Gb/s | | `make top` (shaper) |
+| Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.21, 20.26 and 60.14 Gb/s | | `make top` (shaper) |
 | Initialization after reset | | 16,391 cycles | | `make top` (smoke) |
 | Line and branch coverage of every unit | 90% | 96.8% to 100% | yes | `make coverage` |
 
