@@ -101,11 +101,12 @@ the current slot's list is empty and ``now`` has reached the next slot, so a
 backlog carries over into the following slots in time order.
 
 A flow is released at its release cycle, ``eligible - RELEASE_LEAD``. The
-lead covers the delay from a release to the first MAC beat in an idle block
-(about 27 cycles), so a paced packet reaches the wire at its eligible time
-plus the wait behind work already decided. Because a release never comes
-more than a slot early, even when the hold is full, a paced packet never
-leaves more than a slot before its eligible time.
+lead is kept no longer than the shortest delay from a release to the first
+MAC beat of an idle block, so a paced packet reaches the wire at its eligible
+time plus a few cycles plus the wait behind work already decided, and not
+before. A release never comes more than a slot before its release
+cycle, even when the hold is full, so a paced packet never leaves more than a
+slot before its eligible time.
 
 Filing
 ------
