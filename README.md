@@ -155,6 +155,13 @@ which keeps it from failing CI.
   from departures, taking the first MAC beat as the decision time, rather
   than from the port events of the specification's pacing rule, so the
   pacing figures above are measured against that older reference.
+- `flush` seed 1: 61 congestion drops of class 0 in a test that sets no
+  drops. The test offers more than the line for long enough that class 0,
+  the lowest priority, fills about half the shared pool, where the dynamic
+  threshold drops. With the beat budget cut to one MTU packet plus 32 beats,
+  less lower-priority work is committed ahead, and class 0 reaches the
+  threshold at 3,890 cells (its peak was 3,846 before). The drops follow the
+  admission rules, and the test's load leaves no margin for them.
 - `case_3`: the test expects an order that the specification does not
   require, because the three lists were empty with their flows in transit.
   The scenario needs a second flow in each light tier.
