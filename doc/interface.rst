@@ -347,7 +347,8 @@ cycles before its due cycle.
 
 A paced flow that becomes head-of-line ahead of its due cycle waits in the
 pacing wheel and is appended to its list early enough to cover the delay from
-the decision to the MAC port. The wheel has 4,096 slots of 256 cycles. Flows
+the decision to the MAC port, and never more than 280 cycles before its due
+cycle. The wheel has 4,096 slots of 256 cycles. Flows
 further ahead than the wheel's horizon (2.6 ms) are parked and re-filed as the
 wheel turns.
 
