@@ -334,10 +334,10 @@ that the first of them may count. A FLOW_CFG write keeps the flow's eligible
 time, and if it changes PACE_INTERVAL while the flow has packets queued, the
 spacing after each of those packets may use either interval. If a packet is
 sent 2^30 cycles or more after its due cycle, the next packet may be due at
-its own arrival.
-The block takes ``A[k]`` as the cycle in which the last beat is merged, as
-for the ARRIVAL program, so its own eligible times can be later than those
-above by the merge delay. The PACING program uses the block's value.
+its own arrival. The block takes ``A[k]`` as the cycle in which the last beat
+is merged, as for the ARRIVAL program, so its own eligible times can be later
+than those above by the merge delay. The PACING program uses the block's
+value.
 
 Departure is the first MAC beat: the cycle in which ``o_mac_tvalid`` and
 ``i_mac_tready`` are high on the packet's first beat. Below saturation, at
@@ -348,9 +348,8 @@ cycles before its due cycle.
 A paced flow that becomes head-of-line ahead of its due cycle waits in the
 pacing wheel and is appended to its list early enough to cover the delay from
 the decision to the MAC port, and never more than 280 cycles before its due
-cycle. The wheel has 4,096 slots of 256 cycles. Flows
-further ahead than the wheel's horizon (2.6 ms) are parked and re-filed as the
-wheel turns.
+cycle. The wheel has 4,096 slots of 256 cycles. Flows further ahead than the
+wheel's horizon (2.6 ms) are parked and re-filed as the wheel turns.
 
 Shapers
 -------
