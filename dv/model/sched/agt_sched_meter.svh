@@ -14,10 +14,12 @@ endfunction
 class agt_sched_fairness;
   int  window = FAIRNESS_CYCLES;
   real target = FAIRNESS_TARGET;
-  int  total;
-  int  hits;
-  real worst_early;
-  real worst_late;
+  int           total;
+  int           hits;
+  real          worst_early;
+  real          worst_late;
+  int           tied_hits;
+  agt_sched_wfq schedule;
 
   function new();
     clear();
@@ -25,7 +27,8 @@ class agt_sched_fairness;
 
   function void clear();
     total       = 0;
-    hits      = 0;
+    hits        = 0;
+    tied_hits   = 0;
     worst_early = 0.0;
     worst_late  = 0.0;
   endfunction
@@ -46,7 +49,8 @@ class agt_sched_fairness;
   function void add_schedule(agt_sched_packet_t packets[$], int inv_weight[int],
                              longint released = 0, int tag_overhead = FRAME_OVERHEAD);
     agt_sched_wfq wfq;
-    wfq = new();
+    wfq      = new();
+    schedule = wfq;
     wfq.tag_overhead = tag_overhead;
     foreach (packets[i])
       if (packets[i].last_beat >= 0)
@@ -55,8 +59,12 @@ class agt_sched_fairness;
     if (wfq.count() == 0) return;
     wfq.run();
     foreach (packets[i])
-      if (packets[i].last_beat >= 0)
+      if (packets[i].last_beat >= 0) begin
         add(wfq.departure(packets[i].id), real'(packets[i].last_beat));
+        if (real'(packets[i].last_beat) >= wfq.tie_first(packets[i].id) - real'(window) &&
+            real'(packets[i].last_beat) <= wfq.tie_last(packets[i].id) + real'(window))
+          tied_hits++;
+      end
   endfunction
 
   function real fraction();
@@ -69,24 +77,32 @@ class agt_sched_fairness;
     $display("[sched] %-28s fairness %8.4f%% of %0d packets within %0d cycles of WFQ (worst %0.1f early, %0.1f late), target %.1f%%: %s",
              name, 100.0 * fraction(), total, window, worst_early, worst_late,
              100.0 * target, agt_sched_verdict(met));
+    if (schedule != null && total > 0)
+      $display("[sched] %-28s fairness %8.4f%% within %0d cycles of WFQ with equal finish tags in any order",
+               name, 100.0 * real'(tied_hits) / real'(total), window);
     return met;
   endfunction
 endclass
 
 // -----------------------------------------------------------------------------
-// Pacing against the eligible time
+// Pacing against the due cycle
 // -----------------------------------------------------------------------------
-// Eligible times follow the flow's departures as the block computes them, with
-// the first beat at the MAC standing in for the decision time. A packet that
-// arrives after its eligible time is due at its arrival.
+// Eligible times follow from port events alone. Per flow, in per-flow order,
+// E[1] = A[1] x 4096 and E[k+1] = max(E[k] + L[k] x PACE_INTERVAL,
+// A[k+1] x 4096) in units of 2^-12 cycle, where A is the cycle of the last
+// beat at the source port. The packet is due at floor(E / 4096) and departs
+// at its first MAC beat. Only packets that left take a place in the sequence.
 class agt_sched_pacing;
-  int     window = PACING_CYCLES;
-  real    target = PACING_TARGET;
-  int     total;
-  int     hits;
-  longint worst_early;
-  longint worst_late;
+  int               window = PACING_CYCLES;
+  real              target = PACING_TARGET;
+  int               total;
+  int               hits;
+  int               early;
+  int               late;
+  longint           worst_early;
+  longint           worst_late;
   protected longint eligible[int];
+  protected longint work[int];
 
   function new();
     clear();
@@ -94,24 +110,58 @@ class agt_sched_pacing;
 
   function void clear();
     total       = 0;
-    hits      = 0;
+    hits        = 0;
+    early       = 0;
+    late        = 0;
     worst_early = 0;
     worst_late  = 0;
     eligible.delete();
+    work.delete();
   endfunction
 
-  // packets of one flow in departure order
-  function void add(int flow, int pace_interval, int length, longint arrival, longint leave);
-    longint due, error, base;
-    if (!eligible.exists(flow)) eligible[flow] = 0;
-    due   = (eligible[flow] > arrival) ? eligible[flow] : arrival;
-    error = leave - due;
+  // due cycle of the next packet of a flow, which moves the flow on
+  function longint due(int flow, int pace_interval, int length, longint arrival);
+    longint next;
+    next = arrival * 4096;
+    if (eligible.exists(flow) && eligible[flow] + work[flow] > next) next = eligible[flow] + work[flow];
+    eligible[flow] = next;
+    work[flow]     = longint'(length) * longint'(pace_interval);
+    return next >>> 12;
+  endfunction
+
+  protected function void count(longint error);
     total++;
-    if (error <= window && error >= -window) hits++;
+    if (error > window) late++;
+    else if (error < -window) early++;
+    else hits++;
     if (error > worst_late) worst_late = error;
     if (-error > worst_early) worst_early = -error;
-    base           = (eligible[flow] > leave) ? eligible[flow] : leave;
-    eligible[flow] = base + ((longint'(length) * longint'(pace_interval)) >>> 12);
+  endfunction
+
+  // packets of one flow in per-flow order
+  function void add(int flow, int pace_interval, int length, longint arrival, longint departure);
+    count(departure - due(flow, pace_interval, length, arrival));
+  endfunction
+
+  // Every packet of the given flows that left, each flow in arrival order,
+  // which is per-flow order when a flow uses one source. Packets due before
+  // from or after till are left out of the figure.
+  function void add_record(agt_sched_packet_t packets[$], int pace_interval[int],
+                           longint from = 0, longint till = 64'h3FFF_FFFF_FFFF_FFFF);
+    longint key_q[$];
+    int     index_q[$], sorted[$];
+    longint due_cycle;
+    foreach (packets[i])
+      if (packets[i].first_beat >= 0 && pace_interval.exists(packets[i].flow)) begin
+        key_q.push_back(packets[i].arrival);
+        index_q.push_back(i);
+      end
+    agt_sched_sort_index(key_q, sorted);
+    foreach (sorted[n]) begin
+      agt_sched_packet_t packet = packets[index_q[sorted[n]]];
+      due_cycle = due(packet.flow, pace_interval[packet.flow], packet.length, packet.arrival);
+      if (due_cycle >= from && due_cycle <= till) count(packet.first_beat - due_cycle);
+    end
   endfunction
 
   function real fraction();
@@ -121,10 +171,17 @@ class agt_sched_pacing;
   function bit report(string name);
     bit met;
     met = (total > 0) && (fraction() >= target);
-    $display("[sched] %-28s pacing %8.4f%% of %0d packets within %0d cycles of eligible time (worst %0d early, %0d late), target %.1f%%: %s",
-             name, 100.0 * fraction(), total, window, worst_early, worst_late,
+    $display("[sched] %-28s pacing %8.4f%% of %0d packets within %0d cycles of their due cycle, %0d early and %0d late beyond it (worst %0d early, %0d late), target %.1f%%: %s",
+             name, 100.0 * fraction(), total, window, early, late, worst_early, worst_late,
              100.0 * target, agt_sched_verdict(met));
     return met;
+  endfunction
+
+  // no paced packet may depart more than the window ahead of its due cycle
+  function bit report_early(string name);
+    $display("[sched] %-28s pacing %0d of %0d packets more than %0d cycles early, none allowed: %s",
+             name, early, total, window, agt_sched_verdict(total > 0 && early == 0));
+    return total > 0 && early == 0;
   endfunction
 endclass
 

@@ -56,6 +56,7 @@ package agt_sched_pkg;
   `include "agt_sched_pmedian.svh"
   `include "agt_sched_meter.svh"
   `include "agt_sched_tier.svh"
+  `include "agt_sched_tier_run.svh"
   `include "agt_sched_scenario.svh"
 
 endpackage

@@ -426,10 +426,114 @@ class agt_sched_fairness_test extends agt_sched_scenario;
     env.record(record_q);
     meter.add_schedule(record_q, flow_inv, released);
     check(meter.report(name), "fairness");
+    compare_tiered(record_q, released);
     replay(record_q);
     check(model.report(name), "tier rules");
     release_class(0);
   endtask
+  // ---------------------------------------------------------------------------
+  // The tiered discipline on the block's arrivals
+  // ---------------------------------------------------------------------------
+  // The model is run twice, deciding when the wire is free and deciding
+  // ahead within the beat budget, and both figures are printed beside the
+  // block's. The block's departure order is then compared with the budget
+  // run, and the packets that cost the model its figure are listed.
+  protected function void compare_tiered(agt_sched_packet_t record_q[$], longint released);
+    agt_sched_tier_run  run;
+    agt_sched_fairness  figure;
+    agt_sched_packet_t  sent[$];
+    int                 budgets[2] = '{0, BUDGET_BEATS};
+    string              labels[2]  = '{"model, no lead", "model, budget"};
+    int                 first;
+
+    foreach (budgets[b]) begin
+      run              = new(model);
+      run.budget_beats = budgets[b];
+      check(run.run(record_q), $sformatf("tiered %s runs to the end", labels[b]));
+      figure = new();
+      figure.add_schedule(run.result, flow_inv, released);
+      void'(figure.report($sformatf("%s %s", name, labels[b])));
+      if (b == 0) misses(run, figure, released);
+    end
+
+    departures(record_q, sent);
+    first = -1;
+    foreach (sent[i])
+      if (i >= run.order.size() || sent[i].id != run.order[i]) begin
+        first = i;
+        break;
+      end
+    if (first < 0) begin
+      $display("[sched] %-28s block order equals the tiered budget run over %0d packets", name, sent.size());
+      return;
+    end
+    $display("[sched] %-28s first divergence from the tiered budget run at departure %0d of %0d", name,
+             first + 1, sent.size());
+    divergence("block sent", sent[first].id, run, record_q);
+    divergence("model sent", run.order[first], run, record_q);
+    run.trace_at = first + 1;
+    void'(run.run(record_q));
+  endfunction
+
+  protected function void divergence(string label, int id, agt_sched_tier_run run,
+                                     agt_sched_packet_t record_q[$]);
+    longint previous;
+    foreach (record_q[i]) if (record_q[i].id == id) begin
+      previous = -1;
+      foreach (record_q[j])
+        if (record_q[j].flow == record_q[i].flow && record_q[j].first_beat >= 0 &&
+            record_q[j].first_beat < record_q[i].first_beat && record_q[j].first_beat > previous)
+          previous = record_q[j].first_beat;
+      $display("[sched]   %s packet %0d: flow %0d list %0d, arrival %0d, block first beat %0d, flow's previous first beat %0d; model decision %0d, appended %0d behind %0d flows, start %0d, value %0d",
+               label, id, record_q[i].flow, model.list_of(record_q[i].flow), record_q[i].arrival,
+               record_q[i].first_beat, previous, run.decided_at[id], run.appended_at[id], run.ahead_of[id],
+               run.start_of[id], run.value_of[id]);
+    end
+  endfunction
+
+  // Packets outside the window in a model run, worst first on each side
+  protected function void misses(agt_sched_tier_run run, agt_sched_fairness figure, longint released);
+    real    error, worst_late, worst_early;
+    int     late_id, early_id, late, early;
+    late_id  = -1;
+    early_id = -1;
+    late     = 0;
+    early    = 0;
+    worst_late  = 0.0;
+    worst_early = 0.0;
+    foreach (run.result[i]) begin
+      error = real'(run.result[i].last_beat) - figure.schedule.departure(run.result[i].id);
+      if (error > real'(FAIRNESS_CYCLES)) late++;
+      if (error < -real'(FAIRNESS_CYCLES)) early++;
+      if (error > worst_late) begin worst_late = error; late_id = i; end
+      if (-error > worst_early) begin worst_early = -error; early_id = i; end
+    end
+    $display("[sched] %-28s model misses: %0d late, %0d early", name, late, early);
+    if (late_id >= 0) miss_detail("latest", run.result[late_id], run, figure);
+    if (early_id >= 0) miss_detail("earliest", run.result[early_id], run, figure);
+  endfunction
+
+  protected function void miss_detail(string label, agt_sched_packet_t packet, agt_sched_tier_run run,
+                                      agt_sched_fairness figure);
+    agt_sched_wfq wfq;
+    real          scale;
+    wfq   = figure.schedule;
+    scale = real'(packet.length) / real'(packet.length + FRAME_OVERHEAD);
+    $display("[sched]   %s packet %0d: flow %0d list %0d weight 1/%0d, arrival %0d, appended %0d behind %0d flows, tiered start %0d, WFQ start %0.0f, departure %0d against WFQ %0.1f",
+             label, packet.id, packet.flow, model.list_of(packet.flow), model.weight_of(packet.flow),
+             packet.arrival, run.appended_at[packet.id], run.ahead_of[packet.id], run.start_of[packet.id],
+             wfq.start_tag(packet.id) * scale, packet.last_beat, wfq.departure(packet.id));
+    if ($test$plusargs("sched_debug"))
+      foreach (run.result[i]) begin
+        agt_sched_packet_t q = run.result[i];
+        if ((wfq.departure(q.id) < wfq.departure(packet.id)) != (q.last_beat < packet.last_beat))
+          $display("[sched]     swapped packet %0d flow %0d list %0d arrival %0d appended %0d behind %0d value %0d dep %0d | wfq F %0.0f S %0.0f dep %0.1f",
+                   q.id, q.flow, model.list_of(q.flow), q.arrival, run.appended_at[q.id], run.ahead_of[q.id],
+                   run.value_of[q.id], q.last_beat, wfq.finish_tag(q.id) * scale, wfq.start_tag(q.id) * scale,
+                   wfq.departure(q.id));
+      end
+  endfunction
+
 endclass
 
 // -----------------------------------------------------------------------------
@@ -701,8 +805,9 @@ class agt_sched_pacing_test extends agt_sched_scenario;
   endfunction
 
   virtual task run();
-    agt_sched_packet_t record_q[$], sent[$];
+    agt_sched_packet_t record_q[$];
     int                flow_q[$];
+    int                intervals[int];
     real               weight_q[$];
 
     configure_class(0, 0, RANK_PACING);
@@ -717,12 +822,86 @@ class agt_sched_pacing_test extends agt_sched_scenario;
     wait_drained();
 
     env.record(record_q);
-    departures(record_q, sent);
-    foreach (sent[i]) meter.add(sent[i].flow, interval, sent[i].length, sent[i].arrival, sent[i].first_beat);
+    foreach (flow_q[i]) intervals[flow_q[i]] = interval;
+    meter.add_record(record_q, intervals);
     check(meter.report(name), "pacing");
+    check(meter.report_early(name), "no paced packet leaves more than a slot early");
     replay(record_q);
     check(model.report(name), "tier rules");
     release_class(0);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Paced flows beside unpaced traffic
+// -----------------------------------------------------------------------------
+// Class 1 (PRIO 5, RANK PACING) holds 16 flows paced at 2 Gb/s with 64 to
+// 1,518 bytes, each offered 10% above its pace. Class 0 (PRIO 1, START_TAG)
+// holds 32 unpaced flows of simple IMIX, offered so that the port carries 80%
+// of the line with the frame overhead. Packets due inside the loaded window
+// are measured.
+class agt_sched_pacing_mixed_test extends agt_sched_scenario;
+  int              paced_flows   = 16;
+  int              unpaced_flows = 32;
+  int              interval      = 6554;
+  int              cycles        = 40000;
+  int              warmup        = 2000;
+  real             load          = 0.8;
+  real             excess        = 1.1;
+  agt_sched_pacing meter;
+
+  function new(string name, agt_sched_env env, longint unsigned seed = 1);
+    super.new(name, env, seed);
+    meter = new();
+  endfunction
+
+  virtual task run();
+    agt_sched_packet_t record_q[$];
+    int                paced_q[$], unpaced_q[$];
+    int                intervals[int];
+    real               paced_weight_q[$], unpaced_weight_q[$];
+    real               paced_bytes, paced_wire, unpaced_bytes, imix;
+    longint            start;
+
+    configure_class(1, 5, RANK_PACING, 0);
+    configure_class(0, 1, RANK_START_TAG, 0);
+    configure_tier(1, 0, 64);
+    for (int t = 0; t < 4; t++) configure_tier(0, t, 64 << t);
+    for (int f = 0; f < paced_flows; f++) begin
+      configure_flow(700 + f, 1, 0, interval);
+      paced_q.push_back(700 + f);
+      paced_weight_q.push_back(1.0);
+      intervals[700 + f] = interval;
+    end
+    for (int f = 0; f < unpaced_flows; f++) begin
+      configure_flow(800 + f, 0, f % 4);
+      unpaced_q.push_back(800 + f);
+      unpaced_weight_q.push_back(1.0);
+    end
+
+    // Paced bytes per cycle at the pace, with 791 bytes the mean of 64 to
+    // 1,518, and the IMIX bytes that fill the rest of the load.
+    paced_bytes   = real'(paced_flows) * 4096.0 / real'(interval);
+    paced_wire    = paced_bytes * (791.0 + FRAME_OVERHEAD) / 791.0;
+    imix          = (7.0 * 64.0 + 4.0 * 576.0 + 1518.0) / 12.0;
+    unpaced_bytes = (load * LINE_BYTES - paced_wire) * imix / (imix + FRAME_OVERHEAD);
+
+    env.clear_record();
+    start = env.now();
+    fork
+      offer(paced_q, paced_weight_q, excess * paced_bytes, cycles, -1);
+      offer(unpaced_q, unpaced_weight_q, unpaced_bytes, cycles, 0);
+    join
+    wait_drained();
+
+    env.record(record_q);
+    meter.add_record(record_q, intervals, start + warmup, start + cycles);
+    check(meter.report(name), "pacing beside unpaced traffic");
+    check(meter.report_early(name), "no paced packet leaves more than a slot early");
+    replay(record_q);
+    check(model.report(name), "tier rules");
+    release_class(0);
+    release_class(1);
   endtask
 endclass
 
@@ -743,6 +922,7 @@ class agt_sched_horizon_test extends agt_sched_scenario;
 
   virtual task run();
     agt_sched_packet_t record_q[$], sent[$];
+    int                intervals[int];
     int                id;
 
     configure_class(0, 0, RANK_START_TAG);
@@ -763,8 +943,8 @@ class agt_sched_horizon_test extends agt_sched_scenario;
     env.record(record_q);
     departures(record_q, sent);
     check(sent.size() == 6, $sformatf("%0d of 6 packets sent", sent.size()));
-    foreach (sent[i]) meter.add(sent[i].flow, (sent[i].flow - 40 + 4094) * 1024, sent[i].length,
-                                sent[i].arrival, sent[i].first_beat);
+    for (int f = 40; f <= 42; f++) intervals[f] = (f - 40 + 4094) * 1024;
+    meter.add_record(record_q, intervals);
     meter.target = 1.0;
     check(meter.report(name), "every packet within a slot of its eligible time");
     check(sent.size() == 6 && sent[3].flow == 40 && sent[4].flow == 41 && sent[5].flow == 42,

@@ -20,8 +20,6 @@ class agt_sched_tier_flow;
   longint            v_floor;
   longint            fprev_lo;
   longint            fprev_hi;
-  longint            eligible_lo;
-  longint            eligible_hi;
   longint            raise_hi = -(64'sd1 <<< 62);
   bit                served;
   int                last_decision = -1;
@@ -85,6 +83,8 @@ class agt_sched_tier;
   protected longint             pause_time[$];
   protected bit [7:0]           pause_mask[$];
   protected longint             previous_dlo;
+  protected agt_sched_pacing    pace_due;
+  protected longint             due_of[int];
 
   function new();
     foreach (inv_weight[c, t]) inv_weight[c][t] = 1;
@@ -99,6 +99,7 @@ class agt_sched_tier;
       v_hi[c]           = 0;
     end
     previous_dlo = -(64'sd1 <<< 40);
+    pace_due     = new();
     decisions    = 0;
     judged       = 0;
     errors       = 0;
@@ -261,6 +262,13 @@ class agt_sched_tier;
     return mask;
   endfunction
 
+  function bit paused(int cls, longint cycle);
+    int       next;
+    bit [7:0] mask;
+    mask = pause_at(cycle, next);
+    return mask[cls];
+  endfunction
+
   function bit paused_all(int cls, longint from, longint till);
     int       next;
     bit [7:0] mask;
@@ -307,6 +315,8 @@ class agt_sched_tier;
     agt_sched_tier_flow state;
     state = flow_state(packet.flow);
     owner[packet.id] = packet.flow;
+    if (flow_pace[packet.flow] != 0)
+      due_of[packet.id] = pace_due.due(packet.flow, flow_pace[packet.flow], packet.length, packet.arrival);
     state.queue.push_back(packet);
     if (state.queue.size() == 1 && !state.listed) head_of_line(state);
   endfunction
@@ -323,9 +333,9 @@ class agt_sched_tier;
     hi = max2(packet.arrival + act_max, state.last_dhi + cont_max);
     state.cont_decision = (state.served && packet.arrival + act_max <= state.last_dlo) ?
                           state.last_decision : -1;
-    if (flow_pace[state.flow] != 0 && state.eligible_hi > lo) begin
-      lo = max2(lo, state.eligible_lo - wheel_early);
-      hi = max2(hi, state.eligible_hi + wheel_late);
+    if (flow_pace[state.flow] != 0 && due_of[packet.id] + wheel_late > hi) begin
+      lo = max2(lo, due_of[packet.id] - wheel_early - lead_max);
+      hi = due_of[packet.id] + wheel_late;
       state.cont_decision = -1;
     end
 
@@ -354,7 +364,7 @@ class agt_sched_tier;
       RANK_START_TAG:  begin lo = start_lo;                 hi = start_hi; end
       RANK_FINISH_TAG: begin lo = start_lo + work;          hi = start_hi + work; end
       RANK_ARRIVAL:    begin lo = state.queue[0].arrival;   hi = state.queue[0].arrival + merge_max; end
-      RANK_PACING:     begin lo = state.eligible_lo;        hi = state.eligible_hi; end
+      RANK_PACING:     begin lo = due_of[state.queue[0].id]; hi = lo + merge_max; end
       default:         begin lo = class_const[cls];         hi = class_const[cls]; end
     endcase
     hi = max2(hi, state.raise_hi);
@@ -501,12 +511,6 @@ class agt_sched_tier;
     history_dhi[cls].push_back(dhi);
     history_vlo[cls].push_back(v_lo[cls]);
     history_vhi[cls].push_back(v_hi[cls]);
-
-    if (flow_pace[state.flow] != 0) begin
-      work = (longint'(packet.length) * flow_pace[state.flow]) >>> 12;
-      state.eligible_lo = max2(state.eligible_lo, dlo) + work;
-      state.eligible_hi = max2(state.eligible_hi, dhi) + work;
-    end
 
     // blocked entries of a shared priority keep their place
     if (class_rank[cls] >= RANK_ARRIVAL) begin

@@ -26,6 +26,8 @@ class agt_sched_wfq;
   protected longint start_tick_q[$];
   protected longint depart_tick_q[$];
   protected int     order_q[$];
+  protected longint tie_first_q[$];
+  protected longint tie_last_q[$];
 
   // ---------------------------------------------------------------------------
   // GPS state
@@ -181,6 +183,37 @@ class agt_sched_wfq;
       order_q.push_back(id_q[index]);
       served++;
     end
+    tie_windows();
+  endfunction
+
+  // A run of packets served back to back with one finish tag, each present
+  // when the run starts, may leave in any order and still be an exact WFQ
+  // schedule. Each packet gets the earliest and latest departure over those
+  // orders.
+  protected function void tie_windows();
+    int first, index;
+    tie_first_q.delete();
+    tie_last_q.delete();
+    foreach (id_q[i]) begin
+      tie_first_q.push_back(0);
+      tie_last_q.push_back(0);
+    end
+    first = 0;
+    for (int n = 0; n <= order_q.size(); n++) begin
+      if (n < order_q.size()) begin
+        index = index_of[order_q[n]];
+        if (finish_tag_q[index] == finish_tag_q[index_of[order_q[first]]] &&
+            arrival_q[index] * TICKS_PER_CYCLE <= start_tick_q[index_of[order_q[first]]])
+          continue;
+      end
+      for (int m = first; m < n; m++) begin
+        index = index_of[order_q[m]];
+        tie_first_q[index] = start_tick_q[index_of[order_q[first]]] +
+                             longint'(TICKS_PER_BYTE) * rate_divisor * (length_q[index] + FRAME_OVERHEAD);
+        tie_last_q[index]  = depart_tick_q[index_of[order_q[n - 1]]];
+      end
+      first = n;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -200,6 +233,14 @@ class agt_sched_wfq;
 
   function real departure(int id);
     return real'(depart_tick_q[index_of[id]]) / real'(TICKS_PER_CYCLE);
+  endfunction
+
+  function real tie_first(int id);
+    return real'(tie_first_q[index_of[id]]) / real'(TICKS_PER_CYCLE);
+  endfunction
+
+  function real tie_last(int id);
+    return real'(tie_last_q[index_of[id]]) / real'(TICKS_PER_CYCLE);
   endfunction
 
   function real start(int id);

@@ -52,7 +52,8 @@ package tb_sched_mock_pkg;
     longint flow_fprev[int];
     longint flow_start[int];
     longint flow_value[int];
-    longint flow_eligible[int];
+    agt_sched_pacing pace_due = new();
+    longint packet_due[int];
     longint class_v[CLASSES];
     longint max_bucket[CLASSES];
     int     lists[LISTS][$];
@@ -155,7 +156,6 @@ package tb_sched_mock_pkg;
       if (!flow_scheduled.exists(flow)) begin
         flow_scheduled[flow] = 0;
         flow_fprev[flow]     = 0;
-        flow_eligible[flow]  = 0;
       end
       step();
     endtask
@@ -227,6 +227,9 @@ package tb_sched_mock_pkg;
       void'(ingress.pop_front());
       packets[index].arrival = cycle;
       if (dropping) return;
+      if (flow_pace[packets[index].flow] != 0)
+        packet_due[index] = pace_due.due(packets[index].flow, flow_pace[packets[index].flow],
+                                         packets[index].length, cycle);
       enqueue_time.push_back(cycle + act_latency);
       enqueue_index.push_back(index);
     endfunction
@@ -266,8 +269,8 @@ package tb_sched_mock_pkg;
 
     // released at most one slot early, here 100 cycles
     protected function void head_of_line(int flow);
-      if (flow_pace[flow] != 0 && flow_eligible[flow] > cycle) begin
-        wheel_time.push_back(flow_eligible[flow] - 100);
+      if (flow_pace[flow] != 0 && packet_due[flow_queue[flow][0]] > cycle + 100) begin
+        wheel_time.push_back(packet_due[flow_queue[flow][0]] - 100);
         wheel_flow.push_back(flow);
       end else begin
         append(flow);
@@ -290,7 +293,7 @@ package tb_sched_mock_pkg;
         RANK_START_TAG:  flow_value[flow] = start;
         RANK_FINISH_TAG: flow_value[flow] = finish;
         RANK_ARRIVAL:    flow_value[flow] = packets[index].arrival;
-        RANK_PACING:     flow_value[flow] = flow_eligible[flow];
+        RANK_PACING:     flow_value[flow] = packet_due[index];
         default:         flow_value[flow] = class_const[cls];
       endcase
       lists[list].push_back(flow);
@@ -345,9 +348,6 @@ package tb_sched_mock_pkg;
       cls   = flow_class[flow];
       if (flow_start[flow] > class_v[cls]) class_v[cls] = flow_start[flow];
       if (class_max_rate[cls] != 0) max_bucket[cls] -= longint'(packets[index].length + FRAME_OVERHEAD) * 4096;
-      if (flow_pace[flow] != 0)
-        flow_eligible[flow] = ((flow_eligible[flow] > cycle) ? flow_eligible[flow] : cycle) +
-                              ((longint'(packets[index].length) * flow_pace[flow]) >>> 12);
       decided.push_back(index);
       decided_time.push_back(cycle);
       unstarted_beats += (packets[index].length + 63) / 64;

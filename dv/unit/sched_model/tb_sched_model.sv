@@ -359,18 +359,21 @@ module tb_sched_model;
     check(fair.total == 6 && fair.hits == 6 && near(fair.worst_late, 10.0) && near(fair.worst_early, 0.0),
           "fairness from a schedule");
 
-    // pacing: one cycle a byte, 100-byte packets
+    // pacing: one cycle a byte, 100-byte packets due at 0, 100 and 200
+    // whatever their departures
     pace = new();
     pace.add(3, 4096, 100, 0, 5);
     pace.add(3, 4096, 100, 0, 110);
     pace.add(3, 4096, 100, 0, 510);
-    check(pace.total == 3 && pace.hits == 2 && pace.worst_late == 300, "pacing late");
+    check(pace.total == 3 && pace.hits == 2 && pace.late == 1 && pace.worst_late == 310, "pacing late");
     check(!pace.report("selftest pacing below"), "pacing below target");
+    // 151.5 cycles a packet, kept in 2^-12 cycle: due at 0, 151 and 303
     pace = new();
     pace.add(4, 6144, 101, 0, 0);
     pace.add(4, 6144, 101, 0, 151 - 256);
-    pace.add(4, 6144, 101, 0, 151 + 151 - 257);
-    check(pace.hits == 2 && pace.worst_early == 257, "pacing early, interval rounding");
+    pace.add(4, 6144, 101, 0, 303 - 257);
+    check(pace.hits == 2 && pace.early == 1 && pace.worst_early == 257 && !pace.report_early("selftest pacing early"),
+          "pacing early, interval rounding");
     pace = new();
     pace.add(5, 4096, 100, 0, 0);
     pace.add(5, 4096, 100, 500, 520);
