@@ -272,25 +272,32 @@ endclass
 // -----------------------------------------------------------------------------
 // Case 3: virtual time never moves backwards
 // -----------------------------------------------------------------------------
-// Class 0 ranks by start tag, tier 0 (T) has inverse weight 32,768 and tiers
-// 1 (U) and 2 (R) have 64, all with 1,500-byte packets. X in T sends once
-// and requeues with tag 1,500 x 32,768 = 512 x 96,000. Y then activates in T
-// behind X with tag 0. U1 in U and R1 in R are served until V reaches X's
-// tag, which takes 512 packets each. X and then Y are sent, and Y's stale
-// tag must leave V where it is. W then activates alone in U once U1 stops,
-// and must start at V, sharing the line with R1 packet by packet rather than
-// running ahead with a tag from the start of the run.
+// Class 0 ranks by start tag. Tier 0 (T) has inverse weight 16,384 and tiers
+// 1 (U) and 2 (R) have 64, all with 1,500-byte packets, so a packet moves a
+// T flow by 256 packets of a U or R flow. U1 and U2 in U and R1 and R2 in R
+// are backlogged first, so that each list keeps a flow while the other is
+// between its decision and its continuation. X then sends two packets from
+// V0, the V at its activation. X's second packet waits at V0 + 256 x 96,000
+// while the four light flows send 255 or 256 packets each, and Y, which
+// activates in T behind X after X's first packet, carries a start tag close
+// to V0. Y is sent right after X, and its stale tag must leave V where X
+// put it. W1 and W2 then activate in U, once U1 and U2 stop, and start at V,
+// sharing the line with R1 and R2 rather than running ahead from V0.
 class agt_case_virtual_time extends agt_sched_case;
   int length     = 1500;
   int depth      = 8;
+  int warmup     = 4000;
   int late_count = 64;
   int run_limit  = 4;
 
   localparam int X  = 500;
   localparam int Y  = 501;
   localparam int U1 = 502;
-  localparam int W  = 503;
+  localparam int U2 = 503;
   localparam int R1 = 504;
+  localparam int R2 = 505;
+  localparam int W1 = 506;
+  localparam int W2 = 507;
 
   function new(string name, agt_tb_sched_env handle, longint unsigned seed = 1);
     super.new(name, handle, seed);
@@ -298,57 +305,61 @@ class agt_case_virtual_time extends agt_sched_case;
 
   virtual task run();
     agt_sched_pkg::agt_sched_packet_t record_q[$], sent_q[$], packet;
-    int                               sent[int], first_ids[$], late_ids[$], topped[$];
+    int                               sent[int], x_ids[$], late_ids[$], topped[$];
     int                               id, x1_id, x2_id, y_id, ahead, between, run, longest;
-    int                               x2_place, y_place;
+    int                               x1_place, x2_place, y_place;
     bit                               left;
 
     configure_class(0, 4, agt_sched_pkg::RANK_START_TAG);
-    configure_tier(0, 0, 32768);
+    configure_tier(0, 0, 16384);
     configure_tier(0, 1, 64);
     configure_tier(0, 2, 64);
     configure_flow(X, 0, 0);
     configure_flow(Y, 0, 0);
     configure_flow(U1, 0, 1);
-    configure_flow(W, 0, 1);
+    configure_flow(U2, 0, 1);
+    configure_flow(W1, 0, 1);
+    configure_flow(W2, 0, 1);
     configure_flow(R1, 0, 2);
+    configure_flow(R2, 0, 2);
     env.clear_record();
 
-    // X ahead of U1 and R1, all from tag 0
-    pause(8'h01);
+    // Light flows backlogged until the beat budget is full
+    topped = '{U1, U2, R1, R2};
+    for (int waited = 0; waited < warmup; waited += 64) begin
+      top_up(topped, length, depth, sent);
+      env.wait_cycles(64);
+    end
+
+    // X activates at V0 with two packets
     send(X, length, x1_id);
-    first_ids.push_back(x1_id);
-    wait_ids_arrived(first_ids);
     send(X, length, x2_id);
-    first_ids.push_back(x2_id);
-    topped = '{U1, R1};
-    top_up(topped, length, depth, sent);
-    wait_ids_arrived(first_ids);
-    env.wait_cycles(400);
-    pause(8'h00);
+    x_ids = '{x1_id};
+    for (int waited = 0; waited < 20000; waited += 64) begin
+      if (count_left(x_ids) == 1) break;
+      top_up(topped, length, depth, sent);
+      env.wait_cycles(64);
+    end
+    check(count_left(x_ids) == 1, "X's first packet sent");
 
-    // Y joins T once X has requeued
-    first_ids = '{x1_id};
-    wait_ids_left(first_ids, 20000, left);
-    check(left, "X's first packet sent");
-    env.wait_cycles(100);
+    // Y joins T behind X, and the light flows stay backlogged until Y leaves
     send(Y, length, y_id);
-
-    // U1 and R1 backlogged until Y has left
     for (int waited = 0; waited < 200000; waited += 64) begin
       if (find(y_id, packet) && packet.first_beat >= 0) break;
       top_up(topped, length, depth, sent);
       env.wait_cycles(64);
     end
 
-    // W joins U behind what U1 has left, R1 stays backlogged
+    // W1 and W2 join U behind what U1 and U2 have left
     for (int p = 0; p < late_count; p++) begin
-      send(W, length, id);
+      send(W1, length, id);
+      late_ids.push_back(id);
+      send(W2, length, id);
       late_ids.push_back(id);
     end
-    topped = '{R1};
+    topped = '{R1, R2};
     for (int waited = 0; waited < 200000; waited += 64) begin
-      if (count_left(late_ids) == late_count) break;
+      if (count_left(late_ids) == late_ids.size()) break;
       top_up(topped, length, depth, sent);
       env.wait_cycles(64);
     end
@@ -356,34 +367,39 @@ class agt_case_virtual_time extends agt_sched_case;
 
     env.record(record_q);
     departures(record_q, sent_q);
-    check(count_left(late_ids) == late_count, $sformatf("%0d of %0d packets of W sent", count_left(late_ids), late_count));
+    check(count_left(late_ids) == late_ids.size(),
+          $sformatf("%0d of %0d packets of W1 and W2 sent", count_left(late_ids), late_ids.size()));
 
-    // X's second packet waits for 512 packets each of U1 and R1
+    // X's second packet waits for 255 or 256 packets of each light flow
+    x1_place = -1;
     x2_place = -1;
     y_place  = -1;
     foreach (sent_q[i]) begin
+      if (sent_q[i].id == x1_id) x1_place = i;
       if (sent_q[i].id == x2_id) x2_place = i;
       if (sent_q[i].id == y_id) y_place = i;
     end
     ahead = 0;
-    if (x2_place >= 0)
-      for (int i = 0; i < x2_place; i++) if (sent_q[i].flow == U1 || sent_q[i].flow == R1) ahead++;
-    $display("[sched] %-28s %0d packets of U1 and R1 ahead of X, %0d expected", name, ahead, 1024);
-    check(x2_place >= 0 && ahead >= 1022 && ahead <= 1026,
-          $sformatf("X sent once V reaches its tag (%0d packets ahead, 1,022 to 1,026 allowed)", ahead));
+    if (x1_place >= 0 && x2_place > x1_place)
+      for (int i = x1_place + 1; i < x2_place; i++)
+        if (sent_q[i].flow inside {U1, U2, R1, R2}) ahead++;
+    $display("[sched] %-28s %0d light packets between X's two packets, 1,020 to 1,024 expected", name, ahead);
+    check(x2_place > x1_place && ahead >= 1020 && ahead <= 1024,
+          $sformatf("X's second packet sent once V reaches its tag (%0d light packets between, 1,020 to 1,024 allowed)",
+                    ahead));
     between = y_place - x2_place - 1;
-    check(x2_place >= 0 && y_place > x2_place && between <= 2,
+    check(x2_place >= 0 && y_place > x2_place && between == 0,
           $sformatf("Y follows X (%0d packets between them)", between));
 
-    // W shares the line with R1
+    // W1 and W2 share the line with R1 and R2
     run     = 0;
     longest = 0;
     foreach (sent_q[i]) begin
-      run = (sent_q[i].flow == W) ? run + 1 : 0;
+      run = (sent_q[i].flow inside {W1, W2}) ? run + 1 : 0;
       if (run > longest) longest = run;
     end
-    $display("[sched] %-28s longest run of W %0d packets, %0d allowed", name, longest, run_limit);
-    check(longest <= run_limit, $sformatf("W sends %0d packets in a row while R1 waits", longest));
+    $display("[sched] %-28s longest run of W1 and W2 %0d packets, %0d allowed", name, longest, run_limit);
+    check(longest <= run_limit, $sformatf("W1 and W2 send %0d packets in a row while R1 and R2 wait", longest));
 
     replay(record_q);
     check(model.report(name), "tier rules");
