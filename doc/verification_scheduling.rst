@@ -71,15 +71,19 @@ cont_max       64      decision to the continuation's list append, most
 lead_min       8       decision to first beat at the MAC, least
 lead_max       1024    decision to first beat at the MAC, most
 merge_max      48      last beat accepted to the block's arrival time stamp
-wheel_early    256     release ahead of the eligible time, most
-wheel_late     512     release after the eligible time, most
+wheel_early    256     append ahead of the due cycle beyond lead_max, most
+wheel_late     512     append after the due cycle, most
 pause_lag      16      i_mac_pause change to its effect on decisions
 ============== ======= ===========================================================
 
 ``lead_max`` covers the beat budget (256 beats of 64-byte packets are 688
 cycles at line rate) plus the packet in flight. A flow's append window is the
 later of its arrival window and the window of its previous decision, pushed
-to the wheel release window when it is paced. Start tags are carried as
+to the wheel release window around its head packet's due cycle when it is
+paced. The due cycles come from the port events by the rule of the pacing
+measurement below, and the PACING program's value lies between the due
+cycle and ``merge_max`` cycles after it, because the block takes the merge
+cycle as the arrival. Start tags are carried as
 ranges, using ``V`` after the decisions surely and possibly before the
 append. A continuation whose packet was queued before the decision keeps
 its exact place among the continuations of its list.
@@ -91,8 +95,8 @@ Error        Raised when
 ============ ================================================================
 unknown      the packet never arrived or has already left
 flow order   the packet is not its flow's head
-early        the flow cannot have been listed, for example a paced flow sent
-             more than one slot ahead of its eligible time
+early        the flow cannot have been listed, for example a paced flow chosen
+             far ahead of its due cycle
 paused       the class was paused over the whole decision window
 list order   another flow of the same list was surely appended first
 priority     a list of a higher PRIO was surely listed and surely eligible
@@ -107,6 +111,35 @@ decision is counted as not judged. The order of equal keys is not checked.
 Blocked entries of a time-based program that keep their place behind a
 chosen value (interface specification, Section 6.3) are given that value as
 their upper bound.
+
+Timed run
+---------
+
+``agt_sched_tier_run`` steps the same discipline cycle by cycle on a given
+set of arrivals and a MAC that drains at 100 GbE with the credit rule of the
+testbench's MAC model. A flow is appended to its list at its arrival or at
+its decision, with no latency, and equal keys go in PIFO entry order. It has
+two timings, listed below. Shapers, minimum rates and the pacing wheel are
+not modelled, so it serves only classes that use none of them.
+
+================ ===============================================================
+Timing           Decisions
+================ ===============================================================
+no lead          one in each cycle in which the wire can take a first beat,
+                 which is the discipline with nothing decided ahead
+budget           one every two cycles while fewer than 256 decided beats have
+                 not left, each reaching the wire no sooner than 8 cycles
+                 after its decision
+================ ===============================================================
+
+The fairness scenario runs both on the block's arrivals and prints their
+figures against exact WFQ beside the block's. It then compares the block's
+departure order with the budget run and prints the first packet where they
+differ, with the PIFO contents of the model at that decision, and lists the
+latest and earliest packets of the no-lead run with their tags, their
+places in their lists and their exact WFQ tags. With ``+sched_debug`` it
+also prints each packet that the model and WFQ send on the other side of
+those two.
 
 Directional p-median
 --------------------
@@ -148,10 +181,10 @@ Class                           Figure                         Target
 ``agt_sched_fairness``          packets whose last beat is      99.9%
                                 within 588 cycles (1.47 us) of
                                 their exact WFQ departure
-``agt_sched_pacing``            paced packets whose first beat  99%
-                                is within 256 cycles (640 ns)
-                                of their eligible time, early
-                                or late
+``agt_sched_pacing``            paced packets whose first beat  99%, and
+                                is within 256 cycles (640 ns)   none more
+                                of their due cycle, early or    than 256
+                                late                            cycles early
 ``agt_sched_throughput``        bytes plus 20 per frame over    99.9%
                                 31.25 bytes per cycle
 ``agt_sched_decision_rate``     decisions per cycle             0.5
@@ -159,10 +192,23 @@ Class                           Figure                         Target
 
 Fairness runs exact WFQ over the packets that left, with each flow at its
 tier weight. Packets that arrived while their class was held count as
-arriving at the release. Pacing follows the block's rule for the eligible
-time, ``max(eligible, now) + (L x PACE_INTERVAL) >> 12``, with the first
-beat at the MAC standing in for the decision time, and a packet that
-arrives after its eligible time is due at its arrival. Throughput counts a
+arriving at the release. A second figure is printed beside it, in which a
+run of packets that WFQ serves back to back with one finish tag, each of
+them present when the run starts, may leave in any order. Every such order
+is an exact WFQ schedule, and the packet counts as within the window when it
+lies within 588 cycles of the earliest or latest departure it can have in
+the run. The target is checked on the first figure only.
+
+Pacing computes each packet's due cycle from port events alone, as the
+interface specification states it (Section 6.4). Per flow, in per-flow
+order, ``E[1] = A[1] x 4096`` and ``E[k+1] = max(E[k] + L[k] x
+PACE_INTERVAL, A[k+1] x 4096)``, where ``A`` is the cycle of the packet's
+last beat at its source port and ``E`` is kept in units of 2^-12 cycle. The
+packet is due at ``floor(E / 4096)`` and departs at its first MAC beat.
+Packets that never left take no place in the sequence. The scenario prints
+a third line for the same packets on an ideal wire that starts each one at
+its due cycle, or when the wire is free, in order of due cycle. It shows how
+much lateness the offered traffic makes by itself. Throughput counts a
 frame in the cycle of its last beat and cuts the window to run from one
 frame end to another, so that a jumbo frame at the edge does not bias the
 figure. The decision rate counts one decision per packet at its first beat.
@@ -252,7 +298,8 @@ Scenario                                  Checks
                                           loaded while paused and kept four packets deep for 40,000 cycles.
                                           With the reactivate argument set, flows go on and off for 2,000 to
                                           8,000 cycles.
-                                          Fairness at least 99.9%, both figures reported.
+                                          Fairness at least 99.9%, both figures reported, and the timed
+                                          runs of the tiered model beside them.
 ``agt_sched_late_flow_test``              The thesis's late-activating flow (Section 4.1.2). Three flows of one
                                           tier are backlogged, a fourth joins between the second and third
                                           decisions of a class shaped to 10%. Decision order 1, 2, 3, 1, 2, 4, 3
@@ -268,10 +315,18 @@ Scenario                                  Checks
                                           resumes within 1,200 cycles (the decided class 0 work takes about
                                           600) and then holds the line.
 ``agt_sched_pacing_test``                 32 flows paced at 2 Gb/s with 64 to 1,518 bytes, RANK PACING.
-                                          Pacing at least 99%.
-``agt_sched_horizon_test``                Three flows eligible 4,094, 4,095 and 4,096 slots after their first
-                                          packet, so filed 4,094 to 4,097 slots ahead. Every second packet
-                                          within one slot of its eligible time, in order.
+                                          Pacing at least 99%, none more than 256 cycles early.
+``agt_sched_pacing_mixed_test``           16 flows paced at 2 Gb/s with 64 to 1,518 bytes in class 1 (PRIO 5,
+                                          RANK PACING), each offered 10% above its pace, beside 32 unpaced
+                                          flows of simple IMIX in class 0 (PRIO 1), the port loaded to 80%
+                                          with the frame overhead, for 40,000 cycles. Pacing of the packets
+                                          due after the first 2,000 cycles at least 99%, none more than 256
+                                          cycles early. With the overload argument class 0 is offered 120%
+                                          of the line, the share is only reported and none may be more than
+                                          256 cycles early.
+``agt_sched_horizon_test``                Three flows due 4,094, 4,095 and 4,096 slots after their first
+                                          packet, so filed 4,094 to 4,097 slots ahead. Every packet within
+                                          one slot of its due cycle, second packets in order.
 ``agt_sched_refusal_test``                Raw CLASS_CFG writes: tag programs and mixed programs sharing a
                                           PRIO, programs 5 to 7, a disabled class, a class changing its own
                                           program. PSLVERR as the specification states and no change on a
@@ -332,26 +387,126 @@ make unit-sched_model   3      130 each PASS
 ======================= ====== ======== ========
 
 The stand-in runs print the figures of a block that follows the
-specification with zero extra latency. They are listed below for seed 1.
+specification with a short fixed latency. They are listed below for seed 1.
 
-======================================= ==================================
+======================================= ===========================================
 Run on the stand-in                     Figure
-======================================= ==================================
+======================================= ===========================================
 rate, 64 B one list and 65 B two lists  0.5000 decisions per cycle
 throughput, 1,518 B and IMIX            99.997% and 100.009%
 fairness, uniform, backlogged           100% (worst 144 cycles late)
-fairness, bimodal, on and off           91.7% (MISSED, worst 1,748 late)
+fairness, bimodal, on and off           91.7% (MISSED, worst 1,748 late), tiered
+                                        model with no lead 94.8%
 pause                                   256 beats after the pause, 100%
-pacing                                  100% (worst 118 cycles early)
+pacing                                  100% (worst 90 cycles early)
 late flow                               place 6, WFQ place 4
-======================================= ==================================
+======================================= ===========================================
 
 A frame counts in the cycle of its last beat, which is rounded down, so a
 throughput figure can pass 100% by a few parts in 10^5. The on-and-off
-figure is a property of the discipline as specified and not
-of the stand-in. A block that follows the specification exactly is
-expected to miss the fairness target with flows that reactivate, and the
-top-level run will report by how much.
+figure of the stand-in (64 flows over 20,000 cycles) is a cost of the
+discipline, because the tiered model with no lead misses too. A flow that
+returns restarts at ``V``, which can lie behind the GPS virtual time, and
+waits behind its tier-mates in its list.
 
-The scenarios have not yet been run against the RTL, because the
-environment handle is not yet implemented by the top-level testbench.
+Results at the top level
+========================
+
+The scenarios run on the full-size top-level testbench through the runner of
+``make top`` (``dv/tb/run_top.sh`` with the scheduling lines of
+``dv/tb/tests.list``). The figures below are for seed 1.
+
+Fairness
+--------
+
+The fairness figures of the block and of the two timed runs of the tiered
+model on the block's arrivals are listed below, with the figure in which
+equal finish tags may leave in any order.
+
+============ ========== ========= ============== ============= =================
+Demand set   Flows      Block     Model, no lead Model, budget Ties in any order
+============ ========== ========= ============== ============= =================
+uniform      backlogged 100%      100%           100%          100%
+triangle     backlogged 100%      100%           100%          100%
+increasing   backlogged 100%      100%           100%          100%
+decreasing   backlogged 100%      100%           100%          100%
+unimodal     backlogged 99.730%   99.730%        99.730%       100%
+bimodal      backlogged 99.820%   99.820%        99.820%       100%
+uniform      on and off 99.908%   99.908%        99.908%       100%
+triangle     on and off 99.908%   99.908%        99.908%       100%
+increasing   on and off 99.769%   99.769%        99.769%       100%
+decreasing   on and off 100%      100%           100%          100%
+unimodal     on and off 99.446%   99.446%        99.446%       100%
+bimodal      on and off 99.633%   99.633%        99.633%       100%
+============ ========== ========= ============== ============= =================
+
+In all twelve runs the block's departure order equals the budget run of the
+tiered model packet for packet, so the five misses are misses of the
+discipline as specified. Each comes from packets of several tiers with
+exactly the same finish tag. The inverse weights chosen by the p-median
+program often share a multiple, all packets have 1,024 bytes and every flow
+starts at tag 0, so dozens of packets of different lists can finish at one
+tag. WFQ serves such a run by arrival. The PIFO serves equal keys in the
+order they entered it, and a list re-enters after each pop, so the tied
+lists take turns. A run of 25 packets spans about 830 cycles on the wire,
+more than the 588-cycle window.
+
+The worst case of each missed set is listed below, from the no-lead run.
+
+=============== ================================================================
+Demand set      Case
+=============== ================================================================
+unimodal        25 packets finish at 645,120 (1,024 x 630) in lists 11
+                (1/126), 17 (1/105) and 29 (1/70). WFQ sends list 11's first,
+                which arrived first. Flow 147 of list 29 leaves 775 cycles
+                early and flow 249 of list 11 leaves 428 cycles late. The
+                block's worst are 757 early and 446 late.
+bimodal         Packets finish at 774,144 (1,024 x 756) in lists 10 (1/189)
+                and 22 (1/84). Flow 9 of list 22 leaves 608 cycles early and
+                flow 202 of list 10 leaves 662 cycles late. The block's worst
+                are 590 early and 680 late.
+increasing,     Packets finish at 589,824 (1,024 x 576) in lists 15 (1/96)
+on and off      and 25 (1/72). Flow 97 leaves 708 cycles early and flow 252
+                leaves 595 cycles late (690 and 613 in the block).
+unimodal,       The same tie at 645,120 as the backlogged set, 775 cycles
+on and off      early and 662 cycles late. The block's worst are 757 early
+                and 680 late.
+bimodal,        The tie at 774,144 again. Flow 62 of list 22 leaves 975 cycles
+on and off      early and flow 202 662 cycles late. The block's worst are 957
+                early and 680 late.
+=============== ================================================================
+
+With equal finish tags in any order every set reaches 100%, so at this size
+returning flows cost less than the window. The target is still checked on
+the WFQ schedule that breaks ties by arrival, and the five sets stay known
+failures.
+
+Pacing and corner cases
+-----------------------
+
+The other scheduling figures are listed below.
+
+====================== ==================================================== =========
+Scenario               Figure                                               Target
+====================== ==================================================== =========
+sched_pacing           99.03% within 256 cycles of the due cycle, none      99%
+                       early beyond it, 22 late (worst 386), seeds 2 and 3
+                       99.57% and 99.56%, ideal wire 100% (worst 225 late)
+sched_pacing_mixed     100% of 434 packets (worst 195 early, 195 late),     99%
+                       ideal wire 100%
+sched_pacing_overload  none of 415 packets more than 256 cycles early,      none early
+                       94.70% within 256 cycles (22 late, worst 368)
+sched_horizon          6 of 6 within 256 cycles (worst 135 early, 124 late) 100%
+sched_wrap             backlog across 2^32 in the ideal order, flow 7       pass
+                       restarts at V, seeds 1 to 4
+case_3                 1,020 light packets between X's two packets, Y       pass
+                       right after X, longest run of W1 and W2 two
+                       packets, seeds 1 to 6
+====================== ==================================================== =========
+
+In ``sched_pacing`` all 32 paced flows share one list, and the 22 late
+packets are lateness that the ideal wire does not have. In
+``sched_pacing_overload`` the port is saturated by class 0, which the 99%
+target does not cover. The paced packets then leave up to 368 cycles late,
+which fits class 0 work decided ahead of them within the beat budget. This
+was not traced further.

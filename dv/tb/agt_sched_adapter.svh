@@ -192,7 +192,8 @@ task automatic run_sched_test(string name, agt_env env, output bit found);
     "sched_wrap":        begin agt_sched_pkg::agt_sched_wrap_test      t = new(name, handle, env.seed); scenario = t; end
     "sched_pause":       begin agt_sched_pkg::agt_sched_pause_test     t = new(name, handle, env.seed); scenario = t; end
     "sched_pacing":      begin agt_sched_pkg::agt_sched_pacing_test    t = new(name, handle, env.seed); scenario = t; end
-    "sched_pacing_mixed": begin agt_sched_pkg::agt_sched_pacing_mixed_test t = new(name, handle, env.seed); scenario = t; end
+    "sched_pacing_mixed": begin agt_sched_pkg::agt_sched_pacing_mixed_test t = new(name, handle, 0, env.seed); scenario = t; end
+    "sched_pacing_overload": begin agt_sched_pkg::agt_sched_pacing_mixed_test t = new(name, handle, 1, env.seed); scenario = t; end
     "sched_horizon":     begin agt_sched_pkg::agt_sched_horizon_test   t = new(name, handle, env.seed); scenario = t; end
     "sched_refusal":     begin agt_sched_pkg::agt_sched_refusal_test   t = new(name, handle, env.seed); scenario = t; end
     "case_1":            begin agt_case_flush_budget   t = new(name, handle, env.seed); scenario = t; end

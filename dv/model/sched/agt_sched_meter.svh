@@ -164,6 +164,47 @@ class agt_sched_pacing;
     end
   endfunction
 
+  // The same packets on an ideal wire that starts each at its due cycle, or
+  // once the wire is free, in order of due cycle and never early. Packets of
+  // other flows are not on this wire. Prints the share within the window.
+  function void report_ideal(string name, agt_sched_packet_t packets[$], int pace_interval[int],
+                             longint from = 0, longint till = 64'h3FFF_FFFF_FFFF_FFFF);
+    agt_sched_pacing reference;
+    longint          key_q[$], due_q[$];
+    int              index_q[$], sorted[$], order[$];
+    longint          free_tick, start_tick, late, worst;
+    int              count, on_time;
+    reference = new();
+    foreach (packets[i])
+      if (packets[i].first_beat >= 0 && pace_interval.exists(packets[i].flow)) begin
+        key_q.push_back(packets[i].arrival);
+        index_q.push_back(i);
+      end
+    agt_sched_sort_index(key_q, sorted);
+    foreach (sorted[n])
+      due_q.push_back(reference.due(packets[index_q[sorted[n]]].flow,
+                                    pace_interval[packets[index_q[sorted[n]]].flow],
+                                    packets[index_q[sorted[n]]].length, packets[index_q[sorted[n]]].arrival));
+    agt_sched_sort_index(due_q, order);
+    free_tick = 0;
+    count     = 0;
+    on_time   = 0;
+    worst     = 0;
+    foreach (order[n]) begin
+      agt_sched_packet_t packet = packets[index_q[sorted[order[n]]]];
+      start_tick = due_q[order[n]] * TICKS_PER_CYCLE;
+      if (free_tick > start_tick) start_tick = free_tick;
+      free_tick = start_tick + TICKS_PER_BYTE * (packet.length + FRAME_OVERHEAD);
+      if (due_q[order[n]] < from || due_q[order[n]] > till) continue;
+      late = (start_tick + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE - due_q[order[n]];
+      count++;
+      if (late <= window) on_time++;
+      if (late > worst) worst = late;
+    end
+    $display("[sched] %-28s pacing on an ideal wire %8.4f%% of %0d packets within %0d cycles (worst %0d late)",
+             name, (count == 0) ? 0.0 : 100.0 * real'(on_time) / real'(count), count, window, worst);
+  endfunction
+
   function real fraction();
     return (total == 0) ? 0.0 : real'(hits) / real'(total);
   endfunction

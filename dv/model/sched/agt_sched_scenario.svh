@@ -825,6 +825,7 @@ class agt_sched_pacing_test extends agt_sched_scenario;
     foreach (flow_q[i]) intervals[flow_q[i]] = interval;
     meter.add_record(record_q, intervals);
     check(meter.report(name), "pacing");
+    meter.report_ideal(name, record_q, intervals);
     check(meter.report_early(name), "no paced packet leaves more than a slot early");
     replay(record_q);
     check(model.report(name), "tier rules");
@@ -839,7 +840,9 @@ endclass
 // 1,518 bytes, each offered 10% above its pace. Class 0 (PRIO 1, START_TAG)
 // holds 32 unpaced flows of simple IMIX, offered so that the port carries 80%
 // of the line with the frame overhead. Packets due inside the loaded window
-// are measured.
+// are measured. With overload set, class 0 is offered 120% of the line, the
+// share is only reported, and no paced packet may still leave more than a
+// slot early.
 class agt_sched_pacing_mixed_test extends agt_sched_scenario;
   int              paced_flows   = 16;
   int              unpaced_flows = 32;
@@ -848,10 +851,13 @@ class agt_sched_pacing_mixed_test extends agt_sched_scenario;
   int              warmup        = 2000;
   real             load          = 0.8;
   real             excess        = 1.1;
+  bit              overload;
   agt_sched_pacing meter;
 
-  function new(string name, agt_sched_env env, longint unsigned seed = 1);
+  function new(string name, agt_sched_env env, bit overload = 0, longint unsigned seed = 1);
     super.new(name, env, seed);
+    this.overload = overload;
+    if (overload) load = 1.2;
     meter = new();
   endfunction
 
@@ -896,7 +902,9 @@ class agt_sched_pacing_mixed_test extends agt_sched_scenario;
 
     env.record(record_q);
     meter.add_record(record_q, intervals, start + warmup, start + cycles);
-    check(meter.report(name), "pacing beside unpaced traffic");
+    if (overload) void'(meter.report(name));
+    else check(meter.report(name), "pacing beside unpaced traffic");
+    meter.report_ideal(name, record_q, intervals, start + warmup, start + cycles);
     check(meter.report_early(name), "no paced packet leaves more than a slot early");
     replay(record_q);
     check(model.report(name), "tier rules");

@@ -99,7 +99,7 @@ default size unless stated. The targets are the requirements' figures.
 | Decisions, 64 and 65 bytes, one list and two lists | one per 2 cycles | 0.5000 per cycle | yes | `make top` (sched_rate_*) |
 | Fairness, backlogged flows, p-median weights from the six distributions | 99.9% within 1.47 us of exact WFQ | 100% (uniform, triangle, increasing, decreasing), 99.73% (unimodal), 99.82% (bimodal) | 4 of 6 | `make top` (sched_fairness_*) |
 | Fairness, flows that go idle and reactivate | 99.9% within 1.47 us of exact WFQ | 100% (decreasing), 99.908% (uniform, triangle), 99.77% (increasing), 99.63% (bimodal), 99.45% (unimodal) | 3 of 6 | `make top` (sched_fairness_*_onoff) |
-| Pacing below saturation | 99% within 640 ns of the eligible time | 78.4% | no | `make top` (sched_pacing) |
+| Pacing below saturation | 99% within 640 ns of the due cycle | 99.03% (32 paced flows), 100% (16 paced flows beside unpaced traffic, port at 80%) | yes | `make top` (sched_pacing, sched_pacing_mixed) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.19, 19.89 and 59.99 Gb/s | | `make top` (shaper) |
 | Initialization after reset | | 16,391 cycles | | `make top` (smoke) |
 | Line and branch coverage of every unit | 90% | 96.8% to 100% | yes | `make coverage` |
@@ -140,26 +140,19 @@ method and exclusions in `doc/coverage.rst`.
 Each failing test stays in the suite and is listed in `dv/tb/known_fail.list`,
 which keeps it from failing CI.
 
-- `sched_fairness_unimodal` and `sched_fairness_bimodal`: 99.73% and 99.82% of
-  packets within 1.47 us of exact WFQ against 99.9%, with backlogged flows.
-  The cause is not found.
-- `sched_fairness_*_onoff`: 99.45% to 99.77% against 99.9% for three of the
-  six distributions with flows that go idle. V is the start tag of the last
-  packet sent, as the requirements state, so a returning flow can restart
-  behind GPS virtual time and one FIFO per tier lets a late flow wait behind
-  its tier-mates.
-- `sched_pacing`: 78.4% within 640 ns against 99%, and `sched_horizon`: one
-  packet of six 259 cycles early. The meter takes the first MAC beat as the
-  decision time, which makes the block look early, so the figure is not a
-  true measure of the block. The exact measure needs the decision cycle in the
-  testbench record.
-- `sched_wrap`: the beat-budget flag of egress lags the pops by two cycles, so
-  up to three decisions can pass together and both flows of a tier can be in
-  transit when the next is chosen, which gives a choice out of tag order. A
-  fix that counts the current pop in the flag is known and not yet in.
-- `case_3`: the test expects an order that the specification does not
-  require, because the three lists were empty with their flows in transit.
-  The scenario needs a second flow in each light tier.
+- `sched_fairness_unimodal` (99.73%), `sched_fairness_bimodal` (99.82%) and,
+  with flows that go idle, `sched_fairness_increasing_onoff` (99.77%),
+  `sched_fairness_unimodal_onoff` (99.45%) and `sched_fairness_bimodal_onoff`
+  (99.63%) are below 99.9% within 1.47 us of exact WFQ. The tiered model run
+  on the same arrivals gives the same five figures, and the block's departure
+  order equals the model's packet for packet. The misses come from packets of
+  several tiers with the same finish tag (in the unimodal set 25 packets of
+  lists 11, 17 and 29 finish at 645,120). WFQ serves them by arrival, the
+  PIFO serves equal keys in entry order so the tied lists take turns, and
+  the run spans about 830 cycles, so flow 147 leaves 775 cycles early in the
+  model. With equal finish tags in any order all twelve sets reach 100%.
+  Whether the reference should break such ties by arrival is open, and the
+  target is still checked that way.
 - Synthesis shows that the address nets of the large RAM arrays drive 128 to
   256 register-file macros (-6.7 ns as mapped in agt_rank). Buffering closes
   them in the estimate; no layout has been run to confirm it, and `make pnr`
