@@ -299,7 +299,8 @@ Scenario                                  Checks
                                           With the reactivate argument set, flows go on and off for 2,000 to
                                           8,000 cycles.
                                           Fairness at least 99.9%, both figures reported, and the timed
-                                          runs of the tiered model beside them.
+                                          runs of the tiered model beside them. The tests whose names end
+                                          in ``_64`` use 64-byte packets.
 ``agt_sched_late_flow_test``              The thesis's late-activating flow (Section 4.1.2). Three flows of one
                                           tier are backlogged, a fourth joins between the second and third
                                           decisions of a class shaped to 10%. Decision order 1, 2, 3, 1, 2, 4, 3
@@ -480,6 +481,29 @@ With equal finish tags in any order every set reaches 100%, so at this size
 returning flows cost less than the window. The target is still checked on
 the WFQ schedule that breaks ties by arrival, and the five sets stay known
 failures.
+
+With 64-byte packets the lists are served at one decision every two or three
+cycles, and the block leaves the model's order. The two runs below show it.
+
+=============================== ========= ============== ============= =============
+Test                            Block     Model, no lead Model, budget Tier rules
+=============================== ========= ============== ============= =============
+sched_fairness_decreasing_64    100%      100%           100%          2 rank errors
+sched_fairness_bimodal_onoff_64 99.353%   100%           79.904%       met
+=============================== ========= ============== ============= =============
+
+In ``sched_fairness_decreasing_64`` list 5 (inverse weight 519) sends flows
+20, 26, 35 and 53 back to back, with finish tag 33,216 and first beats 25,127
+to 25,135. The next two decisions go to flows 7 and 24 of list 10 (inverse
+weight 260, finish tag 33,280), although flows 97, 114 and 231 of list 5, with
+33,216, have been listed since the preload. List 5 then resumes. The
+interface specification keeps an entry in the PIFO for every non-empty list,
+so both choices are errors. Earlier in the same run list 16 (32,832) gives
+way to one packet of list 24 (32,960) in the same way after five pops in a
+row, which the rule check does not flag because its windows are wider there.
+The early departures of the budget run differ from the block's because the
+model appends a flow at its arrival with no latency, while the block enqueues
+the 1,024 single-beat preload packets more slowly than they arrive.
 
 Pacing and corner cases
 -----------------------

@@ -178,6 +178,7 @@ endclass
 task automatic run_sched_test(string name, agt_env env, output bit found);
   string                             shapes[6] = '{"uniform", "triangle", "increasing",
                                                    "decreasing", "unimodal", "bimodal"};
+  string                             suffixes[4] = '{"", "_onoff", "_64", "_onoff_64"};
   agt_tb_sched_env                   handle;
   agt_sched_pkg::agt_sched_scenario  scenario;
 
@@ -203,12 +204,14 @@ task automatic run_sched_test(string name, agt_env env, output bit found);
     default: begin
       found = 1'b0;
       foreach (shapes[s]) begin
-        if (name == {"sched_fairness_", shapes[s]} || name == {"sched_fairness_", shapes[s], "_onoff"}) begin
-          agt_sched_pkg::agt_sched_fairness_test t;
-          t = new(name, handle, agt_sched_pkg::agt_sched_dist_e'(s),
-                  name == {"sched_fairness_", shapes[s], "_onoff"}, env.seed);
-          scenario = t;
-          found    = 1'b1;
+        foreach (suffixes[x]) begin
+          if (name == {"sched_fairness_", shapes[s], suffixes[x]}) begin
+            agt_sched_pkg::agt_sched_fairness_test t;
+            t = new(name, handle, agt_sched_pkg::agt_sched_dist_e'(s), x % 2 == 1, env.seed);
+            if (x >= 2) t.length = 64;
+            scenario = t;
+            found    = 1'b1;
+          end
         end
       end
     end

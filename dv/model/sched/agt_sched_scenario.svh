@@ -424,6 +424,9 @@ class agt_sched_fairness_test extends agt_sched_scenario;
     wait_drained();
 
     env.record(record_q);
+    if ($test$plusargs("sched_dump"))
+      for (int f = 0; f < flows; f++)
+        $display("[sched] flow %0d list %0d inverse weight %0d", f, model.list_of(f), model.weight_of(f));
     meter.add_schedule(record_q, flow_inv, released);
     check(meter.report(name), "fairness");
     compare_tiered(record_q, released);

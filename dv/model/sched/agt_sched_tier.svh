@@ -488,9 +488,17 @@ class agt_sched_tier;
           value_range(heads[i], unused_lo, unused_hi, start_lo, start_hi);
           if (unused_hi > head_hi) head_hi = unused_hi;
         end
-        if (heads.size() > 0 && head_hi < chosen_lo)
-          violation("rank", $sformatf("%s: value %0d chosen while list %0d holds %0d", where,
-                                      chosen_lo, l, head_hi));
+        if (heads.size() > 0 && head_hi < chosen_lo) begin
+          string detail;
+          detail = "";
+          foreach (heads[i]) begin
+            value_range(heads[i], unused_lo, unused_hi, start_lo, start_hi);
+            detail = {detail, $sformatf(" (flow %0d appended %0d to %0d, value %0d to %0d)", heads[i].flow,
+                                        heads[i].append_lo, heads[i].append_hi, unused_lo, unused_hi)};
+          end
+          violation("rank", $sformatf("%s: flow %0d, value %0d to %0d, chosen while list %0d holds %0d:%s",
+                                      where, state.flow, chosen_lo, chosen_hi, l, head_hi, detail));
+        end
       end
     end
 

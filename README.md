@@ -153,6 +153,16 @@ which keeps it from failing CI.
   model. With equal finish tags in any order all twelve sets reach 100%.
   Whether the reference should break such ties by arrival is open, and the
   target is still checked that way.
+- `sched_fairness_decreasing_64` (the decreasing set with 64-byte packets)
+  breaks the rank rule twice: right after list 5 sent four flows back to
+  back, list 10 (finish tag 33,280) was chosen for the next two decisions
+  while list 5 still held flows with 33,216, listed since the preload. The
+  specification keeps every non-empty list in the PIFO, so this is an open
+  scheduling fault. The fairness figure of the run is 100%.
+- `sched_fairness_bimodal_onoff_64`: 99.35% within 1.47 us of exact WFQ with
+  64-byte packets and flows going idle, where the tiered model deciding with
+  no lead reaches 100%. Deciding ahead within the beat budget is the likely
+  cost and was not traced.
 - Synthesis shows that the address nets of the large RAM arrays drive 128 to
   256 register-file macros (-6.7 ns as mapped in agt_rank). Buffering closes
   them in the estimate; no layout has been run to confirm it, and `make pnr`
