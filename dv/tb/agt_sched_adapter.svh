@@ -178,6 +178,7 @@ endclass
 task automatic run_sched_test(string name, agt_env env, output bit found);
   string                             shapes[6] = '{"uniform", "triangle", "increasing",
                                                    "decreasing", "unimodal", "bimodal"};
+  string                             suffixes[4] = '{"", "_onoff", "_64", "_onoff_64"};
   agt_tb_sched_env                   handle;
   agt_sched_pkg::agt_sched_scenario  scenario;
 
@@ -192,6 +193,8 @@ task automatic run_sched_test(string name, agt_env env, output bit found);
     "sched_wrap":        begin agt_sched_pkg::agt_sched_wrap_test      t = new(name, handle, env.seed); scenario = t; end
     "sched_pause":       begin agt_sched_pkg::agt_sched_pause_test     t = new(name, handle, env.seed); scenario = t; end
     "sched_pacing":      begin agt_sched_pkg::agt_sched_pacing_test    t = new(name, handle, env.seed); scenario = t; end
+    "sched_pacing_mixed": begin agt_sched_pkg::agt_sched_pacing_mixed_test t = new(name, handle, 0, env.seed); scenario = t; end
+    "sched_pacing_overload": begin agt_sched_pkg::agt_sched_pacing_mixed_test t = new(name, handle, 1, env.seed); scenario = t; end
     "sched_horizon":     begin agt_sched_pkg::agt_sched_horizon_test   t = new(name, handle, env.seed); scenario = t; end
     "sched_refusal":     begin agt_sched_pkg::agt_sched_refusal_test   t = new(name, handle, env.seed); scenario = t; end
     "case_1":            begin agt_case_flush_budget   t = new(name, handle, env.seed); scenario = t; end
@@ -201,12 +204,14 @@ task automatic run_sched_test(string name, agt_env env, output bit found);
     default: begin
       found = 1'b0;
       foreach (shapes[s]) begin
-        if (name == {"sched_fairness_", shapes[s]} || name == {"sched_fairness_", shapes[s], "_onoff"}) begin
-          agt_sched_pkg::agt_sched_fairness_test t;
-          t = new(name, handle, agt_sched_pkg::agt_sched_dist_e'(s),
-                  name == {"sched_fairness_", shapes[s], "_onoff"}, env.seed);
-          scenario = t;
-          found    = 1'b1;
+        foreach (suffixes[x]) begin
+          if (name == {"sched_fairness_", shapes[s], suffixes[x]}) begin
+            agt_sched_pkg::agt_sched_fairness_test t;
+            t = new(name, handle, agt_sched_pkg::agt_sched_dist_e'(s), x % 2 == 1, env.seed);
+            if (x >= 2) t.length = 64;
+            scenario = t;
+            found    = 1'b1;
+          end
         end
       end
     end

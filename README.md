@@ -101,7 +101,7 @@ default size unless stated. The targets are the requirements' figures.
 | Decisions, 64 and 65 bytes, one list and two lists | one per 2 cycles | 0.5000 per cycle | yes | `make top` (sched_rate_*) |
 | Fairness, backlogged flows, p-median weights from the six distributions | 99.9% within 1.47 us of exact WFQ | 100% (uniform, triangle, increasing, decreasing), 99.73% (unimodal), 99.82% (bimodal) | 4 of 6 | `make top` (sched_fairness_*) |
 | Fairness, flows that go idle and reactivate | 99.9% within 1.47 us of exact WFQ | 100% (decreasing), 99.908% (uniform, triangle), 99.77% (increasing), 99.63% (bimodal), 99.45% (unimodal) | 3 of 6 | `make top` (sched_fairness_*_onoff) |
-| Pacing below saturation | 99% within 640 ns of the eligible time | 100% (worst 234 cycles early, 138 late) | yes | `make top` (sched_pacing) |
+| Pacing below saturation | 99% within 640 ns of the due cycle | 99.03% (32 paced flows), 100% (16 paced flows beside unpaced traffic, port at 80%) | yes | `make top` (sched_pacing, sched_pacing_mixed) |
 | Pacing at the wheel horizon, every packet | within 640 ns of the eligible time | 6 of 6 (worst 101 cycles early, 124 late) | yes | `make top` (sched_horizon) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.21, 20.26 and 60.14 Gb/s | | `make top` (shaper) |
 | Initialization after reset | | 16,391 cycles | | `make top` (smoke) |
@@ -143,18 +143,29 @@ method and exclusions in `doc/coverage.rst`.
 Each failing test stays in the suite and is listed in `dv/tb/known_fail.list`,
 which keeps it from failing CI.
 
-- `sched_fairness_unimodal` and `sched_fairness_bimodal`: 99.73% and 99.82% of
-  packets within 1.47 us of exact WFQ against 99.9%, with backlogged flows.
-  The cause is not found.
-- `sched_fairness_*_onoff`: 99.45% to 99.77% against 99.9% for three of the
-  six distributions with flows that go idle. V is the start tag of the last
-  packet sent, as the requirements state, so a returning flow can restart
-  behind GPS virtual time and one FIFO per tier lets a late flow wait behind
-  its tier-mates.
-- The pacing meter of the top-level testbench still derives eligible times
-  from departures, taking the first MAC beat as the decision time, rather
-  than from the port events of the specification's pacing rule, so the
-  pacing figures above are measured against that older reference.
+- `sched_fairness_unimodal` (99.73%), `sched_fairness_bimodal` (99.82%) and,
+  with flows that go idle, `sched_fairness_increasing_onoff` (99.77%),
+  `sched_fairness_unimodal_onoff` (99.45%) and `sched_fairness_bimodal_onoff`
+  (99.63%) are below 99.9% within 1.47 us of exact WFQ. The tiered model run
+  on the same arrivals gives the same five figures, and the block's departure
+  order equals the model's packet for packet. The misses come from packets of
+  several tiers with the same finish tag (in the unimodal set 25 packets of
+  lists 11, 17 and 29 finish at 645,120). WFQ serves them by arrival, the
+  PIFO serves equal keys in entry order so the tied lists take turns, and
+  the run spans about 830 cycles, so flow 147 leaves 775 cycles early in the
+  model. With equal finish tags in any order all twelve sets reach 100%.
+  Whether the reference should break such ties by arrival is open, and the
+  target is still checked that way.
+- `sched_fairness_decreasing_64` (the decreasing set with 64-byte packets)
+  breaks the rank rule twice: right after list 5 sent four flows back to
+  back, list 10 (finish tag 33,280) was chosen for the next two decisions
+  while list 5 still held flows with 33,216, listed since the preload. The
+  specification keeps every non-empty list in the PIFO, so this is an open
+  scheduling fault. The fairness figure of the run is 100%.
+- `sched_fairness_bimodal_onoff_64`: 99.35% within 1.47 us of exact WFQ with
+  64-byte packets and flows going idle, where the tiered model deciding with
+  no lead reaches 100%. Deciding ahead within the beat budget is the likely
+  cost and was not traced.
 - `flush` seed 1: 61 congestion drops of class 0 in a test that sets no
   drops. The test offers more than the line for long enough that class 0,
   the lowest priority, fills about half the shared pool, where the dynamic
@@ -162,9 +173,6 @@ which keeps it from failing CI.
   less lower-priority work is committed ahead, and class 0 reaches the
   threshold at 3,890 cells (its peak was 3,846 before). The drops follow the
   admission rules, and the test's load leaves no margin for them.
-- `case_3`: the test expects an order that the specification does not
-  require, because the three lists were empty with their flows in transit.
-  The scenario needs a second flow in each light tier.
 - Synthesis shows that the address nets of the large RAM arrays drive 128 to
   256 register-file macros (-6.7 ns as mapped in agt_rank). Buffering closes
   them in the estimate; no layout has been run to confirm it, and `make pnr`
