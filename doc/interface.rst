@@ -241,9 +241,10 @@ pacing wheel, or in transit between them. A flow is appended at the tail of its
 list when it becomes head-of-line: when its first packet arrives at an empty
 flow (activation), when its head packet departs and packets are left
 (continuation), or when the wheel releases it. Each list is served in FIFO
-order of its flows, one packet per visit. The PIFO holds one entry for every
-non-empty list, with the rank of the list's head flow, and each decision sends
-the head packet of the head flow of the list with the earliest eligible rank.
+order of its flows, one packet per visit. Every non-empty list has one entry,
+with the rank of the list's head flow, which is held in the PIFO or waits to
+enter it (Section 6.3). Each decision sends the head packet of the head flow of
+the list with the earliest eligible rank.
 
 A rank is the key ``{7 - PRIO[c], value}``. Keys compare first by the
 priority part (a larger PRIO is served first), then by the 32-bit value as a
@@ -290,6 +291,31 @@ its maximum rate. The choice is the eligible entry with the earliest key. If
 any eligible entry belongs to a class that is under its minimum rate, the
 earliest such entry is chosen instead. No choice is made while the port is over
 its maximum rate or while the beat budget (Section 4) is spent.
+
+The PIFO takes in one list per decision slot. A list enters when it becomes
+non-empty, and the list just chosen enters again with the rank of its next
+flow if it has one. A list therefore waits outside the PIFO when more than one
+list needs to enter in a slot. In every slot, the list just chosen and up to
+four waiting lists are compared by key, and the earliest enters (a waiting
+list on equal keys). A chosen list that does not enter waits with the others.
+A list that becomes non-empty while no other list waits is compared from the
+first slot that ends two cycles or more after its append.
+
+While at most four lists wait, no decision passes over a waiting list with an
+earlier key, with one exception. Keys are compared without regard to
+eligibility, so a list can be passed over in the one slot after a list of a
+class that is not eligible in that slot, or that loses to an under-minimum
+class, entered in its place.
+
+More than four lists wait only when lists become non-empty faster than one per
+slot, for example when many flows become backlogged at once after reset. The
+lists beyond the first four wait in order of arrival. In every slot in which
+four lists wait, the first of the others is compared with the latest of the
+four, and the later of the two goes to the back of the order. Only a list
+beyond the four can be passed over, and only until it has joined the four. It
+is compared within ``N`` slots, where ``N`` is the number of lists ahead of it
+beyond the four, and it joins them if its key is earlier than the latest of
+them.
 
 When several classes share a priority with a time-based program (ARRIVAL,
 PACING or CONSTANT) and one of them is blocked, the chosen entry's value is

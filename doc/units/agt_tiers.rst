@@ -20,9 +20,10 @@ two flows with their values and lengths, and the tail. Because the next flow's
 value is in flops, a popped list can be pushed back with it in the very next
 slot, and one list alone is served in every slot.
 
-The unit is built from ``agt_tiers`` (records, pop path, push selection),
-``agt_tiers_node`` (node memory, SECDED, initialization sweep, scrubber) and
-``agt_tiers_pushq`` (queue of pending PIFO pushes in a RAM).
+The unit is built from ``agt_tiers`` (records, pop path, push register),
+``agt_tiers_node`` (node memory, SECDED, initialization sweep, scrubber),
+``agt_tiers_wait`` (set of four lists waiting to enter the PIFO, push
+contest) and ``agt_tiers_pushq`` (overflow queue of waiting lists in a RAM).
 
 Normal operation
 ================
@@ -36,9 +37,9 @@ the node of the old tail is written with the new flow, and the flow also fills
 the first free next slot of the record when no refill is pending and no flow
 lies between the record and the tail.
 
-An append to a list without a PIFO entry is an activation. It queues the push
+An append to a list without a PIFO entry is an activation. It writes the push
 ``{7 - prio, value, list}``, with ``prio`` from ``i_class_cfg`` of the list's
-class, through a 4-entry staging FIFO into the push queue.
+class, into a 4-entry staging FIFO, from where it joins the waiting lists.
 
 Pop
 ---
@@ -50,8 +51,8 @@ the steps of a pop of list ``L``.
 Cycle  Action
 ====== =======================================================================
 d      The first next flow's value is read from the record of ``L`` (or taken
-       from an append to ``L`` in the same cycle) and loaded into the push
-       register as the push-back of ``L``.
+       from an append to ``L`` in the same cycle) and enters the push contest
+       as the push-back of ``L``.
 d+1    The record moves up: the first next flow becomes the head and the
        second becomes the first. The dequeue request (head flow, class, head
        length) is written to the dequeue FIFO. If flows lie beyond the second
@@ -69,12 +70,52 @@ Push selection
 --------------
 
 The push register is loaded only in the PIFO's phase B (``i_slot_end``), so a
-push is always seen by the PIFO in phase A and taken in the same slot. When a
-push-back and a queued push both want the register, the push-back goes first.
-A queued push that has lost once wins the next contest, and the push-back
-then waits in the push queue. Every list has at most one entry in the PIFO,
-the push register, the push queue or the staging FIFO, so the push queue never
-holds more than ``LISTS`` entries.
+push is always seen by the PIFO in phase A and taken in the same slot. The
+lists that wait to enter the PIFO are held in the waiting set (four entries in
+flops) and, once it is full, in the overflow queue in arrival order. The
+table below gives the moves between them.
+
+=================== ================================= =========================
+Move                Condition                         Cycle
+=================== ================================= =========================
+contest             a push-back or a set entry. The   phase B
+                    earlier of the push-back and the
+                    earliest set entry is loaded into
+                    the push register, the set entry
+                    on equal keys. A push-back that
+                    loses takes the place of the
+                    entry that won.
+fill                a free place in the set. The      any cycle
+                    queue head is taken, or the
+                    staging head when the queue is
+                    empty.
+staging to queue    the staging head is not taken by  any cycle without a
+                    the set                           rotation
+rotation            the set is full and the queue     phase A
+                    head is valid. The head is
+                    compared with the latest entry of
+                    the set, the earlier stays in the
+                    set and the later is written to
+                    the tail of the queue.
+=================== ================================= =========================
+
+The pushed key is therefore never later than any entry left in the set, and
+with the PIFO's bypass a list that wins the contest can be popped in the very
+next slot. While at most four lists wait, every waiting list takes part in
+every contest, and no decision passes over a waiting list with an earlier key.
+Keys are compared without the class flags, so a waiting list of a paused
+class with an earlier key wins the contest and the push-back it displaces
+misses one slot. Beyond four waiting lists the queue is not sorted, and a list
+in it is compared only when it reaches the head, at one rotation per slot.
+
+The push-back key arrives late in the decision cycle, after the PIFO select
+and the record mux. It is compared with all four set entries at once, and the
+result of the earliest entry is picked with a one-hot mux, so only one 35-bit
+compare and an AND-OR follow the record mux.
+
+Every list has at most one entry in the PIFO, the push register, the set, the
+queue or the staging FIFO, so the queue never holds more than ``LISTS``
+entries.
 
 ``o_pop_ready`` is high while the dequeue FIFO (4 entries) holds at most two
 requests, leaving room for a pop already decided and the next one.
@@ -108,9 +149,9 @@ read       refill of the second next flow                    ``d+1``
 read       scrubber read when the port is idle               any other cycle
 ========== ================================================= ===============
 
-The list records, tails, the push register and the dequeue and staging FIFOs
-are flops. The push queue is an ``agt_ram_1r1w`` of ``LISTS`` entries with a
-head register. Records are reset to empty. No sweep of the records is needed,
+The list records, tails, the push register, the waiting set and the dequeue
+and staging FIFOs are flops. The overflow queue is an ``agt_ram_1r1w`` of
+``LISTS`` entries with a head register. Records are reset to empty. No sweep of the records is needed,
 and the node sweep only gives every word a valid code so that the scrubber
 reads no error. ``o_init_done`` rises ``FLOWS`` cycles after reset, and
 ``o_app_ready`` and ``o_pop_ready`` stay low until then.
@@ -154,7 +195,9 @@ node address with idle read cycles and writes a clamped (or corrected) word
 back. At most one refill read is made every two cycles, so a scrubber pass
 takes at most about ``2 x FLOWS`` cycles plus the write-back waits, far less
 than ``2^30``. A refilled value is clamped on its way into the record. Values
-in the push queue wait for at most ``LISTS`` slots and are clamped by the
+in the waiting set are clamped in every cycle. A value in the overflow queue
+reaches its head within ``LISTS`` slots, where it moves into the set or is
+written back clamped, and values in the push register are clamped by the
 PIFO.
 
 Errors
@@ -170,11 +213,17 @@ Assertions
 ==========
 
 Every list that is not empty has its PIFO entry flag set and no other list
-has it, a popped list is not empty, a pop comes only at a slot end, a
+has it. The number of lists with the flag equals the entries held in the PIFO
+array (pushes taken less pops), the push register, the waiting set, the
+overflow queue and the staging FIFO. A popped list is not empty, a pop comes only at a slot end, a
 refill is answered in the next cycle, the push register is taken at every
 slot end, the dequeue FIFO has room for every pop, and the push and append
 handshakes are stable. The node module checks that the sweep sees no access
-and that a scrubber hold frees the write port.
+and that a scrubber hold frees the write port. The waiting set checks that it
+holds a list at most once, that its first and last selects are one-hot, that
+the pushed key is not later than any entry left in the set, that a push-back
+only comes at a slot end, and that the staging FIFO is taken directly only
+when the queue is empty.
 
 Verification
 ============
@@ -184,12 +233,23 @@ Verification
 against the first flow appended to the list (flow, length, value and class),
 and after a dequeue the flow is appended again while it has packets, as the
 flow queue would. Every cycle the number of lists with a PIFO entry flag is
-compared with the entries in the PIFO, the push register, the push queue and
-the staging FIFO. The runs cover one list at peak (32 flows), two lists of one
-class, every list with appends in every cycle, dequeue back-pressure with
-append gaps and random pauses, and arrival values of a paused class through
-three jumps of the time base by more than ``2^30`` cycles. The results are
-below.
+compared with the entries in the PIFO, the push register, the waiting set, the
+overflow queue and the staging FIFO.
+
+The runs cover one list at peak (32 flows), two lists of one class, every list
+with appends in every cycle, dequeue back-pressure with append gaps and random
+pauses, and arrival values of a paused class through three jumps of the time
+base by more than ``2^30`` cycles.
+
+The order of choice is checked at every decision of the first four runs. A
+non-empty list of a class not paused in the last two slots, with an earlier
+key than the chosen list and non-empty for at least 6 cycles, is an error.
+It is counted instead of failed in two cases, which the specification
+allows. The first is a list that did not take part in the last push contest
+while more than four lists wait outside the PIFO array and the push register
+(and for 8 cycles after). The second is any list while the push of the slot
+belongs to a paused class. No list may be passed over in more than ``LISTS``
+decisions in a row. The results of ``make unit-tiers`` are below.
 
 ======================================== ============ ======================
 Run                                      Seeds        Result
@@ -199,6 +259,12 @@ one list at peak                         1, 7, 42,    200 pops in 400 cycles
 two lists                                same         200 pops in 400 cycles
 all lists, appends every cycle           same         500 pops in 1,000
                                                       cycles
+order of choice, first four runs         same         0 errors in 6,987 to
+                                                      7,060 decisions
+lists passed over while more than four   same         4,016 to 4,489, longest
+wait                                                  run 26 to 30 decisions
+lists passed over behind the push of a   same         4 to 44
+paused class
 ``tb_tiers`` overall                     same         pass
 ======================================== ============ ======================
 

@@ -51,6 +51,7 @@ module agt_tiers
   localparam int unsigned LIDX_W = CLASS_W + TIER_IDX_W;
   localparam int unsigned DEQ_DEPTH = 4;
   localparam int unsigned STAGE_DEPTH = 4;
+  localparam int unsigned WAIT_DEPTH = 4;
 
   if ((1 << TIER_IDX_W) != TIERS || TIERS < 2 || TIERS > MAX_TIERS) begin : g_bad_tiers
     $error("agt_tiers: TIERS must be a power of two from 2 to MAX_TIERS");
@@ -79,10 +80,9 @@ module agt_tiers
   logic                        refill_r;
   logic        [   LIDX_W-1:0] refill_idx_r;
 
-  // Push register and queue arbitration
+  // Push register
   logic                        push_valid_r;
   pifo_entry_t                 push_r;
-  logic                        queue_lost_r;
 
   // Pop event
   logic                        pop_ev_valid_r;
@@ -149,51 +149,65 @@ module agt_tiers
   end
 
   // ---------------------------------------------------------------------------
-  // Push register, queue and activation staging
+  // Push register, waiting set, queue and activation staging
   // ---------------------------------------------------------------------------
-  logic        queue_valid;
-  pifo_entry_t queue_head;
-  logic        queue_take;
-  logic        queue_wr;
-  pifo_entry_t queue_wr_data;
-  logic        push_free;
-  logic        use_queue;
-  logic        use_repush;
-  logic        repush_displaced;
-  logic        stage_wr;
-  pifo_entry_t stage_wr_data;
-  logic        stage_wr_ready;
-  logic        stage_valid;
-  pifo_entry_t stage_head;
-  logic        stage_take;
+  logic                                    contest;
+  logic                                    load_valid;
+  pifo_entry_t                             load;
+  logic                                    queue_valid;
+  pifo_entry_t                             queue_head;
+  logic                                    queue_empty;
+  logic                                    queue_take;
+  logic                                    rotate_wr;
+  pifo_entry_t                             rotate_data;
+  logic                                    queue_wr;
+  pifo_entry_t                             queue_wr_data;
+  logic                                    stage_wr;
+  pifo_entry_t                             stage_wr_data;
+  logic                                    stage_wr_ready;
+  logic                                    stage_valid;
+  pifo_entry_t                             stage_head;
+  logic                                    stage_to_wait;
+  logic                                    stage_take;
+  // Counts are only used by the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [ $clog2(WAIT_DEPTH+1)-1:0] wait_count;
+  logic        [      $clog2(LISTS+2)-1:0] queue_count;
+  logic        [$clog2(STAGE_DEPTH+1)-1:0] stage_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Loaded only at slot ends, so that a key is always seen in phase A
-  assign push_free = !push_valid_r || i_push_ready;
+  assign contest = i_slot_end && (!push_valid_r || i_push_ready);
 
-  // The re-push goes first. A queued push that has lost once wins the next
-  // contest, and the re-push then waits in the queue.
-  always_comb begin
-    use_queue        = 1'b0;
-    use_repush       = 1'b0;
-    repush_displaced = 1'b0;
-    if (i_slot_end && push_free) begin
-      if (repush_valid && queue_valid) begin
-        use_queue        = queue_lost_r;
-        use_repush       = !queue_lost_r;
-        repush_displaced = queue_lost_r;
-      end else begin
-        use_repush = repush_valid;
-        use_queue  = queue_valid;
-      end
-    end else begin
-      repush_displaced = repush_valid;
-    end
-  end
+  agt_tiers_wait #(
+      .DEPTH(WAIT_DEPTH)
+  ) u_wait (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_slot_end     (i_slot_end),
+      .i_contest      (contest),
+      .i_repush_valid (repush_valid),
+      .i_repush       (repush),
+      .o_load_valid   (load_valid),
+      .o_load         (load),
+      .i_stage_valid  (stage_valid),
+      .i_stage        (stage_head),
+      .o_stage_take   (stage_to_wait),
+      .i_queue_valid  (queue_valid),
+      .i_queue        (queue_head),
+      .i_queue_empty  (queue_empty),
+      .o_queue_take   (queue_take),
+      .o_queue_wr     (rotate_wr),
+      .o_queue_wr_data(rotate_data),
+      .i_threshold    (threshold_r),
+      .i_class_time   (class_time_r),
+      .o_count        (wait_count)
+  );
 
-  assign queue_take    = use_queue;
-  assign stage_take    = stage_valid && !repush_displaced;
-  assign queue_wr      = repush_displaced || stage_take;
-  assign queue_wr_data = repush_displaced ? repush : stage_head;
+  // A rotation takes the queue write port ahead of the staging FIFO
+  assign stage_take    = stage_to_wait || (stage_valid && !rotate_wr);
+  assign queue_wr      = rotate_wr || (stage_valid && !stage_to_wait);
+  assign queue_wr_data = rotate_wr ? rotate_data : stage_head;
 
   agt_tiers_pushq #(
       .DEPTH(LISTS)
@@ -204,11 +218,11 @@ module agt_tiers
       .i_wr_data   (queue_wr_data),
       .o_head_valid(queue_valid),
       .o_head      (queue_head),
-      .i_head_take (queue_take)
+      .i_head_take (queue_take),
+      .o_empty     (queue_empty),
+      .o_count     (queue_count)
   );
 
-  // Only the full flag of the staging FIFO is used
-  /* verilator lint_off PINCONNECTEMPTY */
   agt_fifo #(
       .T    (pifo_entry_t),
       .DEPTH(STAGE_DEPTH)
@@ -221,31 +235,24 @@ module agt_tiers
       .o_rd_valid(stage_valid),
       .i_rd_ready(stage_take),
       .o_rd_data (stage_head),
-      .o_count   ()
+      .o_count   (stage_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       push_valid_r <= 1'b0;
-      queue_lost_r <= 1'b0;
     end else begin
-      if (use_repush || use_queue) begin
+      if (load_valid) begin
         push_valid_r <= 1'b1;
       end else if (i_push_ready) begin
         push_valid_r <= 1'b0;
-      end
-      if (i_slot_end && push_free) begin
-        queue_lost_r <= queue_valid && use_repush;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (use_repush) begin
-      push_r <= repush;
-    end else if (use_queue) begin
-      push_r <= queue_head;
+    if (load_valid) begin
+      push_r <= load;
     end
   end
 
@@ -489,6 +496,34 @@ module agt_tiers
     end
   end
 
+  // Lists held in the PIFO array, from the pushes it took and its pops
+  logic [LIDX_W:0] pifo_lists_r;
+  logic [LIDX_W:0] queued_count;
+  logic [LIDX_W:0] held_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pifo_lists_r <= '0;
+    end else begin
+      pifo_lists_r <= pifo_lists_r + (LIDX_W + 1)'(push_valid_r && i_push_ready)
+                      - (LIDX_W + 1)'(i_pop_valid);
+    end
+  end
+
+  always_comb begin
+    queued_count = '0;
+    for (int unsigned idx = 0; idx < LISTS; idx++) begin
+      queued_count = queued_count + (LIDX_W + 1)'(ctl_r[idx].queued);
+    end
+    held_count = pifo_lists_r + (LIDX_W + 1)'(push_valid_r) + (LIDX_W + 1)'(wait_count)
+                 + (LIDX_W + 1)'(queue_count) + (LIDX_W + 1)'(stage_count)
+                 + (LIDX_W + 1)'(pop_r && !repush_r);
+  end
+
+  // Every non-empty list has exactly one entry in the PIFO array, the push
+  // register, the waiting set, the queue or the staging FIFO
+  ap_one_entry_per_nonempty_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_count == queued_count);
   ap_queued_iff_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !pop_r |-> (nonempty == queued));
   ap_pop_nonempty :

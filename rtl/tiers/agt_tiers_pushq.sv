@@ -13,13 +13,16 @@ module agt_tiers_pushq
     input logic        i_wr_valid,
     input pifo_entry_t i_wr_data,
 
-    output logic        o_head_valid,
-    output pifo_entry_t o_head,
-    input  logic        i_head_take
+    output logic                              o_head_valid,
+    output pifo_entry_t                       o_head,
+    input  logic                              i_head_take,
+    output logic                              o_empty,
+    output logic        [$clog2(DEPTH+2)-1:0] o_count
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned HELD_W = $clog2(DEPTH + 2);
 
   logic        [PTR_W-1:0] wr_ptr_r;
   logic        [PTR_W-1:0] rd_ptr_r;
@@ -86,6 +89,8 @@ module agt_tiers_pushq
 
   assign o_head_valid = head_valid_r;
   assign o_head       = head_r;
+  assign o_empty      = !head_valid_r && !read_pending_r && (ram_count_r == '0);
+  assign o_count      = HELD_W'(ram_count_r) + HELD_W'(head_valid_r) + HELD_W'(read_pending_r);
 
 `ifndef SYNTHESIS
   ap_no_overflow :

@@ -5,6 +5,7 @@
 module tb_tiers;
 
   import agt_pkg::*;
+  import agt_pifo_pkg::*;
 
   localparam int unsigned FLOWS = 1024;
   localparam int unsigned TIERS = 4;
@@ -291,13 +292,160 @@ module tb_tiers;
                ));
         end
       end
-      entries = 32'(pifo_count) + 32'(u_dut.push_valid_r) + 32'(u_dut.u_queue.ram_count_r)
-                + 32'(u_dut.u_queue.head_valid_r) + 32'(u_dut.u_queue.read_pending_r)
-                + 32'(u_dut.u_stage.count_r) + 32'(u_dut.pop_r && !u_dut.repush_r);
+      entries = 32'(pifo_count) + 32'(u_dut.push_valid_r) + 32'($countones(u_dut.u_wait.valid_r)) +
+          32'(u_dut.u_queue.ram_count_r) + 32'(u_dut.u_queue.head_valid_r) +
+          32'(u_dut.u_queue.read_pending_r) + 32'(u_dut.u_stage.count_r) +
+          32'(u_dut.pop_r && !u_dut.repush_r);
       if (entries != queued_lists) begin
         fail($sformatf("%0d PIFO entries and pushes for %0d non-empty lists", entries, queued_lists
              ));
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Order of choice
+  // ---------------------------------------------------------------------------
+  // A decision must take the earliest key among the non-empty lists of
+  // eligible classes, counting lists that wait outside the PIFO array. A list
+  // joins the comparison ENTRY_LAG cycles after it became non-empty. While more
+  // than WAIT_LISTS lists wait outside the array and the push register, and for
+  // CROWD_WINDOW cycles after, a list passed over is counted and not failed
+  // unless it took part in the last push contest. A list passed over while the
+  // push of the slot is of a paused class is counted too, because the push is
+  // chosen by key alone. No list may be passed over in more than LISTS
+  // decisions in a row.
+  localparam int unsigned WAIT_LISTS = 4;
+  localparam int unsigned ENTRY_LAG = 6;
+  localparam int unsigned CROWD_WINDOW = 8;
+
+  logic        [         31:0] order_value         [LISTS] [$];
+  int unsigned                 active_since        [LISTS];
+  bit                          in_pifo             [LISTS];
+  bit                          compared            [LISTS];
+  int unsigned                 passed_run          [LISTS];
+  int unsigned                 passed_run_max;
+  int unsigned                 crowded_until;
+  int unsigned                 outside_max;
+  int unsigned                 order_checked;
+  int unsigned                 order_errors;
+  int unsigned                 order_exempt;
+  int unsigned                 order_behind_paused;
+  bit                          check_order;
+  logic        [NUM_CLASS-1:0] paused_prev;
+  logic        [NUM_CLASS-1:0] paused_last;
+
+  function automatic rank_t list_key(input int unsigned slot, input logic [31:0] value);
+    rank_t key;
+    key.prio_inv = ~class_cfg[slot/TIERS].prio;
+    key.value    = value;
+    return key;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      int unsigned outside;
+
+      // Decision: no listed, eligible list may hold an earlier key
+      if (pop_valid && check_order) begin
+        int unsigned chosen;
+        rank_t       chosen_key;
+        bit          push_ineligible;
+        chosen = list_slot(pop.list);
+        push_ineligible = |((class_paused | paused_last | paused_prev)
+                            & (NUM_CLASS'(1) << push.list[LIST_W-1-:CLASS_W]));
+        if (order_value[chosen].size() != 0) begin
+          chosen_key = list_key(chosen, order_value[chosen][0]);
+          order_checked++;
+          for (int unsigned slot = 0; slot < LISTS; slot++) begin
+            logic [CLASS_W-1:0] cls;
+            cls = CLASS_W'(slot / TIERS);
+            if (slot == chosen || order_value[slot].size() == 0) continue;
+            if (class_paused[cls] || paused_last[cls] || paused_prev[cls]) continue;
+            if (cycle - active_since[slot] < ENTRY_LAG) continue;
+            if (!key_lt(list_key(slot, order_value[slot][0]), chosen_key)) continue;
+            passed_run[slot]++;
+            if (passed_run[slot] > passed_run_max) passed_run_max = passed_run[slot];
+            if (passed_run[slot] > LISTS) begin
+              fail($sformatf(
+                   "list slot %0d passed over in %0d decisions in a row", slot, passed_run[slot]));
+            end
+            if (push_valid && push_ineligible) begin
+              order_behind_paused++;
+            end else if (cycle < crowded_until && !compared[slot]) begin
+              order_exempt++;
+            end else begin
+              order_errors++;
+              fail($sformatf(
+                   "list slot %0d chosen with value %h while slot %0d holds %h (%s)",
+                   chosen,
+                   chosen_key.value,
+                   slot,
+                   order_value[slot][0],
+                   in_pifo[slot] ? "in the PIFO" : "outside the PIFO"
+                   ));
+            end
+          end
+        end
+      end
+      if (slot_end) begin
+        paused_prev = paused_last;
+        paused_last = class_paused;
+      end
+
+      // Lists entering and leaving the PIFO array
+      if (push_valid && push_ready) begin
+        in_pifo[list_slot(push.list)]    = 1'b1;
+        passed_run[list_slot(push.list)] = 0;
+      end
+      if (pop_valid) begin
+        int unsigned chosen;
+        chosen             = list_slot(pop.list);
+        in_pifo[chosen]    = 1'b0;
+        passed_run[chosen] = 0;
+        if (order_value[chosen].size() != 0) void'(order_value[chosen].pop_front());
+      end
+      if (app_valid && app_ready) begin
+        int unsigned slot;
+        slot = list_slot(app.list);
+        if (order_value[slot].size() == 0) active_since[slot] = cycle;
+        order_value[slot].push_back(app.value);
+      end
+
+      // Lists waiting outside the array and the push register, counted in
+      // phase A, when the push register holds the push of this slot
+      if (!slot_end) begin
+        outside = 0;
+        for (int unsigned slot = 0; slot < LISTS; slot++) begin
+          if (order_value[slot].size() != 0 && !in_pifo[slot] && !(push_valid && list_slot(
+                  push.list
+              ) == slot)) begin
+            outside++;
+          end
+        end
+        if (outside > outside_max) outside_max = outside;
+        if (outside > WAIT_LISTS) crowded_until = cycle + CROWD_WINDOW;
+      end
+    end
+  end
+
+  // Lists in the push contests of the slot ends: the waiting set and the
+  // push-back of the popped list. The decision at a slot end is checked
+  // against the contest of the slot end before, whose winner it can pop.
+  bit contest_lists[LISTS];
+
+  always @(negedge clk) begin
+    if (rst_n && init_done && slot_end) begin
+      for (int unsigned slot = 0; slot < LISTS; slot++) begin
+        compared[slot]      = contest_lists[slot];
+        contest_lists[slot] = 1'b0;
+      end
+      for (int unsigned idx = 0; idx < WAIT_LISTS; idx++) begin
+        if (u_dut.u_wait.valid_r[idx]) begin
+          contest_lists[list_slot(u_dut.u_wait.entry_r[idx].list)] = 1'b1;
+        end
+      end
+      if (u_dut.repush_valid) contest_lists[list_slot(u_dut.repush.list)] = 1'b1;
     end
   end
 
@@ -314,8 +462,10 @@ module tb_tiers;
         if (held_last) begin
           fail("append held for more than one cycle");
         end else if (taken_run < SCRUB_WAIT) begin
-          fail($sformatf("append held after %0d appends in a row, expected at least %0d",
-                         taken_run, SCRUB_WAIT));
+          fail(
+              $sformatf(
+              "append held after %0d appends in a row, expected at least %0d", taken_run, SCRUB_WAIT
+              ));
         end
         holds++;
         held_last = 1'b1;
@@ -373,29 +523,39 @@ module tb_tiers;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_tiers: seed %0d", seed);
-    errors         = 0;
-    pops           = 0;
-    deqs           = 0;
-    appends        = 0;
-    app_stalls     = 0;
-    cycle          = 0;
-    check_values   = 1'b1;
-    value_floor    = '0;
-    value_floor_on = 1'b0;
-    app_taken      = 1'b0;
-    hold_check     = 1'b0;
-    held_last      = 1'b0;
-    taken_run      = 0;
-    holds          = 0;
-    one_list_mode  = 1'b0;
-    rst_n          = 1'b0;
-    now            = 32'hFFFF_0000;
-    app_valid      = 1'b0;
-    app            = '0;
-    deq_ready      = 1'b1;
-    class_paused   = '0;
-    deq_ready_pct  = 100;
-    app_gap_pct    = 0;
+    errors              = 0;
+    pops                = 0;
+    deqs                = 0;
+    appends             = 0;
+    app_stalls          = 0;
+    cycle               = 0;
+    check_values        = 1'b1;
+    value_floor         = '0;
+    value_floor_on      = 1'b0;
+    app_taken           = 1'b0;
+    hold_check          = 1'b0;
+    held_last           = 1'b0;
+    taken_run           = 0;
+    holds               = 0;
+    one_list_mode       = 1'b0;
+    check_order         = 1'b1;
+    crowded_until       = 0;
+    outside_max         = 0;
+    order_checked       = 0;
+    order_errors        = 0;
+    order_exempt        = 0;
+    order_behind_paused = 0;
+    passed_run_max      = 0;
+    paused_prev         = '0;
+    paused_last         = '0;
+    rst_n               = 1'b0;
+    now                 = 32'hFFFF_0000;
+    app_valid           = 1'b0;
+    app                 = '0;
+    deq_ready           = 1'b1;
+    class_paused        = '0;
+    deq_ready_pct       = 100;
+    app_gap_pct         = 0;
     for (int cls = 0; cls < NUM_CLASS; cls++) begin
       class_cfg[cls]      = '0;
       class_cfg[cls].prio = 3'(cls);
@@ -438,6 +598,13 @@ module tb_tiers;
     class_paused = '0;
     wait_idle(80000);
 
+    $display("tb_tiers: order of choice: %0d decisions, %0d errors, at most %0d lists outside",
+             order_checked, order_errors, outside_max);
+    $display("tb_tiers: passed over: %0d while crowded, %0d behind a paused push, longest run %0d",
+             order_exempt, order_behind_paused, passed_run_max);
+    if (order_checked == 0) fail("no decision checked for order");
+    check_order       = 1'b0;
+
     // Arrival values of a blocked class are clamped on the way
     deq_ready_pct     = 100;
     app_gap_pct       = 0;
@@ -473,14 +640,14 @@ module tb_tiers;
     value_floor_on = 1'b1;
     class_paused   = '0;
     wait_idle(40000);
-    value_floor_on = 1'b0;
+    value_floor_on             = 1'b0;
 
     // Aged arrival values appended in every cycle to a paused class: every
     // node written needs a clamp write-back while appends hold the port
     class_cfg[AGED_CLASS].prog = RANK_ARRIVAL;
     class_paused               = 8'(1 << AGED_CLASS);
     repeat (20) @(posedge clk);
-    for (int unsigned flow = 0; flow < FLOWS; flow++) begin
+    for (int unsigned flow = 0; flow < FLOWS; flow ++) begin
       tier_app_t entry;
       entry.list         = {CLASS_W'(AGED_CLASS), TIER_W'(flow % TIERS)};
       entry.flow         = FLOW_W'(flow);

@@ -1,0 +1,258 @@
+// =============================================================================
+// agt_tiers_wait.sv : lists waiting to enter the PIFO
+// =============================================================================
+
+module agt_tiers_wait
+  import agt_pkg::*;
+  import agt_tiers_pkg::*;
+#(
+    parameter int unsigned DEPTH = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Push contest at the slot end
+    input  logic        i_slot_end,
+    input  logic        i_contest,
+    input  logic        i_repush_valid,
+    input  pifo_entry_t i_repush,
+    output logic        o_load_valid,
+    output pifo_entry_t o_load,
+
+    // Activation staging
+    input  logic        i_stage_valid,
+    input  pifo_entry_t i_stage,
+    output logic        o_stage_take,
+
+    // Overflow queue
+    input  logic        i_queue_valid,
+    input  pifo_entry_t i_queue,
+    input  logic        i_queue_empty,
+    output logic        o_queue_take,
+    output logic        o_queue_wr,
+    output pifo_entry_t o_queue_wr_data,
+
+    // Age clamp
+    input logic [  VALUE_W-1:0] i_threshold,
+    input logic [NUM_CLASS-1:0] i_class_time,
+
+    output logic [$clog2(DEPTH+1)-1:0] o_count
+);
+
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+
+  logic        [DEPTH-1:0]            valid_r;
+  pifo_entry_t [DEPTH-1:0]            entry_r;
+
+  // ---------------------------------------------------------------------------
+  // Order of the waiting entries
+  // ---------------------------------------------------------------------------
+  // Entry i goes before entry j when its key is earlier, or equal with i < j
+  logic        [DEPTH-1:0][DEPTH-1:0] precedes;
+  logic        [DEPTH-1:0]            first_onehot;
+  logic        [DEPTH-1:0]            last_onehot;
+  logic                               any_valid;
+  logic                               full;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      for (int unsigned j = 0; j < DEPTH; j++) begin
+        if (i < j) begin
+          precedes[i][j] = agt_pifo_pkg::key_le(entry_r[i].rank, entry_r[j].rank);
+        end else if (i > j) begin
+          precedes[i][j] = agt_pifo_pkg::key_lt(entry_r[i].rank, entry_r[j].rank);
+        end else begin
+          precedes[i][j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      first_onehot[i] = valid_r[i];
+      last_onehot[i]  = valid_r[i];
+      for (int unsigned j = 0; j < DEPTH; j++) begin
+        if (j != i && valid_r[j]) begin
+          first_onehot[i] = first_onehot[i] && precedes[i][j];
+          last_onehot[i]  = last_onehot[i] && precedes[j][i];
+        end
+      end
+    end
+  end
+
+  assign any_valid = |valid_r;
+  assign full      = &valid_r;
+
+  pifo_entry_t first_entry;
+  pifo_entry_t last_entry;
+
+  always_comb begin
+    first_entry = '0;
+    last_entry  = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      first_entry = first_entry | ({$bits(pifo_entry_t) {first_onehot[i]}} & entry_r[i]);
+      last_entry  = last_entry | ({$bits(pifo_entry_t) {last_onehot[i]}} & entry_r[i]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Contest: the earlier of the re-push and the first waiting entry
+  // ---------------------------------------------------------------------------
+  // The re-push key arrives late in the decision cycle, so it is compared
+  // with every entry at once and the first one's result is picked after.
+  logic [DEPTH-1:0] ahead_of_repush;
+  logic             wait_first;
+  logic             take_first;
+  logic             displace;
+
+  always_comb begin
+    wait_first = 1'b0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      ahead_of_repush[i] = agt_pifo_pkg::key_le(entry_r[i].rank, i_repush.rank);
+      wait_first         = wait_first | (first_onehot[i] & ahead_of_repush[i]);
+    end
+  end
+
+  assign take_first   = i_contest && any_valid && (!i_repush_valid || wait_first);
+  assign displace     = take_first && i_repush_valid;
+  assign o_load_valid = i_contest && (any_valid || i_repush_valid);
+  assign o_load       = take_first ? first_entry : i_repush;
+
+  // ---------------------------------------------------------------------------
+  // Fill and rotation
+  // ---------------------------------------------------------------------------
+  logic [DEPTH-1:0] free_onehot;
+  logic             any_free;
+  logic             fill_queue;
+  logic             fill_stage;
+  logic             rotate;
+  logic             rotate_in;
+
+  // Only the one-hot form of the result is used
+  /* verilator lint_off PINCONNECTEMPTY */
+  agt_find_first #(
+      .N(DEPTH)
+  ) u_free_first (
+      .i_vec   (~valid_r),
+      .o_found (any_free),
+      .o_idx   (),
+      .o_onehot(free_onehot)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Queue head with its age clamp, as it may have waited for many slots
+  pifo_entry_t queue_head;
+
+  always_comb begin
+    queue_head = i_queue;
+    if (i_class_time[i_queue.list[LIST_W-1-:CLASS_W]] && !serial_lt(
+            i_threshold, i_queue.rank.value
+        )) begin
+      queue_head.rank.value = i_threshold;
+    end
+  end
+
+  // The queue is served ahead of the staging FIFO to keep arrival order
+  assign fill_queue      = any_free && i_queue_valid;
+  assign fill_stage      = any_free && !i_queue_valid && i_queue_empty && i_stage_valid;
+  assign o_stage_take    = fill_stage;
+
+  // With the set full, the queue head is compared with the last entry once a
+  // slot, away from the contest. The later one goes to the end of the queue.
+  assign rotate          = full && !i_slot_end && i_queue_valid;
+  assign rotate_in       = rotate && agt_pifo_pkg::key_lt(queue_head.rank, last_entry.rank);
+  assign o_queue_take    = fill_queue || rotate;
+  assign o_queue_wr      = rotate;
+  assign o_queue_wr_data = rotate_in ? last_entry : queue_head;
+
+  // ---------------------------------------------------------------------------
+  // Entries
+  // ---------------------------------------------------------------------------
+  logic        [DEPTH-1:0] valid_nxt;
+  pifo_entry_t [DEPTH-1:0] entry_nxt;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      valid_nxt[i] = valid_r[i];
+      entry_nxt[i] = entry_r[i];
+      if (valid_r[i] && i_class_time[entry_r[i].list[LIST_W-1-:CLASS_W]] && !serial_lt(
+              i_threshold, entry_r[i].rank.value
+          )) begin
+        entry_nxt[i].rank.value = i_threshold;
+      end
+
+      if (take_first && first_onehot[i]) begin
+        valid_nxt[i] = displace;
+        entry_nxt[i] = i_repush;
+      end else if (rotate_in && last_onehot[i]) begin
+        entry_nxt[i] = queue_head;
+      end else if (free_onehot[i] && (fill_queue || fill_stage)) begin
+        valid_nxt[i] = 1'b1;
+        entry_nxt[i] = fill_queue ? queue_head : i_stage;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    entry_r <= entry_nxt;
+  end
+
+  always_comb begin
+    o_count = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      o_count = o_count + CNT_W'(valid_r[i]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic list_dup;
+  logic load_late;
+
+  always_comb begin
+    list_dup  = 1'b0;
+    load_late = 1'b0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      for (int unsigned j = i + 1; j < DEPTH; j++) begin
+        list_dup = list_dup | (valid_r[i] && valid_r[j] && (entry_r[i].list == entry_r[j].list));
+      end
+      // The pushed key is at or ahead of every entry left waiting
+      load_late = load_late
+                  | (o_load_valid && valid_r[i] && !(take_first && first_onehot[i])
+                     && agt_pifo_pkg::key_lt(entry_r[i].rank, o_load.rank));
+    end
+    load_late = load_late | (displace && agt_pifo_pkg::key_lt(i_repush.rank, o_load.rank));
+  end
+
+  ap_one_entry_per_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !list_dup);
+  ap_first_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      first_onehot
+  ) && (any_valid == (first_onehot != '0)));
+  ap_last_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      last_onehot
+  ) && (any_valid == (last_onehot != '0)));
+  ap_load_earliest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !load_late);
+  ap_contest_at_slot_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_contest |-> i_slot_end);
+  ap_repush_contest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_repush_valid |-> i_contest);
+  ap_fill_stage_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_stage |-> i_queue_empty);
+`endif
+
+endmodule

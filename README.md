@@ -153,13 +153,15 @@ which keeps it from failing CI.
   model. With equal finish tags in any order all twelve sets reach 100%.
   Whether the reference should break such ties by arrival is open, and the
   target is still checked that way.
-- `sched_fairness_decreasing_64` (the decreasing set with 64-byte packets)
-  breaks the rank rule twice: right after list 5 sent four flows back to
-  back, list 10 (finish tag 33,280) was chosen for the next two decisions
-  while list 5 still held flows with 33,216, listed since the preload. The
-  specification keeps every non-empty list in the PIFO, so this is an open
-  scheduling fault. The fairness figure of the run is 100%.
-- `sched_fairness_bimodal_onoff_64`: 99.35% within 1.47 us of exact WFQ with
+- Lists wait outside the PIFO when more than one list needs to enter in a
+  slot, and the push is chosen among the popped list and four waiting lists
+  by key alone. A list can therefore be passed over for one slot after a list
+  of a paused class, or one that loses to an under-minimum class, took the
+  push ahead of it, and while more than four lists wait, a list beyond the
+  four can be passed over until it has joined them (the unit testbench counts
+  runs of up to 30 decisions after a burst of 31 activations). The rule is
+  stated under Eligibility and order of choice in the specification.
+- `sched_fairness_bimodal_onoff_64`: 99.37% within 1.47 us of exact WFQ with
   64-byte packets and flows going idle, where the tiered model deciding with
   no lead reaches 100%. Deciding ahead within the beat budget is the likely
   cost and was not traced.
