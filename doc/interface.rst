@@ -121,7 +121,7 @@ Payload signals are stable while ``o_mac_tvalid`` is high and
 
 If ``o_mac_tuser[4]`` (abort) is set on the last beat, the packet's data is
 incomplete and the MAC must spoil the frame. This happens only on an
-uncorrectable memory error (Section 9).
+uncorrectable memory error (Section 8.3).
 
 ``i_mac_pause[c]`` high stops the scheduler from choosing packets of class
 ``c``. It acts at packet boundaries. Work already chosen is still sent, so
@@ -352,7 +352,8 @@ An access ends with PSLVERR, and a write then changes nothing, when:
   TIERS);
 * a CLASS_CFG write is refused (Section 6.3) or names a program above 4;
 * a FLOW_CFG write names a tier at or above TIERS;
-* FLUSH_CTRL is written while a flush is busy.
+* FLUSH_CTRL is written while a flush is busy;
+* an ECC_INJECT write is refused (Section 7.9).
 
 Until STATUS.INIT_DONE is set, accesses to the flow table and flow counters
 wait with PREADY low. Other registers complete at once.
@@ -367,7 +368,8 @@ Address   Name              Type Fields
 ========= ================= ==== ==========================================================
 0x00000   ID                RO   0x4147_5401
 0x00004   STATUS            RO   [0] INIT_DONE, [1] FATAL, [2] FLUSH_BUSY, [3] FLUSH_DONE
-0x00008   IRQ_STATUS        W1C  [0] ECC_CORR, [1] ECC_FATAL, [2] FLUSH_DONE
+0x00008   IRQ_STATUS        W1C  [0] ECC_CORR, [1] ECC_FATAL, [2] FLUSH_DONE, [3] AUDIT,
+                                 [4] AUDIT_DONE
 0x0000C   IRQ_ENABLE        RW   same bits as IRQ_STATUS, reset 0
 0x00010   FLOW_COUNT        RW   [14:0] flows in use, reset FLOWS; a larger value is stored as FLOWS
 0x00014   MTU               RW   [13:0] bytes, reset 9216
@@ -380,9 +382,33 @@ Address   Name              Type Fields
 0x00030   SHARED_USED       RO   [13:0] shared-pool cells in use
 0x00034   TIME              RO   [31:0] cycle counter
 0x00044   ERR_COUNT[e]      RO   at 0x00040 + 4e, e = 1 to 9: error drops of code e
+0x00080   ECC_FATAL_COUNT   RO   [31:0] uncorrectable errors, saturating
+0x00084   ECC_INJECT        RW   error injection, Section 7.9
+0x00088   ECC_CORR_CAPT     W1C  first corrected error, Section 7.9
+0x0008C   ECC_FATAL_CAPT    W1C  first uncorrectable error, Section 7.9
+0x000A0   AUDIT_CTRL        RW   [0] CHECK, [1] IDLE, Section 7.10
+0x000A4   AUDIT_STATUS      W1C  [0] DOUBLE_FREE, [1] DOUBLE_ALLOC, [2] LOST, [8] CHECK_DONE
+0x000A8   AUDIT_CELL        W1C  first failing cell, Section 7.10
+0x000AC   AUDIT_COUNT       RO   [15:0] double frees, [31:16] double allocations
+0x000B0   AUDIT_FREE        RO   [13:0] free-list cells at the last check
+0x000B4   AUDIT_OWNED       RO   [13:0] owned cells at the last check
+0x000B8   AUDIT_CHARGED     RO   [16:0] charged cells at the last check
 ========= ================= ==== ==========================================================
 
-``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
+Every register resets to zero unless its reset value is given. ``o_irq`` is
+high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. The interrupt bits are
+set by the events below. An event in the cycle of a W1C clear of its bit
+leaves the bit set.
+
+========== =============== ===========================================================
+Bit        Name            Set when
+========== =============== ===========================================================
+0          ECC_CORR        a corrected memory error is reported (Section 8.3)
+1          ECC_FATAL       an uncorrectable memory error is reported
+2          FLUSH_DONE      a flush completes (Section 7.7)
+3          AUDIT           AUDIT_STATUS DOUBLE_FREE, DOUBLE_ALLOC or LOST is set
+4          AUDIT_DONE      a conservation check completes (Section 8.4)
+========== =============== ===========================================================
 
 Class table
 -----------
@@ -494,6 +520,101 @@ given below.
   decisions made from the cycle after the write.
 * **FLOW_COUNT, MTU.** Apply to first beats merged after the write.
 
+Memory error registers
+----------------------
+
+ECC_INJECT arms a one-shot error injection. Its fields are listed below.
+
+====== ========= ====== ==============================================================
+Bits   Field     Access Meaning
+====== ========= ====== ==============================================================
+2:0    MEM       RW     memory number, from the table of Section 8.3
+7      DOUBLE    RW     0 flips bit BIT only, 1 flips bits BIT and BIT2
+14:8   BIT       RW     codeword bit of the first flip
+22:16  BIT2      RW     codeword bit of the second flip
+31     ARM       RW     written 1 arms the injection, reads 1 until it is applied
+====== ========= ====== ==============================================================
+
+A write with ARM set stores the fields and arms the injection. The flips are
+applied to the codeword of the first write of memory MEM made after the
+access completes and after STATUS.INIT_DONE is set. Only that one write is
+changed, and only in its stored check and data bits: the value the unit
+meant to write is unchanged. ARM reads 0 from the second cycle after that
+write. A write with ARM clear stores the fields and disarms an armed
+injection. If the memory is written in the cycle that the disarming write is
+executed, the flips may still be applied.
+
+A write with ARM set is refused (PSLVERR, nothing changes) when ARM already
+reads 1, MEM is above 6, BIT is at or above the code width of the memory, or
+DOUBLE is set and BIT2 is at or above the code width or equal to BIT. The
+code widths are given in Section 8.3.
+
+Bit 0 of a codeword is the overall parity. Bits 1 to W-1 are the positions of
+an extended Hamming code, with the check bits at the powers of two and the
+data bits, least significant first, in the other positions in ascending
+order.
+
+ECC_CORR_CAPT holds the first corrected error and ECC_FATAL_CAPT the first
+uncorrectable error, with the fields below.
+
+====== ========= ====== ==============================================================
+Bits   Field     Access Meaning
+====== ========= ====== ==============================================================
+13:0   ADDR      RO     address of the word in its memory (Section 8.3)
+22:16  SYNDROME  RO     Hamming syndrome of the word as read
+26:24  MEM       RO     memory number
+31     VALID     W1C    the fields hold an error; written 1 clears it
+====== ========= ====== ==============================================================
+
+While VALID is clear, the next error of the register's kind is captured and
+VALID is set. The fields then hold until VALID is cleared. An error reported
+in the cycle of the clear is captured. When several memories report in one
+cycle, the lowest memory number is captured. The syndrome is the exclusive OR
+of the positions of the flipped bits, so a single flip of bit ``p`` gives
+``p`` (0 for the parity bit) and flips of bits ``p`` and ``q`` give ``p XOR
+q``.
+
+ECC_CORR_COUNT and ECC_FATAL_COUNT add one for each unit that reports an
+error of their kind in a cycle. The units are agt_cellbuf (memories 0 and 1),
+agt_flowq (2 and 3), agt_tiers (4) and agt_pace (5 and 6), so two memories of
+one unit that report in the same cycle count once. A register read executed
+two cycles or more after a report includes it in the counts, the captures
+and IRQ_STATUS.
+
+Audit registers
+---------------
+
+The audit registers are listed below. Section 8.4 describes the checks.
+
+================ ====== ============= ==============================================
+Register         Bits   Field         Meaning
+================ ====== ============= ==============================================
+AUDIT_CTRL       0      CHECK         WO: written 1 starts a conservation check;
+                                      reads 0
+AUDIT_CTRL       1      IDLE          RW: the check also compares AUDIT_OWNED with
+                                      AUDIT_CHARGED
+AUDIT_STATUS     0      DOUBLE_FREE   W1C: a cell was returned to the free list
+                                      while it was free
+AUDIT_STATUS     1      DOUBLE_ALLOC  W1C: a cell was allocated while it was owned
+AUDIT_STATUS     2      LOST          W1C: a conservation check failed
+AUDIT_STATUS     8      CHECK_DONE    RO: set when a check completes, cleared when
+                                      the next check starts
+AUDIT_CELL       12:0   CELL          RO: cell of the first double free or double
+                                      allocation
+AUDIT_CELL       16     ALLOC         RO: 1 for a double allocation, 0 for a double
+                                      free
+AUDIT_CELL       31     VALID         W1C: CELL holds a fault; written 1 clears it
+AUDIT_COUNT      15:0   FREES         RO: double frees, saturating at 0xFFFF
+AUDIT_COUNT      31:16  ALLOCS        RO: double allocations, saturating at 0xFFFF
+AUDIT_FREE       13:0   FREE          RO: cells in the free list at the last check
+AUDIT_OWNED      13:0   OWNED         RO: owned cells at the last check
+AUDIT_CHARGED    16:0   CHARGED       RO: sum of OCC_CELLS at the last check
+================ ====== ============= ==============================================
+
+AUDIT_CELL follows the capture rule of ECC_CORR_CAPT. When a double free and
+a double allocation are found in one cycle, the double free is captured.
+AUDIT_COUNT and the three sampled counts are cleared only by reset.
+
 Reset, initialization and errors
 ================================
 
@@ -518,12 +639,153 @@ counter accesses wait with PREADY low.
 Memory errors
 -------------
 
-The link and list memories carry SECDED codes. A single-bit error is corrected,
-counted in ECC_CORR_COUNT and flagged in IRQ_STATUS.ECC_CORR. A double-bit
-error is fatal: IRQ_STATUS.ECC_FATAL and STATUS.FATAL are set, the packet on
-the MAC port ends at once with TLAST and the abort bit if its data cannot be
-completed, and every source is then held with TREADY low and XOFF all ones
-until reset.
+The memories in the table below carry a SECDED code. The memory number is the
+MEM field of ECC_INJECT and of the capture registers, and the address is their
+ADDR field.
+
+=== ============ ============ ========================== ========= =========
+MEM Memory       Unit         ADDR                       Code bits Code bits
+                                                         (default) (reduced)
+=== ============ ============ ========================== ========= =========
+0   free list    agt_cellbuf  list slot                  19        19
+1   cell link    agt_cellbuf  cell                       19        19
+2   flow record  agt_flowq    flow                       35        28
+3   packet next  agt_flowq    head cell of the packet    19        15
+                              ahead
+4   tier node    agt_tiers    flow ahead in the list     71        71
+5   wheel node   agt_pace     flow ahead in the list     20        15
+6   wheel slot   agt_pace     slot                       36        27
+=== ============ ============ ========================== ========= =========
+
+The free-list slot of the ``k``-th cell returned to the free list after
+STATUS.INIT_DONE (``k`` from 0) is ``k mod CELLS``. The other tables,
+the packet data and the counters carry no code, and an upset in them is not
+detected.
+
+An error is found only when an operation reads the word and uses it. The
+writes of each memory after initialization, which are the writes an injection
+can land on, and the reads that report an error are listed below.
+
+=== ========================================== ==============================================
+MEM Written by                                 Reported by
+=== ========================================== ==============================================
+0   every cell returned to the free list from  the read into the allocation prefetch,
+    a packet sent, dropped after admission or  once, after every cell returned before it
+    discarded by a flush                       has been read (the prefetch holds 16 cells)
+1   each cell of a packet but the last, when   the egress read when the packet is sent, or
+    the packet's next cell is allocated, so    the packet-free walk when it is dropped or
+    only packets above 256 bytes write links   discarded, once
+2   every enqueue, dequeue (an empty pop too)  the flow's next operation, once, after which
+    and flush step, to the flow's record       the corrected record is written back; an
+                                               operation within 3 cycles of the flow's
+                                               previous one takes the record forwarded and
+                                               overwrites the error without a report
+3   an enqueue to a flow with a packet         the dequeue of the packet ahead, once
+    queued, at the packet ahead
+4   an append of a flow to a tier list that    the refill as the list advances, and the
+    holds another flow, at the flow ahead, and scrubber, which reads every word within
+    a scrubber write-back                      ``4 x FLOWS`` cycles and writes a corrected
+                                               word back, so once or twice
+5   a paced flow filed in a wheel slot, or     the walk that releases or re-files the list,
+    parked, behind another flow                once
+6   the clear of each slot as it is released,  the next filing into the slot, or its next
+    every SLOT_CYCLES cycles with or without   release ``WHEEL_SLOTS x SLOT_CYCLES`` cycles
+    traffic, and every filing into a slot      later (1,048,576 cycles at the default size)
+=== ========================================== ==============================================
+
+A word that is written and read in the same cycle is forwarded to the read,
+so that read does not report it. A corrected word is not written back except
+in memories 2 and 4, and stays in error until it is written again.
+
+A corrected error changes nothing at the packet ports, because the corrected
+value is used. It adds to ECC_CORR_COUNT, sets IRQ_STATUS.ECC_CORR and is
+captured in ECC_CORR_CAPT if its VALID is clear.
+
+An uncorrectable error adds to ECC_FATAL_COUNT, sets IRQ_STATUS.ECC_FATAL, is
+captured in ECC_FATAL_CAPT if its VALID is clear, and enters the fatal state
+(Section 8.5). Its further effects are listed below.
+
+=============================== =================================================================
+Error                           Effect
+=============================== =================================================================
+free-list entry                 the entry is dropped and its cell is lost until reset, so
+                                FREE_CELLS stays one lower and a conservation check sets LOST
+cell link, egress read          the packet on the MAC port ends with TLAST, the abort bit and
+                                TKEEP all ones on a beat of the cell whose link failed; it is
+                                not counted in PKTS_OUT, BYTES_OUT or the flow's bytes; the
+                                cells behind that cell are lost
+cell link, packet-free walk     the walk stops after freeing the cell whose link failed, and the
+                                cells behind it are lost
+memories 2 to 6                 the state of the flow, list or slot is undefined until reset
+=============================== =================================================================
+
+Cell audit
+----------
+
+A hardware audit keeps an owned bit for every cell. The bit is set when the
+cell is allocated and cleared when the cell is written back into the free
+list, two cycles after its free. The audit never stalls the packet path and
+finds the faults below. Each sets its AUDIT_STATUS bit and IRQ_STATUS.AUDIT,
+adds to AUDIT_COUNT and is captured in AUDIT_CELL, all within 8 cycles of the
+free or allocation.
+
+* **Double free.** A cell is written into the free list while its owned bit
+  is clear. The cell still enters the list, and its bit stays clear.
+* **Double allocation.** A cell is allocated while its owned bit is set. The
+  cell is still handed out, and its bit stays set.
+
+A double free puts a second copy of the cell in the free list, so it is
+normally followed by a double allocation of the same cell. Both faults come
+only from a design fault or an upset in the audit's own memory, and cannot be
+caused from the ports.
+
+A write of AUDIT_CTRL with CHECK set starts a conservation check. In one cycle
+the check samples three counts into AUDIT_FREE (cells in the free list and
+its prefetch), AUDIT_OWNED (cells whose owned bit is set) and AUDIT_CHARGED
+(the sum of OCC_CELLS over the classes). It sets LOST if AUDIT_FREE plus
+AUDIT_OWNED differs from CELLS, or, with IDLE set, if AUDIT_OWNED differs from
+AUDIT_CHARGED. The check completes before the write's PREADY, setting
+CHECK_DONE and IRQ_STATUS.AUDIT_DONE.
+
+The first comparison is exact at any time, under traffic, because both counts
+are taken at the same two events, allocation and the write into the free
+list. It finds a cell that left the free list without being allocated (an
+uncorrectable free-list entry), a cell written into it twice and a cell
+handed out twice. AUDIT_FREE does not include the cells freed in the two
+cycles before the sample, which FREE_CELLS already counts.
+
+The second comparison is exact only when no packet is in transit, that is when
+every admitted packet is queued whole or has been released. A packet is
+charged on its first beat before its cells are allocated, and egress frees
+a packet's cells before it releases the charge. The block is in this state
+when, for the 1,024 cycles before the check, no source has been within a
+packet, ``o_mac_tvalid`` has been low and STATUS.FLUSH_BUSY has been clear.
+A discard flush frees about one cell every three cycles after it completes,
+so a flush of many cells needs a longer wait. Queued packets, for example
+behind a pause, do not disturb the comparison. It finds cells that are owned
+but belong to no packet, such as the cells behind an uncorrectable link,
+whose number is AUDIT_OWNED minus AUDIT_CHARGED. Run under traffic with IDLE
+set, the check can set LOST falsely.
+
+An audit fault does not enter the fatal state. The owned bits carry no code,
+so a single upset in the audit memory gives a false fault, and stopping every
+flow of the port for it would turn an upset in a diagnostic memory into an
+outage. The audit also sees a fault only after the cell has been handed out
+or listed, when stopping the block can no longer prevent it. Firmware decides
+when to reset the block, for example after the port has drained.
+
+Fatal state
+-----------
+
+The fatal state is entered in the cycle after an uncorrectable memory error
+is reported and is held until reset. STATUS.FATAL reads 1, every source is
+held with TREADY low and XOFF all ones, and packets that have not started on
+the MAC port are not started, except those whose cell fetch had begun. The
+packet whose fetch had begun is completed normally, or ends with the abort
+bit on an uncorrectable link. With ``i_mac_tready`` high, ``o_mac_tvalid``
+stays low from 160 cycles after STATUS.FATAL is set. Packets chosen but not
+sent keep their cells and charges until reset. Registers, counters and the
+audit keep working.
 
 Resources that requests share
 -----------------------------

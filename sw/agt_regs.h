@@ -35,6 +35,17 @@
 #define AGT_SHARED_USED         0x00030u
 #define AGT_TIME                0x00034u
 #define AGT_ERR_COUNT(e)        (0x00040u + 4u * (uint32_t)(e))
+#define AGT_ECC_FATAL_COUNT     0x00080u
+#define AGT_ECC_INJECT          0x00084u
+#define AGT_ECC_CORR_CAPT       0x00088u
+#define AGT_ECC_FATAL_CAPT      0x0008Cu
+#define AGT_AUDIT_CTRL          0x000A0u
+#define AGT_AUDIT_STATUS        0x000A4u
+#define AGT_AUDIT_CELL          0x000A8u
+#define AGT_AUDIT_COUNT         0x000ACu
+#define AGT_AUDIT_FREE          0x000B0u
+#define AGT_AUDIT_OWNED         0x000B4u
+#define AGT_AUDIT_CHARGED       0x000B8u
 
 #define AGT_ID_VALUE            0x41475401u
 
@@ -54,6 +65,10 @@
 #define AGT_IRQ_ECC_FATAL_MASK       0x00000002u
 #define AGT_IRQ_FLUSH_DONE_SHIFT     2
 #define AGT_IRQ_FLUSH_DONE_MASK      0x00000004u
+#define AGT_IRQ_AUDIT_SHIFT          3
+#define AGT_IRQ_AUDIT_MASK           0x00000008u
+#define AGT_IRQ_AUDIT_DONE_SHIFT     4
+#define AGT_IRQ_AUDIT_DONE_MASK      0x00000010u
 
 #define AGT_FLOW_COUNT_SHIFT         0
 #define AGT_FLOW_COUNT_MASK          0x00007FFFu
@@ -74,6 +89,64 @@
 #define AGT_FLUSH_CTRL_MODE_MASK     0x00010000u
 #define AGT_FLUSH_DISCARD            0u
 #define AGT_FLUSH_DRAIN              1u
+
+/* Memory numbers of ECC_INJECT and the capture registers */
+#define AGT_MEM_FREE_LIST            0u
+#define AGT_MEM_CELL_LINK            1u
+#define AGT_MEM_FLOW_RECORD          2u
+#define AGT_MEM_PACKET_NEXT          3u
+#define AGT_MEM_TIER_NODE            4u
+#define AGT_MEM_WHEEL_NODE           5u
+#define AGT_MEM_WHEEL_SLOT           6u
+
+/* ECC_INJECT: one-shot flips of the next write of memory MEM */
+#define AGT_ECC_INJECT_MEM_SHIFT     0
+#define AGT_ECC_INJECT_MEM_MASK      0x00000007u
+#define AGT_ECC_INJECT_DOUBLE_SHIFT  7
+#define AGT_ECC_INJECT_DOUBLE_MASK   0x00000080u
+#define AGT_ECC_INJECT_BIT_SHIFT     8
+#define AGT_ECC_INJECT_BIT_MASK      0x00007F00u
+#define AGT_ECC_INJECT_BIT2_SHIFT    16
+#define AGT_ECC_INJECT_BIT2_MASK     0x007F0000u
+#define AGT_ECC_INJECT_ARM_SHIFT     31
+#define AGT_ECC_INJECT_ARM_MASK      0x80000000u
+
+/* ECC_CORR_CAPT and ECC_FATAL_CAPT (VALID is write one to clear) */
+#define AGT_ECC_CAPT_ADDR_SHIFT      0
+#define AGT_ECC_CAPT_ADDR_MASK       0x00003FFFu
+#define AGT_ECC_CAPT_SYNDROME_SHIFT  16
+#define AGT_ECC_CAPT_SYNDROME_MASK   0x007F0000u
+#define AGT_ECC_CAPT_MEM_SHIFT       24
+#define AGT_ECC_CAPT_MEM_MASK        0x07000000u
+#define AGT_ECC_CAPT_VALID_SHIFT     31
+#define AGT_ECC_CAPT_VALID_MASK      0x80000000u
+
+/* Cell audit */
+#define AGT_AUDIT_CTRL_CHECK_SHIFT          0
+#define AGT_AUDIT_CTRL_CHECK_MASK           0x00000001u
+#define AGT_AUDIT_CTRL_IDLE_SHIFT           1
+#define AGT_AUDIT_CTRL_IDLE_MASK            0x00000002u
+#define AGT_AUDIT_STATUS_DOUBLE_FREE_SHIFT  0
+#define AGT_AUDIT_STATUS_DOUBLE_FREE_MASK   0x00000001u
+#define AGT_AUDIT_STATUS_DOUBLE_ALLOC_SHIFT 1
+#define AGT_AUDIT_STATUS_DOUBLE_ALLOC_MASK  0x00000002u
+#define AGT_AUDIT_STATUS_LOST_SHIFT         2
+#define AGT_AUDIT_STATUS_LOST_MASK          0x00000004u
+#define AGT_AUDIT_STATUS_CHECK_DONE_SHIFT   8
+#define AGT_AUDIT_STATUS_CHECK_DONE_MASK    0x00000100u
+#define AGT_AUDIT_CELL_CELL_SHIFT           0
+#define AGT_AUDIT_CELL_CELL_MASK            0x00001FFFu
+#define AGT_AUDIT_CELL_ALLOC_SHIFT          16
+#define AGT_AUDIT_CELL_ALLOC_MASK           0x00010000u
+#define AGT_AUDIT_CELL_VALID_SHIFT          31
+#define AGT_AUDIT_CELL_VALID_MASK           0x80000000u
+#define AGT_AUDIT_COUNT_FREES_SHIFT         0
+#define AGT_AUDIT_COUNT_FREES_MASK          0x0000FFFFu
+#define AGT_AUDIT_COUNT_ALLOCS_SHIFT        16
+#define AGT_AUDIT_COUNT_ALLOCS_MASK         0xFFFF0000u
+#define AGT_AUDIT_FREE_MASK                 0x00003FFFu
+#define AGT_AUDIT_OWNED_MASK                0x00003FFFu
+#define AGT_AUDIT_CHARGED_MASK              0x0001FFFFu
 
 /* Error codes of ERR_COUNT and the packet checks */
 #define AGT_ERR_FLOW_RANGE           1u
@@ -229,6 +302,7 @@ _Static_assert(AGT_INV_WEIGHT(7, 31) == 0x043FCu, "tier table ends at 0x043FC");
 _Static_assert(AGT_CLASS_XOFF_EVENTS(7) + AGT_CNT_HI == 0x021F4u, "class counter layout");
 _Static_assert(AGT_FLOW_BYTES(AGT_MAX_FLOWS - 1u) + AGT_CNT_HI == 0x9FFFCu, "flow counters");
 _Static_assert(AGT_ERR_COUNT(AGT_ERR_KEEP) == 0x00064u, "error counters");
+_Static_assert(AGT_AUDIT_CHARGED == 0x000B8u, "audit registers");
 _Static_assert(AGT_PACE_CYC_PER_BYTE_X4096_MBPS / 12u == 1092266u, "12 Mb/s pacing");
 
 #endif /* AGT_REGS_H */
