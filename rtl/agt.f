@@ -14,6 +14,7 @@ rtl/prim/agt_rr_arb.sv
 rtl/prim/agt_find_first.sv
 rtl/prim/agt_secded_enc.sv
 rtl/prim/agt_secded_dec.sv
+rtl/prim/agt_secded_inject.sv
 rtl/ingress/agt_ingress_pkg.sv
 rtl/ingress/agt_ingress_pend.sv
 rtl/ingress/agt_ingress_wr.sv
@@ -26,6 +27,7 @@ rtl/cellbuf/agt_cellbuf_data.sv
 rtl/cellbuf/agt_cellbuf_freelist.sv
 rtl/cellbuf/agt_cellbuf_links.sv
 rtl/cellbuf/agt_cellbuf_walker.sv
+rtl/cellbuf/agt_cellbuf_audit.sv
 rtl/cellbuf/agt_cellbuf.sv
 rtl/flowq/agt_flowq_pipe.sv
 rtl/flowq/agt_flowq_flush.sv
@@ -53,6 +55,7 @@ rtl/csr/agt_csr_flow_bytes.sv
 rtl/csr/agt_csr_cfg.sv
 rtl/csr/agt_csr_flush.sv
 rtl/csr/agt_csr_regs.sv
+rtl/csr/agt_csr_errors.sv
 rtl/csr/agt_csr_apb.sv
 rtl/csr/agt_csr.sv
 rtl/top/agt_top.sv

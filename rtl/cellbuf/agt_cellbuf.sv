@@ -46,13 +46,22 @@ module agt_cellbuf
     // Status
     output logic [CELL_CNT_W-1:0] o_free_count,
     output logic                  o_ecc_corr,
-    output logic                  o_ecc_fatal
+    output logic                  o_ecc_fatal,
+
+    // Error injection, capture and audit
+    input  ecc_inject_t i_ecc_inject,
+    output logic        o_ecc_inject_done,
+    output ecc_capt_t   o_ecc_capt_list,
+    output ecc_capt_t   o_ecc_capt_link,
+    output audit_rpt_t  o_audit
 );
 
   localparam int unsigned PF_DEPTH = 16;
   localparam int unsigned ADDR_W = $clog2(CELLS);
 
   logic              init_done;
+  logic              list_init_done;
+  logic              audit_init_done;
   logic              walk_rd_valid;
   // Ids stay below CELLS, so their top bits are unused at reduced sizes.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -67,7 +76,13 @@ module agt_cellbuf
   logic              list_ecc_fatal;
   logic              link_ecc_corr;
   logic              link_ecc_fatal;
+  logic              list_inject_done;
+  logic              link_inject_done;
+  logic              push_valid;
+  logic [CELL_W-1:0] push_cell;
+  logic [CELL_CNT_W-1:0] list_cells;
 
+  assign init_done   = list_init_done && audit_init_done;
   assign o_init_done = init_done;
 
   // ---------------------------------------------------------------------------
@@ -99,7 +114,7 @@ module agt_cellbuf
   ) u_freelist (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .o_init_done  (init_done),
+      .o_init_done  (list_init_done),
       .o_alloc_valid(o_alloc_valid),
       .o_alloc_cell (o_alloc_cell),
       .i_alloc_take (i_alloc_take),
@@ -108,9 +123,32 @@ module agt_cellbuf
       .i_walk_valid (walk_free_valid),
       .i_walk_cell  (walk_free_cell),
       .o_walk_ready (walk_free_ready),
+      .o_push_valid (push_valid),
+      .o_push_cell  (push_cell),
+      .o_list_cells (list_cells),
       .o_free_count (o_free_count),
       .o_ecc_corr   (list_ecc_corr),
-      .o_ecc_fatal  (list_ecc_fatal)
+      .o_ecc_fatal  (list_ecc_fatal),
+      .i_ecc_inject (i_ecc_inject),
+      .o_ecc_inject_done(list_inject_done),
+      .o_ecc_capt   (o_ecc_capt_list)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ownership audit
+  // ---------------------------------------------------------------------------
+  agt_cellbuf_audit #(
+      .CELLS(CELLS)
+  ) u_audit (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .o_init_done  (audit_init_done),
+      .i_alloc_valid(o_alloc_valid && i_alloc_take),
+      .i_alloc_cell (o_alloc_cell),
+      .i_push_valid (push_valid),
+      .i_push_cell  (push_cell),
+      .i_list_cells (list_cells),
+      .o_report     (o_audit)
   );
 
   // ---------------------------------------------------------------------------
@@ -133,7 +171,10 @@ module agt_cellbuf
       .o_walk_rd_ready (walk_rd_ready),
       .o_walk_res_valid(walk_res_valid),
       .o_ecc_corr      (link_ecc_corr),
-      .o_ecc_fatal     (link_ecc_fatal)
+      .o_ecc_fatal     (link_ecc_fatal),
+      .i_ecc_inject    (i_ecc_inject),
+      .o_ecc_inject_done(link_inject_done),
+      .o_ecc_capt      (o_ecc_capt_link)
   );
 
   // ---------------------------------------------------------------------------
@@ -162,44 +203,36 @@ module agt_cellbuf
   // ---------------------------------------------------------------------------
   assign o_ecc_corr  = list_ecc_corr || link_ecc_corr;
   assign o_ecc_fatal = list_ecc_fatal || link_ecc_fatal;
+  assign o_ecc_inject_done = list_inject_done || link_inject_done;
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
-  // Cell ownership
+  // Assertions
   // ---------------------------------------------------------------------------
-  // Simulation-only record of allocated cells: set at allocation, cleared at
-  // an egress or walker free.
-  logic [CELLS-1:0] owned_r;
-  logic             walk_free;
-
-  assign walk_free = walk_free_valid && walk_free_ready;
+  // Single ownership is asserted in the audit. Here every cell is either in
+  // the free list or owned, from three cycles after the sweep, until a list
+  // entry is dropped for an uncorrectable error.
+  logic [2:0] settled_r;
+  logic       dropped_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owned_r <= '0;
+      settled_r <= '0;
+      dropped_r <= 1'b0;
     end else begin
-      if (o_alloc_valid && i_alloc_take) begin
-        owned_r[ADDR_W'(o_alloc_cell)] <= 1'b1;
-      end
-      if (i_free_valid) begin
-        owned_r[ADDR_W'(i_free_cell)] <= 1'b0;
-      end
-      if (walk_free) begin
-        owned_r[ADDR_W'(walk_free_cell)] <= 1'b0;
+      settled_r <= {settled_r[1:0], init_done};
+      if (list_ecc_fatal) begin
+        dropped_r <= 1'b1;
       end
     end
   end
 
-  ap_alloc_once :
+  ap_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_alloc_valid && i_alloc_take |-> !owned_r[ADDR_W'(o_alloc_cell)]);
-  ap_free_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid |-> owned_r[ADDR_W'(i_free_cell)]);
-  ap_walk_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_free |-> owned_r[ADDR_W'(walk_free_cell)]);
+    settled_r[2] && !dropped_r |-> 32'(o_audit.list_cells) + 32'(o_audit.owned_cells) == CELLS);
   ap_two_frees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_free_valid && walk_free |-> i_free_cell != walk_free_cell);
+    i_free_valid && walk_free_valid && walk_free_ready |-> i_free_cell != walk_free_cell);
   ap_alloc_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_alloc_valid |-> 32'(o_alloc_cell) < CELLS);

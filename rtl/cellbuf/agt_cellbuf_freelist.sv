@@ -29,13 +29,24 @@ module agt_cellbuf_freelist
     input  logic [CELL_W-1:0] i_walk_cell,
     output logic              o_walk_ready,
 
+    // Audit taps: list writes and cells held in the list
+    output logic                  o_push_valid,
+    output logic [    CELL_W-1:0] o_push_cell,
+    output logic [CELL_CNT_W-1:0] o_list_cells,
+
     // Status
     output logic [CELL_CNT_W-1:0] o_free_count,
     output logic                  o_ecc_corr,
-    output logic                  o_ecc_fatal
+    output logic                  o_ecc_fatal,
+
+    // Error injection and capture
+    input  ecc_inject_t i_ecc_inject,
+    output logic        o_ecc_inject_done,
+    output ecc_capt_t   o_ecc_capt
 );
 
   localparam int unsigned CODE_W = agt_secded_pkg::code_bits(CELL_W);
+  localparam int unsigned PAR_W = agt_secded_pkg::par_bits(CELL_W);
   localparam int unsigned FREE_DELAY = CB_RD_LAT;
 
   // Sweep state
@@ -53,9 +64,12 @@ module agt_cellbuf_freelist
   logic                              list_we;
   logic [    CELL_W-1:0]             list_wcell;
   logic [    CODE_W-1:0]             list_wcode;
+  logic [    CODE_W-1:0]             list_wcode_inj;
   logic                              list_re;
   logic [    CODE_W-1:0]             list_rcode;
   logic                              rd_pending_r;
+  logic [    ADDR_W-1:0]             rd_addr_r;
+  logic [     PAR_W-1:0]             rd_syndrome;
   logic [    CELL_W-1:0]             rd_cell;
   logic                              rd_corrected;
   logic                              rd_uncorr;
@@ -71,8 +85,7 @@ module agt_cellbuf_freelist
 
   // Status
   logic [CELL_CNT_W-1:0]             free_count_r;
-  logic                              ecc_corr_r;
-  logic                              ecc_fatal_r;
+  ecc_capt_t                         capt_r;
 
   function automatic logic [ADDR_W-1:0] ptr_inc(input logic [ADDR_W-1:0] ptr);
     return (32'(ptr) == CELLS - 1) ? '0 : ptr + ADDR_W'(1);
@@ -138,6 +151,22 @@ module agt_cellbuf_freelist
       .o_code(list_wcode)
   );
 
+  agt_secded_inject #(
+      .CODE_W(CODE_W),
+      .MEM   (MEM_FREE_LIST)
+  ) u_inject (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_inject (i_ecc_inject),
+      .i_we     (list_we && init_done_r),
+      .i_code   (list_wcode),
+      .o_code   (list_wcode_inj),
+      .o_applied(o_ecc_inject_done)
+  );
+
+  assign o_push_valid = list_we && init_done_r;
+  assign o_push_cell  = list_wcell;
+
   // ---------------------------------------------------------------------------
   // List read port
   // ---------------------------------------------------------------------------
@@ -154,7 +183,7 @@ module agt_cellbuf_freelist
       .o_rdata(list_rcode),
       .i_we   (list_we),
       .i_waddr(wr_ptr_r),
-      .i_wdata(list_wcode)
+      .i_wdata(list_wcode_inj)
   );
 
   agt_secded_dec #(
@@ -163,7 +192,8 @@ module agt_cellbuf_freelist
       .i_code         (list_rcode),
       .o_data         (rd_cell),
       .o_corrected    (rd_corrected),
-      .o_uncorrectable(rd_uncorr)
+      .o_uncorrectable(rd_uncorr),
+      .o_syndrome     (rd_syndrome)
   );
 
   always_ff @(posedge i_clk) begin
@@ -181,6 +211,12 @@ module agt_cellbuf_freelist
       end
       list_count_r <= list_count_r + CNT_W'(list_we) - CNT_W'(list_re);
       rd_pending_r <= list_re;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (list_re) begin
+      rd_addr_r <= rd_ptr_r;
     end
   end
 
@@ -208,6 +244,9 @@ module agt_cellbuf_freelist
       .o_count   (pf_count)
   );
 
+  // Cells from their list write to their allocation
+  assign o_list_cells = CELL_CNT_W'(list_count_r) + CELL_CNT_W'(rd_pending_r) + CELL_CNT_W'(pf_count);
+
   // ---------------------------------------------------------------------------
   // Free count and ECC status
   // ---------------------------------------------------------------------------
@@ -216,8 +255,7 @@ module agt_cellbuf_freelist
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_count_r <= '0;
-      ecc_corr_r   <= 1'b0;
-      ecc_fatal_r  <= 1'b0;
+      capt_r       <= '0;
     end else begin
       free_count_r <= free_count_r
                     + CELL_CNT_W'(!init_done_r)
@@ -225,14 +263,17 @@ module agt_cellbuf_freelist
                     + CELL_CNT_W'(walk_take)
                     - CELL_CNT_W'(alloc)
                     - CELL_CNT_W'(rd_pending_r && rd_uncorr);
-      ecc_corr_r <= rd_pending_r && rd_corrected;
-      ecc_fatal_r <= rd_pending_r && rd_uncorr;
+      capt_r.corr     <= rd_pending_r && rd_corrected;
+      capt_r.fatal    <= rd_pending_r && rd_uncorr;
+      capt_r.addr     <= ECC_ADDR_W'(rd_addr_r);
+      capt_r.syndrome <= ECC_SYND_W'(rd_syndrome);
     end
   end
 
   assign o_free_count = free_count_r;
-  assign o_ecc_corr   = ecc_corr_r;
-  assign o_ecc_fatal  = ecc_fatal_r;
+  assign o_ecc_corr   = capt_r.corr;
+  assign o_ecc_fatal  = capt_r.fatal;
+  assign o_ecc_capt   = capt_r;
 
 `ifndef SYNTHESIS
   ap_pf_room :

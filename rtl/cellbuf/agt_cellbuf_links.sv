@@ -30,18 +30,27 @@ module agt_cellbuf_links
 
     // Status
     output logic o_ecc_corr,
-    output logic o_ecc_fatal
+    output logic o_ecc_fatal,
+
+    // Error injection and capture
+    input  ecc_inject_t i_ecc_inject,
+    output logic        o_ecc_inject_done,
+    output ecc_capt_t   o_ecc_capt
 );
 
   localparam int unsigned CODE_W = agt_secded_pkg::code_bits(CELL_W);
+  localparam int unsigned PAR_W = agt_secded_pkg::par_bits(CELL_W);
 
   logic [CODE_W-1:0] wr_code;
+  logic [CODE_W-1:0] wr_code_inj;
   logic              ram_re;
   logic [ADDR_W-1:0] ram_raddr;
   logic [CODE_W-1:0] ram_rcode;
   logic [CELL_W-1:0] dec_next;
   logic              dec_corrected;
   logic              dec_uncorr;
+  logic [ PAR_W-1:0] dec_syndrome;
+  logic [ADDR_W-1:0] raddr_d1_r;
 
   logic              egress_d1_r;
   logic              walk_d1_r;
@@ -49,8 +58,7 @@ module agt_cellbuf_links
   logic              walk_d2_r;
   logic [CELL_W-1:0] next_d2_r;
   logic              uncorr_d2_r;
-  logic              ecc_corr_r;
-  logic              ecc_fatal_r;
+  ecc_capt_t         capt_r;
 
   // ---------------------------------------------------------------------------
   // Memory
@@ -60,6 +68,19 @@ module agt_cellbuf_links
   ) u_enc (
       .i_data(i_link_wr.next),
       .o_code(wr_code)
+  );
+
+  agt_secded_inject #(
+      .CODE_W(CODE_W),
+      .MEM   (MEM_CELL_LINK)
+  ) u_inject (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_inject (i_ecc_inject),
+      .i_we     (i_link_wr_valid),
+      .i_code   (wr_code),
+      .o_code   (wr_code_inj),
+      .o_applied(o_ecc_inject_done)
   );
 
   assign o_walk_rd_ready = !i_link_rd_valid;
@@ -76,7 +97,7 @@ module agt_cellbuf_links
       .o_rdata(ram_rcode),
       .i_we   (i_link_wr_valid),
       .i_waddr(ADDR_W'(i_link_wr.cell_id)),
-      .i_wdata(wr_code)
+      .i_wdata(wr_code_inj)
   );
 
   // ---------------------------------------------------------------------------
@@ -88,7 +109,8 @@ module agt_cellbuf_links
       .i_code         (ram_rcode),
       .o_data         (dec_next),
       .o_corrected    (dec_corrected),
-      .o_uncorrectable(dec_uncorr)
+      .o_uncorrectable(dec_uncorr),
+      .o_syndrome     (dec_syndrome)
   );
 
   always_ff @(posedge i_clk) begin
@@ -97,15 +119,22 @@ module agt_cellbuf_links
       walk_d1_r   <= 1'b0;
       egress_d2_r <= 1'b0;
       walk_d2_r   <= 1'b0;
-      ecc_corr_r  <= 1'b0;
-      ecc_fatal_r <= 1'b0;
+      capt_r      <= '0;
     end else begin
       egress_d1_r <= i_link_rd_valid;
       walk_d1_r   <= i_walk_rd_valid && !i_link_rd_valid;
       egress_d2_r <= egress_d1_r;
       walk_d2_r   <= walk_d1_r;
-      ecc_corr_r  <= (egress_d1_r || walk_d1_r) && dec_corrected;
-      ecc_fatal_r <= (egress_d1_r || walk_d1_r) && dec_uncorr;
+      capt_r.corr     <= (egress_d1_r || walk_d1_r) && dec_corrected;
+      capt_r.fatal    <= (egress_d1_r || walk_d1_r) && dec_uncorr;
+      capt_r.addr     <= ECC_ADDR_W'(raddr_d1_r);
+      capt_r.syndrome <= ECC_SYND_W'(dec_syndrome);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ram_re) begin
+      raddr_d1_r <= ram_raddr;
     end
   end
 
@@ -120,8 +149,9 @@ module agt_cellbuf_links
   assign o_link_rd_next   = next_d2_r;
   assign o_link_rd_uncorr = uncorr_d2_r;
   assign o_walk_res_valid = walk_d2_r;
-  assign o_ecc_corr       = ecc_corr_r;
-  assign o_ecc_fatal      = ecc_fatal_r;
+  assign o_ecc_corr       = capt_r.corr;
+  assign o_ecc_fatal      = capt_r.fatal;
+  assign o_ecc_capt       = capt_r;
 
 `ifndef SYNTHESIS
   ap_one_result :

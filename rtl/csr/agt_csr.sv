@@ -61,7 +61,13 @@ module agt_csr
     input adm_occ_t                                  i_occ,
     input logic      [CELL_CNT_W-1:0]                i_free_count,
     input logic      [   NUM_ECC-1:0]                i_ecc_corr,
-    input logic      [   NUM_ECC-1:0]                i_ecc_fatal
+    input logic      [   NUM_ECC-1:0]                i_ecc_fatal,
+
+    // Error injection, capture and audit
+    input  ecc_capt_t   [NUM_MEM-1:0] i_ecc_capt,
+    input  logic        [NUM_ECC-1:0] i_ecc_inject_done,
+    output ecc_inject_t               o_ecc_inject,
+    input  audit_rpt_t                i_audit
 );
 
   // ---------------------------------------------------------------------------
@@ -71,6 +77,12 @@ module agt_csr
   logic                                       reg_valid;
   logic       [APB_DATA_W-1:0]                reg_rdata;
   logic                                       reg_err;
+  logic       [APB_DATA_W-1:0]                table_rdata;
+  logic                                       table_err;
+  logic       [APB_DATA_W-1:0]                error_rdata;
+  logic                                       error_err;
+  logic                                       audit_fault;
+  logic                                       audit_done;
   logic       [     CNT_W-1:0]                cnt_value;
   logic       [   NUM_ERR-1:1][ERR_CNT_W-1:0] err_count;
 
@@ -172,8 +184,8 @@ module agt_csr
       .i_rst_n          (i_rst_n),
       .i_req_valid      (reg_valid),
       .i_req            (req),
-      .o_rdata          (reg_rdata),
-      .o_err            (reg_err),
+      .o_rdata          (table_rdata),
+      .o_err            (table_err),
       .i_now            (now_r),
       .i_init_done      (init_done_r),
       .i_fatal          (fatal_r),
@@ -184,6 +196,8 @@ module agt_csr
       .i_occ            (i_occ),
       .i_free_count     (i_free_count),
       .i_err_count      (err_count),
+      .i_audit_fault    (audit_fault),
+      .i_audit_done     (audit_done),
       .o_flush_start    (flush_start),
       .o_flush_start_req(flush_start_req),
       .o_class_cfg      (o_class_cfg),
@@ -194,6 +208,34 @@ module agt_csr
       .o_port_cfg       (o_port_cfg),
       .o_irq            (o_irq)
   );
+
+  // ---------------------------------------------------------------------------
+  // Memory errors and audit
+  // ---------------------------------------------------------------------------
+  agt_csr_errors #(
+      .FLOWS(FLOWS),
+      .CELLS(CELLS)
+  ) u_errors (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_req_valid      (reg_valid),
+      .i_req            (req),
+      .o_rdata          (error_rdata),
+      .o_err            (error_err),
+      .i_init_done      (init_done_r),
+      .i_ecc_fatal      (i_ecc_fatal),
+      .i_ecc_capt       (i_ecc_capt),
+      .i_ecc_inject_done(i_ecc_inject_done),
+      .o_ecc_inject     (o_ecc_inject),
+      .i_audit          (i_audit),
+      .i_class_cells    (i_occ.class_cells),
+      .o_audit_fault    (audit_fault),
+      .o_audit_done     (audit_done)
+  );
+
+  // Each register block reads zero outside its own words
+  assign reg_rdata = table_rdata | error_rdata;
+  assign reg_err   = table_err || error_err;
 
   // ---------------------------------------------------------------------------
   // Counters

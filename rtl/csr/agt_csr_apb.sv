@@ -153,10 +153,10 @@ module agt_csr_apb
             dec_err = write_r && (32'(wdata_r[FLOW_W-1:0]) >= FLOWS);
           end
           default: begin
-            if (dec_req.word > G_ERR_BASE && dec_req.word < G_ERR_BASE + WORD_W'(NUM_ERR)) begin
+            if (global_read_only(dec_req.word)) begin
               dec_err = write_r;
             end else begin
-              dec_err = 1'b1;
+              dec_err = !global_writable(dec_req.word);
             end
           end
         endcase
@@ -385,6 +385,20 @@ module agt_csr_apb
 
   assign o_fb_rd_valid = (state_r == ST_CNT) && !fb_rd_pending_r;
   assign o_fb_rd_flow  = req_r.index;
+
+  // ---------------------------------------------------------------------------
+  // Error counters, memory error and audit words
+  // ---------------------------------------------------------------------------
+  function automatic logic global_read_only(input logic [WORD_W-1:0] word);
+    return (word > G_ERR_BASE && word < G_ERR_BASE + WORD_W'(NUM_ERR))
+        || (word == G_ECC_FATAL) || (word == G_AUDIT_COUNT) || (word == G_AUDIT_FREE)
+        || (word == G_AUDIT_OWNED) || (word == G_AUDIT_CHARGED);
+  endfunction
+
+  function automatic logic global_writable(input logic [WORD_W-1:0] word);
+    return (word == G_ECC_INJECT) || (word == G_ECC_CORR_CAPT) || (word == G_ECC_FATAL_CAPT)
+        || (word == G_AUDIT_CTRL) || (word == G_AUDIT_STATUS) || (word == G_AUDIT_CELL);
+  endfunction
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------

@@ -33,6 +33,17 @@ package agt_csr_pkg;
   localparam logic [WORD_W-1:0] G_SHARED_USED = 6'd12;
   localparam logic [WORD_W-1:0] G_TIME = 6'd13;
   localparam logic [WORD_W-1:0] G_ERR_BASE = 6'd16;
+  localparam logic [WORD_W-1:0] G_ECC_FATAL = 6'd32;
+  localparam logic [WORD_W-1:0] G_ECC_INJECT = 6'd33;
+  localparam logic [WORD_W-1:0] G_ECC_CORR_CAPT = 6'd34;
+  localparam logic [WORD_W-1:0] G_ECC_FATAL_CAPT = 6'd35;
+  localparam logic [WORD_W-1:0] G_AUDIT_CTRL = 6'd40;
+  localparam logic [WORD_W-1:0] G_AUDIT_STATUS = 6'd41;
+  localparam logic [WORD_W-1:0] G_AUDIT_CELL = 6'd42;
+  localparam logic [WORD_W-1:0] G_AUDIT_COUNT = 6'd43;
+  localparam logic [WORD_W-1:0] G_AUDIT_FREE = 6'd44;
+  localparam logic [WORD_W-1:0] G_AUDIT_OWNED = 6'd45;
+  localparam logic [WORD_W-1:0] G_AUDIT_CHARGED = 6'd46;
 
   // Class block words (byte address bits 5:2)
   localparam logic [WORD_W-1:0] C_CFG = 6'd0;
@@ -72,10 +83,35 @@ package agt_csr_pkg;
   localparam int unsigned ST_FLUSH_BUSY = 2;
   localparam int unsigned ST_FLUSH_DONE = 3;
 
-  localparam int unsigned IRQ_W = 3;
+  localparam int unsigned IRQ_W = 5;
   localparam int unsigned IRQ_ECC_CORR = 0;
   localparam int unsigned IRQ_ECC_FATAL = 1;
   localparam int unsigned IRQ_FLUSH_DONE = 2;
+  localparam int unsigned IRQ_AUDIT = 3;
+  localparam int unsigned IRQ_AUDIT_DONE = 4;
+
+  // ECC_INJECT and the capture registers
+  localparam int unsigned INJ_MEM_LSB = 0;
+  localparam int unsigned INJ_DOUBLE = 7;
+  localparam int unsigned INJ_BIT_LSB = 8;
+  localparam int unsigned INJ_BIT2_LSB = 16;
+  localparam int unsigned INJ_ARM = 31;
+  localparam int unsigned CAPT_ADDR_LSB = 0;
+  localparam int unsigned CAPT_SYND_LSB = 16;
+  localparam int unsigned CAPT_MEM_LSB = 24;
+  localparam int unsigned CAPT_VALID = 31;
+
+  // Audit registers
+  localparam int unsigned AUD_CHECK = 0;
+  localparam int unsigned AUD_IDLE = 1;
+  localparam int unsigned AUD_DOUBLE_FREE = 0;
+  localparam int unsigned AUD_DOUBLE_ALLOC = 1;
+  localparam int unsigned AUD_LOST = 2;
+  localparam int unsigned AUD_CHECK_DONE = 8;
+  localparam int unsigned AUD_CELL_ALLOC = 16;
+  localparam int unsigned AUD_CELL_VALID = 31;
+  localparam int unsigned AUD_CNT_W = 16;
+  localparam int unsigned CHARGED_W = CELL_CNT_W + 3;
 
   localparam int unsigned FLUSH_MODE_BIT = 16;
   localparam int unsigned FLOW_CFG_FLUSH = 9;

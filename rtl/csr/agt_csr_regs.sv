@@ -30,6 +30,8 @@ module agt_csr_regs
     input adm_occ_t                                 i_occ,
     input logic     [CELL_CNT_W-1:0]                i_free_count,
     input logic     [   NUM_ERR-1:1][ERR_CNT_W-1:0] i_err_count,
+    input logic                                     i_audit_fault,
+    input logic                                     i_audit_done,
 
     // Flush start
     output logic       o_flush_start,
@@ -197,6 +199,12 @@ module agt_csr_regs
       end
       if (i_flush_done) begin
         irq_status_r[IRQ_FLUSH_DONE] <= 1'b1;
+      end
+      if (i_audit_fault) begin
+        irq_status_r[IRQ_AUDIT] <= 1'b1;
+      end
+      if (i_audit_done) begin
+        irq_status_r[IRQ_AUDIT_DONE] <= 1'b1;
       end
     end
   end

@@ -52,7 +52,13 @@ module agt_flowq
 
     // Status
     output logic o_ecc_corr,
-    output logic o_ecc_fatal
+    output logic o_ecc_fatal,
+
+    // Error injection and capture
+    input  ecc_inject_t i_ecc_inject,
+    output logic        o_ecc_inject_done,
+    output ecc_capt_t   o_ecc_capt_rec,
+    output ecc_capt_t   o_ecc_capt_next
 );
 
   // ---------------------------------------------------------------------------
@@ -129,7 +135,11 @@ module agt_flowq
       .o_ev_reserved   (ev_reserved),
       .o_ev            (ev),
       .o_ecc_corr      (o_ecc_corr),
-      .o_ecc_fatal     (o_ecc_fatal)
+      .o_ecc_fatal     (o_ecc_fatal),
+      .i_ecc_inject    (i_ecc_inject),
+      .o_ecc_inject_done(o_ecc_inject_done),
+      .o_ecc_capt_rec  (o_ecc_capt_rec),
+      .o_ecc_capt_next (o_ecc_capt_next)
   );
 
   // ---------------------------------------------------------------------------

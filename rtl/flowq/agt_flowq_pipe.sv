@@ -44,7 +44,13 @@ module agt_flowq_pipe
 
     // Status
     output logic o_ecc_corr,
-    output logic o_ecc_fatal
+    output logic o_ecc_fatal,
+
+    // Error injection and capture
+    input  ecc_inject_t i_ecc_inject,
+    output logic        o_ecc_inject_done,
+    output ecc_capt_t   o_ecc_capt_rec,
+    output ecc_capt_t   o_ecc_capt_next
 );
 
   // ---------------------------------------------------------------------------
@@ -55,6 +61,8 @@ module agt_flowq_pipe
   localparam int unsigned REC_W = 2 * CELL_AW + 2;
   localparam int unsigned REC_CODE_W = agt_secded_pkg::code_bits(REC_W);
   localparam int unsigned NEXT_CODE_W = agt_secded_pkg::code_bits(CELL_AW);
+  localparam int unsigned REC_PAR_W = agt_secded_pkg::par_bits(REC_W);
+  localparam int unsigned NEXT_PAR_W = agt_secded_pkg::par_bits(CELL_AW);
   localparam int unsigned INFO_W = $bits(pkt_info_t);
 
   function automatic logic [REC_W-1:0] rec_pack(input fq_rec_t rec);
@@ -161,6 +169,8 @@ module agt_flowq_pipe
   logic      [    FLOW_AW-1:0] rec_waddr;
   logic      [      REC_W-1:0] rec_wdata;
   logic      [ REC_CODE_W-1:0] rec_wcode;
+  logic      [ REC_CODE_W-1:0] rec_wcode_inj;
+  logic                        rec_inject_done;
 
   logic                        next_re;
   logic      [    CELL_AW-1:0] next_raddr;
@@ -169,6 +179,8 @@ module agt_flowq_pipe
   logic      [    CELL_AW-1:0] next_waddr_r;
   logic      [    CELL_AW-1:0] next_wcell_r;
   logic      [NEXT_CODE_W-1:0] next_wcode;
+  logic      [NEXT_CODE_W-1:0] next_wcode_inj;
+  logic                        next_inject_done;
 
   logic                        info_re;
   logic      [    CELL_AW-1:0] info_raddr;
@@ -181,6 +193,19 @@ module agt_flowq_pipe
       .o_code(rec_wcode)
   );
 
+  agt_secded_inject #(
+      .CODE_W(REC_CODE_W),
+      .MEM   (MEM_FLOW_RECORD)
+  ) u_rec_inject (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_inject (i_ecc_inject),
+      .i_we     (rec_we),
+      .i_code   (rec_wcode),
+      .o_code   (rec_wcode_inj),
+      .o_applied(rec_inject_done)
+  );
+
   agt_ram_1r1w #(
       .DEPTH(FLOWS),
       .WIDTH(REC_CODE_W)
@@ -191,7 +216,7 @@ module agt_flowq_pipe
       .o_rdata(rec_rcode),
       .i_we   (rec_we),
       .i_waddr(rec_waddr),
-      .i_wdata(rec_wcode)
+      .i_wdata(rec_wcode_inj)
   );
 
   agt_secded_enc #(
@@ -200,6 +225,21 @@ module agt_flowq_pipe
       .i_data(next_wcell_r),
       .o_code(next_wcode)
   );
+
+  agt_secded_inject #(
+      .CODE_W(NEXT_CODE_W),
+      .MEM   (MEM_PACKET_NEXT)
+  ) u_next_inject (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_inject (i_ecc_inject),
+      .i_we     (next_we_r),
+      .i_code   (next_wcode),
+      .o_code   (next_wcode_inj),
+      .o_applied(next_inject_done)
+  );
+
+  assign o_ecc_inject_done = rec_inject_done || next_inject_done;
 
   agt_ram_1r1w #(
       .DEPTH(CELLS),
@@ -211,7 +251,7 @@ module agt_flowq_pipe
       .o_rdata(next_rcode),
       .i_we   (next_we_r),
       .i_waddr(next_waddr_r),
-      .i_wdata(next_wcode)
+      .i_wdata(next_wcode_inj)
   );
 
   agt_ram_1r1w #(
@@ -258,6 +298,7 @@ module agt_flowq_pipe
   logic [REC_W-1:0] rec_rword;
   logic             rec_corr;
   logic             rec_fatal;
+  logic [REC_PAR_W-1:0] rec_syndrome;
 
   agt_secded_dec #(
       .DATA_W(REC_W)
@@ -265,13 +306,15 @@ module agt_flowq_pipe
       .i_code         (rec_rcode),
       .o_data         (rec_rword),
       .o_corrected    (rec_corr),
-      .o_uncorrectable(rec_fatal)
+      .o_uncorrectable(rec_fatal),
+      .o_syndrome     (rec_syndrome)
   );
 
   // New head of the last pop
   logic [CELL_AW-1:0] next_rword;
   logic               next_corr;
   logic               next_fatal;
+  logic [NEXT_PAR_W-1:0] next_syndrome;
   logic               pop1_next_fwd_r;
   logic [CELL_AW-1:0] pop1_next_cell_r;
   logic [ CELL_W-1:0] new_head;
@@ -282,7 +325,8 @@ module agt_flowq_pipe
       .i_code         (next_rcode),
       .o_data         (next_rword),
       .o_corrected    (next_corr),
-      .o_uncorrectable(next_fatal)
+      .o_uncorrectable(next_fatal),
+      .o_syndrome     (next_syndrome)
   );
 
   assign new_head = CELL_W'(pop1_next_fwd_r ? pop1_next_cell_r : next_rword);
@@ -563,6 +607,23 @@ module agt_flowq_pipe
     end else begin
       o_ecc_corr  <= (use_ram && rec_corr) || (next_used && next_corr);
       o_ecc_fatal <= (use_ram && rec_fatal) || (next_used && next_fatal);
+    end
+  end
+
+  // Error capture
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecc_capt_rec  <= '0;
+      o_ecc_capt_next <= '0;
+    end else begin
+      o_ecc_capt_rec.corr      <= use_ram && rec_corr;
+      o_ecc_capt_rec.fatal     <= use_ram && rec_fatal;
+      o_ecc_capt_rec.addr      <= ECC_ADDR_W'(rs_r.flow[FLOW_AW-1:0]);
+      o_ecc_capt_rec.syndrome  <= ECC_SYND_W'(rec_syndrome);
+      o_ecc_capt_next.corr     <= next_used && next_corr;
+      o_ecc_capt_next.fatal    <= next_used && next_fatal;
+      o_ecc_capt_next.addr     <= ECC_ADDR_W'(pop1_head_r[CELL_AW-1:0]);
+      o_ecc_capt_next.syndrome <= ECC_SYND_W'(next_syndrome);
     end
   end
 

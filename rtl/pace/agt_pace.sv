@@ -50,7 +50,13 @@ module agt_pace
 
     // Status
     output logic o_ecc_corr,
-    output logic o_ecc_fatal
+    output logic o_ecc_fatal,
+
+    // Error injection and capture
+    input  ecc_inject_t i_ecc_inject,
+    output logic        o_ecc_inject_done,
+    output ecc_capt_t   o_ecc_capt_slot,
+    output ecc_capt_t   o_ecc_capt_node
 );
 
   localparam int unsigned FIDX_W = $clog2(FLOWS);
@@ -138,7 +144,11 @@ module agt_pace
       .o_pass         (src_req[SRC_PASS]),
       .i_pass_ready   (src_ready[SRC_PASS]),
       .o_ecc_corr     (o_ecc_corr),
-      .o_ecc_fatal    (o_ecc_fatal)
+      .o_ecc_fatal    (o_ecc_fatal),
+      .i_ecc_inject   (i_ecc_inject),
+      .o_ecc_inject_done(o_ecc_inject_done),
+      .o_ecc_capt_slot(o_ecc_capt_slot),
+      .o_ecc_capt_node(o_ecc_capt_node)
   );
 
   // ---------------------------------------------------------------------------

@@ -41,7 +41,13 @@ module agt_pace_wheel
 
     // Status
     output logic o_ecc_corr,
-    output logic o_ecc_fatal
+    output logic o_ecc_fatal,
+
+    // Error injection and capture
+    input  ecc_inject_t i_ecc_inject,
+    output logic        o_ecc_inject_done,
+    output ecc_capt_t   o_ecc_capt_slot,
+    output ecc_capt_t   o_ecc_capt_node
 );
 
   localparam int unsigned SIDX_W = $clog2(WHEEL_SLOTS);
@@ -51,6 +57,8 @@ module agt_pace_wheel
   localparam int unsigned SLOT_W = 2 * FIDX_W + 1;
   localparam int unsigned SLOT_CODE_W = agt_secded_pkg::code_bits(SLOT_W);
   localparam int unsigned NODE_CODE_W = agt_secded_pkg::code_bits(FIDX_W);
+  localparam int unsigned SLOT_PAR_W = agt_secded_pkg::par_bits(SLOT_W);
+  localparam int unsigned NODE_PAR_W = agt_secded_pkg::par_bits(FIDX_W);
   localparam int unsigned HEAD_W = $bits(head_rec_t);
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
@@ -99,6 +107,9 @@ module agt_pace_wheel
   slot_rec_t                   slot_rdata;
   logic                        slot_corr;
   logic                        slot_fatal;
+  logic      [ SLOT_PAR_W-1:0] slot_syndrome;
+  logic      [SLOT_CODE_W-1:0] slot_wcode_inj;
+  logic                        slot_inject_done;
   slot_rec_t                   slot_cur;
   logic                        slot_fwd;
   logic                        slot_we;
@@ -118,6 +129,9 @@ module agt_pace_wheel
   logic      [     FIDX_W-1:0] node_next;
   logic                        node_corr;
   logic                        node_fatal;
+  logic      [ NODE_PAR_W-1:0] node_syndrome;
+  logic      [NODE_CODE_W-1:0] node_wcode_inj;
+  logic                        node_inject_done;
   logic                        node_re;
   logic      [     FIDX_W-1:0] node_raddr;
   head_rec_t                   head_rdata;
@@ -251,7 +265,7 @@ module agt_pace_wheel
       .o_rdata(slot_rcode),
       .i_we   (slot_we),
       .i_waddr(slot_waddr),
-      .i_wdata(slot_wcode)
+      .i_wdata(slot_wcode_inj)
   );
 
   agt_secded_dec #(
@@ -260,7 +274,8 @@ module agt_pace_wheel
       .i_code         (slot_rcode),
       .o_data         (slot_rdata),
       .o_corrected    (slot_corr),
-      .o_uncorrectable(slot_fatal)
+      .o_uncorrectable(slot_fatal),
+      .o_syndrome     (slot_syndrome)
   );
 
   agt_secded_enc #(
@@ -268,6 +283,19 @@ module agt_pace_wheel
   ) u_slot_enc (
       .i_data(slot_wdata),
       .o_code(slot_wcode)
+  );
+
+  agt_secded_inject #(
+      .CODE_W(SLOT_CODE_W),
+      .MEM   (MEM_WHEEL_SLOT)
+  ) u_slot_inject (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_inject (i_ecc_inject),
+      .i_we     (slot_we),
+      .i_code   (slot_wcode),
+      .o_code   (slot_wcode_inj),
+      .o_applied(slot_inject_done)
   );
 
   // The read misses a write made in its own cycle, so that write is forwarded.
@@ -329,6 +357,21 @@ module agt_pace_wheel
       .o_code(node_wcode)
   );
 
+  agt_secded_inject #(
+      .CODE_W(NODE_CODE_W),
+      .MEM   (MEM_WHEEL_NODE)
+  ) u_node_inject (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_inject (i_ecc_inject),
+      .i_we     (node_we),
+      .i_code   (node_wcode),
+      .o_code   (node_wcode_inj),
+      .o_applied(node_inject_done)
+  );
+
+  assign o_ecc_inject_done = slot_inject_done || node_inject_done;
+
   agt_ram_1r1w #(
       .DEPTH(FLOWS),
       .WIDTH(NODE_CODE_W)
@@ -339,7 +382,7 @@ module agt_pace_wheel
       .o_rdata(node_rcode),
       .i_we   (node_we),
       .i_waddr(node_waddr),
-      .i_wdata(node_wcode)
+      .i_wdata(node_wcode_inj)
   );
 
   agt_secded_dec #(
@@ -348,7 +391,8 @@ module agt_pace_wheel
       .i_code         (node_rcode),
       .o_data         (node_next),
       .o_corrected    (node_corr),
-      .o_uncorrectable(node_fatal)
+      .o_uncorrectable(node_fatal),
+      .o_syndrome     (node_syndrome)
   );
 
   logic [HEAD_W-1:0] head_rdata_raw;
@@ -542,6 +586,23 @@ module agt_pace_wheel
 
   assign o_ecc_corr  = ecc_corr_r;
   assign o_ecc_fatal = ecc_fatal_r;
+
+  // Error capture
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecc_capt_slot <= '0;
+      o_ecc_capt_node <= '0;
+    end else begin
+      o_ecc_capt_slot.corr     <= slot_used && slot_corr;
+      o_ecc_capt_slot.fatal    <= slot_used && slot_fatal;
+      o_ecc_capt_slot.addr     <= ECC_ADDR_W'(op2_idx_r);
+      o_ecc_capt_slot.syndrome <= ECC_SYND_W'(slot_syndrome);
+      o_ecc_capt_node.corr     <= node_used && node_corr;
+      o_ecc_capt_node.fatal    <= node_used && node_fatal;
+      o_ecc_capt_node.addr     <= ECC_ADDR_W'(rel_wait_r ? rel_flow_r : pw_flow_r);
+      o_ecc_capt_node.syndrome <= ECC_SYND_W'(node_syndrome);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -94,6 +94,23 @@ package agt_pkg;
   localparam int unsigned ECC_TIERS = 2;
   localparam int unsigned ECC_PACE = 3;
 
+  // Memories with SECDED, numbered as the MEM field of the ECC registers
+  typedef enum logic [2:0] {
+    MEM_FREE_LIST   = 3'd0,
+    MEM_CELL_LINK   = 3'd1,
+    MEM_FLOW_RECORD = 3'd2,
+    MEM_PACKET_NEXT = 3'd3,
+    MEM_TIER_NODE   = 3'd4,
+    MEM_WHEEL_NODE  = 3'd5,
+    MEM_WHEEL_SLOT  = 3'd6
+  } ecc_mem_e;
+  localparam int unsigned NUM_MEM = 7;
+
+  // Widest codeword (tier node, 63 data bits), syndrome and address widths
+  localparam int unsigned ECC_CODE_MAX_W = 72;
+  localparam int unsigned ECC_SYND_W = 7;
+  localparam int unsigned ECC_ADDR_W = 14;
+
   // Egress beat budget for decided but unsent work, in beats.
   localparam int unsigned BUDGET_BEATS = 256;
   localparam int unsigned BUDGET_W = 11;
@@ -372,6 +389,35 @@ package agt_pkg;
     logic [LEN_W-1:0]        len;
     logic                    aborted;
   } out_stat_t;
+
+  // ---------------------------------------------------------------------------
+  // Memory errors and cell audit
+  // ---------------------------------------------------------------------------
+  // Injection: flip is XORed into the codeword of the next write of mem.
+  typedef struct packed {
+    logic                      armed;
+    ecc_mem_e                  mem;
+    logic [ECC_CODE_MAX_W-1:0] flip;
+  } ecc_inject_t;
+
+  // Error seen on a decoded read of one memory, valid for one cycle
+  typedef struct packed {
+    logic                  corr;
+    logic                  fatal;
+    logic [ECC_ADDR_W-1:0] addr;
+    logic [ECC_SYND_W-1:0] syndrome;
+  } ecc_capt_t;
+
+  // Cell audit report. The fault fields are one-cycle pulses; the two counts
+  // describe the same cycle.
+  typedef struct packed {
+    logic                  double_free;
+    logic [CELL_W-1:0]     free_cell;
+    logic                  double_alloc;
+    logic [CELL_W-1:0]     alloc_cell;
+    logic [CELL_CNT_W-1:0] list_cells;
+    logic [CELL_CNT_W-1:0] owned_cells;
+  } audit_rpt_t;
 
   // ---------------------------------------------------------------------------
   // Helpers

@@ -10,7 +10,8 @@ module agt_secded_dec #(
     input  logic [CODE_W-1:0] i_code,
     output logic [DATA_W-1:0] o_data,
     output logic              o_corrected,
-    output logic              o_uncorrectable
+    output logic              o_uncorrectable,
+    output logic [ PAR_W-1:0] o_syndrome
 );
 
   logic [ PAR_W-1:0] syndrome;
@@ -40,6 +41,8 @@ module agt_secded_dec #(
     o_corrected     = parity_odd;
     o_uncorrectable = !parity_odd && (syndrome != '0);
   end
+
+  assign o_syndrome = syndrome;
 
   // Data extraction
   always_comb begin

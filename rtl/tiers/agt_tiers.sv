@@ -40,7 +40,12 @@ module agt_tiers
 
     // Status
     output logic o_ecc_corr,
-    output logic o_ecc_fatal
+    output logic o_ecc_fatal,
+
+    // Error injection and capture
+    input  ecc_inject_t i_ecc_inject,
+    output logic        o_ecc_inject_done,
+    output ecc_capt_t   o_ecc_capt
 );
 
   // ---------------------------------------------------------------------------
@@ -121,7 +126,10 @@ module agt_tiers
       .i_threshold (threshold_r),
       .i_class_time(class_time_r),
       .o_ecc_corr  (o_ecc_corr),
-      .o_ecc_fatal (o_ecc_fatal)
+      .o_ecc_fatal (o_ecc_fatal),
+      .i_ecc_inject(i_ecc_inject),
+      .o_ecc_inject_done(o_ecc_inject_done),
+      .o_ecc_capt  (o_ecc_capt)
   );
 
   // ---------------------------------------------------------------------------

@@ -30,11 +30,17 @@ module agt_tiers_node
     input logic [NUM_CLASS-1:0] i_class_time,
 
     output logic o_ecc_corr,
-    output logic o_ecc_fatal
+    output logic o_ecc_fatal,
+
+    // Error injection and capture
+    input  ecc_inject_t i_ecc_inject,
+    output logic        o_ecc_inject_done,
+    output ecc_capt_t   o_ecc_capt
 );
 
   localparam int unsigned ADDR_W = $clog2(FLOWS);
   localparam int unsigned CODE_W = agt_secded_pkg::code_bits(NODE_W);
+  localparam int unsigned PAR_W = agt_secded_pkg::par_bits(NODE_W);
   localparam int unsigned WAIT_W = 4;
   localparam int unsigned HOLD_AFTER = 8;
 
@@ -67,6 +73,8 @@ module agt_tiers_node
   logic         [ADDR_W-1:0] ram_waddr;
   tier_node_t                ram_wnode;
   logic         [CODE_W-1:0] ram_wdata;
+  logic         [CODE_W-1:0] ram_wdata_inj;
+  logic         [ADDR_W-1:0] rd_addr_r;
   logic                      scrub_rd;
   logic                      scrub_wr;
   logic                      app_hits_scrub;
@@ -97,6 +105,19 @@ module agt_tiers_node
       .o_code(ram_wdata)
   );
 
+  agt_secded_inject #(
+      .CODE_W(CODE_W),
+      .MEM   (MEM_TIER_NODE)
+  ) u_inject (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_inject (i_ecc_inject),
+      .i_we     (ram_we),
+      .i_code   (ram_wdata),
+      .o_code   (ram_wdata_inj),
+      .o_applied(o_ecc_inject_done)
+  );
+
   agt_ram_1r1w #(
       .DEPTH(FLOWS),
       .WIDTH(CODE_W)
@@ -107,7 +128,7 @@ module agt_tiers_node
       .o_rdata(ram_rdata),
       .i_we   (ram_we),
       .i_waddr(ram_waddr),
-      .i_wdata(ram_wdata)
+      .i_wdata(ram_wdata_inj)
   );
 
   // ---------------------------------------------------------------------------
@@ -116,6 +137,7 @@ module agt_tiers_node
   tier_node_t rd_node;
   logic       rd_corrected;
   logic       rd_uncorrectable;
+  logic [PAR_W-1:0] rd_syndrome;
   logic       rd_any;
   logic       rd_stale;
   tier_node_t rd_clamped;
@@ -126,7 +148,8 @@ module agt_tiers_node
       .i_code         (ram_rdata),
       .o_data         (rd_node),
       .o_corrected    (rd_corrected),
-      .o_uncorrectable(rd_uncorrectable)
+      .o_uncorrectable(rd_uncorrectable),
+      .o_syndrome     (rd_syndrome)
   );
 
   assign rd_any   = rd_refill_r || (scrub_state_r == SCRUB_CHECK);
@@ -143,6 +166,20 @@ module agt_tiers_node
   assign o_rd_node = rd_clamped;
   assign o_ecc_corr = rd_any && rd_corrected;
   assign o_ecc_fatal = rd_any && rd_uncorrectable;
+
+  // Error capture
+  always_ff @(posedge i_clk) begin
+    if (ram_re) begin
+      rd_addr_r <= ram_raddr;
+    end
+  end
+
+  always_comb begin
+    o_ecc_capt.corr     = o_ecc_corr;
+    o_ecc_capt.fatal    = o_ecc_fatal;
+    o_ecc_capt.addr     = ECC_ADDR_W'(rd_addr_r);
+    o_ecc_capt.syndrome = ECC_SYND_W'(rd_syndrome);
+  end
 
   // ---------------------------------------------------------------------------
   // Scrubber

@@ -61,6 +61,12 @@ module agt_top
   logic [NUM_ECC-1:0]                 ecc_corr;
   logic [NUM_ECC-1:0]                 ecc_fatal;
 
+  // Error injection, capture and audit
+  ecc_inject_t                        ecc_inject;
+  logic [NUM_ECC-1:0]                 ecc_inject_done;
+  ecc_capt_t [NUM_MEM-1:0]            ecc_capt;
+  audit_rpt_t                         audit;
+
   // Configuration
   class_cfg_t [NUM_CLASS-1:0]         class_cfg;
   logic [MAX_LISTS-1:0][WEIGHT_W-1:0] inv_weight;
@@ -281,7 +287,12 @@ module agt_top
     .o_free_pkt_ready(free_pkt_ready),
     .o_free_count    (free_count),
     .o_ecc_corr      (ecc_corr[ECC_CELLBUF]),
-    .o_ecc_fatal     (ecc_fatal[ECC_CELLBUF])
+    .o_ecc_fatal     (ecc_fatal[ECC_CELLBUF]),
+    .i_ecc_inject    (ecc_inject),
+    .o_ecc_inject_done(ecc_inject_done[ECC_CELLBUF]),
+    .o_ecc_capt_list (ecc_capt[MEM_FREE_LIST]),
+    .o_ecc_capt_link (ecc_capt[MEM_CELL_LINK]),
+    .o_audit         (audit)
   );
 
   // ---------------------------------------------------------------------------
@@ -322,7 +333,11 @@ module agt_top
     .o_rel             (rel[REL_FLUSH]),
     .i_rel_ready       (rel_ready[REL_FLUSH]),
     .o_ecc_corr        (ecc_corr[ECC_FLOWQ]),
-    .o_ecc_fatal       (ecc_fatal[ECC_FLOWQ])
+    .o_ecc_fatal       (ecc_fatal[ECC_FLOWQ]),
+    .i_ecc_inject      (ecc_inject),
+    .o_ecc_inject_done (ecc_inject_done[ECC_FLOWQ]),
+    .o_ecc_capt_rec    (ecc_capt[MEM_FLOW_RECORD]),
+    .o_ecc_capt_next   (ecc_capt[MEM_PACKET_NEXT])
   );
 
   // ---------------------------------------------------------------------------
@@ -362,7 +377,11 @@ module agt_top
     .o_cfg_ack        (cfg_ack[CFG_PACE]),
     .o_cfg_rdata      (cfg_rdata[CFG_PACE]),
     .o_ecc_corr       (ecc_corr[ECC_PACE]),
-    .o_ecc_fatal      (ecc_fatal[ECC_PACE])
+    .o_ecc_fatal      (ecc_fatal[ECC_PACE]),
+    .i_ecc_inject     (ecc_inject),
+    .o_ecc_inject_done(ecc_inject_done[ECC_PACE]),
+    .o_ecc_capt_slot  (ecc_capt[MEM_WHEEL_SLOT]),
+    .o_ecc_capt_node  (ecc_capt[MEM_WHEEL_NODE])
   );
 
   // ---------------------------------------------------------------------------
@@ -420,7 +439,10 @@ module agt_top
     .o_pop_ev      (pop_ev),
     .i_class_cfg   (class_cfg),
     .o_ecc_corr    (ecc_corr[ECC_TIERS]),
-    .o_ecc_fatal   (ecc_fatal[ECC_TIERS])
+    .o_ecc_fatal   (ecc_fatal[ECC_TIERS]),
+    .i_ecc_inject  (ecc_inject),
+    .o_ecc_inject_done(ecc_inject_done[ECC_TIERS]),
+    .o_ecc_capt    (ecc_capt[MEM_TIER_NODE])
   );
 
   // ---------------------------------------------------------------------------
@@ -543,7 +565,11 @@ module agt_top
     .i_occ           (occ),
     .i_free_count    (free_count),
     .i_ecc_corr      (ecc_corr),
-    .i_ecc_fatal     (ecc_fatal)
+    .i_ecc_fatal     (ecc_fatal),
+    .i_ecc_capt      (ecc_capt),
+    .i_ecc_inject_done(ecc_inject_done),
+    .o_ecc_inject    (ecc_inject),
+    .i_audit         (audit)
   );
 
 endmodule

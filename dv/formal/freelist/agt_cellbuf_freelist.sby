@@ -19,7 +19,7 @@ bmc: depth 22
 smtbmc yices
 
 [script]
-read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv
+read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv
 prep -top agt_cellbuf_freelist_fv
 
 [files]
@@ -27,6 +27,7 @@ rtl/pkg/agt_pkg.sv
 rtl/prim/agt_secded_pkg.sv
 rtl/prim/agt_secded_enc.sv
 rtl/prim/agt_secded_dec.sv
+rtl/prim/agt_secded_inject.sv
 rtl/prim/agt_ram_1r1w.sv
 rtl/prim/agt_fifo.sv
 rtl/cellbuf/agt_cellbuf_freelist.sv

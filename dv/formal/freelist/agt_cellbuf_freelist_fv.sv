@@ -59,9 +59,15 @@ module agt_cellbuf_freelist_fv
       .i_walk_valid (i_walk_valid),
       .i_walk_cell  (i_walk_cell),
       .o_walk_ready (o_walk_ready),
+      .o_push_valid (),
+      .o_push_cell  (),
+      .o_list_cells (),
       .o_free_count (o_free_count),
       .o_ecc_corr   (o_ecc_corr),
-      .o_ecc_fatal  (o_ecc_fatal)
+      .o_ecc_fatal  (o_ecc_fatal),
+      .i_ecc_inject ('0),
+      .o_ecc_inject_done(),
+      .o_ecc_capt   ()
   );
 
   // Views of the free list state

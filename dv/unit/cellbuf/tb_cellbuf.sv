@@ -23,7 +23,8 @@ module tb_cellbuf;
   typedef enum int {
     CS_FREE,
     CS_HELD,
-    CS_PKT
+    CS_PKT,
+    CS_LOST
   } cell_state_e;
 
   typedef struct {
@@ -33,9 +34,11 @@ module tb_cellbuf;
 
   typedef struct {
     longint cycle;
+    int     cid;
     int     next;
     bit     corr;
     bit     uncorr;
+    int     synd;
   } link_exp_t;
 
   typedef struct {
@@ -78,6 +81,11 @@ module tb_cellbuf;
   logic      [  CELL_CNT_W-1:0] free_count;
   logic                         ecc_corr;
   logic                         ecc_fatal;
+  ecc_inject_t                  ecc_inject;
+  logic                         inject_done;
+  ecc_capt_t                    capt_list;
+  ecc_capt_t                    capt_link;
+  audit_rpt_t                   audit;
 
   always #1 clk = ~clk;
 
@@ -113,7 +121,12 @@ module tb_cellbuf;
       .o_free_pkt_ready(free_pkt_ready),
       .o_free_count    (free_count),
       .o_ecc_corr      (ecc_corr),
-      .o_ecc_fatal     (ecc_fatal)
+      .o_ecc_fatal     (ecc_fatal),
+      .i_ecc_inject    (ecc_inject),
+      .o_ecc_inject_done(inject_done),
+      .o_ecc_capt_list (capt_list),
+      .o_ecc_capt_link (capt_link),
+      .o_audit         (audit)
   );
 
   // ---------------------------------------------------------------------------
@@ -165,6 +178,7 @@ module tb_cellbuf;
   int                       lwr_pct;
   int                       lrd_pct;
   int                       lrd_force;
+  int                       free_force;
   beat_ref_t                rd_stream        [           $];
 
   // ---------------------------------------------------------------------------
@@ -196,6 +210,7 @@ module tb_cellbuf;
   bit                       link_valid       [       CELLS];
   bit                       link_single      [       CELLS];
   bit                       link_double      [       CELLS];
+  int                       link_synd        [       CELLS];
   cb_link_t                 lwr_q            [           $];
   pkt_t                     pkt_ready_q      [NUM_FREE_PKT] [$];
   bit                       pkt_driving      [NUM_FREE_PKT];
@@ -208,6 +223,20 @@ module tb_cellbuf;
   int                       fatal_expected;
   int                       corr_seen;
   int                       fatal_seen;
+
+  // Injection, capture and audit
+  int                       list_writes;
+  int                       inject_seen;
+  bit                       armed_prev;
+  int                       list_corr_slot;
+  int                       list_corr_synd;
+  int                       list_corr_seen;
+  int                       drop_cell;
+  int                       drop_slot;
+  int                       drop_synd;
+  int                       dropped;
+  longint                   drop_cycle;
+  longint                   init_cycle;
 
   // Measurements
   int                       stall_cycles;
@@ -286,6 +315,15 @@ module tb_cellbuf;
     corr_seen      = 0;
     fatal_seen     = 0;
     was_init       = 0;
+    list_writes    = 0;
+    list_corr_slot = -1;
+    list_corr_seen = 0;
+    drop_cell      = -1;
+    dropped        = 0;
+    drop_cycle     = -100;
+    ecc_inject     = '0;
+    armed_prev     = 0;
+    init_cycle     = longint'(1) << 40;
   endtask
 
   task automatic drive_idle();
@@ -340,6 +378,13 @@ module tb_cellbuf;
       end
       if (link_exp[0].corr && !ecc_corr) fail("corrected error not reported");
       if (link_exp[0].uncorr && !ecc_fatal) fail("uncorrectable error not reported");
+      if (capt_link.corr !== link_exp[0].corr || capt_link.fatal !== link_exp[0].uncorr)
+        fail("link capture kind wrong");
+      if ((link_exp[0].corr || link_exp[0].uncorr) && (32'(capt_link.addr) != link_exp[0].cid
+          || 32'(capt_link.syndrome) != link_exp[0].synd)) begin
+        fail($sformatf("link capture cell %0d syndrome %0d, expected %0d and %0d",
+                       capt_link.addr, capt_link.syndrome, link_exp[0].cid, link_exp[0].synd));
+      end
       void'(link_exp.pop_front());
     end else if (link_res_valid) begin
       fail("unexpected link result");
@@ -347,6 +392,50 @@ module tb_cellbuf;
 
     if (ecc_corr) corr_seen++;
     if (ecc_fatal) fatal_seen++;
+    if ((capt_link.corr || capt_link.fatal) && !link_res_valid && !dut.u_links.walk_d2_r)
+      fail("link capture without a link read");
+
+    // Free-list errors
+    if (capt_list.corr) begin
+      list_corr_seen++;
+      if (32'(capt_list.addr) != list_corr_slot || 32'(capt_list.syndrome) != list_corr_synd) begin
+        fail($sformatf("list capture slot %0d syndrome %0d, expected %0d and %0d", capt_list.addr,
+                       capt_list.syndrome, list_corr_slot, list_corr_synd));
+      end
+      list_corr_slot = -1;
+    end
+    if (capt_list.fatal) begin
+      if (drop_cell < 0) fail("unexpected uncorrectable free-list entry");
+      if (32'(capt_list.addr) != drop_slot || 32'(capt_list.syndrome) != drop_synd)
+        fail("list uncorrectable capture fields");
+      foreach (free_q[idx]) begin
+        if (free_q[idx] == drop_cell) begin
+          free_q.delete(idx);
+          break;
+        end
+      end
+      cell_state[drop_cell] = CS_LOST;
+      free_model_count--;
+      dropped++;
+      drop_cycle = cycle;
+      drop_cell = -1;
+    end
+
+    // Injection handshake: the tb plays the register block and disarms
+    if (inject_done) begin
+      if (!armed_prev) fail("injection applied while not armed");
+      inject_seen++;
+      ecc_inject.armed = 0;
+    end
+    armed_prev = ecc_inject.armed;
+
+    // Audit: no fault, and every cell listed or owned
+    if (audit.double_free || audit.double_alloc) fail("audit fault in fault-free traffic");
+    if (init_done && cycle > init_cycle + 4 && cycle > drop_cycle + 6
+        && 32'(audit.list_cells) + 32'(audit.owned_cells) + dropped != CELLS) begin
+      fail($sformatf("audit %0d listed and %0d owned, %0d dropped", audit.list_cells,
+                     audit.owned_cells, dropped));
+    end
 
     // Handshake state
     if (!init_done) begin
@@ -355,6 +444,7 @@ module tb_cellbuf;
     end
     if (!was_init) begin
       was_init = 1;
+      init_cycle = cycle;
       if (32'(free_count) != CELLS) fail("free count after sweep");
     end
     if (wr_ready !== model_wr_ready()) begin
@@ -529,8 +619,9 @@ module tb_cellbuf;
       lrd_force = -1;
       link_rd_valid = 1;
       link_rd_cell = CELL_W'(cid);
-      link_exp.push_back('{cycle: cycle + CB_LINK_LAT, next: link_next[cid],
-                         corr: link_single[cid], uncorr: link_double[cid]});
+      link_exp.push_back('{cycle: cycle + CB_LINK_LAT, cid: cid, next: link_next[cid],
+                         corr: link_single[cid], uncorr: link_double[cid],
+                         synd: link_synd[cid]});
       if (link_single[cid]) corr_expected++;
       if (link_double[cid]) fatal_expected++;
     end else if (urange(100) < lrd_pct) begin
@@ -541,8 +632,9 @@ module tb_cellbuf;
         cid = held[idx];
         link_rd_valid = 1;
         link_rd_cell = CELL_W'(cid);
-        link_exp.push_back('{cycle: cycle + CB_LINK_LAT, next: link_next[cid],
-                           corr: link_single[cid], uncorr: link_double[cid]});
+        link_exp.push_back('{cycle: cycle + CB_LINK_LAT, cid: cid, next: link_next[cid],
+                           corr: link_single[cid], uncorr: link_double[cid],
+                           synd: link_synd[cid]});
         if (link_single[cid]) corr_expected++;
         if (link_double[cid]) fatal_expected++;
       end
@@ -550,7 +642,10 @@ module tb_cellbuf;
 
     // Egress free, sometimes of the cid read in this cycle
     free_pick = -1;
-    if (rd_cell >= 0 && wr_q_pending[rd_cell] == 0 && urange(100) < free_read_pct) begin
+    if (free_force >= 0) begin
+      free_pick  = free_force;
+      free_force = -1;
+    end else if (rd_cell >= 0 && wr_q_pending[rd_cell] == 0 && urange(100) < free_read_pct) begin
       free_pick = rd_cell;
     end else if (urange(100) < free_pct) begin
       idx = held_pick();
@@ -570,6 +665,7 @@ module tb_cellbuf;
       free_delay_cycle.push_back(cycle);
       free_model_count++;
       egress_frees++;
+      list_writes++;
     end
 
     // Delayed egress frees reach the list in the order they were made
@@ -639,6 +735,7 @@ module tb_cellbuf;
       free_q.push_back(cid);
       free_model_count++;
       walk_frees++;
+      list_writes++;
     end
   end
 
@@ -681,6 +778,7 @@ module tb_cellbuf;
     lwr_pct       = 0;
     lrd_pct       = 0;
     lrd_force     = -1;
+    free_force    = -1;
   endtask
 
   task automatic cycles(input int count);
@@ -698,6 +796,20 @@ module tb_cellbuf;
       if (guard > 20000) fail("traffic does not drain");
     end
     cycles(8);
+    if (!alloc_on && free_pct == 0 && free_read_pct == 0) check_owned();
+  endtask
+
+  // Owned cells of the audit against the model, in a quiet cycle
+  task automatic check_owned();
+    int owned;
+    owned = 0;
+    for (int cid = 0; cid < CELLS; cid++) begin
+      if (cell_state[cid] == CS_HELD || cell_state[cid] == CS_PKT) owned++;
+    end
+    if (32'(audit.owned_cells) != owned || 32'(audit.list_cells) != free_q.size()) begin
+      fail($sformatf("audit owned %0d listed %0d, model %0d and %0d", audit.owned_cells,
+                     audit.list_cells, owned, free_q.size()));
+    end
   endtask
 
   task automatic do_reset(input int length);
@@ -904,8 +1016,16 @@ module tb_cellbuf;
     ecc_phase();
     $display("tb_cellbuf: secded done");
 
+    // Flips through the injection port
+    inject_phase();
+    $display("tb_cellbuf: injection done, %0d applied", inject_seen);
+
     // Return every cid and take them all again
     drain_all();
+
+    // An uncorrectable free-list entry loses its cell
+    drop_phase();
+    $display("tb_cellbuf: dropped entry done");
     if (errors == 0 && corr_seen == corr_expected && fatal_seen == fatal_expected) begin
       $display("tb_cellbuf: %0d writes, %0d reads, %0d egress frees, %0d walker frees", wr_count,
                rd_count, egress_frees, walk_frees);
@@ -931,6 +1051,7 @@ module tb_cellbuf;
       dut.u_links.u_link_ram.g_model.mem_r[ADDR_W'(cid)][second] =
           ~dut.u_links.u_link_ram.g_model.mem_r[ADDR_W'(cid)][second];
     end
+    link_synd[cid] = (bits == 2) ? (first ^ second) : first;
   endtask
 
   task automatic ecc_phase();
@@ -979,6 +1100,8 @@ module tb_cellbuf;
     slot = (int'(dut.u_freelist.rd_ptr_r) + 40) % CELLS;
     dut.u_freelist.u_list_ram.g_model.mem_r[ADDR_W'(slot)][3] = ~dut.u_freelist.u_list_ram.g_model.mem_r[ADDR_W'(slot)][3];
     corr_expected++;
+    list_corr_slot = slot;
+    list_corr_synd = 3;
     @(posedge clk);
     alloc_on  = 1;
     alloc_cap = held.size() + 100;
@@ -1015,6 +1138,118 @@ module tb_cellbuf;
       held.push_back(pkt.cells[cell_idx]);
     end
     wait_quiet();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Injection port
+  // ---------------------------------------------------------------------------
+  function automatic logic [ECC_CODE_MAX_W-1:0] flips(input int first, input int second);
+    logic [ECC_CODE_MAX_W-1:0] mask;
+    mask = ECC_CODE_MAX_W'(1) << first;
+    if (second >= 0) mask |= ECC_CODE_MAX_W'(1) << second;
+    return mask;
+  endfunction
+
+  task automatic arm(input ecc_mem_e mem, input int first, input int second);
+    ecc_inject.armed = 1;
+    ecc_inject.mem   = mem;
+    ecc_inject.flip  = flips(first, second);
+  endtask
+
+  task automatic inject_phase();
+    int cid;
+    int first;
+    int second;
+    int seen_before;
+    int slot;
+
+    // A write of another memory leaves the injection armed
+    wait_quiet();
+    @(posedge clk);
+    arm(MEM_FREE_LIST, 1, -1);
+    lwr_q.push_back('{cell_id: CELL_W'(held[0]), next: CELL_W'(held[1])});
+    link_valid[held[0]] = 1;
+    cycles(6);
+    if (!ecc_inject.armed || inject_seen != 0) fail("free-list injection taken by a link write");
+    ecc_inject.armed = 0;
+    wait_quiet();
+
+    // Link words: single and double flips, read back through the egress port
+    for (int round = 0; round < 12; round++) begin
+      seen_before = inject_seen;
+      first = int'(urange(held.size()));
+      cid = held[first];
+      first = int'(urange(CODE_BITS));
+      second = (round % 2 == 0) ? -1 : (first + 1 + int'(urange(CODE_BITS - 1))) % CODE_BITS;
+      @(posedge clk);
+      arm(MEM_CELL_LINK, first, second);
+      lwr_q.push_back('{cell_id: CELL_W'(cid), next: CELL_W'(urange(CELLS))});
+      link_valid[cid] = 1;
+      // The next link write is clean
+      lwr_q.push_back('{cell_id: CELL_W'(held[0] == cid ? held[1] : held[0]), next: '0});
+      wait_quiet();
+      if (inject_seen != seen_before + 1) fail("link injection not applied exactly once");
+      if (second < 0) link_single[cid] = 1;
+      else link_double[cid] = 1;
+      link_synd[cid] = (second < 0) ? first : (first ^ second);
+      @(posedge clk);
+      lrd_force = cid;
+      wait_quiet();
+      link_single[cid] = 0;
+      link_double[cid] = 0;
+      lwr_q.push_back('{cell_id: CELL_W'(cid), next: CELL_W'(link_next[cid])});
+      wait_quiet();
+      // The clean write of the next cell reads back without error
+      @(posedge clk);
+      lrd_force = (held[0] == cid) ? held[1] : held[0];
+      wait_quiet();
+    end
+
+    // Free-list entry: a single flip, corrected when the entry is allocated
+    seen_before = inject_seen;
+    first = int'(urange(CODE_BITS));
+    slot = list_writes % CELLS;
+    @(posedge clk);
+    arm(MEM_FREE_LIST, first, -1);
+    free_force = held[0];
+    list_corr_slot = slot;
+    list_corr_synd = first;
+    corr_expected++;
+    wait_quiet();
+    if (inject_seen != seen_before + 1) fail("free-list injection not applied");
+    alloc_on  = 1;
+    alloc_cap = CELLS;
+    while (list_corr_slot >= 0) @(posedge clk);
+    alloc_on = 0;
+    wait_quiet();
+    if (list_corr_seen == 0) fail("free-list correction not captured");
+  endtask
+
+  // After the final drain every cell is held. One cell is freed with a double
+  // flip; the list drops it when it is read, and the rest cycle normally.
+  task automatic drop_phase();
+    int first;
+    int second;
+
+    knobs_off();
+    first  = 1 + int'(urange(CODE_BITS - 1));
+    second = int'(urange(first));
+    @(posedge clk);
+    arm(MEM_FREE_LIST, first, second);
+    drop_cell = held[0];
+    drop_slot = list_writes % CELLS;
+    drop_synd = first ^ second;
+    fatal_expected++;
+    free_force = held[0];
+    wait_quiet();
+    if (drop_cell >= 0) fail("dropped entry not reported");
+    if (32'(free_count) != 0 || dropped != 1) fail("free count after the dropped entry");
+    free_pct = 100;
+    while (held.size() != 0) @(posedge clk);
+    free_pct = 0;
+    wait_quiet();
+    if (32'(free_count) != CELLS - 1) fail($sformatf("free count %0d at the end", free_count));
+    if (32'(audit.list_cells) + 32'(audit.owned_cells) != CELLS - 1) fail("audit sum after drop");
   endtask
 
   // ---------------------------------------------------------------------------

@@ -34,6 +34,17 @@ module tb_csr;
   localparam logic [19:0] A_SHARED_USED = 20'h00030;
   localparam logic [19:0] A_TIME = 20'h00034;
   localparam logic [19:0] A_ERR_BASE = 20'h00040;
+  localparam logic [19:0] A_ECC_FATAL = 20'h00080;
+  localparam logic [19:0] A_ECC_INJECT = 20'h00084;
+  localparam logic [19:0] A_CORR_CAPT = 20'h00088;
+  localparam logic [19:0] A_FATAL_CAPT = 20'h0008C;
+  localparam logic [19:0] A_AUDIT_CTRL = 20'h000A0;
+  localparam logic [19:0] A_AUDIT_STATUS = 20'h000A4;
+  localparam logic [19:0] A_AUDIT_CELL = 20'h000A8;
+  localparam logic [19:0] A_AUDIT_COUNT = 20'h000AC;
+  localparam logic [19:0] A_AUDIT_FREE = 20'h000B0;
+  localparam logic [19:0] A_AUDIT_OWNED = 20'h000B4;
+  localparam logic [19:0] A_AUDIT_CHARGED = 20'h000B8;
   localparam logic [19:0] A_CLASS = 20'h01000;
   localparam logic [19:0] A_CLASS_CNT = 20'h02000;
   localparam logic [19:0] A_SRC_CNT = 20'h03000;
@@ -113,6 +124,10 @@ module tb_csr;
   logic       [CELL_CNT_W-1:0]                free_count;
   logic       [   NUM_ECC-1:0]                ecc_corr;
   logic       [   NUM_ECC-1:0]                ecc_fatal;
+  ecc_capt_t  [   NUM_MEM-1:0]                ecc_capt;
+  logic       [   NUM_ECC-1:0]                inject_done;
+  ecc_inject_t                                ecc_inject;
+  audit_rpt_t                                 audit;
 
   agt_csr #(
       .FLOWS(FLOWS),
@@ -158,7 +173,11 @@ module tb_csr;
       .i_occ           (occ),
       .i_free_count    (free_count),
       .i_ecc_corr      (ecc_corr),
-      .i_ecc_fatal     (ecc_fatal)
+      .i_ecc_fatal     (ecc_fatal),
+      .i_ecc_capt      (ecc_capt),
+      .i_ecc_inject_done(inject_done),
+      .o_ecc_inject    (ecc_inject),
+      .i_audit         (audit)
   );
 
   // ---------------------------------------------------------------------------
@@ -187,8 +206,8 @@ module tb_csr;
   // ---------------------------------------------------------------------------
   // Reference model state
   // ---------------------------------------------------------------------------
-  logic            [ 2:0] m_irq_en;
-  logic            [ 2:0] m_irq_status;
+  logic            [ 4:0] m_irq_en;
+  logic            [ 4:0] m_irq_status;
   logic            [14:0] m_flow_count;
   logic            [13:0] m_mtu;
   logic            [13:0] m_shared;
@@ -212,6 +231,24 @@ module tb_csr;
   bit                     m_flush_done;
   logic            [15:0] m_latch;
   int unsigned            cfg_ops;
+
+  // Error injection, capture and audit registers
+  longint unsigned        m_fatal_cnt;
+  bit                     m_armed;
+  logic            [ 2:0] m_inj_mem;
+  bit                     m_inj_double;
+  logic            [ 6:0] m_inj_bit;
+  logic            [ 6:0] m_inj_bit2;
+  logic            [31:0] m_corr_capt;
+  logic            [31:0] m_fatal_capt;
+  bit                     m_idle;
+  logic            [31:0] m_aud_status;
+  logic            [31:0] m_aud_cell;
+  int unsigned            m_aud_frees;
+  int unsigned            m_aud_allocs;
+  logic            [31:0] m_snap_free;
+  logic            [31:0] m_snap_owned;
+  logic            [31:0] m_snap_charged;
 
   // Flow table copies: each keeps its own fields
   bit                     resp_valid    [    FLOWS];
@@ -262,7 +299,55 @@ module tb_csr;
     m_flush_busy = 1'b0;
     m_flush_done = 1'b0;
     m_latch      = '0;
+    m_fatal_cnt  = 0;
+    m_armed      = 1'b0;
+    m_inj_mem    = '0;
+    m_inj_double = 1'b0;
+    m_inj_bit    = '0;
+    m_inj_bit2   = '0;
+    m_corr_capt  = '0;
+    m_fatal_capt = '0;
+    m_idle       = 1'b0;
+    m_aud_status = '0;
+    m_aud_cell   = '0;
+    m_aud_frees  = 0;
+    m_aud_allocs = 0;
+    m_snap_free  = '0;
+    m_snap_owned = '0;
+    m_snap_charged = '0;
   endtask
+
+  // Code width of each memory at this size, from the data widths of the unit
+  // datasheets
+  function automatic int unsigned code_bits(input int unsigned data_w);
+    int unsigned par;
+    par = 1;
+    while ((1 << par) < data_w + par + 1) par++;
+    return data_w + par + 1;
+  endfunction
+
+  function automatic int unsigned code_width(input int unsigned mem);
+    int unsigned cell_aw;
+    int unsigned flow_aw;
+    cell_aw = $clog2(CELLS);
+    flow_aw = $clog2(FLOWS);
+    case (mem)
+      0, 1: return code_bits(13);
+      2: return code_bits(2 * cell_aw + 2);
+      3: return code_bits(cell_aw);
+      4: return code_bits(63);
+      5: return code_bits(flow_aw);
+      6: return code_bits(2 * flow_aw + 1);
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned charged_sum();
+    int unsigned sum;
+    sum = 0;
+    for (int c = 0; c < NUM_CLASS; c++) sum += occ.class_cells[c];
+    return sum;
+  endfunction
 
   // A class configuration is accepted when no two enabled classes share a
   // priority with different programs or with a tag program, and the program
@@ -322,13 +407,13 @@ module tb_csr;
         2: begin
           rd = 32'(m_irq_status);
           if (wr) begin
-            m_irq_status = m_irq_status & ~wd[2:0];
+            m_irq_status = m_irq_status & ~wd[4:0];
           end
         end
         3: begin
           rd = 32'(m_irq_en);
           if (wr) begin
-            m_irq_en = wd[2:0];
+            m_irq_en = wd[4:0];
           end
         end
         4: begin
@@ -387,6 +472,77 @@ module tb_csr;
         13: begin
           err = wr;
           chk = 1'b0;
+        end
+        32: begin
+          err = wr;
+          rd  = (m_fatal_cnt > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(m_fatal_cnt);
+        end
+        33: begin
+          rd = {m_armed, 8'h0, m_inj_bit2, 1'b0, m_inj_bit, m_inj_double, 4'h0, m_inj_mem};
+          if (wr) begin
+            int unsigned width;
+            width = code_width(wd[2:0]);
+            if (wd[31] && (m_armed || wd[14:8] >= width ||
+                           (wd[7] && (wd[22:16] >= width || wd[22:16] == wd[14:8])))) begin
+              err = 1'b1;
+            end else begin
+              m_armed      = wd[31];
+              m_inj_mem    = wd[2:0];
+              m_inj_double = wd[7];
+              m_inj_bit    = wd[14:8];
+              m_inj_bit2   = wd[22:16];
+            end
+          end
+        end
+        34: begin
+          rd = m_corr_capt;
+          if (wr && wd[31]) m_corr_capt[31] = 1'b0;
+        end
+        35: begin
+          rd = m_fatal_capt;
+          if (wr && wd[31]) m_fatal_capt[31] = 1'b0;
+        end
+        40: begin
+          rd = 32'(m_idle) << 1;
+          if (wr) begin
+            m_idle = wd[1];
+            if (wd[0]) begin
+              m_snap_free    = 32'(audit.list_cells);
+              m_snap_owned   = 32'(audit.owned_cells);
+              m_snap_charged = charged_sum();
+              m_aud_status[8] = 1'b1;
+              m_irq_status[4] = 1'b1;
+              if (m_snap_free + m_snap_owned != CELLS || (m_idle && m_snap_owned != m_snap_charged))
+              begin
+                m_aud_status[2] = 1'b1;
+                m_irq_status[3] = 1'b1;
+              end
+            end
+          end
+        end
+        41: begin
+          rd = m_aud_status;
+          if (wr) m_aud_status = m_aud_status & ~(wd & 32'h0000_0107);
+        end
+        42: begin
+          rd = m_aud_cell;
+          if (wr && wd[31]) m_aud_cell[31] = 1'b0;
+        end
+        43: begin
+          err = wr;
+          rd  = {16'(m_aud_allocs), 16'(m_aud_frees)};
+        end
+        44: begin
+          err = wr;
+          rd  = m_snap_free;
+        end
+        45: begin
+          err = wr;
+          rd  = m_snap_owned;
+        end
+        46: begin
+          err = wr;
+          rd  = m_snap_charged;
         end
         default: begin
           if (word >= 17 && word <= 25) begin
@@ -767,6 +923,7 @@ module tb_csr;
     if (rst_n && fatal_req) begin
       ecc_fatal = 4'(1 << rnd(NUM_ECC));
       m_fatal = 1'b1;
+      m_fatal_cnt++;
       m_irq_status[1] = 1'b1;
       fatal_req = 1'b0;
     end
@@ -951,6 +1108,18 @@ module tb_csr;
         port_cfg.max_rate !== m_port_rate || port_cfg.max_burst !== m_port_burst) begin
       fail("global configuration outputs");
     end
+    // The injection reaches the units only after init
+    if (ecc_inject.armed !== (m_armed && init_done)) begin
+      fail($sformatf("injection armed %0b, model %0b", ecc_inject.armed, m_armed && init_done));
+    end
+    if (ecc_inject.armed) begin
+      logic [ECC_CODE_MAX_W-1:0] flip;
+      flip = ECC_CODE_MAX_W'(1) << m_inj_bit;
+      if (m_inj_double) flip |= ECC_CODE_MAX_W'(1) << m_inj_bit2;
+      if (ecc_inject.mem !== ecc_mem_e'(m_inj_mem) || ecc_inject.flip !== flip) begin
+        fail("injection memory or flips");
+      end
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -996,7 +1165,7 @@ module tb_csr;
   endfunction
 
   task automatic read_all_regs();
-    for (int w = 0; w < 26; w++) begin
+    for (int w = 0; w < 48; w++) begin
       read(20'(w * 4));
     end
     for (int c = 0; c < NUM_CLASS; c++) begin
@@ -1069,6 +1238,11 @@ module tb_csr;
       A_ID,
       A_STATUS,
       A_ECC_CORR,
+      A_ECC_FATAL,
+      A_AUDIT_COUNT,
+      A_AUDIT_FREE,
+      A_AUDIT_OWNED,
+      A_AUDIT_CHARGED,
       A_FREE_CELLS,
       A_SHARED_USED,
       A_TIME,
@@ -1089,6 +1263,10 @@ module tb_csr;
     read(20'h0003C);
     read(20'h00040);
     read(20'h00068);
+    read(20'h0007C);
+    read(20'h00090);
+    read(20'h0009C);
+    read(20'h000BC);
     read(20'h000FC);
     read(class_addr(2, 12));
     read(class_addr(7, 15));
@@ -1391,6 +1569,264 @@ module tb_csr;
     read(A_STATUS);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Error injection and capture
+  // ---------------------------------------------------------------------------
+  // Capture inputs of one cycle, with the model's first-error rule
+  task automatic capt_pulse(input bit corr[NUM_MEM], input bit fatal_kind[NUM_MEM],
+                            input logic [13:0] addr[NUM_MEM], input logic [6:0] synd[NUM_MEM]);
+    bit corr_done;
+    bit fatal_done;
+    corr_done  = m_corr_capt[31];
+    fatal_done = m_fatal_capt[31];
+    for (int m = 0; m < NUM_MEM; m++) begin
+      ecc_capt[m].corr     = corr[m];
+      ecc_capt[m].fatal    = fatal_kind[m];
+      ecc_capt[m].addr     = addr[m];
+      ecc_capt[m].syndrome = synd[m];
+      if (corr[m] && !corr_done) begin
+        m_corr_capt = {1'b1, 4'h0, 3'(m), 1'b0, synd[m], 2'b00, addr[m]};
+        corr_done   = 1'b1;
+      end
+      if (fatal_kind[m] && !fatal_done) begin
+        m_fatal_capt = {1'b1, 4'h0, 3'(m), 1'b0, synd[m], 2'b00, addr[m]};
+        fatal_done   = 1'b1;
+      end
+    end
+    @(negedge clk);
+    ecc_capt = '0;
+  endtask
+
+  task automatic random_capt(input int pct);
+    bit          corr     [NUM_MEM];
+    bit          fatal_kind[NUM_MEM];
+    logic [13:0] addr     [NUM_MEM];
+    logic [ 6:0] synd     [NUM_MEM];
+    for (int m = 0; m < NUM_MEM; m++) begin
+      corr[m]       = rnd(100) < pct;
+      fatal_kind[m] = rnd(100) < pct;
+      addr[m]       = 14'($urandom);
+      synd[m]       = 7'($urandom);
+    end
+    capt_pulse(corr, fatal_kind, addr, synd);
+  endtask
+
+  task automatic inject_done_pulse(input int unit);
+    inject_done[unit] = 1'b1;
+    @(negedge clk);
+    inject_done = '0;
+    m_armed = 1'b0;
+  endtask
+
+  function automatic logic [31:0] inject_word(input bit arm, input int mem, input bit dbl,
+                                              input int first, input int second);
+    return {arm, 8'h0, 7'(second), 1'b0, 7'(first), dbl, 4'h0, 3'(mem)};
+  endfunction
+
+  task automatic test_ecc_regs();
+    int unsigned width;
+
+    // Armed from before init: applied by one unit, then read back disarmed
+    read(A_ECC_INJECT);
+    if (m_armed) inject_done_pulse(rnd(NUM_ECC));
+    read(A_ECC_INJECT);
+
+    // Range checks of every memory number
+    for (int mem = 0; mem < 8; mem++) begin
+      width = code_width(mem);
+      write(A_ECC_INJECT, inject_word(1, mem, 0, width, 0));
+      write(A_ECC_INJECT, inject_word(1, mem, 0, 127, 0));
+      if (width == 0) continue;
+      write(A_ECC_INJECT, inject_word(1, mem, 1, width - 1, width));
+      write(A_ECC_INJECT, inject_word(1, mem, 1, 2, 2));
+      // Accepted: single, then a second arming refused while armed
+      write(A_ECC_INJECT, inject_word(1, mem, 0, width - 1, rnd(128)));
+      idle(2);
+      read(A_ECC_INJECT);
+      write(A_ECC_INJECT, inject_word(1, mem, 0, 1, 0));
+      inject_done_pulse(rnd(NUM_ECC));
+      read(A_ECC_INJECT);
+      // Double flips, disarmed by a write with ARM clear
+      write(A_ECC_INJECT, inject_word(1, mem, 1, rnd(width), width - 1 - rnd(1)));
+      idle(2);
+      read(A_ECC_INJECT);
+      write(A_ECC_INJECT, inject_word(0, mem, 1, 3, 5));
+      idle(2);
+      read(A_ECC_INJECT);
+    end
+
+    // Captures: first error of each kind, lowest memory first, held until
+    // cleared
+    read(A_CORR_CAPT);
+    read(A_FATAL_CAPT);
+    for (int round = 0; round < 200; round++) begin
+      random_capt((round % 3 == 0) ? 40 : 10);
+      idle(rnd(3));
+      if (rnd(4) == 0) begin
+        read(A_CORR_CAPT);
+        read(A_FATAL_CAPT);
+      end
+      if (rnd(6) == 0) write(A_CORR_CAPT, $urandom);
+      if (rnd(6) == 0) write(A_FATAL_CAPT, $urandom);
+    end
+    idle(3);
+    read(A_CORR_CAPT);
+    read(A_FATAL_CAPT);
+
+    // An error in the cycle of the clear is captured
+    if (!m_corr_capt[31]) random_capt(100);
+    idle(3);
+    fork
+      write(A_CORR_CAPT, 32'h8000_0000);
+      begin
+        bit          corr     [NUM_MEM];
+        bit          fatal_kind[NUM_MEM];
+        logic [13:0] addr     [NUM_MEM];
+        logic [ 6:0] synd     [NUM_MEM];
+        for (int m = 0; m < NUM_MEM; m++) begin
+          corr[m]       = (m == 5);
+          fatal_kind[m] = 1'b0;
+          addr[m]       = 14'h1234;
+          synd[m]       = 7'h55;
+        end
+        @(negedge clk);
+        @(negedge clk);
+        capt_pulse(corr, fatal_kind, addr, synd);
+      end
+    join
+    read(A_CORR_CAPT);
+    if (!m_corr_capt[31]) fail("clear-cycle capture missing in the model");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Audit registers
+  // ---------------------------------------------------------------------------
+  task automatic audit_pulse(input bit dfree, input int fcell, input bit dalloc, input int acell);
+    audit.double_free  = dfree;
+    audit.free_cell    = 13'(fcell);
+    audit.double_alloc = dalloc;
+    audit.alloc_cell   = 13'(acell);
+    if (dfree) begin
+      m_aud_status[0] = 1'b1;
+      if (m_aud_frees < 16'hFFFF) m_aud_frees++;
+    end
+    if (dalloc) begin
+      m_aud_status[1] = 1'b1;
+      if (m_aud_allocs < 16'hFFFF) m_aud_allocs++;
+    end
+    if ((dfree || dalloc) && !m_aud_cell[31]) begin
+      m_aud_cell = {1'b1, 14'h0, !dfree, 3'h0, dfree ? 13'(fcell) : 13'(acell)};
+    end
+    if (dfree || dalloc) m_irq_status[3] = 1'b1;
+    @(negedge clk);
+    audit.double_free  = 1'b0;
+    audit.double_alloc = 1'b0;
+  endtask
+
+  task automatic set_counts(input int listed, input int owned);
+    audit.list_cells  = 14'(listed);
+    audit.owned_cells = 14'(owned);
+    idle(4);
+  endtask
+
+  task automatic test_audit();
+    int unsigned charged;
+
+    write(A_IRQ_ENABLE, 32'h18);
+    read(A_AUDIT_CTRL);
+    read(A_AUDIT_STATUS);
+
+    // Conservation: exact sum, then one cell missing and one too many
+    set_counts(CELLS - 300, 300);
+    write(A_AUDIT_CTRL, 32'h1);
+    read(A_AUDIT_STATUS);
+    read(A_AUDIT_FREE);
+    read(A_AUDIT_OWNED);
+    read(A_AUDIT_CHARGED);
+    read(A_IRQ_STATUS);
+    if (m_aud_status[2]) fail("model lost cell on an exact sum");
+    set_counts(CELLS - 301, 300);
+    write(A_AUDIT_CTRL, 32'h1);
+    read(A_AUDIT_STATUS);
+    read(A_IRQ_STATUS);
+    if (irq !== 1'b1) fail("audit interrupt missing");
+    write(A_AUDIT_STATUS, 32'h107);
+    write(A_IRQ_STATUS, 32'h18);
+    set_counts(CELLS - 299, 300);
+    write(A_AUDIT_CTRL, 32'h1);
+    read(A_AUDIT_STATUS);
+    write(A_AUDIT_STATUS, 32'h107);
+
+    // Idle comparison with the charged cells
+    charged = 0;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      occ.class_cells[c] = 14'(rnd(200));
+      charged += occ.class_cells[c];
+    end
+    set_counts(CELLS - charged, charged);
+    write(A_AUDIT_CTRL, 32'h3);
+    read(A_AUDIT_CTRL);
+    read(A_AUDIT_STATUS);
+    read(A_AUDIT_CHARGED);
+    if (m_aud_status[2]) fail("model lost cell with owned equal to charged");
+    set_counts(CELLS - charged - 2, charged + 2);
+    write(A_AUDIT_CTRL, 32'h3);
+    read(A_AUDIT_STATUS);
+    write(A_AUDIT_STATUS, 32'h4);
+    write(A_AUDIT_CTRL, 32'h1);
+    read(A_AUDIT_STATUS);
+    read(A_AUDIT_OWNED);
+    write(A_AUDIT_STATUS, 32'h107);
+
+    // Faults: first cell held, a double free wins in a shared cycle
+    audit_pulse(0, 0, 1, 77);
+    audit_pulse(1, 99, 0, 0);
+    idle(3);
+    read(A_AUDIT_STATUS);
+    read(A_AUDIT_CELL);
+    read(A_AUDIT_COUNT);
+    read(A_IRQ_STATUS);
+    write(A_AUDIT_CELL, 32'h8000_0000);
+    read(A_AUDIT_CELL);
+    audit_pulse(1, 1234, 1, 567);
+    idle(3);
+    read(A_AUDIT_CELL);
+    write(A_AUDIT_CELL, 32'h8000_0000);
+    write(A_AUDIT_STATUS, 32'h3);
+    audit_pulse(0, 0, 1, 2047);
+    idle(3);
+    read(A_AUDIT_CELL);
+    read(A_AUDIT_STATUS);
+    for (int k = 0; k < 100; k++) begin
+      audit_pulse(rnd(2), rnd(CELLS), rnd(2), rnd(CELLS));
+      idle(rnd(2));
+      if (rnd(10) == 0) begin
+        read(A_AUDIT_CELL);
+        read(A_AUDIT_COUNT);
+      end
+      if (rnd(15) == 0) write(A_AUDIT_CELL, $urandom);
+    end
+    idle(3);
+    read(A_AUDIT_COUNT);
+
+    // Counts saturate
+    audit.double_free  = 1'b1;
+    audit.double_alloc = 1'b1;
+    repeat (66000) @(negedge clk);
+    audit.double_free  = 1'b0;
+    audit.double_alloc = 1'b0;
+    m_aud_frees  = 16'hFFFF;
+    m_aud_allocs = 16'hFFFF;
+    idle(3);
+    read(A_AUDIT_COUNT);
+    read(A_AUDIT_CELL);
+    write(A_AUDIT_STATUS, 32'h107);
+    write(A_IRQ_STATUS, 32'h1F);
+    write(A_IRQ_ENABLE, 32'h0);
+    read(A_IRQ_STATUS);
+    set_counts(CELLS, 0);
+  endtask
+
   // Reset in mid-operation: during a flush with a flow access waiting on the
   // bus and counters running
   task automatic test_mid_reset();
@@ -1462,6 +1898,10 @@ module tb_csr;
     end
     occ.shared_cells = 14'($urandom);
     free_count = 14'($urandom);
+    ecc_capt = '0;
+    inject_done = '0;
+    audit = '0;
+    audit.list_cells = 14'(CELLS);
     flushes_done = 0;
     @(negedge clk);
     do_reset();
@@ -1470,6 +1910,9 @@ module tb_csr;
     read(A_ID);
     read_all_regs();
     read_all_counters();
+
+    // An injection armed during init reaches the units only after it
+    write(A_ECC_INJECT, inject_word(1, 2, 0, 3, 0));
 
     // A flow table read waits until init is done
     fork
@@ -1511,6 +1954,9 @@ module tb_csr;
     test_counters(3);
     test_latch();
     test_fatal();
+    test_ecc_regs();
+    test_audit();
+    read_all_regs();
     test_mid_reset();
     test_flow_table(20);
     test_flush(1'b0);

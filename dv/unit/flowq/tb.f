@@ -4,6 +4,7 @@ rtl/prim/agt_ram_1r1w.sv
 rtl/prim/agt_fifo.sv
 rtl/prim/agt_secded_enc.sv
 rtl/prim/agt_secded_dec.sv
+rtl/prim/agt_secded_inject.sv
 rtl/flowq/agt_flowq_pkg.sv
 rtl/flowq/agt_flowq_pipe.sv
 rtl/flowq/agt_flowq_flush.sv

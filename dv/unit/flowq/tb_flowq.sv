@@ -90,7 +90,8 @@ module tb_flowq;
       .o_rel             (rel),
       .i_rel_ready       (rel_ready),
       .o_ecc_corr        (ecc_corr),
-      .o_ecc_fatal       (ecc_fatal)
+      .o_ecc_fatal       (ecc_fatal),
+      .i_ecc_inject      ('0)
   );
 
   // ---------------------------------------------------------------------------

@@ -5,6 +5,7 @@ rtl/prim/agt_fifo.sv
 rtl/prim/agt_rr_arb.sv
 rtl/prim/agt_secded_enc.sv
 rtl/prim/agt_secded_dec.sv
+rtl/prim/agt_secded_inject.sv
 rtl/pace/agt_pace_pkg.sv
 rtl/pace/agt_pace_bucket.sv
 rtl/pace/agt_pace_shaper.sv

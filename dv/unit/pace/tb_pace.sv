@@ -113,7 +113,8 @@ module tb_pace;
       .o_cfg_ack        (cfg_ack),
       .o_cfg_rdata      (cfg_rdata),
       .o_ecc_corr       (ecc_corr),
-      .o_ecc_fatal      (ecc_fatal)
+      .o_ecc_fatal      (ecc_fatal),
+      .i_ecc_inject     ('0)
   );
 
   // ---------------------------------------------------------------------------
@@ -186,7 +187,8 @@ module tb_pace;
       .o_cfg_ack        (long_cfg_ack),
       .o_cfg_rdata      (long_cfg_rdata),
       .o_ecc_corr       (long_ecc_corr),
-      .o_ecc_fatal      (long_ecc_fatal)
+      .o_ecc_fatal      (long_ecc_fatal),
+      .i_ecc_inject     ('0)
   );
 
   // ---------------------------------------------------------------------------

@@ -5,6 +5,7 @@ rtl/prim/agt_fifo.sv
 rtl/prim/agt_find_first.sv
 rtl/prim/agt_secded_enc.sv
 rtl/prim/agt_secded_dec.sv
+rtl/prim/agt_secded_inject.sv
 rtl/pifo/agt_pifo_pkg.sv
 rtl/pifo/agt_pifo_group.sv
 rtl/pifo/agt_pifo.sv

@@ -68,7 +68,8 @@ module tb_tiers;
       .o_pop_ev      (pop_ev),
       .i_class_cfg   (class_cfg),
       .o_ecc_corr    (ecc_corr),
-      .o_ecc_fatal   (ecc_fatal)
+      .o_ecc_fatal   (ecc_fatal),
+      .i_ecc_inject  ('0)
   );
 
   agt_pifo #(
