@@ -597,8 +597,7 @@ AUDIT_STATUS     0      DOUBLE_FREE   W1C: a cell was returned to the free list
                                       while it was free
 AUDIT_STATUS     1      DOUBLE_ALLOC  W1C: a cell was allocated while it was owned
 AUDIT_STATUS     2      LOST          W1C: a conservation check failed
-AUDIT_STATUS     8      CHECK_DONE    RO: set when a check completes, cleared when
-                                      the next check starts
+AUDIT_STATUS     8      CHECK_DONE    W1C: set when a check completes
 AUDIT_CELL       12:0   CELL          RO: cell of the first double free or double
                                       allocation
 AUDIT_CELL       16     ALLOC         RO: 1 for a double allocation, 0 for a double
@@ -744,8 +743,9 @@ the check samples three counts into AUDIT_FREE (cells in the free list and
 its prefetch), AUDIT_OWNED (cells whose owned bit is set) and AUDIT_CHARGED
 (the sum of OCC_CELLS over the classes). It sets LOST if AUDIT_FREE plus
 AUDIT_OWNED differs from CELLS, or, with IDLE set, if AUDIT_OWNED differs from
-AUDIT_CHARGED. The check completes before the write's PREADY, setting
-CHECK_DONE and IRQ_STATUS.AUDIT_DONE.
+AUDIT_CHARGED. The check is made in the cycle the write is executed, so it
+has completed when the write's PREADY is given, and it sets CHECK_DONE and
+IRQ_STATUS.AUDIT_DONE.
 
 The first comparison is exact at any time, under traffic, because both counts
 are taken at the same two events, allocation and the write into the free

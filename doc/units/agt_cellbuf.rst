@@ -18,12 +18,14 @@ The unit is built from five modules.
 ======================== ====================================================
 Module                   Contents
 ======================== ====================================================
-``agt_cellbuf``          unit boundary, ECC status, simulation ownership check
+``agt_cellbuf``          unit boundary, ECC status, conservation assertion
 ``agt_cellbuf_data``     bank select, read data pipeline, write numbering
 ``agt_cellbuf_bank``     one single-port data bank with its write skid FIFO
 ``agt_cellbuf_freelist`` initialization sweep, free list, allocation prefetch
 ``agt_cellbuf_links``    cell-link memory, read arbitration, SECDED decode
 ``agt_cellbuf_walker``   packet free by link walk
+``agt_cellbuf_audit``    owned bit per cell, double free and double
+                         allocation checks, conservation counts
 ======================== ====================================================
 
 Cell data
@@ -142,6 +144,37 @@ moves to the next cell in the cycle the link result arrives, so a cell takes
 three cycles when the ports are free. Every link of the packet must be
 written no later than the cycle in which the request is accepted.
 
+Ownership audit
+===============
+
+The audit watches every allocation (``o_alloc_valid`` with ``i_alloc_take``)
+and every write into the free list after the sweep, which is where an egress
+free lands two cycles after ``i_free_valid`` and a walker free lands in the
+cycle it is accepted. At most one of each occurs per cycle. The owned bit of
+a cell is held as two parity bits, one toggled by allocations and one by list
+writes, and the cell is owned while they differ. Each parity bank therefore
+has a single writer, and each bank is kept in two copies so that the cell of
+the allocation and the cell of the list write can both be read in one cycle.
+The four copies are ``agt_ram_1r1w`` arrays of ``CELLS/64`` words of 64
+bits (128 words at full size), swept to zero in the first ``CELLS/64``
+cycles after reset.
+
+An event is registered in the cycle after it occurs, reads its two words in
+that cycle, and is decided in the next, when the toggled word is written
+back. A read misses the write made in its own cycle, so that write is
+forwarded from a register. The list write of a cycle is decided before the
+allocation of the same cycle. A list write of a cell that is not owned is a
+double free, and an allocation of an owned cell is a double allocation. In
+either case the bit is left as it was, and the fault is reported in
+``o_audit`` three cycles after the event, with the cell.
+
+``o_audit`` also carries two counts that describe the same cycle: the owned
+cells, and the cells held in the free list memory, its read in flight and the
+prefetch (``o_list_cells`` of the free list), delayed to match. Their sum is
+``CELLS`` at every cycle after the sweep unless a fault has occurred or a
+list entry has been dropped for an uncorrectable error. ``agt_csr`` compares
+them when firmware starts a conservation check.
+
 Memories and port use
 =====================
 
@@ -161,6 +194,14 @@ free list           write     initialization sweep (only until
 free list           read      prefetch refill
 cell link           write     ``i_link_wr``
 cell link           read      egress link read, then walker
+audit parity banks  write     initialization sweep (only for the first
+(alloc, 2 copies)             ``CELLS/64`` cycles), then the allocation toggle,
+                              two cycles after the allocation
+audit parity banks  write     initialization sweep, then the list write
+(free, 2 copies)              toggle, two cycles after the list write
+audit copies        read      one copy of each bank at the allocated cell, the
+                              other at the listed cell, one cycle after the
+                              event
 =================== ========= ================================================
 
 Requests that meet
@@ -203,6 +244,7 @@ egress free to list write                 2
 list write to ``o_alloc_valid``, empty    3
 prefetch
 reset release to ``o_init_done``          ``CELLS`` + 1
+allocation or list write to ``o_audit``   3
 ========================================= ============
 
 Errors
@@ -232,6 +274,13 @@ double-bit, walker link read    the walk stops after freeing the cell whose link
 A corrected word is not written back. It stays in error until the entry is
 written again.
 
+Each pulse is accompanied by ``o_ecc_capt_list`` or ``o_ecc_capt_link`` in the
+same cycle, holding the kind, the address (list slot or cell) and the Hamming
+syndrome of the word read. ``i_ecc_inject`` selects at most one of the two
+memories. Its flips are XORed into the codeword of the next write of that
+memory after the sweep, and ``o_ecc_inject_done`` pulses in the cycle after
+that write. A second write in the cycle of the pulse is left clean.
+
 Verification
 ============
 
@@ -247,8 +296,12 @@ free order. It checks the items below on every cycle.
 * Every allocated cell is the model's list head, is not owned, and was last
   read more than two cycles before.
 * ``o_free_count`` equals the model count after the sweep.
-* Link results carry the model's next cell, flags and ECC pulses.
+* Link results carry the model's next cell, flags and ECC pulses, and the
+  link capture carries the cell and the syndrome of the flipped bits.
 * The walker frees exactly the packet's cells in link order.
+* The audit reports no fault, and its listed and owned counts add up to
+  ``CELLS`` less the dropped entries. In quiet cycles they equal the model's
+  free list length and owned cells.
 
 The sequence covers reset in mid-traffic, an access in the first cycle after
 the sweep, reads of all four bank phases against writes of all four phases
@@ -256,13 +309,31 @@ the sweep, reads of all four bank phases against writes of all four phases
 allocation and free every cycle with no allocation gap, a run of 2,000
 allocations, walker packets of up to 40 cells among egress frees and link
 reads, a nearly empty list with cells freed in the cycle of their last read,
-injected single-bit and double-bit link errors, a single-bit free-list error,
-a walker stopped by a double-bit link, and a final drain in which every cell
-is returned and then allocated once, one per cycle. The design asserts
-single ownership of every cell with a simulation-only bitmap.
+single-bit and double-bit link errors made in the memory model, a single-bit
+free-list error, a walker stopped by a double-bit link, twelve single and
+double flips through ``i_ecc_inject`` on link writes (each applied exactly
+once, the next write clean), a free-list injection left armed across a link
+write, a single flip of a free-list entry captured with its slot, a final
+drain in which every cell is returned and then allocated once, and a
+double flip of a free-list entry whose cell is dropped, leaving
+``o_free_count`` and the audit sum at ``CELLS - 1``.
 
-The result of ``make unit-cellbuf`` on the four seeds in
-``dv/unit/cellbuf/seeds`` is four passes, about one second each.
+``tb_audit`` drives ``agt_cellbuf_audit`` alone at 1,024 cells against a
+model of the owned bits. Events hit four words most of the time, so the
+forwarding paths and a list write and an allocation of one cell in one cycle
+are exercised. It runs 40,000 cycles of fault-free traffic with the ownership
+assertions on, then 60,000 cycles with double frees and double allocations
+driven at up to 30% of events with the assertions off (``$assertoff``),
+a reset in mid-traffic and 20,000 clean cycles again. Every report is
+checked three cycles after its events: both fault flags and cells, the owned
+count and the delayed list count. The sweep must take ``CELLS/64`` cycles.
+
+The results of ``make unit-cellbuf`` and ``make unit-audit`` on the four
+seeds of each are four passes each. In ``tb_audit`` each seed checks about
+120,000 reports, with about 8,000 double frees and 7,000 double allocations.
+Three faults planted in a copy of the audit (no forwarding of the free bank,
+allocation decided before the list write, list count not delayed) were each
+caught by ``tb_audit``.
 
 The ordering of a walker's link read before its free is not observable in
 this testbench, because a freed cell is not reallocated and relinked within

@@ -23,6 +23,8 @@ Module                 Function
                        high-word latch, PACE_INTERVAL holding register
 ``agt_csr_regs``       global registers, class table and its refusal check, tier
                        weights, IRQ_STATUS, ECC_CORR_COUNT, STATUS.FLUSH_DONE
+``agt_csr_errors``     ECC_INJECT, the two error captures, ECC_FATAL_COUNT,
+                       audit registers and the conservation check
 ``agt_csr_cfg``        configuration bus master, one operation at a time
 ``agt_csr_flush``      four-step flush sequencer
 ``agt_csr_stats``      class, source and error drop counters
@@ -73,7 +75,10 @@ address not in the map, or PADDR[1:0] not zero       all
 write with PSTRB not all ones                        all
 write to a read-only word                            ID, STATUS, ECC_CORR_COUNT,
                                                      FREE_CELLS, SHARED_USED, TIME,
-                                                     ERR_COUNT, OCC_CELLS, HDRM_USED,
+                                                     ERR_COUNT, ECC_FATAL_COUNT,
+                                                     AUDIT_COUNT, AUDIT_FREE,
+                                                     AUDIT_OWNED, AUDIT_CHARGED,
+                                                     OCC_CELLS, HDRM_USED,
                                                      all counters
 tier at or above TIERS                               tier table
 flow at or above FLOWS                               flow table, flow counters,
@@ -81,6 +86,8 @@ flow at or above FLOWS                               flow table, flow counters,
 FLOW_CFG write with TIER at or above TIERS           flow table
 CLASS_CFG write refused (Section 4.1)                class table
 FLUSH_CTRL write while STATUS.FLUSH_BUSY is set      FLUSH_CTRL
+arming ECC_INJECT write refused (armed, memory       ECC_INJECT
+number above 6, bit out of the code)
 ==================================================== ================================
 
 A read of FLUSH_CTRL returns zero without an error. A write to FLOW_COUNT
@@ -174,7 +181,8 @@ Event                           Counters
 ``i_xoff_ev[s][c]``             class ``c`` XOFF_EVENTS, +1 for every source
 ``i_ecc_corr``                  ECC_CORR_COUNT, +1 for every unit, and
                                 IRQ_STATUS.ECC_CORR
-``i_ecc_fatal``                 ``o_fatal``, STATUS.FATAL, IRQ_STATUS.ECC_FATAL
+``i_ecc_fatal``                 ``o_fatal``, STATUS.FATAL, IRQ_STATUS.ECC_FATAL,
+                                ECC_FATAL_COUNT, +1 for every unit
 =============================== ==================================================
 
 The 48-bit counters and ERR_COUNT (32 bits) wrap. ECC_CORR_COUNT saturates at
@@ -214,6 +222,46 @@ read        APB low-word read (stage A)          a cycle with no event in stage 
 No scrubber, flush or configuration operation uses this RAM. Events during
 the sweep are not counted, and none can occur because traffic waits for init.
 Both ports are held off while ``i_rst_n`` is low.
+
+Memory errors and audit
+=======================
+
+Injection
+---------
+
+An accepted ECC_INJECT write stores the memory number and the two bit
+numbers, and turns them into a 72-bit flip mask in a register, so the units
+receive ``o_ecc_inject`` (armed, memory, mask) from flops. Every SECDED
+memory has an ``agt_secded_inject`` between its encoder and its RAM write
+port. It XORs the mask into the codeword when the injection is armed for its
+memory and the port writes, and pulses its unit's ``i_ecc_inject_done`` in
+the next cycle. ARM is cleared on that pulse, and the hook itself ignores the
+armed flag in the pulse cycle, so exactly one write is changed. The armed
+flag is gated with ``o_init_done``, so no sweep write can be hit. The code
+width of each memory, which bounds BIT and BIT2, is computed from FLOWS and
+CELLS with the SECDED package, as the units compute it.
+
+Capture
+-------
+
+Every memory has an ``ecc_capt_t`` input (kind, address, syndrome), valid in
+the cycle its unit pulses ``i_ecc_corr`` or ``i_ecc_fatal``. The inputs are
+registered once. A capture register that is not valid takes the lowest
+numbered memory reporting its kind in that cycle. A W1C clear and a new
+error in one cycle leave the new error captured.
+
+Audit
+-----
+
+``i_audit`` is registered once. Its fault pulses set the AUDIT_STATUS bits
+and IRQ_STATUS.AUDIT, count in AUDIT_COUNT (16-bit saturating halves) and
+fill AUDIT_CELL, the double free first when both come in one cycle. The
+charged total is the sum of the eight class occupancies, added in two
+registered stages. A write of AUDIT_CTRL with CHECK set compares, in its own
+execute cycle, the registered listed and owned counts with CELLS and, with
+IDLE set in the same write, the owned count with the charged total. It loads
+the three snapshot registers and sets CHECK_DONE, IRQ_STATUS.AUDIT_DONE and,
+on a mismatch, LOST and IRQ_STATUS.AUDIT.
 
 Time base, init and fatal state
 ===============================
@@ -291,13 +339,29 @@ counters                       random ``in_stat``, ``out_stat``, XOFF and ECC ev
 latch                          270,000 maximum-length events to one class and one flow, then
                                low-word reads followed by other counters' high words
 fatal                          ``o_fatal`` set and held, STATUS.FATAL, IRQ_STATUS.ECC_FATAL,
-                               ``o_irq``
+                               ECC_FATAL_COUNT, ``o_irq``
+memory errors                  an injection armed during init reaches the units only after
+                               it; every memory number with BIT and BIT2 at and past the code
+                               width, equal bits, memory 7 and a second arming refused; the
+                               flip mask on ``o_ecc_inject``; ARM cleared by a unit's done
+                               pulse or a disarming write; 200 rounds of random capture
+                               inputs on all memories with reads and W1C clears; an error in
+                               the cycle of a clear captured
+audit                          conservation checks with an exact sum, one cell short and one
+                               over, the idle comparison equal and two cells over, the
+                               snapshots, fault capture with the double free first, W1C of
+                               AUDIT_CELL and AUDIT_STATUS, 100 random fault pulses, both
+                               counts saturated by 66,000 pulses, ``o_irq``
 reset in operation             reset during a flush with stats running and a flow access
                                waiting, first-cycle access, flow counter read waits for init
                                and reads zero
 ============================== =================================================================
 
-Each of the four seeds in ``dv/unit/csr/seeds`` passes with about 9,800
-checks. Injected faults in the forwarding path, the class rule, the
+The register map model covers every word of the global region, so the 300
+random accesses of the errors case also reach the memory error and audit
+registers. Each of the four seeds in ``dv/unit/csr/seeds`` passes with about
+11,300 checks. Injected faults in the forwarding path, the class rule, the
 high-word latch, the ack collection and the ECC pulse count were each caught
-by the test or by the unit's assertions.
+by the test or by the unit's assertions. Three faults planted in a copy of
+``agt_csr_errors`` (capture priority reversed, no capture in the cycle of a
+clear, equal BIT and BIT2 accepted) were each caught by the test on seed 1.

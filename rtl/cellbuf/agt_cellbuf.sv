@@ -50,7 +50,7 @@ module agt_cellbuf
 
     // Error injection, capture and audit
     input  ecc_inject_t i_ecc_inject,
-    output logic        o_ecc_inject_done,
+    output logic        o_injected,
     output ecc_capt_t   o_ecc_capt_list,
     output ecc_capt_t   o_ecc_capt_link,
     output audit_rpt_t  o_audit
@@ -59,27 +59,27 @@ module agt_cellbuf
   localparam int unsigned PF_DEPTH = 16;
   localparam int unsigned ADDR_W = $clog2(CELLS);
 
-  logic              init_done;
-  logic              list_init_done;
-  logic              audit_init_done;
-  logic              walk_rd_valid;
+  logic                  init_done;
+  logic                  list_init_done;
+  logic                  audit_init_done;
+  logic                  walk_rd_valid;
   // Ids stay below CELLS, so their top bits are unused at reduced sizes.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CELL_W-1:0] walk_rd_cell;
+  logic [    CELL_W-1:0] walk_rd_cell;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              walk_rd_ready;
-  logic              walk_res_valid;
-  logic              walk_free_valid;
-  logic [CELL_W-1:0] walk_free_cell;
-  logic              walk_free_ready;
-  logic              list_ecc_corr;
-  logic              list_ecc_fatal;
-  logic              link_ecc_corr;
-  logic              link_ecc_fatal;
-  logic              list_inject_done;
-  logic              link_inject_done;
-  logic              push_valid;
-  logic [CELL_W-1:0] push_cell;
+  logic                  walk_rd_ready;
+  logic                  walk_res_valid;
+  logic                  walk_free_valid;
+  logic [    CELL_W-1:0] walk_free_cell;
+  logic                  walk_free_ready;
+  logic                  list_ecc_corr;
+  logic                  list_ecc_fatal;
+  logic                  link_ecc_corr;
+  logic                  link_ecc_fatal;
+  logic                  list_inject_done;
+  logic                  link_inject_done;
+  logic                  push_valid;
+  logic [    CELL_W-1:0] push_cell;
   logic [CELL_CNT_W-1:0] list_cells;
 
   assign init_done   = list_init_done && audit_init_done;
@@ -130,7 +130,7 @@ module agt_cellbuf
       .o_ecc_corr   (list_ecc_corr),
       .o_ecc_fatal  (list_ecc_fatal),
       .i_ecc_inject (i_ecc_inject),
-      .o_ecc_inject_done(list_inject_done),
+      .o_injected   (list_inject_done),
       .o_ecc_capt   (o_ecc_capt_list)
   );
 
@@ -173,7 +173,7 @@ module agt_cellbuf
       .o_ecc_corr      (link_ecc_corr),
       .o_ecc_fatal     (link_ecc_fatal),
       .i_ecc_inject    (i_ecc_inject),
-      .o_ecc_inject_done(link_inject_done),
+      .o_injected      (link_inject_done),
       .o_ecc_capt      (o_ecc_capt_link)
   );
 
@@ -203,7 +203,7 @@ module agt_cellbuf
   // ---------------------------------------------------------------------------
   assign o_ecc_corr  = list_ecc_corr || link_ecc_corr;
   assign o_ecc_fatal = list_ecc_fatal || link_ecc_fatal;
-  assign o_ecc_inject_done = list_inject_done || link_inject_done;
+  assign o_injected  = list_inject_done || link_inject_done;
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------

@@ -44,61 +44,61 @@ module agt_cellbuf_audit
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic                                         sweeping_r;
-  logic              [   SWEEP_W-1:0]           sweep_addr_r;
+  logic                                       sweeping_r;
+  logic       [   SWEEP_W-1:0]                sweep_addr_r;
 
   // Read stage
-  logic                                         rd_alloc_valid_r;
-  logic              [    CELL_W-1:0]           rd_alloc_cell_r;
-  logic                                         rd_push_valid_r;
-  logic              [    CELL_W-1:0]           rd_push_cell_r;
+  logic                                       rd_alloc_valid_r;
+  logic       [    CELL_W-1:0]                rd_alloc_cell_r;
+  logic                                       rd_push_valid_r;
+  logic       [    CELL_W-1:0]                rd_push_cell_r;
 
   // Decide stage
-  logic                                         dc_alloc_valid_r;
-  logic              [    CELL_W-1:0]           dc_alloc_cell_r;
-  logic                                         dc_push_valid_r;
-  logic              [    CELL_W-1:0]           dc_push_cell_r;
+  logic                                       dc_alloc_valid_r;
+  logic       [    CELL_W-1:0]                dc_alloc_cell_r;
+  logic                                       dc_push_valid_r;
+  logic       [    CELL_W-1:0]                dc_push_cell_r;
 
   // Last bank writes, for the read made in the same cycle
-  logic                                         last_alloc_we_r;
-  logic              [   WADDR_W-1:0]           last_alloc_addr_r;
-  logic              [ WORD_BITS-1:0]           last_alloc_word_r;
-  logic                                         last_free_we_r;
-  logic              [   WADDR_W-1:0]           last_free_addr_r;
-  logic              [ WORD_BITS-1:0]           last_free_word_r;
+  logic                                       last_alloc_we_r;
+  logic       [   WADDR_W-1:0]                last_alloc_addr_r;
+  logic       [ WORD_BITS-1:0]                last_alloc_word_r;
+  logic                                       last_free_we_r;
+  logic       [   WADDR_W-1:0]                last_free_addr_r;
+  logic       [ WORD_BITS-1:0]                last_free_word_r;
 
   // Counts
-  logic              [CELL_CNT_W-1:0]           owned_count_r;
-  logic              [CELL_CNT_W-1:0]           list_d1_r;
-  logic              [CELL_CNT_W-1:0]           list_d2_r;
-  audit_rpt_t                                   report_r;
+  logic       [CELL_CNT_W-1:0]                owned_count_r;
+  logic       [CELL_CNT_W-1:0]                list_d1_r;
+  logic       [CELL_CNT_W-1:0]                list_d2_r;
+  audit_rpt_t                                 report_r;
 
   // Memory ports
-  logic              [NUM_COPIES-1:0]           ram_re;
-  logic              [NUM_COPIES-1:0][WADDR_W-1:0] ram_raddr;
-  logic              [NUM_COPIES-1:0][WORD_BITS-1:0] ram_rdata;
-  logic                                         alloc_bank_we;
-  logic              [   WADDR_W-1:0]           alloc_bank_waddr;
-  logic              [ WORD_BITS-1:0]           alloc_bank_wdata;
-  logic                                         free_bank_we;
-  logic              [   WADDR_W-1:0]           free_bank_waddr;
-  logic              [ WORD_BITS-1:0]           free_bank_wdata;
+  logic       [NUM_COPIES-1:0]                ram_re;
+  logic       [NUM_COPIES-1:0][  WADDR_W-1:0] ram_raddr;
+  logic       [NUM_COPIES-1:0][WORD_BITS-1:0] ram_rdata;
+  logic                                       alloc_bank_we;
+  logic       [   WADDR_W-1:0]                alloc_bank_waddr;
+  logic       [ WORD_BITS-1:0]                alloc_bank_wdata;
+  logic                                       free_bank_we;
+  logic       [   WADDR_W-1:0]                free_bank_waddr;
+  logic       [ WORD_BITS-1:0]                free_bank_wdata;
 
   // Decide stage words and results
-  logic              [   WADDR_W-1:0]           alloc_addr;
-  logic              [     BIT_W-1:0]           alloc_bit;
-  logic              [   WADDR_W-1:0]           push_addr;
-  logic              [     BIT_W-1:0]           push_bit;
-  logic              [ WORD_BITS-1:0]           alloc_at_alloc;
-  logic              [ WORD_BITS-1:0]           alloc_at_push;
-  logic              [ WORD_BITS-1:0]           free_at_alloc;
-  logic              [ WORD_BITS-1:0]           free_at_push;
-  logic                                         push_owned;
-  logic                                         alloc_owned;
-  logic                                         free_apply;
-  logic                                         alloc_apply;
-  logic                                         double_free;
-  logic                                         double_alloc;
+  logic       [   WADDR_W-1:0]                alloc_addr;
+  logic       [     BIT_W-1:0]                alloc_bit;
+  logic       [   WADDR_W-1:0]                push_addr;
+  logic       [     BIT_W-1:0]                push_bit;
+  logic       [ WORD_BITS-1:0]                alloc_at_alloc;
+  logic       [ WORD_BITS-1:0]                alloc_at_push;
+  logic       [ WORD_BITS-1:0]                free_at_alloc;
+  logic       [ WORD_BITS-1:0]                free_at_push;
+  logic                                       push_owned;
+  logic                                       alloc_owned;
+  logic                                       free_apply;
+  logic                                       alloc_apply;
+  logic                                       double_free;
+  logic                                       double_alloc;
 
   function automatic logic [WADDR_W-1:0] word_of(input logic [CELL_W-1:0] cell_id);
     return WADDR_W'(cell_id >> BIT_W);
@@ -208,12 +208,12 @@ module agt_cellbuf_audit
 
   // The list write of a cycle is applied before its allocation.
   always_comb begin
-    push_owned   = alloc_at_push[push_bit] ^ free_at_push[push_bit];
-    free_apply   = dc_push_valid_r && push_owned;
-    double_free  = dc_push_valid_r && !push_owned;
+    push_owned = alloc_at_push[push_bit] ^ free_at_push[push_bit];
+    free_apply = dc_push_valid_r && push_owned;
+    double_free = dc_push_valid_r && !push_owned;
     alloc_owned  = alloc_at_alloc[alloc_bit] ^ free_at_alloc[alloc_bit]
                  ^ (free_apply && (dc_push_cell_r == dc_alloc_cell_r));
-    alloc_apply  = dc_alloc_valid_r && !alloc_owned;
+    alloc_apply = dc_alloc_valid_r && !alloc_owned;
     double_alloc = dc_alloc_valid_r && alloc_owned;
   end
 

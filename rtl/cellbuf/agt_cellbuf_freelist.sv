@@ -41,7 +41,7 @@ module agt_cellbuf_freelist
 
     // Error injection and capture
     input  ecc_inject_t i_ecc_inject,
-    output logic        o_ecc_inject_done,
+    output logic        o_injected,
     output ecc_capt_t   o_ecc_capt
 );
 
@@ -50,42 +50,42 @@ module agt_cellbuf_freelist
   localparam int unsigned FREE_DELAY = CB_RD_LAT;
 
   // Sweep state
-  logic                              init_done_r;
-  logic [    ADDR_W-1:0]             init_cell_r;
+  logic                                   init_done_r;
+  logic      [    ADDR_W-1:0]             init_cell_r;
 
   // Free delay line
-  logic [FREE_DELAY-1:0]             delay_valid_r;
-  logic [FREE_DELAY-1:0][CELL_W-1:0] delay_cell_r;
+  logic      [FREE_DELAY-1:0]             delay_valid_r;
+  logic      [FREE_DELAY-1:0][CELL_W-1:0] delay_cell_r;
 
   // List memory
-  logic [    ADDR_W-1:0]             wr_ptr_r;
-  logic [    ADDR_W-1:0]             rd_ptr_r;
-  logic [     CNT_W-1:0]             list_count_r;
-  logic                              list_we;
-  logic [    CELL_W-1:0]             list_wcell;
-  logic [    CODE_W-1:0]             list_wcode;
-  logic [    CODE_W-1:0]             list_wcode_inj;
-  logic                              list_re;
-  logic [    CODE_W-1:0]             list_rcode;
-  logic                              rd_pending_r;
-  logic [    ADDR_W-1:0]             rd_addr_r;
-  logic [     PAR_W-1:0]             rd_syndrome;
-  logic [    CELL_W-1:0]             rd_cell;
-  logic                              rd_corrected;
-  logic                              rd_uncorr;
-  logic                              walk_take;
-  logic                              egress_take;
+  logic      [    ADDR_W-1:0]             wr_ptr_r;
+  logic      [    ADDR_W-1:0]             rd_ptr_r;
+  logic      [     CNT_W-1:0]             list_count_r;
+  logic                                   list_we;
+  logic      [    CELL_W-1:0]             list_wcell;
+  logic      [    CODE_W-1:0]             list_wcode;
+  logic      [    CODE_W-1:0]             list_wcode_inj;
+  logic                                   list_re;
+  logic      [    CODE_W-1:0]             list_rcode;
+  logic                                   rd_pending_r;
+  logic      [    ADDR_W-1:0]             rd_addr_r;
+  logic      [     PAR_W-1:0]             rd_syndrome;
+  logic      [    CELL_W-1:0]             rd_cell;
+  logic                                   rd_corrected;
+  logic                                   rd_uncorr;
+  logic                                   walk_take;
+  logic                                   egress_take;
 
   // Prefetch
-  logic                              pf_push;
-  logic                              pf_room;
-  logic [  PF_CNT_W-1:0]             pf_count;
-  logic                              pf_valid;
-  logic                              alloc;
+  logic                                   pf_push;
+  logic                                   pf_room;
+  logic      [  PF_CNT_W-1:0]             pf_count;
+  logic                                   pf_valid;
+  logic                                   alloc;
 
   // Status
-  logic [CELL_CNT_W-1:0]             free_count_r;
-  ecc_capt_t                         capt_r;
+  logic      [CELL_CNT_W-1:0]             free_count_r;
+  ecc_capt_t                              capt_r;
 
   function automatic logic [ADDR_W-1:0] ptr_inc(input logic [ADDR_W-1:0] ptr);
     return (32'(ptr) == CELLS - 1) ? '0 : ptr + ADDR_W'(1);
@@ -161,11 +161,11 @@ module agt_cellbuf_freelist
       .i_we     (list_we && init_done_r),
       .i_code   (list_wcode),
       .o_code   (list_wcode_inj),
-      .o_applied(o_ecc_inject_done)
+      .o_applied(o_injected)
   );
 
   assign o_push_valid = list_we && init_done_r;
-  assign o_push_cell  = list_wcell;
+  assign o_push_cell = list_wcell;
 
   // ---------------------------------------------------------------------------
   // List read port
@@ -263,9 +263,9 @@ module agt_cellbuf_freelist
                     + CELL_CNT_W'(walk_take)
                     - CELL_CNT_W'(alloc)
                     - CELL_CNT_W'(rd_pending_r && rd_uncorr);
-      capt_r.corr     <= rd_pending_r && rd_corrected;
-      capt_r.fatal    <= rd_pending_r && rd_uncorr;
-      capt_r.addr     <= ECC_ADDR_W'(rd_addr_r);
+      capt_r.corr <= rd_pending_r && rd_corrected;
+      capt_r.fatal <= rd_pending_r && rd_uncorr;
+      capt_r.addr <= ECC_ADDR_W'(rd_addr_r);
       capt_r.syndrome <= ECC_SYND_W'(rd_syndrome);
     end
   end

@@ -34,31 +34,31 @@ module agt_cellbuf_links
 
     // Error injection and capture
     input  ecc_inject_t i_ecc_inject,
-    output logic        o_ecc_inject_done,
+    output logic        o_injected,
     output ecc_capt_t   o_ecc_capt
 );
 
   localparam int unsigned CODE_W = agt_secded_pkg::code_bits(CELL_W);
   localparam int unsigned PAR_W = agt_secded_pkg::par_bits(CELL_W);
 
-  logic [CODE_W-1:0] wr_code;
-  logic [CODE_W-1:0] wr_code_inj;
-  logic              ram_re;
-  logic [ADDR_W-1:0] ram_raddr;
-  logic [CODE_W-1:0] ram_rcode;
-  logic [CELL_W-1:0] dec_next;
-  logic              dec_corrected;
-  logic              dec_uncorr;
-  logic [ PAR_W-1:0] dec_syndrome;
-  logic [ADDR_W-1:0] raddr_d1_r;
+  logic      [CODE_W-1:0] wr_code;
+  logic      [CODE_W-1:0] wr_code_inj;
+  logic                   ram_re;
+  logic      [ADDR_W-1:0] ram_raddr;
+  logic      [CODE_W-1:0] ram_rcode;
+  logic      [CELL_W-1:0] dec_next;
+  logic                   dec_corrected;
+  logic                   dec_uncorr;
+  logic      [ PAR_W-1:0] dec_syndrome;
+  logic      [ADDR_W-1:0] raddr_d1_r;
 
-  logic              egress_d1_r;
-  logic              walk_d1_r;
-  logic              egress_d2_r;
-  logic              walk_d2_r;
-  logic [CELL_W-1:0] next_d2_r;
-  logic              uncorr_d2_r;
-  ecc_capt_t         capt_r;
+  logic                   egress_d1_r;
+  logic                   walk_d1_r;
+  logic                   egress_d2_r;
+  logic                   walk_d2_r;
+  logic      [CELL_W-1:0] next_d2_r;
+  logic                   uncorr_d2_r;
+  ecc_capt_t              capt_r;
 
   // ---------------------------------------------------------------------------
   // Memory
@@ -80,7 +80,7 @@ module agt_cellbuf_links
       .i_we     (i_link_wr_valid),
       .i_code   (wr_code),
       .o_code   (wr_code_inj),
-      .o_applied(o_ecc_inject_done)
+      .o_applied(o_injected)
   );
 
   assign o_walk_rd_ready = !i_link_rd_valid;
@@ -121,10 +121,10 @@ module agt_cellbuf_links
       walk_d2_r   <= 1'b0;
       capt_r      <= '0;
     end else begin
-      egress_d1_r <= i_link_rd_valid;
-      walk_d1_r   <= i_walk_rd_valid && !i_link_rd_valid;
-      egress_d2_r <= egress_d1_r;
-      walk_d2_r   <= walk_d1_r;
+      egress_d1_r     <= i_link_rd_valid;
+      walk_d1_r       <= i_walk_rd_valid && !i_link_rd_valid;
+      egress_d2_r     <= egress_d1_r;
+      walk_d2_r       <= walk_d1_r;
       capt_r.corr     <= (egress_d1_r || walk_d1_r) && dec_corrected;
       capt_r.fatal    <= (egress_d1_r || walk_d1_r) && dec_uncorr;
       capt_r.addr     <= ECC_ADDR_W'(raddr_d1_r);

@@ -65,7 +65,7 @@ module agt_csr
 
     // Error injection, capture and audit
     input  ecc_capt_t   [NUM_MEM-1:0] i_ecc_capt,
-    input  logic        [NUM_ECC-1:0] i_ecc_inject_done,
+    input  logic        [NUM_ECC-1:0] i_injected,
     output ecc_inject_t               o_ecc_inject,
     input  audit_rpt_t                i_audit
 );
@@ -216,26 +216,26 @@ module agt_csr
       .FLOWS(FLOWS),
       .CELLS(CELLS)
   ) u_errors (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_req_valid      (reg_valid),
-      .i_req            (req),
-      .o_rdata          (error_rdata),
-      .o_err            (error_err),
-      .i_init_done      (init_done_r),
-      .i_ecc_fatal      (i_ecc_fatal),
-      .i_ecc_capt       (i_ecc_capt),
-      .i_ecc_inject_done(i_ecc_inject_done),
-      .o_ecc_inject     (o_ecc_inject),
-      .i_audit          (i_audit),
-      .i_class_cells    (i_occ.class_cells),
-      .o_audit_fault    (audit_fault),
-      .o_audit_done     (audit_done)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (reg_valid),
+      .i_req        (req),
+      .o_rdata      (error_rdata),
+      .o_err        (error_err),
+      .i_init_done  (init_done_r),
+      .i_ecc_fatal  (i_ecc_fatal),
+      .i_ecc_capt   (i_ecc_capt),
+      .i_injected   (i_injected),
+      .o_ecc_inject (o_ecc_inject),
+      .i_audit      (i_audit),
+      .i_class_cells(i_occ.class_cells),
+      .o_audit_fault(audit_fault),
+      .o_audit_done (audit_done)
   );
 
   // Each register block reads zero outside its own words
   assign reg_rdata = table_rdata | error_rdata;
-  assign reg_err   = table_err || error_err;
+  assign reg_err = table_err || error_err;
 
   // ---------------------------------------------------------------------------
   // Counters

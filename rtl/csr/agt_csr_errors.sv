@@ -26,14 +26,14 @@ module agt_csr_errors
     // Memory errors
     input  logic        [NUM_ECC-1:0] i_ecc_fatal,
     input  ecc_capt_t   [NUM_MEM-1:0] i_ecc_capt,
-    input  logic        [NUM_ECC-1:0] i_ecc_inject_done,
+    input  logic        [NUM_ECC-1:0] i_injected,
     output ecc_inject_t               o_ecc_inject,
 
     // Cell audit
-    input  audit_rpt_t i_audit,
+    input  audit_rpt_t                                 i_audit,
     input  logic       [NUM_CLASS-1:0][CELL_CNT_W-1:0] i_class_cells,
-    output logic       o_audit_fault,
-    output logic       o_audit_done
+    output logic                                       o_audit_fault,
+    output logic                                       o_audit_done
 );
 
   localparam int unsigned FATAL_INC_W = $clog2(NUM_ECC + 1);
@@ -70,9 +70,9 @@ module agt_csr_errors
   logic                  wr_audit_status;
   logic                  wr_audit_cell;
 
-  assign wr    = i_req_valid && i_req.write && (i_req.region == RGN_GLOBAL);
-  assign word  = i_req.word;
-  assign wdata = i_req.wdata;
+  assign wr              = i_req_valid && i_req.write && (i_req.region == RGN_GLOBAL);
+  assign word            = i_req.word;
+  assign wdata           = i_req.wdata;
 
   assign wr_inject       = wr && (word == G_ECC_INJECT) && !o_err;
   assign wr_corr_capt    = wr && (word == G_ECC_CORR_CAPT);
@@ -84,19 +84,19 @@ module agt_csr_errors
   // ---------------------------------------------------------------------------
   // Injection
   // ---------------------------------------------------------------------------
-  logic                                  armed_r;
-  logic     [     MEM_W-1:0]             inj_mem_r;
-  logic                                  inj_double_r;
-  logic     [ECC_SYND_W-1:0]             inj_bit_r;
-  logic     [ECC_SYND_W-1:0]             inj_bit2_r;
-  logic     [ECC_CODE_MAX_W-1:0]         flip_r;
+  logic                             armed_r;
+  logic        [         MEM_W-1:0] inj_mem_r;
+  logic                             inj_double_r;
+  logic        [    ECC_SYND_W-1:0] inj_bit_r;
+  logic        [    ECC_SYND_W-1:0] inj_bit2_r;
+  logic        [ECC_CODE_MAX_W-1:0] flip_r;
 
-  logic     [     MEM_W-1:0]             new_mem;
-  logic                                  new_double;
-  logic     [ECC_SYND_W-1:0]             new_bit;
-  logic     [ECC_SYND_W-1:0]             new_bit2;
-  logic                                  new_arm;
-  int unsigned                           new_width;
+  logic        [         MEM_W-1:0] new_mem;
+  logic                             new_double;
+  logic        [    ECC_SYND_W-1:0] new_bit;
+  logic        [    ECC_SYND_W-1:0] new_bit2;
+  logic                             new_arm;
+  int unsigned                      new_width;
 
   assign new_mem    = wdata[INJ_MEM_LSB+:MEM_W];
   assign new_double = wdata[INJ_DOUBLE];
@@ -136,14 +136,14 @@ module agt_csr_errors
       flip_r       <= '0;
     end else begin
       if (wr_inject) begin
-        armed_r      <= new_arm;
-        inj_mem_r    <= new_mem;
+        armed_r <= new_arm;
+        inj_mem_r <= new_mem;
         inj_double_r <= new_double;
-        inj_bit_r    <= new_bit;
-        inj_bit2_r   <= new_bit2;
+        inj_bit_r <= new_bit;
+        inj_bit2_r <= new_bit2;
         flip_r       <= (ECC_CODE_MAX_W'(1) << new_bit)
                       | (new_double ? (ECC_CODE_MAX_W'(1) << new_bit2) : '0);
-      end else if (|i_ecc_inject_done) begin
+      end else if (|i_injected) begin
         armed_r <= 1'b0;
       end
     end
@@ -157,13 +157,13 @@ module agt_csr_errors
   // ---------------------------------------------------------------------------
   // Error capture and uncorrectable count
   // ---------------------------------------------------------------------------
-  ecc_capt_t [NUM_MEM-1:0]             capt_in_r;
-  logic      [FATAL_INC_W-1:0]         fatal_inc_r;
-  logic      [ERR_CNT_W-1:0]           fatal_count_r;
-  capt_reg_t                           corr_capt_r;
-  capt_reg_t                           fatal_capt_r;
-  capt_reg_t                           corr_first;
-  capt_reg_t                           fatal_first;
+  ecc_capt_t [    NUM_MEM-1:0] capt_in_r;
+  logic      [FATAL_INC_W-1:0] fatal_inc_r;
+  logic      [  ERR_CNT_W-1:0] fatal_count_r;
+  capt_reg_t                   corr_capt_r;
+  capt_reg_t                   fatal_capt_r;
+  capt_reg_t                   corr_first;
+  capt_reg_t                   fatal_first;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -227,17 +227,17 @@ module agt_csr_errors
   // ---------------------------------------------------------------------------
   // Audit faults
   // ---------------------------------------------------------------------------
-  audit_rpt_t                  audit_r;
-  logic                        double_free_r;
-  logic                        double_alloc_r;
-  logic                        lost_r;
-  logic                        check_done_r;
-  logic                        idle_r;
-  logic       [ CELL_W-1:0]    fault_cell_r;
-  logic                        fault_alloc_r;
-  logic                        fault_valid_r;
-  logic       [AUD_CNT_W-1:0]  free_faults_r;
-  logic       [AUD_CNT_W-1:0]  alloc_faults_r;
+  audit_rpt_t                 audit_r;
+  logic                       double_free_r;
+  logic                       double_alloc_r;
+  logic                       lost_r;
+  logic                       check_done_r;
+  logic                       idle_r;
+  logic       [   CELL_W-1:0] fault_cell_r;
+  logic                       fault_alloc_r;
+  logic                       fault_valid_r;
+  logic       [AUD_CNT_W-1:0] free_faults_r;
+  logic       [AUD_CNT_W-1:0] alloc_faults_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -292,14 +292,14 @@ module agt_csr_errors
   // ---------------------------------------------------------------------------
   // The charged total is summed over two stages. It is compared only in an
   // idle block, so its lag does not matter.
-  logic [      3:0][CHARGED_W-1:0] charged_pair_r;
-  logic [CHARGED_W-1:0]            charged_r;
-  logic                            check;
-  logic                            check_idle;
-  logic                            check_lost;
-  logic [CELL_CNT_W-1:0]           snap_free_r;
-  logic [CELL_CNT_W-1:0]           snap_owned_r;
-  logic [CHARGED_W-1:0]            snap_charged_r;
+  logic [           3:0][CHARGED_W-1:0] charged_pair_r;
+  logic [ CHARGED_W-1:0]                charged_r;
+  logic                                 check;
+  logic                                 check_idle;
+  logic                                 check_lost;
+  logic [CELL_CNT_W-1:0]                snap_free_r;
+  logic [CELL_CNT_W-1:0]                snap_owned_r;
+  logic [ CHARGED_W-1:0]                snap_charged_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -315,7 +315,7 @@ module agt_csr_errors
     end
   end
 
-  assign check      = wr_audit_ctrl && wdata[AUD_CHECK];
+  assign check = wr_audit_ctrl && wdata[AUD_CHECK];
   assign check_idle = wdata[AUD_IDLE];
   assign check_lost = (32'(audit_r.list_cells) + 32'(audit_r.owned_cells) != CELLS)
                    || (check_idle && (CHARGED_W'(audit_r.owned_cells) != charged_r));
@@ -419,8 +419,11 @@ module agt_csr_errors
   // ---------------------------------------------------------------------------
   // An injection lands in one memory only, and only while armed
   ap_done_when_armed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    |i_ecc_inject_done |-> $past(o_ecc_inject.armed) && $onehot(i_ecc_inject_done));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_injected |-> $past(
+      o_ecc_inject.armed
+  ) && $onehot(
+      i_injected
+  ));
   ap_armed_flip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) armed_r |-> flip_r != '0);
   ap_armed_mem :

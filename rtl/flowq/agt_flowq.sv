@@ -56,7 +56,7 @@ module agt_flowq
 
     // Error injection and capture
     input  ecc_inject_t i_ecc_inject,
-    output logic        o_ecc_inject_done,
+    output logic        o_injected,
     output ecc_capt_t   o_ecc_capt_rec,
     output ecc_capt_t   o_ecc_capt_next
 );
@@ -137,7 +137,7 @@ module agt_flowq
       .o_ecc_corr      (o_ecc_corr),
       .o_ecc_fatal     (o_ecc_fatal),
       .i_ecc_inject    (i_ecc_inject),
-      .o_ecc_inject_done(o_ecc_inject_done),
+      .o_injected      (o_injected),
       .o_ecc_capt_rec  (o_ecc_capt_rec),
       .o_ecc_capt_next (o_ecc_capt_next)
   );

@@ -48,7 +48,7 @@ module agt_flowq_pipe
 
     // Error injection and capture
     input  ecc_inject_t i_ecc_inject,
-    output logic        o_ecc_inject_done,
+    output logic        o_injected,
     output ecc_capt_t   o_ecc_capt_rec,
     output ecc_capt_t   o_ecc_capt_next
 );
@@ -171,6 +171,7 @@ module agt_flowq_pipe
   logic      [ REC_CODE_W-1:0] rec_wcode;
   logic      [ REC_CODE_W-1:0] rec_wcode_inj;
   logic                        rec_inject_done;
+  logic      [  REC_PAR_W-1:0] rec_syndrome;
 
   logic                        next_re;
   logic      [    CELL_AW-1:0] next_raddr;
@@ -181,6 +182,7 @@ module agt_flowq_pipe
   logic      [NEXT_CODE_W-1:0] next_wcode;
   logic      [NEXT_CODE_W-1:0] next_wcode_inj;
   logic                        next_inject_done;
+  logic      [ NEXT_PAR_W-1:0] next_syndrome;
 
   logic                        info_re;
   logic      [    CELL_AW-1:0] info_raddr;
@@ -239,7 +241,7 @@ module agt_flowq_pipe
       .o_applied(next_inject_done)
   );
 
-  assign o_ecc_inject_done = rec_inject_done || next_inject_done;
+  assign o_injected = rec_inject_done || next_inject_done;
 
   agt_ram_1r1w #(
       .DEPTH(CELLS),
@@ -298,7 +300,6 @@ module agt_flowq_pipe
   logic [REC_W-1:0] rec_rword;
   logic             rec_corr;
   logic             rec_fatal;
-  logic [REC_PAR_W-1:0] rec_syndrome;
 
   agt_secded_dec #(
       .DATA_W(REC_W)
@@ -314,7 +315,6 @@ module agt_flowq_pipe
   logic [CELL_AW-1:0] next_rword;
   logic               next_corr;
   logic               next_fatal;
-  logic [NEXT_PAR_W-1:0] next_syndrome;
   logic               pop1_next_fwd_r;
   logic [CELL_AW-1:0] pop1_next_cell_r;
   logic [ CELL_W-1:0] new_head;

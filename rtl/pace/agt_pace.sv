@@ -54,7 +54,7 @@ module agt_pace
 
     // Error injection and capture
     input  ecc_inject_t i_ecc_inject,
-    output logic        o_ecc_inject_done,
+    output logic        o_injected,
     output ecc_capt_t   o_ecc_capt_slot,
     output ecc_capt_t   o_ecc_capt_node
 );
@@ -146,7 +146,7 @@ module agt_pace
       .o_ecc_corr     (o_ecc_corr),
       .o_ecc_fatal    (o_ecc_fatal),
       .i_ecc_inject   (i_ecc_inject),
-      .o_ecc_inject_done(o_ecc_inject_done),
+      .o_injected     (o_injected),
       .o_ecc_capt_slot(o_ecc_capt_slot),
       .o_ecc_capt_node(o_ecc_capt_node)
   );

@@ -45,7 +45,7 @@ module agt_pace_wheel
 
     // Error injection and capture
     input  ecc_inject_t i_ecc_inject,
-    output logic        o_ecc_inject_done,
+    output logic        o_injected,
     output ecc_capt_t   o_ecc_capt_slot,
     output ecc_capt_t   o_ecc_capt_node
 );
@@ -370,7 +370,7 @@ module agt_pace_wheel
       .o_applied(node_inject_done)
   );
 
-  assign o_ecc_inject_done = slot_inject_done || node_inject_done;
+  assign o_injected = slot_inject_done || node_inject_done;
 
   agt_ram_1r1w #(
       .DEPTH(FLOWS),

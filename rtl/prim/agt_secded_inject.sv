@@ -8,13 +8,13 @@ module agt_secded_inject
     parameter int unsigned CODE_W = 19,
     parameter ecc_mem_e    MEM    = MEM_FREE_LIST
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  ecc_inject_t       i_inject,
-    input  logic              i_we,
-    input  logic [CODE_W-1:0] i_code,
-    output logic [CODE_W-1:0] o_code,
-    output logic              o_applied
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  ecc_inject_t              i_inject,
+    input  logic                     i_we,
+    input  logic        [CODE_W-1:0] i_code,
+    output logic        [CODE_W-1:0] o_code,
+    output logic                     o_applied
 );
 
   // The armed flag clears two cycles after the write it hits, so the write in

@@ -44,7 +44,7 @@ module agt_tiers
 
     // Error injection and capture
     input  ecc_inject_t i_ecc_inject,
-    output logic        o_ecc_inject_done,
+    output logic        o_injected,
     output ecc_capt_t   o_ecc_capt
 );
 
@@ -128,7 +128,7 @@ module agt_tiers
       .o_ecc_corr  (o_ecc_corr),
       .o_ecc_fatal (o_ecc_fatal),
       .i_ecc_inject(i_ecc_inject),
-      .o_ecc_inject_done(o_ecc_inject_done),
+      .o_injected  (o_injected),
       .o_ecc_capt  (o_ecc_capt)
   );
 

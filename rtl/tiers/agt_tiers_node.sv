@@ -34,7 +34,7 @@ module agt_tiers_node
 
     // Error injection and capture
     input  ecc_inject_t i_ecc_inject,
-    output logic        o_ecc_inject_done,
+    output logic        o_injected,
     output ecc_capt_t   o_ecc_capt
 );
 
@@ -75,6 +75,7 @@ module agt_tiers_node
   logic         [CODE_W-1:0] ram_wdata;
   logic         [CODE_W-1:0] ram_wdata_inj;
   logic         [ADDR_W-1:0] rd_addr_r;
+  logic         [ PAR_W-1:0] rd_syndrome;
   logic                      scrub_rd;
   logic                      scrub_wr;
   logic                      app_hits_scrub;
@@ -115,7 +116,7 @@ module agt_tiers_node
       .i_we     (ram_we),
       .i_code   (ram_wdata),
       .o_code   (ram_wdata_inj),
-      .o_applied(o_ecc_inject_done)
+      .o_applied(o_injected)
   );
 
   agt_ram_1r1w #(
@@ -137,7 +138,6 @@ module agt_tiers_node
   tier_node_t rd_node;
   logic       rd_corrected;
   logic       rd_uncorrectable;
-  logic [PAR_W-1:0] rd_syndrome;
   logic       rd_any;
   logic       rd_stale;
   tier_node_t rd_clamped;
@@ -166,20 +166,6 @@ module agt_tiers_node
   assign o_rd_node = rd_clamped;
   assign o_ecc_corr = rd_any && rd_corrected;
   assign o_ecc_fatal = rd_any && rd_uncorrectable;
-
-  // Error capture
-  always_ff @(posedge i_clk) begin
-    if (ram_re) begin
-      rd_addr_r <= ram_raddr;
-    end
-  end
-
-  always_comb begin
-    o_ecc_capt.corr     = o_ecc_corr;
-    o_ecc_capt.fatal    = o_ecc_fatal;
-    o_ecc_capt.addr     = ECC_ADDR_W'(rd_addr_r);
-    o_ecc_capt.syndrome = ECC_SYND_W'(rd_syndrome);
-  end
 
   // ---------------------------------------------------------------------------
   // Scrubber
@@ -250,6 +236,20 @@ module agt_tiers_node
 
   assign o_init_done = init_done_r;
   assign o_wr_hold   = hold_r;
+
+  // Error capture
+  always_ff @(posedge i_clk) begin
+    if (ram_re) begin
+      rd_addr_r <= ram_raddr;
+    end
+  end
+
+  always_comb begin
+    o_ecc_capt.corr     = o_ecc_corr;
+    o_ecc_capt.fatal    = o_ecc_fatal;
+    o_ecc_capt.addr     = ECC_ADDR_W'(rd_addr_r);
+    o_ecc_capt.syndrome = ECC_SYND_W'(rd_syndrome);
+  end
 
 `ifndef SYNTHESIS
   ap_no_write_in_sweep :

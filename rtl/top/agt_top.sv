@@ -289,7 +289,7 @@ module agt_top
     .o_ecc_corr      (ecc_corr[ECC_CELLBUF]),
     .o_ecc_fatal     (ecc_fatal[ECC_CELLBUF]),
     .i_ecc_inject    (ecc_inject),
-    .o_ecc_inject_done(ecc_inject_done[ECC_CELLBUF]),
+    .o_injected(ecc_inject_done[ECC_CELLBUF]),
     .o_ecc_capt_list (ecc_capt[MEM_FREE_LIST]),
     .o_ecc_capt_link (ecc_capt[MEM_CELL_LINK]),
     .o_audit         (audit)
@@ -335,7 +335,7 @@ module agt_top
     .o_ecc_corr        (ecc_corr[ECC_FLOWQ]),
     .o_ecc_fatal       (ecc_fatal[ECC_FLOWQ]),
     .i_ecc_inject      (ecc_inject),
-    .o_ecc_inject_done (ecc_inject_done[ECC_FLOWQ]),
+    .o_injected (ecc_inject_done[ECC_FLOWQ]),
     .o_ecc_capt_rec    (ecc_capt[MEM_FLOW_RECORD]),
     .o_ecc_capt_next   (ecc_capt[MEM_PACKET_NEXT])
   );
@@ -379,7 +379,7 @@ module agt_top
     .o_ecc_corr       (ecc_corr[ECC_PACE]),
     .o_ecc_fatal      (ecc_fatal[ECC_PACE]),
     .i_ecc_inject     (ecc_inject),
-    .o_ecc_inject_done(ecc_inject_done[ECC_PACE]),
+    .o_injected(ecc_inject_done[ECC_PACE]),
     .o_ecc_capt_slot  (ecc_capt[MEM_WHEEL_SLOT]),
     .o_ecc_capt_node  (ecc_capt[MEM_WHEEL_NODE])
   );
@@ -441,7 +441,7 @@ module agt_top
     .o_ecc_corr    (ecc_corr[ECC_TIERS]),
     .o_ecc_fatal   (ecc_fatal[ECC_TIERS]),
     .i_ecc_inject  (ecc_inject),
-    .o_ecc_inject_done(ecc_inject_done[ECC_TIERS]),
+    .o_injected(ecc_inject_done[ECC_TIERS]),
     .o_ecc_capt    (ecc_capt[MEM_TIER_NODE])
   );
 
@@ -567,7 +567,7 @@ module agt_top
     .i_ecc_corr      (ecc_corr),
     .i_ecc_fatal     (ecc_fatal),
     .i_ecc_capt      (ecc_capt),
-    .i_ecc_inject_done(ecc_inject_done),
+    .i_injected(ecc_inject_done),
     .o_ecc_inject    (ecc_inject),
     .i_audit         (audit)
   );

@@ -66,7 +66,7 @@ module agt_cellbuf_freelist_fv
       .o_ecc_corr   (o_ecc_corr),
       .o_ecc_fatal  (o_ecc_fatal),
       .i_ecc_inject ('0),
-      .o_ecc_inject_done(),
+      .o_injected(),
       .o_ecc_capt   ()
   );
 

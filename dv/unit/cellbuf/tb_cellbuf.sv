@@ -123,7 +123,7 @@ module tb_cellbuf;
       .o_ecc_corr      (ecc_corr),
       .o_ecc_fatal     (ecc_fatal),
       .i_ecc_inject    (ecc_inject),
-      .o_ecc_inject_done(inject_done),
+      .o_injected(inject_done),
       .o_ecc_capt_list (capt_list),
       .o_ecc_capt_link (capt_link),
       .o_audit         (audit)

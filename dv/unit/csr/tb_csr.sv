@@ -175,7 +175,7 @@ module tb_csr;
       .i_ecc_corr      (ecc_corr),
       .i_ecc_fatal     (ecc_fatal),
       .i_ecc_capt      (ecc_capt),
-      .i_ecc_inject_done(inject_done),
+      .i_injected(inject_done),
       .o_ecc_inject    (ecc_inject),
       .i_audit         (audit)
   );

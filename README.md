@@ -73,6 +73,9 @@ Everything below runs in the full top-level testbench (`make top`).
 - 8,192-cell buffer in four single-port banks with a rotated stripe and
   write skid FIFOs, a free list with 16-cell prefetch, SECDED cell links and
   a packet-free walker.
+- A cell ownership audit that never stalls the packet path: an owned bit per
+  cell, double free and double allocation reports with the first failing
+  cell and counts, and a conservation check started by firmware.
 - 16,384 per-flow queues with same-flow forwarding, activation and
   continuation events, refunds for every dequeue, and DISCARD and DRAIN
   flushes that use only spare slots.
@@ -86,6 +89,10 @@ Everything below runs in the full top-level testbench (`make top`).
 - APB4 registers, class and tier tables, a flow table with three copies,
   class, source, error and per-flow byte counters, interrupt, and the C
   header `sw/agt_regs.h`.
+- SECDED on seven memories (free list, cell links, flow records, packet
+  links, tier nodes, wheel nodes and slots), a one-shot injection of one or
+  two bit flips into the next write of any of them, capture of the first
+  corrected and the first uncorrectable error, and counts of both.
 
 ## Measured results
 
@@ -124,7 +131,7 @@ agt_tiers and the full-size top did not finish and has no figures yet.
 
 | Check | Make target | Result |
 |---|---|---|
-| Unit testbenches (ten units and the scheduling models) | `make unit` | all seeds pass |
+| Unit testbenches (ten units, the cell audit and the scheduling models) | `make unit` | all seeds pass |
 | Top-level suite (default and reduced size) | `make top` | all pass except the known failures below |
 | Block and branch coverage, cover points of the test plan | `make coverage` | every unit at or above 90% |
 | Bounded proofs of agt_pifo (8 entries, depth 8) and the free list (16 cells, depth 22), their covers, and the same properties as SVA in Verilator | `make formal` | 6 passed; no induction proof finished |
@@ -172,9 +179,15 @@ which keeps it from failing CI.
   continuous assignments are measured through their branch points at most.
   Toggle and expression coverage are not collected, and the cover points of
   the test plan count as reached when their named tests pass.
-- Memory errors, the fatal state and the abort bit are tested in the unit
-  testbenches only, because they cannot be caused from the ports. The aging of
-  time values past 2^30 cycles is tested in the unit testbenches only.
+- Memory errors, the fatal state, the abort bit and the audit registers are
+  tested in the unit testbenches only. ECC_INJECT can now cause every memory
+  error from the ports, but no top-level test uses it yet. The aging of time
+  values past 2^30 cycles is tested in the unit testbenches only.
+- The audit's owned bits carry no code, so an upset in them reports a false
+  double free or double allocation. The audit does not enter the fatal state
+  for this reason.
+- The conservation check compares owned cells with charged cells exactly only
+  in an idle block; under traffic that comparison can report a false loss.
 - An APB read of a per-flow byte counter waits for a cycle with no packet
   leaving the MAC port.
 - In the fatal state egress keeps up to four accepted decisions whose cells
