@@ -333,7 +333,8 @@ seeds of each are four passes each. In ``tb_audit`` each seed checks about
 120,000 reports, with about 8,000 double frees and 7,000 double allocations.
 Three faults planted in a copy of the audit (no forwarding of the free bank,
 allocation decided before the list write, list count not delayed) were each
-caught by ``tb_audit``.
+caught in ``tb_audit`` on seed 1, the first by the audit's own ownership
+assertion and the other two by the report checks.
 
 The ordering of a walker's link read before its free is not observable in
 this testbench, because a freed cell is not reallocated and relinked within
