@@ -74,5 +74,6 @@ package agt_tb_pkg;
   `include "agt_env.svh"
   `include "agt_sched_adapter.svh"
   `include "agt_tests.svh"
+  `include "agt_tests_ras.svh"
 
 endpackage

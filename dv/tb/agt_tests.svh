@@ -1164,9 +1164,10 @@ task automatic run_test(string name, agt_env env);
     "throughput_9216":  begin agt_test_throughput t = new(env, LEN_9216);  test = t; end
     "throughput_mixed": begin agt_test_throughput t = new(env, LEN_MIXED); test = t; end
     default: begin
-      // Scheduling scenarios have their own dispatch
+      // Scheduling and reliability tests have their own dispatch
       bit found;
       run_sched_test(name, env, found);
+      if (!found) run_ras_test(name, env, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
       return;
     end
