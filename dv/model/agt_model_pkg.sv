@@ -58,6 +58,7 @@ package agt_model_pkg;
     FATE_DROPPED,
     FATE_ERROR,
     FATE_DISCARDED,
+    FATE_ABORTED,
     FATE_RESET
   } agt_fate_e;
 
@@ -79,6 +80,17 @@ package agt_model_pkg;
   localparam int unsigned REG_SHARED_USED    = 'h00030;
   localparam int unsigned REG_TIME           = 'h00034;
   localparam int unsigned REG_ERR_COUNT      = 'h00040;
+  localparam int unsigned REG_ECC_FATAL_COUNT = 'h00080;
+  localparam int unsigned REG_ECC_INJECT     = 'h00084;
+  localparam int unsigned REG_ECC_CORR_CAPT  = 'h00088;
+  localparam int unsigned REG_ECC_FATAL_CAPT = 'h0008C;
+  localparam int unsigned REG_AUDIT_CTRL     = 'h000A0;
+  localparam int unsigned REG_AUDIT_STATUS   = 'h000A4;
+  localparam int unsigned REG_AUDIT_CELL     = 'h000A8;
+  localparam int unsigned REG_AUDIT_COUNT    = 'h000AC;
+  localparam int unsigned REG_AUDIT_FREE     = 'h000B0;
+  localparam int unsigned REG_AUDIT_OWNED    = 'h000B4;
+  localparam int unsigned REG_AUDIT_CHARGED  = 'h000B8;
 
   localparam int unsigned CLASS_BASE         = 'h01000;
   localparam int unsigned CLASS_COUNTER_BASE = 'h02000;
@@ -119,6 +131,79 @@ package agt_model_pkg;
   localparam int unsigned STATUS_FATAL       = 1;
   localparam int unsigned STATUS_FLUSH_BUSY  = 2;
   localparam int unsigned STATUS_FLUSH_DONE  = 3;
+
+  localparam int unsigned IRQ_ECC_CORR       = 0;
+  localparam int unsigned IRQ_ECC_FATAL      = 1;
+  localparam int unsigned IRQ_FLUSH_DONE     = 2;
+  localparam int unsigned IRQ_AUDIT          = 3;
+  localparam int unsigned IRQ_AUDIT_DONE     = 4;
+  localparam int unsigned IRQ_ALL            = 'h1F;
+
+  localparam int unsigned AUDIT_CHECK        = 0;
+  localparam int unsigned AUDIT_IDLE         = 1;
+  localparam int unsigned AUDIT_DOUBLE_FREE  = 0;
+  localparam int unsigned AUDIT_DOUBLE_ALLOC = 1;
+  localparam int unsigned AUDIT_LOST         = 2;
+  localparam int unsigned AUDIT_CHECK_DONE   = 8;
+
+  // ---------------------------------------------------------------------------
+  // Memories with SECDED
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    MEM_FREE_LIST   = 0,
+    MEM_CELL_LINK   = 1,
+    MEM_FLOW_RECORD = 2,
+    MEM_PACKET_NEXT = 3,
+    MEM_TIER_NODE   = 4,
+    MEM_WHEEL_NODE  = 5,
+    MEM_WHEEL_SLOT  = 6
+  } agt_mem_e;
+
+  localparam int NUM_MEMS = 7;
+
+  // Codeword widths at the default and the reduced size
+  localparam int CODE_BITS_DEFAULT [NUM_MEMS] = '{19, 19, 35, 19, 71, 20, 36};
+  localparam int CODE_BITS_REDUCED [NUM_MEMS] = '{19, 19, 28, 15, 71, 15, 27};
+
+  // Wheel of the pacing unit, the same at both sizes
+  localparam int WHEEL_SLOTS_RESET = 4096;
+  localparam int SLOT_CYCLES_RESET = 256;
+
+  // Fields of ECC_INJECT and of the capture registers
+  function automatic logic [31:0] ecc_inject_word(int mem, bit double_flip, int bit1, int bit2, bit arm);
+    return {arm, 8'h0, 7'(bit2), 1'b0, 7'(bit1), double_flip, 4'h0, 3'(mem)};
+  endfunction
+
+  typedef struct {
+    bit valid;
+    int mem;
+    int syndrome;
+    int addr;
+  } agt_ecc_capture_t;
+
+  function automatic agt_ecc_capture_t ecc_capture(logic [31:0] word);
+    agt_ecc_capture_t c;
+    c.valid    = word[31];
+    c.mem      = word[26:24];
+    c.syndrome = word[22:16];
+    c.addr     = word[13:0];
+    return c;
+  endfunction
+
+  // Bit 0 is the overall parity and bits 1 up are Hamming positions, so the
+  // syndrome of a set of flips is the exclusive OR of their positions
+  function automatic int ecc_syndrome(int bit1, int bit2 = -1);
+    return (bit2 < 0) ? bit1 : (bit1 ^ bit2);
+  endfunction
+
+  typedef struct {
+    logic [31:0] status;
+    int          free_cells;
+    int          owned;
+    int          charged;
+    logic [31:0] fault_cell;
+    logic [31:0] count;
+  } agt_audit_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -243,6 +328,7 @@ package agt_model_pkg;
     longint      src_beat_first;
     longint      src_beat_last;
     bit          maybe_held;
+    int          abort_beats;
 
     function new(int unsigned uid, int src, int flow, int cls, int len, bit ecn);
       this.uid      = uid;
@@ -355,6 +441,13 @@ package agt_model_pkg;
         flow_tier[f]  = 0;
         flushing[f]   = 0;
       end
+    endfunction
+
+    // Code width of a memory at this build's size
+    function int code_bits(int mem);
+      if (flows == 16384 && cells == 8192 && tiers == 32) return CODE_BITS_DEFAULT[mem];
+      if (flows == 1024 && cells == 1024 && tiers == 4) return CODE_BITS_REDUCED[mem];
+      return -1;
     endfunction
 
     function int shared_formula();

@@ -223,4 +223,43 @@ class agt_regs;
     write(REG_MTU, mtu);
     cfg.mtu = mtu;
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Memory errors and the cell audit
+  // ---------------------------------------------------------------------------
+  // One flip at bit1, or two at bit1 and bit2, on the next write of memory mem
+  task ecc_inject(int mem, int bit1, int bit2 = -1, bit exp_err = 0);
+    write(REG_ECC_INJECT, ecc_inject_word(mem, bit2 >= 0, bit1, (bit2 < 0) ? 0 : bit2, 1), exp_err);
+  endtask
+
+  task ecc_disarm(int mem = 0);
+    write(REG_ECC_INJECT, ecc_inject_word(mem, 0, 0, 0, 0));
+  endtask
+
+  task ecc_capture_read(bit fatal, output agt_ecc_capture_t capture);
+    logic [31:0] data;
+    read(fatal ? REG_ECC_FATAL_CAPT : REG_ECC_CORR_CAPT, data);
+    tb_check((data & 32'h78C0_C000) == 0, $sformatf("ECC capture 0x%08h: unused bits set", data));
+    capture = ecc_capture(data);
+  endtask
+
+  task ecc_capture_clear(bit fatal);
+    write(fatal ? REG_ECC_FATAL_CAPT : REG_ECC_CORR_CAPT, 32'h8000_0000);
+  endtask
+
+  // Starts a conservation check, which completes before the write ends, and
+  // reads its results
+  task audit_check(bit idle, output agt_audit_t audit);
+    logic [31:0] data;
+    write(REG_AUDIT_CTRL, {30'h0, idle, 1'b1});
+    read(REG_AUDIT_STATUS, audit.status);
+    read(REG_AUDIT_FREE, data);
+    audit.free_cells = data[13:0];
+    read(REG_AUDIT_OWNED, data);
+    audit.owned = data[13:0];
+    read(REG_AUDIT_CHARGED, data);
+    audit.charged = data[16:0];
+    read(REG_AUDIT_CELL, audit.fault_cell);
+    read(REG_AUDIT_COUNT, audit.count);
+  endtask
 endclass

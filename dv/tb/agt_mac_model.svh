@@ -140,8 +140,13 @@ class agt_mac_model;
           tuser_first = vif.tuser;
           t_first     = sys.cycle;
         end else
-          tb_check(vif.tuser === tuser_first,
+          tb_check(vif.tuser[3:0] === tuser_first[3:0],
                    $sformatf("MAC: TUSER changed inside a frame at cycle %0d", sys.cycle));
+
+        // The abort bit ends the frame on the beat that carries it
+        tb_check(vif.tlast === 1'b1 || vif.tuser[4] === 1'b0,
+                 $sformatf("MAC: abort bit on a beat without TLAST at cycle %0d", sys.cycle));
+        if (vif.tlast) tuser_first[4] = vif.tuser[4];
         data_q.push_back(vif.tdata);
         keep_q.push_back(vif.tkeep);
         credit -= 4 * $countones(vif.tkeep);

@@ -19,6 +19,10 @@ class agt_scoreboard;
   int             order_window;
   int             admit_slack;
 
+  // Aborted frames allowed, one per uncorrectable cell link armed by the test
+  int             aborts_allowed;
+  agt_pkt         aborted_pkts [$];
+
   // Staging per source is 8 beats, with margin for the merge registers
   localparam int  HELD_BEATS = 12;
   longint         lossless_firsts [NUM_SRC][$];
@@ -41,6 +45,7 @@ class agt_scoreboard;
     admit_slack      = 1024;
     exact_admission  = 0;
     no_drop          = 0;
+    aborts_allowed   = 0;
     clear();
   endfunction
 
@@ -50,6 +55,7 @@ class agt_scoreboard;
     for (int s = 0; s < NUM_SRC; s++) lossless_firsts[s].delete();
     short_pending.delete();
     for (int c = 0; c < NUM_CLASS; c++) xoff_rises[c] = 0;
+    aborted_pkts.delete();
     sent_pkts       = 0;
     sent_bytes      = 0;
     wire_bytes      = 0;
@@ -200,20 +206,18 @@ class agt_scoreboard;
     bit     ce    = tuser[3];
     bit     aborted = tuser[4];
     agt_pkt p     = null;
-    int     idx;
-    agt_pkt kept [$];
 
     len = (data.size() - 1) * BEAT_BYTES + $countones(keep[data.size()-1]);
     last_activity = t1;
     tb_checks++;
 
-    if (aborted) begin
-      tb_error($sformatf("abort bit set at cycle %0d with no memory fault injected", t1));
+    if (aborted && aborts_allowed <= 0) begin
+      tb_error($sformatf("abort bit set at cycle %0d with no uncorrectable cell link injected", t1));
       return;
     end
 
-    // Name the packet
-    if (len >= 4) begin
+    // Name the packet. An aborted frame has at least one whole beat.
+    if (aborted || len >= 4) begin
       int unsigned uid = data[0][31:0];
       if (by_uid.exists(uid)) p = by_uid[uid];
     end else
@@ -240,6 +244,11 @@ class agt_scoreboard;
     if (p.must_discard)
       tb_error($sformatf("packet sent after a DISCARD flush of its paused class: %s", p.image()));
 
+    if (aborted) begin
+      on_abort(p, data, keep, cls, ce, t0, t1);
+      return;
+    end
+
     // Length, class and data
     tb_check(len == p.len, $sformatf("length %0d, expected %0d: %s", len, p.len, p.image()));
     tb_check(cls == p.cls, $sformatf("class %0d, expected %0d: %s", cls, p.cls, p.image()));
@@ -261,32 +270,7 @@ class agt_scoreboard;
     else if (ce)
       tb_check(p.ecn && !p.lossless, $sformatf("CE on a packet that cannot be marked: %s", p.image()));
 
-    // Per-flow order
-    idx = -1;
-    foreach (flowq[p.flow][i])
-      if (flowq[p.flow][i] == p) begin
-        idx = i;
-        break;
-      end
-    if (idx < 0) begin
-      tb_error($sformatf("packet not pending in its flow: %s", p.image()));
-      return;
-    end
-    foreach (flowq[p.flow][i]) begin
-      agt_pkt q = flowq[p.flow][i];
-      if (i < idx) begin
-        longint gap = (q.t_last > p.t_last) ? q.t_last - p.t_last : p.t_last - q.t_last;
-        if (q.src != p.src && (gap <= order_window || q.maybe_held))
-          kept.push_back(q);
-        else begin
-          q.passed_by = p;
-          skip(q);
-        end
-      end else if (i > idx)
-        kept.push_back(q);
-    end
-    flowq[p.flow] = kept;
-    drop_from_short(p);
+    if (!take_from_flow(p)) return;
 
     p.fate        = FATE_SENT;
     p.t_out_first = t0;
@@ -303,6 +287,65 @@ class agt_scoreboard;
     last_out_cycle = t1;
   endfunction
 
+  // Per-flow order: earlier packets of the flow that were passed over are
+  // taken as not sent
+  function bit take_from_flow(agt_pkt p);
+    int     idx = -1;
+    agt_pkt kept [$];
+    foreach (flowq[p.flow][i])
+      if (flowq[p.flow][i] == p) begin
+        idx = i;
+        break;
+      end
+    if (idx < 0) begin
+      tb_error($sformatf("packet not pending in its flow: %s", p.image()));
+      return 0;
+    end
+    foreach (flowq[p.flow][i]) begin
+      agt_pkt q = flowq[p.flow][i];
+      if (i < idx) begin
+        longint gap = (q.t_last > p.t_last) ? q.t_last - p.t_last : p.t_last - q.t_last;
+        if (q.src != p.src && (gap <= order_window || q.maybe_held))
+          kept.push_back(q);
+        else begin
+          q.passed_by = p;
+          skip(q);
+        end
+      end else if (i > idx)
+        kept.push_back(q);
+    end
+    flowq[p.flow] = kept;
+    drop_from_short(p);
+    return 1;
+  endfunction
+
+  // A frame aborted on an uncorrectable cell link ends with TLAST and TKEEP
+  // all ones on a beat of the cell whose link failed, so it stops short of
+  // the packet's last cell. The beats before its last carry the packet's data.
+  function void on_abort(agt_pkt p, logic [511:0] data[$], logic [63:0] keep[$], int cls, bit ce,
+                         longint t0, longint t1);
+    int n = data.size();
+    aborts_allowed--;
+    tb_check(cells_of(p.len) > 1, $sformatf("aborted frame of a packet with no cell link: %s", p.image()));
+    tb_check(n <= 4 * (cells_of(p.len) - 1),
+             $sformatf("aborted frame of %0d beats reaches the last cell: %s", n, p.image()));
+    tb_check(keep[n-1] === '1, $sformatf("aborted frame: TKEEP 0x%016h on its last beat: %s", keep[n-1], p.image()));
+    tb_check(cls == p.cls, $sformatf("aborted frame: class %0d, expected %0d: %s", cls, p.cls, p.image()));
+    for (int b = 0; b < n - 1; b++) begin
+      logic [511:0] want = beat_data(p.uid, b);
+      tb_check(data[b] === want, $sformatf("aborted frame: data mismatch in beat %0d: %s", b, p.image()));
+    end
+    if (!take_from_flow(p)) return;
+    p.fate        = FATE_ABORTED;
+    p.ce          = ce;
+    p.t_out_first = t0;
+    p.t_out_last  = t1;
+    p.t_release   = -1;
+    p.abort_beats = n;
+    aborted_pkts.push_back(p);
+    tb_info($sformatf("aborted after %0d of %0d beats at cycle %0d: %s", n, beats_of(p.len), t1, p.image()));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Rule checks
   // ---------------------------------------------------------------------------
@@ -315,7 +358,7 @@ class agt_scoreboard;
   longint bound_all   [agt_pkt];
 
   function bit charged(agt_pkt q);
-    if (q.fate inside {FATE_SENT, FATE_DISCARDED}) return 1;
+    if (q.fate inside {FATE_SENT, FATE_DISCARDED, FATE_ABORTED}) return 1;
     return q.fate == FATE_ERROR && q.exp_err >= ERR_OVERLENGTH;
   endfunction
 
@@ -464,15 +507,15 @@ class agt_scoreboard;
     foreach (all[i]) begin
       agt_pkt p = all[i];
       if (p.cls != c || p.exp_err != ERR_NONE) continue;
-      if (p.fate inside {FATE_SENT, FATE_DISCARDED}) begin
+      if (p.fate inside {FATE_SENT, FATE_DISCARDED, FATE_ABORTED}) begin
         st.pkts_in++;
         st.bytes_in += p.len;
       end
       if (p.fate == FATE_SENT) begin
         st.pkts_out++;
         st.bytes_out += p.len;
-        if (p.ce) st.ce_marks++;
       end
+      if (p.fate inside {FATE_SENT, FATE_ABORTED} && p.ce) st.ce_marks++;
       if (p.fate == FATE_DISCARDED) begin
         if (p.exact && p.exp_ce) st.ce_marks++;
         else if (!p.exact && p.ecn && !p.lossless) ce_max++;
@@ -488,7 +531,7 @@ class agt_scoreboard;
     foreach (all[i]) begin
       agt_pkt p = all[i];
       if (p.src != s) continue;
-      if (p.exp_err == ERR_NONE && p.fate inside {FATE_SENT, FATE_DISCARDED}) begin
+      if (p.exp_err == ERR_NONE && p.fate inside {FATE_SENT, FATE_DISCARDED, FATE_ABORTED}) begin
         st.pkts_in++;
         st.bytes_in += p.len;
       end

@@ -242,6 +242,590 @@ class agt_test_flush_in_fetch extends agt_test_ras;
 endclass
 
 // -----------------------------------------------------------------------------
+// Memory error tests: common steps
+// -----------------------------------------------------------------------------
+// Classes 0 and 1 carry the background flows, class 2 the paced flows. The
+// trigger flows of class 0 share tier 5, which no other flow uses.
+class agt_test_ecc extends agt_test_ras;
+  localparam int TRIGGER     = 600;
+  localparam int TRIGGER_TWO = 601;
+  localparam int PACED       = 610;
+  localparam int NUM_PACED   = 8;
+  localparam int NEVER       = 32'h7FFF_FFFF;
+
+  int       mem;
+  bit       fatal;
+  int       bit1;
+  int       bit2;
+  int       flows [$];
+  longint   fatal_seen;
+
+  // Capture address the trigger makes known: exactly, one of a set, or any
+  // address below the limit
+  int       want_addr [$];
+  int       addr_limit;
+
+  function new(agt_env env, int mem, bit fatal);
+    super.new(env);
+    this.mem   = mem;
+    this.fatal = fatal;
+  endfunction
+
+  task setup();
+    env.power_on();
+    env.sb.no_drop = 1;
+    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(2048));
+    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(2048));
+    env.regs.agt_class(.inst(1), .cls(2), .prio(4), .rank(PACING), .min_cells(512));
+    for (int f = 0; f < 16; f++) begin
+      env.regs.agt_flow(.inst(1), .flow(500 + f), .cls(f % 2), .tier(f % 4));
+      flows.push_back(500 + f);
+    end
+    env.regs.agt_flow(.inst(1), .flow(TRIGGER), .cls(0), .tier(5));
+    env.regs.agt_flow(.inst(1), .flow(TRIGGER_TWO), .cls(0), .tier(5));
+    for (int f = 0; f < NUM_PACED; f++)
+      env.regs.agt_flow(.inst(1), .flow(PACED + f), .cls(2), .tier(0), .pace_mbps(100.0));
+    for (int s = 0; s < NUM_SRC; s++) env.src[s].load_pct = 10;
+    env.regs.write(REG_IRQ_ENABLE, (1 << IRQ_ECC_CORR) | (1 << IRQ_ECC_FATAL));
+
+    // Warm-up, so that the free list has turned over part of the way
+    env.random_traffic(200, flows, 'hF, LEN_MIXED, 0);
+    env.drain(3000);
+    check_clean("before the injection");
+  endtask
+
+  // No error counted or captured and no interrupt
+  task check_clean(string when);
+    agt_ecc_capture_t capture;
+    env.regs.check_reg(REG_ECC_CORR_COUNT, '1, 0, {"ECC_CORR_COUNT ", when});
+    env.regs.check_reg(REG_ECC_FATAL_COUNT, '1, 0, {"ECC_FATAL_COUNT ", when});
+    env.regs.ecc_capture_read(0, capture);
+    tb_check(!capture.valid, {"ECC_CORR_CAPT.VALID set ", when});
+    env.regs.ecc_capture_read(1, capture);
+    tb_check(!capture.valid, {"ECC_FATAL_CAPT.VALID set ", when});
+    env.regs.check_reg(REG_IRQ_STATUS, 'h3, 0, {"IRQ_STATUS ECC bits ", when});
+    env.regs.check_reg(REG_STATUS, 'h3, 'h1, {"STATUS ", when});
+    tb_check(env.apb_vif.irq === 1'b0, {"o_irq high ", when});
+  endtask
+
+  function void pick_bits();
+    int width = env.cfg.code_bits(mem);
+    if (width < 0) tb_abort("no code widths for this build size");
+    bit1 = env.rng.range(0, width - 1);
+    bit2 = -1;
+    if (fatal) begin
+      bit2 = env.rng.range(0, width - 2);
+      if (bit2 >= bit1) bit2++;
+    end
+    tb_info($sformatf("memory %0d (%s), code width %0d, flips at bit %0d%s", mem, agt_mem_e'(mem),
+                      width, bit1, (bit2 < 0) ? "" : $sformatf(" and bit %0d", bit2)));
+  endfunction
+
+  function int cells_returned();
+    int n = 0;
+    foreach (env.sb.all[i])
+      if (env.sb.all[i].fate inside {FATE_SENT, FATE_DISCARDED}) n += cells_of(env.sb.all[i].len);
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Arm the injection and make its memory write once
+  // ---------------------------------------------------------------------------
+  task trigger();
+    agt_pkt first;
+    agt_pkt second;
+    logic [31:0] data;
+    want_addr.delete();
+    addr_limit = env.cfg.cells;
+    pick_bits();
+
+    case (mem)
+      // The first cell returned goes to slot k, k counting from INIT_DONE
+      MEM_FREE_LIST: begin
+        want_addr.push_back(cells_returned() % env.cfg.cells);
+        env.regs.ecc_inject(mem, bit1, bit2);
+      end
+
+      // The first link written is that of the trigger packet's first cell
+      MEM_CELL_LINK: begin
+        env.regs.ecc_inject(mem, bit1, bit2);
+        void'(env.send(0, TRIGGER, 0, 2000, 0));
+      end
+
+      // The enqueue writes the trigger flow's record, its dequeue reads it
+      MEM_FLOW_RECORD: begin
+        want_addr.push_back(TRIGGER);
+        env.regs.ecc_inject(mem, bit1, bit2);
+        first = env.send(0, TRIGGER, 0, 700, 0);
+        wait_accepted(first);
+      end
+
+      // The second enqueue writes the link at the first packet, whose
+      // dequeue reads it
+      MEM_PACKET_NEXT: begin
+        env.mac.set_pause(8'h01);
+        env.wait_cycles(50);
+        env.regs.ecc_inject(mem, bit1, bit2);
+        first  = env.send(0, TRIGGER, 0, 700, 0);
+        second = env.send(0, TRIGGER, 0, 300, 0);
+        wait_accepted(second);
+        env.wait_cycles(100);
+        env.mac.set_pause(8'h00);
+      end
+
+      // The second flow is appended behind the first in the list of tier 5
+      MEM_TIER_NODE: begin
+        want_addr.push_back(TRIGGER);
+        env.mac.set_pause(8'h01);
+        env.wait_cycles(50);
+        env.regs.ecc_inject(mem, bit1, bit2);
+        first = env.send(0, TRIGGER, 0, 700, 0);
+        wait_accepted(first);
+        env.wait_cycles(100);
+        second = env.send(1, TRIGGER_TWO, 0, 300, 0);
+        wait_accepted(second);
+        env.wait_cycles(100);
+        env.mac.set_pause(8'h00);
+      end
+
+      // Eight paced flows send one packet each within a few cycles and are
+      // filed about 2,048 cycles ahead, so some wait behind another in one slot
+      MEM_WHEEL_NODE: begin
+        for (int f = 0; f < NUM_PACED; f++) want_addr.push_back(PACED + f);
+        env.regs.ecc_inject(mem, bit1, bit2);
+        for (int k = 0; k < 2; k++)
+          for (int f = 0; f < NUM_PACED; f++) void'(env.send(f % NUM_SRC, PACED + f, 2, 64, 0));
+      end
+
+      // The next slot cleared as the wheel turns, read again one turn later
+      default: begin
+        addr_limit = WHEEL_SLOTS_RESET;
+        env.regs.ecc_inject(mem, bit1, bit2);
+      end
+    endcase
+
+    // ARM reads 0 once the write has been changed
+    if (mem == MEM_FREE_LIST) begin
+      env.random_traffic(40, flows, 'hF, LEN_MIXED, 0);
+      env.wait_sources();
+    end
+    env.wait_cycles((mem == MEM_WHEEL_SLOT) ? SLOT_CYCLES_RESET + 10 : 200);
+    env.regs.read(REG_ECC_INJECT, data);
+    tb_check(data[31] == 0, $sformatf("ECC_INJECT.ARM still set after the write of memory %0d", mem));
+  endtask
+
+  // Traffic enough for the report: the free list is read back only after
+  // every cell ahead of the slot has been allocated
+  task background();
+    if (mem == MEM_FREE_LIST) begin
+      int cells = 0;
+      while (cells < env.cfg.cells + 512) begin
+        int f   = flows[env.rng.range(0, flows.size() - 1)];
+        int len = env.pick_len(LEN_MIXED);
+        void'(env.send(env.rng.range(0, NUM_SRC - 1), f, env.cfg.flow_cls[f], len, 0));
+        cells += cells_of(len);
+      end
+    end else
+      env.random_traffic(300, flows, 'hF, LEN_MIXED, 0);
+  endtask
+
+  // Polls a count until it is non-zero
+  task wait_report(int unsigned addr, string what);
+    logic [31:0] data;
+    longint      start   = env.sys.cycle;
+    longint      timeout = (mem == MEM_WHEEL_SLOT) ? 64'(WHEEL_SLOTS_RESET) * SLOT_CYCLES_RESET + 100000 : 400000;
+    forever begin
+      env.regs.read(addr, data);
+      if (data != 0) break;
+      if (env.sys.cycle - start > timeout) begin
+        tb_error($sformatf("%s: no error reported in %0d cycles", what, timeout));
+        return;
+      end
+      env.wait_cycles(2000);
+    end
+    tb_info($sformatf("%s: reported %0d cycles after the trigger", what, env.sys.cycle - start));
+  endtask
+
+  function void check_capture(agt_ecc_capture_t capture, string what);
+    int want = ecc_syndrome(bit1, bit2);
+    bit addr_ok;
+    tb_check(capture.valid && capture.mem == mem && capture.syndrome == want,
+             $sformatf("%s: capture valid %0b memory %0d syndrome 0x%02h, expected 1, %0d, 0x%02h", what,
+                       capture.valid, capture.mem, capture.syndrome, mem, want));
+    if (want_addr.size() > 0) begin
+      addr_ok = 0;
+      foreach (want_addr[i]) if (capture.addr == want_addr[i]) addr_ok = 1;
+      tb_check(addr_ok, $sformatf("%s: capture address %0d, expected %p", what, capture.addr, want_addr));
+    end else
+      tb_check(capture.addr < addr_limit,
+               $sformatf("%s: capture address %0d at or above %0d", what, capture.addr, addr_limit));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// ecc_corr_<mem>: a single-bit error in one memory under traffic
+// -----------------------------------------------------------------------------
+class agt_test_ecc_corr extends agt_test_ecc;
+  function new(agt_env env, int mem);
+    super.new(env, mem, 0);
+  endfunction
+
+  task body();
+    agt_ecc_capture_t capture;
+    logic [31:0]      count;
+    string            what = $sformatf("single-bit error in memory %0d", mem);
+    setup();
+    trigger();
+    background();
+    wait_report(REG_ECC_CORR_COUNT, what);
+    env.drain(3000);
+
+    // Counted once, twice for a tier node that the scrubber also reads
+    env.regs.read(REG_ECC_CORR_COUNT, count);
+    tb_check(count == 1 || (mem == MEM_TIER_NODE && count == 2),
+             $sformatf("%s: ECC_CORR_COUNT %0d", what, count));
+    env.regs.check_reg(REG_ECC_FATAL_COUNT, '1, 0, {what, ": ECC_FATAL_COUNT"});
+    env.regs.ecc_capture_read(0, capture);
+    check_capture(capture, what);
+    env.regs.ecc_capture_read(1, capture);
+    tb_check(!capture.valid, {what, ": ECC_FATAL_CAPT.VALID set"});
+    env.regs.check_reg(REG_IRQ_STATUS, 'h3, 'h1, {what, ": IRQ_STATUS"});
+    env.regs.check_reg(REG_STATUS, 'h3, 'h1, {what, ": STATUS"});
+    tb_check(env.apb_vif.irq === 1'b1, {what, ": o_irq low with ECC_CORR pending and enabled"});
+
+    // W1C of the capture and the interrupt
+    env.regs.ecc_capture_clear(0);
+    env.regs.ecc_capture_read(0, capture);
+    tb_check(!capture.valid, {what, ": ECC_CORR_CAPT.VALID after W1C"});
+    env.regs.write(REG_IRQ_STATUS, 1 << IRQ_ECC_CORR);
+    env.wait_cycles(2);
+    tb_check(env.apb_vif.irq === 1'b0, {what, ": o_irq high after IRQ_STATUS was cleared"});
+    env.regs.read(REG_ECC_CORR_COUNT, count);
+    tb_check(count >= 1, {what, ": ECC_CORR_COUNT cleared by the W1C of the capture"});
+
+    // Traffic again, then the packet path and audit checks
+    env.random_traffic(200, flows, 'hF, LEN_MIXED, 0);
+    env.end_of_test();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// ecc_fatal_<mem>: a double-bit error, the fatal state and recovery by reset
+// -----------------------------------------------------------------------------
+class agt_test_ecc_fatal extends agt_test_ecc;
+  localparam int MAC_QUIET = 160;
+
+  // Expected lost cells: the free list loses the failing entry, an aborted
+  // packet the cells behind its failing link
+  int lost_cells;
+
+  function new(agt_env env, int mem);
+    super.new(env, mem, 1);
+    lost_cells = (mem == MEM_FREE_LIST) ? 1 : 0;
+  endfunction
+
+  // The MAC is always ready from here on, so the 160-cycle rule applies
+  task mac_ready();
+    env.mac.line_rate        = 0;
+    env.mac.backpressure_pct = 0;
+    env.mac.stall            = 0;
+  endtask
+
+  task wait_fatal(string what, int timeout);
+    logic [31:0] status;
+    longint      start = env.sys.cycle;
+    fatal_seen = -1;
+    forever begin
+      env.regs.read(REG_STATUS, status);
+      if (status[STATUS_FATAL]) break;
+      if (env.sys.cycle - start > timeout) begin
+        tb_abort($sformatf("%s: STATUS.FATAL not set %0d cycles after the trigger", what, timeout));
+        return;
+      end
+      env.wait_cycles(500);
+    end
+    fatal_seen = env.sys.cycle;
+    tb_info($sformatf("%s: STATUS.FATAL seen %0d cycles after the trigger", what, fatal_seen - start));
+  endtask
+
+  // Sources held and XOFF all ones; MAC quiet from 160 cycles after FATAL
+  task watch_ports(int cycles, string what);
+    longint accepted [NUM_SRC];
+    agt_pkt probe [$];
+    for (int s = 0; s < NUM_SRC; s++) probe.push_back(env.send(s, flows[s], env.cfg.flow_cls[flows[s]], 64, 0));
+    for (int s = 0; s < NUM_SRC; s++) accepted[s] = env.src[s].accepted_beats;
+    repeat (cycles) begin
+      @(posedge env.sys.clk);
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (env.src_vif[s].tready !== 1'b0 || env.src_vif[s].xoff !== 8'hFF)
+          tb_error($sformatf("%s: source %0d TREADY %b XOFF 0x%02h in the fatal state at cycle %0d", what, s,
+                             env.src_vif[s].tready, env.src_vif[s].xoff, env.sys.cycle));
+      end
+      if (env.mac_vif.tvalid === 1'b1 && env.sys.cycle > fatal_seen + MAC_QUIET)
+        tb_error($sformatf("%s: o_mac_tvalid high at cycle %0d, FATAL was set by cycle %0d", what,
+                           env.sys.cycle, fatal_seen));
+    end
+    for (int s = 0; s < NUM_SRC; s++)
+      tb_check(env.src[s].accepted_beats == accepted[s],
+               $sformatf("%s: source %0d took beats in the fatal state", what, s));
+    foreach (probe[i]) tb_check(probe[i].t_first < 0, $sformatf("%s: packet accepted in the fatal state: %s", what, probe[i].image()));
+  endtask
+
+  // Counters of the packets the MAC took; those still queued are lost
+  task check_fatal_counters(string what);
+    agt_class_stats_t got;
+    longint           value;
+    for (int c = 0; c < 3; c++) begin
+      longint pkts_out = 0;
+      longint bytes_out = 0;
+      longint in_lo = 0;
+      longint in_hi = 0;
+      foreach (env.sb.all[i]) begin
+        agt_pkt p = env.sb.all[i];
+        if (p.cls != c || p.exp_err != ERR_NONE) continue;
+        if (p.fate == FATE_SENT) begin
+          pkts_out++;
+          bytes_out += p.len;
+        end
+        if (p.fate inside {FATE_SENT, FATE_ABORTED}) in_lo++;
+        if (p.fate inside {FATE_SENT, FATE_ABORTED} || (p.fate == FATE_PENDING && p.t_last >= 0)) in_hi++;
+      end
+      env.regs.agt_stats(.inst(1), .cls(c), .st(got));
+      tb_check(got.pkts_out == pkts_out && got.bytes_out == bytes_out,
+               $sformatf("%s: class %0d out %0d packets %0d bytes, model %0d %0d", what, c, got.pkts_out,
+                         got.bytes_out, pkts_out, bytes_out));
+      tb_check(got.pkts_in >= in_lo && got.pkts_in <= in_hi,
+               $sformatf("%s: class %0d PKTS_IN %0d, model %0d to %0d", what, c, got.pkts_in, in_lo, in_hi));
+    end
+    foreach (env.used_flows[f]) begin
+      longint bytes = 0;
+      foreach (env.sb.all[i]) if (env.sb.all[i].flow == f && env.sb.all[i].fate == FATE_SENT) bytes += env.sb.all[i].len;
+      env.regs.read48(FLOW_BYTES_BASE + 8 * f, value);
+      tb_check(value == bytes, $sformatf("%s: flow %0d bytes sent %0d, model %0d", what, f, value, bytes));
+    end
+  endtask
+
+  task check_fatal_state(string what);
+    agt_ecc_capture_t capture;
+    agt_audit_t       audit;
+    logic [31:0]      count;
+    logic [31:0]      free_cells;
+
+    env.regs.check_reg(REG_STATUS, 'h3, 'h3, {what, ": STATUS INIT_DONE and FATAL"});
+    env.regs.check_reg(REG_IRQ_STATUS, 'h3, 'h2, {what, ": IRQ_STATUS ECC bits"});
+    tb_check(env.apb_vif.irq === 1'b1, {what, ": o_irq low with ECC_FATAL pending and enabled"});
+    env.regs.read(REG_ECC_FATAL_COUNT, count);
+    tb_check(count >= 1 && (mem != MEM_CELL_LINK || count == 1), $sformatf("%s: ECC_FATAL_COUNT %0d", what, count));
+    env.regs.check_reg(REG_ECC_CORR_COUNT, '1, 0, {what, ": ECC_CORR_COUNT"});
+    env.regs.ecc_capture_read(1, capture);
+    check_capture(capture, what);
+    env.regs.ecc_capture_read(0, capture);
+    tb_check(!capture.valid, {what, ": ECC_CORR_CAPT.VALID set"});
+    tb_check(env.sb.aborted_pkts.size() == ((mem == MEM_CELL_LINK) ? 1 : 0),
+             $sformatf("%s: %0d aborted frames", what, env.sb.aborted_pkts.size()));
+
+    // Free list and owned cells add up to the cells not lost, at any time
+    env.regs.audit_check(0, audit);
+    env.regs.read(REG_FREE_CELLS, free_cells);
+    tb_check(audit.status[AUDIT_CHECK_DONE], {what, ": AUDIT_STATUS.CHECK_DONE clear"});
+    tb_check(audit.free_cells + audit.owned == env.cfg.cells - lost_cells,
+             $sformatf("%s: audit free %0d + owned %0d, expected %0d", what, audit.free_cells, audit.owned,
+                       env.cfg.cells - lost_cells));
+    tb_check(audit.status[AUDIT_LOST] == (lost_cells != 0),
+             $sformatf("%s: AUDIT_STATUS.LOST %0b with %0d cells lost", what, audit.status[AUDIT_LOST], lost_cells));
+    tb_check(audit.status[1:0] == 0 && audit.count == 0,
+             $sformatf("%s: audit status 0x%03h count 0x%08h", what, audit.status, audit.count));
+    tb_check(free_cells[13:0] == audit.free_cells,
+             $sformatf("%s: FREE_CELLS %0d, audit free %0d", what, free_cells[13:0], audit.free_cells));
+    check_fatal_counters(what);
+  endtask
+
+  // Reset clears the fatal state, the counts, the captures and the audit
+  task recover(string what);
+    agt_ecc_capture_t capture;
+    agt_audit_t       audit;
+    env.reset_dut();
+    env.wait_init();
+    check_clean({"after the reset that ends ", what});
+    env.regs.check_reg(REG_FREE_CELLS, 'h3FFF, env.cfg.cells, {"FREE_CELLS after the reset that ends ", what});
+    env.regs.check_reg(REG_AUDIT_STATUS, '1, 0, {"AUDIT_STATUS after the reset that ends ", what});
+    env.regs.check_reg(REG_AUDIT_COUNT, '1, 0, {"AUDIT_COUNT after the reset that ends ", what});
+    env.regs.check_reg(REG_ECC_INJECT, '1, 0, {"ECC_INJECT after the reset that ends ", what});
+    setup_again();
+    env.end_of_test();
+  endtask
+
+  task setup_again();
+    env.sb.no_drop = 1;
+    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(2048));
+    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(2048));
+    foreach (flows[i]) env.regs.agt_flow(.inst(1), .flow(flows[i]), .cls(i % 2), .tier(i % 4));
+    env.random_traffic(300, flows, 'hF, LEN_MIXED, 0);
+  endtask
+
+  task body();
+    string what = $sformatf("double-bit error in memory %0d", mem);
+    setup();
+    mac_ready();
+    trigger();
+    background();
+    wait_fatal(what, (mem == MEM_WHEEL_SLOT) ? WHEEL_SLOTS_RESET * SLOT_CYCLES_RESET + 100000 : 400000);
+    watch_ports(3000, what);
+    check_fatal_state(what);
+    recover(what);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// ecc_link_abort: a double-bit error in a cell link in the middle of a packet
+// -----------------------------------------------------------------------------
+// A 9,216-byte packet arrives alone, and the injection is armed 40 cycles
+// after its first beat, so it lands on a link near its tenth cell. The frame
+// must end on a beat of the failing cell, which names that cell, and the
+// cells behind it are lost.
+class agt_test_ecc_link_abort extends agt_test_ecc_fatal;
+  function new(agt_env env);
+    super.new(env, MEM_CELL_LINK);
+  endfunction
+
+  task body();
+    agt_pkt      victim;
+    agt_audit_t  audit;
+    int          failed_cell;
+    int          behind;
+    string       what = "double-bit error in a cell link mid-packet";
+    setup();
+    mac_ready();
+    pick_bits();
+    addr_limit = env.cfg.cells;
+
+    victim = env.send(0, TRIGGER, 0, JUMBO, 0);
+    while (victim.t_first < 0) @(posedge env.sys.clk);
+    env.wait_cycles(40);
+    env.sb.aborts_allowed = 1;
+    env.regs.ecc_inject(MEM_CELL_LINK, bit1, bit2);
+    wait_fatal(what, 100000);
+    watch_ports(3000, what);
+
+    tb_check(victim.fate == FATE_ABORTED, $sformatf("%s: packet not aborted (fate %s): %s", what,
+                                                    victim.fate.name(), victim.image()));
+    if (victim.fate == FATE_ABORTED) begin
+      failed_cell = (victim.abort_beats - 1) / 4;
+      behind      = cells_of(victim.len) - 1 - failed_cell;
+      tb_info($sformatf("%s: frame ended on beat %0d, in cell %0d of %0d, %0d cells behind it", what,
+                        victim.abort_beats, failed_cell, cells_of(victim.len), behind));
+      tb_check(failed_cell > 0, $sformatf("stimulus: %s, the link that failed is the first cell's", what));
+      lost_cells = behind;
+    end
+    check_fatal_state(what);
+
+    // The owned cells that no charge covers are those behind the link
+    env.wait_cycles(1100);
+    env.regs.audit_check(1, audit);
+    tb_check(audit.owned == lost_cells && audit.charged == 0 && audit.status[AUDIT_LOST] == (lost_cells != 0),
+             $sformatf("%s: idle audit owned %0d charged %0d LOST %0b, expected %0d, 0, %0b", what, audit.owned,
+                       audit.charged, audit.status[AUDIT_LOST], lost_cells, lost_cells != 0));
+    env.regs.check_reg(REG_FREE_CELLS, 'h3FFF, env.cfg.cells - lost_cells, {what, ": FREE_CELLS"});
+    env.regs.check_reg(CLASS_BASE + CLS_OCC_CELLS, 'h3FFF, 0, {what, ": class 0 OCC_CELLS"});
+    env.regs.check_reg(REG_IRQ_STATUS, 1 << IRQ_AUDIT, (lost_cells != 0) << IRQ_AUDIT, {what, ": IRQ_STATUS.AUDIT"});
+    recover(what);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// ecc_regs: injection and audit registers, audit under traffic
+// -----------------------------------------------------------------------------
+class agt_test_ecc_regs extends agt_test_ecc;
+  function new(agt_env env);
+    super.new(env, MEM_CELL_LINK, 0);
+  endfunction
+
+  task body();
+    int unsigned read_only [$] = '{REG_ECC_FATAL_COUNT, REG_AUDIT_COUNT, REG_AUDIT_FREE, REG_AUDIT_OWNED,
+                                   REG_AUDIT_CHARGED};
+    int unsigned zero_reset [$] = '{REG_ECC_FATAL_COUNT, REG_ECC_INJECT, REG_ECC_CORR_CAPT, REG_ECC_FATAL_CAPT,
+                                    REG_AUDIT_CTRL, REG_AUDIT_STATUS, REG_AUDIT_CELL, REG_AUDIT_COUNT,
+                                    REG_AUDIT_FREE, REG_AUDIT_OWNED, REG_AUDIT_CHARGED};
+    agt_audit_t  audit;
+    agt_pkt      p;
+    logic [31:0] data;
+    env.power_on();
+    foreach (zero_reset[i]) env.regs.check_reg(zero_reset[i], '1, 0, $sformatf("reset value of 0x%05h", zero_reset[i]));
+    foreach (read_only[i]) env.regs.write(read_only[i], 'h1234, 1);
+    env.regs.write(REG_IRQ_ENABLE, '1);
+    env.regs.check_reg(REG_IRQ_ENABLE, '1, IRQ_ALL, "IRQ_ENABLE");
+    env.regs.write(REG_IRQ_ENABLE, 0);
+
+    // Refused arming writes change nothing
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      int width = env.cfg.code_bits(m);
+      env.regs.ecc_inject(m, width, -1, 1);
+      env.regs.ecc_inject(m, 127, -1, 1);
+      env.regs.ecc_inject(m, 0, width, 1);
+      env.regs.ecc_inject(m, width - 1, width - 1, 1);
+    end
+    env.regs.ecc_inject(7, 0, -1, 1);
+    env.regs.check_reg(REG_ECC_INJECT, '1, 0, "ECC_INJECT after refused writes");
+
+    // Armed, refused again while armed, then disarmed with its fields kept
+    env.regs.ecc_inject(MEM_CELL_LINK, 18, 3);
+    env.regs.check_reg(REG_ECC_INJECT, '1, ecc_inject_word(MEM_CELL_LINK, 1, 18, 3, 1), "ECC_INJECT armed");
+    env.regs.ecc_inject(MEM_FREE_LIST, 2, -1, 1);
+    env.regs.check_reg(REG_ECC_INJECT, '1, ecc_inject_word(MEM_CELL_LINK, 1, 18, 3, 1), "ECC_INJECT after a refused rearm");
+    env.regs.write(REG_ECC_INJECT, ecc_inject_word(7, 0, 100, 5, 0));
+    env.regs.check_reg(REG_ECC_INJECT, '1, ecc_inject_word(7, 0, 100, 5, 0), "ECC_INJECT disarmed");
+
+    // A disarmed injection flips nothing
+    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(2048));
+    env.regs.agt_flow(.inst(1), .flow(TRIGGER), .cls(0), .tier(5));
+    p = env.send(0, TRIGGER, 0, 3000, 0);
+    wait_sent(p);
+    env.wait_cycles(100);
+    env.regs.check_reg(REG_ECC_CORR_COUNT, '1, 0, "ECC_CORR_COUNT after a disarmed injection");
+    env.regs.check_reg(REG_ECC_FATAL_COUNT, '1, 0, "ECC_FATAL_COUNT after a disarmed injection");
+
+    // Idle audit, AUDIT_DONE and its interrupt
+    env.regs.write(REG_IRQ_ENABLE, 1 << IRQ_AUDIT_DONE);
+    env.wait_cycles(1100);
+    env.regs.audit_check(1, audit);
+    tb_check(audit.status == (1 << AUDIT_CHECK_DONE) && audit.free_cells == env.cfg.cells && audit.owned == 0 &&
+             audit.charged == 0, $sformatf("idle audit: status 0x%03h free %0d owned %0d charged %0d",
+                                           audit.status, audit.free_cells, audit.owned, audit.charged));
+    env.regs.check_reg(REG_AUDIT_CTRL, '1, 1 << AUDIT_IDLE, "AUDIT_CTRL after a check");
+    env.regs.check_reg(REG_IRQ_STATUS, IRQ_ALL, 1 << IRQ_AUDIT_DONE, "IRQ_STATUS after a check");
+    tb_check(env.apb_vif.irq === 1'b1, "o_irq low with AUDIT_DONE pending and enabled");
+    env.regs.write(REG_IRQ_STATUS, 1 << IRQ_AUDIT_DONE);
+    env.wait_cycles(2);
+    tb_check(env.apb_vif.irq === 1'b0, "o_irq high after AUDIT_DONE was cleared");
+    env.regs.write(REG_IRQ_ENABLE, 0);
+
+    // Under traffic the free and owned cells always add up to CELLS
+    setup_flows_only();
+    env.mac.backpressure_pct = 30;
+    env.random_traffic(1500, flows, 'hF, LEN_MIXED, 0);
+    while (!env.sources_idle()) begin
+      env.wait_cycles(env.rng.range(200, 3000));
+      env.regs.audit_check(0, audit);
+      tb_check(audit.status[2:0] == 0 && audit.free_cells + audit.owned == env.cfg.cells,
+               $sformatf("audit under traffic: status 0x%03h free %0d owned %0d", audit.status, audit.free_cells,
+                         audit.owned));
+    end
+    env.mac.backpressure_pct = 0;
+    env.end_of_test();
+  endtask
+
+  task setup_flows_only();
+    env.sb.no_drop = 1;
+    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(2048));
+    for (int f = 0; f < 16; f++) begin
+      env.regs.agt_flow(.inst(1), .flow(500 + f), .cls(f % 2), .tier(f % 4));
+      flows.push_back(500 + f);
+    end
+    for (int s = 0; s < NUM_SRC; s++) env.src[s].load_pct = 10;
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
 // Test selection
 // -----------------------------------------------------------------------------
 task automatic run_ras_test(string name, agt_env env, output bit found);
@@ -250,9 +834,23 @@ task automatic run_ras_test(string name, agt_env env, output bit found);
   case (name)
     "flush_on_mac":   begin agt_test_flush_on_mac   t = new(env); test = t; end
     "flush_in_fetch": begin agt_test_flush_in_fetch t = new(env); test = t; end
+    "ecc_link_abort": begin agt_test_ecc_link_abort t = new(env); test = t; end
+    "ecc_regs":       begin agt_test_ecc_regs       t = new(env); test = t; end
     default: begin
       found = 1'b0;
-      return;
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        if (name == $sformatf("ecc_corr_%0d", m)) begin
+          agt_test_ecc_corr t = new(env, m);
+          test  = t;
+          found = 1'b1;
+        end
+        if (m != MEM_CELL_LINK && name == $sformatf("ecc_fatal_%0d", m)) begin
+          agt_test_ecc_fatal t = new(env, m);
+          test  = t;
+          found = 1'b1;
+        end
+      end
+      if (!found) return;
     end
   endcase
   test.body();
