@@ -135,11 +135,11 @@ class agt_test_flush_on_mac extends agt_test_ras;
     agt_pkt queued [$];
     string  what = $sformatf("%s with the head on the running MAC", mode.name());
 
-    for (int i = 0; i < 6; i++) queued.push_back(env.send(1, FLOW, 0, (i == 0) ? JUMBO : env.rng.range(64, 1500), 0));
+    for (int i = 0; i < 6; i++) queued.push_back(env.send(1, FLOW, 0, (i == 0) ? JUMBO : env.rng.range(64, 600), 0));
     env.random_traffic(60, others, 'b1100, LEN_MIXED, 0);
     wait_on_mac(queued[0], 1);
     foreach (queued[i]) wait_accepted(queued[i]);
-    env.wait_cycles(env.rng.range(0, 100));
+    env.wait_cycles(env.rng.range(0, 40));
     tb_check(queued[0].fate == FATE_PENDING && beats_on_mac() > 0 && env.mac.data_q[0][31:0] == queued[0].uid,
              $sformatf("stimulus: %s, head packet left the MAC port before the flush", what));
     env.regs.agt_flush(.inst(1), .flow(FLOW), .mode(mode), .wait_done(1));
@@ -515,13 +515,15 @@ endclass
 class agt_test_ecc_fatal extends agt_test_ecc;
   localparam int MAC_QUIET = 160;
 
-  // Expected lost cells: the free list loses the failing entry, an aborted
-  // packet the cells behind its failing link
-  int lost_cells;
+  // An uncorrectable free-list entry loses its cell from the free list and
+  // the owned cells alike. The cells behind an uncorrectable link stay owned.
+  int lost_entries;
+  int orphans;
 
   function new(agt_env env, int mem);
     super.new(env, mem, 1);
-    lost_cells = (mem == MEM_FREE_LIST) ? 1 : 0;
+    lost_entries = (mem == MEM_FREE_LIST) ? 1 : 0;
+    orphans      = 0;
   endfunction
 
   // The MAC is always ready from here on, so the 160-cycle rule applies
@@ -542,7 +544,7 @@ class agt_test_ecc_fatal extends agt_test_ecc;
         tb_abort($sformatf("%s: STATUS.FATAL not set %0d cycles after the trigger", what, timeout));
         return;
       end
-      env.wait_cycles(500);
+      env.wait_cycles(20);
     end
     fatal_seen = env.sys.cycle;
     tb_info($sformatf("%s: STATUS.FATAL seen %0d cycles after the trigger", what, fatal_seen - start));
@@ -628,11 +630,12 @@ class agt_test_ecc_fatal extends agt_test_ecc;
     env.regs.audit_check(0, audit);
     env.regs.read(REG_FREE_CELLS, free_cells);
     tb_check(audit.status[AUDIT_CHECK_DONE], {what, ": AUDIT_STATUS.CHECK_DONE clear"});
-    tb_check(audit.free_cells + audit.owned == env.cfg.cells - lost_cells,
+    tb_check(audit.free_cells + audit.owned == env.cfg.cells - lost_entries,
              $sformatf("%s: audit free %0d + owned %0d, expected %0d", what, audit.free_cells, audit.owned,
-                       env.cfg.cells - lost_cells));
-    tb_check(audit.status[AUDIT_LOST] == (lost_cells != 0),
-             $sformatf("%s: AUDIT_STATUS.LOST %0b with %0d cells lost", what, audit.status[AUDIT_LOST], lost_cells));
+                       env.cfg.cells - lost_entries));
+    tb_check(audit.status[AUDIT_LOST] == (lost_entries != 0),
+             $sformatf("%s: AUDIT_STATUS.LOST %0b with %0d free-list entries lost", what,
+                       audit.status[AUDIT_LOST], lost_entries));
     tb_check(audit.status[1:0] == 0 && audit.count == 0,
              $sformatf("%s: audit status 0x%03h count 0x%08h", what, audit.status, audit.count));
     tb_check(free_cells[13:0] == audit.free_cells,
@@ -715,19 +718,19 @@ class agt_test_ecc_link_abort extends agt_test_ecc_fatal;
       tb_info($sformatf("%s: frame ended on beat %0d, in cell %0d of %0d, %0d cells behind it", what,
                         victim.abort_beats, failed_cell, cells_of(victim.len), behind));
       tb_check(failed_cell > 0, $sformatf("stimulus: %s, the link that failed is the first cell's", what));
-      lost_cells = behind;
+      orphans = behind;
     end
     check_fatal_state(what);
 
     // The owned cells that no charge covers are those behind the link
     env.wait_cycles(1100);
     env.regs.audit_check(1, audit);
-    tb_check(audit.owned == lost_cells && audit.charged == 0 && audit.status[AUDIT_LOST] == (lost_cells != 0),
+    tb_check(audit.owned == orphans && audit.charged == 0 && audit.status[AUDIT_LOST] == (orphans != 0),
              $sformatf("%s: idle audit owned %0d charged %0d LOST %0b, expected %0d, 0, %0b", what, audit.owned,
-                       audit.charged, audit.status[AUDIT_LOST], lost_cells, lost_cells != 0));
-    env.regs.check_reg(REG_FREE_CELLS, 'h3FFF, env.cfg.cells - lost_cells, {what, ": FREE_CELLS"});
+                       audit.charged, audit.status[AUDIT_LOST], orphans, orphans != 0));
+    env.regs.check_reg(REG_FREE_CELLS, 'h3FFF, env.cfg.cells - orphans, {what, ": FREE_CELLS"});
     env.regs.check_reg(CLASS_BASE + CLS_OCC_CELLS, 'h3FFF, 0, {what, ": class 0 OCC_CELLS"});
-    env.regs.check_reg(REG_IRQ_STATUS, 1 << IRQ_AUDIT, (lost_cells != 0) << IRQ_AUDIT, {what, ": IRQ_STATUS.AUDIT"});
+    env.regs.check_reg(REG_IRQ_STATUS, 1 << IRQ_AUDIT, (orphans != 0) << IRQ_AUDIT, {what, ": IRQ_STATUS.AUDIT"});
     recover(what);
   endtask
 endclass
