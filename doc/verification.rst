@@ -33,6 +33,7 @@ interfaces          ``dv/tb/agt_tb_if.sv``         system, source, MAC and APB i
 ``agt_scoreboard``  ``dv/tb/agt_scoreboard.svh``   matching, order, rule checks, counters
 ``agt_env``         ``dv/tb/agt_env.svh``          construction, reset, drain, end-of-test checks
 tests               ``dv/tb/agt_tests.svh``        one class per test
+flush and ECC tests ``dv/tb/agt_tests_ras.svh``    flush mid-dequeue, memory errors, audit
 reference model     ``dv/model/agt_model_pkg.sv``  packet record, register mirror, admission
 =================== ============================== ===============================================
 
@@ -89,7 +90,12 @@ The MAC model drains at exactly 100 GbE. A credit counter in quarter bytes
 gains 125 per cycle (31.25 bytes) up to a cap of 128 bytes, and is charged
 the enabled bytes of every beat plus 20 bytes at TLAST. ``i_mac_tready`` is
 high while the credit is positive, and an optional random backpressure lowers
-it further. ``i_mac_pause`` is driven by the test.
+it further. ``i_mac_pause`` is driven by the test. A test can hold ``i_mac_tready``
+low for as long as it needs, for example in the middle of a chosen frame.
+
+The model checks that ``o_mac_tuser[3:0]`` is constant over a frame and that
+the abort bit is set only on a beat with TLAST, and passes the abort bit of
+the last beat to the scoreboard.
 
 APB and register tasks
 ----------------------
@@ -109,6 +115,12 @@ Task                                                            Registers
 ``agt_flow(inst, flow, cls, tier, pace_mbps, valid)``           PACE_INTERVAL, then FLOW_CFG
 ``agt_flush(inst, flow, mode)``                                 FLUSH_CTRL, then STATUS until FLUSH_DONE
 ``agt_stats(inst, cls)``                                        the seven class counters, low word first
+``ecc_inject(mem, bit1, bit2)``                                 ECC_INJECT with ARM set, DOUBLE when ``bit2``
+                                                                is given
+``ecc_capture_read(fatal)``, ``ecc_capture_clear(fatal)``       ECC_CORR_CAPT or ECC_FATAL_CAPT
+``audit_check(idle)``                                           AUDIT_CTRL with CHECK set, then AUDIT_STATUS,
+                                                                AUDIT_FREE, AUDIT_OWNED, AUDIT_CHARGED,
+                                                                AUDIT_CELL and AUDIT_COUNT
 =============================================================== ==============================================
 
 ``inst`` must be 1, because the testbench holds one instance. Rates are
@@ -168,6 +180,15 @@ pause budget                       rule     after a pause rises, the frames of t
                                             less the largest one, are at most 256 beats
 DISCARD flush, paused class        exact    no packet queued before the flush is sent
 DISCARD flush, running class       rule     any queued packet may be sent or discarded, in order
+DISCARD flush, MAC held            exact    the frame on the MAC port is sent whole, the packets sent are
+                                            a head of the flow's queue, and their beats after that frame,
+                                            less the largest packet, are at most 256
+aborted frame                      rule     allowed only after an uncorrectable cell link was armed, once
+                                            per injection. It names a pending packet of more than one cell,
+                                            ends within the packet's last-but-one cell with TKEEP all ones,
+                                            carries the packet's data on every beat but the last and its
+                                            class, and keeps the flow's order. It counts in PKTS_IN but not
+                                            in PKTS_OUT, BYTES_OUT or the flow's bytes
 ================================== ======== ===============================================================
 
 The congestion bound for a dropped packet ``p`` of class ``c`` with ``n``
@@ -211,6 +232,13 @@ model's counts.
 * Each source's PKTS_IN, BYTES_IN, DROPS and ERR_DROPS match.
 * ``ERR_COUNT[1]`` to ``ERR_COUNT[9]`` match.
 * The bytes sent by every flow used in the test match.
+* A conservation check of the cell audit with AUDIT_CTRL.IDLE set, started
+  once the ports have been quiet for 1,100 cycles, completes with no fault:
+  AUDIT_STATUS shows only CHECK_DONE, AUDIT_FREE equals ``CELLS``,
+  AUDIT_OWNED and AUDIT_CHARGED are zero, AUDIT_COUNT is zero, AUDIT_CELL is
+  not valid and IRQ_STATUS shows AUDIT_DONE but not AUDIT. Cell conservation
+  is therefore checked at the end of every test. The check's AUDIT_DONE is
+  cleared afterwards.
 
 A run passes only if it makes at least one check, finds no error, trips no
 assertion and ends before its cycle limit. It then prints ``PASS`` and exits
@@ -291,6 +319,22 @@ reconfig         default  tier changes under traffic, VALID cleared with packets
 throughput_*     default  egress rate with 2,000 flows and 200 Gb/s offered, for 64, 65,
                           129, 256, 1,518 and 9,216 bytes and the mixed profile, against
                           the 99.9% target
+flush_on_mac     default  DRAIN and DISCARD of a flow while its 9,216-byte head packet is
+                          held on the MAC port after 40 beats, then eight rounds that flush
+                          at a random point of a jumbo head packet with the MAC running
+                          under 20% backpressure and other flows on two sources
+flush_in_fetch   default  DISCARD, DRAIN and DISCARD of a flow whose 9,216-byte head packet
+                          was chosen behind a jumbo packet of a higher class held on the MAC
+                          after 20 beats, with five more packets of the flow queued
+ecc_regs         default  reset values of the error and audit registers, refused arming
+                          writes for every memory, a refused rearm, a disarmed injection
+                          that flips nothing, an idle audit with AUDIT_DONE and ``o_irq``,
+                          audits under traffic with backpressure
+ecc_corr_<m>     default  a single-bit error in memory ``m`` (0 to 6) under traffic
+ecc_fatal_<m>    default  a double-bit error in memory ``m`` (0, 2 to 6), the fatal state,
+                          reset and traffic again
+ecc_link_abort   default  a double-bit error in a cell link in the middle of a 9,216-byte
+                          packet, the fatal state, reset and traffic again
 ================ ======== ===================================================================
 
 The cover points of the tests are listed below. Each is reached by the named
@@ -327,6 +371,116 @@ class and port maximum rate                              shaper
 paced flow                                               pace
 ======================================================== =================================
 
+Corner cases of the requirements
+--------------------------------
+
+Each corner case named in the requirements is driven by one top-level test,
+listed below with what it checks.
+
+====================== ================= ==========================================================
+Corner case            Test              Stimulus and checks
+====================== ================= ==========================================================
+late-activating flow   sched_late_flow   Flows 1 to 3 wait in one tier of class 0, shaped to 10% of
+                                         the line, with six 1,518-byte packets each. Flow 4 sends
+                                         once after the second decision has started. The first
+                                         seven decisions must go to flows 1, 2, 3, 1, 2, 4 and 3,
+                                         flow 4 must leave within two places of its place in exact
+                                         WFQ on a link of 10% of the line, and the record must keep
+                                         the tier rules of the scheduling model.
+tag wraparound         sched_wrap        Flows on tier weights 0x7FFF and 0xFFFF send 9,216-byte
+                                         packets, which carry V across 2^32 about every 11 packets.
+                                         Flow 7 sends once at the start and again when V lies
+                                         between 2^31 and 2^32 past its F_prev. The backlog must
+                                         leave in the ideal order up to flow 7's return, at most
+                                         three packets may start ahead of flow 7 once it has
+                                         arrived, and the tier rules must hold. The test is a known
+                                         failure.
+pause of the class at  sched_pause       Class 1 (PRIO 6) holds 480 packets of 1,024 bytes and
+the PIFO head                            class 0 (PRIO 2) is offered the line rate. Class 1 is
+                                         paused for 8,000 cycles. Its beats started during the
+                                         pause must be at most 256 plus one packet, class 0 must
+                                         fill the line during the pause, class 1 must resume within
+                                         1,200 cycles of the release and no class 0 packet may
+                                         start while class 1 is backlogged after it.
+flush mid-dequeue      flush_on_mac,     A DRAIN and a DISCARD flush while the flow's head packet
+                       flush_in_fetch    is on the MAC port, held there and running, and while the
+                                         head packet is chosen but not yet on the port. The chosen
+                                         packets must be sent whole and in order, a DISCARD with
+                                         the MAC held must send a head of the queue within the beat
+                                         budget and free the rest, a DRAIN must send every packet,
+                                         STATUS.FLUSH_DONE, IRQ_STATUS.FLUSH_DONE and ``o_irq`` must
+                                         be set, and FREE_CELLS, SHARED_USED and every OCC_CELLS and
+                                         HDRM_USED must return to their idle values after each
+                                         flush. The counters are checked at the end.
+jumbo with headroom    headroom          Lossless class 2 is paused and takes 9,216-byte packets
+exactly full                             from source 0 until the model's headroom is exactly full.
+                                         A 9,216-byte packet then comes from source 1. OCC_CELLS,
+                                         HDRM_USED, SHARED_USED and XOFF must match the admission
+                                         model before and after it, and nothing may be dropped.
+                                         With SHARED_CELLS then cut so that no shared cell is free,
+                                         a further jumbo packet from source 2 must be held at its
+                                         first beat and sent once the class is released.
+====================== ================= ==========================================================
+
+In ``flush_on_mac`` and ``flush_in_fetch`` the MAC holds ``i_mac_tready`` low
+for 600 cycles before the flush and 1,000 cycles after it, so the chosen work
+is fixed when the flush arrives and no decision can follow it. In
+``flush_in_fetch`` the held packet has 124 beats left, which leaves room in
+the 256-beat budget of Section 4 of the Interface Specification for one more
+jumbo decision, and the test expects that decision to be the flow's head
+packet and to see it sent.
+
+Memory errors
+-------------
+
+Each memory error test arms ECC_INJECT on an idle block and then makes its
+memory write once, so that the flips land on a known word. The triggers are
+listed below.
+
+=== ============ ================================================ =====================
+MEM Memory       Trigger                                          Expected capture ADDR
+=== ============ ================================================ =====================
+0   free list    the next cell returned, then traffic of          cells returned since
+                 ``CELLS`` + 512 cells until the slot is read     INIT_DONE, mod CELLS
+1   cell link    a 2,000-byte packet                              below CELLS
+2   flow record  a packet of flow 600 with class 0 paused         600
+3   packet next  two packets of flow 600 with class 0 paused      below CELLS
+4   tier node    flows 600 and 601 of one tier activated in turn  600
+                 with class 0 paused
+5   wheel node   eight flows paced at 100 Mb/s send two 64-byte   610 to 617
+                 packets each, so some are filed behind another
+6   wheel slot   the next slot cleared, read again one turn       below 4,096
+                 later (1,048,576 cycles)
+=== ============ ================================================ =====================
+
+After a single-bit error and traffic on 16 flows (300 packets, or
+``CELLS`` + 512 cells for the free list), the test checks the data and order of every packet, ECC_CORR_COUNT (1, or 1 or 2 for
+the tier node, which the scrubber may also read), ECC_CORR_CAPT with the
+syndrome equal to the flipped bit, IRQ_STATUS.ECC_CORR and ``o_irq``, the
+W1C clear of both, and then ends as every test does.
+
+After a double-bit error the MAC is always ready, and the test checks that
+STATUS.FATAL is set, that every source holds TREADY low and XOFF all ones for
+3,000 cycles and accepts no packet, that ``o_mac_tvalid`` stays low from 160
+cycles after FATAL was seen, IRQ_STATUS.ECC_FATAL and ``o_irq``,
+ECC_FATAL_COUNT, ECC_FATAL_CAPT with the syndrome equal to the exclusive OR of
+the two positions, that no frame is aborted, and PKTS_OUT, BYTES_OUT and the
+flow bytes of the frames sent. For the free list, which has a defined outcome,
+ECC_CORR_COUNT must stay zero. A conservation check without IDLE must find
+AUDIT_FREE plus AUDIT_OWNED equal to ``CELLS``, less one for the free list,
+whose failing entry is lost, and set LOST exactly then. The block is then
+reset, every error and audit register must read zero, FREE_CELLS must be
+``CELLS``, and traffic runs to a normal end.
+
+In ``ecc_link_abort`` a 9,216-byte packet arrives alone, and the double-bit
+injection is armed 40 cycles after its first beat, so that it lands on a link
+in the middle of the packet. The frame must end with TLAST and the abort bit,
+and the beat it ends on names the failing cell ``j``. The ``35 - j`` cells
+behind it are lost: FREE_CELLS must read ``CELLS - 35 + j``, a check without
+IDLE must find no fault, and a check with IDLE after 1,100 quiet cycles must
+find AUDIT_OWNED equal to ``35 - j``, AUDIT_CHARGED zero and LOST set.
+The fatal state is checked as above, with exactly one uncorrectable error.
+
 Running
 =======
 
@@ -341,10 +495,12 @@ reported but does not fail the target. A single run is started as
 Results
 =======
 
-The results below were measured by ``make top`` with all the tests of
-``dv/tb/tests.list``: 46 runs on 28 tests, every run passed, and
-``dv/tb/known_fail.list`` is empty. The suite takes about seven minutes on eight
-cores, of which about three are spent building the two binaries.
+The performance figures below were measured by ``make top`` with the 28
+tests that ``dv/tb/tests.list`` held before the scheduling scenarios and the
+flush and memory error tests were added: 46 runs, every run passed. The suite
+then took about seven minutes on eight cores, of which about three were spent
+building the two binaries. The suite has not been run whole since, and the
+tests that fail now are listed in ``dv/tb/known_fail.list``.
 
 The performance figures measured by the tests are listed below.
 
@@ -367,9 +523,43 @@ inside a window of about 40,000 cycles, divided by the line rate over the
 window. A figure slightly above 100% comes from the MAC credit of up to 128
 bytes held at the start of the window.
 
-The following are not covered by these tests. Memory errors (SECDED
-correction, the fatal state and the abort bit) cannot be caused from the
-ports. The high-word latch of the 48-bit counters is exercised only with
+The flush and memory error tests were run with ``dv/tb/run_top.sh`` on the
+default-size binary of ``make top-build``, each on the seeds of
+``dv/tb/tests.list``, together with ``smoke``, ``random`` (seed 1),
+``reset``, ``apb``, ``flush`` and ``errors`` (seed 1) once the end-of-test
+audit was in. The results are listed below.
+
+=================== ===== ======= ==================================================
+Test                Runs  Passed  Observed
+=================== ===== ======= ==================================================
+flush_on_mac        2     2       with the MAC held, DISCARD sent 5 of 8 packets,
+                                  192 beats after the frame on the port
+flush_in_fetch      2     2       the chosen head packet sent, 3 cycles after the
+                                  held frame ended, the other 5 discarded
+ecc_regs            2     2
+ecc_corr_0 to _5    12    12      free list reported about 80,000 cycles after
+                                  arming, tier node about 24,500
+ecc_corr_6          1     1       reported 1,049,144 cycles after arming
+ecc_fatal_0, _2     4     4
+to _5
+ecc_fatal_6         1     1
+ecc_link_abort      2     2       frame ended on beat 44 of 144, in cell 10 of 36,
+                                  25 cells orphaned
+=================== ===== ======= ==================================================
+
+After a double-bit error in the flow record, packet next or wheel node
+memory, the block went on to report corrected errors (7 to 1,517 of them, in
+the packet next and wheel node memories, at addresses that the test never
+wrote). The Interface Specification leaves the state behind those memories
+undefined until reset, so the tests only log these reports.
+
+The following are not covered by these tests. A double free and a double
+allocation cannot be caused from the ports, so AUDIT_CELL, AUDIT_COUNT and
+IRQ_STATUS.AUDIT are seen only at zero, or set by a conservation check. The
+capture address of the cell link, packet next and wheel slot memories is
+checked only against its range, because cell and slot numbers are not visible
+at the ports. Errors in two memories in one cycle, and an error in the cycle
+of a W1C clear, are not driven. The high-word latch of the 48-bit counters is exercised only with
 values below 2^32. The scheduling order, fairness against exact WFQ and
 pacing accuracy are measured by the scheduling models, and the ``pace`` and
 ``shaper`` tests check only the rate rules of Sections 6.4 and 6.5 of the

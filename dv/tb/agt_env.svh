@@ -23,6 +23,11 @@ class agt_env;
   longint         last_not_done;
   longint         first_xoff_clear;
   int             used_flows [int];
+  longint         last_busy;
+
+  // Set by a test that arms an uncorrectable error, until the next reset.
+  // XOFF is then all ones for every class.
+  bit             fatal_expected;
 
   function new(virtual agt_sys_if sys, virtual agt_src_if src_vif [NUM_SRC],
                virtual agt_mac_if mac_vif, virtual agt_apb_if apb_vif,
@@ -57,7 +62,19 @@ class agt_env;
       src[3].run();
       mac.run();
       watch_xoff();
+      watch_busy();
     join_none
+  endtask
+
+  // Last cycle in which a source was within a packet or the MAC port was valid
+  task watch_busy();
+    last_busy = 0;
+    forever begin
+      @(posedge sys.clk);
+      if (mac_vif.tvalid === 1'b1) last_busy = sys.cycle;
+      for (int s = 0; s < NUM_SRC; s++)
+        if (src_vif[s].tvalid === 1'b1 || src[s].cur != null) last_busy = sys.cycle;
+    end
   endtask
 
   // XOFF is only raised for lossless classes once initialization is done
@@ -74,6 +91,7 @@ class agt_env;
         end
         continue;
       end
+      if (fatal_expected) continue;
       for (int s = 0; s < NUM_SRC; s++) begin
         logic [7:0] now = src_vif[s].xoff;
         for (int c = 0; c < NUM_CLASS; c++) begin
@@ -94,6 +112,7 @@ class agt_env;
     @(posedge sys.clk);
     sys.rst_n <= 1'b0;
     init_done = 0;
+    fatal_expected = 0;
     if (force_pkt != null) begin
       src[force_pkt.src].force_pkt   = force_pkt;
       src[force_pkt.src].force_cycle = sys.cycle + cycles;
@@ -286,14 +305,37 @@ class agt_env;
     end
   endtask
 
+  // Conservation check of the cell audit on the drained block. The owned and
+  // charged counts agree only after 1,024 quiet cycles at the ports.
+  task check_audit();
+    agt_audit_t  audit;
+    logic [31:0] irq;
+    while (sys.cycle - last_busy < 1100) @(posedge sys.clk);
+    regs.audit_check(1, audit);
+    tb_check(audit.status[AUDIT_CHECK_DONE], "AUDIT_STATUS.CHECK_DONE clear after a check");
+    tb_check(audit.status[2:0] == 0,
+             $sformatf("audit at the end of the test: AUDIT_STATUS 0x%03h (free %0d, owned %0d, charged %0d)",
+                       audit.status, audit.free_cells, audit.owned, audit.charged));
+    tb_check(audit.free_cells == cfg.cells && audit.owned == 0 && audit.charged == 0,
+             $sformatf("audit at the end of the test: free %0d, owned %0d, charged %0d, expected %0d, 0, 0",
+                       audit.free_cells, audit.owned, audit.charged, cfg.cells));
+    tb_check(audit.count == 0 && audit.fault_cell[31] == 0,
+             $sformatf("audit at the end of the test: AUDIT_COUNT 0x%08h, AUDIT_CELL 0x%08h", audit.count, audit.fault_cell));
+    regs.read(REG_IRQ_STATUS, irq);
+    tb_check(irq[IRQ_AUDIT_DONE] && !irq[IRQ_AUDIT],
+             $sformatf("IRQ_STATUS 0x%02h after a clean conservation check", irq));
+    regs.write(REG_IRQ_STATUS, 1 << IRQ_AUDIT_DONE);
+  endtask
+
   task end_of_test();
     drain();
     sb.settle();
     check_empty();
     check_counters();
-    tb_info($sformatf("packets: %0d sent, %0d dropped, %0d error drops, %0d discarded, %0d lost to reset",
+    check_audit();
+    tb_info($sformatf("packets: %0d sent, %0d dropped, %0d error drops, %0d discarded, %0d aborted, %0d lost to reset",
                       sb.count_fate(FATE_SENT), sb.count_fate(FATE_DROPPED), sb.count_fate(FATE_ERROR),
-                      sb.count_fate(FATE_DISCARDED), sb.count_fate(FATE_RESET)));
+                      sb.count_fate(FATE_DISCARDED), sb.count_fate(FATE_ABORTED), sb.count_fate(FATE_RESET)));
   endtask
 
   function void report();

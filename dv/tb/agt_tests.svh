@@ -796,7 +796,7 @@ class agt_test_apb extends agt_test;
     env.regs.check_reg(CLASS_BASE + CLS_MAX_RATE, '1, 'hF_FFFF, "MAX_RATE");
     env.regs.write(CLASS_BASE + CLS_MAX_RATE, 0);
     env.regs.write(REG_IRQ_ENABLE, 'hFFFF_FFFF);
-    env.regs.check_reg(REG_IRQ_ENABLE, '1, 'h7, "IRQ_ENABLE");
+    env.regs.check_reg(REG_IRQ_ENABLE, '1, IRQ_ALL, "IRQ_ENABLE");
     env.regs.write(REG_IRQ_ENABLE, 0);
     env.regs.write(TIER_BASE + 4 * (MAX_TIERS * 2 + 0), 'hABCD_1234);
     env.regs.check_reg(TIER_BASE + 4 * (MAX_TIERS * 2 + 0), '1, 'h1234, "INV_WEIGHT");

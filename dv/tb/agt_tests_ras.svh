@@ -331,6 +331,8 @@ class agt_test_ecc extends agt_test_ras;
   // ---------------------------------------------------------------------------
   // Arm the injection and make its memory write once
   // ---------------------------------------------------------------------------
+  longint   trigger_start;
+
   task trigger();
     agt_pkt first;
     agt_pkt second;
@@ -338,6 +340,7 @@ class agt_test_ecc extends agt_test_ras;
     want_addr.delete();
     addr_limit = env.cfg.cells;
     pick_bits();
+    trigger_start = env.sys.cycle;
 
     case (mem)
       // The first cell returned goes to slot k, k counting from INIT_DONE
@@ -352,12 +355,18 @@ class agt_test_ecc extends agt_test_ras;
         void'(env.send(0, TRIGGER, 0, 2000, 0));
       end
 
-      // The enqueue writes the trigger flow's record, its dequeue reads it
+      // The enqueue writes the trigger flow's record and its dequeue reads
+      // it. The pause keeps the two apart, because an operation within three
+      // cycles of the last takes the record forwarded.
       MEM_FLOW_RECORD: begin
         want_addr.push_back(TRIGGER);
+        env.mac.set_pause(8'h01);
+        env.wait_cycles(50);
         env.regs.ecc_inject(mem, bit1, bit2);
         first = env.send(0, TRIGGER, 0, 700, 0);
         wait_accepted(first);
+        env.wait_cycles(100);
+        env.mac.set_pause(8'h00);
       end
 
       // The second enqueue writes the link at the first packet, whose
@@ -443,7 +452,8 @@ class agt_test_ecc extends agt_test_ras;
       end
       env.wait_cycles(2000);
     end
-    tb_info($sformatf("%s: reported %0d cycles after the trigger", what, env.sys.cycle - start));
+    tb_info($sformatf("%s: count read non-zero %0d cycles after the injection was armed", what,
+                      env.sys.cycle - trigger_start));
   endtask
 
   function void check_capture(agt_ecc_capture_t capture, string what);
@@ -547,7 +557,8 @@ class agt_test_ecc_fatal extends agt_test_ecc;
       env.wait_cycles(20);
     end
     fatal_seen = env.sys.cycle;
-    tb_info($sformatf("%s: STATUS.FATAL seen %0d cycles after the trigger", what, fatal_seen - start));
+    tb_info($sformatf("%s: STATUS.FATAL read %0d cycles after the injection was armed", what,
+                      fatal_seen - trigger_start));
   endtask
 
   // Sources held and XOFF all ones; MAC quiet from 160 cycles after FATAL
@@ -614,15 +625,24 @@ class agt_test_ecc_fatal extends agt_test_ecc;
     logic [31:0]      free_cells;
 
     env.regs.check_reg(REG_STATUS, 'h3, 'h3, {what, ": STATUS INIT_DONE and FATAL"});
-    env.regs.check_reg(REG_IRQ_STATUS, 'h3, 'h2, {what, ": IRQ_STATUS ECC bits"});
+    env.regs.check_reg(REG_IRQ_STATUS, 'h2, 'h2, {what, ": IRQ_STATUS.ECC_FATAL"});
     tb_check(env.apb_vif.irq === 1'b1, {what, ": o_irq low with ECC_FATAL pending and enabled"});
     env.regs.read(REG_ECC_FATAL_COUNT, count);
     tb_check(count >= 1 && (mem != MEM_CELL_LINK || count == 1), $sformatf("%s: ECC_FATAL_COUNT %0d", what, count));
-    env.regs.check_reg(REG_ECC_CORR_COUNT, '1, 0, {what, ": ECC_CORR_COUNT"});
     env.regs.ecc_capture_read(1, capture);
     check_capture(capture, what);
+
+    // The state behind memories 2 to 6 is undefined after the error, and
+    // what the units then read is not checked. The first two have defined
+    // outcomes and must report nothing else.
+    env.regs.read(REG_ECC_CORR_COUNT, count);
     env.regs.ecc_capture_read(0, capture);
-    tb_check(!capture.valid, {what, ": ECC_CORR_CAPT.VALID set"});
+    if (mem inside {MEM_FREE_LIST, MEM_CELL_LINK}) begin
+      tb_check(count == 0, $sformatf("%s: ECC_CORR_COUNT %0d", what, count));
+      tb_check(!capture.valid, {what, ": ECC_CORR_CAPT.VALID set"});
+    end else if (count != 0)
+      tb_info($sformatf("%s: %0d corrected errors reported after it, the first in memory %0d at %0d, syndrome 0x%02h",
+                        what, count, capture.mem, capture.addr, capture.syndrome));
     tb_check(env.sb.aborted_pkts.size() == ((mem == MEM_CELL_LINK) ? 1 : 0),
              $sformatf("%s: %0d aborted frames", what, env.sb.aborted_pkts.size()));
 
@@ -670,6 +690,7 @@ class agt_test_ecc_fatal extends agt_test_ecc;
     string what = $sformatf("double-bit error in memory %0d", mem);
     setup();
     mac_ready();
+    env.fatal_expected = 1;
     trigger();
     background();
     wait_fatal(what, (mem == MEM_WHEEL_SLOT) ? WHEEL_SLOTS_RESET * SLOT_CYCLES_RESET + 100000 : 400000);
@@ -706,6 +727,8 @@ class agt_test_ecc_link_abort extends agt_test_ecc_fatal;
     while (victim.t_first < 0) @(posedge env.sys.clk);
     env.wait_cycles(40);
     env.sb.aborts_allowed = 1;
+    env.fatal_expected    = 1;
+    trigger_start         = env.sys.cycle;
     env.regs.ecc_inject(MEM_CELL_LINK, bit1, bit2);
     wait_fatal(what, 100000);
     watch_ports(3000, what);
