@@ -453,11 +453,21 @@ MEM Memory       Trigger                                          Expected captu
                  later (1,048,576 cycles)
 === ============ ================================================ =====================
 
-After a single-bit error and traffic on 16 flows (300 packets, or
-``CELLS`` + 512 cells for the free list), the test checks the data and order of every packet, ECC_CORR_COUNT (1, or 1 or 2 for
+A single-bit test injects twice. The first injection is armed on the quiet
+block as above and reported under traffic on 16 flows (300 packets, or
+``CELLS`` + 512 cells for the free list, and for the wheel slot traffic that
+includes the paced flows again when the slot is read a turn later). The test
+checks the data and order of every packet, ECC_CORR_COUNT (1, or 1 or 2 for
 the tier node, which the scrubber may also read), ECC_CORR_CAPT with the
-syndrome equal to the flipped bit, IRQ_STATUS.ECC_CORR and ``o_irq``, the
-W1C clear of both, and then ends as every test does.
+syndrome equal to the flipped bit, IRQ_STATUS.ECC_CORR and ``o_irq``, and the
+W1C clear of both. The second injection, in memories 1 to 5, is armed while
+400 packets flow, so its word belongs to whichever flow or packet writes
+first. The count must rise by one (one or two for the tier node) and the
+capture address must be one of the flows in use for the flow record and tier
+node, and one of the paced flows for the wheel node. A flow record that is
+read within three cycles of the write is forwarded and overwritten without a
+report, which the specification allows, so a missing second report there is
+only logged. The test then ends as every test does.
 
 After a double-bit error the MAC is always ready, and the test checks that
 STATUS.FATAL is set, that every source holds TREADY low and XOFF all ones for

@@ -402,8 +402,7 @@ class agt_test_ecc extends agt_test_ras;
       MEM_WHEEL_NODE: begin
         for (int f = 0; f < NUM_PACED; f++) want_addr.push_back(PACED + f);
         env.regs.ecc_inject(mem, bit1, bit2);
-        for (int k = 0; k < 2; k++)
-          for (int f = 0; f < NUM_PACED; f++) void'(env.send(f % NUM_SRC, PACED + f, 2, 64, 0));
+        paced_traffic();
       end
 
       // The next slot cleared as the wheel turns, read again one turn later
@@ -434,25 +433,41 @@ class agt_test_ecc extends agt_test_ras;
         void'(env.send(env.rng.range(0, NUM_SRC - 1), f, env.cfg.flow_cls[f], len, 0));
         cells += cells_of(len);
       end
+    end else if (mem == MEM_WHEEL_SLOT) begin
+      env.random_traffic(300, flows, 'hF, LEN_MIXED, 0);
+      paced_traffic();
+      env.wait_sources();
+      while (env.sys.cycle < trigger_start + WHEEL_SLOTS_RESET * SLOT_CYCLES_RESET - 8000) env.wait_cycles(1000);
+      env.random_traffic(300, flows, 'hF, LEN_MIXED, 0);
+      paced_traffic();
     end else
       env.random_traffic(300, flows, 'hF, LEN_MIXED, 0);
   endtask
 
-  // Polls a count until it is non-zero
-  task wait_report(int unsigned addr, string what);
+  // Two 64-byte packets on each paced flow, so that the second waits in the
+  // wheel, spread over the sources or from one
+  task paced_traffic(int src = -1);
+    for (int k = 0; k < 2; k++)
+      for (int f = 0; f < NUM_PACED; f++) void'(env.send((src < 0) ? f % NUM_SRC : src, PACED + f, 2, 64, 0));
+  endtask
+
+  // Polls a count until it passes `above`. Where the specification lets the
+  // error go unreported, a time-out is only logged.
+  task wait_report(int unsigned addr, string what, int above = 0, bit optional = 0, int timeout = 400000);
     logic [31:0] data;
-    longint      start   = env.sys.cycle;
-    longint      timeout = (mem == MEM_WHEEL_SLOT) ? 64'(WHEEL_SLOTS_RESET) * SLOT_CYCLES_RESET + 100000 : 400000;
+    longint      start = env.sys.cycle;
+    if (mem == MEM_WHEEL_SLOT) timeout = WHEEL_SLOTS_RESET * SLOT_CYCLES_RESET + 100000;
     forever begin
       env.regs.read(addr, data);
-      if (data != 0) break;
+      if (data > above) break;
       if (env.sys.cycle - start > timeout) begin
-        tb_error($sformatf("%s: no error reported in %0d cycles", what, timeout));
+        if (optional) tb_info($sformatf("%s: not reported in %0d cycles, which the specification allows", what, timeout));
+        else tb_error($sformatf("%s: no error reported in %0d cycles", what, timeout));
         return;
       end
       env.wait_cycles(2000);
     end
-    tb_info($sformatf("%s: count read non-zero %0d cycles after the injection was armed", what,
+    tb_info($sformatf("%s: count read %0d, %0d cycles after the injection was armed", what, data,
                       env.sys.cycle - trigger_start));
   endtask
 
@@ -480,20 +495,14 @@ class agt_test_ecc_corr extends agt_test_ecc;
     super.new(env, mem, 0);
   endfunction
 
-  task body();
+  // Count, capture, interrupt and their W1C clears after a report
+  task check_report(int low, int high, string what);
     agt_ecc_capture_t capture;
     logic [31:0]      count;
-    string            what = $sformatf("single-bit error in memory %0d", mem);
-    setup();
-    trigger();
-    background();
-    wait_report(REG_ECC_CORR_COUNT, what);
-    env.drain(3000);
-
-    // Counted once, twice for a tier node that the scrubber also reads
+    logic [31:0]      capture_count;
     env.regs.read(REG_ECC_CORR_COUNT, count);
-    tb_check(count == 1 || (mem == MEM_TIER_NODE && count == 2),
-             $sformatf("%s: ECC_CORR_COUNT %0d", what, count));
+    tb_check(count >= low && count <= high, $sformatf("%s: ECC_CORR_COUNT %0d, expected %0d to %0d", what,
+                                                      count, low, high));
     env.regs.check_reg(REG_ECC_FATAL_COUNT, '1, 0, {what, ": ECC_FATAL_COUNT"});
     env.regs.ecc_capture_read(0, capture);
     check_capture(capture, what);
@@ -503,17 +512,74 @@ class agt_test_ecc_corr extends agt_test_ecc;
     env.regs.check_reg(REG_STATUS, 'h3, 'h1, {what, ": STATUS"});
     tb_check(env.apb_vif.irq === 1'b1, {what, ": o_irq low with ECC_CORR pending and enabled"});
 
-    // W1C of the capture and the interrupt
     env.regs.ecc_capture_clear(0);
     env.regs.ecc_capture_read(0, capture);
     tb_check(!capture.valid, {what, ": ECC_CORR_CAPT.VALID after W1C"});
     env.regs.write(REG_IRQ_STATUS, 1 << IRQ_ECC_CORR);
     env.wait_cycles(2);
     tb_check(env.apb_vif.irq === 1'b0, {what, ": o_irq high after IRQ_STATUS was cleared"});
-    env.regs.read(REG_ECC_CORR_COUNT, count);
-    tb_check(count >= 1, {what, ": ECC_CORR_COUNT cleared by the W1C of the capture"});
+    env.regs.read(REG_ECC_CORR_COUNT, capture_count);
+    tb_check(capture_count >= count, {what, ": ECC_CORR_COUNT fell after the W1C of the capture"});
+  endtask
 
-    // Traffic again, then the packet path and audit checks
+  // A second injection armed while traffic runs on sources 0 to 2. The first
+  // write is then one of any flow, so the address is checked against the
+  // flows in use. The paced flows send from source 3, clear of that queue.
+  task trigger_under_traffic(string what);
+    logic [31:0] data;
+    want_addr.delete();
+    addr_limit = env.cfg.cells;
+    pick_bits();
+    env.random_traffic(400, flows, 'b0111, LEN_MIXED, 0);
+    env.wait_cycles(3000);
+    trigger_start = env.sys.cycle;
+    env.regs.ecc_inject(mem, bit1, bit2);
+    case (mem)
+      MEM_FLOW_RECORD, MEM_TIER_NODE: foreach (flows[i]) want_addr.push_back(flows[i]);
+      MEM_WHEEL_NODE: begin
+        for (int f = 0; f < NUM_PACED; f++) want_addr.push_back(PACED + f);
+        paced_traffic(3);
+      end
+      default: ;
+    endcase
+
+    // The write comes when the traffic makes it
+    do begin
+      env.wait_cycles(20);
+      env.regs.read(REG_ECC_INJECT, data);
+    end while (data[31] && env.sys.cycle - trigger_start < 100000);
+    tb_check(data[31] == 0, $sformatf("%s: ECC_INJECT.ARM still set after 100,000 cycles", what));
+    tb_info($sformatf("%s: ECC_INJECT.ARM read 0 %0d cycles after arming", what, env.sys.cycle - trigger_start));
+  endtask
+
+  task body();
+    logic [31:0] count;
+    string       what = $sformatf("single-bit error in memory %0d", mem);
+    setup();
+
+    // Armed on the quiet block, so the word is known
+    trigger();
+    background();
+    wait_report(REG_ECC_CORR_COUNT, what);
+    env.drain(3000);
+    check_report(1, (mem == MEM_TIER_NODE) ? 2 : 1, what);
+
+    // Armed under traffic. The free list is already read under traffic,
+    // and a second wheel turn would double the run.
+    if (!(mem inside {MEM_FREE_LIST, MEM_WHEEL_SLOT})) begin
+      env.regs.read(REG_ECC_CORR_COUNT, count);
+      what = {what, " under traffic"};
+      trigger_under_traffic(what);
+
+      // A flow record read within three cycles of its write is forwarded and
+      // the error overwritten without a report
+      wait_report(REG_ECC_CORR_COUNT, what, count, mem == MEM_FLOW_RECORD, 100000);
+      env.drain(3000);
+      env.regs.read(REG_ECC_CORR_COUNT, count);
+      if (mem != MEM_FLOW_RECORD || count > 1)
+        check_report(2, (mem == MEM_TIER_NODE) ? 4 : 2, what);
+    end
+
     env.random_traffic(200, flows, 'hF, LEN_MIXED, 0);
     env.end_of_test();
   endtask
