@@ -535,9 +535,12 @@ bytes held at the start of the window.
 
 The flush and memory error tests were run with ``dv/tb/run_top.sh`` on the
 default-size binary of ``make top-build``, each on the seeds of
-``dv/tb/tests.list``, together with ``smoke``, ``random`` (seed 1),
-``reset``, ``apb``, ``flush`` and ``errors`` (seed 1) once the end-of-test
-audit was in. The results are listed below.
+``dv/tb/tests.list``, together with ``smoke`` and ``random`` (seed 1). The
+results are listed below. With the end-of-test audit in place, ``reset``,
+``apb``, ``flush``, ``errors``, ``headroom``, ``admission``, ``latency``,
+``two_source``, ``reconfig``, ``lossless``, ``pace``, ``sched_late_flow`` and
+``sched_pause`` also passed on seed 1, on a binary that differed only in the
+single-bit tests. The reduced size was not run.
 
 =================== ===== ======= ==================================================
 Test                Runs  Passed  Observed
@@ -547,14 +550,15 @@ flush_on_mac        2     2       with the MAC held, DISCARD sent 5 of 8 packets
 flush_in_fetch      2     2       the chosen head packet sent, 3 cycles after the
                                   held frame ended, the other 5 discarded
 ecc_regs            2     2
-ecc_corr_0 to _5    12    12      free list reported about 80,000 cycles after
-                                  arming, tier node about 24,500
-ecc_corr_6          1     1       reported 1,049,144 cycles after arming
-ecc_fatal_0, _2     4     4
+ecc_corr_0 to _5    12    12      reported about 80,000 cycles after arming for
+                                  the free list, 20,500 to 24,600 for the tier node
+ecc_corr_6          1     1       reported 1,050,652 cycles after arming
+ecc_fatal_0, _2     10    10
 to _5
 ecc_fatal_6         1     1
 ecc_link_abort      2     2       frame ended on beat 44 of 144, in cell 10 of 36,
                                   25 cells orphaned
+smoke, random       2     2       seed 1, with the end-of-test audit
 =================== ===== ======= ==================================================
 
 After a double-bit error in the flow record, packet next or wheel node
