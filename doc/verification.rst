@@ -328,8 +328,9 @@ flush_in_fetch   default  DISCARD, DRAIN and DISCARD of a flow whose 9,216-byte 
                           after 20 beats, with five more packets of the flow queued
 ecc_regs         default  reset values of the error and audit registers, refused arming
                           writes for every memory, a refused rearm, a disarmed injection
-                          that flips nothing, an idle audit with AUDIT_DONE and ``o_irq``,
-                          audits under traffic with backpressure
+                          that flips nothing, an idle audit with AUDIT_DONE, ``o_irq``
+                          and the W1C of CHECK_DONE, audits under traffic with
+                          backpressure
 ecc_corr_<m>     default  a single-bit error in memory ``m`` (0 to 6) under traffic
 ecc_fatal_<m>    default  a double-bit error in memory ``m`` (0, 2 to 6), the fatal state,
                           reset and traffic again

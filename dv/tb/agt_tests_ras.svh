@@ -884,6 +884,8 @@ class agt_test_ecc_regs extends agt_test_ecc;
              audit.charged == 0, $sformatf("idle audit: status 0x%03h free %0d owned %0d charged %0d",
                                            audit.status, audit.free_cells, audit.owned, audit.charged));
     env.regs.check_reg(REG_AUDIT_CTRL, '1, 1 << AUDIT_IDLE, "AUDIT_CTRL after a check");
+    env.regs.write(REG_AUDIT_STATUS, 1 << AUDIT_CHECK_DONE);
+    env.regs.check_reg(REG_AUDIT_STATUS, '1, 0, "AUDIT_STATUS after the W1C of CHECK_DONE");
     env.regs.check_reg(REG_IRQ_STATUS, IRQ_ALL, 1 << IRQ_AUDIT_DONE, "IRQ_STATUS after a check");
     tb_check(env.apb_vif.irq === 1'b1, "o_irq low with AUDIT_DONE pending and enabled");
     env.regs.write(REG_IRQ_STATUS, 1 << IRQ_AUDIT_DONE);
