@@ -14,6 +14,7 @@ rtl/prim/agt_rr_arb.sv
 rtl/prim/agt_find_first.sv
 rtl/prim/agt_secded_enc.sv
 rtl/prim/agt_secded_dec.sv
+rtl/prim/agt_scrub.sv
 rtl/ingress/agt_ingress_pkg.sv
 rtl/ingress/agt_ingress_pend.sv
 rtl/ingress/agt_ingress_wr.sv
@@ -34,11 +35,9 @@ rtl/egress/agt_egress_fetch.sv
 rtl/egress/agt_egress_budget.sv
 rtl/egress/agt_egress.sv
 rtl/rank/agt_rank_vtime.sv
-rtl/rank/agt_rank_scrub.sv
 rtl/rank/agt_rank.sv
 rtl/pace/agt_pace_bucket.sv
 rtl/pace/agt_pace_shaper.sv
-rtl/pace/agt_pace_scrub.sv
 rtl/pace/agt_pace_event.sv
 rtl/pace/agt_pace_wheel.sv
 rtl/pace/agt_pace.sv

@@ -279,25 +279,32 @@ module agt_pace_event
     wr_last_rec_r  <= rec_wdata;
   end
 
-  agt_pace_scrub #(
-      .FLOWS  (FLOWS),
-      .SCRUB_W(SCRUB_W)
+  // A record whose eligible time is not after now is cleared.
+  agt_scrub #(
+      .FLOWS    (FLOWS),
+      .SCRUB_W  (SCRUB_W),
+      .REC_W    ($bits(time_rec_t)),
+      .STAMP_W  (TIME_W),
+      .MIN_AGE  (0),
+      .KEEP_MASK('0)
   ) u_scrub (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_enable  (init_done_r),
-      .i_now     (i_now),
-      .o_want    (scrub_want),
-      .o_force   (scrub_force),
-      .o_rd_flow (scrub_flow),
-      .i_rd_grant(scrub_grant),
-      .i_rd_rec  (rec_rdata),
-      .i_evt_wr  (upd_valid_r && (upd_kind_r != FEV_ACTIVATE)),
-      .i_evt_flow(upd_flow_r),
-      .o_wr_valid(scrub_wr_valid),
-      .o_wr_flow (scrub_wr_flow),
-      .o_wr_rec  (scrub_wr_rec),
-      .i_wr_grant(scrub_wr_grant)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_enable   (init_done_r),
+      .o_want     (scrub_want),
+      .o_force    (scrub_force),
+      .o_rd_flow  (scrub_flow),
+      .i_rd_grant (scrub_grant),
+      .i_rd_rec   (rec_rdata),
+      .i_rd_valid (rec_rdata.valid),
+      .i_rd_stamp (rec_rdata.elig),
+      .i_cur_stamp(i_now),
+      .i_upd_wr   (upd_valid_r && (upd_kind_r != FEV_ACTIVATE)),
+      .i_upd_flow (upd_flow_r),
+      .o_wr_valid (scrub_wr_valid),
+      .o_wr_flow  (scrub_wr_flow),
+      .o_wr_rec   (scrub_wr_rec),
+      .i_wr_grant (scrub_wr_grant)
   );
 
   // ---------------------------------------------------------------------------

@@ -285,26 +285,32 @@ module agt_rank
       .o_lap         (lap)
   );
 
-  agt_rank_scrub #(
-      .FLOWS  (FLOWS),
-      .SCRUB_W(SCRUB_W)
+  // A record two or more laps behind its class is cleared.
+  agt_scrub #(
+      .FLOWS    (FLOWS),
+      .SCRUB_W  (SCRUB_W),
+      .REC_W    ($bits(tag_rec_t)),
+      .STAMP_W  (LAP_W),
+      .MIN_AGE  (2),
+      .KEEP_MASK(tag_rec_t'{finish: '1, lap: '1, valid: 1'b0})
   ) u_scrub (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_enable  (init_done_r),
-      .o_want    (scrub_want),
-      .o_force   (scrub_force),
-      .o_rd_flow (scrub_flow),
-      .i_rd_grant(scrub_grant),
-      .i_rd_rec  (tag_rdata),
-      .i_rd_cls  (sched_rdata.cls),
-      .i_lap     (lap),
-      .i_app_wr  (tag_valid_r),
-      .i_app_flow(tag_flow_r),
-      .o_wr_valid(scrub_wr_valid),
-      .o_wr_flow (scrub_wr_flow),
-      .o_wr_rec  (scrub_wr_rec),
-      .i_wr_grant(scrub_wr_grant)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_enable   (init_done_r),
+      .o_want     (scrub_want),
+      .o_force    (scrub_force),
+      .o_rd_flow  (scrub_flow),
+      .i_rd_grant (scrub_grant),
+      .i_rd_rec   (tag_rdata),
+      .i_rd_valid (tag_rdata.valid),
+      .i_rd_stamp (tag_rdata.lap),
+      .i_cur_stamp(lap[sched_rdata.cls]),
+      .i_upd_wr   (tag_valid_r),
+      .i_upd_flow (tag_flow_r),
+      .o_wr_valid (scrub_wr_valid),
+      .o_wr_flow  (scrub_wr_flow),
+      .o_wr_rec   (scrub_wr_rec),
+      .i_wr_grant (scrub_wr_grant)
   );
 
   // ---------------------------------------------------------------------------

@@ -8,7 +8,7 @@ rtl/prim/agt_secded_dec.sv
 rtl/pace/agt_pace_pkg.sv
 rtl/pace/agt_pace_bucket.sv
 rtl/pace/agt_pace_shaper.sv
-rtl/pace/agt_pace_scrub.sv
+rtl/prim/agt_scrub.sv
 rtl/pace/agt_pace_event.sv
 rtl/pace/agt_pace_wheel.sv
 rtl/pace/agt_pace.sv
