@@ -8,9 +8,11 @@ JOBS        ?= $(shell nproc)
 VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
+VERIBLE     ?= verible-verilog-format
 
 RTL_F       := rtl/agt.f
 RTL_SRCS    := $(shell cat $(RTL_F))
+RTL_ALL     := $(sort $(wildcard rtl/*/*.sv))
 
 # Unit testbenches: dv/unit/<name>/tb.f, top module tb_<name>, seeds in
 # dv/unit/<name>/seeds (one per line).
@@ -26,7 +28,7 @@ SIM_RUN     := +verilator+rand+reset+2
 # Each run writes its own coverage file (dv/scripts/run_seeds.sh, run_top.sh).
 export COVERAGE := 1
 
-.PHONY: all ci lint test unit top elab mutants clean $(addprefix unit-,$(UNITS))
+.PHONY: all ci lint lint-verilator lint-slang lint-format test unit top elab mutants clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -36,11 +38,21 @@ ci: lint elab test coverage mutants formal
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint:
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module agt_top
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module agt_top \
 	  -GFLOWS=1024 -GCELLS=1024 -GTIERS=4
+
+lint-slang:
 	$(SLANG) -q -f $(RTL_F) --top agt_top
+
+# Every RTL file must be as Verible formats it.
+lint-format:
+	@command -v $(VERIBLE) > /dev/null || { echo "lint-format: no $(VERIBLE)"; exit 1; }
+	@fail=0; for file in $(RTL_ALL); do $(VERIBLE) --verify $$file || fail=1; done; \
+	[ $$fail -eq 0 ] && echo "format: $(words $(RTL_ALL)) files as Verible formats them"; exit $$fail
 
 # -----------------------------------------------------------------------------
 # Tests
