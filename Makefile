@@ -15,25 +15,72 @@ RTL_SRCS    := $(shell cat $(RTL_F))
 RTL_ALL     := $(sort $(wildcard rtl/*/*.sv))
 
 # Unit testbenches: dv/unit/<name>/tb.f, top module tb_<name>, seeds in
-# dv/unit/<name>/seeds (one per line).
+# dv/unit/<name>/seeds (one per line). UNIT_ORDER starts the longest builds
+# first.
 UNITS       := $(sort $(notdir $(wildcard dv/unit/*)))
+UNIT_ORDER  := pifo csr egress tiers pace ingress flowq rank admit cellbuf sched_model
+UNIT_ORDER  := $(filter $(UNITS),$(UNIT_ORDER)) $(filter-out $(UNIT_ORDER),$(UNITS))
 
-# Simulation build flags. Random initial state comes from --x-initial unique
-# and the +verilator+rand+reset+2 run argument.
-SIM_FLAGS   := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique -CFLAGS -O1 \
+# -----------------------------------------------------------------------------
+# Simulation builds
+# -----------------------------------------------------------------------------
+# Verilator writes one C++ file per split, and the C++ is compiled by a
+# sub-make under this make's job server, so the compiles of every testbench,
+# the runs and the mutants share JOBS slots. Random initial state comes from
+# --x-initial unique and the +verilator+rand+reset+2 run argument.
+SIM_FLAGS   := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+               --x-assign unique --x-initial unique --output-groups 0 \
                --coverage-line --coverage-user
 SIM_RUN     := +verilator+rand+reset+2
+
+# Model code at SIM_OPT, run-once setup code at -O0. The 256-entry PIFO
+# testbench is built at -O0, because its C++ takes three times as long to
+# compile at -O1 and its runs are short. ccache keeps every object, so a
+# mutant recompiles only the files its fault changes. HOME may be empty, so
+# the cache lives in the build folder.
+SIM_OPT       := -O1
+SIM_OPT_pifo  := -O0
+SIM_CXX        = OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+                 OBJCACHE=$(shell command -v ccache >/dev/null && echo ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
+# sim_build(folder, top module, verilator arguments, C++ optimisation)
+define sim_build
+	@rm -f $(1)/sim && mkdir -p $(1)
+	@echo "verilate $(1)"
+	@$(VERILATOR) $(SIM_FLAGS) $(3) --top-module $(2) --Mdir $(1) -o sim > $(1)/verilate.log 2>&1 \
+	  || { tail -30 $(1)/verilate.log; exit 1; }
+	+@$(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(call SIM_CXX,$(or $(4),$(SIM_OPT))) > $(1)/compile.log 2>&1 \
+	  || { grep -m 30 -B2 -A8 'error' $(1)/compile.log || tail -30 $(1)/compile.log; exit 1; }
+endef
+
+# Files a .f list names, the headers in its include folders, and the list
+f_deps = $(1) $(filter %.sv %.svh %.v,$(shell cat $(1))) \
+         $(foreach d,$(patsubst +incdir+%,%,$(filter +incdir+%,$(shell cat $(1)))),$(wildcard $(d)/*.sv $(d)/*.svh))
 
 # Each run writes its own coverage file (dv/scripts/run_seeds.sh, run_top.sh).
 export COVERAGE := 1
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format test unit top elab mutants clean $(addprefix unit-,$(UNITS))
+.PHONY: all ci ci-checks lint lint-verilator lint-slang lint-format test unit top elab \
+        mutants clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
-# The CI entry point
-ci: lint elab test coverage mutants formal
+# -----------------------------------------------------------------------------
+# CI
+# -----------------------------------------------------------------------------
+# One job server runs every check, longest chains first: the top-level
+# builds and runs, the unit builds and runs, the mutants once their unit is
+# built (so ccache holds its objects), formal, lint and elab. Coverage merges
+# the run files once the runs are done. A failing check does not stop the
+# others, and any failure fails ci.
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) ci-checks || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
+	echo "ci: $$([ $$status -eq 0 ] && echo passed || echo FAILED)"; exit $$status
+
+ci-checks: top unit mutants formal lint elab
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -59,23 +106,29 @@ lint-format:
 # -----------------------------------------------------------------------------
 test: unit top
 
-unit: $(addprefix unit-,$(UNITS))
+unit: $(addprefix unit-,$(UNIT_ORDER))
 	@bash dv/scripts/summary.sh $(BUILD)/results $(UNITS)
 
+# Each seed is its own job. unit-<name> reports the seeds and fails if any
+# failed; unit-<name>-seeds only runs them, for coverage and the mutants.
 define UNIT_RULE
-unit-$(1):
-	@mkdir -p $(BUILD)/unit/$(1) $(BUILD)/results
-	$(VERILATOR) $(SIM_FLAGS) -f dv/unit/$(1)/tb.f --top-module tb_$(1) \
-	  --Mdir $(BUILD)/unit/$(1) -o sim
-	@bash dv/scripts/run_seeds.sh $(BUILD)/unit/$(1)/sim dv/unit/$(1)/seeds \
-	  $(BUILD)/results/unit-$(1) "$(SIM_RUN)"
+SEEDS_$(1) := $$(shell grep -v '^\#' dv/unit/$(1)/seeds 2>/dev/null || echo 1)
+
+$(BUILD)/unit/$(1)/sim: $$(call f_deps,dv/unit/$(1)/tb.f) $$(wildcard dv/unit/$(1)/*) Makefile
+	$$(call sim_build,$(BUILD)/unit/$(1),tb_$(1),-f dv/unit/$(1)/tb.f,$$(SIM_OPT_$(1)))
+
+.PHONY: $$(foreach s,$$(SEEDS_$(1)),unit-$(1)-seed$$(s))
+$$(foreach s,$$(SEEDS_$(1)),unit-$(1)-seed$$(s)): unit-$(1)-seed%: $(BUILD)/unit/$(1)/sim
+	@mkdir -p $(BUILD)/results
+	@bash dv/scripts/run_seeds.sh run $(BUILD)/unit/$(1)/sim $(BUILD)/results/unit-$(1) $$* "$(SIM_RUN)"
+
+unit-$(1): $$(foreach s,$$(SEEDS_$(1)),unit-$(1)-seed$$(s))
+	@bash dv/scripts/run_seeds.sh count $(BUILD)/results/unit-$(1) $$(SEEDS_$(1))
 endef
 $(foreach u,$(UNITS),$(eval $(call UNIT_RULE,$(u))))
 
-top:
-	@if [ -f dv/tb/tb.f ]; then $(MAKE) --no-print-directory -f dv/tb/top.mk \
-	  BUILD=$(BUILD) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" SIM_RUN="$(SIM_RUN)"; \
-	else echo "top: no top-level testbench"; exit 1; fi
+# Top-level builds and runs; TOP_LIST picks the tests (dv/tb/tests.list).
+include dv/tb/top.mk
 
 # -----------------------------------------------------------------------------
 # Elaboration checks
@@ -93,10 +146,24 @@ elab:
 # Mutants
 # -----------------------------------------------------------------------------
 # Units whose own tests pass; their rows of dv/mutants/table.tsv run in CI.
+# Each row is a job that waits for its unit's own build, so that the mutant
+# build finds the unchanged objects in ccache.
 MUTANT_UNITS ?= ingress admit cellbuf flowq egress rank pace tiers pifo csr
+MUTANT_BUILD := $(abspath $(BUILD))/mutants
+MUTANT_ROWS  := $(shell python3 dv/mutants/mutate.py rows $(MUTANT_UNITS))
+MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(row))))
 
-mutants:
-	python3 dv/mutants/mutate.py run --build $(abspath $(BUILD))/mutants --jobs 4 $(MUTANT_UNITS)
+.PHONY: $(addprefix mutant-,$(MUTANT_IDS))
+
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
+	@python3 dv/mutants/mutate.py report --build $(MUTANT_BUILD) $(MUTANT_UNITS)
+
+# A row is printed as <id>:<unit of its test>, or <id>: for an eqy proof.
+define MUTANT_RULE
+mutant-$(1):$(if $(2), $(BUILD)/unit/$(2)/sim)
+	+@python3 dv/mutants/mutate.py one --build $(MUTANT_BUILD) $(1)
+endef
+$(foreach row,$(MUTANT_ROWS),$(eval $(call MUTANT_RULE,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))
 
 clean:
 	rm -rf $(BUILD)

@@ -3,11 +3,13 @@
 # mutate.py : draw RTL mutants and run them against their tests
 # =============================================================================
 """Deliberate test bugs. `draw` picks RTL lines with shuf and a fault for each
-from a fixed operator list and appends them to table.tsv. `run` applies each
-row to a copy of the tree, builds the row's unit test and runs it. A mutant is
-killed when the test fails, including by its cycle watchdog. A row with a
-config in eqy/<id>.eqy is instead proved equivalent to the original by eqy,
-and an eqy failure or time-out counts as a surviving mutant."""
+from a fixed operator list and appends them to table.tsv. `one` applies a row
+to a copy of the tree, builds the row's unit test and runs its seeds, and
+`report` judges the rows; the Makefile runs `one` for every row as its own job.
+A mutant is killed when the test fails, including by its cycle watchdog. A
+build error or a wall-clock time-out is no kill. A row with a config in
+eqy/<id>.eqy is instead proved equivalent to the original by eqy, and an eqy
+failure or time-out counts as a surviving mutant."""
 
 import argparse
 import csv
@@ -45,7 +47,8 @@ OPERATORS = [
 ]
 
 NOTE = ("# Deliberate test bugs. Each row is a one-line fault applied to a copy of the\n"
-        "# tree by `make mutants`, never to the product. Rows are only added.\n")
+        "# tree by `make mutants`, never to the product. A row leaves only if it does\n"
+        "# not build or its line is gone, and later draws only add rows.\n")
 
 CONTROL = re.compile(r"\bif\b|\bcase\b|valid|ready|state|_en\b|&&|\|\||done|full|empty")
 
@@ -107,7 +110,7 @@ def draw(args):
                     pool.append(f"{unit}\t{path}\t{number}")
         picked += [(kind, entry) for entry in shuf(pool, args.seed)[:count]]
     chooser = random.Random(args.seed)
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for kind, entry in picked:
         unit, path, number = entry.split("\t")
         with open(os.path.join(ROOT, path)) as handle:
@@ -127,11 +130,23 @@ def draw(args):
     print(f"table has {len(rows)} rows")
 
 
+def seeds_of(work, unit):
+    """Seeds of a unit testbench, as the Makefile reads them."""
+    try:
+        with open(os.path.join(work, "dv", "unit", unit, "seeds")) as handle:
+            seeds = [line.strip() for line in handle if line.strip() and not line.startswith("#")]
+    except OSError:
+        seeds = []
+    return seeds or ["1"]
+
+
 def run_one(row, build):
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
     path = os.path.join(work, row["file"])
+    if not os.path.exists(path):
+        return "line-gone"
     with open(path) as handle:
         lines = handle.read().split("\n")
     # A line that moved with an edit is found by its text; a line whose text
@@ -148,18 +163,36 @@ def run_one(row, build):
     config = os.path.join(EQY_DIR, row["id"] + ".eqy")
     if os.path.exists(config):
         return prove_one(row, build, work, config)
-    result = subprocess.run(["make", "-C", work, "--no-print-directory", row["test"],
-                             f"BUILD={work}/build", "JOBS=2"],
-                            capture_output=True, text=True)
-    log = result.stdout + result.stderr
-    with open(os.path.join(build, row["id"] + ".log"), "w") as handle:
-        handle.write(log)
-    if "%Error" in log and not os.path.exists(os.path.join(work, "build", "unit", row["unit"], "sim")):
-        return "no-build"
-    # A wall-clock time-out is no kill; only the testbench's own failure is
-    if re.search(r"^TIMEOUT ", log, re.MULTILINE):
-        return "timeout"
-    return "killed" if result.returncode != 0 else "survived"
+    unit = unit_of_test(row)
+    if not unit:
+        return "bad-test"
+
+    # Seeds run one at a time, and the first failure ends the run. The make
+    # calls join the caller's job server.
+    log_path = os.path.join(build, row["id"] + ".log")
+    results = os.path.join(work, "build", "results", row["test"])
+    with open(log_path, "w") as log:
+        for seed in seeds_of(work, unit):
+            subprocess.run(["make", "-C", work, "--no-print-directory", "BUILD=build",
+                            f"{row['test']}-seed{seed}"], stdout=log, stderr=subprocess.STDOUT)
+            if not os.path.exists(os.path.join(work, "build", "unit", unit, "sim")):
+                return "no-build"
+            if os.path.exists(f"{results}.seed{seed}.ok"):
+                log.write(f"PASS {row['test']} seed {seed}\n")
+                continue
+            with open(f"{results}.seed{seed}.log", errors="replace") as run_log:
+                text = run_log.read()
+            log.write(f"FAIL {row['test']} seed {seed}\n{text[-4000:]}\n")
+            # A wall-clock time-out is no kill; only the testbench's own failure is
+            return "timeout" if re.search(r"^TIMEOUT ", text, re.MULTILINE) else "killed"
+    return "survived"
+
+
+def unit_of_test(row):
+    match = re.fullmatch(r"unit-(\w+)", row["test"])
+    if match and os.path.isdir(os.path.join(ROOT, "dv", "unit", match.group(1))):
+        return match.group(1)
+    return ""
 
 
 def prove_one(row, build, work, config):
@@ -176,26 +209,49 @@ def prove_one(row, build, work, config):
     return "proved" if result.returncode == 0 else "eqy-fail"
 
 
-def run(args):
-    enabled = set(args.units)
-    rows = [row for row in read_table() if row["unit"] in enabled]
-    if args.rows:
-        wanted = set(args.rows.split(","))
-        rows = [row for row in rows if row["id"] in wanted]
-    if not rows:
-        print("no mutant rows for the enabled units")
+def enabled_rows(units):
+    enabled = set(units)
+    return [row for row in read_table() if row["unit"] in enabled]
+
+
+def rows(args):
+    """Rows of the enabled units for the Makefile: id:unit, or id: for eqy."""
+    for row in enabled_rows(args.units):
+        eqy = os.path.exists(os.path.join(EQY_DIR, row["id"] + ".eqy"))
+        print(f"{row['id']}:{'' if eqy else unit_of_test(row)}")
+    return 0
+
+
+def one(args):
+    row = next((row for row in read_table() if row["id"] == args.id), None)
+    if row is None:
+        print(f"{args.id}: no such row")
         return 1
     os.makedirs(args.build, exist_ok=True)
-    from concurrent.futures import ThreadPoolExecutor
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, args.build), rows))
+    outcome = run_one(row, args.build)
+    with open(os.path.join(args.build, row["id"] + ".outcome"), "w") as handle:
+        handle.write(outcome + "\n")
+    print(f"mutant {row['id']} {row['unit']} {outcome}")
+    return 0
+
+
+def report(args):
+    rows_run = enabled_rows(args.units)
+    if not rows_run:
+        print("no mutant rows for the enabled units")
+        return 1
     killed = survived = broken = 0
-    for row, outcome in zip(rows, outcomes):
+    for row in rows_run:
+        try:
+            with open(os.path.join(args.build, row["id"] + ".outcome")) as handle:
+                outcome = handle.read().strip()
+        except OSError:
+            outcome = "no-result"
         waived = bool(row["waiver"].strip())
         print(f"{row['id']} {row['unit']:8} {outcome:11} {'(waived) ' if waived else ''}"
               f"{row['file']}:{row['line']}")
         killed += outcome in ("killed", "proved")
-        broken += outcome in ("no-build", "line-gone", "timeout")
+        broken += outcome not in ("killed", "proved", "survived", "eqy-fail", "eqy-timeout")
         survived += outcome in ("survived", "eqy-fail", "eqy-timeout") and not waived
     waivers = sum(1 for row in read_table() if row["waiver"].strip())
     print(f"{killed} passed, {survived + broken} failed")
@@ -209,13 +265,16 @@ def main():
     draw_cmd.add_argument("--count", type=int, default=30)
     draw_cmd.add_argument("--seed", type=int, default=1)
     draw_cmd.add_argument("units", nargs="+")
-    run_cmd = sub.add_parser("run")
-    run_cmd.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
-    run_cmd.add_argument("--jobs", type=int, default=4)
-    run_cmd.add_argument("--rows", default="", help="comma-separated row ids, e.g. M07,M19")
-    run_cmd.add_argument("units", nargs="+")
+    rows_cmd = sub.add_parser("rows")
+    rows_cmd.add_argument("units", nargs="+")
+    one_cmd = sub.add_parser("one")
+    one_cmd.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    one_cmd.add_argument("id")
+    report_cmd = sub.add_parser("report")
+    report_cmd.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    report_cmd.add_argument("units", nargs="+")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "rows": rows, "one": one, "report": report}[args.command](args)
 
 
 if __name__ == "__main__":

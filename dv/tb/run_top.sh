@@ -1,25 +1,21 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_top.sh : run the top-level tests on their seeds
+# run_top.sh : run one top-level test, or judge the whole list
 # =============================================================================
+# run_top.sh run <binary> <results> <test> <cycle limit> <seed> <run arguments>
+# run_top.sh verdict <results> <test list>
 set -u
-top=$1 results=$2 args=$3 jobs=${4:-$(nproc)}
-list=${TOP_LIST:-dv/tb/tests.list}
 known=dv/tb/known_fail.list
-mkdir -p "$results"
 
-# One job per test and seed
-jobs_file=$results/top-jobs.txt
-grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r name size limit seeds; do
-  for seed in $seeds; do echo "$name $size $limit $seed"; done
-done > "$jobs_file"
-
+# -----------------------------------------------------------------------------
+# One run
+# -----------------------------------------------------------------------------
 # With COVERAGE set, each run writes its own coverage file and must leave it,
 # because parallel runs would otherwise share the default coverage.dat.
-run_one() {
-  local name=$1 size=$2 limit=$3 seed=$4 top=$5 results=$6 args=$7
-  local sim=$top/$size/sim log=$results/top-$name.seed$seed.log
-  local dat=$results/top-$name.seed$seed.dat cov=()
+if [ "$1" = run ]; then
+  sim=$2 results=$3 name=$4 limit=$5 seed=$6 args=$7
+  log=$results/top-$name.seed$seed.log
+  dat=$results/top-$name.seed$seed.dat cov=()
   [ -n "${COVERAGE:-}" ] && cov=(+verilator+coverage+file+"$dat") && rm -f "$dat"
   rm -f "$results/top-$name.seed$seed.ok"
   if [ ! -x "$sim" ]; then
@@ -33,27 +29,28 @@ run_one() {
   fi
   if [ -f "$results/top-$name.seed$seed.ok" ]; then echo "PASS top-$name seed $seed"
   else echo "FAIL top-$name seed $seed (log $log)"; fi
-}
-export -f run_one
+  exit 0
+fi
 
-while read -r name size limit seed; do
-  echo "$name $size $limit $seed $top $results $args"
-done < "$jobs_file" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "$5" "${*:6}"'
-
-# Counts per test, and the verdict against the known failures
+# -----------------------------------------------------------------------------
+# Verdict
+# -----------------------------------------------------------------------------
+# Counts per test, and the verdict against the known failures. A run that
+# left no mark counts as failed.
+results=$2 list=$3
 total_pass=0 total_fail=0 unexpected=0
-for name in $(cut -d' ' -f1 "$jobs_file" | sort -u); do
+while read -r name _ _ seeds; do
   pass=0 fail=0
-  for seed in $(awk -v n="$name" '$1 == n {print $4}' "$jobs_file"); do
+  for seed in $seeds; do
     if [ -f "$results/top-$name.seed$seed.ok" ]; then pass=$((pass + 1)); else fail=$((fail + 1)); fi
   done
   echo "$pass $fail" > "$results/top-$name.count"
   total_pass=$((total_pass + pass)); total_fail=$((total_fail + fail))
   if [ "$fail" -gt 0 ]; then
     if grep -q "^$name\b" "$known" 2>/dev/null; then echo "known failure: top-$name"
-    else unexpected=$((unexpected + 1)); fi
+    else unexpected=$((unexpected + 1)); echo "unexpected failure: top-$name"; fi
   fi
-done
+done < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
 echo "$total_pass $unexpected" > "$results/top.count"
 echo "top: $total_pass passed, $total_fail failed"
 [ "$unexpected" -eq 0 ]

@@ -1,43 +1,45 @@
 # =============================================================================
-# top.mk : build and run the top-level testbench
+# top.mk : top-level testbench builds and runs
 # =============================================================================
-
-BUILD       ?= build
-JOBS        ?= $(shell nproc)
-VERILATOR   ?= verilator
-SIM_FLAGS   ?= --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique -CFLAGS -O1
-SIM_RUN     ?= +verilator+rand+reset+2
+# Included by the Makefile, whose sim_build, SIM_RUN and BUILD it uses.
 
 TOP_DIR     := $(BUILD)/top
-RESULTS     := $(BUILD)/results
-TB_SRCS     := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/model/*.sv dv/model/*.svh)
-RTL_SRCS    := $(shell cat rtl/agt.f)
-TB_FLAGS    := --timescale 1ns/1ps -f dv/tb/tb.f --top-module tb_top -o sim
+TOP_RESULTS := $(BUILD)/results
+TOP_LIST    ?= dv/tb/tests.list
+TOP_SRCS    := $(call f_deps,dv/tb/tb.f) $(RTL_F) $(RTL_SRCS) \
+               $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh) Makefile dv/tb/top.mk
+TOP_ARGS    := --timescale 1ns/1ps -f dv/tb/tb.f
 
 # -----------------------------------------------------------------------------
 # Builds: default size and reduced size
 # -----------------------------------------------------------------------------
-SIM_FULL    := $(TOP_DIR)/full/sim
-SIM_REDUCED := $(TOP_DIR)/reduced/sim
-REDUCED     := -GFLOWS=1024 -GCELLS=1024 -GTIERS=4
+TOP_SIZE_full    :=
+TOP_SIZE_reduced := -GFLOWS=1024 -GCELLS=1024 -GTIERS=4
 
-.PHONY: top top-build
+$(TOP_DIR)/full/sim $(TOP_DIR)/reduced/sim: $(TOP_DIR)/%/sim: $(TOP_SRCS)
+	$(call sim_build,$(TOP_DIR)/$*,tb_top,$(TOP_ARGS) $(TOP_SIZE_$*))
 
-top: top-build
-	@mkdir -p $(RESULTS)
-	@bash dv/tb/run_top.sh $(TOP_DIR) $(RESULTS) "$(SIM_RUN)" $(JOBS)
+.PHONY: top-build
+top-build: $(TOP_DIR)/full/sim $(TOP_DIR)/reduced/sim
 
-top-build:
-	@$(MAKE) --no-print-directory -f dv/tb/top.mk -j2 BUILD=$(BUILD) JOBS=$(JOBS) \
-	  SIM_FLAGS="$(SIM_FLAGS)" $(SIM_FULL) $(SIM_REDUCED)
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+# One job per test and seed, in list order (longest first): <name>:<size>:
+# <cycle limit>:<seed>. Only the sizes the list names are built.
+TOP_JOBS := $(shell grep -v '^\s*\#' $(TOP_LIST) | \
+              awk 'NF >= 4 { for (i = 4; i <= NF; i++) print $$1 ":" $$2 ":" $$3 ":" $$i }')
+top_field = $(word $(1),$(subst :, ,$(2)))
+TOP_RUNS := $(foreach job,$(TOP_JOBS),top-$(call top_field,1,$(job))-seed$(call top_field,4,$(job)))
 
-$(SIM_FULL): $(TB_SRCS) $(RTL_SRCS) rtl/agt.f
-	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) $(TB_FLAGS) --Mdir $(dir $@) > $(dir $@)build.log 2>&1 \
-	  || { tail -30 $(dir $@)build.log; exit 1; }
+.PHONY: top $(TOP_RUNS)
 
-$(SIM_REDUCED): $(TB_SRCS) $(RTL_SRCS) rtl/agt.f
-	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) $(TB_FLAGS) $(REDUCED) --Mdir $(dir $@) > $(dir $@)build.log 2>&1 \
-	  || { tail -30 $(dir $@)build.log; exit 1; }
+top: $(TOP_RUNS)
+	@bash dv/tb/run_top.sh verdict $(TOP_RESULTS) $(TOP_LIST)
+
+define TOP_RULE
+top-$(1)-seed$(4): $(TOP_DIR)/$(2)/sim
+	@mkdir -p $(TOP_RESULTS)
+	@bash dv/tb/run_top.sh run $(TOP_DIR)/$(2)/sim $(TOP_RESULTS) $(1) $(3) $(4) "$(SIM_RUN)"
+endef
+$(foreach job,$(TOP_JOBS),$(eval $(call TOP_RULE,$(call top_field,1,$(job)),$(call top_field,2,$(job)),$(call top_field,3,$(job)),$(call top_field,4,$(job)))))
