@@ -70,8 +70,8 @@ all: lint test elab
 # CI
 # -----------------------------------------------------------------------------
 # One job server runs every check, longest chains first: the top-level
-# builds and runs, the unit builds and runs, the mutants once their unit is
-# built (so ccache holds its objects), formal, lint and elab. Coverage merges
+# builds and runs, the unit builds and runs, formal, the mutants once their
+# unit is built (so ccache holds its objects), lint and elab. Coverage merges
 # the run files once the runs are done. A failing check does not stop the
 # others, and any failure fails ci.
 ci:
@@ -80,7 +80,7 @@ ci:
 	$(MAKE) --no-print-directory coverage || status=1; \
 	echo "ci: $$([ $$status -eq 0 ] && echo passed || echo FAILED)"; exit $$status
 
-ci-checks: top unit mutants formal lint elab
+ci-checks: top unit formal mutants lint elab
 
 # -----------------------------------------------------------------------------
 # Lint

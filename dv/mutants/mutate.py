@@ -20,6 +20,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -180,8 +181,11 @@ def run_one(row, build):
             if os.path.exists(f"{results}.seed{seed}.ok"):
                 log.write(f"PASS {row['test']} seed {seed}\n")
                 continue
-            with open(f"{results}.seed{seed}.log", errors="replace") as run_log:
-                text = run_log.read()
+            try:
+                with open(f"{results}.seed{seed}.log", errors="replace") as run_log:
+                    text = run_log.read()
+            except OSError:
+                return "no-run"
             log.write(f"FAIL {row['test']} seed {seed}\n{text[-4000:]}\n")
             # A wall-clock time-out is no kill; only the testbench's own failure is
             return "timeout" if re.search(r"^TIMEOUT ", text, re.MULTILINE) else "killed"
@@ -228,10 +232,11 @@ def one(args):
         print(f"{args.id}: no such row")
         return 1
     os.makedirs(args.build, exist_ok=True)
+    start = time.monotonic()
     outcome = run_one(row, args.build)
     with open(os.path.join(args.build, row["id"] + ".outcome"), "w") as handle:
         handle.write(outcome + "\n")
-    print(f"mutant {row['id']} {row['unit']} {outcome}")
+    print(f"mutant {row['id']} {row['unit']} {outcome} after {time.monotonic() - start:.0f} s")
     return 0
 
 

@@ -45,20 +45,53 @@ plan is `doc/verification.rst`, and the design review table is
 
 ## How to run
 
-The test command is `make ci`, which runs `lint`, `elab`, `test` and
-`mutants`. `.ci/run` checks the tools and calls it.
+The test command is `make ci`. It runs every check under one make job
+server of `JOBS` slots (one per core by default), so the unit and top-level
+builds, their C++ compiles, the runs, the mutants, formal, lint and elab
+share the cores, and it merges coverage once the runs are done. A failing
+check does not stop the others, and any failure fails `make ci`. `.ci/run`
+installs the Debian packages it lacks (ccache among them), checks the tools
+and calls it.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full and the reduced build |
+| `make lint` | Verilator `-Wall` and slang on the full and the reduced build, and `verible-verilog-format --verify` on every RTL file |
 | `make elab` | Yosys `read_slang` of the whole design, with checks for latches, loops and multiple drivers, and slang checks for undriven nets |
 | `make test` | every unit testbench and the top-level suite on fixed seeds, assertions on, random initial state |
-| `make unit-NAME` | one unit testbench |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units listed in the Makefile |
+| `make unit-NAME` | one unit testbench, every seed |
+| `make top` | the top-level suite; `TOP_LIST=file` runs the tests of another list in the format of `dv/tb/tests.list` |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units listed in the Makefile; `make mutant-M07` runs one row |
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and
-Python 3. `make synth` and `make pnr` use the OpenROAD flow scripts in
-`$FLOW_HOME` with the ASAP7 platform and run outside CI.
+Use `make -j3 ...` to run any target with three slots. Every testbench is
+built once, and its runs give both the test verdict and the coverage files.
+Verilator writes one C++ file per split, compiled through ccache in
+`build/ccache`, so a mutant rebuilds only the files its fault changes. Its
+seeds run one at a time and the first failure ends them. The C++ of the
+model is compiled at -O1, except the PIFO unit testbench at -O0.
+
+The stage times below were measured on the shared 8-core, 24 GiB machine
+of the design team with the make target named, while other builds kept the
+load average between 15 and 32. Wall times are therefore long, and the CPU
+time (user and system) is the figure that adds up on an idle machine.
+
+| Stage | Make target | Wall | CPU |
+|---|---|---|---|
+| 11 unit testbenches, builds and 40 runs | `make -j3 unit` | 16.1 min | 20.1 min |
+| Top-level build, default size | `make -j3 build/top/full/sim` | 13.5 min | 9.3 min |
+| Top-level build, reduced size | `make -j2 build/top/reduced/sim` | 6.5 min | 5.9 min |
+| Top-level runs many_flows, random and sched_fairness_uniform | `make -j3 top TOP_LIST=...` | 27, 17 and 11 s | 26, 16 and 11 s |
+| 30 mutants, after the unit builds | `make -j3 mutants` | 15.0 min | 22.0 min |
+| One PIFO mutant (M04) | `make -j3 mutant-M04` | 43 s | |
+| Formal | `make formal` | 5.3 min | 5.7 min |
+| Lint and elab | `make lint elab` | under 1 min each | |
+
+The whole of `make ci` was not run. With the 75 top-level runs taken at
+20 s each, these figures add up to about 90 CPU minutes, so `make ci` is
+expected to take 12 to 15 minutes on 8 idle cores.
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
+Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
+flow scripts in `$FLOW_HOME` with the ASAP7 platform and run outside CI.
 
 ## Features
 
