@@ -107,10 +107,10 @@ lint-format:
 test: unit top
 
 unit: $(addprefix unit-,$(UNIT_ORDER))
-	@bash dv/scripts/summary.sh $(BUILD)/results $(UNITS)
+	@bash dv/scripts/summary.sh $(BUILD)/results $(addprefix unit-,$(UNITS))
 
-# Each seed is its own job. unit-<name> reports the seeds and fails if any
-# failed; unit-<name>-seeds only runs them, for coverage and the mutants.
+# Each seed is its own job. unit-<name>-seed<seed> runs one seed and keeps
+# its verdict, and unit-<name> reports every seed and fails if any failed.
 define UNIT_RULE
 SEEDS_$(1) := $$(shell grep -v '^\#' dv/unit/$(1)/seeds 2>/dev/null || echo 1)
 

@@ -6,13 +6,11 @@ set -u
 dir=$1; shift
 pass=0 fail=0
 for name in "$@"; do
-  for count in "$dir"/*"$name"*.count; do
-    if [ -f "$count" ]; then
-      read -r p f < "$count"; pass=$((pass + p)); fail=$((fail + f))
-    else
-      echo "missing result for $name"; fail=$((fail + 1))
-    fi
-  done
+  if [ -f "$dir/$name.count" ]; then
+    read -r p f < "$dir/$name.count"; pass=$((pass + p)); fail=$((fail + f))
+  else
+    echo "missing result for $name"; fail=$((fail + 1))
+  fi
 done
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ]
