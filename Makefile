@@ -33,13 +33,14 @@ SIM_FLAGS   := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-sty
                --coverage-line --coverage-user
 SIM_RUN     := +verilator+rand+reset+2
 
-# Model code at SIM_OPT, run-once setup code at -O0. The 256-entry PIFO
-# testbench is built at -O0, because its C++ takes three times as long to
-# compile at -O1 and its runs are short. ccache keeps every object, so a
+# Model code at SIM_OPT, run-once setup code at -O0. The PIFO and CSR unit
+# testbenches are built at -O0, because their C++ is the largest and their
+# runs are short, so -O1 costs more compile time than it saves in the runs. ccache keeps every object, so a
 # mutant recompiles only the files its fault changes. HOME may be empty, so
 # the cache lives in the build folder.
 SIM_OPT       := -O1
 SIM_OPT_pifo  := -O0
+SIM_OPT_csr   := -O0
 SIM_CXX        = OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
                  OBJCACHE=$(shell command -v ccache >/dev/null && echo ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
@@ -66,21 +67,24 @@ export COVERAGE := 1
 
 all: lint test elab
 
+# Top-level builds and runs; TOP_LIST picks the tests (dv/tb/tests.list).
+include dv/tb/top.mk
+
 # -----------------------------------------------------------------------------
 # CI
 # -----------------------------------------------------------------------------
-# One job server runs every check, longest chains first: the top-level
-# builds and runs, the unit builds and runs, formal, the mutants once their
-# unit is built (so ccache holds its objects), lint and elab. Coverage merges
-# the run files once the runs are done. A failing check does not stop the
-# others, and any failure fails ci.
+# One job server runs every check, longest chains first: the top-level and
+# unit builds, their runs, formal, the mutants once their unit is built (so
+# ccache holds its objects), lint and elab. Coverage merges the run files
+# once the runs are done. A failing check does not stop the others, and any
+# failure fails ci.
 ci:
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) ci-checks || status=1; \
 	$(MAKE) --no-print-directory coverage || status=1; \
 	echo "ci: $$([ $$status -eq 0 ] && echo passed || echo FAILED)"; exit $$status
 
-ci-checks: top unit formal mutants lint elab
+ci-checks: $(TOP_SIMS) $(foreach u,$(UNIT_ORDER),$(BUILD)/unit/$(u)/sim) top unit formal mutants lint elab
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -127,8 +131,6 @@ unit-$(1): $$(foreach s,$$(SEEDS_$(1)),unit-$(1)-seed$$(s))
 endef
 $(foreach u,$(UNITS),$(eval $(call UNIT_RULE,$(u))))
 
-# Top-level builds and runs; TOP_LIST picks the tests (dv/tb/tests.list).
-include dv/tb/top.mk
 
 # -----------------------------------------------------------------------------
 # Elaboration checks

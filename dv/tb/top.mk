@@ -32,9 +32,12 @@ TOP_JOBS := $(shell grep -v '^\s*\#' $(TOP_LIST) | \
 top_field = $(word $(1),$(subst :, ,$(2)))
 TOP_RUNS := $(foreach job,$(TOP_JOBS),top-$(call top_field,1,$(job))-seed$(call top_field,4,$(job)))
 
+TOP_SIMS := $(foreach size,$(sort $(foreach job,$(TOP_JOBS),$(call top_field,2,$(job)))),$(TOP_DIR)/$(size)/sim)
+
 .PHONY: top $(TOP_RUNS)
 
-top: $(TOP_RUNS)
+# The builds come first, so that both start before the runs take the slots.
+top: $(TOP_SIMS) $(TOP_RUNS)
 	@bash dv/tb/run_top.sh verdict $(TOP_RESULTS) $(TOP_LIST)
 
 define TOP_RULE

@@ -67,7 +67,7 @@ built once, and its runs give both the test verdict and the coverage files.
 Verilator writes one C++ file per split, compiled through ccache in
 `build/ccache`, so a mutant rebuilds only the files its fault changes. Its
 seeds run one at a time and the first failure ends them. The C++ of the
-model is compiled at -O1, except the PIFO unit testbench at -O0.
+model is compiled at -O1, except the PIFO and CSR unit testbenches at -O0.
 
 The stage times below were measured on the shared 8-core, 24 GiB machine
 of the design team with the make target named, while other builds kept the
@@ -76,7 +76,8 @@ time (user and system) is the figure that adds up on an idle machine.
 
 | Stage | Make target | Wall | CPU |
 |---|---|---|---|
-| 11 unit testbenches, builds and 40 runs | `make -j3 unit` | 16.1 min | 20.1 min |
+| 11 unit testbenches, builds and 40 runs, CSR at -O1 | `make -j3 unit` | 16.1 min | 20.1 min |
+| CSR unit testbench at -O0, build and 4 runs | `make -j3 unit-csr` | 1.7 min | 2.5 min |
 | Top-level build, default size | `make -j3 build/top/full/sim` | 13.5 min | 9.3 min |
 | Top-level build, reduced size | `make -j2 build/top/reduced/sim` | 6.5 min | 5.9 min |
 | Top-level runs many_flows, random and sched_fairness_uniform | `make -j3 top TOP_LIST=...` | 27, 17 and 11 s | 26, 16 and 11 s |
