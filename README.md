@@ -69,26 +69,24 @@ Verilator writes one C++ file per split, compiled through ccache in
 seeds run one at a time and the first failure ends them. The C++ of the
 model is compiled at -O1, except the PIFO and CSR unit testbenches at -O0.
 
-The stage times below were measured on the shared 8-core, 24 GiB machine
-of the design team with the make target named, while other builds kept the
-load average between 15 and 32. Wall times are therefore long, and the CPU
-time (user and system) is the figure that adds up on an idle machine.
+The stage times below were measured on a shared 8-core, 24 GiB machine
+with the make target named, while other builds kept the load average
+between 10 and 32. Wall times are therefore long, and the CPU time (user
+and system) is the figure that adds up on an idle machine.
 
 | Stage | Make target | Wall | CPU |
 |---|---|---|---|
 | 11 unit testbenches, builds and 40 runs, CSR at -O1 | `make -j3 unit` | 16.1 min | 20.1 min |
 | CSR unit testbench at -O0, build and 4 runs | `make -j3 unit-csr` | 1.7 min | 2.5 min |
 | Top-level build, default size | `make -j3 build/top/full/sim` | 13.5 min | 9.3 min |
-| Top-level build, reduced size | `make -j2 build/top/reduced/sim` | 6.5 min | 5.9 min |
-| Top-level runs many_flows, random and sched_fairness_uniform | `make -j3 top TOP_LIST=...` | 27, 17 and 11 s | 26, 16 and 11 s |
+| Top-level suite, 78 runs and the reduced-size build | `make -j3 top` | 12.2 min | 21.0 min |
 | 30 mutants, after the unit builds | `make -j3 mutants` | 15.0 min | 22.0 min |
 | One PIFO mutant (M04) | `make -j3 mutant-M04` | 43 s | |
 | Formal | `make formal` | 5.3 min | 5.7 min |
 | Lint and elab | `make lint elab` | under 1 min each | |
 
-The whole of `make ci` was not run. With the 75 top-level runs taken at
-20 s each, these figures add up to about 90 CPU minutes, so `make ci` is
-expected to take 12 to 15 minutes on 8 idle cores.
+The whole of `make ci` was not run. These figures add up to about 80 CPU
+minutes, so `make ci` is expected to take 12 to 15 minutes on 8 idle cores.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
