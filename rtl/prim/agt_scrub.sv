@@ -2,6 +2,8 @@
 // agt_scrub.sv : stale flow record scrubber
 // =============================================================================
 
+// KEEP_MASK is left untyped, because Verilator 5.052 sizes a parameter typed
+// [REC_W-1:0] by the default REC_W and truncates the mask.
 module agt_scrub #(
     parameter  int unsigned FLOWS     = 16384,
     parameter  int unsigned SCRUB_W   = 17,
