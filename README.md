@@ -76,8 +76,7 @@ and system) is the figure that adds up on an idle machine.
 
 | Stage | Make target | Wall | CPU |
 |---|---|---|---|
-| 11 unit testbenches, builds and 40 runs, CSR at -O1 | `make -j3 unit` | 16.1 min | 20.1 min |
-| CSR unit testbench at -O0, build and 4 runs | `make -j3 unit-csr` | 1.7 min | 2.5 min |
+| 11 unit testbenches, builds and 40 runs | `make -j3 unit` | 8.8 min | 15.4 min |
 | Top-level build, default size | `make -j3 build/top/full/sim` | 13.5 min | 9.3 min |
 | Top-level suite, 78 runs and the reduced-size build | `make -j3 top` | 12.2 min | 21.0 min |
 | 30 mutants, after the unit builds | `make -j3 mutants` | 15.0 min | 22.0 min |
@@ -85,7 +84,7 @@ and system) is the figure that adds up on an idle machine.
 | Formal | `make formal` | 5.3 min | 5.7 min |
 | Lint and elab | `make lint elab` | under 1 min each | |
 
-The whole of `make ci` was not run. These figures add up to about 80 CPU
+The whole of `make ci` was not run. These figures add up to about 75 CPU
 minutes, so `make ci` is expected to take 12 to 15 minutes on 8 idle cores.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
