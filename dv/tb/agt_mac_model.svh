@@ -87,13 +87,14 @@ class agt_mac_model;
     frames++;
     class_wire_bytes[cls] += (n - 1) * BEAT_BYTES + $countones(keep_q[n-1]) + 20;
 
-    // Pause budget: beats after the pause, less one whole packet, within 256
+    // Pause budget: beats after the pause, less one whole packet
     if (pause_r[cls] && !inflight_exempt) begin
       paused_beats[cls] += n;
       if (n > paused_max_pkt[cls]) paused_max_pkt[cls] = n;
-      if (paused_beats[cls] - paused_max_pkt[cls] > 256) begin
+      if (paused_beats[cls] - paused_max_pkt[cls] > sb.cfg.budget_beats()) begin
         pause_violations++;
-        tb_error($sformatf("MAC: class %0d sent %0d beats after its pause", cls, paused_beats[cls]));
+        tb_error($sformatf("MAC: class %0d sent %0d beats after its pause, largest packet %0d, budget %0d",
+                           cls, paused_beats[cls], paused_max_pkt[cls], sb.cfg.budget_beats()));
       end
     end
     inflight_exempt = 0;

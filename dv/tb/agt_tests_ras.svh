@@ -7,7 +7,6 @@
 // -----------------------------------------------------------------------------
 class agt_test_ras extends agt_test;
   localparam int HOLD_CYCLES   = 1 << 30;
-  localparam int BUDGET_BEATS  = 256;
   localparam int JUMBO         = 9216;
 
   function new(agt_env env);
@@ -61,6 +60,7 @@ class agt_test_ras extends agt_test;
     int  largest = 0;
     bit  gap     = 0;
     int  sent    = 0;
+    int  budget  = env.cfg.budget_beats();
     foreach (queued[i]) begin
       if (queued[i].fate == FATE_SENT) begin
         sent++;
@@ -76,9 +76,9 @@ class agt_test_ras extends agt_test;
     end
     tb_info($sformatf("%s: %0d of %0d queued packets sent, %0d beats after the one on the wire",
                       what, sent, queued.size(), beats));
-    tb_check(beats - largest <= BUDGET_BEATS,
+    tb_check(beats - largest <= budget,
              $sformatf("%s: %0d beats sent after the packet on the wire, less %0d, exceed the %0d-beat budget",
-                       what, beats, largest, BUDGET_BEATS));
+                       what, beats, largest, budget));
     if (on_wire >= 0)
       tb_check(queued[on_wire].fate == FATE_SENT,
                $sformatf("%s: packet on the MAC port when the flush came was not sent: %s", what,
@@ -180,10 +180,10 @@ endclass
 // flush_in_fetch: a flush while the flow's head packet is decided but not sent
 // -----------------------------------------------------------------------------
 // A jumbo packet of a higher class is held on the MAC after 20 beats. Its
-// undelivered beats leave room in the 256-beat budget for one more jumbo
-// decision, which goes to the flow's head packet, and the budget is then
-// spent, so the head waits in the egress fetch with the rest of its flow
-// queued behind it when the flush comes.
+// 124 undelivered beats leave room in the beat budget (176 beats at the
+// reset MTU) for one more jumbo decision, which goes to the flow's head
+// packet, and the budget is then spent, so the head waits in the egress fetch
+// with the rest of its flow queued behind it when the flush comes.
 class agt_test_flush_in_fetch extends agt_test_ras;
   localparam int FLOW  = 400;
   localparam int AHEAD = 401;
