@@ -16,6 +16,7 @@ class agt_scoreboard;
   // Knobs set by the test
   bit             exact_admission;
   bit             no_drop;
+  bit             prove_no_drop;
   int             order_window;
   int             admit_slack;
 
@@ -45,6 +46,7 @@ class agt_scoreboard;
     admit_slack      = 1024;
     exact_admission  = 0;
     no_drop          = 0;
+    prove_no_drop    = 0;
     aborts_allowed   = 0;
     clear();
   endfunction
@@ -446,22 +448,56 @@ class agt_scoreboard;
     return sum;
   endfunction
 
-  // A congestion drop needs the reserve and the shared threshold both failed
-  function void check_drop_rule(agt_pkt p);
+  // A congestion drop needs the reserve and the shared threshold both failed,
+  // so the class must hold at least need_reserve + need_shared cells. The
+  // margin is that need less the class bound, and a drop is possible only
+  // when it is zero or less.
+  function longint drop_margin(agt_pkt p, output longint need_reserve, output longint need_shared);
     int     n       = cells_of(p.len);
-    int     c       = p.cls;
-    longint upper_c = bound_class[p];
     longint free_lo = p.cfg_shared - bound_all[p];
-    longint need_reserve;
-    longint need_shared;
     if (free_lo < 0) free_lo = 0;
     need_reserve = p.cfg_min + 1 - n;
     need_shared  = (free_lo >> p.cfg_alpha) + 1 - n;
     if (need_reserve < 0) need_reserve = 0;
     if (need_shared < 0) need_shared = 0;
-    tb_check(need_reserve + need_shared <= upper_c,
+    return need_reserve + need_shared - bound_class[p];
+  endfunction
+
+  function void check_drop_rule(agt_pkt p);
+    longint need_reserve;
+    longint need_shared;
+    longint margin = drop_margin(p, need_reserve, need_shared);
+    tb_check(margin <= 0,
              $sformatf("drop without congestion: class bound %0d cells, needs %0d+%0d: %s",
-                       upper_c, need_reserve, need_shared, p.image()));
+                       bound_class[p], need_reserve, need_shared, p.image()));
+  endfunction
+
+  // A test without drops must offer a load that the admission rule cannot
+  // drop: every lossy packet needs a positive margin.
+  function void check_no_drop_premise(agt_pkt checked [$]);
+    longint least [NUM_CLASS];
+    bit     seen  [NUM_CLASS];
+    int     failed = 0;
+    for (int c = 0; c < NUM_CLASS; c++) seen[c] = 0;
+    foreach (checked[i]) begin
+      agt_pkt p = checked[i];
+      longint need_reserve;
+      longint need_shared;
+      longint margin = drop_margin(p, need_reserve, need_shared);
+      if (!seen[p.cls] || margin < least[p.cls]) least[p.cls] = margin;
+      seen[p.cls] = 1;
+      if (margin <= 0) begin
+        failed++;
+        if (failed <= 4)
+          tb_error($sformatf("stimulus: admission may drop in a test without drops, class bound %0d cells, needs %0d+%0d: %s",
+                             bound_class[p], need_reserve, need_shared, p.image()));
+      end
+    end
+    for (int c = 0; c < NUM_CLASS; c++)
+      if (seen[c])
+        tb_info($sformatf("class %0d: smallest margin to a congestion drop %0d cells", c, least[c]));
+    tb_check(checked.size() > 0, "no packet to prove the absence of drops on");
+    if (failed > 4) tb_error($sformatf("stimulus: %0d packets in all may be dropped by admission", failed));
   endfunction
 
   function void check_ce_rule(agt_pkt p);
@@ -490,12 +526,26 @@ class agt_scoreboard;
     foreach (all[i]) begin
       agt_pkt p = all[i];
       if (!p.exact && (p.fate == FATE_DROPPED || (p.fate == FATE_SENT && p.ce))) queries.push_back(p);
+      else if (prove_no_drop && lossy_admitted(p)) queries.push_back(p);
     end
     form_bounds(queries);
     foreach (queries[i]) begin
       if (queries[i].fate == FATE_DROPPED) check_drop_rule(queries[i]);
-      else check_ce_rule(queries[i]);
+      else if (queries[i].fate == FATE_SENT && queries[i].ce) check_ce_rule(queries[i]);
     end
+    if (prove_no_drop) begin
+      agt_pkt checked [$];
+      foreach (queries[i])
+        if (lossy_admitted(queries[i]) || (queries[i].fate == FATE_DROPPED && !queries[i].lossless))
+          checked.push_back(queries[i]);
+      check_no_drop_premise(checked);
+    end
+  endfunction
+
+  // A lossy packet with no error that took cells
+  function bit lossy_admitted(agt_pkt p);
+    return !p.exact && !p.lossless && p.exp_err == ERR_NONE &&
+           p.fate inside {FATE_SENT, FATE_DISCARDED, FATE_ABORTED};
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -596,7 +596,10 @@ class agt_test_flush extends agt_test;
     super.new(env);
   endfunction
 
-  // Packets of one flow only, then the flush while the others keep going
+  // Packets of one flow only, then the flush while the others keep going.
+  // The sources offer about two and a half times the line, so the round
+  // drains before the next one to keep class 0, which is served last, well
+  // below its dynamic threshold.
   task flush_under_traffic(int flow, agt_flush_e mode, int others [$]);
     agt_pkt mine [$];
     for (int i = 0; i < 30; i++)
@@ -606,6 +609,7 @@ class agt_test_flush extends agt_test;
     env.wait_cycles(200);
     env.regs.agt_flush(.inst(1), .flow(flow), .mode(mode));
     env.regs.check_reg(REG_STATUS, 'hC, 'h8, "STATUS after the flush");
+    env.drain(3000);
   endtask
 
   // The class is paused, so nothing of the flow is chosen before the flush
@@ -633,7 +637,8 @@ class agt_test_flush extends agt_test;
     int          others [$];
     logic [31:0] data;
     env.power_on();
-    env.sb.no_drop = 1;
+    env.sb.no_drop       = 1;
+    env.sb.prove_no_drop = 1;
     setup_classes(3, 8'b0000_0000, 64, 0, 'h3FFF);
     setup_flows(20, 30, 3, 2, flows);
     foreach (flows[i]) if (flows[i] > 23) others.push_back(flows[i]);

@@ -154,7 +154,8 @@ class agt_test_flush_on_mac extends agt_test_ras;
     int     others [$];
     agt_pkt after [$];
     env.power_on();
-    env.sb.no_drop = 1;
+    env.sb.no_drop       = 1;
+    env.sb.prove_no_drop = 1;
     env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(1024));
     env.regs.agt_class(.inst(1), .cls(1), .prio(3), .rank(FINISH_TAG), .min_cells(1024));
     env.regs.agt_flow(.inst(1), .flow(FLOW), .cls(0), .tier(1));
@@ -224,7 +225,8 @@ class agt_test_flush_in_fetch extends agt_test_ras;
   task body();
     agt_pkt after [$];
     env.power_on();
-    env.sb.no_drop = 1;
+    env.sb.no_drop       = 1;
+    env.sb.prove_no_drop = 1;
     env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(1024));
     env.regs.agt_class(.inst(1), .cls(1), .prio(6), .rank(START_TAG), .min_cells(1024));
     env.regs.agt_flow(.inst(1), .flow(FLOW), .cls(0), .tier(2));
@@ -273,7 +275,8 @@ class agt_test_ecc extends agt_test_ras;
 
   task setup();
     env.power_on();
-    env.sb.no_drop = 1;
+    env.sb.no_drop       = 1;
+    env.sb.prove_no_drop = 1;
     env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(2048));
     env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(2048));
     env.regs.agt_class(.inst(1), .cls(2), .prio(4), .rank(PACING), .min_cells(512));
@@ -745,7 +748,8 @@ class agt_test_ecc_fatal extends agt_test_ecc;
   endtask
 
   task setup_again();
-    env.sb.no_drop = 1;
+    env.sb.no_drop       = 1;
+    env.sb.prove_no_drop = 1;
     env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(2048));
     env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(2048));
     foreach (flows[i]) env.regs.agt_flow(.inst(1), .flow(flows[i]), .cls(i % 2), .tier(i % 4));
@@ -909,7 +913,8 @@ class agt_test_ecc_regs extends agt_test_ecc;
   endtask
 
   task setup_flows_only();
-    env.sb.no_drop = 1;
+    env.sb.no_drop       = 1;
+    env.sb.prove_no_drop = 1;
     env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(2048));
     for (int f = 0; f < 16; f++) begin
       env.regs.agt_flow(.inst(1), .flow(500 + f), .cls(f % 2), .tier(f % 4));
