@@ -247,7 +247,8 @@ endclass
 // Memory error tests: common steps
 // -----------------------------------------------------------------------------
 // Classes 0 and 1 carry the background flows, class 2 the paced flows. The
-// trigger flows of class 0 share tier 5, which no other flow uses.
+// trigger flows of class 0 share tier 5 (tier 3 at the reduced size), which
+// no other flow uses. Reserves scale with CELLS.
 class agt_test_ecc extends agt_test_ras;
   localparam int TRIGGER     = 600;
   localparam int TRIGGER_TWO = 601;
@@ -273,19 +274,28 @@ class agt_test_ecc extends agt_test_ras;
     this.fatal = fatal;
   endfunction
 
+  // Tiers of the trigger flows and of the background flows
+  function int trigger_tier();
+    return (env.cfg.tiers > 5) ? 5 : env.cfg.tiers - 1;
+  endfunction
+
+  function int background_tier(int index);
+    return index % ((env.cfg.tiers > 5) ? 4 : env.cfg.tiers - 1);
+  endfunction
+
   task setup();
     env.power_on();
     env.sb.no_drop       = 1;
     env.sb.prove_no_drop = 1;
-    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(2048));
-    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(2048));
-    env.regs.agt_class(.inst(1), .cls(2), .prio(4), .rank(PACING), .min_cells(512));
+    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(env.cfg.cells / 4));
+    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(env.cfg.cells / 4));
+    env.regs.agt_class(.inst(1), .cls(2), .prio(4), .rank(PACING), .min_cells(env.cfg.cells / 16));
     for (int f = 0; f < 16; f++) begin
-      env.regs.agt_flow(.inst(1), .flow(500 + f), .cls(f % 2), .tier(f % 4));
+      env.regs.agt_flow(.inst(1), .flow(500 + f), .cls(f % 2), .tier(background_tier(f)));
       flows.push_back(500 + f);
     end
-    env.regs.agt_flow(.inst(1), .flow(TRIGGER), .cls(0), .tier(5));
-    env.regs.agt_flow(.inst(1), .flow(TRIGGER_TWO), .cls(0), .tier(5));
+    env.regs.agt_flow(.inst(1), .flow(TRIGGER), .cls(0), .tier(trigger_tier()));
+    env.regs.agt_flow(.inst(1), .flow(TRIGGER_TWO), .cls(0), .tier(trigger_tier()));
     for (int f = 0; f < NUM_PACED; f++)
       env.regs.agt_flow(.inst(1), .flow(PACED + f), .cls(2), .tier(0), .pace_mbps(100.0));
     for (int s = 0; s < NUM_SRC; s++) env.src[s].load_pct = 10;
@@ -385,7 +395,7 @@ class agt_test_ecc extends agt_test_ras;
         env.mac.set_pause(8'h00);
       end
 
-      // The second flow is appended behind the first in the list of tier 5
+      // The second flow is appended behind the first in the trigger tier's list
       MEM_TIER_NODE: begin
         want_addr.push_back(TRIGGER);
         env.mac.set_pause(8'h01);
@@ -750,9 +760,9 @@ class agt_test_ecc_fatal extends agt_test_ecc;
   task setup_again();
     env.sb.no_drop       = 1;
     env.sb.prove_no_drop = 1;
-    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(2048));
-    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(2048));
-    foreach (flows[i]) env.regs.agt_flow(.inst(1), .flow(flows[i]), .cls(i % 2), .tier(i % 4));
+    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(env.cfg.cells / 4));
+    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(env.cfg.cells / 4));
+    foreach (flows[i]) env.regs.agt_flow(.inst(1), .flow(flows[i]), .cls(i % 2), .tier(background_tier(i)));
     env.random_traffic(300, flows, 'hF, LEN_MIXED, 0);
   endtask
 
@@ -872,8 +882,8 @@ class agt_test_ecc_regs extends agt_test_ecc;
     env.regs.check_reg(REG_ECC_INJECT, '1, ecc_inject_word(7, 0, 100, 5, 0), "ECC_INJECT disarmed");
 
     // A disarmed injection flips nothing
-    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(2048));
-    env.regs.agt_flow(.inst(1), .flow(TRIGGER), .cls(0), .tier(5));
+    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(env.cfg.cells / 4));
+    env.regs.agt_flow(.inst(1), .flow(TRIGGER), .cls(0), .tier(trigger_tier()));
     p = env.send(0, TRIGGER, 0, 3000, 0);
     wait_sent(p);
     env.wait_cycles(100);
@@ -915,9 +925,9 @@ class agt_test_ecc_regs extends agt_test_ecc;
   task setup_flows_only();
     env.sb.no_drop       = 1;
     env.sb.prove_no_drop = 1;
-    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(2048));
+    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(env.cfg.cells / 4));
     for (int f = 0; f < 16; f++) begin
-      env.regs.agt_flow(.inst(1), .flow(500 + f), .cls(f % 2), .tier(f % 4));
+      env.regs.agt_flow(.inst(1), .flow(500 + f), .cls(f % 2), .tier(background_tier(f)));
       flows.push_back(500 + f);
     end
     for (int s = 0; s < NUM_SRC; s++) env.src[s].load_pct = 10;
@@ -929,8 +939,18 @@ endclass
 // -----------------------------------------------------------------------------
 task automatic run_ras_test(string name, agt_env env, output bit found);
   agt_test test;
+  string   base    = name;
+  bit      reduced = 1'b0;
+
+  // The memory error tests also run at the reduced size, where the code
+  // widths differ, under the name <test>_reduced
+  if (name.len() > 8 && name.substr(name.len() - 8, name.len() - 1) == "_reduced") begin
+    base    = name.substr(0, name.len() - 9);
+    reduced = 1'b1;
+  end
+
   found = 1'b1;
-  case (name)
+  case (base)
     "flush_on_mac":   begin agt_test_flush_on_mac   t = new(env); test = t; end
     "flush_in_fetch": begin agt_test_flush_in_fetch t = new(env); test = t; end
     "ecc_link_abort": begin agt_test_ecc_link_abort t = new(env); test = t; end
@@ -938,12 +958,12 @@ task automatic run_ras_test(string name, agt_env env, output bit found);
     default: begin
       found = 1'b0;
       for (int m = 0; m < NUM_MEMS; m++) begin
-        if (name == $sformatf("ecc_corr_%0d", m)) begin
+        if (base == $sformatf("ecc_corr_%0d", m)) begin
           agt_test_ecc_corr t = new(env, m);
           test  = t;
           found = 1'b1;
         end
-        if (m != MEM_CELL_LINK && name == $sformatf("ecc_fatal_%0d", m)) begin
+        if (m != MEM_CELL_LINK && base == $sformatf("ecc_fatal_%0d", m)) begin
           agt_test_ecc_fatal t = new(env, m);
           test  = t;
           found = 1'b1;
@@ -952,5 +972,9 @@ task automatic run_ras_test(string name, agt_env env, output bit found);
       if (!found) return;
     end
   endcase
+  if (reduced && env.cfg.flows == MAX_FLOWS) begin
+    tb_error($sformatf("%s runs on the reduced build", name));
+    return;
+  end
   test.body();
 endtask
