@@ -37,6 +37,7 @@ class agt_mac_model;
   logic [7:0]        pause_r;
   int                paused_beats   [NUM_CLASS];
   int                paused_max_pkt [NUM_CLASS];
+  int                paused_worst   [NUM_CLASS];
   bit                inflight_exempt;
   int                pause_violations;
 
@@ -60,6 +61,7 @@ class agt_mac_model;
     ready_r          = 0;
     pause_r          = '0;
     prev_hold        = 0;
+    foreach (paused_worst[c]) paused_worst[c] = 0;
   endfunction
 
   function void set_pause(logic [7:0] mask);
@@ -91,6 +93,8 @@ class agt_mac_model;
     if (pause_r[cls] && !inflight_exempt) begin
       paused_beats[cls] += n;
       if (n > paused_max_pkt[cls]) paused_max_pkt[cls] = n;
+      if (paused_beats[cls] - paused_max_pkt[cls] > paused_worst[cls])
+        paused_worst[cls] = paused_beats[cls] - paused_max_pkt[cls];
       if (paused_beats[cls] - paused_max_pkt[cls] > sb.cfg.budget_beats()) begin
         pause_violations++;
         tb_error($sformatf("MAC: class %0d sent %0d beats after its pause, largest packet %0d, budget %0d",

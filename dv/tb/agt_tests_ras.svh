@@ -244,6 +244,79 @@ class agt_test_flush_in_fetch extends agt_test_ras;
 endclass
 
 // -----------------------------------------------------------------------------
+// pause_budget: the chosen work at its largest when a pause rises
+// -----------------------------------------------------------------------------
+// The MAC is held four beats before the end of a jumbo head packet while a
+// backlog of the flow waits, so the scheduler chooses ahead until the budget
+// is spent. The class is then paused and the MAC released. Everything sent
+// after the head, less its largest packet, must fit in the budget. One-beat
+// packets fill the budget beat for beat, and jumbo packets test the one
+// packet allowed beyond it.
+class agt_test_pause_budget extends agt_test_ras;
+  localparam int FLOW = 700;
+
+  function new(agt_env env);
+    super.new(env);
+  endfunction
+
+  task round(int len, int backlog);
+    agt_pkt head;
+    agt_pkt queued [$];
+    longint paused_at;
+    int     beats   = 0;
+    int     largest = 0;
+    int     budget  = env.cfg.budget_beats();
+    string  what    = $sformatf("pause with %0d-byte packets chosen", len);
+
+    head = env.send(0, FLOW, 0, JUMBO, 0);
+    for (int i = 0; i < backlog; i++) queued.push_back(env.send(0, FLOW, 0, len, 0));
+    hold_on_mac(head, beats_of(JUMBO) - 4);
+    foreach (queued[i]) wait_accepted(queued[i]);
+    env.wait_cycles(600);
+    tb_check(beats_on_mac() < beats_of(JUMBO) && env.mac.data_q[0][31:0] == head.uid,
+             $sformatf("stimulus: %s, head packet left the MAC port while held", what));
+
+    env.mac.set_pause(8'h01);
+    paused_at = env.sys.cycle;
+    env.wait_cycles(200);
+    release_mac();
+    env.wait_cycles(20000);
+
+    foreach (queued[i])
+      if (queued[i].t_out_first > paused_at) begin
+        int b = beats_of(queued[i].len);
+        beats += b;
+        if (b > largest) largest = b;
+      end
+    tb_info($sformatf("%s: %0d beats sent after the pause behind the head, largest packet %0d, budget %0d",
+                      what, beats, largest, budget));
+    tb_check(head.fate == FATE_SENT, $sformatf("%s: head packet on the MAC port not sent: %s", what, head.image()));
+    tb_check(beats - largest <= budget,
+             $sformatf("%s: %0d beats sent after the pause, less %0d, exceed the %0d-beat budget", what, beats,
+                       largest, budget));
+    tb_check(beats > 0, $sformatf("stimulus: %s, no work was chosen ahead of the pause", what));
+
+    env.mac.set_pause(8'h00);
+    foreach (queued[i]) wait_sent(queued[i]);
+    env.drain(3000);
+    env.check_empty();
+  endtask
+
+  task body();
+    env.power_on();
+    env.sb.no_drop       = 1;
+    env.sb.prove_no_drop = 1;
+    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(env.cfg.cells / 2));
+    env.regs.agt_flow(.inst(1), .flow(FLOW), .cls(0), .tier(0));
+    round(64, 300);
+    round(JUMBO, 20);
+    round(1518, 60);
+    tb_check(env.mac.pause_violations == 0, "pause budget exceeded");
+    env.end_of_test();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
 // Memory error tests: common steps
 // -----------------------------------------------------------------------------
 // Classes 0 and 1 carry the background flows, class 2 the paced flows. The
@@ -953,6 +1026,7 @@ task automatic run_ras_test(string name, agt_env env, output bit found);
   case (base)
     "flush_on_mac":   begin agt_test_flush_on_mac   t = new(env); test = t; end
     "flush_in_fetch": begin agt_test_flush_in_fetch t = new(env); test = t; end
+    "pause_budget":   begin agt_test_pause_budget   t = new(env); test = t; end
     "ecc_link_abort": begin agt_test_ecc_link_abort t = new(env); test = t; end
     "ecc_regs":       begin agt_test_ecc_regs       t = new(env); test = t; end
     default: begin
