@@ -94,7 +94,7 @@ The findings on limits, errors and mode changes are listed below.
      - A double-bit error in a cell link mid-packet follows a bad pointer or leaves the MAC without TLAST.
      - high
      - The packet ends at once with TLAST and abort, no cell past the last good link is freed, and the block enters its fatal state.
-     - unit-egress (uncorrectable link in head and later cells), unit-cellbuf (double-bit link error)
+     - unit-egress (uncorrectable link in head and later cells), unit-cellbuf (double-bit link error), top ecc_link_abort (frame aborted in the failing cell, the cells behind it kept, fatal state, reset)
    * - R11
      - A flow exactly 4,096 slots ahead wraps into the slot being released and leaves 2.6 ms early.
      - medium

@@ -177,12 +177,15 @@ admission, pools, XOFF             exact    in ``admission`` and the first part 
                                             the class is paused and packets arrive one at a time
 XOFF only on lossless classes      exact    every cycle after initialization
 pause budget                       rule     after a pause rises, the frames of the class that start later,
-                                            less the largest one, are at most 256 beats
+                                            less the largest one, are at most ``ceil(MTU/64) + 32`` beats
+                                            (176 at the reset MTU)
 DISCARD flush, paused class        exact    no packet queued before the flush is sent
 DISCARD flush, running class       rule     any queued packet may be sent or discarded, in order
 DISCARD flush, MAC held            exact    the frame on the MAC port is sent whole, the packets sent are
                                             a head of the flow's queue, and their beats after that frame,
-                                            less the largest packet, are at most 256
+                                            less the largest packet, are within the pause budget
+no-drop premise                    rule     in ``flush`` and the flush and memory error tests, no lossy
+                                            packet's class bound reaches the drop condition below
 aborted frame                      rule     allowed only after an uncorrectable cell link was armed, once
                                             per injection. It names a pending packet of more than one cell,
                                             ends within the packet's last-but-one cell with TKEEP all ones,
@@ -201,6 +204,13 @@ classes, the drop is allowed when
 This condition is necessary for the specification's drop rule, so a drop that
 fails it is a design fault. For a packet that may have been held behind a
 lossless first beat, the horizon is the end of the test.
+
+A test without drops must offer a load that the rule cannot drop. Where the
+no-drop premise is checked, the same bound is formed for every lossy packet
+that took cells, and the condition above must fail for each of them. A packet
+for which it holds is reported as a stimulus error, because the admission rule
+would then allow its drop. The smallest margin per class (the cells needed
+less ``U_c``) is logged.
 
 Admission model
 ---------------
@@ -303,7 +313,8 @@ lossless_all     both     every class lossless with small reserves and headroom,
                           backpressure with long stalls, sources held often, no drop
 flush            default  DRAIN and DISCARD in mid-traffic, DISCARD and DRAIN with the class
                           paused and code 5 for new packets, FLUSH_DONE interrupt, six more
-                          flushes of random flows and modes under traffic
+                          flushes of random flows and modes under traffic, each round
+                          drained before the next, no drop and the no-drop premise
 admission        default  reserve, threshold, drops and CE marks predicted exactly for two
                           paused classes, registers against the model
 apb              default  reset values, read-only and unmapped addresses, partial strobes,
@@ -322,20 +333,38 @@ throughput_*     default  egress rate with 2,000 flows and 200 Gb/s offered, for
 flush_on_mac     default  DRAIN and DISCARD of a flow while its 9,216-byte head packet is
                           held on the MAC port after 40 beats, then eight rounds that flush
                           at a random point of a jumbo head packet with the MAC running
-                          under 20% backpressure and other flows on two sources
+                          under 20% backpressure and other flows on two sources. The frame
+                          on the port is sent whole, DRAIN sends every packet, DISCARD sends
+                          a head of the queue within the pause budget, FLUSH_DONE and its
+                          interrupt, the pools back to idle after each flush
+pause_budget     default  the MAC held 4 beats before the end of a 9,216-byte head packet
+                          while 64-, 9,216- and 1,518-byte packets of the flow wait, so the
+                          chosen work reaches the budget, then the class paused and the MAC
+                          released. The packets sent after the pause, less the largest,
+                          fit in the pause budget, and the rest is sent after it
 flush_in_fetch   default  DISCARD, DRAIN and DISCARD of a flow whose 9,216-byte head packet
                           was chosen behind a jumbo packet of a higher class held on the MAC
-                          after 20 beats, with five more packets of the flow queued
-ecc_regs         default  reset values of the error and audit registers, refused arming
-                          writes for every memory, a refused rearm, a disarmed injection
-                          that flips nothing, an idle audit with AUDIT_DONE, ``o_irq``
-                          and the W1C of CHECK_DONE, audits under traffic with
-                          backpressure
-ecc_corr_<m>     default  a single-bit error in memory ``m`` (0 to 6) under traffic
-ecc_fatal_<m>    default  a double-bit error in memory ``m`` (0, 2 to 6), the fatal state,
-                          reset and traffic again
+                          after 20 beats, with five more packets of the flow queued. The
+                          chosen head packet is sent, DISCARD frees the other five
+ecc_regs         both     reset values of the error and audit registers, refused arming
+                          writes for every memory at the build's code widths, a refused
+                          rearm, a disarmed injection that flips nothing, an idle audit
+                          with AUDIT_DONE, ``o_irq`` and the W1C of CHECK_DONE, audits
+                          under traffic with backpressure
+ecc_corr_<m>     both     a single-bit error in memory ``m`` (0 to 6) on a known word, then
+                          a second one under traffic. Data and order of every packet,
+                          ECC_CORR_COUNT, ECC_CORR_CAPT with the flipped bit as syndrome
+                          and an address the trigger allows, IRQ_STATUS.ECC_CORR, ``o_irq``.
+                          The reduced size runs memories 2, 3, 5 and 6
+ecc_fatal_<m>    both     a double-bit error in memory ``m`` (0, 2 to 6): STATUS.FATAL,
+                          sources held with XOFF all ones, MAC quiet, ECC_FATAL_COUNT,
+                          ECC_FATAL_CAPT, the conservation check, then reset, registers
+                          back to zero and traffic again. The reduced size runs memories
+                          2, 3, 5 and 6
 ecc_link_abort   default  a double-bit error in a cell link in the middle of a 9,216-byte
-                          packet, the fatal state, reset and traffic again
+                          packet: the frame aborted in the failing cell, the cells behind
+                          it kept out of the free list and found by the audit, the fatal
+                          state, reset and traffic again
 ================ ======== ===================================================================
 
 The cover points of the tests are listed below. Each is reached by the named
@@ -359,17 +388,25 @@ reset in mid-frame on source and MAC ports               reset
 access and beat in the first cycle after reset           reset
 flow table access waiting for INIT_DONE                  reset
 flush DRAIN and DISCARD, running and paused              flush
+flush with the head packet on the MAC port               flush_on_mac
+flush with the head packet chosen but not yet sent       flush_in_fetch
 new packet of a flushing flow                            errors, flush
 FLUSH_CTRL while busy                                    apb
 refused CLASS_CFG                                        apb
 flow id at FLOW_COUNT and at FLOWS                       flow_range
 MTU change between packets                               errors
 pause of the class at the PIFO head                      pause
+pause with the chosen work at the beat budget            pause_budget
 blocked class sharing a priority with a time program     pause
 reset during a flush                                     reset
 FLOW_CFG write with packets queued                       reconfig
 class and port maximum rate                              shaper
 paced flow                                               pace
+single-bit error in each SECDED memory                   ecc_corr_<m>
+double-bit error in each SECDED memory, fatal state      ecc_fatal_<m>, ecc_link_abort
+frame aborted on an uncorrectable cell link              ecc_link_abort
+code widths of the reduced size                          ecc_regs, ecc_corr_<m>, ecc_fatal_<m>
+conservation check under traffic and idle                ecc_regs, ecc_fatal_<m>, ecc_link_abort
 ======================================================== =================================
 
 Corner cases of the requirements
@@ -426,10 +463,11 @@ exactly full                             from source 0 until the model's headroo
 In ``flush_on_mac`` and ``flush_in_fetch`` the MAC holds ``i_mac_tready`` low
 for 600 cycles before the flush and 1,000 cycles after it, so the chosen work
 is fixed when the flush arrives and no decision can follow it. In
-``flush_in_fetch`` the held packet has 124 beats left, which leaves room in
-the 256-beat budget of Section 4 of the Interface Specification for one more
-jumbo decision, and the test expects that decision to be the flow's head
-packet and to see it sent.
+``flush_in_fetch`` the held packet has 124 beats left, which is below the
+beat budget of Section 4 of the Interface Specification (``ceil(MTU/64) +
+32``, 176 beats at an MTU of 9,216). One more jumbo decision is therefore
+made, and it spends the budget. The test expects that decision to be the
+flow's head packet and to see it sent.
 
 Memory errors
 -------------
@@ -534,20 +572,32 @@ inside a window of about 40,000 cycles, divided by the line rate over the
 window. A figure slightly above 100% comes from the MAC credit of up to 128
 bytes held at the start of the window.
 
-The flush and memory error tests were run with ``dv/tb/run_top.sh`` on the
-default-size binary of ``make top-build``, each on the seeds of
-``dv/tb/tests.list``, together with ``smoke`` and ``random`` (seed 1). The
-results are listed below. With the end-of-test audit in place, ``reset``,
-``apb``, ``flush``, ``errors``, ``headroom``, ``admission``, ``latency``,
-``two_source``, ``reconfig``, ``lossless``, ``pace``, ``sched_late_flow`` and
-``sched_pause`` also passed on seed 1, on a binary that differed only in the
-single-bit tests. The reduced size was not run.
+The flush and memory error tests were run with ``dv/tb/run_top.sh``, the
+runner of ``make top``, on the two binaries that ``make -f dv/tb/top.mk``
+builds, each test on the seeds of ``dv/tb/tests.list``. The default-size runs
+also took in ``pause``, ``reset``, ``errors``, ``lossless`` and ``flush``
+(seeds 1 and 2) and ``apb``, ``headroom`` and ``smoke`` (seed 1), 45 runs in
+all, and every run passed. ``pause_budget`` was then added and run on seeds 1
+and 2, and ``pause``, ``flush`` and ``smoke`` were run again on that binary,
+which differs only in ``pause_budget`` and a log of the pause margin. The
+reduced-size runs were made on the binary before that change. They took in
+``smoke`` and, on seed 1, the memory error tests that have no reduced line
+(memories 0, 1 and 4, and ``ecc_link_abort``), 23 runs in all, and every run
+passed. The results are listed below.
 
 =================== ===== ======= ==================================================
 Test                Runs  Passed  Observed
 =================== ===== ======= ==================================================
-flush_on_mac        2     2       with the MAC held, DISCARD sent 5 of 8 packets,
-                                  192 beats after the frame on the port
+flush               2     2       no drop, smallest class 0 margin to a congestion
+                                  drop 5,933 cells
+pause               2     2       no class sent more than one packet after a pause
+                                  rose, so the budget was never approached
+pause_budget        2     2       sent after the pause: 12 beats of 64-byte
+                                  packets, 288 of 9,216-byte and 192 of 1,518-byte
+                                  packets, the last two the most the budget allows
+flush_on_mac        2     2       with the MAC held, DISCARD sent 3 of 8 packets,
+                                  120 beats after the frame on the port, which is
+                                  the most the 176-beat budget allows
 flush_in_fetch      2     2       the chosen head packet sent, 3 cycles after the
                                   held frame ended, the other 5 discarded
 ecc_regs            2     2
@@ -559,12 +609,21 @@ to _5
 ecc_fatal_6         1     1
 ecc_link_abort      2     2       frame ended on beat 44 of 144, in cell 10 of 36,
                                   25 cells orphaned
-smoke, random       2     2       seed 1, with the end-of-test audit
+reduced size        23    23      code widths 28, 15, 15 and 27 for memories 2, 3,
+                                  5 and 6
 =================== ===== ======= ==================================================
 
+Before the change to ``flush``, its seed 1 dropped 46 packets of class 0. The
+no-drop premise check found 92 packets of class 0 whose drop the admission
+rule allowed. The largest class 0 bound was 3,718 cells against the 3,577
+cells at which a 9,085-byte packet may be dropped (SHARED_CELLS 8,000,
+ALPHA_SHIFT 0 and MIN_CELLS 64). The test had offered about two and a half
+times the line rate over eight rounds without a pause, so the drops follow
+the specification. Each round now drains before the next.
+
 After a double-bit error in the flow record, packet next or wheel node
-memory, the block went on to report corrected errors (7 to 1,517 of them, in
-the packet next and wheel node memories, at addresses that the test never
+memory, the block went on to report corrected errors (7 to 1,506 of them,
+in the packet next and wheel node memories, at addresses that the test never
 wrote). The Interface Specification leaves the state behind those memories
 undefined until reset, so the tests only log these reports.
 
