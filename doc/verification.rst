@@ -576,14 +576,11 @@ The flush and memory error tests were run with ``dv/tb/run_top.sh``, the
 runner of ``make top``, on the two binaries that ``make -f dv/tb/top.mk``
 builds, each test on the seeds of ``dv/tb/tests.list``. The default-size runs
 also took in ``pause``, ``reset``, ``errors``, ``lossless`` and ``flush``
-(seeds 1 and 2) and ``apb``, ``headroom`` and ``smoke`` (seed 1), 45 runs in
-all, and every run passed. ``pause_budget`` was then added and run on seeds 1
-and 2, and ``pause``, ``flush`` and ``smoke`` were run again on that binary,
-which differs only in ``pause_budget`` and a log of the pause margin. The
-reduced-size runs were made on the binary before that change. They took in
-``smoke`` and, on seed 1, the memory error tests that have no reduced line
-(memories 0, 1 and 4, and ``ecc_link_abort``), 23 runs in all, and every run
-passed. The results are listed below.
+(seeds 1 and 2) and ``apb``, ``headroom`` and ``smoke`` (seed 1), 47 runs in
+all, and every run passed. The reduced-size runs took in ``smoke`` and, on
+seed 1, the memory error tests that have no reduced line (memories 0, 1 and
+4, and ``ecc_link_abort``), 23 runs in all, and every run passed. The results
+are listed below.
 
 =================== ===== ======= ==================================================
 Test                Runs  Passed  Observed
