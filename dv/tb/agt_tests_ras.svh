@@ -7,7 +7,6 @@
 // -----------------------------------------------------------------------------
 class agt_test_ras extends agt_test;
   localparam int HOLD_CYCLES   = 1 << 30;
-  localparam int BUDGET_BEATS  = 256;
   localparam int JUMBO         = 9216;
 
   function new(agt_env env);
@@ -61,6 +60,7 @@ class agt_test_ras extends agt_test;
     int  largest = 0;
     bit  gap     = 0;
     int  sent    = 0;
+    int  budget  = env.cfg.budget_beats();
     foreach (queued[i]) begin
       if (queued[i].fate == FATE_SENT) begin
         sent++;
@@ -76,9 +76,9 @@ class agt_test_ras extends agt_test;
     end
     tb_info($sformatf("%s: %0d of %0d queued packets sent, %0d beats after the one on the wire",
                       what, sent, queued.size(), beats));
-    tb_check(beats - largest <= BUDGET_BEATS,
+    tb_check(beats - largest <= budget,
              $sformatf("%s: %0d beats sent after the packet on the wire, less %0d, exceed the %0d-beat budget",
-                       what, beats, largest, BUDGET_BEATS));
+                       what, beats, largest, budget));
     if (on_wire >= 0)
       tb_check(queued[on_wire].fate == FATE_SENT,
                $sformatf("%s: packet on the MAC port when the flush came was not sent: %s", what,
@@ -154,7 +154,8 @@ class agt_test_flush_on_mac extends agt_test_ras;
     int     others [$];
     agt_pkt after [$];
     env.power_on();
-    env.sb.no_drop = 1;
+    env.sb.no_drop       = 1;
+    env.sb.prove_no_drop = 1;
     env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(1024));
     env.regs.agt_class(.inst(1), .cls(1), .prio(3), .rank(FINISH_TAG), .min_cells(1024));
     env.regs.agt_flow(.inst(1), .flow(FLOW), .cls(0), .tier(1));
@@ -180,10 +181,10 @@ endclass
 // flush_in_fetch: a flush while the flow's head packet is decided but not sent
 // -----------------------------------------------------------------------------
 // A jumbo packet of a higher class is held on the MAC after 20 beats. Its
-// undelivered beats leave room in the 256-beat budget for one more jumbo
-// decision, which goes to the flow's head packet, and the budget is then
-// spent, so the head waits in the egress fetch with the rest of its flow
-// queued behind it when the flush comes.
+// 124 undelivered beats leave room in the beat budget (176 beats at the
+// reset MTU) for one more jumbo decision, which goes to the flow's head
+// packet, and the budget is then spent, so the head waits in the egress fetch
+// with the rest of its flow queued behind it when the flush comes.
 class agt_test_flush_in_fetch extends agt_test_ras;
   localparam int FLOW  = 400;
   localparam int AHEAD = 401;
@@ -224,7 +225,8 @@ class agt_test_flush_in_fetch extends agt_test_ras;
   task body();
     agt_pkt after [$];
     env.power_on();
-    env.sb.no_drop = 1;
+    env.sb.no_drop       = 1;
+    env.sb.prove_no_drop = 1;
     env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(1024));
     env.regs.agt_class(.inst(1), .cls(1), .prio(6), .rank(START_TAG), .min_cells(1024));
     env.regs.agt_flow(.inst(1), .flow(FLOW), .cls(0), .tier(2));
@@ -242,10 +244,84 @@ class agt_test_flush_in_fetch extends agt_test_ras;
 endclass
 
 // -----------------------------------------------------------------------------
+// pause_budget: the chosen work at its largest when a pause rises
+// -----------------------------------------------------------------------------
+// The MAC is held four beats before the end of a jumbo head packet while a
+// backlog of the flow waits, so the scheduler chooses ahead until the budget
+// is spent. The class is then paused and the MAC released. Everything sent
+// after the head, less its largest packet, must fit in the budget. One-beat
+// packets fill the budget beat for beat, and jumbo packets test the one
+// packet allowed beyond it.
+class agt_test_pause_budget extends agt_test_ras;
+  localparam int FLOW = 700;
+
+  function new(agt_env env);
+    super.new(env);
+  endfunction
+
+  task round(int len, int backlog);
+    agt_pkt head;
+    agt_pkt queued [$];
+    longint paused_at;
+    int     beats   = 0;
+    int     largest = 0;
+    int     budget  = env.cfg.budget_beats();
+    string  what    = $sformatf("pause with %0d-byte packets chosen", len);
+
+    head = env.send(0, FLOW, 0, JUMBO, 0);
+    for (int i = 0; i < backlog; i++) queued.push_back(env.send(0, FLOW, 0, len, 0));
+    hold_on_mac(head, beats_of(JUMBO) - 4);
+    foreach (queued[i]) wait_accepted(queued[i]);
+    env.wait_cycles(600);
+    tb_check(beats_on_mac() < beats_of(JUMBO) && env.mac.data_q[0][31:0] == head.uid,
+             $sformatf("stimulus: %s, head packet left the MAC port while held", what));
+
+    env.mac.set_pause(8'h01);
+    paused_at = env.sys.cycle;
+    env.wait_cycles(200);
+    release_mac();
+    env.wait_cycles(20000);
+
+    foreach (queued[i])
+      if (queued[i].t_out_first > paused_at) begin
+        int b = beats_of(queued[i].len);
+        beats += b;
+        if (b > largest) largest = b;
+      end
+    tb_info($sformatf("%s: %0d beats sent after the pause behind the head, largest packet %0d, budget %0d",
+                      what, beats, largest, budget));
+    tb_check(head.fate == FATE_SENT, $sformatf("%s: head packet on the MAC port not sent: %s", what, head.image()));
+    tb_check(beats - largest <= budget,
+             $sformatf("%s: %0d beats sent after the pause, less %0d, exceed the %0d-beat budget", what, beats,
+                       largest, budget));
+    tb_check(beats > 0, $sformatf("stimulus: %s, no work was chosen ahead of the pause", what));
+
+    env.mac.set_pause(8'h00);
+    foreach (queued[i]) wait_sent(queued[i]);
+    env.drain(3000);
+    env.check_empty();
+  endtask
+
+  task body();
+    env.power_on();
+    env.sb.no_drop       = 1;
+    env.sb.prove_no_drop = 1;
+    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(env.cfg.cells / 2));
+    env.regs.agt_flow(.inst(1), .flow(FLOW), .cls(0), .tier(0));
+    round(64, 300);
+    round(JUMBO, 20);
+    round(1518, 60);
+    tb_check(env.mac.pause_violations == 0, "pause budget exceeded");
+    env.end_of_test();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
 // Memory error tests: common steps
 // -----------------------------------------------------------------------------
 // Classes 0 and 1 carry the background flows, class 2 the paced flows. The
-// trigger flows of class 0 share tier 5, which no other flow uses.
+// trigger flows of class 0 share tier 5 (tier 3 at the reduced size), which
+// no other flow uses. Reserves scale with CELLS.
 class agt_test_ecc extends agt_test_ras;
   localparam int TRIGGER     = 600;
   localparam int TRIGGER_TWO = 601;
@@ -271,18 +347,28 @@ class agt_test_ecc extends agt_test_ras;
     this.fatal = fatal;
   endfunction
 
+  // Tiers of the trigger flows and of the background flows
+  function int trigger_tier();
+    return (env.cfg.tiers > 5) ? 5 : env.cfg.tiers - 1;
+  endfunction
+
+  function int background_tier(int index);
+    return index % ((env.cfg.tiers > 5) ? 4 : env.cfg.tiers - 1);
+  endfunction
+
   task setup();
     env.power_on();
-    env.sb.no_drop = 1;
-    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(2048));
-    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(2048));
-    env.regs.agt_class(.inst(1), .cls(2), .prio(4), .rank(PACING), .min_cells(512));
+    env.sb.no_drop       = 1;
+    env.sb.prove_no_drop = 1;
+    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(env.cfg.cells / 4));
+    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(env.cfg.cells / 4));
+    env.regs.agt_class(.inst(1), .cls(2), .prio(4), .rank(PACING), .min_cells(env.cfg.cells / 16));
     for (int f = 0; f < 16; f++) begin
-      env.regs.agt_flow(.inst(1), .flow(500 + f), .cls(f % 2), .tier(f % 4));
+      env.regs.agt_flow(.inst(1), .flow(500 + f), .cls(f % 2), .tier(background_tier(f)));
       flows.push_back(500 + f);
     end
-    env.regs.agt_flow(.inst(1), .flow(TRIGGER), .cls(0), .tier(5));
-    env.regs.agt_flow(.inst(1), .flow(TRIGGER_TWO), .cls(0), .tier(5));
+    env.regs.agt_flow(.inst(1), .flow(TRIGGER), .cls(0), .tier(trigger_tier()));
+    env.regs.agt_flow(.inst(1), .flow(TRIGGER_TWO), .cls(0), .tier(trigger_tier()));
     for (int f = 0; f < NUM_PACED; f++)
       env.regs.agt_flow(.inst(1), .flow(PACED + f), .cls(2), .tier(0), .pace_mbps(100.0));
     for (int s = 0; s < NUM_SRC; s++) env.src[s].load_pct = 10;
@@ -382,7 +468,7 @@ class agt_test_ecc extends agt_test_ras;
         env.mac.set_pause(8'h00);
       end
 
-      // The second flow is appended behind the first in the list of tier 5
+      // The second flow is appended behind the first in the trigger tier's list
       MEM_TIER_NODE: begin
         want_addr.push_back(TRIGGER);
         env.mac.set_pause(8'h01);
@@ -745,10 +831,11 @@ class agt_test_ecc_fatal extends agt_test_ecc;
   endtask
 
   task setup_again();
-    env.sb.no_drop = 1;
-    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(2048));
-    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(2048));
-    foreach (flows[i]) env.regs.agt_flow(.inst(1), .flow(flows[i]), .cls(i % 2), .tier(i % 4));
+    env.sb.no_drop       = 1;
+    env.sb.prove_no_drop = 1;
+    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(env.cfg.cells / 4));
+    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(env.cfg.cells / 4));
+    foreach (flows[i]) env.regs.agt_flow(.inst(1), .flow(flows[i]), .cls(i % 2), .tier(background_tier(i)));
     env.random_traffic(300, flows, 'hF, LEN_MIXED, 0);
   endtask
 
@@ -868,8 +955,8 @@ class agt_test_ecc_regs extends agt_test_ecc;
     env.regs.check_reg(REG_ECC_INJECT, '1, ecc_inject_word(7, 0, 100, 5, 0), "ECC_INJECT disarmed");
 
     // A disarmed injection flips nothing
-    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(2048));
-    env.regs.agt_flow(.inst(1), .flow(TRIGGER), .cls(0), .tier(5));
+    env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(env.cfg.cells / 4));
+    env.regs.agt_flow(.inst(1), .flow(TRIGGER), .cls(0), .tier(trigger_tier()));
     p = env.send(0, TRIGGER, 0, 3000, 0);
     wait_sent(p);
     env.wait_cycles(100);
@@ -909,10 +996,11 @@ class agt_test_ecc_regs extends agt_test_ecc;
   endtask
 
   task setup_flows_only();
-    env.sb.no_drop = 1;
-    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(2048));
+    env.sb.no_drop       = 1;
+    env.sb.prove_no_drop = 1;
+    env.regs.agt_class(.inst(1), .cls(1), .prio(2), .rank(FINISH_TAG), .min_cells(env.cfg.cells / 4));
     for (int f = 0; f < 16; f++) begin
-      env.regs.agt_flow(.inst(1), .flow(500 + f), .cls(f % 2), .tier(f % 4));
+      env.regs.agt_flow(.inst(1), .flow(500 + f), .cls(f % 2), .tier(background_tier(f)));
       flows.push_back(500 + f);
     end
     for (int s = 0; s < NUM_SRC; s++) env.src[s].load_pct = 10;
@@ -924,21 +1012,32 @@ endclass
 // -----------------------------------------------------------------------------
 task automatic run_ras_test(string name, agt_env env, output bit found);
   agt_test test;
+  string   base    = name;
+  bit      reduced = 1'b0;
+
+  // The memory error tests also run at the reduced size, where the code
+  // widths differ, under the name <test>_reduced
+  if (name.len() > 8 && name.substr(name.len() - 8, name.len() - 1) == "_reduced") begin
+    base    = name.substr(0, name.len() - 9);
+    reduced = 1'b1;
+  end
+
   found = 1'b1;
-  case (name)
+  case (base)
     "flush_on_mac":   begin agt_test_flush_on_mac   t = new(env); test = t; end
     "flush_in_fetch": begin agt_test_flush_in_fetch t = new(env); test = t; end
+    "pause_budget":   begin agt_test_pause_budget   t = new(env); test = t; end
     "ecc_link_abort": begin agt_test_ecc_link_abort t = new(env); test = t; end
     "ecc_regs":       begin agt_test_ecc_regs       t = new(env); test = t; end
     default: begin
       found = 1'b0;
       for (int m = 0; m < NUM_MEMS; m++) begin
-        if (name == $sformatf("ecc_corr_%0d", m)) begin
+        if (base == $sformatf("ecc_corr_%0d", m)) begin
           agt_test_ecc_corr t = new(env, m);
           test  = t;
           found = 1'b1;
         end
-        if (m != MEM_CELL_LINK && name == $sformatf("ecc_fatal_%0d", m)) begin
+        if (m != MEM_CELL_LINK && base == $sformatf("ecc_fatal_%0d", m)) begin
           agt_test_ecc_fatal t = new(env, m);
           test  = t;
           found = 1'b1;
@@ -947,5 +1046,9 @@ task automatic run_ras_test(string name, agt_env env, output bit found);
       if (!found) return;
     end
   endcase
+  if (reduced && env.cfg.flows == MAX_FLOWS) begin
+    tb_error($sformatf("%s runs on the reduced build", name));
+    return;
+  end
   test.body();
 endtask
