@@ -115,7 +115,8 @@ MAC interface
 
 The MAC port is an AXI4-Stream master. A packet is sent as ``ceil(length/64)``
 consecutive beats with ``o_mac_tlast`` on the last. ``o_mac_tkeep`` follows
-the rule of Section 3.2. ``o_mac_tuser`` is constant over a packet's beats.
+the rule of Section 3.2. ``o_mac_tuser[3:0]`` is constant over a packet's
+beats, and ``o_mac_tuser[4]`` (abort) can be set on the last beat only.
 Payload signals are stable while ``o_mac_tvalid`` is high and
 ``i_mac_tready`` is low.
 
@@ -563,6 +564,10 @@ scheduler, so that a flow may safely be given a new class after its flush is
 done. A DISCARD flush of a flow whose class is paused completes only after
 the pause ends.
 
+While a DISCARD flush runs, the flow can still be chosen. Each packet queued
+when FLUSH_CTRL is written is then either sent or freed, and which of them are
+sent depends on timing. The packets that are sent keep the flow's order.
+
 Table writes under traffic
 --------------------------
 
@@ -843,7 +848,10 @@ packet whose fetch had begun is completed normally, or ends with the abort
 bit on an uncorrectable link. With ``i_mac_tready`` high, ``o_mac_tvalid``
 stays low from 160 cycles after STATUS.FATAL is set. Packets chosen but not
 sent keep their cells and charges until reset. Registers, counters and the
-audit keep working.
+audit keep working. After an uncorrectable error in memories 2 to 6, reads of
+state that is no longer consistent can report further corrected errors at
+addresses that were never written, so ECC_CORR_COUNT, ECC_CORR_CAPT and
+IRQ_STATUS.ECC_CORR carry no meaning once STATUS.FATAL is set.
 
 Resources that requests share
 -----------------------------
