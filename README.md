@@ -206,13 +206,6 @@ which keeps it from failing CI.
   64-byte packets and flows going idle, where the tiered model deciding with
   no lead reaches 100%. Deciding ahead within the beat budget is the likely
   cost and was not traced.
-- `flush` seed 1: 61 congestion drops of class 0 in a test that sets no
-  drops. The test offers more than the line for long enough that class 0,
-  the lowest priority, fills about half the shared pool, where the dynamic
-  threshold drops. With the beat budget cut to one MTU packet plus 32 beats,
-  less lower-priority work is committed ahead, and class 0 reaches the
-  threshold at 3,890 cells (its peak was 3,846 before). The drops follow the
-  admission rules, and the test's load leaves no margin for them.
 - Synthesis shows that the address nets of the large RAM arrays drive 128 to
   256 register-file macros (-6.7 ns as mapped in agt_rank). Buffering closes
   them in the estimate; no layout has been run to confirm it, and `make pnr`
@@ -225,10 +218,15 @@ which keeps it from failing CI.
   continuous assignments are measured through their branch points at most.
   Toggle and expression coverage are not collected, and the cover points of
   the test plan count as reached when their named tests pass.
-- Memory errors, the fatal state, the abort bit and the audit registers are
-  tested in the unit testbenches only. ECC_INJECT can now cause every memory
-  error from the ports, but no top-level test uses it yet. The aging of time
-  values past 2^30 cycles is tested in the unit testbenches only.
+- A double free or a double allocation cannot be caused from the ports, so
+  the audit's fault reports are tested in the unit testbench only, and the
+  top-level tests see them at zero. The aging of time values past 2^30
+  cycles is tested in the unit testbenches only.
+- After an uncorrectable error in the flow record, packet-next or wheel-node
+  memory, the units keep reporting corrected errors at addresses never
+  written (up to 1,506 in `ecc_fatal_5`), so ECC_CORR_CAPT fills with false
+  captures. The specification states that these registers carry no meaning
+  once STATUS.FATAL is set; the units do not stop reporting.
 - The audit's owned bits carry no code, so an upset in them reports a false
   double free or double allocation. The audit does not enter the fatal state
   for this reason.
