@@ -19,8 +19,9 @@ The unit works in two-cycle slots and makes one fused replace in every slot:
 an optional pop and an optional push. Phase A is the first cycle after reset
 and every second cycle after it, and phase B is the last cycle of the slot
 (``o_slot_end`` high). The unit is built from ``agt_pifo`` (slot control,
-second-level select, replace) and one ``agt_pifo_group`` per group of
-entries (compare, age check and first-level select).
+second-level select, replace decision) and one ``agt_pifo_group`` per group
+of entries (compare, age check, first-level select, raise, clamp and shift of
+its own entries).
 
 Pipeline
 ========
@@ -35,11 +36,11 @@ A       Serial compare of the push key against every entry, age check of
         every entry and of the push key, per-entry eligibility from the class
         flags, first-level find-first in every group of ``G`` entries for the
         first eligible entry and the first eligible entry of an
-        under-minimum class, and the candidate entry of each group. All
-        results are registered.
-B       Second-level find-first over the ``ENTRIES/G`` groups, bypass
-        decision, pop and insert positions as thermometer codes, raise, age
-        clamp and shift. ``o_pop_valid``, ``o_pop`` and ``o_push_ready`` are
+        under-minimum class, second-level find-first over the groups, the
+        candidate entry, and the pop position as one-hot and thermometer
+        codes. All results are registered.
+B       Compare result of the candidate, bypass decision, raise, age clamp
+        and shift. ``o_pop_valid``, ``o_pop`` and ``o_push_ready`` are
         driven, and the array is written at the end of the cycle.
 ======= =====================================================================
 
@@ -47,12 +48,16 @@ The group size is ``G = 2^ceil(log2(ENTRIES)/2)``, which gives 16 groups of 16
 at full size, 4 groups of 8 at 32 entries and 2 groups of 4 at 8 entries.
 ``ENTRIES`` must be a power of two of at least 4.
 
-The longest phase A path is the 32-bit serial subtract of the push key
-against an entry, followed by the fix for a stale push key and a 16-input
-AND-OR that gives the compare result of the group candidate. The longest phase
-B path is the second-level find-first, the 16-way candidate mux, the bypass
-decision and the 4-way shift mux of each entry, with the fanout of the pop
-position to every entry.
+The selection over the array does not depend on the push key, so both levels
+of it are made in phase A, and phase B starts from registered pop positions.
+The longest phase A paths are the 32-bit serial subtract of the push key
+against an entry, and the two-level find-first followed by the 256-way
+candidate mux and the priority compare that marks the entries to raise. The
+longest phase B path is the 256-input AND-OR that gives the compare result of
+the candidate, the bypass decision and the 4-way shift mux of each entry, with
+the fanout of the decision to every entry. Each group shifts its own entries
+and takes the neighbour entries at its ends from the groups beside it, so
+synthesis maps one group and repeats it.
 
 Interface
 =========
@@ -143,7 +148,8 @@ valid_r, count_r   empty            end of every phase B
 phase_r            phase A          every cycle
 slot inputs        0 (no pop, no    end of every phase B
                    eligible class)
-group results      found bits 0     end of every phase A
+group results      none             end of every phase A
+selection          found bits 0     end of every phase A
 ================== ================ =============================================
 
 A push of a list that is already in the array is a protocol error of the
@@ -165,9 +171,10 @@ Assertions
 The array is sorted, valid entries form a prefix, ``count_r`` matches the
 valid entries, every list appears at most once, a pop is of an eligible
 class, a near class is not popped in the slot after its pop, pops and push
-transfers happen only in phase B, the push stays stable until taken, and a bypass never
-comes with an array pop or insert. Each group checks that its find-first
-results are one-hot and that its compare results form a prefix.
+transfers happen only in phase B, the push stays stable until taken, a bypass never
+comes with an array pop or insert, and every entry ahead of a popped entry is
+valid. Each group checks that its pop position is one-hot, that the positions
+ahead of it form a prefix, and that its compare results form a prefix.
 
 Verification
 ============

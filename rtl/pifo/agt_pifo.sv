@@ -91,28 +91,57 @@ module agt_pifo
   end
 
   // ---------------------------------------------------------------------------
-  // Phase A: compare and first-level select per group
+  // Groups
   // ---------------------------------------------------------------------------
-  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] grp_le;
-  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] grp_stale;
+  // Each group compares and selects over its entries in phase A and shifts
+  // them in phase B. The second-level select and the replace decision below
+  // join the groups.
   logic        [NUM_GRP-1:0]               grp_el_found;
-  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] grp_el_onehot;
   pifo_entry_t [NUM_GRP-1:0]               grp_el_entry;
   logic        [NUM_GRP-1:0]               grp_el_stale;
-  logic        [NUM_GRP-1:0]               grp_el_le;
   logic        [NUM_GRP-1:0]               grp_um_found;
-  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] grp_um_onehot;
   pifo_entry_t [NUM_GRP-1:0]               grp_um_entry;
   logic        [NUM_GRP-1:0]               grp_um_stale;
-  logic        [NUM_GRP-1:0]               grp_um_le;
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] grp_le;
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] grp_pop_before;
+  logic        [NUM_GRP-1:0]               grp_cand_le;
+  pifo_entry_t [NUM_GRP-1:0]               grp_first_src;
+  pifo_entry_t [NUM_GRP-1:0]               grp_last_src;
+  pifo_entry_t [NUM_GRP-1:0][GRP_SIZE-1:0] grp_entry_nxt;
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] grp_valid_nxt;
+
+  logic                                    any_el;
+  logic                                    any_um;
+  logic        [NUM_GRP-1:0]               el_grp_onehot;
+  logic        [NUM_GRP-1:0]               um_grp_onehot;
+  logic        [NUM_GRP-1:0]               sel_grp_onehot;
+  logic        [NUM_GRP-1:0]               sel_grp_before;
+  pifo_entry_t                             cand_entry;
+  logic                                    cand_stale;
+  pifo_entry_t                             cand_entry_r;
+  rank_t                                   pop_rank;
+
+  logic                                    phase_b;
+  logic                                    pop_do;
+  logic                                    push_do;
+  logic                                    push_ahead;
+  logic                                    subst;
+  pifo_entry_t                             push_new;
+
+  assign phase_b = (phase_r == PHASE_B);
 
   for (genvar grp = 0; grp < NUM_GRP; grp++) begin : g_grp
+    localparam int unsigned PREV = (grp == 0) ? 0 : grp - 1;
+    localparam int unsigned NEXT = (grp == NUM_GRP - 1) ? grp : grp + 1;
+    localparam bit HEAD = (grp == 0);
+    localparam bit TAIL = (grp == NUM_GRP - 1);
+
     agt_pifo_group #(
         .SIZE(GRP_SIZE)
     ) u_group (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
-        .i_load           (phase_r == PHASE_A),
+        .i_load           (!phase_b),
         .i_entry          (entry_r[grp*GRP_SIZE+:GRP_SIZE]),
         .i_valid          (valid_r[grp*GRP_SIZE+:GRP_SIZE]),
         .i_push_valid     (i_push_valid),
@@ -122,18 +151,36 @@ module agt_pifo
         .i_class_eligible (class_eligible_r),
         .i_class_under_min(class_under_min_r),
         .i_class_time     (class_time_r),
-        .o_le             (grp_le[grp]),
-        .o_stale          (grp_stale[grp]),
         .o_el_found       (grp_el_found[grp]),
-        .o_el_onehot      (grp_el_onehot[grp]),
         .o_el_entry       (grp_el_entry[grp]),
         .o_el_stale       (grp_el_stale[grp]),
-        .o_el_le          (grp_el_le[grp]),
         .o_um_found       (grp_um_found[grp]),
-        .o_um_onehot      (grp_um_onehot[grp]),
         .o_um_entry       (grp_um_entry[grp]),
         .o_um_stale       (grp_um_stale[grp]),
-        .o_um_le          (grp_um_le[grp])
+        .i_any_um         (any_um),
+        .i_grp_sel        (sel_grp_onehot[grp]),
+        .i_grp_before     (sel_grp_before[grp]),
+        .i_cand_prio      (cand_entry.rank.prio_inv),
+        .o_le             (grp_le[grp]),
+        .o_pop_before     (grp_pop_before[grp]),
+        .o_cand_le        (grp_cand_le[grp]),
+        .i_head           (HEAD),
+        .i_prev_le        (HEAD || grp_le[PREV][GRP_SIZE-1]),
+        .i_prev_src       (grp_last_src[PREV]),
+        .i_prev_valid     (valid_r[PREV*GRP_SIZE+GRP_SIZE-1]),
+        .i_next_le        (!TAIL && grp_le[NEXT][0]),
+        .i_next_src       (TAIL ? grp_last_src[grp] : grp_first_src[NEXT]),
+        .i_next_valid     (!TAIL && valid_r[NEXT*GRP_SIZE]),
+        .o_first_src      (grp_first_src[grp]),
+        .o_last_src       (grp_last_src[grp]),
+        .i_pop_do         (pop_do),
+        .i_push_do        (push_do),
+        .i_subst          (subst),
+        .i_push_ahead     (push_ahead),
+        .i_push_new       (push_new),
+        .i_pop_value      (pop_rank.value),
+        .o_entry_nxt      (grp_entry_nxt[grp]),
+        .o_valid_nxt      (grp_valid_nxt[grp])
     );
   end
 
@@ -141,13 +188,13 @@ module agt_pifo
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       push_valid_r <= 1'b0;
-    end else if (phase_r == PHASE_A) begin
+    end else if (!phase_b) begin
       push_valid_r <= i_push_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (phase_r == PHASE_A) begin
+    if (!phase_b) begin
       push_r           <= push_clamped;
       push_eligible_r  <= class_eligible_r[push_class];
       push_under_min_r <= class_eligible_r[push_class] && class_under_min_r[push_class];
@@ -155,24 +202,10 @@ module agt_pifo
   end
 
   // ---------------------------------------------------------------------------
-  // Phase B: second-level select
+  // Phase A: second-level select
   // ---------------------------------------------------------------------------
-  logic                                    any_el;
-  logic                                    any_um;
-  logic        [NUM_GRP-1:0]               el_grp_onehot;
-  logic        [NUM_GRP-1:0]               um_grp_onehot;
-  logic        [NUM_GRP-1:0]               sel_grp_onehot;
-  logic        [NUM_GRP-1:0]               sel_grp_before;
-  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] sel_loc_onehot;
-  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] sel_loc_before;
-  logic                                    el_cand_le;
-  logic                                    um_cand_le;
-  pifo_entry_t                             cand_entry;
-  logic                                    cand_stale;
-  logic                                    cand_le;
-  rank_t                                   pop_rank;
-
-  // Only the one-hot form of the result is used
+  // The selection does not depend on the push key, so it is made in phase A
+  // and only its compare with the push key is left to phase B.
   /* verilator lint_off PINCONNECTEMPTY */
   agt_find_first #(
       .N(NUM_GRP)
@@ -195,15 +228,12 @@ module agt_pifo
 
   // An eligible entry of an under-minimum class wins over the first eligible
   assign sel_grp_onehot = any_um ? um_grp_onehot : el_grp_onehot;
+  assign sel_grp_before = sel_grp_onehot - NUM_GRP'(1);
 
   always_comb begin
-    el_cand_le = 1'b0;
-    um_cand_le = 1'b0;
     cand_entry = '0;
     cand_stale = 1'b0;
     for (int unsigned grp = 0; grp < NUM_GRP; grp++) begin
-      el_cand_le = el_cand_le | (el_grp_onehot[grp] & grp_el_le[grp]);
-      um_cand_le = um_cand_le | (um_grp_onehot[grp] & grp_um_le[grp]);
       if (any_um) begin
         cand_entry = cand_entry | ({$bits(pifo_entry_t) {um_grp_onehot[grp]}} & grp_um_entry[grp]);
         cand_stale = cand_stale | (um_grp_onehot[grp] & grp_um_stale[grp]);
@@ -212,55 +242,67 @@ module agt_pifo
         cand_stale = cand_stale | (el_grp_onehot[grp] & grp_el_stale[grp]);
       end
     end
-    cand_le = any_um ? um_cand_le : el_cand_le;
   end
 
-  always_comb begin
-    pop_rank = cand_entry.rank;
-    if (cand_stale) begin
-      pop_rank.value = threshold_r;
+  // Selection registers
+  logic any_el_r;
+  logic any_um_r;
+  logic cand_stale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      any_el_r <= 1'b0;
+      any_um_r <= 1'b0;
+    end else if (!phase_b) begin
+      any_el_r <= any_el;
+      any_um_r <= any_um;
     end
   end
 
-  // Positions ahead of the popped entry, as thermometer codes
+  always_ff @(posedge i_clk) begin
+    if (!phase_b) begin
+      cand_entry_r <= cand_entry;
+      cand_stale_r <= cand_stale;
+    end
+  end
+
   always_comb begin
-    logic reached;
-    reached = 1'b0;
-    for (int unsigned grp = 0; grp < NUM_GRP; grp++) begin
-      reached             = reached | sel_grp_onehot[grp];
-      sel_grp_before[grp] = !reached;
-      sel_loc_onehot[grp] = any_um ? grp_um_onehot[grp] : grp_el_onehot[grp];
-      sel_loc_before[grp] = sel_loc_onehot[grp] - GRP_SIZE'(1);
+    pop_rank = cand_entry_r.rank;
+    if (cand_stale_r) begin
+      pop_rank.value = threshold_r;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Phase B: replace decision
   // ---------------------------------------------------------------------------
-  logic        phase_b;
-  logic        bypass;
-  logic        bypass_do;
-  logic        pop_do;
-  logic        push_do;
-  logic        push_ahead;
-  logic        subst;
-  pifo_entry_t push_new;
+  logic                      cand_le;
+  logic                      bypass;
+  logic                      bypass_do;
+  logic        [ENTRIES-1:0] pop_before;
+  pifo_entry_t [ENTRIES-1:0] entry_nxt;
+  logic        [ENTRIES-1:0] valid_nxt;
 
-  assign phase_b = (phase_r == PHASE_B);
+  assign cand_le    = |grp_cand_le;
+  assign pop_before = grp_pop_before;
+  assign entry_nxt  = grp_entry_nxt;
+  assign valid_nxt  = grp_valid_nxt;
 
   // The push key is popped itself when the selection over the array and the
-  // push key together picks it. It lands behind entries of an equal key.
+  // push key together picks it. It lands behind entries of an equal key. The
+  // candidate is the first under-minimum entry when there is one, so its
+  // compare stands for the compare of whichever candidate the rule needs.
   always_comb begin
     if (push_under_min_r) begin
-      bypass = !any_um || !um_cand_le;
+      bypass = !any_um_r || !cand_le;
     end else begin
-      bypass = !any_um && (!any_el || !el_cand_le);
+      bypass = !any_um_r && (!any_el_r || !cand_le);
     end
     bypass = bypass && push_valid_r && push_eligible_r;
   end
 
   assign bypass_do = phase_b && pop_ok_r && bypass;
-  assign pop_do = phase_b && pop_ok_r && !bypass && any_el;
+  assign pop_do = phase_b && pop_ok_r && !bypass && any_el_r;
   assign push_do    = phase_b && push_valid_r && !bypass_do
                       && ((count_r != CNT_W'(ENTRIES)) || pop_do);
   assign push_ahead = !cand_le;
@@ -268,94 +310,12 @@ module agt_pifo
   // A push of the popped priority that lands ahead of the popped entry takes
   // its value and its place, because the entries ahead of it are raised.
   assign subst = pop_do && push_do
-                 && (push_r.rank.prio_inv == cand_entry.rank.prio_inv) && push_ahead;
+                 && (push_r.rank.prio_inv == cand_entry_r.rank.prio_inv) && push_ahead;
 
   always_comb begin
     push_new = push_r;
     if (subst) begin
       push_new.rank.value = pop_rank.value;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Phase B: raise, clamp and shift
-  // ---------------------------------------------------------------------------
-  logic        [ENTRIES-1:0] le;
-  logic        [ENTRIES-1:0] stale;
-  logic        [ENTRIES-1:0] pop_onehot;
-  logic        [ENTRIES-1:0] pop_before;
-  pifo_entry_t [ENTRIES-1:0] src_entry;
-  pifo_entry_t [ENTRIES-1:0] entry_nxt;
-  logic        [ENTRIES-1:0] valid_nxt;
-
-  assign le    = grp_le;
-  assign stale = grp_stale;
-
-  for (genvar idx = 0; idx < ENTRIES; idx++) begin : g_entry
-    localparam int unsigned GRP = idx / GRP_SIZE;
-    localparam int unsigned LOC = idx % GRP_SIZE;
-
-    logic le_prev;
-    logic le_next;
-    logic ins_here;
-    logic ins_last;
-    logic raise;
-    logic sel_push;
-    logic sel_up;
-    logic sel_down;
-
-    assign le_prev = (idx == 0) ? 1'b1 : le[(idx+ENTRIES-1)%ENTRIES];
-    assign le_next = (idx == ENTRIES - 1) ? 1'b0 : le[(idx+1)%ENTRIES];
-
-    assign pop_onehot[idx] = sel_grp_onehot[GRP] && sel_loc_onehot[GRP][LOC];
-    assign pop_before[idx] = sel_grp_before[GRP]
-                             || (sel_grp_onehot[GRP] && sel_loc_before[GRP][LOC]);
-
-    // Source entry after raise and clamp
-    assign raise = pop_do && pop_before[idx]
-                   && (entry_r[idx].rank.prio_inv == cand_entry.rank.prio_inv);
-
-    always_comb begin
-      src_entry[idx] = entry_r[idx];
-      if (raise) begin
-        src_entry[idx].rank.value = pop_rank.value;
-      end else if (stale[idx]) begin
-        src_entry[idx].rank.value = threshold_r;
-      end
-    end
-
-    // Insert at the first entry behind the push key, or one earlier when the
-    // popped entry sits ahead of it
-    assign ins_here = !le[idx] && le_prev;
-    assign ins_last = le[idx] && !le_next;
-
-    always_comb begin
-      if (subst) begin
-        sel_push = pop_onehot[idx];
-      end else if (!pop_do || push_ahead) begin
-        sel_push = push_do && ins_here;
-      end else begin
-        sel_push = push_do && ins_last;
-      end
-    end
-
-    assign sel_up = pop_do && !subst && !pop_before[idx] && (!push_do || (!push_ahead && le_next));
-    assign sel_down = push_do && !subst && (idx != 0) && !le_prev
-                      && (!pop_do || (push_ahead && (pop_before[idx] || pop_onehot[idx])));
-
-    always_comb begin
-      entry_nxt[idx] = src_entry[idx];
-      valid_nxt[idx] = valid_r[idx];
-      if (sel_push) begin
-        entry_nxt[idx] = push_new;
-        valid_nxt[idx] = 1'b1;
-      end else if (sel_up) begin
-        entry_nxt[idx] = (idx == ENTRIES - 1) ? src_entry[idx] : src_entry[(idx+1)%ENTRIES];
-        valid_nxt[idx] = (idx == ENTRIES - 1) ? 1'b0 : valid_r[(idx+1)%ENTRIES];
-      end else if (sel_down) begin
-        entry_nxt[idx] = src_entry[(idx+ENTRIES-1)%ENTRIES];
-        valid_nxt[idx] = valid_r[(idx+ENTRIES-1)%ENTRIES];
-      end
     end
   end
 
@@ -419,7 +379,7 @@ module agt_pifo
   // ---------------------------------------------------------------------------
   assign o_push_ready = push_valid_r && (bypass_do || push_do);
   assign o_pop_valid  = bypass_do || pop_do;
-  assign o_pop        = bypass_do ? push_r : '{rank: pop_rank, list: cand_entry.list};
+  assign o_pop        = bypass_do ? push_r : '{rank: pop_rank, list: cand_entry_r.list};
   assign o_slot_end   = phase_b;
   assign o_count      = count_r;
 
@@ -430,6 +390,7 @@ module agt_pifo
   logic [MAX_LISTS-1:0] list_seen;
   logic                 list_dup;
   logic [    CNT_W-1:0] valid_count;
+  logic [  ENTRIES-1:0] sorted_ok;
 
   always_comb begin
     list_seen   = '0;
@@ -444,15 +405,18 @@ module agt_pifo
     end
   end
 
-  for (genvar idx = 0; idx + 1 < ENTRIES; idx++) begin : g_sorted
-    ap_sorted :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[idx+1] |-> key_le(
-        entry_r[idx].rank, entry_r[idx+1].rank
-    ));
-    ap_valid_prefix :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[idx+1] |-> valid_r[idx]);
+  // One flag per neighbour pair, so one assertion covers the whole array
+  always_comb begin
+    sorted_ok = '1;
+    for (int unsigned idx = 0; idx + 1 < ENTRIES; idx++) begin
+      sorted_ok[idx] = !valid_r[idx+1] || key_le(entry_r[idx].rank, entry_r[idx+1].rank);
+    end
   end
 
+  ap_sorted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &sorted_ok);
+  ap_valid_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((valid_r + ENTRIES'(1)) & valid_r) == '0);
   ap_one_entry_per_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !list_dup);
   ap_count :
@@ -475,7 +439,11 @@ module agt_pifo
   ap_hold_after_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pop_valid && i_class_max_near[o_pop.list[LIST_W-1-:CLASS_W]] |=> ##1
-    !(o_pop_valid && (o_pop.list[LIST_W-1-:CLASS_W] == $past(o_pop.list[LIST_W-1-:CLASS_W], 2))));
+    !(o_pop_valid && (o_pop.list[LIST_W-1-:CLASS_W] == $past(
+      o_pop.list[LIST_W-1-:CLASS_W], 2
+  ))));
+  ap_pop_behind_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_do |-> (pop_before & ~valid_r) == '0);
   ap_one_move :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bypass_do && (pop_do || push_do)));
 `endif
