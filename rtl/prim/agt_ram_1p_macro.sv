@@ -15,75 +15,145 @@ module agt_ram_1p_macro #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  // Macro choice: wide words go to 256-bit macros, narrow deep ones to the
-  // 2048 x 39 macro, the rest to 256 x 32.
+  // ---------------------------------------------------------------------------
+  // Shape
+  // ---------------------------------------------------------------------------
+  // Wide words go to 256-bit macros, narrow deep ones to the 2048 x 39 macro,
+  // the rest to 256 x 32.
   localparam int unsigned MACRO_W = (WIDTH >= 128) ? 256 : (DEPTH >= 2048) ? 39 : 32;
   localparam int unsigned MACRO_D = (WIDTH >= 128) ? ((DEPTH >= 256) ? 256 : 64)
                                   : (DEPTH >= 2048) ? 2048 : 256;
   localparam int unsigned MACRO_A = $clog2(MACRO_D);
   localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
   localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned LINE_W = COLS * MACRO_W;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned FANOUT = 16;
 
-  logic [COLS*MACRO_W-1:0]                   wdata_wide;
-  logic [        ROWS-1:0][COLS*MACRO_W-1:0] rdata_rows;
-  logic [       ROW_W-1:0]                   row_sel;
-  logic [       ROW_W-1:0]                   row_sel_r;
+  // Largest power of two at or below the given count, at least one
+  function automatic int unsigned pow2_floor(input int unsigned count);
+    int unsigned result;
+    result = 1;
+    while (2 * result <= count) begin
+      result = 2 * result;
+    end
+    return result;
+  endfunction
 
-  assign wdata_wide = (COLS * MACRO_W)'(i_wdata);
-  assign row_sel    = (ROWS > 1) ? ROW_W'(i_addr >> MACRO_A) : '0;
+  // Rows per group, so that a gated address or data net drives about FANOUT pins
+  localparam int unsigned GRP_ROWS = (ROWS < pow2_floor(
+      FANOUT / COLS
+  )) ? pow2_floor(
+      ROWS
+  ) : pow2_floor(
+      FANOUT / COLS
+  );
+  localparam int unsigned GRPS = (ROWS + GRP_ROWS - 1) / GRP_ROWS;
+  localparam int unsigned GRP_SH = $clog2(GRP_ROWS);
 
-  // Read row select, one cycle behind the address like the macro data
-  always_ff @(posedge i_clk) begin
-    if (i_req && !i_we) begin
-      row_sel_r <= row_sel;
+  // ---------------------------------------------------------------------------
+  // Access gated per group of rows
+  // ---------------------------------------------------------------------------
+  // The address, write data and write enable reach each group through its own
+  // gate, so no net of the port spans the array and idle groups do not toggle.
+  logic [LINE_W-1:0]              wdata_wide;
+  logic [ ROW_W-1:0]              row;
+  logic [  GRPS-1:0]              grp_en;
+  logic [  GRPS-1:0][MACRO_A-1:0] grp_addr;
+  logic [  GRPS-1:0][ LINE_W-1:0] grp_wdata;
+  logic [  GRPS-1:0]              grp_we;
+  logic [  ROWS-1:0]              ce_row;
+  logic [  ROWS-1:0]              rrow_hit_r;
+
+  assign wdata_wide = LINE_W'(i_wdata);
+  assign row        = (ROWS > 1) ? ROW_W'(i_addr >> MACRO_A) : '0;
+
+  for (genvar grp = 0; grp < GRPS; grp++) begin : g_grp
+    assign grp_en[grp] = i_req && ((32'(row) >> GRP_SH) == grp);
+    if (GRPS > 1) begin : g_gate
+      assign grp_addr[grp]  = i_addr[MACRO_A-1:0] & {MACRO_A{grp_en[grp]}};
+      assign grp_wdata[grp] = wdata_wide & {LINE_W{grp_en[grp]}};
+      assign grp_we[grp]    = i_we && grp_en[grp];
+    end else begin : g_pass
+      assign grp_addr[grp]  = i_addr[MACRO_A-1:0];
+      assign grp_wdata[grp] = wdata_wide;
+      assign grp_we[grp]    = i_we;
     end
   end
 
-  assign o_rdata = WIDTH'(rdata_rows[row_sel_r]);
+  for (genvar idx = 0; idx < ROWS; idx++) begin : g_ce
+    assign ce_row[idx] = grp_en[idx>>GRP_SH]
+                         && ((row & ROW_W'(GRP_ROWS - 1)) == ROW_W'(idx & (GRP_ROWS - 1)));
+  end
 
-  for (genvar row = 0; row < ROWS; row++) begin : g_row
-    logic row_ce;
-    assign row_ce = i_req && (row_sel == ROW_W'(row));
+  // Read select, one cycle behind the address like the macro data
+  always_ff @(posedge i_clk) begin
+    if (i_req && !i_we) begin
+      rrow_hit_r <= ce_row;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Macros
+  // ---------------------------------------------------------------------------
+  logic [ROWS-1:0][LINE_W-1:0] rdata_rows;
+
+  for (genvar idx = 0; idx < ROWS; idx++) begin : g_row
+    localparam int unsigned GRP = idx >> GRP_SH;
+
     for (genvar col = 0; col < COLS; col++) begin : g_col
       if (MACRO_W == 256 && MACRO_D == 256) begin : g_256x256
         fakeram7_256x256 u_macro (
             .clk    (i_clk),
-            .ce_in  (row_ce),
-            .we_in  (i_we),
-            .addr_in(i_addr[MACRO_A-1:0]),
-            .wd_in  (wdata_wide[col*MACRO_W+:MACRO_W]),
-            .rd_out (rdata_rows[row][col*MACRO_W+:MACRO_W])
+            .ce_in  (ce_row[idx]),
+            .we_in  (grp_we[GRP]),
+            .addr_in(grp_addr[GRP]),
+            .wd_in  (grp_wdata[GRP][col*MACRO_W+:MACRO_W]),
+            .rd_out (rdata_rows[idx][col*MACRO_W+:MACRO_W])
         );
       end else if (MACRO_W == 256) begin : g_64x256
         fakeram7_64x256 u_macro (
             .clk    (i_clk),
-            .ce_in  (row_ce),
-            .we_in  (i_we),
-            .addr_in(i_addr[MACRO_A-1:0]),
-            .wd_in  (wdata_wide[col*MACRO_W+:MACRO_W]),
-            .rd_out (rdata_rows[row][col*MACRO_W+:MACRO_W])
+            .ce_in  (ce_row[idx]),
+            .we_in  (grp_we[GRP]),
+            .addr_in(grp_addr[GRP]),
+            .wd_in  (grp_wdata[GRP][col*MACRO_W+:MACRO_W]),
+            .rd_out (rdata_rows[idx][col*MACRO_W+:MACRO_W])
         );
       end else if (MACRO_W == 39) begin : g_2048x39
         fakeram7_2048x39 u_macro (
             .clk    (i_clk),
-            .ce_in  (row_ce),
-            .we_in  (i_we),
-            .addr_in(i_addr[MACRO_A-1:0]),
-            .wd_in  (wdata_wide[col*MACRO_W+:MACRO_W]),
-            .rd_out (rdata_rows[row][col*MACRO_W+:MACRO_W])
+            .ce_in  (ce_row[idx]),
+            .we_in  (grp_we[GRP]),
+            .addr_in(grp_addr[GRP]),
+            .wd_in  (grp_wdata[GRP][col*MACRO_W+:MACRO_W]),
+            .rd_out (rdata_rows[idx][col*MACRO_W+:MACRO_W])
         );
       end else begin : g_256x32
         fakeram7_256x32 u_macro (
             .clk    (i_clk),
-            .ce_in  (row_ce),
-            .we_in  (i_we),
-            .addr_in(i_addr[MACRO_A-1:0]),
-            .wd_in  (wdata_wide[col*MACRO_W+:MACRO_W]),
-            .rd_out (rdata_rows[row][col*MACRO_W+:MACRO_W])
+            .ce_in  (ce_row[idx]),
+            .we_in  (grp_we[GRP]),
+            .addr_in(grp_addr[GRP]),
+            .wd_in  (grp_wdata[GRP][col*MACRO_W+:MACRO_W]),
+            .rd_out (rdata_rows[idx][col*MACRO_W+:MACRO_W])
         );
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  logic [LINE_W-1:0] rline;
+
+  always_comb begin
+    rline = '0;
+    for (int unsigned idx = 0; idx < ROWS; idx++) begin
+      rline = rline | (rdata_rows[idx] & {LINE_W{rrow_hit_r[idx]}});
+    end
+  end
+
+  assign o_rdata = WIDTH'(rline);
 
 endmodule

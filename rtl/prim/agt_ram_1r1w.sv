@@ -25,7 +25,41 @@ module agt_ram_1r1w #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  if (USE_MACRO) begin : g_macro
+  // A narrow remainder past whole 64-bit columns is kept in its own packed
+  // tiling, so that it does not take a second column of mostly empty macros.
+  localparam int unsigned MACRO_W = 64;
+  localparam int unsigned TAIL_W = WIDTH % MACRO_W;
+  localparam bit SPLIT = (WIDTH > MACRO_W) && (TAIL_W != 0) && (TAIL_W <= MACRO_W / 2);
+
+  if (USE_MACRO && SPLIT) begin : g_macro_split
+    localparam int unsigned MAIN_W = WIDTH - TAIL_W;
+
+    agt_ram_1r1w_macro #(
+        .DEPTH(DEPTH),
+        .WIDTH(MAIN_W)
+    ) u_main (
+        .i_clk  (i_clk),
+        .i_re   (i_re),
+        .i_raddr(i_raddr),
+        .o_rdata(o_rdata[MAIN_W-1:0]),
+        .i_we   (i_we),
+        .i_waddr(i_waddr),
+        .i_wdata(i_wdata[MAIN_W-1:0])
+    );
+
+    agt_ram_1r1w_macro #(
+        .DEPTH(DEPTH),
+        .WIDTH(TAIL_W)
+    ) u_tail (
+        .i_clk  (i_clk),
+        .i_re   (i_re),
+        .i_raddr(i_raddr),
+        .o_rdata(o_rdata[WIDTH-1:MAIN_W]),
+        .i_we   (i_we),
+        .i_waddr(i_waddr),
+        .i_wdata(i_wdata[WIDTH-1:MAIN_W])
+    );
+  end else if (USE_MACRO) begin : g_macro
     agt_ram_1r1w_macro #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)
