@@ -93,11 +93,13 @@ clean:
 # Synthesis and layout
 # -----------------------------------------------------------------------------
 # make synth UNIT=<module> SYN_PARAMS="NAME=value ..." synthesizes and times
-# one unit, or the full-size top by default. make pnr takes the reduced top
-# through the whole flow. Both use syn/config.mk and syn/constraint.sdc.
+# one unit, or the full-size top by default. make pnr lays out the units of
+# PNR_UNITS one by one at the reduced size of the top, because the reduced top
+# is past 40,000 cells. All runs use syn/config.mk and syn/constraint.sdc.
 UNIT        ?= agt_top
 SYN_PARAMS  ?=
-PNR_PARAMS  := FLOWS=1024 CELLS=1024 TIERS=4
+NUM_CORES   ?= 3
+export NUM_CORES
 
 SYN_MACRO_SRCS := rtl/prim/agt_ram_1p_macro.sv rtl/prim/agt_ram_1r1w_macro.sv
 SYN_SRCS       := $(abspath $(RTL_SRCS) $(filter-out $(RTL_SRCS),$(SYN_MACRO_SRCS)))
@@ -120,7 +122,6 @@ define syn_flow
 endef
 
 SYN_TAG := $(call syn_tag,$(UNIT),$(SYN_PARAMS))
-PNR_TAG := $(call syn_tag,agt_top,$(PNR_PARAMS))
 
 .PHONY: synth pnr syn-check
 
@@ -137,13 +138,36 @@ synth: syn-check
 	@cp $(BUILD)/syn/$(SYN_TAG)/reports/asap7/$(SYN_TAG)/base/synth_stat.txt $(BUILD)/syn/$(SYN_TAG)/
 	@test -s $(BUILD)/syn/$(SYN_TAG)/summary.txt
 
-pnr: syn-check
-	@mkdir -p $(BUILD)/syn/$(PNR_TAG)
-	@rm -f $(BUILD)/syn/$(PNR_TAG)/summary.txt
-	$(call syn_flow,agt_top,$(PNR_TAG),$(PNR_PARAMS),final,finish)
-	$(call syn_flow,agt_top,$(PNR_TAG),$(PNR_PARAMS),final,\
+# Each unit at the parameters that agt_top gives it with FLOWS=1024,
+# CELLS=1024 and TIERS=4
+PNR_UNITS   ?= agt_egress agt_admit agt_rank agt_tiers agt_pifo agt_flowq agt_cellbuf \
+               agt_pace agt_csr agt_ingress
+
+PNR_agt_ingress := FLOWS=1024 CELLS=1024
+PNR_agt_admit   := FLOWS=1024 CELLS=1024
+PNR_agt_cellbuf := CELLS=1024
+PNR_agt_flowq   := FLOWS=1024 CELLS=1024
+PNR_agt_egress  :=
+PNR_agt_rank    := FLOWS=1024 TIERS=4
+PNR_agt_pace    := FLOWS=1024
+PNR_agt_tiers   := FLOWS=1024 TIERS=4
+PNR_agt_pifo    := ENTRIES=32
+PNR_agt_csr     := FLOWS=1024 CELLS=1024 TIERS=4
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+define PNR_RULE
+.PHONY: pnr-$(1)
+pnr-$(1): syn-check
+	@mkdir -p $(BUILD)/syn/$$(call syn_tag,$(1),$$(PNR_$(1)))
+	@rm -f $(BUILD)/syn/$$(call syn_tag,$(1),$$(PNR_$(1)))/summary.txt
+	$$(call syn_flow,$(1),$$(call syn_tag,$(1),$$(PNR_$(1))),$$(PNR_$(1)),final,finish)
+	$$(call syn_flow,$(1),$$(call syn_tag,$(1),$$(PNR_$(1))),$$(PNR_$(1)),final,\
 	  run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=report)
-	@test -s $(BUILD)/syn/$(PNR_TAG)/summary.txt
+	python3 syn/check_pnr.py $(BUILD)/syn/$$(call syn_tag,$(1),$$(PNR_$(1)))
+endef
+$(foreach u,agt_ingress agt_admit agt_cellbuf agt_flowq agt_egress agt_rank agt_pace \
+  agt_tiers agt_pifo agt_csr,$(eval $(call PNR_RULE,$(u))))
 
 # -----------------------------------------------------------------------------
 # Coverage

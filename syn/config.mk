@@ -22,6 +22,12 @@ export SDC_FILE             = $(SYN_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 
+# ABC maps each kept module once instead of the flattened design. A flat run
+# of the 256-entry PIFO spent over 30 minutes in ABC without finishing, while
+# its 16 groups are one module. Modules under the platform's minimum keep
+# size are still flattened into their parent. OpenROAD reads the netlist flat.
+export SYNTH_HIERARCHICAL   = 1
+
 # Shallow FIFOs are flop arrays by design (ingress staging is 8 x 609 bits),
 # so the inferred-memory guard is raised to 8 kbit. Arrays in the RAM wrappers
 # over 4,096 bits never reach it, because they map to macros.

@@ -143,6 +143,9 @@ if {$stage eq "synth"} {
 puts $summary "setup WNS BC          $setup_bc ps"
 puts $summary "hold WNS WC           $hold_wc ps"
 puts $summary "hold WNS BC           $hold_bc ps"
+if {$stage ne "synth"} {
+  puts $summary "routed                [expr {[design_is_routed] ? {yes} : {no}}]"
+}
 puts $summary ""
 puts $summary "Worst setup endpoints at WC, as mapped"
 path_table $summary $mapped_rows
