@@ -169,6 +169,23 @@ endef
 $(foreach u,agt_ingress agt_admit agt_cellbuf agt_flowq agt_egress agt_rank agt_pace \
   agt_tiers agt_pifo agt_csr,$(eval $(call PNR_RULE,$(u))))
 
+# make gate UNIT=agt_egress simulates the unit's synthesized netlist from its
+# make pnr run in Icarus, from X, through reset (dv/gate/tb_gate_<unit>.sv).
+GATE_TAG   = $(call syn_tag,$(UNIT),$(PNR_$(UNIT)))
+GATE_NET   = $(BUILD)/syn/$(GATE_TAG)/results/asap7/$(GATE_TAG)/base/1_2_yosys.v
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+             $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: gate
+gate: syn-check
+	@test -f $(GATE_NET) || { echo "FAIL gate: no netlist $(GATE_NET), run make pnr first"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+	iverilog -g2012 -o $(BUILD)/gate/$(UNIT).vvp -s tb_gate_$(subst agt_,,$(UNIT)) \
+	  dv/gate/tb_gate_$(subst agt_,,$(UNIT)).sv $(GATE_NET) $(GATE_CELLS) \
+	  > $(BUILD)/gate/$(UNIT).build.log 2>&1
+	vvp -n $(BUILD)/gate/$(UNIT).vvp | tee $(BUILD)/gate/$(UNIT).log
+	@grep -q "^PASS" $(BUILD)/gate/$(UNIT).log
+
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------

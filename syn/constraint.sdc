@@ -25,18 +25,25 @@ current_design $::env(DESIGN_NAME)
 
 create_clock -name i_clk -period $clk_period [get_ports i_clk]
 
+# The neighbouring registers hang on the same balanced clock tree as the
+# block's own, so the port delays are referenced to the clock pin of one
+# register of the block. Once the tree is built, both sides of a port path then
+# see the same insertion delay. Referenced to the ideal edge instead, every
+# input to a flop fails hold by the whole insertion delay.
+set port_reference [lindex [all_registers -clock_pins] 0]
+
 # -----------------------------------------------------------------------------
 # Inputs
 # -----------------------------------------------------------------------------
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock i_clk -max $input_delay_max $data_inputs
-set_input_delay -clock i_clk -min $input_delay_min $data_inputs
+set_input_delay -clock i_clk -max $input_delay_max -reference_pin $port_reference $data_inputs
+set_input_delay -clock i_clk -min $input_delay_min -reference_pin $port_reference $data_inputs
 set_driving_cell -lib_cell $driving_cell -pin Y $data_inputs
 
 # -----------------------------------------------------------------------------
 # Outputs
 # -----------------------------------------------------------------------------
-set_output_delay -clock i_clk -max $output_delay_max [all_outputs]
-set_output_delay -clock i_clk -min $output_delay_min [all_outputs]
+set_output_delay -clock i_clk -max $output_delay_max -reference_pin $port_reference [all_outputs]
+set_output_delay -clock i_clk -min $output_delay_min -reference_pin $port_reference [all_outputs]
 set_load $output_load [all_outputs]
