@@ -203,4 +203,5 @@ Run                                      Seeds        Result
                                          1234
 ======================================== ============ ========
 
-A formal proof at 8 entries is not yet written.
+The bounded proofs at 8 entries are described in Agouti-TM Formal
+Verification, section 1.

@@ -39,8 +39,9 @@ plan is `doc/verification.rst`, and the design review table is
 | `dv/unit/` | unit testbenches |
 | `dv/tb/`, `dv/model/` | top-level testbench, reference model, scoreboard |
 | `dv/mutants/` | mutation table and runner |
+| `dv/macros/`, `dv/gate/` | simulation models of the ASAP7 macros, netlist reset test |
 | `doc/` | specification and design documents (reStructuredText) |
-| `syn/` | elaboration script |
+| `syn/` | elaboration script, flow configuration, constraints, timing report and layout check |
 | `sw/` | C register header |
 
 ## How to run
@@ -55,6 +56,8 @@ The test command is `make ci`, which runs `lint`, `elab`, `test` and
 | `make test` | every unit testbench and the top-level suite on fixed seeds, assertions on, random initial state |
 | `make unit-NAME` | one unit testbench |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units listed in the Makefile |
+| `make synth UNIT=NAME` | synthesis and timing of one unit on ASAP7, outside CI |
+| `make pnr` | layout of each unit at the reduced size, then the sign-off check, outside CI |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy and
 Python 3. `make synth` and `make pnr` use the OpenROAD flow scripts in
@@ -104,27 +107,43 @@ default size unless stated. The targets are the requirements' figures.
 | Initialization after reset | | 16,391 cycles | | `make top` (smoke) |
 | Line and branch coverage of every unit | 90% | 96.8% to 100% | yes | `make coverage` |
 
-Synthesis on ASAP7 (`make synth UNIT=...`, slow corner, synthesized netlist
-with no wire load) gives the worst setup slack below. "Buffered" counts every
-net of 16 or more loads as buffered, which the layout tools do.
+Synthesis on ASAP7 gives the figures below: cells, macros and the worst setup
+slack at the slow corner on the synthesized netlist with no wire load. The
+buffered column is an estimate that gives every net of 16 or more loads the
+load of one buffer, as the layout tools will. `doc/synthesis.rst` gives the
+method and the worst paths.
 
-| Unit | Size | Standard cells | Macros | Slack as mapped | Slack buffered |
-|---|---|---|---|---|---|
-| agt_admit | default | 19,148 | 128 | -2,615 ps | +254 ps |
-| agt_ingress | default | 132,168 | 0 | +388 ps | +388 ps |
-| agt_csr | default | 82,408 | 128 | -1,935 ps | +1,199 ps |
-| agt_rank | default | 42,488 | 256 | -6,707 ps | +237 ps |
-| agt_egress | default | 21,665 | 0 | +1,107 ps | +1,107 ps |
-| agt_pifo | 32 entries | 27,971 | 0 | +1,009 ps | +1,009 ps |
+| Unit | Size | Standard cells | Macros | Slack as mapped | Slack buffered (estimate) | Make target |
+|---|---|---|---|---|---|---|
+| agt_pifo | default (256 entries) | 220,830 | 0 | +693 ps | +1,078 ps | `make synth UNIT=agt_pifo` |
+| agt_rank | default | 36,690 | 144 | +405 ps | +405 ps | `make synth UNIT=agt_rank` |
+| agt_admit | default | 18,343 | 16 | +280 ps | +280 ps | `make synth UNIT=agt_admit` |
+| agt_ingress | default | 132,168 | 0 | +388 ps | +388 ps | `make synth UNIT=agt_ingress` (previous revision, same RTL) |
+| agt_egress | default | 21,665 | 0 | +1,107 ps | +1,107 ps | `make synth UNIT=agt_egress` (previous revision, same RTL) |
+| agt_csr | default | not run | 128 | not run | not run | `make synth UNIT=agt_csr` |
+| agt_tiers | default | not run | 146 | not run | not run | `make synth UNIT=agt_tiers` |
+| agt_flowq | default | not run | 224 | not run | not run | `make synth UNIT=agt_flowq` |
+| agt_cellbuf | default | not run | 320 | not run | not run | `make synth UNIT=agt_cellbuf` |
+| agt_pace | default | not run | 448 | not run | not run | `make synth UNIT=agt_pace` |
+| agt_top | full size | not run | 1,426 | not run | not run | `make synth` |
 
-Synthesis of agt_pifo at 256 entries, agt_pace, agt_cellbuf, agt_flowq,
-agt_tiers and the full-size top did not finish and has no figures yet.
+The macro counts of the rows not run are read from the elaborated design. The
+runs not made are a failure of this revision: synthesis runs one unit at a
+time on a shared machine, and the 256-entry PIFO alone took 40 minutes.
+
+The layout check (`make pnr`) lays out the units one by one at the reduced
+size, because the reduced top is far past 40,000 cells (agt_ingress alone has
+132,168 at every size). In this revision only `make pnr-agt_egress` (22,055
+cells) was started. It passed clock tree synthesis with no setup or hold
+violation and was still in detailed routing when this table was written, so
+no unit has a sign-off figure yet. The other nine units have not been laid
+out, and agt_ingress and agt_csr are past what the build machines can route.
 
 ## Verification
 
 | Check | Make target | Result |
 |---|---|---|
-| Unit testbenches (ten units and the scheduling models) | `make unit` | all seeds pass |
+| Unit testbenches (ten units, the RAM macro tilings and the scheduling models) | `make unit` | all seeds pass |
 | Top-level suite (default and reduced size) | `make top` | all pass except the known failures below |
 | Block and branch coverage, cover points of the test plan | `make coverage` | every unit at or above 90% |
 | Bounded proofs of agt_pifo (8 entries, depth 8) and the free list (16 cells, depth 22), their covers, and the same properties as SVA in Verilator | `make formal` | 6 passed; no induction proof finished |
@@ -160,13 +179,25 @@ which keeps it from failing CI.
 - `case_3`: the test expects an order that the specification does not
   require, because the three lists were empty with their flows in transit.
   The scenario needs a second flow in each light tier.
-- Synthesis shows that the address nets of the large RAM arrays drive 128 to
-  256 register-file macros (-6.7 ns as mapped in agt_rank). Buffering closes
-  them in the estimate; no layout has been run to confirm it, and `make pnr`
-  has not been run.
+- The read address of a tiled RAM array is gated per group of about 16
+  macros but not registered inside the wrapper, because a register there would
+  add a cycle of read latency to every user. Writes are registered per group.
+  The path from a user's address logic to the macro pins therefore still runs
+  in the request cycle. agt_rank and agt_admit meet 400 MHz as mapped with it.
 - The 1R1W arrays map onto `fakeregfile_128x64`, the only 1R1W macro of the
-  platform, so narrow tables fill the macros poorly (1,842 macros at full
-  size).
+  platform. Packing and splitting bring the full size to 1,170 register files
+  (1,426 macros with the SRAM). An array of 33 to 64 bits still takes a
+  whole 64-bit word per entry (the 49-bit flow tag fills 77% of it).
+- Synthesis of agt_csr, agt_tiers, agt_flowq, agt_cellbuf, agt_pace and the
+  full-size top has no figures in this revision (synthesis table above).
+- `make gate UNIT=agt_egress` fails: in the synthesized agt_egress netlist
+  started from X, `o_mac_tlast` stays unknown after reset while
+  `o_mac_tvalid` is low, because it is read from the output FIFO storage,
+  which has no reset.
+- Mutants M09 and M14 of `dv/mutants/table.tsv` name lines of
+  `rtl/pifo/agt_pifo.sv` that moved into `agt_pifo_group` with the pipeline
+  change, so `make mutants` reports them as line-gone until the table is
+  updated.
 - No induction proof finished for either formal target; both are bounded.
 - Verilator's line coverage counts lines inside procedural blocks only, so
   continuous assignments are measured through their branch points at most.
