@@ -273,9 +273,14 @@ Run                          Cause
 ``make synth UNIT=agt_pifo`` The flat synthesis spent 30 minutes in one ABC call on 224,000 gates
 (flat, earlier RTL)          with 36% of a core on the shared build machine and was stopped. The
                              hierarchical run of this revision took 40 minutes (15 minutes of CPU).
-agt_tiers, agt_flowq,        Not run or not finished before this table was written. Runs are made
-agt_cellbuf, agt_pace,       one at a time on the shared machine, and agt_pifo took 40 minutes.
-agt_csr, full-size agt_top
+agt_tiers                    At 8,192 bits the memory guard stopped the run at once on the list
+                             records (256 x 162 bits of flops). With the guard raised, ABC ran
+                             for more than 45 minutes on the agt_tiers module, which holds those
+                             records and their read multiplexers, and had not finished when this
+                             table was written.
+agt_flowq, agt_cellbuf,      Not run. Runs are made one at a time on the shared machine, and
+agt_pace, agt_csr,           agt_pifo took 40 minutes.
+full-size agt_top
 agt_ingress, agt_egress      Not rerun. Their RTL is unchanged, and the figures of the flat
                              synthesis of the previous revision stand: agt_ingress 132,168 cells,
                              +387.9 ps, agt_egress 21,665 cells, +1,107.1 ps, both as mapped and

@@ -128,8 +128,11 @@ method and the worst paths.
 | agt_top | full size | not run | 1,426 | not run | not run | `make synth` |
 
 The macro counts of the rows not run are read from the elaborated design. The
-runs not made are a failure of this revision: synthesis runs one unit at a
-time on a shared machine, and the 256-entry PIFO alone took 40 minutes.
+runs without figures are a failure of this revision. Synthesis runs one unit
+at a time on a shared machine, and the 256-entry PIFO alone took 40 minutes.
+agt_tiers was started and had spent more than 45 minutes in ABC on its list
+records (256 x 162 bits of flops with their read multiplexers) when this was
+written.
 
 The layout check (`make pnr`) lays out the units one by one at the reduced
 size, because the reduced top is far past 40,000 cells (agt_ingress alone has
