@@ -121,7 +121,7 @@ method and the worst paths.
 | agt_ingress | default | 132,168 | 0 | +388 ps | +388 ps | `make synth UNIT=agt_ingress` (previous revision, same RTL) |
 | agt_egress | default | 21,665 | 0 | +1,107 ps | +1,107 ps | `make synth UNIT=agt_egress` (previous revision, same RTL) |
 | agt_csr | default | not run | 128 | not run | not run | `make synth UNIT=agt_csr` |
-| agt_tiers | default | not run | 146 | not run | not run | `make synth UNIT=agt_tiers` |
+| agt_tiers | default | not finished | 146 | not finished | not finished | `make synth UNIT=agt_tiers` |
 | agt_flowq | default | not run | 224 | not run | not run | `make synth UNIT=agt_flowq` |
 | agt_cellbuf | default | not run | 320 | not run | not run | `make synth UNIT=agt_cellbuf` |
 | agt_pace | default | not run | 448 | not run | not run | `make synth UNIT=agt_pace` |
@@ -191,7 +191,7 @@ which keeps it from failing CI.
   platform. Packing and splitting bring the full size to 1,170 register files
   (1,426 macros with the SRAM). An array of 33 to 64 bits still takes a
   whole 64-bit word per entry (the 49-bit flow tag fills 77% of it).
-- Synthesis of agt_csr, agt_tiers, agt_flowq, agt_cellbuf, agt_pace and the
+- Synthesis of agt_csr, agt_tiers (not finished), agt_flowq, agt_cellbuf, agt_pace and the
   full-size top has no figures in this revision (synthesis table above).
 - `make gate UNIT=agt_egress` fails: in the synthesized agt_egress netlist
   started from X, `o_mac_tlast` stays unknown after reset while
