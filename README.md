@@ -191,8 +191,9 @@ which keeps it from failing CI.
   platform. Packing and splitting bring the full size to 1,170 register files
   (1,426 macros with the SRAM). An array of 33 to 64 bits still takes a
   whole 64-bit word per entry (the 49-bit flow tag fills 77% of it).
-- Synthesis of agt_csr, agt_tiers (not finished), agt_flowq, agt_cellbuf, agt_pace and the
-  full-size top has no figures in this revision (synthesis table above).
+- Synthesis of agt_csr, agt_tiers (not finished), agt_flowq, agt_cellbuf,
+  agt_pace and the full-size top has no figures in this revision (synthesis
+  table above), and no unit has a layout sign-off figure.
 - `make gate UNIT=agt_egress` fails: in the synthesized agt_egress netlist
   started from X, `o_mac_tlast` stays unknown after reset while
   `o_mac_tvalid` is low, because it is read from the output FIFO storage,
