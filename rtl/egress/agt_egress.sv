@@ -158,9 +158,11 @@ module agt_egress
       .o_count   (out_count)
   );
 
+  // The output FIFO storage has no reset, so TLAST is gated to stay known
+  // while the port is idle.
   assign beat_sent           = out_valid && i_mac_tready;
   assign o_mac_tvalid        = i_rst_n && out_valid;
-  assign o_mac_tlast         = out_head.meta.last;
+  assign o_mac_tlast         = out_valid && out_head.meta.last;
   assign o_mac_tdata         = out_head.data;
   assign o_mac_tkeep         = out_head.keep;
   assign o_mac_tuser.aborted = out_head.meta.aborted;
