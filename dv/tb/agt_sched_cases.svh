@@ -413,7 +413,8 @@ endclass
 // H (class 2, PRIO 6) and M (class 1, PRIO 2, minimum 50 Gb/s) are both
 // backlogged with 64-byte packets. M must get its minimum over the window,
 // less the bucket burst, one frame and the decided work that has not reached
-// the MAC by the window end (256 beats of 64-byte frames).
+// the MAC by the window end (one beat budget of 64-byte frames, 176 at the
+// reset MTU).
 class agt_case_min_rate extends agt_sched_case;
   int  warmup   = 4000;
   int  measure  = 40000;

@@ -9,7 +9,9 @@ package agt_sched_pkg;
   localparam int  CLASSES            = 8;
   localparam int  TIERS              = 32;
   localparam int  LISTS              = CLASSES * TIERS;
-  localparam int  BUDGET_BEATS       = 256;
+  localparam int  MTU_RESET          = 9216;
+  localparam int  BUDGET_MARGIN      = 32;
+  localparam int  BUDGET_BEATS       = (MTU_RESET + 63) / 64 + BUDGET_MARGIN;
   localparam int  FRAME_OVERHEAD     = 20;
   localparam int  TICKS_PER_CYCLE    = 125;
   localparam int  TICKS_PER_BYTE     = 4;
@@ -21,6 +23,7 @@ package agt_sched_pkg;
   localparam real THROUGHPUT_TARGET  = 0.999;
   localparam real DECISION_TARGET    = 0.5;
   localparam int  SLOT_CYCLES        = 256;
+  localparam int  RELEASE_EARLY      = 280;
 
   typedef enum int {
     RANK_START_TAG  = 0,

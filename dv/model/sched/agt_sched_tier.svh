@@ -50,11 +50,13 @@ class agt_sched_tier;
   int act_max      = 256;    // and most
   int cont_max     = 64;     // decision to continuation append
   int lead_min     = 8;      // decision to first beat at the MAC, least
-  int lead_max     = 1024;   // and most
+  int lead_max     = 608;    // and most
   int merge_max    = 48;     // last beat accepted to arrival time stamp
-  int wheel_early  = SLOT_CYCLES;
+  int wheel_early  = RELEASE_EARLY;
   int wheel_late   = 512;
+  int entry_max    = 6;      // list append to PIFO entry, none waiting
   int pause_lag    = 16;
+  int wait_span    = 64;     // decisions looked back for waiting lists
   int max_messages = 20;
 
   // ---------------------------------------------------------------------------
@@ -64,6 +66,7 @@ class agt_sched_tier;
   int judged;
   int errors;
   int errors_by_kind[string];
+  int excused_by_kind[string];
 
   // start tag of each decision of the last ideal order
   longint ideal_start[$];
@@ -85,6 +88,14 @@ class agt_sched_tier;
   protected longint             previous_dlo;
   protected agt_sched_pacing    pace_due;
   protected longint             due_of[int];
+
+  // lists waiting outside the PIFO
+  protected longint             entry_lo[$];
+  protected longint             entry_hi[$];
+  protected longint             decision_lo[$];
+  protected longint             decision_hi[$];
+  protected bit                 decision_push[$];
+  protected int                 waiting_bound[$];
 
   function new();
     foreach (inv_weight[c, t]) inv_weight[c][t] = 1;
@@ -334,12 +345,16 @@ class agt_sched_tier;
     state.cont_decision = (state.served && packet.arrival + act_max <= state.last_dlo) ?
                           state.last_decision : -1;
     if (flow_pace[state.flow] != 0 && due_of[packet.id] + wheel_late > hi) begin
-      lo = max2(lo, due_of[packet.id] - wheel_early - lead_max);
+      lo = max2(lo, due_of[packet.id] - wheel_early);
       hi = due_of[packet.id] + wheel_late;
       state.cont_decision = -1;
     end
 
     list              = list_of(state.flow);
+    if (!surely_occupied(list, lo, hi)) begin
+      entry_lo.push_back(lo);
+      entry_hi.push_back(hi);
+    end
     state.listed      = 1;
     state.list        = list;
     state.append_lo   = lo;
@@ -395,9 +410,127 @@ class agt_sched_tier;
   protected function bit surely_listed(int list, longint dlo);
     foreach (members[list][i]) begin
       if (flows[members[list][i]].append_lo >= dlo) break;
-      if (flows[members[list][i]].append_hi < dlo) return 1;
+      if (flows[members[list][i]].append_hi + entry_max < dlo) return 1;
     end
     return 0;
+  endfunction
+
+  // ===========================================================================
+  // Waiting lists
+  // ===========================================================================
+  // A list that becomes non-empty waits outside the PIFO, and one list enters
+  // in every two-cycle slot. A slot whose pop leaves the popped list
+  // non-empty only swaps one waiting list for it, so the number waiting
+  // falls only in the other slots. The bound below counts every append that
+  // may find its list empty, and every pop that may leave a flow behind, and
+  // is taken over the last wait_span decisions by Lindley's recursion.
+
+  // A member surely listed before lo and surely not chosen by hi keeps the
+  // list non-empty. A member's head packet that never left counts as kept.
+  protected function bit surely_occupied(int list, longint lo, longint hi);
+    agt_sched_tier_flow state;
+    foreach (members[list][i]) begin
+      state = flows[members[list][i]];
+      if (state.append_hi >= lo) continue;
+      if (state.queue.size() == 0) continue;
+      if (state.queue[0].first_beat < 0 || state.queue[0].first_beat - lead_max > hi) return 1;
+    end
+    return 0;
+  endfunction
+
+  protected function int count_entries(longint from, longint till);
+    int count;
+    count = 0;
+    foreach (entry_lo[i]) if (entry_hi[i] >= from && entry_lo[i] <= till) count++;
+    return count;
+  endfunction
+
+  protected function void trim_entries(longint from);
+    while (entry_hi.size() > 0 && entry_hi[0] < from) begin
+      void'(entry_lo.pop_front());
+      void'(entry_hi.pop_front());
+    end
+  endfunction
+
+  // Most lists that may wait at the decision being judged, before it pops.
+  // Each earlier decision i gives a bound from the lists that may have
+  // arrived after it less the free slots surely passed since, and the oldest
+  // one also carries the bound recorded at it.
+  protected function int waiting_at(longint dlo, longint dhi);
+    int     last, first, bound, arrivals, pushes, free_slots, slots;
+    longint start;
+    last   = decision_lo.size();
+    first  = (last > wait_span) ? last - wait_span : 0;
+    bound  = 0;
+    pushes = 0;
+    for (int i = last - 1; i >= first; i--) begin
+      // from any time between decision i and the next
+      arrivals   = count_entries(decision_lo[i], dhi);
+      free_slots = last - i - 1 - pushes;
+      if (i + 1 < last) begin
+        slots = int'((dlo - decision_hi[i + 1]) / 2) - 1 - pushes;
+        if (slots > free_slots) free_slots = slots;
+      end
+      if (arrivals - free_slots > bound) bound = arrivals - free_slots;
+
+      // from decision i itself, carrying its own bound
+      if (i == first && first > 0) begin
+        slots = int'((dlo - decision_hi[i]) / 2) - 1 - pushes;
+        if (slots > free_slots) free_slots = slots;
+        arrivals += waiting_bound[i];
+        if (arrivals - free_slots > bound) bound = arrivals - free_slots;
+      end
+      pushes += decision_push[i];
+    end
+    // from any time before the first decision, when every slot was free
+    if (first == 0) begin
+      start = (last > 0) ? decision_lo[0] : dlo;
+      arrivals = count_entries(start, dhi);
+      if (arrivals - (last - pushes) > bound) bound = arrivals - (last - pushes);
+      foreach (entry_hi[e]) begin
+        if (entry_hi[e] >= start) continue;
+        arrivals   = count_entries(entry_hi[e], dhi);
+        free_slots = int'((start - entry_hi[e]) / 2) - 1 + last - pushes;
+        if (arrivals - free_slots > bound) bound = arrivals - free_slots;
+      end
+    end
+    return bound;
+  endfunction
+
+  // A list of a class that may be ineligible, with a key that may precede
+  // the passed-over one, may have taken the push in its place.
+  protected function bit ineligible_ahead(int prio, longint value_hi, longint dlo, longint dhi);
+    agt_sched_tier_flow heads[$];
+    longint             lo, hi, start_lo, start_hi;
+    int                 other_cls;
+    for (int l = 0; l < LISTS; l++) begin
+      other_cls = l / TIERS;
+      if (!class_enable[other_cls] || members[l].size() == 0) continue;
+      if (class_max_rate[other_cls] == 0 && !paused_any(other_cls, dlo - pause_lag - 4, dhi)) continue;
+      if (class_prio[other_cls] > prio) return 1;
+      if (class_prio[other_cls] < prio) continue;
+      candidates(l, dhi, heads);
+      foreach (heads[i]) begin
+        value_range(heads[i], lo, hi, start_lo, start_hi);
+        if (lo <= value_hi) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Raises a pass-over error unless the specification allows it
+  protected function void passed_over(string kind, string text, int waiting, int prio, longint value_hi,
+                                      longint dlo, longint dhi);
+    string reason;
+    reason = "";
+    if (waiting > 4) reason = "more than four lists waiting";
+    else if (ineligible_ahead(prio, value_hi, dlo, dhi)) reason = "ineligible list took the push";
+    if (reason == "") begin
+      violation(kind, text);
+      return;
+    end
+    if (!excused_by_kind.exists(reason)) excused_by_kind[reason] = 0;
+    excused_by_kind[reason]++;
   endfunction
 
   protected function void violation(string kind, string text);
@@ -413,14 +546,15 @@ class agt_sched_tier;
     agt_sched_packet_t  packet;
     longint             dlo, dhi, chosen_lo, chosen_hi, start_lo, start_hi, head_hi, work;
     longint             unused_lo, unused_hi;
-    int                 cls, list, other_cls, found;
-    bit                 any_min_rate;
+    int                 cls, list, other_cls, found, waiting;
+    bit                 any_min_rate, pushed;
     string              where;
 
     dlo = max2(previous_dlo + 2, first_beat - lead_max);
     dhi = max2(first_beat - lead_min, dlo);
     previous_dlo = dlo;
     decisions++;
+    waiting = waiting_at(dlo, dhi);
     where = $sformatf("decision %0d, packet %0d, first beat %0d", decisions, id, first_beat);
 
     if (!owner.exists(id)) begin
@@ -478,8 +612,9 @@ class agt_sched_tier;
         if (class_prio[other_cls] < class_prio[cls]) continue;
         if (!surely_listed(l, dlo)) continue;
         if (class_prio[other_cls] > class_prio[cls]) begin
-          violation("priority", $sformatf("%s: class %0d chosen while list %0d of class %0d waits", where,
-                                          cls, l, other_cls));
+          passed_over("priority", $sformatf("%s: class %0d chosen while list %0d of class %0d waits", where,
+                                            cls, l, other_cls), waiting, class_prio[other_cls],
+                      64'sh3FFF_FFFF_FFFF_FFFF, dlo, dhi);
           continue;
         end
         candidates(l, dhi, heads);
@@ -496,8 +631,9 @@ class agt_sched_tier;
             detail = {detail, $sformatf(" (flow %0d appended %0d to %0d, value %0d to %0d)", heads[i].flow,
                                         heads[i].append_lo, heads[i].append_hi, unused_lo, unused_hi)};
           end
-          violation("rank", $sformatf("%s: flow %0d, value %0d to %0d, chosen while list %0d holds %0d:%s",
-                                      where, state.flow, chosen_lo, chosen_hi, l, head_hi, detail));
+          passed_over("rank", $sformatf("%s: flow %0d, value %0d to %0d, chosen while list %0d holds %0d:%s",
+                                        where, state.flow, chosen_lo, chosen_hi, l, head_hi, detail),
+                      waiting, class_prio[other_cls], head_hi, dlo, dhi);
         end
       end
     end
@@ -510,6 +646,13 @@ class agt_sched_tier;
       break;
     end
     void'(state.queue.pop_front());
+    pushed = 0;
+    foreach (members[list][i]) if (flows[members[list][i]].append_lo <= dhi) pushed = 1;
+    decision_lo.push_back(dlo);
+    decision_hi.push_back(dhi);
+    decision_push.push_back(pushed);
+    waiting_bound.push_back(waiting);
+    if (decision_lo.size() > wait_span + 1) trim_entries(decision_lo[decision_lo.size() - wait_span - 2]);
     state.listed   = 0;
     state.fprev_lo = start_lo + work;
     state.fprev_hi = start_hi + work;
@@ -542,6 +685,8 @@ class agt_sched_tier;
     bit    met;
     kinds = "";
     foreach (errors_by_kind[kind]) kinds = {kinds, $sformatf(" %s %0d", kind, errors_by_kind[kind])};
+    foreach (excused_by_kind[reason])
+      kinds = {kinds, $sformatf(", %0d passed over with %s", excused_by_kind[reason], reason)};
     met = (decisions > 0) && (errors == 0);
     $display("[sched] %-28s tier rules: %0d decisions, %0d judged on rank, %0d violations%s: %s",
              name, decisions, judged, errors, kinds, met ? "met" : "MISSED");

@@ -611,6 +611,42 @@ module tb_sched_model;
     model.depart(72, 1020);
     check(model.errors == 0, "rule check paced on time");
 
+    // six lists become non-empty at once; within two slots a list beyond the
+    // four waiting may still be passed over, with two lists it may not
+    for (int lists = 2; lists <= 6; lists += 4) begin
+      model = narrow_model();
+      model.entry_max = 0;
+      for (int t = 0; t < 6; t++) begin
+        model.set_tier(0, 8 + t, 1);
+        model.set_flow(60 + t, 0, 8 + t);
+      end
+      model.arrive(packet(600, 60, 100, 0));
+      model.arrive(packet(601, 60, 100, 0));
+      for (int t = 1; t < lists; t++) model.arrive(packet(600 + 10 * t, 60 + t, 100, 0));
+      model.depart(600, 12);
+      model.depart(601, 14);
+      if (lists == 2)
+        check(model.errors == 1 && model.errors_by_kind.exists("rank"), "rule check two lists waiting");
+      else
+        check(model.errors == 0 && model.excused_by_kind.size() == 1, "rule check six lists waiting");
+    end
+
+    // a paused class 1 list may take the push ahead of list 9
+    model = narrow_model();
+    model.entry_max = 0;
+    model.set_tier(0, 8, 1);
+    model.set_tier(0, 9, 1);
+    model.set_flow(60, 0, 8);
+    model.set_flow(61, 0, 9);
+    model.pause(0, 8'b0000_0010);
+    model.arrive(packet(41, 4, 100, 0));
+    model.arrive(packet(600, 60, 100, 0));
+    model.arrive(packet(601, 60, 100, 0));
+    model.arrive(packet(610, 61, 100, 0));
+    model.depart(600, 12);
+    model.depart(601, 14);
+    check(model.errors == 0 && model.excused_by_kind.size() == 1, "rule check ineligible list ahead");
+
     // per-flow order and unknown packets
     model = narrow_model();
     model.arrive(packet(11, 1, 100, 0));
