@@ -365,6 +365,7 @@ class agt_sched_fairness_test extends agt_sched_scenario;
   int                cycles  = 40000;
   agt_sched_fairness meter;
   agt_sched_pmedian  tiers;
+  agt_sched_tier_run budget_run;
 
   function new(string name, agt_sched_env env, agt_sched_dist_e shape, bit reactivate,
                longint unsigned seed = 1);
@@ -430,6 +431,7 @@ class agt_sched_fairness_test extends agt_sched_scenario;
     meter.add_schedule(record_q, flow_inv, released);
     check(meter.report(name), "fairness");
     compare_tiered(record_q, released);
+    block_misses(record_q);
     replay(record_q);
     check(model.report(name), "tier rules");
     release_class(0);
@@ -458,6 +460,7 @@ class agt_sched_fairness_test extends agt_sched_scenario;
       void'(figure.report($sformatf("%s %s", name, labels[b])));
       if (b == 0) misses(run, figure, released);
     end
+    budget_run = run;
 
     departures(record_q, sent);
     first = -1;
@@ -491,6 +494,48 @@ class agt_sched_fairness_test extends agt_sched_scenario;
                label, id, record_q[i].flow, model.list_of(record_q[i].flow), record_q[i].arrival,
                record_q[i].first_beat, previous, run.decided_at[id], run.appended_at[id], run.ahead_of[id],
                run.start_of[id], run.value_of[id]);
+    end
+  endfunction
+
+  // The block's first packets outside the window, in departure order, with
+  // the same packet in the budget run and the packets the block sent on the
+  // other side of it from WFQ
+  protected function void block_misses(agt_sched_packet_t record_q[$]);
+    agt_sched_packet_t sent[$];
+    agt_sched_wfq      wfq;
+    agt_sched_packet_t model_packet[int];
+    real               error, scale;
+    int                shown, swapped;
+    wfq = meter.schedule;
+    if (wfq == null || budget_run == null) return;
+    foreach (budget_run.result[i]) model_packet[budget_run.result[i].id] = budget_run.result[i];
+    departures(record_q, sent);
+    shown = 0;
+    foreach (sent[n]) begin
+      error = real'(sent[n].last_beat) - wfq.departure(sent[n].id);
+      if (error <= real'(FAIRNESS_CYCLES) && error >= -real'(FAIRNESS_CYCLES)) continue;
+      scale = real'(sent[n].length) / real'(sent[n].length + FRAME_OVERHEAD);
+      $display("[sched] %-28s block miss at departure %0d: packet %0d flow %0d list %0d weight 1/%0d, arrival %0d, first beat %0d, last beat %0d against WFQ %0.1f (%0.1f), WFQ start %0.0f finish %0.0f; budget run decision %0d, last beat %0d, value %0d",
+               name, n + 1, sent[n].id, sent[n].flow, model.list_of(sent[n].flow), model.weight_of(sent[n].flow),
+               sent[n].arrival, sent[n].first_beat, sent[n].last_beat, wfq.departure(sent[n].id), error,
+               wfq.start_tag(sent[n].id) * scale, wfq.finish_tag(sent[n].id) * scale,
+               budget_run.decided_at.exists(sent[n].id) ? budget_run.decided_at[sent[n].id] : -1,
+               model_packet.exists(sent[n].id) ? model_packet[sent[n].id].last_beat : -1,
+               budget_run.value_of.exists(sent[n].id) ? budget_run.value_of[sent[n].id] : -1);
+      swapped = 0;
+      foreach (sent[k]) begin
+        if (swapped >= 12) break;
+        if ((wfq.departure(sent[k].id) < wfq.departure(sent[n].id)) == (k < n)) continue;
+        if (k < n - 400 || k > n + 400) continue;
+        scale = real'(sent[k].length) / real'(sent[k].length + FRAME_OVERHEAD);
+        $display("[sched]     %s packet %0d flow %0d list %0d arrival %0d first beat %0d last beat %0d, WFQ %0.1f start %0.0f finish %0.0f, budget run value %0d",
+                 (k < n) ? "ahead" : "behind", sent[k].id, sent[k].flow, model.list_of(sent[k].flow),
+                 sent[k].arrival, sent[k].first_beat, sent[k].last_beat, wfq.departure(sent[k].id),
+                 wfq.start_tag(sent[k].id) * scale, wfq.finish_tag(sent[k].id) * scale,
+                 budget_run.value_of.exists(sent[k].id) ? budget_run.value_of[sent[k].id] : -1);
+        swapped++;
+      end
+      if (++shown >= 3) break;
     end
   endfunction
 
@@ -763,7 +808,7 @@ class agt_sched_pause_test extends agt_sched_scenario;
     resumed      = -1;
     class0_after = 0;
     foreach (record_q[i]) begin
-      if (record_q[i].length > largest) largest = record_q[i].length;
+      if (flow_cls[record_q[i].flow] == 1 && record_q[i].length > largest) largest = record_q[i].length;
       if (record_q[i].first_beat < 0) continue;
       if (flow_cls[record_q[i].flow] == 1 && record_q[i].first_beat > pause_at &&
           record_q[i].first_beat < release_at)
