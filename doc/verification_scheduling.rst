@@ -69,15 +69,19 @@ act_min        4       last beat accepted at the source to list append, least
 act_max        256     the same, most
 cont_max       64      decision to the continuation's list append, most
 lead_min       8       decision to first beat at the MAC, least
-lead_max       1024    decision to first beat at the MAC, most
+lead_max       608     decision to first beat at the MAC, most
 merge_max      48      last beat accepted to the block's arrival time stamp
-wheel_early    256     append ahead of the due cycle beyond lead_max, most
+wheel_early    280     append ahead of the due cycle, most
 wheel_late     512     append after the due cycle, most
+entry_max      6       list append to its PIFO entry when no list waits, most
 pause_lag      16      i_mac_pause change to its effect on decisions
+wait_span      64      decisions looked back to bound the waiting lists
 ============== ======= ===========================================================
 
-``lead_max`` covers the beat budget (256 beats of 64-byte packets are 688
-cycles at line rate) plus the packet in flight. A flow's append window is the
+``lead_max`` covers the beat budget at the reset MTU (``ceil(9216/64) + 32 =
+176`` beats, which as 64-byte frames take 473 cycles at line rate) with a
+margin of 135 cycles for the path from the decision to the MAC port. ``wheel_early`` is the bound of the
+interface specification (Section 6.4). A flow's append window is the
 later of its arrival window and the window of its previous decision, pushed
 to the wheel release window around its head packet's due cycle when it is
 paced. The due cycles come from the port events by the rule of the pacing
@@ -108,6 +112,30 @@ A list constrains a decision only when its class is enabled, has no maximum
 rate and was not paused at any time in the window. When any enabled class
 has a minimum rate, the rank and priority comparisons are skipped and the
 decision is counted as not judged. The order of equal keys is not checked.
+
+The interface specification lets a decision pass over a list that waits to
+enter the PIFO in two cases (Section 6.3). A priority or rank error is
+therefore not raised, and is counted as passed over with its reason, when
+either of the following holds:
+
+* more than four lists may be waiting at the decision;
+* a list of a class that may be paused or over its maximum rate in the
+  window, with a key that may precede the passed-over list's, is non-empty
+  and may have taken the push in its place.
+
+The number of waiting lists is bounded from the port events. One list
+enters in every two-cycle slot, and a slot whose pop leaves the popped list
+non-empty only swaps a waiting list for it, so the count falls by one in
+every other slot. Every append that may find its list empty counts as a
+list that starts to wait, every pop that may leave a flow in its list counts
+as a slot with a swap, and the free slots are the pops without a swap plus
+the slots surely passed between the decision windows. The largest excess of
+arrivals over free slots since any earlier decision, over the last
+``wait_span`` decisions and carrying the bound recorded at the oldest, is
+the bound. Both cases are wider than the specification, which also limits
+how many slots a list can be passed over. The check does not model that
+limit, so a list passed over for longer while the bound allows it is not
+flagged.
 Blocked entries of a time-based program that keep their place behind a
 chosen value (interface specification, Section 6.3) are given that value as
 their upper bound.
@@ -127,9 +155,9 @@ Timing           Decisions
 ================ ===============================================================
 no lead          one in each cycle in which the wire can take a first beat,
                  which is the discipline with nothing decided ahead
-budget           one every two cycles while fewer than 256 decided beats have
-                 not left, each reaching the wire no sooner than 8 cycles
-                 after its decision
+budget           one every two cycles while fewer than 176 decided beats have
+                 not left (``ceil(MTU/64) + 32`` at the reset MTU), each
+                 reaching the wire no sooner than 8 cycles after its decision
 ================ ===============================================================
 
 The fairness scenario runs both on the block's arrivals and prints their
@@ -139,7 +167,10 @@ differ, with the PIFO contents of the model at that decision, and lists the
 latest and earliest packets of the no-lead run with their tags, their
 places in their lists and their exact WFQ tags. With ``+sched_debug`` it
 also prints each packet that the model and WFQ send on the other side of
-those two.
+those two. Last, it lists the block's first three packets outside the
+window in departure order, each with its WFQ tags, the same packet in the
+budget run and up to 12 nearby packets that the block and WFQ send on
+opposite sides of it.
 
 Directional p-median
 --------------------
@@ -311,8 +342,8 @@ Scenario                                  Checks
                                           moment taken from the ideal order, and must restart at V with at
                                           most three packets going ahead of it.
 ``agt_sched_pause_test``                  Class 1 (PRIO 6) preloaded, class 0 (PRIO 2) at line rate, class 1
-                                          paused for 8,000 cycles. Class 1 sends at most 256 beats plus one
-                                          packet after the pause, class 0 fills the line during it, class 1
+                                          paused for 8,000 cycles. Class 1 starts at most 176 beats plus one
+                                          of its packets after the pause, class 0 fills the line during it, class 1
                                           resumes within 1,200 cycles (the decided class 0 work takes about
                                           600) and then holds the line.
 ``agt_sched_pacing_test``                 32 flows paced at 2 Gb/s with 64 to 1,518 bytes, RANK PACING.
@@ -372,7 +403,10 @@ Measurements        targets hit exactly and missed by one, window edges, pacing 
                     rounding, a packet due at its arrival
 Ideal order         START_TAG, FINISH_TAG, ARRIVAL and PRIO orders of three flows worked by
                     hand, and an order and its start tags across 2^32
-Rule check          hand sequences for each error kind and their legal twins
+Rule check          hand sequences for each error kind and their legal twins, a list passed
+                    over two cycles after six lists became non-empty at once (allowed) and
+                    after two (an error), and a list passed over while a paused class of a
+                    higher PRIO holds a list (allowed)
 Scenarios           every scenario run on a cycle-stepped stand-in written from the
                     specification, which must pass, the wraparound and fairness scenarios
                     on a stand-in that serves by arrival, and the wraparound scenario on
@@ -384,7 +418,7 @@ The results of the last run are below (Verilator 5.052).
 ======================= ====== ======== ========
 Command                 Seeds  Checks   Result
 ======================= ====== ======== ========
-make unit-sched_model   3      130 each PASS
+make unit-sched_model   3      133 each PASS
 ======================= ====== ======== ========
 
 The stand-in runs print the figures of a block that follows the
@@ -394,11 +428,11 @@ specification with a short fixed latency. They are listed below for seed 1.
 Run on the stand-in                     Figure
 ======================================= ===========================================
 rate, 64 B one list and 65 B two lists  0.5000 decisions per cycle
-throughput, 1,518 B and IMIX            99.997% and 100.009%
+throughput, 1,518 B and IMIX            99.997% and 100.003%
 fairness, uniform, backlogged           100% (worst 144 cycles late)
-fairness, bimodal, on and off           91.7% (MISSED, worst 1,748 late), tiered
-                                        model with no lead 94.8%
-pause                                   256 beats after the pause, 100%
+fairness, bimodal, on and off           93.29% (MISSED, worst 1,548 late), tiered
+                                        model with no lead 94.66%
+pause                                   176 beats after the pause, 100%
 pacing                                  100% (worst 90 cycles early)
 late flow                               place 6, WFQ place 4
 ======================================= ===========================================
@@ -415,14 +449,20 @@ Results at the top level
 
 The scenarios run on the full-size top-level testbench through the runner of
 ``make top`` (``dv/tb/run_top.sh`` with the scheduling lines of
-``dv/tb/tests.list``). The figures below are for seed 1.
+``dv/tb/tests.list``), each on every seed listed there. The figures below are
+for seed 1, and every other seed gave the same verdict. The rule check
+raised no error in any of the runs below and passed over no list under
+either allowance, so every decision of a class with no minimum rate was
+judged.
 
 Fairness
 --------
 
 The fairness figures of the block and of the two timed runs of the tiered
-model on the block's arrivals are listed below, with the figure in which
-equal finish tags may leave in any order.
+model on the block's arrivals are listed below. The block's figure is given
+twice: against exact WFQ with equal finish tags served by arrival, which is
+the figure checked against the 99.9% target, and with equal finish tags
+leaving in any order.
 
 ============ ========== ========= ============== ============= =================
 Demand set   Flows      Block     Model, no lead Model, budget Ties in any order
@@ -483,27 +523,46 @@ the WFQ schedule that breaks ties by arrival, and the five sets stay known
 failures.
 
 With 64-byte packets the lists are served at one decision every two or three
-cycles, and the block leaves the model's order. The two runs below show it.
+cycles. The two runs are listed below.
 
-=============================== ========= ============== ============= =============
-Test                            Block     Model, no lead Model, budget Tier rules
-=============================== ========= ============== ============= =============
-sched_fairness_decreasing_64    100%      100%           100%          2 rank errors
-sched_fairness_bimodal_onoff_64 99.353%   100%           79.904%       met
-=============================== ========= ============== ============= =============
+=============================== ========= ============== ============= ================= =============
+Test                            Block     Model, no lead Model, budget Ties in any order Tier rules
+=============================== ========= ============== ============= ================= =============
+sched_fairness_decreasing_64    100%      100%           100%          100%              met, 15,876
+                                                                                         judged
+sched_fairness_bimodal_onoff_64 99.372%   100%           90.656%       99.372%           met, 15,454
+                                                                                         judged
+=============================== ========= ============== ============= ================= =============
 
-In ``sched_fairness_decreasing_64`` list 5 (inverse weight 519) sends flows
-20, 26, 35 and 53 back to back, with finish tag 33,216 and first beats 25,127
-to 25,135. The next two decisions go to flows 7 and 24 of list 10 (inverse
-weight 260, finish tag 33,280), although flows 97, 114 and 231 of list 5, with
-33,216, have been listed since the preload. List 5 then resumes. The
-interface specification keeps an entry in the PIFO for every non-empty list,
-so both choices are errors. Earlier in the same run list 16 (32,832) gives
-way to one packet of list 24 (32,960) in the same way after five pops in a
-row, which the rule check does not flag because its windows are wider there.
-The early departures of the budget run differ from the block's because the
-model appends a flow at its arrival with no latency, while the block enqueues
-the 1,024 single-beat preload packets more slowly than they arrive.
+In ``sched_fairness_bimodal_onoff_64`` 97 of 15,454 packets miss, all of
+them early (worst 956 cycles), and no packet is late beyond the window
+(worst 464). The first three in departure order are packet 7,477 of flow 23
+(list 3, 1/349), 593 cycles before its WFQ departure, and packets 4,717 and
+4,899 of flows 189 and 238 (list 0, 1/752), 601 cycles early. Each belongs to
+a low-weight flow and had been queued for 3,300 to 11,400 cycles. The packets
+that the block sends after packet 7,477 and WFQ sends before it belong to
+lists 3, 7, 12, 22, 28 and 31 and arrived 800 to 4,600 cycles before they
+left.
+
+The budget run sends the same three packets earlier still, 1,490, 2,990 and
+2,974 cycles ahead of WFQ. Its tags show why. Packet 7,477 is ranked 26,112
+above its WFQ finish tag, and the packets it overtakes 41,171 to 64,268
+above theirs, so the model serves it first where WFQ does not. A flow that
+empties restarts at ``V``, the start tag of the last packet chosen, and with
+64-byte packets up to 176 chosen packets (about 470 cycles of line time) are
+not yet on the wire, so ``V`` runs ahead of the wire by the packets decided
+ahead. The run with no lead scores 100%, so the misses are a cost of
+deciding ahead within the beat budget.
+
+The block's order leaves the budget run's at departure 1,909, where the
+block sends packet 2,588 of list 30 and the model packet 2,176 of list 21
+(model values 61,696 and 61,248). The model appends with no latency and
+decides whenever the budget allows, so its ``V`` and tags at a decision are
+not the block's, and the block's own values are not visible at the ports.
+The rule check judged all 15,454 decisions of the block against the
+specification's windows and found no error. Nothing found in this trace
+goes against the specification, so no case has been raised against the
+block.
 
 Pacing and corner cases
 -----------------------
@@ -513,24 +572,29 @@ The other scheduling figures are listed below.
 ====================== ==================================================== =========
 Scenario               Figure                                               Target
 ====================== ==================================================== =========
-sched_pacing           99.03% within 256 cycles of the due cycle, none      99%
-                       early beyond it, 22 late (worst 386), seeds 2 and 3
-                       99.57% and 99.56%, ideal wire 100% (worst 225 late)
-sched_pacing_mixed     100% of 434 packets (worst 195 early, 195 late),     99%
-                       ideal wire 100%
+sched_pacing           100% of 2,277 packets within 256 cycles of the due   99%
+                       cycle, none early (worst 236 late), ideal wire 100%
+                       (worst 225 late)
+sched_pacing_mixed     100% of 434 packets, none early (worst 196 late),    99%
+                       ideal wire 100% (worst 97 late)
 sched_pacing_overload  none of 415 packets more than 256 cycles early,      none early
-                       94.70% within 256 cycles (22 late, worst 368)
-sched_horizon          6 of 6 within 256 cycles (worst 135 early, 124 late) 100%
+                       93.98% within 256 cycles (25 late, worst 353), ideal
+                       wire 100% (worst 73 late)
+sched_horizon          6 of 6 within 256 cycles (none early, worst 124      100%
+                       late)
+sched_rate_*           0.5000 decisions per cycle, 64 and 65 bytes, one     0.5
+                       list and two
+sched_pause            176 beats of the paused class after the pause, 192   pass
+                       allowed (176 plus one 1,024-byte packet)
+case_4                 class 1 at 50.00 Gb/s against its 50 Gb/s minimum    pass
 sched_wrap             backlog across 2^32 in the ideal order, flow 7       pass
-                       restarts at V, seeds 1 to 4
+                       restarts at V
 case_3                 1,020 light packets between X's two packets, Y       pass
-                       right after X, longest run of W1 and W2 two
-                       packets, seeds 1 to 6
+                       right after X, longest run of W1 and W2 two packets
 ====================== ==================================================== =========
 
-In ``sched_pacing`` all 32 paced flows share one list, and the 22 late
-packets are lateness that the ideal wire does not have. In
-``sched_pacing_overload`` the port is saturated by class 0, which the 99%
-target does not cover. The paced packets then leave up to 368 cycles late,
-which fits class 0 work decided ahead of them within the beat budget. This
-was not traced further.
+No paced packet leaves before its due cycle in any of the four pacing runs.
+In ``sched_pacing_overload`` the port is
+saturated by class 0, which the 99% target does not cover. The paced
+packets then leave up to 353 cycles late, which fits class 0 work decided
+ahead of them within the beat budget. This was not traced further.

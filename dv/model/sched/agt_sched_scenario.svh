@@ -451,6 +451,17 @@ class agt_sched_fairness_test extends agt_sched_scenario;
     string              labels[2]  = '{"model, no lead", "model, budget"};
     int                 first;
 
+    // smaller budgets on request, to show the cost of deciding ahead
+    if ($test$plusargs("sched_lead_sweep"))
+      for (int beats = 16; beats < BUDGET_BEATS; beats *= 2) begin
+        run              = new(model);
+        run.budget_beats = beats;
+        void'(run.run(record_q));
+        figure = new();
+        figure.add_schedule(run.result, flow_inv, released);
+        void'(figure.report($sformatf("%s model, budget %0d", name, beats)));
+      end
+
     foreach (budgets[b]) begin
       run              = new(model);
       run.budget_beats = budgets[b];

@@ -64,6 +64,7 @@ class agt_sched_tier;
   // ---------------------------------------------------------------------------
   int decisions;
   int judged;
+  int crowded;
   int errors;
   int errors_by_kind[string];
   int excused_by_kind[string];
@@ -113,6 +114,7 @@ class agt_sched_tier;
     pace_due     = new();
     decisions    = 0;
     judged       = 0;
+    crowded      = 0;
     errors       = 0;
   endfunction
 
@@ -555,6 +557,7 @@ class agt_sched_tier;
     previous_dlo = dlo;
     decisions++;
     waiting = waiting_at(dlo, dhi);
+    if (waiting > 4) crowded++;
     where = $sformatf("decision %0d, packet %0d, first beat %0d", decisions, id, first_beat);
 
     if (!owner.exists(id)) begin
@@ -688,8 +691,8 @@ class agt_sched_tier;
     foreach (excused_by_kind[reason])
       kinds = {kinds, $sformatf(", %0d passed over with %s", excused_by_kind[reason], reason)};
     met = (decisions > 0) && (errors == 0);
-    $display("[sched] %-28s tier rules: %0d decisions, %0d judged on rank, %0d violations%s: %s",
-             name, decisions, judged, errors, kinds, met ? "met" : "MISSED");
+    $display("[sched] %-28s tier rules: %0d decisions, %0d judged on rank, %0d with more than four lists possibly waiting, %0d violations%s: %s",
+             name, decisions, judged, crowded, errors, kinds, met ? "met" : "MISSED");
     return met;
   endfunction
 endclass

@@ -106,10 +106,11 @@ default size unless stated. The targets are the requirements' figures.
 | Idle latency, last ingress beat to first egress beat | 48 cycles | 41 to 42 cycles | yes | `make top` (latency) |
 | Egress rate, 2,000 backlogged flows, 200 Gb/s offered, 64, 65, 129, 256, 1,518, 9,216 bytes and mixed | 99.9% of line rate | 99.998% to 100.002% | yes | `make top` (throughput_*) |
 | Decisions, 64 and 65 bytes, one list and two lists | one per 2 cycles | 0.5000 per cycle | yes | `make top` (sched_rate_*) |
-| Fairness, backlogged flows, p-median weights from the six distributions | 99.9% within 1.47 us of exact WFQ | 100% (uniform, triangle, increasing, decreasing), 99.73% (unimodal), 99.82% (bimodal) | 4 of 6 | `make top` (sched_fairness_*) |
-| Fairness, flows that go idle and reactivate | 99.9% within 1.47 us of exact WFQ | 100% (decreasing), 99.908% (uniform, triangle), 99.77% (increasing), 99.63% (bimodal), 99.45% (unimodal) | 3 of 6 | `make top` (sched_fairness_*_onoff) |
-| Pacing below saturation | 99% within 640 ns of the due cycle | 99.03% (32 paced flows), 100% (16 paced flows beside unpaced traffic, port at 80%) | yes | `make top` (sched_pacing, sched_pacing_mixed) |
-| Pacing at the wheel horizon, every packet | within 640 ns of the eligible time | 6 of 6 (worst 101 cycles early, 124 late) | yes | `make top` (sched_horizon) |
+| Fairness, backlogged flows, p-median weights from the six distributions | 99.9% within 1.47 us of exact WFQ | 100% (uniform, triangle, increasing, decreasing), 99.73% (unimodal), 99.82% (bimodal); 100% for all six with equal finish tags in any order | 4 of 6 | `make top` (sched_fairness_*) |
+| Fairness, flows that go idle and reactivate | 99.9% within 1.47 us of exact WFQ | 100% (decreasing), 99.908% (uniform, triangle), 99.77% (increasing), 99.63% (bimodal), 99.45% (unimodal); 100% for all six with equal finish tags in any order | 3 of 6 | `make top` (sched_fairness_*_onoff) |
+| Fairness, 64-byte packets | 99.9% within 1.47 us of exact WFQ | 100% (decreasing, backlogged), 99.37% (bimodal, idle and reactivating), the same with equal finish tags in any order | 1 of 2 | `make top` (sched_fairness_*_64) |
+| Pacing below saturation | 99% within 640 ns of the due cycle | 100% (32 paced flows), 100% (16 paced flows beside unpaced traffic, port at 80%), none early | yes | `make top` (sched_pacing, sched_pacing_mixed) |
+| Pacing at the wheel horizon, every packet | within 640 ns of the eligible time | 6 of 6 (none early, worst 124 cycles late) | yes | `make top` (sched_horizon) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.21, 20.26 and 60.14 Gb/s | | `make top` (shaper) |
 | Initialization after reset | | 16,391 cycles | | `make top` (smoke) |
 | Line and branch coverage of every unit | 90% | 96.8% to 100% | yes | `make coverage` |
@@ -153,16 +154,27 @@ which keeps it from failing CI.
 - `sched_fairness_unimodal` (99.73%), `sched_fairness_bimodal` (99.82%) and,
   with flows that go idle, `sched_fairness_increasing_onoff` (99.77%),
   `sched_fairness_unimodal_onoff` (99.45%) and `sched_fairness_bimodal_onoff`
-  (99.63%) are below 99.9% within 1.47 us of exact WFQ. The tiered model run
-  on the same arrivals gives the same five figures, and the block's departure
-  order equals the model's packet for packet. The misses come from packets of
-  several tiers with the same finish tag (in the unimodal set 25 packets of
-  lists 11, 17 and 29 finish at 645,120). WFQ serves them by arrival, the
-  PIFO serves equal keys in entry order so the tied lists take turns, and
-  the run spans about 830 cycles, so flow 147 leaves 775 cycles early in the
-  model. With equal finish tags in any order all twelve sets reach 100%.
-  Whether the reference should break such ties by arrival is open, and the
-  target is still checked that way.
+  (99.63%) are below 99.9% within 1.47 us of exact WFQ with equal finish tags
+  served by arrival. With equal finish tags in any order all five reach 100%.
+  The tiered model run on the same arrivals gives the same five figures, and
+  the block's departure order equals the model's packet for packet. The
+  misses come from packets of several tiers with the same finish tag (in the
+  unimodal set 25 packets of lists 11, 17 and 29 finish at 645,120). WFQ
+  serves them by arrival, the PIFO serves equal keys in entry order so the
+  tied lists take turns, and the run spans about 830 cycles, so flow 147
+  leaves 775 cycles early in the model. The target is checked with ties
+  broken by arrival.
+- `sched_fairness_bimodal_onoff_64`: 99.37% within 1.47 us of exact WFQ with
+  64-byte packets and flows going idle, and 99.37% with equal finish tags in
+  any order. All 97 misses are early, by up to 956 cycles, and belong to
+  low-weight flows that had been queued for thousands of cycles. The tiered
+  model deciding with no lead reaches 100%, and the model deciding ahead
+  whenever the beat budget allows reaches 90.66% and sends the same packets
+  earlier still. In the model a flow that empties restarts at `V`, and with 64-byte
+  packets up to 176 packets are chosen and not yet sent, so `V` runs ahead of
+  the wire and returning flows are ranked behind the queued low-weight
+  packets. The rule check finds no error in the block's 15,454 decisions, so
+  the misses are a cost of deciding ahead that the specification allows.
 - Lists wait outside the PIFO when more than one list needs to enter in a
   slot, and the push is chosen among the popped list and four waiting lists
   by key alone. A list can therefore be passed over for one slot after a list
@@ -170,11 +182,11 @@ which keeps it from failing CI.
   push ahead of it, and while more than four lists wait, a list beyond the
   four can be passed over until it has joined them (the unit testbench counts
   runs of up to 30 decisions after a burst of 31 activations). The rule is
-  stated under Eligibility and order of choice in the specification.
-- `sched_fairness_bimodal_onoff_64`: 99.37% within 1.47 us of exact WFQ with
-  64-byte packets and flows going idle, where the tiered model deciding with
-  no lead reaches 100%. Deciding ahead within the beat budget is the likely
-  cost and was not traced.
+  stated under Eligibility and order of choice in the specification. The
+  top-level rule check allows a pass-over wherever more than four lists may
+  wait or an ineligible list may have taken the push, without the
+  specification's limit on how long, and in the scheduling runs it needed
+  neither allowance.
 - `flush` seed 1: 61 congestion drops of class 0 in a test that sets no
   drops. The test offers more than the line for long enough that class 0,
   the lowest priority, fills about half the shared pool, where the dynamic
