@@ -132,10 +132,21 @@ as a slot with a swap, and the free slots are the pops without a swap plus
 the slots surely passed between the decision windows. The largest excess of
 arrivals over free slots since any earlier decision, over the last
 ``wait_span`` decisions and carrying the bound recorded at the oldest, is
-the bound. Both cases are wider than the specification, which also limits
-how many slots a list can be passed over. The check does not model that
-limit, so a list passed over for longer while the bound allows it is not
-flagged.
+the bound, cut to the number of lists that hold a flow not yet chosen. Both
+cases are wider than the specification, which also limits how many slots a
+list can be passed over. The check does not model that limit, so a list
+passed over for longer while the bound allows it is not flagged.
+
+The bound is weak when many lists are busy. A decision window is about 600
+cycles wide, so the free slots inside it cannot be counted, and every append
+whose list may be empty counts as an arrival. The number of decisions at
+which more than four lists may wait is printed with the rule check's
+result. It is zero in every run with four lists or fewer (the rate, pause,
+wraparound, late-flow and corner cases, and ``sched_pacing``), 389 of 2,142
+in ``sched_pacing_mixed``, 2,825 of 3,420 in ``sched_pacing_overload`` and
+96% to 99.9% of the decisions of the fairness runs. In those runs a list
+passed over would therefore not be flagged, although none was, because no
+decision needed either allowance.
 Blocked entries of a time-based program that keep their place behind a
 chosen value (interface specification, Section 6.3) are given that value as
 their upper bound.
@@ -146,8 +157,9 @@ Timed run
 ``agt_sched_tier_run`` steps the same discipline cycle by cycle on a given
 set of arrivals and a MAC that drains at 100 GbE with the credit rule of the
 testbench's MAC model. A flow is appended to its list at its arrival or at
-its decision, with no latency, and equal keys go in PIFO entry order. It has
-two timings, listed below. Shapers, minimum rates and the pacing wheel are
+its decision, with no latency, and equal keys go in PIFO entry order. A list
+enters the PIFO as soon as it becomes non-empty, so no list waits outside it
+and none is passed over. It has two timings, listed below. Shapers, minimum rates and the pacing wheel are
 not modelled, so it serves only classes that use none of them.
 
 ================ ===============================================================
@@ -404,9 +416,9 @@ Measurements        targets hit exactly and missed by one, window edges, pacing 
 Ideal order         START_TAG, FINISH_TAG, ARRIVAL and PRIO orders of three flows worked by
                     hand, and an order and its start tags across 2^32
 Rule check          hand sequences for each error kind and their legal twins, a list passed
-                    over two cycles after six lists became non-empty at once (allowed) and
-                    after two (an error), and a list passed over while a paused class of a
-                    higher PRIO holds a list (allowed)
+                    over by the second decision after six lists became non-empty at once
+                    (allowed) and after two (an error), and a list passed over while a
+                    paused class of a higher PRIO holds a list (allowed)
 Scenarios           every scenario run on a cycle-stepped stand-in written from the
                     specification, which must pass, the wraparound and fairness scenarios
                     on a stand-in that serves by arrival, and the wraparound scenario on
@@ -534,6 +546,11 @@ sched_fairness_bimodal_onoff_64 99.372%   100%           90.656%       99.372%  
                                                                                          judged
 =============================== ========= ============== ============= ================= =============
 
+In ``sched_fairness_decreasing_64`` the block's order leaves the budget run's
+at departure 7, among the first packets after the release. The model appends
+each of the 1,024 preloaded packets at its arrival with no latency, so its
+first choices need not be the block's. Both score 100%.
+
 In ``sched_fairness_bimodal_onoff_64`` 97 of 15,454 packets miss, all of
 them early (worst 956 cycles), and no packet is late beyond the window
 (worst 464). The first three in departure order are packet 7,477 of flow 23
@@ -553,6 +570,23 @@ empties restarts at ``V``, the start tag of the last packet chosen, and with
 not yet on the wire, so ``V`` runs ahead of the wire by the packets decided
 ahead. The run with no lead scores 100%, so the misses are a cost of
 deciding ahead within the beat budget.
+
+The scenario's ``+sched_lead_sweep`` option repeats the budget run with
+smaller budgets. Its figures for this test are listed below, and every
+budget from 16 beats up misses the target.
+
+================ ===========================
+Model budget     Within 588 cycles of WFQ
+================ ===========================
+none (no lead)   100%
+16 beats         99.793%
+32 beats         99.101%
+64 beats         97.360%
+128 beats        95.030%
+176 beats        90.656%
+================ ===========================
+
+The block's 99.372% lies between the 16-beat and 32-beat figures.
 
 The block's order leaves the budget run's at departure 1,909, where the
 block sends packet 2,588 of list 30 and the model packet 2,176 of list 21

@@ -425,7 +425,9 @@ class agt_sched_tier;
   // non-empty only swaps one waiting list for it, so the number waiting
   // falls only in the other slots. The bound below counts every append that
   // may find its list empty, and every pop that may leave a flow behind, and
-  // is taken over the last wait_span decisions by Lindley's recursion.
+  // is taken over the last wait_span decisions by Lindley's recursion. Only
+  // a non-empty list can wait, so the bound is cut to the lists holding a
+  // flow that may not have been chosen yet.
 
   // A member surely listed before lo and surely not chosen by hi keeps the
   // list non-empty. A member's head packet that never left counts as kept.
@@ -548,7 +550,7 @@ class agt_sched_tier;
     agt_sched_packet_t  packet;
     longint             dlo, dhi, chosen_lo, chosen_hi, start_lo, start_hi, head_hi, work;
     longint             unused_lo, unused_hi;
-    int                 cls, list, other_cls, found, waiting;
+    int                 cls, list, other_cls, found, waiting, occupied;
     bit                 any_min_rate, pushed;
     string              where;
 
@@ -557,6 +559,9 @@ class agt_sched_tier;
     previous_dlo = dlo;
     decisions++;
     waiting = waiting_at(dlo, dhi);
+    occupied = 0;
+    foreach (members[l]) if (members[l].size() > 0) occupied++;
+    if (waiting > occupied) waiting = occupied;
     if (waiting > 4) crowded++;
     where = $sformatf("decision %0d, packet %0d, first beat %0d", decisions, id, first_beat);
 

@@ -185,8 +185,10 @@ which keeps it from failing CI.
   stated under Eligibility and order of choice in the specification. The
   top-level rule check allows a pass-over wherever more than four lists may
   wait or an ineligible list may have taken the push, without the
-  specification's limit on how long, and in the scheduling runs it needed
-  neither allowance.
+  specification's limit on how long. The port events cannot bound the
+  waiting lists tightly, and in the fairness runs more than four may wait
+  at 96% to 99.9% of the decisions, so there a passed-over list would not be
+  flagged. No decision of the scheduling runs needed either allowance.
 - `flush` seed 1: 61 congestion drops of class 0 in a test that sets no
   drops. The test offers more than the line for long enough that class 0,
   the lowest priority, fills about half the shared pool, where the dynamic
