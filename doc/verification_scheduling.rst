@@ -461,8 +461,8 @@ Results at the top level
 
 The scenarios run on the full-size top-level testbench through ``make top``
 with ``TOP_LIST`` naming the scheduling lines of ``dv/tb/tests.list``, each on
-every seed listed there. The budget sweep below comes from the same runs
-with ``+sched_lead_sweep`` added to the run arguments. The figures below are
+every seed listed there. The budget sweep below was run with
+``+sched_lead_sweep`` added to the run arguments. The figures below are
 for seed 1, and every other seed gave the same verdict. The rule check
 raised no error in any of the runs below and passed over no list under
 either allowance, so every decision of a class with no minimum rate was
