@@ -103,7 +103,8 @@ def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     picked = []
-    for kind, count in (("control", args.count // 2), ("data", args.count - args.count // 2)):
+    control = args.count // 2 if args.control is None else args.control
+    for kind, count in (("control", control), ("data", args.count - control)):
         pool = []
         for unit in args.units:
             for path, number, line_kind, text in candidate_lines(unit):
@@ -269,6 +270,7 @@ def main():
     draw_cmd = sub.add_parser("draw")
     draw_cmd.add_argument("--count", type=int, default=30)
     draw_cmd.add_argument("--seed", type=int, default=1)
+    draw_cmd.add_argument("--control", type=int, help="control rows, half the count by default")
     draw_cmd.add_argument("units", nargs="+")
     rows_cmd = sub.add_parser("rows")
     rows_cmd.add_argument("units", nargs="+")
