@@ -289,9 +289,10 @@ module agt_admit_acct
     end else begin
       for (int c = 0; c < NUM_CLASS; c++) begin
         logic [SUM_W-1:0] xon_level;
+        logic [SUM_W-1:0] xon_limit;
         xon_level = SUM_W'(shr_occ_r[c]) + SUM_W'(i_class_cfg[c].xon_offset);
-        xon_ok_r[c] <= !i_class_cfg[c].lossless || (!chg_shared && (xon_level <= SUM_W'(
-            dyn_threshold(free_r, i_class_cfg[c].alpha_shift))));
+        xon_limit = SUM_W'(dyn_threshold(free_r, i_class_cfg[c].alpha_shift));
+        xon_ok_r[c] <= !i_class_cfg[c].lossless || (!chg_shared && (xon_level <= xon_limit));
         for (int s = 0; s < NUM_SRC; s++) begin
           logic set;
           logic clr;

@@ -76,14 +76,14 @@ module agt_pace_shaper
   // ---------------------------------------------------------------------------
   // Buckets
   // ---------------------------------------------------------------------------
-  logic [NUM_CLASS-1:0] min_above;
-  logic [NUM_CLASS-1:0] max_below;
-  logic [NUM_CLASS-1:0] min_below_unused;
-  logic [NUM_CLASS-1:0] max_above_unused;
-  logic                 port_above_unused;
-  logic signed [  LEVEL_W-1:0]              max_level        [NUM_CLASS];
-  logic signed [  LEVEL_W-1:0]              min_level_unused [NUM_CLASS];
-  logic signed [  LEVEL_W-1:0]              port_level;
+  logic        [NUM_CLASS-1:0] min_above;
+  logic        [NUM_CLASS-1:0] max_below;
+  logic        [NUM_CLASS-1:0] min_below_unused;
+  logic        [NUM_CLASS-1:0] max_above_unused;
+  logic                        port_above_unused;
+  logic signed [  LEVEL_W-1:0] max_level         [NUM_CLASS];
+  logic signed [  LEVEL_W-1:0] min_level_unused  [NUM_CLASS];
+  logic signed [  LEVEL_W-1:0] port_level;
 
   for (genvar cls = 0; cls < NUM_CLASS; cls++) begin : g_class
     agt_pace_bucket u_min (
@@ -131,10 +131,10 @@ module agt_pace_shaper
   // but the one it makes in the same cycle. A class is short when the
   // projection is below zero and near when it is below MTU + 20 bytes, where
   // one more packet could take it below zero.
-  logic signed [  PEND_W-1:0]              in_charge;
-  logic signed [  PEND_W-1:0]              near_gap;
-  logic signed [  PEND_W-1:0]              class_pend [NUM_CLASS];
-  logic signed [  PEND_W-1:0]              port_pend;
+  logic signed [PEND_W-1:0] in_charge;
+  logic signed [PEND_W-1:0] near_gap;
+  logic signed [PEND_W-1:0] class_pend[NUM_CLASS];
+  logic signed [PEND_W-1:0] port_pend;
 
   assign in_charge = PEND_W'(i_pop_ev.len) + PEND_W'(FRAME_GAP);
   assign near_gap  = PEND_W'(i_mtu) + PEND_W'(FRAME_GAP);
@@ -177,12 +177,12 @@ module agt_pace_shaper
     logic enable;
     assign enable = (i_class_cfg[cls].max_rate != '0);
     assign o_class_max_short[cls] = enable && proj_below(max_level[cls], class_pend[cls]);
-    assign o_class_max_near[cls]  = enable
-                                    && proj_below(max_level[cls], class_pend[cls] - near_gap);
+    assign o_class_max_near[cls] = enable && proj_below(max_level[cls], class_pend[cls] - near_gap);
   end
 
   assign o_port_max_short = (i_port_cfg.max_rate != '0) && proj_below(port_level, port_pend);
-  assign o_port_max_near  = (i_port_cfg.max_rate != '0)
-                            && proj_below(port_level, port_pend - near_gap);
+  assign o_port_max_near = (i_port_cfg.max_rate != '0) && proj_below(
+      port_level, port_pend - near_gap
+  );
 
 endmodule
