@@ -258,10 +258,6 @@ which keeps it from failing CI.
   started from X, `o_mac_tlast` stays unknown after reset while
   `o_mac_tvalid` is low, because it is read from the output FIFO storage,
   which has no reset.
-- Mutants M09 and M14 of `dv/mutants/table.tsv` name lines of
-  `rtl/pifo/agt_pifo.sv` that moved into `agt_pifo_group` with the pipeline
-  change, so `make mutants` reports them as line-gone until the table is
-  updated.
 - No induction proof finished for either formal target; both are bounded.
 - Verilator's line coverage counts lines inside procedural blocks only, so
   continuous assignments are measured through their branch points at most.
