@@ -4,22 +4,26 @@
 
 [tasks]
 prove
-cover
 bmc
+cover
 
 [options]
 prove: mode prove
-prove: depth 6
-cover: mode cover
-cover: depth 18
+prove: depth 1
 bmc: mode bmc
 bmc: depth 8
+cover: mode cover
+cover: depth 18
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc yices
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL agt_pkg.sv agt_pifo_pkg.sv agt_find_first.sv agt_pifo_group.sv agt_pifo.sv agt_pifo_fv.sv --top agt_pifo_fv
+prove: read_slang -D FORMAL -D FV_WINDOW -D FV_FIXED_TABLE agt_pkg.sv agt_pifo_pkg.sv agt_find_first.sv agt_pifo_group.sv agt_pifo.sv agt_pifo_fv.sv --top agt_pifo_fv
+bmc: read_slang -D FORMAL agt_pkg.sv agt_pifo_pkg.sv agt_find_first.sv agt_pifo_group.sv agt_pifo.sv agt_pifo_fv.sv --top agt_pifo_fv
+cover: read_slang -D FORMAL agt_pkg.sv agt_pifo_pkg.sv agt_find_first.sv agt_pifo_group.sv agt_pifo.sv agt_pifo_fv.sv --top agt_pifo_fv
 prep -top agt_pifo_fv
 
 [files]

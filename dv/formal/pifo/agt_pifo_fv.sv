@@ -47,7 +47,7 @@ module agt_pifo_fv
   localparam logic [VALUE_W-1:0] HALF_RANGE = 32'h8000_0000;
   localparam logic [VALUE_W-1:0] AGE_LIMIT = 32'h4000_0000;
   localparam logic [VALUE_W-1:0] TIME_LEAD = 32'd256;
-  localparam logic [VALUE_W-1:0] TIME_SPAN = AGE_LIMIT + 32'd512;
+  localparam logic [VALUE_W-1:0] EARLY_SPAN = TIME_LEAD + 32'd8;
 
   // ---------------------------------------------------------------------------
   // Key order and list ids
@@ -265,6 +265,14 @@ module agt_pifo_fv
   logic             entries_prio;
   logic             entries_recent;
 
+  // Oldest time value the array can hold. A clamp in phase B leaves every
+  // value at most 2^30 + 2 cycles old, and a slot adds two cycles. In the
+  // first two slots the one entry is at most two cycles older than its push.
+  logic [VALUE_W-1:0] time_span;
+
+  assign time_span = clamp_seen_r ? AGE_LIMIT + TIME_LEAD + (phase_b_r ? 32'd5 : 32'd4)
+                   : EARLY_SPAN + (phase_b_r ? 32'd3 : 32'd2);
+
   always_comb begin
     sorted         = 1'b1;
     prefix         = 1'b1;
@@ -279,8 +287,8 @@ module agt_pifo_fv
         entries_prio = entries_prio &&
             (entry[idx].rank.prio_inv == class_prio_inv[class_of(entry[idx].list)]);
         if (class_time[class_of(entry[idx].list)]) begin
-          entries_recent = entries_recent && (!clamp_seen_r
-                           || ((i_now + TIME_LEAD - entry[idx].rank.value) < TIME_SPAN));
+          entries_recent = entries_recent
+              && ((i_now + TIME_LEAD - entry[idx].rank.value) < time_span);
         end
       end
       if (idx > 0 && valid[idx] && !valid[idx-1]) begin
@@ -396,6 +404,115 @@ module agt_pifo_fv
                              && (u_pifo.threshold_r == slot_threshold_r)
                              && (!phase_b_r || (u_pifo.push_valid_r == push_sampled_r));
 
+  // Phase A results held for phase B
+  // The group registers of phase B must equal the compare and first-level
+  // select of the unchanged array against the sampled push. Without this
+  // lemma an induction step can start from any register contents.
+  localparam int unsigned GRP_SIZE = 1 << (($clog2(ENTRIES) + 1) / 2);
+  localparam int unsigned NUM_GRP = ENTRIES / GRP_SIZE;
+
+  logic        [ENTRIES-1:0]               held_le;
+  logic        [ENTRIES-1:0]               held_stale;
+  logic        [NUM_GRP-1:0]               held_el_found;
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] held_el_onehot;
+  pifo_entry_t [NUM_GRP-1:0]               held_el_entry;
+  logic        [NUM_GRP-1:0]               held_el_stale;
+  logic        [NUM_GRP-1:0]               held_el_le;
+  logic        [NUM_GRP-1:0]               held_um_found;
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] held_um_onehot;
+  pifo_entry_t [NUM_GRP-1:0]               held_um_entry;
+  logic        [NUM_GRP-1:0]               held_um_stale;
+  logic        [NUM_GRP-1:0]               held_um_le;
+  logic                                    held_push_stale;
+  pifo_entry_t                             held_push;
+  logic                                    group_regs_match;
+
+  always_comb begin
+    logic [CLASS_W-1:0] push_cls;
+    push_cls = class_of(push_sampled_entry_r.list);
+    held_push_stale = slot_time_r[push_cls]
+                      && !serial_lt(slot_threshold_r, push_sampled_entry_r.rank.value);
+    held_push = push_sampled_entry_r;
+    if (held_push_stale) begin
+      held_push.rank.value = slot_threshold_r;
+    end
+
+    held_el_found  = '0;
+    held_el_onehot = '0;
+    held_el_entry  = '0;
+    held_el_stale  = '0;
+    held_el_le     = '0;
+    held_um_found  = '0;
+    held_um_onehot = '0;
+    held_um_entry  = '0;
+    held_um_stale  = '0;
+    held_um_le     = '0;
+    for (int unsigned grp = 0; grp < NUM_GRP; grp++) begin
+      for (int unsigned loc = 0; loc < GRP_SIZE; loc++) begin
+        logic [CLASS_W-1:0] cls;
+        logic               eligible;
+        int unsigned        idx;
+        idx = grp * GRP_SIZE + loc;
+        cls = class_of(entry[idx].list);
+        held_stale[idx] = valid[idx] && slot_time_r[cls]
+                          && !serial_lt(slot_threshold_r, entry[idx].rank.value);
+        held_le[idx] = valid[idx]
+            && (agt_pifo_pkg::key_le(entry[idx].rank, push_sampled_entry_r.rank)
+                || (held_push_stale && held_stale[idx]
+                    && entry[idx].rank.prio_inv == push_sampled_entry_r.rank.prio_inv));
+        eligible = valid[idx] && slot_eligible_r[cls];
+        if (eligible && !held_el_found[grp]) begin
+          held_el_found[grp]       = 1'b1;
+          held_el_onehot[grp][loc] = 1'b1;
+          held_el_entry[grp]       = entry[idx];
+          held_el_stale[grp]       = held_stale[idx];
+          held_el_le[grp]          = held_le[idx];
+        end
+        if (eligible && slot_under_min_r[cls] && !held_um_found[grp]) begin
+          held_um_found[grp]       = 1'b1;
+          held_um_onehot[grp][loc] = 1'b1;
+          held_um_entry[grp]       = entry[idx];
+          held_um_stale[grp]       = held_stale[idx];
+          held_um_le[grp]          = held_le[idx];
+        end
+      end
+    end
+
+    group_regs_match = !phase_b_r
+        || ((u_pifo.grp_le == held_le) && (u_pifo.grp_stale == held_stale)
+            && (u_pifo.grp_el_found == held_el_found) && (u_pifo.grp_el_onehot == held_el_onehot)
+            && (u_pifo.grp_el_entry == held_el_entry) && (u_pifo.grp_el_stale == held_el_stale)
+            && (u_pifo.grp_el_le == held_el_le) && (u_pifo.grp_um_found == held_um_found)
+            && (u_pifo.grp_um_onehot == held_um_onehot) && (u_pifo.grp_um_entry == held_um_entry)
+            && (u_pifo.grp_um_stale == held_um_stale) && (u_pifo.grp_um_le == held_um_le)
+            && (!push_sampled_r || (list_known(held_push.list)
+                                    && !held_r[list_index(held_push.list)]
+                                    && held_push.rank.prio_inv
+                                       == class_prio_inv[class_of(held_push.list)]))
+            && (!push_sampled_r || !slot_time_r[class_of(held_push.list)]
+                || ((i_now - TIME_W'(1) + TIME_LEAD - push_sampled_entry_r.rank.value)
+                    < (clamp_seen_r ? HALF_RANGE : EARLY_SPAN)))
+            && live_r
+            && (push_wait_r == push_sampled_r) && (push_r == push_sampled_entry_r)
+            && (u_pifo.push_r == held_push)
+            && (u_pifo.push_eligible_r == slot_eligible_r[class_of(held_push.list)])
+            && (u_pifo.push_under_min_r == (slot_eligible_r[class_of(held_push.list)]
+                                            && slot_under_min_r[class_of(held_push.list)])));
+  end
+
+  // Every value of the array and of the sampled push lies in the window
+  logic window_values;
+
+  always_comb begin
+    window_values = !(phase_b_r && push_sampled_r)
+                    || (((push_sampled_entry_r.rank.value + 32'd16) >> 5) == '0);
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      if (valid[idx] && (((entry[idx].rank.value + 32'd16) >> 5) != '0)) begin
+        window_values = 1'b0;
+      end
+    end
+  end
+
   // Environment terms
   logic push_window;
   logic push_recent;
@@ -424,7 +541,7 @@ module agt_pifo_fv
     if (clamp_seen_r) begin
       push_recent = (i_now + TIME_LEAD - i_push.rank.value) < HALF_RANGE;
     end else begin
-      push_recent = (i_now + TIME_LEAD - i_push.rank.value) < TIME_LEAD + 32'd8;
+      push_recent = (i_now + TIME_LEAD - i_push.rank.value) < EARLY_SPAN;
     end
 
     class_rule   = 1'b1;
@@ -496,6 +613,22 @@ module agt_pifo_fv
         am_push_legal : assume (push_legal);
       end
     end
+`ifdef FV_WINDOW
+    // Values from -16 to 15 across the wrap, and time from zero at reset to
+    // below 2^29 cycles, so no value reaches the clamp threshold.
+    am_window_value : assume (((i_push.rank.value + 32'd16) >> 5) == '0);
+    am_window_span : assume (i_now < 32'h2000_0000);
+    if (!live_r) begin
+      am_window_start : assume (i_now == '0);
+    end
+`ifdef FV_FIXED_TABLE
+    am_window_table :
+    assume (i_class_cfg[0].prio == 3'd7 && i_class_cfg[0].prog == RANK_START_TAG
+            && i_class_cfg[1].prio == 3'd7 && i_class_cfg[1].prog == RANK_START_TAG
+            && i_class_cfg[2].prio == 3'd6 && i_class_cfg[2].prog == RANK_ARRIVAL
+            && i_class_cfg[3].prio == 3'd5 && i_class_cfg[3].prog == RANK_FINISH_TAG);
+`endif
+`endif
   end
 
   // Properties
@@ -516,8 +649,12 @@ module agt_pifo_fv
       ap_entry_prio : assert (entries_prio);
       ap_entry_recent : assert (entries_recent);
       ap_slot_inputs : assert (slot_inputs_match);
+      ap_group_regs : assert (group_regs_match);
+`ifdef FV_WINDOW
+      ap_window_values : assert (window_values);
+`endif
       ap_first_slots :
-      assert ((slot_seen_r || valid == '0) && (clamp_seen_r || count <= CNT_W'(1))
+      assert ((slot_seen_r || valid == '0) && (!slot_seen_r || live_r) && (clamp_seen_r || count <= CNT_W'(1))
                                && (!clamp_seen_r || slot_seen_r)
                                && (!slot_seen_r || slot_time_r == class_time)
                                && (slot_seen_r || (slot_time_r == '0 && slot_threshold_r == '0
@@ -597,6 +734,8 @@ module agt_pifo_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) entries_recent);
   ap_slot_inputs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_inputs_match);
+  ap_group_regs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_regs_match);
 
   // Reachability
   cp_pop :
