@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# cov_report.py : per-unit block and branch coverage of rtl/
+# cov_report.py : RTL block and branch coverage, bound cover points
 # =============================================================================
 import argparse
 import collections
@@ -8,8 +8,8 @@ import os
 import re
 import sys
 
-PLAN = "doc/verification.rst"
-PLAN_TABLE = "The cover points of the tests are listed below."
+COVER_DIR = "dv/cover"
+COVER_LABEL = re.compile(r"^\s*(cp_\w+)\s*:\s*$")
 
 
 # -----------------------------------------------------------------------------
@@ -137,22 +137,45 @@ def read_runs(directory, names):
     return runs
 
 
-def read_cover_points(path):
-    """Rows of the cover point table of the top-level plan."""
-    with open(path) as plan:
-        text = plan.read().splitlines()
-    start = next(n for n, line in enumerate(text) if line.startswith(PLAN_TABLE))
-    borders = [n for n in range(start, len(text)) if re.fullmatch(r"=+ +=+", text[n])]
-    top, bottom = borders[0], borders[2]
-    split = text[top].index(" ")
-    rows = []
-    for line in text[borders[1] + 1:bottom]:
-        name, tests = line[:split].strip(), line[split:].strip()
-        if name:
-            rows.append((name, [test.strip() for test in tests.split(",")]))
-        elif rows:
-            rows[-1] = (rows[-1][0], rows[-1][1] + [test.strip() for test in tests.split(",")])
-    return rows
+def cover_labels(directory):
+    """Cover property labels of every bind file, by file name."""
+    labels = set()
+    for name in sorted(os.listdir(directory)):
+        if name.endswith(".sv"):
+            with open(os.path.join(directory, name)) as source:
+                for line in source:
+                    match = COVER_LABEL.match(line)
+                    if match:
+                        labels.add((name, match.group(1)))
+    return labels
+
+
+def read_covers(path):
+    """Counts of the bound cover properties in one data file, summed over
+    testbenches and instances, by bind file and label."""
+    covers = {}
+    with open(path) as data:
+        header = data.readline()
+        if not header.startswith("# SystemC::Coverage"):
+            raise ValueError(f"{path}: not a coverage data file")
+        for number, text in enumerate(data, 2):
+            if not text.startswith("C '") or f"{COVER_DIR}/" not in text:
+                continue
+            match = re.match(r"C '(.*)' (\d+)\s*$", text)
+            if not match:
+                raise ValueError(f"{path}:{number}: unparsed record")
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            if not fields.get("f", "").startswith(f"{COVER_DIR}/") or fields.get("t") != "user":
+                continue
+            if ".u_cover." not in fields.get("h", ""):
+                raise ValueError(f"{path}:{number}: cover point outside a bound u_cover instance")
+            key = (os.path.basename(fields["f"]), fields.get("o", ""))
+            covers[key] = covers.get(key, 0) + int(match.group(2))
+    return covers
+
+
+def cover_name(key):
+    return f"{key[0][:-3]}:{key[1]}"
 
 
 def procedural(unit):
@@ -294,31 +317,35 @@ def main():
     for size, file, first, last, labels in found[:15]:
         print(f"  {f'{file}:{first}-{last}':<38} {size:3d}  {labels}")
 
-    # Cover points of the top-level plan
+    # Bound cover properties, with the runs that reach each
     print()
     reached = missed = 0
+    covers = {}
+    hits = collections.defaultdict(list)
     try:
-        cover_points = read_cover_points(PLAN)
-    except (OSError, ValueError, IndexError, StopIteration) as problem:
-        errors.append(f"cover points: {PLAN} unparsed ({problem})")
-        cover_points = []
-    top = runs.get("top")
-    results = {}
-    if top is not None:
-        for name in os.listdir(args.runs):
-            match = re.fullmatch(r"top-(\w+)\.seed\d+\.log", name)
-            if match:
-                ok = os.path.exists(os.path.join(args.runs, name[:-4] + ".ok"))
-                results[match.group(1)] = results.get(match.group(1), True) and ok
-    for name, tests in cover_points:
-        passing = [test for test in tests if results.get(test)]
-        if passing:
+        covers = read_covers(args.data)
+        for name in sorted(os.listdir(args.runs)):
+            if name.endswith(".dat"):
+                for key, count in read_covers(os.path.join(args.runs, name)).items():
+                    if count:
+                        hits[key].append(name[:-4])
+    except (OSError, ValueError) as problem:
+        errors.append(f"cover points: {problem}")
+    labels = cover_labels(COVER_DIR)
+    for file, label in sorted(labels - set(covers)):
+        missed += 1
+        print(f"cover ABSENT  {file[:-3]}:{label} (in no testbench build of the run)")
+    for key in sorted(covers):
+        if key not in labels:
+            errors.append(f"cover point {cover_name(key)} has no label in {COVER_DIR}")
+        if covers[key]:
             reached += 1
+            runs = hits.get(key, [])
+            shown = ", ".join(runs[:3]) + (f" and {len(runs) - 3} more" if len(runs) > 3 else "")
+            print(f"cover reached {cover_name(key):<60} {covers[key]:>9}  {shown}")
         else:
             missed += 1
-        ran = any(test in results for test in tests)
-        state = "reached" if passing else "MISSED " if ran else "not run"
-        print(f"cover {state} {name} ({', '.join(tests)})")
+            print(f"cover MISSED  {cover_name(key)}")
     print(f"cover points: {reached} reached, {missed} not reached")
 
     for error in errors:

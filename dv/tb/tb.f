@@ -6,3 +6,13 @@ dv/model/agt_model_pkg.sv
 dv/tb/agt_tb_if.sv
 dv/tb/agt_tb_pkg.sv
 dv/tb/tb_top.sv
+dv/cover/agt_ingress_cover.sv
+dv/cover/agt_admit_cover.sv
+dv/cover/agt_cellbuf_cover.sv
+dv/cover/agt_flowq_cover.sv
+dv/cover/agt_pace_cover.sv
+dv/cover/agt_rank_cover.sv
+dv/cover/agt_pifo_cover.sv
+dv/cover/agt_egress_cover.sv
+dv/cover/agt_csr_cover.sv
+dv/cover/agt_top_cover.sv

@@ -11,7 +11,7 @@ SIM_RUN     ?= +verilator+rand+reset+2
 
 TOP_DIR     := $(BUILD)/top
 RESULTS     := $(BUILD)/results
-TB_SRCS     := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/model/*.sv dv/model/*.svh)
+TB_SRCS     := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/model/*.sv dv/model/*.svh dv/cover/*.sv)
 RTL_SRCS    := $(shell cat rtl/agt.f)
 TB_FLAGS    := --timescale 1ns/1ps -f dv/tb/tb.f --top-module tb_top -o sim
 

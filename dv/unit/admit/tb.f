@@ -6,3 +6,4 @@ rtl/prim/agt_rr_arb.sv
 rtl/admit/agt_admit_acct.sv
 rtl/admit/agt_admit.sv
 dv/unit/admit/tb_admit.sv
+dv/cover/agt_admit_cover.sv

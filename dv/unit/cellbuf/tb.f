@@ -12,3 +12,4 @@ rtl/cellbuf/agt_cellbuf_links.sv
 rtl/cellbuf/agt_cellbuf_walker.sv
 rtl/cellbuf/agt_cellbuf.sv
 dv/unit/cellbuf/tb_cellbuf.sv
+dv/cover/agt_cellbuf_cover.sv

@@ -11,3 +11,4 @@ rtl/csr/agt_csr_regs.sv
 rtl/csr/agt_csr_apb.sv
 rtl/csr/agt_csr.sv
 dv/unit/csr/tb_csr.sv
+dv/cover/agt_csr_cover.sv

@@ -6,3 +6,4 @@ rtl/egress/agt_egress_fetch.sv
 rtl/egress/agt_egress_budget.sv
 rtl/egress/agt_egress.sv
 dv/unit/egress/tb_egress.sv
+dv/cover/agt_egress_cover.sv

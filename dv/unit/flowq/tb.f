@@ -10,3 +10,4 @@ rtl/flowq/agt_flowq_flush.sv
 rtl/flowq/agt_flowq.sv
 dv/unit/flowq/tb_flowq_model_pkg.sv
 dv/unit/flowq/tb_flowq.sv
+dv/cover/agt_flowq_cover.sv

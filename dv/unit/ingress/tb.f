@@ -8,3 +8,4 @@ rtl/ingress/agt_ingress_wr.sv
 rtl/ingress/agt_ingress_cq.sv
 rtl/ingress/agt_ingress.sv
 dv/unit/ingress/tb_ingress.sv
+dv/cover/agt_ingress_cover.sv

@@ -14,3 +14,4 @@ rtl/pace/agt_pace_wheel.sv
 rtl/pace/agt_pace.sv
 dv/unit/pace/tb_pace_scrub_mon.sv
 dv/unit/pace/tb_pace.sv
+dv/cover/agt_pace_cover.sv

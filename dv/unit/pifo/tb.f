@@ -6,3 +6,4 @@ rtl/pifo/agt_pifo_group.sv
 rtl/pifo/agt_pifo.sv
 dv/unit/pifo/tb_pifo_env.sv
 dv/unit/pifo/tb_pifo.sv
+dv/cover/agt_pifo_cover.sv

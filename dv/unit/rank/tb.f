@@ -7,3 +7,4 @@ rtl/rank/agt_rank_vtime.sv
 rtl/rank/agt_rank_scrub.sv
 rtl/rank/agt_rank.sv
 dv/unit/rank/tb_rank.sv
+dv/cover/agt_rank_cover.sv

@@ -13,3 +13,4 @@ rtl/tiers/agt_tiers_pushq.sv
 rtl/tiers/agt_tiers_node.sv
 rtl/tiers/agt_tiers.sv
 dv/unit/tiers/tb_tiers.sv
+dv/cover/agt_pifo_cover.sv
