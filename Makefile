@@ -171,10 +171,12 @@ coverage:
 # -----------------------------------------------------------------------------
 # Formal
 # -----------------------------------------------------------------------------
-# Bounded proofs and covers of agt_pifo (8 entries) and the cell buffer free
-# list (16 cells), and a random run of the same properties in Verilator.
+# Proofs and covers of agt_pifo (8 entries) and the cell buffer free list
+# (16 cells), and a random run of the same properties in Verilator. Jobs run
+# four at a time.
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS  := dv/formal/pifo/agt_pifo.sby:bmc \
+                dv/formal/pifo/agt_pifo.sby:prove \
                 dv/formal/pifo/agt_pifo.sby:cover \
                 dv/formal/freelist/agt_cellbuf_freelist.sby:bmc \
                 dv/formal/freelist/agt_cellbuf_freelist.sby:cover \

@@ -10,9 +10,13 @@ verilator=$2
 shift 2
 mkdir -p "$build"
 
-# Launch every job in the background
+# Launch the jobs in the background, at most FORMAL_PARALLEL at once
+parallel=${FORMAL_PARALLEL:-4}
 names=()
 for job in "$@"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    wait -n
+  done
   case $job in
     sim:*)
       IFS=: read -r _ top list <<< "$job"

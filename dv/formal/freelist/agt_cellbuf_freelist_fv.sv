@@ -282,11 +282,24 @@ module agt_cellbuf_freelist_fv
 
   assign sweep_full = (free_present == '1) && (owned_r == '0) && (32'(o_free_count) == CELLS);
 
+  // A cell freed by egress a cycles ago sits in delay stage a - 1 for the
+  // first FREE_DELAY cycles, then in the list, then in the read in flight.
   always_comb begin
     freed_behind = 1'b1;
+    for (int unsigned stage = 0; stage < FREE_DELAY; stage++) begin
+      if (delay_valid[stage]) begin
+        freed_behind = freed_behind && (32'(delay_cell[stage]) < CELLS)
+                       && (32'(free_age_r[ADDR_W'(delay_cell[stage])]) == stage + 1);
+      end
+    end
     for (int unsigned id = 0; id < CELLS; id++) begin
-      if (32'(free_age_r[id]) < REUSE_GAP) begin
-        freed_behind = freed_behind && !in_prefetch[id]
+      if (free_age_r[id] == '0) begin
+        freed_behind = 1'b0;
+      end else if (32'(free_age_r[id]) <= FREE_DELAY) begin
+        freed_behind = freed_behind && delay_valid[free_age_r[id]-1]
+                       && (32'(delay_cell[free_age_r[id]-1]) == id);
+      end else if (32'(free_age_r[id]) < REUSE_GAP) begin
+        freed_behind = freed_behind && free_present[id] && !owned_r[id] && !in_prefetch[id]
                        && !(in_read[id] && 32'(free_age_r[id]) < REUSE_GAP - 1);
       end
     end
@@ -297,7 +310,7 @@ module agt_cellbuf_freelist_fv
   assign pointers_match = (ADDR_W'(list_rd_ptr + ADDR_W'(list_count)) == list_wr_ptr)
                           && (32'(list_count) <= CELLS)
                           && (PF_PTR_W'(pf_rd_ptr + PF_PTR_W'(pf_count)) == pf_wr_ptr)
-                          && (32'(pf_count) <= PF_DEPTH)
+                          && (32'(pf_count) + 32'(rd_pending) <= PF_DEPTH)
                           && (o_free_count == free_cells);
 
 `ifdef FORMAL

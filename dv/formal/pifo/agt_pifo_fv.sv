@@ -649,8 +649,10 @@ module agt_pifo_fv
       ap_entry_prio : assert (entries_prio);
       ap_entry_recent : assert (entries_recent);
       ap_slot_inputs : assert (slot_inputs_match);
-      ap_group_regs : assert (group_regs_match);
 `ifdef FV_WINDOW
+      // Induction lemmas of the prove task only, because they slow the
+      // bounded run; the simulation checks them on every run.
+      ap_group_regs : assert (group_regs_match);
       ap_window_values : assert (window_values);
 `endif
       ap_first_slots :
