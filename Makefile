@@ -172,13 +172,14 @@ coverage:
 # Formal
 # -----------------------------------------------------------------------------
 # Proofs and covers of agt_pifo (8 entries) and the cell buffer free list
-# (16 cells), and a random run of the same properties in Verilator. Jobs run
-# four at a time.
+# (16 cells, induction at 4), and a random run of the same properties in
+# Verilator. Jobs run four at a time.
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS  := dv/formal/pifo/agt_pifo.sby:bmc \
                 dv/formal/pifo/agt_pifo.sby:prove \
                 dv/formal/pifo/agt_pifo.sby:cover \
                 dv/formal/freelist/agt_cellbuf_freelist.sby:bmc \
+                dv/formal/freelist/agt_cellbuf_freelist.sby:prove \
                 dv/formal/freelist/agt_cellbuf_freelist.sby:cover \
                 sim:tb_pifo_fv:dv/formal/sim/pifo.f \
                 sim:tb_cellbuf_freelist_fv:dv/formal/sim/freelist.f

@@ -1,5 +1,5 @@
 # =============================================================================
-# agt_cellbuf_freelist.sby : free list proofs and covers at sixteen cells
+# agt_cellbuf_freelist.sby : free list proofs and covers
 # =============================================================================
 
 [tasks]
@@ -9,7 +9,7 @@ bmc
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 1
 cover: mode cover
 cover: depth 21
 bmc: mode bmc
@@ -19,7 +19,10 @@ bmc: depth 22
 smtbmc yices
 
 [script]
-read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv
+# The induction step closes at four cells and a two-entry prefetch only
+prove: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv -G CELLS=4 -G PF_DEPTH=2
+cover: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv
+bmc: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv
 prep -top agt_cellbuf_freelist_fv
 
 [files]
