@@ -21,13 +21,23 @@ a random testbench that drives the wrapper within the same assumptions, which
 Verilator checks as assertions. Formal traces start in reset, and every
 property is checked in every cycle with reset released.
 
+Three kinds of task are run. A ``prove`` task is k-induction. Its base case
+checks every property on every trace from reset to depth k, and its
+induction step shows that k cycles in which every property holds, from any
+state, are always followed by a cycle in which they hold too, so the result
+holds at every depth. A ``bmc`` task checks every property on every trace
+from reset up to its depth. A ``cover`` task finds a trace from reset to each
+cover statement. Properties marked as lemmas in the tables below are the
+strengthening that the induction step needs, and they are checked like the
+others in every task.
+
 The files are listed below.
 
 =================================================== =========================================
 File                                                Contents
 =================================================== =========================================
 ``dv/formal/pifo/agt_pifo_fv.sv``                   PIFO wrapper, properties in both forms
-``dv/formal/pifo/agt_pifo.sby``                     PIFO tasks ``bmc``, ``cover``, ``prove``
+``dv/formal/pifo/agt_pifo.sby``                     PIFO tasks ``prove``, ``bmc``, ``cover``
 ``dv/formal/freelist/agt_cellbuf_freelist_fv.sv``   free list wrapper, properties in both forms
 ``dv/formal/freelist/agt_cellbuf_freelist.sby``     free list tasks ``bmc``, ``cover``, ``prove``
 ``dv/formal/sim/tb_pifo_fv.sv``                     random PIFO run of the concurrent form
@@ -36,8 +46,6 @@ File                                                Contents
 ``dv/formal/run.sh``                                parallel runner and summary
 =================================================== =========================================
 
-The ``prove`` tasks (k-induction) are kept in the ``.sby`` files but are not
-part of ``make formal``, because neither has concluded (Section 5).
 
 PIFO at 8 entries
 =================
@@ -77,10 +85,30 @@ am_time_base       ``i_now`` advances by one every cycle, from any  Agouti-TM Mi
 ================== ================================================ ===========================================
 
 The pause, maximum, minimum, short and near flags, the port and budget inputs
-and ``i_pop_ready`` are free in every cycle. The window rule is checked against the array, which
-matches the real contract, in which values stay comparable for as long as they
-are held. The two tag programs are not restricted to separate priorities,
-which makes the proof more general than the class table rule.
+and ``i_pop_ready`` are free in every cycle. The window rule is checked
+against the array, which matches the real contract, in which values stay
+comparable for as long as they are held. The two tag programs are not
+restricted to separate priorities, which makes the proof more general than
+the class table rule.
+
+The ``prove`` task adds the window environment below (``FV_WINDOW`` and
+``FV_FIXED_TABLE`` in the wrapper). The induction step over the full 32-bit
+values did not finish (Section 5), while the window keeps the wrap of the
+value space and every interaction of push, pop and replace.
+
+================== ================================================================
+Assumption         Rule
+================== ================================================================
+am_window_value    Every pushed value lies from -16 to 15, that is from
+                   ``0xFFFF_FFF0`` to ``0x0000_000F``, so values of one priority
+                   straddle the 2^32 wrap.
+am_window_start    ``i_now`` is zero in the first cycle after reset.
+am_window_span     ``i_now`` stays below 2^29, so no value reaches the clamp
+                   threshold ``now - 2^30``.
+am_window_table    Classes 0 and 1 have priority 7 and START_TAG, class 2 has
+                   priority 6 and ARRIVAL, and class 3 has priority 5 and
+                   FINISH_TAG.
+================== ================================================================
 
 Properties
 ----------
@@ -119,14 +147,23 @@ ap_push_phase                    ``o_push_ready`` is high only in phase B for a 
                                  valid in phase A.
 ap_slot                          ``o_slot_end`` is high in every second cycle from reset.
 ap_entry_prio                    Every entry carries the priority of its class (lemma).
-ap_entry_recent                  From the third slot on, every time value in the array lies
-                                 within ``2^30 + 512`` cycles before ``i_now + 256`` (lemma).
+ap_entry_recent                  Every time value in the array is at most 256 cycles ahead of
+                                 ``i_now``. From the third slot on it is at most 2^30 + 3
+                                 cycles behind in phase A and 2^30 + 4 in phase B, and in the
+                                 first two slots at most 9 and 10 (lemma).
 ap_slot_inputs                   The unit's slot registers equal the wrapper's copies (lemma).
 ap_first_slots                   The array is empty in the first slot and holds at most one
-                                 entry in the second, and the sampled programs match the class
-                                 table (lemma).
+                                 entry in the second, the time base runs from the second cycle
+                                 after reset, and the sampled programs match the class table
+                                 (lemma).
 ap_threshold                     The sampled clamp threshold is ``now - 2^30`` of the last
                                  phase B (lemma).
+ap_group_regs                    In phase B the group registers and the push register equal
+                                 the compare and first-level select of the unchanged array
+                                 against the push sampled in phase A, and that push was legal
+                                 when sampled (lemma).
+ap_window_values                 Every value in the array, and a sampled push, lies in the
+                                 window (lemma, ``prove`` task only).
 ================================ =============================================================
 
 The cover statements below show that the properties are not vacuous. Each
@@ -155,7 +192,8 @@ Environment
 -----------
 
 ``agt_cellbuf_freelist`` is checked with ``CELLS = 16`` and the 16-entry
-prefetch of the full design, so the prefetch can hold every cell. The wrapper
+prefetch of the full design, so the prefetch can hold every cell. The
+``prove`` task sets ``CELLS = 4`` and ``PF_DEPTH = 2``. The wrapper
 keeps an owned bit per cell, set at allocation and cleared at an egress or
 walker free, and the number of cycles since each cell's last egress free. The
 list memory is the behavioral model of ``agt_ram_1r1w``, so no ECC error is
@@ -201,10 +239,13 @@ ap_sweep_done    In the first cycle of ``o_init_done`` every cell is in a free
 ap_no_ecc        ``o_ecc_corr`` and ``o_ecc_fatal`` stay low, so every list word
                  decodes to the cell written.
 ap_places_known  Every used place holds a valid code of a cell below 16 (lemma).
-ap_pointers      List and prefetch pointers match their counts, and
+ap_pointers      List and prefetch pointers match their counts, the prefetch count
+                 plus the read in flight is at most the prefetch depth, and
                  ``o_free_count`` equals the used places (lemma).
-ap_freed_behind  A cell freed less than 5 cycles ago is not in the prefetch, and
-                 one freed less than 4 cycles ago is not being read (lemma).
+ap_freed_behind  A cell freed by egress 1 or 2 cycles ago is in delay stage 0 or
+                 1, every used delay stage holds a cell freed exactly that long
+                 ago, and a cell freed 3 or 4 cycles ago is free and not in the
+                 prefetch, and at 3 cycles not being read (lemma).
 ================ =================================================================
 
 The cover statements below were reached from reset at the step given. Two
@@ -227,53 +268,75 @@ cp_walk_blocked   walker free held by an egress free            20
 Running
 =======
 
-``make formal`` runs the jobs below in parallel, prints one line per job and
-closes with ``N passed, N failed``. It fails if any proof fails or does not
-finish, any cover is unreached, or a simulation fails. Build output goes to
-``build/formal``. The results of one run on an 8-core machine are listed
-below. The whole target took 2 minutes 29 seconds.
+``make formal`` runs the jobs below, four at a time (``FORMAL_PARALLEL``),
+prints one line per job and closes with ``N passed, N failed``. It fails if
+any proof fails or does not finish, any cover is unreached, or a simulation
+fails. Build output goes to ``build/formal``. The results of one run are
+listed below. The machine had 8 cores shared with other work at a load
+average near 30, and the whole target took 11 minutes 12 seconds without
+the free list ``prove`` job, which was run alone afterwards.
 
-=============================== ======================================== ====== ======
-Job                             Content                                  Time   Result
-=============================== ======================================== ====== ======
-agt_pifo ``bmc``                all PIFO properties, bounded, depth 8,   113 s  pass
-                                smtbmc bitwuzla
-agt_pifo ``cover``              11 covers, depth 18                      149 s  pass
-agt_cellbuf_freelist ``bmc``    all free list properties, bounded,       85 s   pass
-                                depth 22, smtbmc yices
-agt_cellbuf_freelist ``cover``  6 covers, depth 21                       21 s   pass
-``tb_pifo_fv``                  concurrent form, seeds 1, 7, 42,         35 s   pass
+=============================== ============================================ ====== ======
+Job                             Content                                      Time   Result
+=============================== ============================================ ====== ======
+agt_pifo ``prove``              all PIFO properties and lemmas, window       107 s  pass
+                                environment, 1-induction, smtbmc yices
+agt_pifo ``bmc``                all PIFO properties but the two induction    520 s  pass
+                                lemmas, full values, depth 8, smtbmc
+                                bitwuzla
+agt_pifo ``cover``              11 covers, depth 18                          671 s  pass
+agt_cellbuf_freelist ``prove``  all free list properties, 4 cells and a      67 s   pass
+                                2-entry prefetch, 1-induction, smtbmc yices
+agt_cellbuf_freelist ``bmc``    all free list properties, 16 cells, depth    350 s  pass
+                                22, smtbmc yices
+agt_cellbuf_freelist ``cover``  6 covers, depth 21                           45 s   pass
+``tb_pifo_fv``                  concurrent form, seeds 1, 7, 42,             246 s  pass
                                 100,000 cycles each
-``tb_cellbuf_freelist_fv``      concurrent form, seeds 1, 7, 42,         72 s   pass
+``tb_cellbuf_freelist_fv``      concurrent form, seeds 1, 7, 42,             250 s  pass
                                 100,000 cycles each
-=============================== ======================================== ====== ======
+=============================== ============================================ ====== ======
 
-The times include the build. The depth counts cycles from the reset cycle, so
-depth 8 reaches the end of the fourth slot and depth 22 reaches five cycles
-past the end of the sweep.
+The times include the build. A bounded depth counts cycles from the reset
+cycle, so depth 8 reaches the end of the fourth slot and depth 22 reaches
+five cycles past the end of the sweep.
 
 Results and limits
 ==================
 
 No property failed in any run, so there is no known failure.
 
-The PIFO properties are proved from reset to depth 8 only. Each further step
-roughly doubles the solver time, and depth 10 did not finish in ten minutes.
-The free list properties are proved from reset to depth 22, which covers the
-sweep and five cycles after it. Deeper behavior (reuse of a freed cell, the
-list running empty, all cells allocated) is only reached by the random runs,
-which make 100,000 cycles on each of seeds 1, 7 and 42 with a reset at cycle
-40,000.
+The PIFO ``prove`` task holds at every depth in the window environment. It
+covers every push, pop, bypass, fused replace, raise and substitution from
+any reachable array, including a full array and values of one priority on
+both sides of the 2^32 wrap, and every flag setting in every slot. It does
+not cover the clamp of aged time values, because no value reaches the
+threshold, nor values more than 31 apart, nor class tables other than the
+one fixed. The ``bmc`` task covers those with full 32-bit values, any class
+table within the class rule and the clamp, but only to depth 8, which cannot
+fill the array. Full values were not proved at any depth beyond 8. With the
+lemmas of Section 2.2 the induction step over full values ran 15 minutes
+with yices, 22 minutes with bitwuzla and 25 minutes with ``abc pdr`` without
+an answer, the window environment with a free class table ran 17 minutes
+with yices without an answer, and ``abc bmc3`` over full or window values
+needed over a minute per step by depth 8.
 
-Unbounded proofs were attempted and did not conclude. For the PIFO, before
-its charge-hold inputs were added, k-induction at depth 4 with yices ran for
-more than ten minutes on the induction step without an answer, and
-``abc pdr`` ran for twelve minutes without an answer. For the free list,
-k-induction at depth 4 with yices and with bitwuzla ran for eight minutes on
-the induction step, and ``abc pdr`` did not converge in eight minutes. The
-properties marked as lemmas are the strengthening those attempts needed so
-far, and they are checked like the others. Both units therefore have bounded
-results only.
+The free list ``prove`` task holds at every depth for 4 cells and a 2-entry
+prefetch. The list there fills, empties and turns every cell any number of
+times, with egress and walker frees in any order. At 16 cells with the
+16-entry prefetch of the full design only the ``bmc`` task finished, to
+depth 22, which covers the sweep and five cycles after it. The induction
+step at 16 cells ran 13 minutes with yices without an answer, and 15 minutes
+with yices and 12 minutes with ``abc pdr`` at a 4-entry prefetch. At 8 cells
+it ran 10 minutes with yices. ``abc bmc3`` took 33 seconds for step 22
+alone. Deeper
+behavior at 16 cells (reuse of a freed cell, the list running empty, all
+cells allocated) is reached only by the random runs, which make 100,000
+cycles on each of seeds 1, 7 and 42 with a reset at cycle 40,000.
+
+The lemmas ``ap_group_regs`` and ``ap_window_values`` are checked only by
+the PIFO ``prove`` task and the random run, because they slowed the bounded
+run past the time budget. They name the phase A results that agt_pifo holds
+for phase B, so a change of that pipeline needs a new lemma.
 
 The following points limit what the proofs say.
 
