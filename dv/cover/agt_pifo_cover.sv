@@ -137,7 +137,7 @@ bind agt_pifo agt_pifo_cover #(
     .entry_r          (entry_r),
     .valid_r          (valid_r),
     .pop_before       (pop_before),
-    .cand_entry       (cand_entry),
+    .cand_entry       (cand_entry_r),
     .pop_do           (pop_do),
     .push_do          (push_do),
     .subst            (subst)

@@ -405,30 +405,42 @@ module agt_pifo_fv
                              && (!phase_b_r || (u_pifo.push_valid_r == push_sampled_r));
 
   // Phase A results held for phase B
-  // The group registers of phase B must equal the compare and first-level
-  // select of the unchanged array against the sampled push. Without this
-  // lemma an induction step can start from any register contents.
+  // The selection, compare and group registers of phase B must equal what
+  // phase A derives from the unchanged array, class registers and sampled
+  // push. Without this lemma an induction step can start from any register
+  // contents.
   localparam int unsigned GRP_SIZE = 1 << (($clog2(ENTRIES) + 1) / 2);
   localparam int unsigned NUM_GRP = ENTRIES / GRP_SIZE;
 
-  logic        [ENTRIES-1:0]               held_le;
-  logic        [ENTRIES-1:0]               held_stale;
-  logic        [NUM_GRP-1:0]               held_el_found;
-  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] held_el_onehot;
-  pifo_entry_t [NUM_GRP-1:0]               held_el_entry;
-  logic        [NUM_GRP-1:0]               held_el_stale;
-  logic        [NUM_GRP-1:0]               held_el_le;
-  logic        [NUM_GRP-1:0]               held_um_found;
-  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] held_um_onehot;
-  pifo_entry_t [NUM_GRP-1:0]               held_um_entry;
-  logic        [NUM_GRP-1:0]               held_um_stale;
-  logic        [NUM_GRP-1:0]               held_um_le;
-  logic                                    held_push_stale;
-  pifo_entry_t                             held_push;
-  logic                                    group_regs_match;
+  logic        [ENTRIES-1:0] held_le;
+  logic        [ENTRIES-1:0] held_stale;
+  logic        [ENTRIES-1:0] held_sel;
+  logic        [ENTRIES-1:0] held_before;
+  logic        [ENTRIES-1:0] held_same_prio;
+  logic                      held_any_el;
+  logic                      held_any_um;
+  pifo_entry_t               held_cand;
+  logic                      held_cand_stale;
+  logic                      held_push_stale;
+  pifo_entry_t               held_push;
+  logic                      group_regs_match;
+
+  // Group stage registers, by group
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] group_stale_r;
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] group_pop_onehot_r;
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] group_same_prio_r;
+
+  for (genvar grp = 0; grp < NUM_GRP; grp++) begin : g_group_regs
+    assign group_stale_r[grp]      = u_pifo.g_grp[grp].u_group.stale_r;
+    assign group_pop_onehot_r[grp] = u_pifo.g_grp[grp].u_group.pop_onehot_r;
+    assign group_same_prio_r[grp]  = u_pifo.g_grp[grp].u_group.same_prio_r;
+  end
 
   always_comb begin
     logic [CLASS_W-1:0] push_cls;
+    logic [ENTRIES-1:0] el_sel;
+    logic [ENTRIES-1:0] um_sel;
+    logic               reached;
     push_cls = class_of(push_sampled_entry_r.list);
     held_push_stale = slot_time_r[push_cls]
                       && !serial_lt(slot_threshold_r, push_sampled_entry_r.rank.value);
@@ -437,54 +449,53 @@ module agt_pifo_fv
       held_push.rank.value = slot_threshold_r;
     end
 
-    held_el_found  = '0;
-    held_el_onehot = '0;
-    held_el_entry  = '0;
-    held_el_stale  = '0;
-    held_el_le     = '0;
-    held_um_found  = '0;
-    held_um_onehot = '0;
-    held_um_entry  = '0;
-    held_um_stale  = '0;
-    held_um_le     = '0;
-    for (int unsigned grp = 0; grp < NUM_GRP; grp++) begin
-      for (int unsigned loc = 0; loc < GRP_SIZE; loc++) begin
-        logic [CLASS_W-1:0] cls;
-        logic               eligible;
-        int unsigned        idx;
-        idx = grp * GRP_SIZE + loc;
-        cls = class_of(entry[idx].list);
-        held_stale[idx] = valid[idx] && slot_time_r[cls]
-                          && !serial_lt(slot_threshold_r, entry[idx].rank.value);
-        held_le[idx] = valid[idx]
-            && (agt_pifo_pkg::key_le(entry[idx].rank, push_sampled_entry_r.rank)
-                || (held_push_stale && held_stale[idx]
-                    && entry[idx].rank.prio_inv == push_sampled_entry_r.rank.prio_inv));
-        eligible = valid[idx] && slot_eligible_r[cls];
-        if (eligible && !held_el_found[grp]) begin
-          held_el_found[grp]       = 1'b1;
-          held_el_onehot[grp][loc] = 1'b1;
-          held_el_entry[grp]       = entry[idx];
-          held_el_stale[grp]       = held_stale[idx];
-          held_el_le[grp]          = held_le[idx];
-        end
-        if (eligible && slot_under_min_r[cls] && !held_um_found[grp]) begin
-          held_um_found[grp]       = 1'b1;
-          held_um_onehot[grp][loc] = 1'b1;
-          held_um_entry[grp]       = entry[idx];
-          held_um_stale[grp]       = held_stale[idx];
-          held_um_le[grp]          = held_le[idx];
-        end
+    held_any_el = 1'b0;
+    held_any_um = 1'b0;
+    el_sel      = '0;
+    um_sel      = '0;
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      logic [CLASS_W-1:0] cls;
+      logic               eligible;
+      cls = class_of(entry[idx].list);
+      held_stale[idx] = valid[idx] && slot_time_r[cls]
+                        && !serial_lt(slot_threshold_r, entry[idx].rank.value);
+      held_le[idx] = valid[idx]
+          && (agt_pifo_pkg::key_le(entry[idx].rank, push_sampled_entry_r.rank)
+              || (held_push_stale && held_stale[idx]
+                  && entry[idx].rank.prio_inv == push_sampled_entry_r.rank.prio_inv));
+      eligible = valid[idx] && slot_eligible_r[cls];
+      if (eligible && !held_any_el) begin
+        held_any_el = 1'b1;
+        el_sel[idx] = 1'b1;
+      end
+      if (eligible && slot_under_min_r[cls] && !held_any_um) begin
+        held_any_um = 1'b1;
+        um_sel[idx] = 1'b1;
       end
     end
 
+    held_sel        = held_any_um ? um_sel : el_sel;
+    held_cand       = '0;
+    held_cand_stale = 1'b0;
+    reached         = 1'b0;
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      if (held_sel[idx]) begin
+        held_cand       = entry[idx];
+        held_cand_stale = held_stale[idx];
+      end
+      reached          = reached || held_sel[idx];
+      held_before[idx] = !reached;
+    end
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      held_same_prio[idx] = (entry[idx].rank.prio_inv == held_cand.rank.prio_inv);
+    end
+
     group_regs_match = !phase_b_r
-        || ((u_pifo.grp_le == held_le) && (u_pifo.grp_stale == held_stale)
-            && (u_pifo.grp_el_found == held_el_found) && (u_pifo.grp_el_onehot == held_el_onehot)
-            && (u_pifo.grp_el_entry == held_el_entry) && (u_pifo.grp_el_stale == held_el_stale)
-            && (u_pifo.grp_el_le == held_el_le) && (u_pifo.grp_um_found == held_um_found)
-            && (u_pifo.grp_um_onehot == held_um_onehot) && (u_pifo.grp_um_entry == held_um_entry)
-            && (u_pifo.grp_um_stale == held_um_stale) && (u_pifo.grp_um_le == held_um_le)
+        || ((u_pifo.grp_le == held_le) && (group_stale_r == held_stale)
+            && (group_pop_onehot_r == held_sel) && (u_pifo.grp_pop_before == held_before)
+            && (group_same_prio_r == held_same_prio)
+            && (u_pifo.any_el_r == held_any_el) && (u_pifo.any_um_r == held_any_um)
+            && (u_pifo.cand_entry_r == held_cand) && (u_pifo.cand_stale_r == held_cand_stale)
             && (!push_sampled_r || (list_known(held_push.list)
                                     && !held_r[list_index(held_push.list)]
                                     && held_push.rank.prio_inv
