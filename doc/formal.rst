@@ -158,10 +158,12 @@ ap_first_slots                   The array is empty in the first slot and holds 
                                  (lemma).
 ap_threshold                     The sampled clamp threshold is ``now - 2^30`` of the last
                                  phase B (lemma).
-ap_group_regs                    In phase B the group registers and the push register equal
-                                 the compare and first-level select of the unchanged array
-                                 against the push sampled in phase A, and that push was legal
-                                 when sampled (lemma).
+ap_group_regs                    In phase B the selection registers (candidate, its clamp
+                                 flag, eligible and under-minimum found), the group compare,
+                                 clamp, pop position and same-priority registers and the push
+                                 register equal what phase A derives from the unchanged array
+                                 and the push sampled in phase A, and that push was legal when
+                                 sampled (lemma).
 ap_window_values                 Every value in the array, and a sampled push, lies in the
                                  window (lemma, ``prove`` task only).
 ================================ =============================================================
@@ -273,26 +275,25 @@ prints one line per job and closes with ``N passed, N failed``. It fails if
 any proof fails or does not finish, any cover is unreached, or a simulation
 fails. Build output goes to ``build/formal``. The results of one run are
 listed below. The machine had 8 cores shared with other work at a load
-average near 30, and the whole target took 11 minutes 12 seconds without
-the free list ``prove`` job, which was run alone afterwards.
+average near 20, and the whole target took 4 minutes 57 seconds.
 
 =============================== ============================================ ====== ======
 Job                             Content                                      Time   Result
 =============================== ============================================ ====== ======
-agt_pifo ``prove``              all PIFO properties and lemmas, window       107 s  pass
+agt_pifo ``prove``              all PIFO properties and lemmas, window       60 s   pass
                                 environment, 1-induction, smtbmc yices
-agt_pifo ``bmc``                all PIFO properties but the two induction    520 s  pass
+agt_pifo ``bmc``                all PIFO properties but the two induction    271 s  pass
                                 lemmas, full values, depth 8, smtbmc
                                 bitwuzla
-agt_pifo ``cover``              11 covers, depth 18                          671 s  pass
-agt_cellbuf_freelist ``prove``  all free list properties, 4 cells and a      67 s   pass
+agt_pifo ``cover``              11 covers, depth 18                          297 s  pass
+agt_cellbuf_freelist ``prove``  all free list properties, 4 cells and a      30 s   pass
                                 2-entry prefetch, 1-induction, smtbmc yices
-agt_cellbuf_freelist ``bmc``    all free list properties, 16 cells, depth    350 s  pass
+agt_cellbuf_freelist ``bmc``    all free list properties, 16 cells, depth    195 s  pass
                                 22, smtbmc yices
-agt_cellbuf_freelist ``cover``  6 covers, depth 21                           45 s   pass
-``tb_pifo_fv``                  concurrent form, seeds 1, 7, 42,             246 s  pass
+agt_cellbuf_freelist ``cover``  6 covers, depth 21                           25 s   pass
+``tb_pifo_fv``                  concurrent form, seeds 1, 7, 42,             143 s  pass
                                 100,000 cycles each
-``tb_cellbuf_freelist_fv``      concurrent form, seeds 1, 7, 42,             250 s  pass
+``tb_cellbuf_freelist_fv``      concurrent form, seeds 1, 7, 42,             98 s   pass
                                 100,000 cycles each
 =============================== ============================================ ====== ======
 
