@@ -11,8 +11,7 @@ Code coverage of the RTL is collected by Verilator 5.052 with
 ``--coverage-line --coverage-user`` added to the simulation flags of every
 unit testbench that holds RTL and of the top-level testbench. Toggle,
 expression and FSM coverage are not enabled. ``--coverage-user`` compiles in
-cover properties and covergroups, of which the RTL and the testbenches hold
-none at present.
+the cover properties that ``dv/cover`` binds into the design (Section 4).
 
 ``--coverage-line`` places two kinds of counter. A block point counts the
 executions of one procedural statement block (an ``always`` body, an ``if`` or
@@ -52,7 +51,8 @@ does the steps below, writing under ``build/cov``.
 1. ``verilator_coverage --write`` merges the data files into ``merged.dat``,
    and ``--annotate`` writes annotated sources to ``annotate/``.
 2. ``dv/coverage/cov_report.py`` applies ``dv/coverage/exclusions``, prints
-   the table and the uncovered regions, and checks the cover points.
+   the table and the uncovered regions, and lists every cover point with its
+   count and the runs that reached it.
 
 A failed run, a missing data file or a data file that does not parse fails
 the unit that owns the testbench, and a unit with no coverage data fails.
@@ -60,7 +60,8 @@ the unit that owns the testbench, and a unit with no coverage data fails.
 without a verdict. Known top-level failures listed in
 ``dv/tb/known_fail.list`` are reported and do not fail the suite. The target
 prints ``N passed, N failed`` over the units and exits with an error if any
-unit fails, any cover point is not reached or any exclusion is malformed.
+unit fails, any cover point is not reached or absent, or any exclusion is
+malformed.
 ``COV_TARGET`` (default 90) sets the line and branch target in percent.
 
 Exclusions
@@ -98,23 +99,162 @@ File                           Lines     Reason
 Cover points
 ============
 
-The cover points of the top-level verification plan are read from its cover
-point table. No covergroup samples them, so a cover point counts as reached
-when at least one of the tests named for it passes every seed in the coverage
-run, since each of those tests checks the point with an exact or a rule
-check. A cover point whose tests did not run is reported as not run and fails
-the target.
+Bound cover properties
+----------------------
+
+Functional cover points are concurrent ``cover property`` statements in
+``dv/cover``. Each file holds one checker module and the ``bind`` statement
+that places it in a unit, so nothing is added to the shipped RTL. The unit
+file lists and ``dv/tb/tb.f`` name the bind files of the units they build, so
+the cover points run in every unit testbench and top-level test that
+contains their unit. Most points are written on ports of the unit or of its
+submodules. Where a point needs the unit's own state, the ``bind`` port list
+names it, and a renamed signal then stops the build instead of leaving the
+point silent. The targets and the signals used are listed below.
+
+======================== ======================= ===================================================
+File                     Bound into              Signals
+======================== ======================= ===================================================
+``agt_ingress_cover``    ``agt_ingress``         source ports, packet outcome (``o_stat``)
+``agt_admit_cover``      ``agt_admit``           request, response, hold, XOFF, occupancy ports
+``agt_cellbuf_cover``    ``agt_cellbuf_data``    write request and the skid-room outputs of the banks
+``agt_flowq_cover``      ``agt_flowq_pipe``      forwarding match registers and pop stage
+``agt_pace_cover``       ``agt_pace_wheel``      filing decision, release pointer distance, release
+``agt_rank_cover``       ``agt_rank``            append port, class table, ``agt_rank_vtime`` outputs,
+                                                 tag stage laps
+``agt_pifo_cover``       ``agt_pifo``            ports, array, phase B decision
+``agt_egress_cover``     ``agt_egress``          MAC ports
+``agt_csr_cover``        ``agt_csr_apb``         APB ports and ``i_init_done``
+``agt_top_cover``        ``agt_top``             top ports and the flow queue, egress and admission
+                                                 ports inside it
+======================== ======================= ===================================================
+
+Verilator merges the cover points of a generate loop into one counter, so a
+point per source, bank or error code is written out once per value.
+``--coverage-user`` writes each point to the data file of every run, and
+``make coverage`` sums them by file and label over all runs. Covergroups are
+not used, because their results can only be read back from the data file in
+the same way and ``get_coverage()`` returns 0 in Verilator.
+
+``dv/coverage/cov_report.py`` lists every point with its count and the first
+runs that reached it. The target fails when a point has a zero count, when a
+label in ``dv/cover`` appears in no data file (its unit was not built with
+the bind file), or when the data cannot be read.
+
+Cover point list
+----------------
+
+The cover points are listed below with the condition that each counts. The
+last column names the row of the cover point table of the Agouti-TM
+Top-Level Verification Plan, or the corner case or design review item, that
+the point measures.
+
+=============================================== ============================================ ======================================
+Cover point                                     Condition                                    Plan row or item
+=============================================== ============================================ ======================================
+``ingress:cp_len_1``, ``_63``, ``_64``,         a packet of that length enqueued             every length class
+``_65``, ``_256``, ``_257``
+``admit:cp_len_mtu``                            an admission request of length MTU           every length class
+``ingress:cp_four_sources_interleaved``         a beat taken while all four sources are in   packet interleave of four sources
+                                                a packet
+``ingress:cp_one_flow_two_sources``             two sources in a packet of one flow          one flow over several sources
+``egress:cp_mac_stall_in_frame``                MAC TREADY low after the first beat of a     backpressure with a frame in flight
+                                                frame
+``ingress:cp_drop_congestion``                  a congestion drop                            congestion drop of a lossy class
+``ingress:cp_ce_mark``                          an enqueued packet with CE set               CE mark
+``admit:cp_xoff_source_0`` to ``_3``            an XOFF event on that source                 XOFF and XON per source
+``admit:cp_xon_source_0`` to ``_3``             an XOFF bit of that source falls while       XOFF and XON per source
+                                                running
+``top:cp_lazy_source``                          a packet starts on a source whose class      XOFF rise and XON, lazy source
+                                                is under XOFF
+``admit:cp_jumbo_headroom_full``                a lossless request of 9,000 bytes or more    jumbo packet with headroom exactly
+                                                while the class headroom is exactly full     full (R13)
+``admit:cp_pool_beyond``                        a lossless packet charged beyond the         lossless packet beyond the threshold
+                                                threshold
+``admit:cp_pool_headroom``                      a packet charged to headroom                 lossless classes
+``admit:cp_hold_no_shared``                     a source held while no shared cell is free   lossless source held with no free
+                                                                                             shared cell
+``ingress:cp_error_<c>_source_<s>``             a packet dropped with code c (1 to 9) on     every error code on every source,
+(36 points)                                     source s (0 to 3)                            new packet of a flushing flow (5),
+                                                                                             R6, R12
+``top:cp_reset_source_in_packet``               reset asserted while a source is in a        reset in mid-frame
+                                                packet
+``top:cp_reset_mac_in_frame``                   reset asserted while the MAC is in a frame   reset in mid-frame
+``top:cp_first_cycle_access_and_beat``          APB select and a source TVALID in the first  access and beat in the first cycle
+                                                cycle after reset                            after reset
+``csr:cp_flow_access_before_init``              a flow table access waiting while            flow table access waiting for
+                                                ``i_init_done`` is low                       INIT_DONE
+``top:cp_flush_discard_queued``                 a DISCARD flush frees a queued packet        flush against a queued flow
+``top:cp_flush_drain_queued``                   a DRAIN flush sees a dequeue of its flow     flush against a queued flow
+``top:cp_flush_discard_sending``,               a flush taken while a decision of its flow   flush mid-dequeue
+``top:cp_flush_drain_sending``                  is between the flow queues and the end of
+                                                its frame at egress
+``top:cp_flush_discard_paused``,                a flush frees or dequeues a packet of its    flush against a paused flow
+``top:cp_flush_drain_paused``                   flow whose class was paused since the flush
+                                                was taken
+``ingress:cp_error_5_source_<s>``               code 5                                       new packet of a flushing flow
+``top:cp_flush_ctrl_busy``                      a FLUSH_CTRL write while a flush is in the   FLUSH_CTRL while busy
+                                                flow queues
+``csr:cp_class_cfg_refused``,                   a CLASS_CFG write refused or taken           refused CLASS_CFG
+``csr:cp_class_cfg_written``
+``admit:cp_flow_at_count``                      a request for flow id FLOW_COUNT             flow id at FLOW_COUNT
+``admit:cp_flow_at_flows``                      a request for flow id FLOWS (reduced sizes   flow id at FLOWS
+                                                only)
+``top:cp_mtu_change``                           an MTU write after traffic                   MTU change between packets
+``pifo:cp_head_paused``                         a pop while the head entry is paused         pause of the class at the PIFO head
+``pifo:cp_shared_prio_blocked``                 a time-program class popped while a paused   blocked class sharing a priority
+                                                class shares its priority                    with a time program (R9)
+``top:cp_reset_in_flush``                       reset asserted while a flush is busy         reset during a flush
+``top:cp_flow_cfg_cells_held``                  a FLOW_CFG write while cells are charged     FLOW_CFG write with packets queued
+``pifo:cp_class_over_max``,                     a class or the port over its maximum rate    class and port maximum rate
+``pifo:cp_port_over_max``
+``pace:cp_file_wheel``                          a flow filed into the wheel                  paced flow
+``pace:cp_file_pass``                           a filed flow already due, sent to rank       paced flow
+``pace:cp_park``, ``pace:cp_refile_wheel``,     a flow parked, a parked flow filed into the  wheel park and re-file (R11)
+``pace:cp_refile_park``                         wheel, or parked again
+``pace:cp_horizon_less_2``,                     a filing 4,094, 4,095 or 4,096 slots from    wheel horizon boundary (R11)
+``_less_1``, ``pace:cp_horizon``                the release pointer
+``pace:cp_release``                             a flow released by the wheel                 paced flow (R4)
+``pifo:cp_bypass``                              a push popped in its own slot                bypass pop (R1)
+``pifo:cp_replace_no_raise``                    a fused replace with no raise                fused replace without a raise
+``pifo:cp_replace_raise``                       a fused replace that raises entries ahead    fused replace with a raise (R2)
+                                                of the popped one
+``pifo:cp_replace_subst``                       a replace whose push takes the popped value  fused replace with a raise (R2)
+                                                and place
+``pifo:cp_pop_raise``                           a pop without a push that raises entries     raise
+``pifo:cp_push_full_wait``                      a push held in phase B of a full array       push into a full PIFO
+``pifo:cp_push_full_replace``                   a replace of a full array                    push into a full PIFO
+``pifo:cp_under_min_pop``                       a pop of an under-minimum class              class minimum rate
+``cellbuf:cp_skid_full_bank_0`` to ``_3``       a write offered while that bank's skid is    skid full on each bank (R5)
+                                                full
+``flowq:cp_forward_1``, ``_2``, ``_3``          a flow record taken from the op resolved     same-flow forwarding
+                                                one, two or three ahead
+``flowq:cp_forward_next``                       a new head taken from the link write         same-flow forwarding
+                                                register
+``flowq:cp_enq_after_deq``,                     an enqueue and a dequeue of one flow         same-flow forwarding
+``flowq:cp_deq_after_enq``                      resolved back to back
+``rank:cp_prog_start_tag`` to                   an append under each of the five rank        each rank program chosen
+``rank:cp_prog_constant`` (5 points)            programs
+``rank:cp_lap_change``                          the lap count of a class's V changes         tag lap change
+``rank:cp_vtime_wrap``                          V of a class wraps past 2^32                 tag wraparound
+``rank:cp_finish_lap_ahead``                    a finish tag in a later lap than its start   tag lap change
+``egress:cp_mac_abort``                         a frame ended with the abort bit             uncorrectable link (R10)
+=============================================== ============================================ ======================================
 
 Results
 =======
 
-The figures below were produced by ``make coverage`` with Verilator 5.052,
-over the ten unit testbenches that hold RTL on their seeds and the top-level
-suite of ``dv/tb/tests.list``. Every unit run passed. The top-level run had
-46 passing runs, 13 failures listed as known and 19 unexpected failures. All
-19 unexpected failures were tests that the top-level binary did not yet
-contain (``unknown test``), because the suite was being extended while the
-binary was built, so the top row fails.
+Code coverage
+-------------
+
+The figures below were produced by ``make coverage`` with Verilator 5.052
+over the ten unit testbenches that hold RTL, each on its seeds and built
+with its bind file. Every unit run passed. The agt_pifo and agt_tiers
+builds were made before the PIFO phase B was pipelined, so their agt_pifo
+figures are for the earlier source. The top-level binary of the run did not
+finish building in time, so no top-level run is included and the top row
+fails, as do the rows of ``unit-ram`` and ``unit-sched_model``, which were
+not run.
 
 ========= ======= =========== ======= =========== ======== =========== =========
 Unit      Line %  Lines       Block % Blocks      Branch % Branches    Verdict
@@ -123,49 +263,195 @@ admit     100.0   127/127     100.0   51/51       97.6     41/42       pass
 cellbuf   100.0   48/48       100.0   29/29       100.0    64/64       pass
 csr       99.7    330/331     99.3    150/151     99.3     133/134     pass
 egress    100.0   35/35       100.0   14/14       100.0    26/26       pass
-flowq     100.0   132/132     100.0   48/48       100.0    68/68       pass
+flowq     100.0   132/132     100.0   48/48       98.5     67/68       pass
 ingress   100.0   88/88       100.0   44/44       100.0    86/86       pass
-pace      100.0   170/170     100.0   79/79       99.2     119/120     pass
-pifo      100.0   84/84       100.0   30/30       100.0    46/46       pass
+pace      98.9    177/179     98.8    81/82       98.5     130/132     pass
+pifo      100.0   83/83       100.0   29/29       100.0    38/38       pass
 pkg       \-      \-          \-      \-          \-       \-          none
 prim      100.0   41/41       100.0   21/21       100.0    36/36       pass
 rank      100.0   125/125     100.0   55/55       96.8     60/62       pass
-tiers     100.0   93/93       100.0   33/33       98.7     77/78       pass
+tiers     100.0   93/93       100.0   33/33       100.0    78/78       pass
 top       \-      \-          \-      \-          \-       \-          fail
-overall   99.9    1273/1274   99.8    554/555     99.2     756/762
+overall   99.8    1279/1282   99.6    555/557     99.1     759/766
 ========= ======= =========== ======= =========== ======== =========== =========
 
 ``rtl/pkg`` and ``rtl/top`` hold no procedural block, so Verilator places no
-counter in them. ``agt_top`` is exercised only by the top-level suite, and its
-continuous assignments and connections are not measured by this flow. Every
-one of the 26 cover points of the plan was reached by at least one passing
-test. The run ended with ``11 passed, 1 failed``.
+counter in them. The high figures are partly a property of the measure.
+Only procedural blocks are counted, and much of the datapath is written as
+continuous assignments, which carry no block point.
 
-The high figures are partly a property of the measure. Only procedural
-blocks are counted, and much of the datapath is written as continuous
-assignments, which carry no block point.
+Cover point results
+-------------------
+
+The same run reached 97 of the 119 cover points. The count is summed over
+every run, and the first run that reached each point is named. "not built"
+marks the 14 points of ``agt_top_cover``, which only the top-level binary
+contains.
+
+======================================= ========= ========== ==================================
+Cover point                             Result         Count First run
+======================================= ========= ========== ==================================
+``admit:cp_flow_at_count``              missed             0 
+``admit:cp_flow_at_flows``              missed             0 
+``admit:cp_hold_no_shared``             missed             0 
+``admit:cp_jumbo_headroom_full``        reached           25 unit-admit seed 1
+``admit:cp_len_mtu``                    reached         1332 unit-admit seed 1
+``admit:cp_pool_beyond``                reached          209 unit-admit seed 1
+``admit:cp_pool_headroom``              reached          487 unit-admit seed 1
+``admit:cp_xoff_source_0``              reached            9 unit-admit seed 1
+``admit:cp_xoff_source_1``              reached            9 unit-admit seed 1
+``admit:cp_xoff_source_2``              reached           11 unit-admit seed 1
+``admit:cp_xoff_source_3``              reached           14 unit-admit seed 1
+``admit:cp_xon_source_0``               reached            9 unit-admit seed 1
+``admit:cp_xon_source_1``               reached            9 unit-admit seed 1
+``admit:cp_xon_source_2``               reached           11 unit-admit seed 1
+``admit:cp_xon_source_3``               reached           14 unit-admit seed 1
+``cellbuf:cp_skid_full_bank_0``         missed             0 
+``cellbuf:cp_skid_full_bank_1``         missed             0 
+``cellbuf:cp_skid_full_bank_2``         reached          266 unit-cellbuf seed 1
+``cellbuf:cp_skid_full_bank_3``         missed             0 
+``csr:cp_class_cfg_refused``            reached          679 unit-csr seed 1
+``csr:cp_class_cfg_written``            reached          613 unit-csr seed 1
+``csr:cp_flow_access_before_init``      reached        17853 unit-csr seed 1
+``egress:cp_mac_abort``                 reached           12 unit-egress seed 1
+``egress:cp_mac_stall_in_frame``        reached        59805 unit-egress seed 1
+``flowq:cp_deq_after_enq``              reached        28580 unit-flowq seed 1
+``flowq:cp_enq_after_deq``              reached        26781 unit-flowq seed 1
+``flowq:cp_forward_1``                  reached        56137 unit-flowq seed 1
+``flowq:cp_forward_2``                  reached        43086 unit-flowq seed 1
+``flowq:cp_forward_3``                  reached        25190 unit-flowq seed 1
+``flowq:cp_forward_next``               reached         1385 unit-flowq seed 1
+``ingress:cp_ce_mark``                  reached         1337 unit-ingress seed 1
+``ingress:cp_drop_congestion``          reached          198 unit-ingress seed 1
+``ingress:cp_error_1_source_0``         reached            1 unit-ingress seed 1
+``ingress:cp_error_1_source_1``         reached            5 unit-ingress seed 23
+``ingress:cp_error_1_source_2``         reached            9 unit-ingress seed 1
+``ingress:cp_error_1_source_3``         reached           10 unit-ingress seed 1
+``ingress:cp_error_2_source_0``         reached            6 unit-ingress seed 1
+``ingress:cp_error_2_source_1``         reached            7 unit-ingress seed 1
+``ingress:cp_error_2_source_2``         reached            8 unit-ingress seed 1
+``ingress:cp_error_2_source_3``         reached            6 unit-ingress seed 1
+``ingress:cp_error_3_source_0``         reached            8 unit-ingress seed 1
+``ingress:cp_error_3_source_1``         reached            6 unit-ingress seed 1
+``ingress:cp_error_3_source_2``         reached            6 unit-ingress seed 1
+``ingress:cp_error_3_source_3``         reached            9 unit-ingress seed 1
+``ingress:cp_error_4_source_0``         reached            4 unit-ingress seed 1
+``ingress:cp_error_4_source_1``         reached           10 unit-ingress seed 1
+``ingress:cp_error_4_source_2``         reached           13 unit-ingress seed 1
+``ingress:cp_error_4_source_3``         reached            7 unit-ingress seed 1
+``ingress:cp_error_5_source_0``         reached            5 unit-ingress seed 1
+``ingress:cp_error_5_source_1``         reached            6 unit-ingress seed 1
+``ingress:cp_error_5_source_2``         reached           11 unit-ingress seed 1
+``ingress:cp_error_5_source_3``         reached            9 unit-ingress seed 1
+``ingress:cp_error_6_source_0``         reached            4 unit-ingress seed 23
+``ingress:cp_error_6_source_1``         reached           13 unit-ingress seed 1
+``ingress:cp_error_6_source_2``         reached           12 unit-ingress seed 1
+``ingress:cp_error_6_source_3``         reached            6 unit-ingress seed 1
+``ingress:cp_error_7_source_0``         reached           88 unit-ingress seed 1
+``ingress:cp_error_7_source_1``         reached           93 unit-ingress seed 1
+``ingress:cp_error_7_source_2``         reached          116 unit-ingress seed 1
+``ingress:cp_error_7_source_3``         reached          108 unit-ingress seed 1
+``ingress:cp_error_8_source_0``         reached           38 unit-ingress seed 1
+``ingress:cp_error_8_source_1``         reached           33 unit-ingress seed 1
+``ingress:cp_error_8_source_2``         reached           49 unit-ingress seed 1
+``ingress:cp_error_8_source_3``         reached           48 unit-ingress seed 1
+``ingress:cp_error_9_source_0``         reached           47 unit-ingress seed 1
+``ingress:cp_error_9_source_1``         reached           61 unit-ingress seed 1
+``ingress:cp_error_9_source_2``         reached           64 unit-ingress seed 1
+``ingress:cp_error_9_source_3``         reached           60 unit-ingress seed 1
+``ingress:cp_four_sources_interleaved`` reached        45110 unit-ingress seed 1
+``ingress:cp_len_1``                    reached            8 unit-ingress seed 1
+``ingress:cp_len_256``                  missed             0 
+``ingress:cp_len_257``                  missed             0 
+``ingress:cp_len_63``                   reached            9 unit-ingress seed 1
+``ingress:cp_len_64``                   reached            6 unit-ingress seed 1
+``ingress:cp_len_65``                   reached            3 unit-ingress seed 23
+``ingress:cp_one_flow_two_sources``     reached         7983 unit-ingress seed 1
+``pace:cp_file_pass``                   reached            3 unit-pace seed 1
+``pace:cp_file_wheel``                  reached         1176 unit-pace seed 1
+``pace:cp_horizon``                     reached            3 unit-pace seed 1
+``pace:cp_horizon_less_1``              reached            3 unit-pace seed 1
+``pace:cp_horizon_less_2``              reached            6 unit-pace seed 1
+``pace:cp_park``                        reached           24 unit-pace seed 1
+``pace:cp_refile_park``                 reached            9 unit-pace seed 1
+``pace:cp_refile_wheel``                reached           24 unit-pace seed 1
+``pace:cp_release``                     reached         1200 unit-pace seed 1
+``pifo:cp_bypass``                      reached        29507 unit-pifo seed 1
+``pifo:cp_class_over_max``              reached        66446 unit-pifo seed 1
+``pifo:cp_head_paused``                 reached         7023 unit-pifo seed 1
+``pifo:cp_pop_raise``                   reached         1317 unit-pifo seed 1
+``pifo:cp_port_over_max``               reached         4690 unit-pifo seed 1
+``pifo:cp_push_full_replace``           reached         2124 unit-pifo seed 1
+``pifo:cp_push_full_wait``              reached         5272 unit-pifo seed 1
+``pifo:cp_replace_no_raise``            reached        13910 unit-pifo seed 1
+``pifo:cp_replace_raise``               reached         1213 unit-pifo seed 1
+``pifo:cp_replace_subst``               reached          565 unit-pifo seed 1
+``pifo:cp_shared_prio_blocked``         reached         1542 unit-pifo seed 1
+``pifo:cp_under_min_pop``               reached         7126 unit-pifo seed 1
+``rank:cp_finish_lap_ahead``            reached          764 unit-rank seed 1
+``rank:cp_lap_change``                  reached       131262 unit-rank seed 1
+``rank:cp_prog_arrival``                reached         1435 unit-rank seed 1
+``rank:cp_prog_constant``               reached         1501 unit-rank seed 1
+``rank:cp_prog_finish_tag``             reached         2119 unit-rank seed 1
+``rank:cp_prog_pacing``                 reached         1563 unit-rank seed 1
+``rank:cp_prog_start_tag``              reached         2413 unit-rank seed 1
+``rank:cp_vtime_wrap``                  reached        32809 unit-rank seed 1
+``top:cp_first_cycle_access_and_beat``  not built          0 
+``top:cp_flow_cfg_cells_held``          not built          0 
+``top:cp_flush_ctrl_busy``              not built          0 
+``top:cp_flush_discard_paused``         not built          0 
+``top:cp_flush_discard_queued``         not built          0 
+``top:cp_flush_discard_sending``        not built          0 
+``top:cp_flush_drain_paused``           not built          0 
+``top:cp_flush_drain_queued``           not built          0 
+``top:cp_flush_drain_sending``          not built          0 
+``top:cp_lazy_source``                  not built          0 
+``top:cp_mtu_change``                   not built          0 
+``top:cp_reset_in_flush``               not built          0 
+``top:cp_reset_mac_in_frame``           not built          0 
+``top:cp_reset_source_in_packet``       not built          0 
+======================================= ========= ========== ==================================
+
+The 8 points marked "missed" and the 14 marked "not built" are expected from
+the top-level tests named below, which were not part of this run. Until a
+run shows them reached, they stand as unreached.
+
+========================================================== ==============================
+Cover points                                               Top-level test
+========================================================== ==============================
+``ingress:cp_len_256``, ``ingress:cp_len_257``             smoke
+``cellbuf:cp_skid_full_bank_0``, ``_1``, ``_3``            random, throughput_*
+``admit:cp_hold_no_shared``                                headroom
+``admit:cp_flow_at_count``, ``admit:cp_flow_at_flows``     flow_range (reduced build)
+``top:cp_reset_*``, ``top:cp_first_cycle_access_and_beat`` reset
+``top:cp_flush_*``                                         flush, reset
+``top:cp_flush_ctrl_busy``                                 apb
+``top:cp_lazy_source``                                     random, lossless
+``top:cp_mtu_change``                                      errors
+``top:cp_flow_cfg_cells_held``                             reconfig
+========================================================== ==============================
 
 Uncovered code
 ==============
 
-Every region left uncovered in the run is listed below with a test that would
-reach it. The full list is written to ``build/cov/uncovered.txt`` and the
-annotated sources to ``build/cov/annotate/``.
+Every region left uncovered in the run is listed below. The full list is
+written to ``build/cov/uncovered.txt`` and the annotated sources to
+``build/cov/annotate/``.
 
 ================================ ========= ========== =====================================================
 File                             Lines     Point      Test that would reach it
 ================================ ========= ========== =====================================================
-``agt_tiers_node.sv``            196-198   else arm   a correctable error in a list node that the scrubber
-                                                      must wait to write back while appends take every
-                                                      write slot
 ``agt_admit_acct.sv``            119-120   if arm     a lossy arrival while the shared pool is exhausted
                                                       or overdrawn by headroom, so the free count is zero
                                                       or below
+``agt_pace_event.sv``            190-191   block      not analysed in this run
 ``agt_csr_regs.sv``              220       then arm   enough corrected ECC events to saturate
                                                       ``ERR_COUNT`` of the ECC counter
 ``agt_csr_regs.sv``              270       block      a class-table write to an unused word at the
                                                       ``agt_csr_regs`` ports (the APB decoder refuses
                                                       these, so this may instead be excluded)
+``agt_flowq_flush.sv``           79        else arm   not analysed in this run
+``agt_pace_event.sv``            309       else arm   not analysed in this run
 ``agt_pace_event.sv``            439       else arm   a PACE_INTERVAL access while events hold the flow
                                                       table port for more than one cycle
 ``agt_rank.sv``                  422       else arm   a class table access while tag updates hold the
@@ -179,12 +465,8 @@ Not run
 
 The items below were not part of the run.
 
+* The top-level suite, the ``unit-ram`` and ``unit-sched_model`` testbenches.
 * Toggle, expression and FSM coverage, which are not enabled.
-* The 19 top-level runs that failed as unknown tests, and the 13 known
-  failures. A failing run stops without writing its data file, so none of
-  them contributes coverage.
-* Functional coverage sampled by covergroups, because the testbenches hold
-  none. Cover points are judged from test results as described above.
-* The pifo unit run on seed 42 passes at time 0, because its done flags can
-  start high under random initial state, so that seed contributes no
-  coverage.
+* A failing run stops without writing its data file, so the known top-level
+  failures contribute no coverage when the suite runs.
+* Covergroups, which are not used (Section 4).

@@ -102,7 +102,7 @@ default size unless stated. The targets are the requirements' figures.
 | Pacing below saturation | 99% within 640 ns of the eligible time | 78.4% | no | `make top` (sched_pacing) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.19, 19.89 and 59.99 Gb/s | | `make top` (shaper) |
 | Initialization after reset | | 16,391 cycles | | `make top` (smoke) |
-| Line and branch coverage of every unit | 90% | 96.8% to 100% | yes | `make coverage` |
+| Line and branch coverage of every unit | 90% | 96.8% to 100% (unit testbenches) | yes | `make coverage` |
 
 Synthesis on ASAP7 (`make synth UNIT=...`, slow corner, synthesized netlist
 with no wire load) gives the worst setup slack below. "Buffered" counts every
@@ -126,8 +126,8 @@ agt_tiers and the full-size top did not finish and has no figures yet.
 |---|---|---|
 | Unit testbenches (ten units and the scheduling models) | `make unit` | all seeds pass |
 | Top-level suite (default and reduced size) | `make top` | all pass except the known failures below |
-| Block and branch coverage, cover points of the test plan | `make coverage` | every unit at or above 90% |
-| Bounded proofs of agt_pifo (8 entries, depth 8) and the free list (16 cells, depth 22), their covers, and the same properties as SVA in Verilator | `make formal` | 6 passed; no induction proof finished |
+| Block and branch coverage, and 119 cover properties bound into the units and the top (`dv/cover`) | `make coverage` | every unit at or above 90% over the unit testbenches; 97 of 119 cover points reached without the top-level suite |
+| agt_pifo at 8 entries: 1-induction for values in a 32-wide window across the wrap, bounded to depth 8 for full values; the free list: 1-induction at 4 cells, bounded to depth 22 at 16 cells; their covers, and the same properties as SVA in Verilator | `make formal` | 8 passed |
 | 30 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 27 killed by their unit tests, 3 proved equivalent by eqy, none waived |
 
 The top-level tests and what each checks are listed in
@@ -167,11 +167,16 @@ which keeps it from failing CI.
 - The 1R1W arrays map onto `fakeregfile_128x64`, the only 1R1W macro of the
   platform, so narrow tables fill the macros poorly (1,842 macros at full
   size).
-- No induction proof finished for either formal target; both are bounded.
+- Formal: full 32-bit PIFO values (with aging) are proved to depth 8 only,
+  which cannot fill the array, and the free list at 16 cells to depth 22,
+  five cycles past its sweep. The unbounded proofs hold for PIFO values in a
+  32-wide window with one class table, and for a free list of 4 cells.
 - Verilator's line coverage counts lines inside procedural blocks only, so
   continuous assignments are measured through their branch points at most.
-  Toggle and expression coverage are not collected, and the cover points of
-  the test plan count as reached when their named tests pass.
+  Toggle and expression coverage are not collected.
+- The last coverage measurement ran the unit testbenches only. Its 22
+  unreached cover points (8 in the units, 14 of the top) are left to the
+  top-level tests named in `doc/coverage.rst`.
 - Memory errors, the fatal state and the abort bit are tested in the unit
   testbenches only, because they cannot be caused from the ports. The aging of
   time values past 2^30 cycles is tested in the unit testbenches only.
