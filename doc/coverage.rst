@@ -129,6 +129,10 @@ File                     Bound into              Signals
                                                  ports inside it
 ======================== ======================= ===================================================
 
+Every cover property is a single-cycle condition, and history (a packet in
+progress, a flush in progress, the flows on their way to egress) is kept in
+registers of the checker. Sequence operators are not used, because Verilator
+5.052 accepts ``or``, ``within`` and ``[->N]`` without checking them.
 Verilator merges the cover points of a generate loop into one counter, so a
 point per source, bank or error code is written out once per value.
 ``--coverage-user`` writes each point to the data file of every run, and
