@@ -174,8 +174,9 @@ $(foreach u,agt_ingress agt_admit agt_cellbuf agt_flowq agt_egress agt_rank agt_
 # -----------------------------------------------------------------------------
 # Every simulation build carries block and branch counters, and every run of
 # the test target leaves its own coverage file beside its log in
-# $(BUILD)/results. The coverage target merges them and reports each unit
-# against the target, so it runs after test.
+# $(BUILD)/results. The coverage target merges them, reports each unit
+# against the target and fails on any cover point of dv/cover unreached, so
+# it runs after test.
 COV_BUILD  := $(BUILD)/cov
 COV_TARGET := 90
 COV_RUNS   := $(addprefix unit-,$(UNITS)) top
