@@ -252,13 +252,15 @@ Code coverage
 -------------
 
 The figures below were produced by ``make coverage`` with Verilator 5.052
-over the ten unit testbenches that hold RTL, each on its seeds and built
-with its bind file. Every unit run passed. The agt_pifo and agt_tiers
-builds were made before the PIFO phase B was pipelined, so their agt_pifo
-figures are for the earlier source. The top-level binary of the run did not
-finish building in time, so no top-level run is included and the top row
-fails, as do the rows of ``unit-ram`` and ``unit-sched_model``, which were
-not run.
+over the ten unit testbenches that hold RTL, each on its seeds, and 14
+top-level tests of the default build on seed 1: random, reset, flush,
+errors, reconfig, headroom, apb, smoke, throughput_64, throughput_9216,
+two_source, lossless, pause and shaper. Every run passed. All builds were
+made before the PIFO phase B was pipelined, so the agt_pifo figures are for
+the earlier source. The bind files were checked against the pipelined PIFO
+by a Verilator lint of the agt_pifo unit testbench and of ``tb_top``. The
+rows of ``unit-ram`` and ``unit-sched_model`` report no result, because
+those testbenches were not run.
 
 ========= ======= =========== ======= =========== ======== =========== =========
 Unit      Line %  Lines       Block % Blocks      Branch % Branches    Verdict
@@ -267,16 +269,16 @@ admit     100.0   127/127     100.0   51/51       97.6     41/42       pass
 cellbuf   100.0   48/48       100.0   29/29       100.0    64/64       pass
 csr       99.7    330/331     99.3    150/151     99.3     133/134     pass
 egress    100.0   35/35       100.0   14/14       100.0    26/26       pass
-flowq     100.0   132/132     100.0   48/48       98.5     67/68       pass
+flowq     100.0   132/132     100.0   48/48       100.0    68/68       pass
 ingress   100.0   88/88       100.0   44/44       100.0    86/86       pass
-pace      98.9    177/179     98.8    81/82       98.5     130/132     pass
+pace      100.0   179/179     100.0   82/82       99.2     131/132     pass
 pifo      100.0   83/83       100.0   29/29       100.0    38/38       pass
 pkg       \-      \-          \-      \-          \-       \-          none
 prim      100.0   41/41       100.0   21/21       100.0    36/36       pass
 rank      100.0   125/125     100.0   55/55       96.8     60/62       pass
 tiers     100.0   93/93       100.0   33/33       100.0    78/78       pass
-top       \-      \-          \-      \-          \-       \-          fail
-overall   99.8    1279/1282   99.6    555/557     99.1     759/766
+top       \-      \-          \-      \-          \-       \-          none
+overall   99.9    1281/1282   99.8    556/557     99.3     761/766
 ========= ======= =========== ======= =========== ======== =========== =========
 
 ``rtl/pkg`` and ``rtl/top`` hold no procedural block, so Verilator places no
@@ -287,90 +289,89 @@ continuous assignments, which carry no block point.
 Cover point results
 -------------------
 
-The same run reached 97 of the 119 cover points. The count is summed over
-every run, and the first run that reached each point is named. "not built"
-marks the 14 points of ``agt_top_cover``, which only the top-level binary
-contains.
+The same run reached 113 of the 119 cover points, so ``make coverage``
+failed. The count is summed over every run, and the first run in name order
+that reached each point is named.
 
 ======================================= ========= ========== ==================================
 Cover point                             Result         Count First run
 ======================================= ========= ========== ==================================
-``admit:cp_flow_at_count``              missed             0 
+``admit:cp_flow_at_count``              reached            1 top-errors seed 1
 ``admit:cp_flow_at_flows``              missed             0 
 ``admit:cp_hold_no_shared``             missed             0 
-``admit:cp_jumbo_headroom_full``        reached           25 unit-admit seed 1
-``admit:cp_len_mtu``                    reached         1332 unit-admit seed 1
-``admit:cp_pool_beyond``                reached          209 unit-admit seed 1
-``admit:cp_pool_headroom``              reached          487 unit-admit seed 1
-``admit:cp_xoff_source_0``              reached            9 unit-admit seed 1
-``admit:cp_xoff_source_1``              reached            9 unit-admit seed 1
-``admit:cp_xoff_source_2``              reached           11 unit-admit seed 1
-``admit:cp_xoff_source_3``              reached           14 unit-admit seed 1
-``admit:cp_xon_source_0``               reached            9 unit-admit seed 1
-``admit:cp_xon_source_1``               reached            9 unit-admit seed 1
-``admit:cp_xon_source_2``               reached           11 unit-admit seed 1
-``admit:cp_xon_source_3``               reached           14 unit-admit seed 1
+``admit:cp_jumbo_headroom_full``        reached           27 top-headroom seed 1
+``admit:cp_len_mtu``                    reached         3169 top-errors seed 1
+``admit:cp_pool_beyond``                reached          211 top-headroom seed 1
+``admit:cp_pool_headroom``              reached          568 top-headroom seed 1
+``admit:cp_xoff_source_0``              reached           24 top-headroom seed 1
+``admit:cp_xoff_source_1``              reached           23 top-headroom seed 1
+``admit:cp_xoff_source_2``              reached           25 top-headroom seed 1
+``admit:cp_xoff_source_3``              reached           29 top-lossless seed 1
+``admit:cp_xon_source_0``               reached           24 top-headroom seed 1
+``admit:cp_xon_source_1``               reached           23 top-headroom seed 1
+``admit:cp_xon_source_2``               reached           25 top-headroom seed 1
+``admit:cp_xon_source_3``               reached           29 top-lossless seed 1
 ``cellbuf:cp_skid_full_bank_0``         missed             0 
 ``cellbuf:cp_skid_full_bank_1``         missed             0 
 ``cellbuf:cp_skid_full_bank_2``         reached          266 unit-cellbuf seed 1
 ``cellbuf:cp_skid_full_bank_3``         missed             0 
-``csr:cp_class_cfg_refused``            reached          679 unit-csr seed 1
-``csr:cp_class_cfg_written``            reached          613 unit-csr seed 1
-``csr:cp_flow_access_before_init``      reached        17853 unit-csr seed 1
+``csr:cp_class_cfg_refused``            reached          686 top-apb seed 1
+``csr:cp_class_cfg_written``            reached          683 top-apb seed 1
+``csr:cp_flow_access_before_init``      reached        50621 top-reset seed 1
 ``egress:cp_mac_abort``                 reached           12 unit-egress seed 1
-``egress:cp_mac_stall_in_frame``        reached        59805 unit-egress seed 1
-``flowq:cp_deq_after_enq``              reached        28580 unit-flowq seed 1
-``flowq:cp_enq_after_deq``              reached        26781 unit-flowq seed 1
-``flowq:cp_forward_1``                  reached        56137 unit-flowq seed 1
-``flowq:cp_forward_2``                  reached        43086 unit-flowq seed 1
-``flowq:cp_forward_3``                  reached        25190 unit-flowq seed 1
-``flowq:cp_forward_next``               reached         1385 unit-flowq seed 1
-``ingress:cp_ce_mark``                  reached         1337 unit-ingress seed 1
-``ingress:cp_drop_congestion``          reached          198 unit-ingress seed 1
-``ingress:cp_error_1_source_0``         reached            1 unit-ingress seed 1
-``ingress:cp_error_1_source_1``         reached            5 unit-ingress seed 23
-``ingress:cp_error_1_source_2``         reached            9 unit-ingress seed 1
-``ingress:cp_error_1_source_3``         reached           10 unit-ingress seed 1
-``ingress:cp_error_2_source_0``         reached            6 unit-ingress seed 1
-``ingress:cp_error_2_source_1``         reached            7 unit-ingress seed 1
-``ingress:cp_error_2_source_2``         reached            8 unit-ingress seed 1
-``ingress:cp_error_2_source_3``         reached            6 unit-ingress seed 1
-``ingress:cp_error_3_source_0``         reached            8 unit-ingress seed 1
-``ingress:cp_error_3_source_1``         reached            6 unit-ingress seed 1
-``ingress:cp_error_3_source_2``         reached            6 unit-ingress seed 1
-``ingress:cp_error_3_source_3``         reached            9 unit-ingress seed 1
-``ingress:cp_error_4_source_0``         reached            4 unit-ingress seed 1
-``ingress:cp_error_4_source_1``         reached           10 unit-ingress seed 1
-``ingress:cp_error_4_source_2``         reached           13 unit-ingress seed 1
-``ingress:cp_error_4_source_3``         reached            7 unit-ingress seed 1
-``ingress:cp_error_5_source_0``         reached            5 unit-ingress seed 1
-``ingress:cp_error_5_source_1``         reached            6 unit-ingress seed 1
-``ingress:cp_error_5_source_2``         reached           11 unit-ingress seed 1
-``ingress:cp_error_5_source_3``         reached            9 unit-ingress seed 1
-``ingress:cp_error_6_source_0``         reached            4 unit-ingress seed 23
-``ingress:cp_error_6_source_1``         reached           13 unit-ingress seed 1
-``ingress:cp_error_6_source_2``         reached           12 unit-ingress seed 1
-``ingress:cp_error_6_source_3``         reached            6 unit-ingress seed 1
-``ingress:cp_error_7_source_0``         reached           88 unit-ingress seed 1
-``ingress:cp_error_7_source_1``         reached           93 unit-ingress seed 1
-``ingress:cp_error_7_source_2``         reached          116 unit-ingress seed 1
-``ingress:cp_error_7_source_3``         reached          108 unit-ingress seed 1
-``ingress:cp_error_8_source_0``         reached           38 unit-ingress seed 1
-``ingress:cp_error_8_source_1``         reached           33 unit-ingress seed 1
-``ingress:cp_error_8_source_2``         reached           49 unit-ingress seed 1
-``ingress:cp_error_8_source_3``         reached           48 unit-ingress seed 1
-``ingress:cp_error_9_source_0``         reached           47 unit-ingress seed 1
-``ingress:cp_error_9_source_1``         reached           61 unit-ingress seed 1
-``ingress:cp_error_9_source_2``         reached           64 unit-ingress seed 1
-``ingress:cp_error_9_source_3``         reached           60 unit-ingress seed 1
-``ingress:cp_four_sources_interleaved`` reached        45110 unit-ingress seed 1
-``ingress:cp_len_1``                    reached            8 unit-ingress seed 1
-``ingress:cp_len_256``                  missed             0 
-``ingress:cp_len_257``                  missed             0 
-``ingress:cp_len_63``                   reached            9 unit-ingress seed 1
-``ingress:cp_len_64``                   reached            6 unit-ingress seed 1
-``ingress:cp_len_65``                   reached            3 unit-ingress seed 23
-``ingress:cp_one_flow_two_sources``     reached         7983 unit-ingress seed 1
+``egress:cp_mac_stall_in_frame``        reached       600501 top-errors seed 1
+``flowq:cp_deq_after_enq``              reached        28685 top-errors seed 1
+``flowq:cp_enq_after_deq``              reached        26900 top-errors seed 1
+``flowq:cp_forward_1``                  reached        56361 top-errors seed 1
+``flowq:cp_forward_2``                  reached        85072 top-apb seed 1
+``flowq:cp_forward_3``                  reached        25432 top-errors seed 1
+``flowq:cp_forward_next``               reached         1420 top-errors seed 1
+``ingress:cp_ce_mark``                  reached         1965 top-random seed 1
+``ingress:cp_drop_congestion``          reached        24524 top-lossless seed 1
+``ingress:cp_error_1_source_0``         reached            5 top-errors seed 1
+``ingress:cp_error_1_source_1``         reached            9 top-errors seed 1
+``ingress:cp_error_1_source_2``         reached           13 top-errors seed 1
+``ingress:cp_error_1_source_3``         reached           14 top-errors seed 1
+``ingress:cp_error_2_source_0``         reached           10 top-errors seed 1
+``ingress:cp_error_2_source_1``         reached           10 top-errors seed 1
+``ingress:cp_error_2_source_2``         reached           11 top-errors seed 1
+``ingress:cp_error_2_source_3``         reached            9 top-errors seed 1
+``ingress:cp_error_3_source_0``         reached           10 top-errors seed 1
+``ingress:cp_error_3_source_1``         reached            8 top-errors seed 1
+``ingress:cp_error_3_source_2``         reached            8 top-errors seed 1
+``ingress:cp_error_3_source_3``         reached           11 top-errors seed 1
+``ingress:cp_error_4_source_0``         reached            8 top-errors seed 1
+``ingress:cp_error_4_source_1``         reached           14 top-errors seed 1
+``ingress:cp_error_4_source_2``         reached           16 top-errors seed 1
+``ingress:cp_error_4_source_3``         reached           10 top-errors seed 1
+``ingress:cp_error_5_source_0``         reached            8 top-errors seed 1
+``ingress:cp_error_5_source_1``         reached            9 top-errors seed 1
+``ingress:cp_error_5_source_2``         reached           14 top-errors seed 1
+``ingress:cp_error_5_source_3``         reached           12 top-errors seed 1
+``ingress:cp_error_6_source_0``         reached            9 top-errors seed 1
+``ingress:cp_error_6_source_1``         reached           18 top-errors seed 1
+``ingress:cp_error_6_source_2``         reached           17 top-errors seed 1
+``ingress:cp_error_6_source_3``         reached           11 top-errors seed 1
+``ingress:cp_error_7_source_0``         reached           90 top-errors seed 1
+``ingress:cp_error_7_source_1``         reached           95 top-errors seed 1
+``ingress:cp_error_7_source_2``         reached          118 top-errors seed 1
+``ingress:cp_error_7_source_3``         reached          110 top-errors seed 1
+``ingress:cp_error_8_source_0``         reached           40 top-errors seed 1
+``ingress:cp_error_8_source_1``         reached           35 top-errors seed 1
+``ingress:cp_error_8_source_2``         reached           51 top-errors seed 1
+``ingress:cp_error_8_source_3``         reached           50 top-errors seed 1
+``ingress:cp_error_9_source_0``         reached           49 top-errors seed 1
+``ingress:cp_error_9_source_1``         reached           63 top-errors seed 1
+``ingress:cp_error_9_source_2``         reached           66 top-errors seed 1
+``ingress:cp_error_9_source_3``         reached           62 top-errors seed 1
+``ingress:cp_four_sources_interleaved`` reached       119288 top-errors seed 1
+``ingress:cp_len_1``                    reached           48 top-errors seed 1
+``ingress:cp_len_256``                  reached           19 top-errors seed 1
+``ingress:cp_len_257``                  reached            8 top-errors seed 1
+``ingress:cp_len_63``                   reached           50 top-errors seed 1
+``ingress:cp_len_64``                   reached        44671 top-errors seed 1
+``ingress:cp_len_65``                   reached         2438 top-errors seed 1
+``ingress:cp_one_flow_two_sources``     reached        65753 top-errors seed 1
 ``pace:cp_file_pass``                   reached            3 unit-pace seed 1
 ``pace:cp_file_wheel``                  reached         1176 unit-pace seed 1
 ``pace:cp_horizon``                     reached            3 unit-pace seed 1
@@ -380,60 +381,63 @@ Cover point                             Result         Count First run
 ``pace:cp_refile_park``                 reached            9 unit-pace seed 1
 ``pace:cp_refile_wheel``                reached           24 unit-pace seed 1
 ``pace:cp_release``                     reached         1200 unit-pace seed 1
-``pifo:cp_bypass``                      reached        29507 unit-pifo seed 1
-``pifo:cp_class_over_max``              reached        66446 unit-pifo seed 1
-``pifo:cp_head_paused``                 reached         7023 unit-pifo seed 1
-``pifo:cp_pop_raise``                   reached         1317 unit-pifo seed 1
-``pifo:cp_port_over_max``               reached         4690 unit-pifo seed 1
+``pifo:cp_bypass``                      reached        58581 top-errors seed 1
+``pifo:cp_class_over_max``              reached       278360 top-shaper seed 1
+``pifo:cp_head_paused``                 reached         7632 top-errors seed 1
+``pifo:cp_pop_raise``                   reached         1318 top-pause seed 1
+``pifo:cp_port_over_max``               reached        61624 top-shaper seed 1
 ``pifo:cp_push_full_replace``           reached         2124 unit-pifo seed 1
 ``pifo:cp_push_full_wait``              reached         5272 unit-pifo seed 1
-``pifo:cp_replace_no_raise``            reached        13910 unit-pifo seed 1
+``pifo:cp_replace_no_raise``            reached        27858 top-errors seed 1
 ``pifo:cp_replace_raise``               reached         1213 unit-pifo seed 1
 ``pifo:cp_replace_subst``               reached          565 unit-pifo seed 1
-``pifo:cp_shared_prio_blocked``         reached         1542 unit-pifo seed 1
+``pifo:cp_shared_prio_blocked``         reached         1598 top-pause seed 1
 ``pifo:cp_under_min_pop``               reached         7126 unit-pifo seed 1
-``rank:cp_finish_lap_ahead``            reached          764 unit-rank seed 1
-``rank:cp_lap_change``                  reached       131262 unit-rank seed 1
-``rank:cp_prog_arrival``                reached         1435 unit-rank seed 1
-``rank:cp_prog_constant``               reached         1501 unit-rank seed 1
-``rank:cp_prog_finish_tag``             reached         2119 unit-rank seed 1
+``rank:cp_finish_lap_ahead``            reached          767 top-random seed 1
+``rank:cp_lap_change``                  reached       131264 top-random seed 1
+``rank:cp_prog_arrival``                reached         3690 top-pause seed 1
+``rank:cp_prog_constant``               reached         2134 top-pause seed 1
+``rank:cp_prog_finish_tag``             reached         9885 top-errors seed 1
 ``rank:cp_prog_pacing``                 reached         1563 unit-rank seed 1
-``rank:cp_prog_start_tag``              reached         2413 unit-rank seed 1
+``rank:cp_prog_start_tag``              reached        54073 top-apb seed 1
 ``rank:cp_vtime_wrap``                  reached        32809 unit-rank seed 1
-``top:cp_first_cycle_access_and_beat``  not built          0 
-``top:cp_flow_cfg_cells_held``          not built          0 
-``top:cp_flush_ctrl_busy``              not built          0 
-``top:cp_flush_discard_paused``         not built          0 
-``top:cp_flush_discard_queued``         not built          0 
-``top:cp_flush_discard_sending``        not built          0 
-``top:cp_flush_drain_paused``           not built          0 
-``top:cp_flush_drain_queued``           not built          0 
-``top:cp_flush_drain_sending``          not built          0 
-``top:cp_lazy_source``                  not built          0 
-``top:cp_mtu_change``                   not built          0 
-``top:cp_reset_in_flush``               not built          0 
-``top:cp_reset_mac_in_frame``           not built          0 
-``top:cp_reset_source_in_packet``       not built          0 
+``top:cp_first_cycle_access_and_beat``  reached            1 top-reset seed 1
+``top:cp_flow_cfg_cells_held``          reached           20 top-reconfig seed 1
+``top:cp_flush_ctrl_busy``              reached            1 top-apb seed 1
+``top:cp_flush_discard_paused``         reached           13 top-apb seed 1
+``top:cp_flush_discard_queued``         reached           89 top-apb seed 1
+``top:cp_flush_discard_sending``        reached            1 top-flush seed 1
+``top:cp_flush_drain_paused``           reached            8 top-flush seed 1
+``top:cp_flush_drain_queued``           reached          105 top-flush seed 1
+``top:cp_flush_drain_sending``          reached            2 top-flush seed 1
+``top:cp_lazy_source``                  reached            9 top-lossless seed 1
+``top:cp_mtu_change``                   reached            2 top-errors seed 1
+``top:cp_reset_in_flush``               missed             0 
+``top:cp_reset_mac_in_frame``           reached           15 top-apb seed 1
+``top:cp_reset_source_in_packet``       reached           16 top-apb seed 1
 ======================================= ========= ========== ==================================
 
-The 8 points marked "missed" and the 14 marked "not built" are expected from
-the top-level tests named below, which were not part of this run. Until a
-run shows them reached, they stand as unreached.
+The six points that were not reached are listed below with what is known
+about each.
 
-========================================================== ==============================
-Cover points                                               Top-level test
-========================================================== ==============================
-``ingress:cp_len_256``, ``ingress:cp_len_257``             smoke
-``cellbuf:cp_skid_full_bank_0``, ``_1``, ``_3``            random, throughput_*
-``admit:cp_hold_no_shared``                                headroom
-``admit:cp_flow_at_count``, ``admit:cp_flow_at_flows``     flow_range (reduced build)
-``top:cp_reset_*``, ``top:cp_first_cycle_access_and_beat`` reset
-``top:cp_flush_*``                                         flush, reset
-``top:cp_flush_ctrl_busy``                                 apb
-``top:cp_lazy_source``                                     random, lossless
-``top:cp_mtu_change``                                      errors
-``top:cp_flow_cfg_cells_held``                             reconfig
-========================================================== ==============================
+=================================== ==========================================================
+Cover point                         Status
+=================================== ==========================================================
+``cellbuf:cp_skid_full_bank_0``,    Not reached by the agt_cellbuf testbench (4 seeds) nor by
+``_1``, ``_3``                      the 14 top-level tests, which include two_source and the
+                                    throughput tests. Only bank 2 fills its skid, in the unit
+                                    testbench. A test that forces read conflicts on every bank
+                                    is missing.
+``admit:cp_hold_no_shared``         Not reached by headroom. The lossless hold acts once fewer
+                                    cells remain than four MTU packets, so a source is held
+                                    before the shared pool runs out, and the plan row may need
+                                    that wording instead.
+``top:cp_reset_in_flush``           Not reached by reset seed 1. The test resets 0 to 20 cycles
+                                    after FLUSH_CTRL for an idle flow, and the flush had
+                                    already finished in the flow queues when reset came.
+``admit:cp_flow_at_flows``          Exists only in the reduced build, which was not run.
+                                    flow_range covers it.
+=================================== ==========================================================
 
 Uncovered code
 ==============
@@ -448,14 +452,11 @@ File                             Lines     Point      Test that would reach it
 ``agt_admit_acct.sv``            119-120   if arm     a lossy arrival while the shared pool is exhausted
                                                       or overdrawn by headroom, so the free count is zero
                                                       or below
-``agt_pace_event.sv``            190-191   block      not analysed in this run
 ``agt_csr_regs.sv``              220       then arm   enough corrected ECC events to saturate
                                                       ``ERR_COUNT`` of the ECC counter
 ``agt_csr_regs.sv``              270       block      a class-table write to an unused word at the
                                                       ``agt_csr_regs`` ports (the APB decoder refuses
                                                       these, so this may instead be excluded)
-``agt_flowq_flush.sv``           79        else arm   not analysed in this run
-``agt_pace_event.sv``            309       else arm   not analysed in this run
 ``agt_pace_event.sv``            439       else arm   a PACE_INTERVAL access while events hold the flow
                                                       table port for more than one cycle
 ``agt_rank.sv``                  422       else arm   a class table access while tag updates hold the
@@ -469,7 +470,9 @@ Not run
 
 The items below were not part of the run.
 
-* The top-level suite, the ``unit-ram`` and ``unit-sched_model`` testbenches.
+* The reduced build, and the top-level tests other than the 14 named above,
+  the second seeds, and the ``unit-ram`` and ``unit-sched_model``
+  testbenches.
 * Toggle, expression and FSM coverage, which are not enabled.
 * A failing run stops without writing its data file, so the known top-level
   failures contribute no coverage when the suite runs.

@@ -102,7 +102,7 @@ default size unless stated. The targets are the requirements' figures.
 | Pacing below saturation | 99% within 640 ns of the eligible time | 78.4% | no | `make top` (sched_pacing) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.19, 19.89 and 59.99 Gb/s | | `make top` (shaper) |
 | Initialization after reset | | 16,391 cycles | | `make top` (smoke) |
-| Line and branch coverage of every unit | 90% | 96.8% to 100% (unit testbenches) | yes | `make coverage` |
+| Line and branch coverage of every unit | 90% | 96.8% to 100% | yes | `make coverage` |
 
 Synthesis on ASAP7 (`make synth UNIT=...`, slow corner, synthesized netlist
 with no wire load) gives the worst setup slack below. "Buffered" counts every
@@ -126,7 +126,7 @@ agt_tiers and the full-size top did not finish and has no figures yet.
 |---|---|---|
 | Unit testbenches (ten units and the scheduling models) | `make unit` | all seeds pass |
 | Top-level suite (default and reduced size) | `make top` | all pass except the known failures below |
-| Block and branch coverage, and 119 cover properties bound into the units and the top (`dv/cover`) | `make coverage` | every unit at or above 90% over the unit testbenches; 97 of 119 cover points reached without the top-level suite |
+| Block and branch coverage, and 119 cover properties bound into the units and the top (`dv/cover`) | `make coverage` | every unit at or above 90%; 113 of 119 cover points reached over the unit testbenches and 14 top-level tests, so the target fails |
 | agt_pifo at 8 entries: 1-induction for values in a 32-wide window across the wrap, bounded to depth 8 for full values; the free list: 1-induction at 4 cells, bounded to depth 22 at 16 cells; their covers, and the same properties as SVA in Verilator | `make formal` | 8 passed |
 | 30 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 27 killed by their unit tests, 3 proved equivalent by eqy, none waived |
 
@@ -174,9 +174,12 @@ which keeps it from failing CI.
 - Verilator's line coverage counts lines inside procedural blocks only, so
   continuous assignments are measured through their branch points at most.
   Toggle and expression coverage are not collected.
-- The last coverage measurement ran the unit testbenches only. Its 22
-  unreached cover points (8 in the units, 14 of the top) are left to the
-  top-level tests named in `doc/coverage.rst`.
+- Six cover points were not reached in the last coverage run: skid full on
+  banks 0, 1 and 3 (no test forces read conflicts on those banks), a source
+  held with no free shared cell (the hold acts four MTU packets earlier), a
+  reset while a flush is in the flow queues (the reset test's flush of an
+  idle flow has finished by then), and a flow id equal to FLOWS (reduced
+  build, not run).
 - Memory errors, the fatal state and the abort bit are tested in the unit
   testbenches only, because they cannot be caused from the ports. The aging of
   time values past 2^30 cycles is tested in the unit testbenches only.
