@@ -6,10 +6,12 @@ module agt_pace
   import agt_pkg::*;
   import agt_pace_pkg::*;
 #(
-    parameter int unsigned FLOWS       = 16384,
-    parameter int unsigned WHEEL_SLOTS = 4096,
-    parameter int unsigned SLOT_CYCLES = 256,
-    parameter int unsigned SCRUB_W     = 17
+    parameter int unsigned FLOWS        = 16384,
+    parameter int unsigned WHEEL_SLOTS  = 4096,
+    parameter int unsigned SLOT_CYCLES  = 256,
+    parameter int unsigned RELEASE_LEAD = 24,
+    parameter int unsigned HOLD_DEPTH   = 16,
+    parameter int unsigned SCRUB_W      = 17
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -50,7 +52,13 @@ module agt_pace
 
     // Status
     output logic o_ecc_corr,
-    output logic o_ecc_fatal
+    output logic o_ecc_fatal,
+
+    // Error injection and capture
+    input  ecc_inject_t i_ecc_inject,
+    output logic        o_injected,
+    output ecc_capt_t   o_ecc_capt_slot,
+    output ecc_capt_t   o_ecc_capt_node
 );
 
   localparam int unsigned FIDX_W = $clog2(FLOWS);
@@ -117,9 +125,11 @@ module agt_pace
   // Timing wheel
   // ---------------------------------------------------------------------------
   agt_pace_wheel #(
-      .FLOWS      (FLOWS),
-      .WHEEL_SLOTS(WHEEL_SLOTS),
-      .SLOT_CYCLES(SLOT_CYCLES)
+      .FLOWS       (FLOWS),
+      .WHEEL_SLOTS (WHEEL_SLOTS),
+      .SLOT_CYCLES (SLOT_CYCLES),
+      .RELEASE_LEAD(RELEASE_LEAD),
+      .HOLD_DEPTH  (HOLD_DEPTH)
   ) u_wheel (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -138,7 +148,11 @@ module agt_pace
       .o_pass         (src_req[SRC_PASS]),
       .i_pass_ready   (src_ready[SRC_PASS]),
       .o_ecc_corr     (o_ecc_corr),
-      .o_ecc_fatal    (o_ecc_fatal)
+      .o_ecc_fatal    (o_ecc_fatal),
+      .i_ecc_inject   (i_ecc_inject),
+      .o_injected     (o_injected),
+      .o_ecc_capt_slot(o_ecc_capt_slot),
+      .o_ecc_capt_node(o_ecc_capt_node)
   );
 
   // ---------------------------------------------------------------------------

@@ -6,17 +6,16 @@ module agt_pace_wheel
   import agt_pkg::*;
   import agt_pace_pkg::*;
 #(
-    parameter  int unsigned FLOWS       = 16384,
-    parameter  int unsigned WHEEL_SLOTS = 4096,
-    parameter  int unsigned SLOT_CYCLES = 256,
-    localparam int unsigned FIDX_W      = $clog2(FLOWS)
+    parameter  int unsigned FLOWS        = 16384,
+    parameter  int unsigned WHEEL_SLOTS  = 4096,
+    parameter  int unsigned SLOT_CYCLES  = 256,
+    parameter  int unsigned RELEASE_LEAD = 24,
+    parameter  int unsigned HOLD_DEPTH   = 16,
+    localparam int unsigned FIDX_W       = $clog2(FLOWS)
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The wheel works in whole slots.
     input  logic [TIME_W-1:0] i_now,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic              o_init_done,
 
     // Flows to file
@@ -41,7 +40,13 @@ module agt_pace_wheel
 
     // Status
     output logic o_ecc_corr,
-    output logic o_ecc_fatal
+    output logic o_ecc_fatal,
+
+    // Error injection and capture
+    input  ecc_inject_t i_ecc_inject,
+    output logic        o_injected,
+    output ecc_capt_t   o_ecc_capt_slot,
+    output ecc_capt_t   o_ecc_capt_node
 );
 
   localparam int unsigned SIDX_W = $clog2(WHEEL_SLOTS);
@@ -51,9 +56,16 @@ module agt_pace_wheel
   localparam int unsigned SLOT_W = 2 * FIDX_W + 1;
   localparam int unsigned SLOT_CODE_W = agt_secded_pkg::code_bits(SLOT_W);
   localparam int unsigned NODE_CODE_W = agt_secded_pkg::code_bits(FIDX_W);
+  localparam int unsigned SLOT_PAR_W = agt_secded_pkg::par_bits(SLOT_W);
+  localparam int unsigned NODE_PAR_W = agt_secded_pkg::par_bits(FIDX_W);
   localparam int unsigned HEAD_W = $bits(head_rec_t);
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned HOLD_CNT_W = $clog2(HOLD_DEPTH) + 1;
+
+  if (RELEASE_LEAD >= SLOT_CYCLES) begin : g_bad_lead
+    $error("agt_pace_wheel: RELEASE_LEAD must be less than a slot");
+  end
 
   typedef struct packed {
     logic [FIDX_W-1:0] head;
@@ -77,6 +89,7 @@ module agt_pace_wheel
   logic      [     SIDX_W-1:0] init_ptr_r;
 
   logic      [      ABS_W-1:0] rel_ptr_r;
+  logic      [      ABS_W-1:0] rel_ptr_next_r;
   logic      [      ABS_W-1:0] now_slot;
   logic      [      ABS_W-1:0] lead;
   logic                        load_due;
@@ -87,7 +100,11 @@ module agt_pace_wheel
   logic                        refile_take;
   logic                        file_take;
   rank_req_t                   cand;
+  logic      [      ABS_W-1:0] cand_slot;
+  logic                        cand_borrow;
+  logic      [ SLOT_SHIFT-1:0] cand_at;
   logic      [      ABS_W-1:0] cand_dist;
+  logic                        pass_hold;
   op_e                         op;
   logic      [     SIDX_W-1:0] op_idx;
 
@@ -99,6 +116,9 @@ module agt_pace_wheel
   slot_rec_t                   slot_rdata;
   logic                        slot_corr;
   logic                        slot_fatal;
+  logic      [ SLOT_PAR_W-1:0] slot_syndrome;
+  logic      [SLOT_CODE_W-1:0] slot_wcode_inj;
+  logic                        slot_inject_done;
   slot_rec_t                   slot_cur;
   logic                        slot_fwd;
   logic                        slot_we;
@@ -118,6 +138,9 @@ module agt_pace_wheel
   logic      [     FIDX_W-1:0] node_next;
   logic                        node_corr;
   logic                        node_fatal;
+  logic      [ NODE_PAR_W-1:0] node_syndrome;
+  logic      [NODE_CODE_W-1:0] node_wcode_inj;
+  logic                        node_inject_done;
   logic                        node_re;
   logic      [     FIDX_W-1:0] node_raddr;
   head_rec_t                   head_rdata;
@@ -147,7 +170,15 @@ module agt_pace_wheel
   logic      [     FIDX_W-1:0] pw_flow_r;
   logic                        pw_issue;
 
-  // Queues
+  // Hold and queues
+  logic      [ SLOT_SHIFT-1:0] now_at;
+  logic      [ SLOT_SHIFT-1:0] walk_at;
+  logic                        walk_hold;
+  logic                        hold_room;
+  logic                        hold_valid;
+  rank_req_t                   hold_req;
+  logic                        hold_drain;
+  logic      [ HOLD_CNT_W-1:0] hold_count;
   rank_req_t                   walk_req;
   logic                        release_wr_ready;
   logic      [ FIFO_CNT_W-1:0] release_count;
@@ -184,33 +215,45 @@ module agt_pace_wheel
   // The pointer names the slot being released. It moves on once that slot is
   // empty and time has reached the next one, so a backlog carries over.
   assign now_slot = i_now[TIME_W-1:SLOT_SHIFT];
+  assign now_at = i_now[SLOT_SHIFT-1:0];
   assign lead = now_slot - rel_ptr_r;
   assign load_due = init_done_r && !cur_active_r && (op2_r != OP_LOAD) && !lead[ABS_W-1]
                     && (lead != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || init_busy_r) begin
-      rel_ptr_r <= now_slot;
+      rel_ptr_r      <= now_slot;
+      rel_ptr_next_r <= now_slot + ABS_W'(1);
     end else if (op == OP_LOAD) begin
-      rel_ptr_r <= rel_ptr_r + ABS_W'(1);
+      rel_ptr_r      <= rel_ptr_next_r;
+      rel_ptr_next_r <= rel_ptr_next_r + ABS_W'(1);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Issue stage
   // ---------------------------------------------------------------------------
-  // Priority: slot load, new filing, parked flow re-filing. A flow due in the
-  // slot being released, or earlier, goes straight to rank. One 4,095 or more
-  // slots ahead is parked, so it can never land in the slot being released.
+  // Priority: slot load, new filing, parked flow re-filing. A flow is filed by
+  // its release cycle, RELEASE_LEAD cycles ahead of its eligible time. A flow
+  // whose release cycle falls in the slot being released, or earlier, goes
+  // straight to rank, or to the hold when that cycle is still to come. One
+  // 4,095 or more slots ahead is parked, so it can never land in the slot
+  // being released.
   assign o_file_ready = init_done_r && !load_due && pass_wr_ready;
   assign file_take    = i_file_valid && o_file_ready;
   assign refile_take  = refile_valid && init_done_r && !load_due && pass_wr_ready && !i_file_valid;
   assign cand         = i_file_valid ? i_file : refile;
-  assign cand_dist    = cand.eligible[TIME_W-1:SLOT_SHIFT] - rel_ptr_r;
+  assign cand_slot    = cand.eligible[TIME_W-1:SLOT_SHIFT];
+  assign cand_borrow  = 32'(cand.eligible[SLOT_SHIFT-1:0]) < RELEASE_LEAD;
+  assign cand_at      = cand.eligible[SLOT_SHIFT-1:0] - SLOT_SHIFT'(RELEASE_LEAD);
+
+  // The borrow from the slot number is taken on the pointer side, so the
+  // distance stays one subtraction.
+  assign cand_dist    = cand_slot - (cand_borrow ? rel_ptr_next_r : rel_ptr_r);
 
   always_comb begin
     op     = OP_NONE;
-    op_idx = cand.eligible[SLOT_SHIFT+:SIDX_W];
+    op_idx = SIDX_W'(cand_slot) - SIDX_W'(cand_borrow);
     if (load_due) begin
       op     = OP_LOAD;
       op_idx = SIDX_W'(rel_ptr_r + ABS_W'(1));
@@ -251,7 +294,7 @@ module agt_pace_wheel
       .o_rdata(slot_rcode),
       .i_we   (slot_we),
       .i_waddr(slot_waddr),
-      .i_wdata(slot_wcode)
+      .i_wdata(slot_wcode_inj)
   );
 
   agt_secded_dec #(
@@ -260,7 +303,8 @@ module agt_pace_wheel
       .i_code         (slot_rcode),
       .o_data         (slot_rdata),
       .o_corrected    (slot_corr),
-      .o_uncorrectable(slot_fatal)
+      .o_uncorrectable(slot_fatal),
+      .o_syndrome     (slot_syndrome)
   );
 
   agt_secded_enc #(
@@ -268,6 +312,19 @@ module agt_pace_wheel
   ) u_slot_enc (
       .i_data(slot_wdata),
       .o_code(slot_wcode)
+  );
+
+  agt_secded_inject #(
+      .CODE_W(SLOT_CODE_W),
+      .MEM   (MEM_WHEEL_SLOT)
+  ) u_slot_inject (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_inject (i_ecc_inject),
+      .i_we     (slot_we),
+      .i_code   (slot_wcode),
+      .o_code   (slot_wcode_inj),
+      .o_applied(slot_inject_done)
   );
 
   // The read misses a write made in its own cycle, so that write is forwarded.
@@ -329,6 +386,21 @@ module agt_pace_wheel
       .o_code(node_wcode)
   );
 
+  agt_secded_inject #(
+      .CODE_W(NODE_CODE_W),
+      .MEM   (MEM_WHEEL_NODE)
+  ) u_node_inject (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_inject (i_ecc_inject),
+      .i_we     (node_we),
+      .i_code   (node_wcode),
+      .o_code   (node_wcode_inj),
+      .o_applied(node_inject_done)
+  );
+
+  assign o_injected = slot_inject_done || node_inject_done;
+
   agt_ram_1r1w #(
       .DEPTH(FLOWS),
       .WIDTH(NODE_CODE_W)
@@ -339,7 +411,7 @@ module agt_pace_wheel
       .o_rdata(node_rcode),
       .i_we   (node_we),
       .i_waddr(node_waddr),
-      .i_wdata(node_wcode)
+      .i_wdata(node_wcode_inj)
   );
 
   agt_secded_dec #(
@@ -348,7 +420,8 @@ module agt_pace_wheel
       .i_code         (node_rcode),
       .o_data         (node_next),
       .o_corrected    (node_corr),
-      .o_uncorrectable(node_fatal)
+      .o_uncorrectable(node_fatal),
+      .o_syndrome     (node_syndrome)
   );
 
   logic [HEAD_W-1:0] head_rdata_raw;
@@ -406,7 +479,7 @@ module agt_pace_wheel
   // Release walker
   // ---------------------------------------------------------------------------
   assign rel_issue = cur_active_r && !rel_wait_r
-                     && ((32'(release_count) + 32'(rel_wait_r)) < FIFO_DEPTH);
+                     && ((32'(release_count) + 32'(hold_drain)) < FIFO_DEPTH);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -471,10 +544,39 @@ module agt_pace_wheel
   // ---------------------------------------------------------------------------
   // Queues
   // ---------------------------------------------------------------------------
-  assign walk_req.flow     = FLOW_W'(rel_wait_r ? rel_flow_r : pw_flow_r);
-  assign walk_req.len      = head_rdata.len;
-  assign walk_req.arrival  = head_rdata.arrival;
+  assign walk_req.flow = FLOW_W'(rel_wait_r ? rel_flow_r : pw_flow_r);
+  assign walk_req.len = head_rdata.len;
+  assign walk_req.arrival = head_rdata.arrival;
   assign walk_req.eligible = head_rdata.elig;
+
+  // ---------------------------------------------------------------------------
+  // Hold
+  // ---------------------------------------------------------------------------
+  // A released flow whose release cycle is still to come in the current slot
+  // waits in the hold, which gives releases a precision of a cycle rather than
+  // a slot. When the hold is full the flow goes on at once, up to a slot early.
+  assign walk_at = head_rdata.elig[SLOT_SHIFT-1:0] - SLOT_SHIFT'(RELEASE_LEAD);
+  assign walk_hold = rel_wait_r && (lead == '0) && (walk_at > now_at) && hold_room;
+  assign pass_hold = (op == OP_PASS) && (cand_dist == '0) && (lead == '0) && (cand_at > now_at)
+                     && hold_room && !walk_hold;
+  assign hold_drain = hold_valid && !rel_wait_r && release_wr_ready;
+
+  agt_pace_hold #(
+      .DEPTH     (HOLD_DEPTH),
+      .SLOT_SHIFT(SLOT_SHIFT)
+  ) u_hold (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_now     (i_now),
+      .i_wr_valid(walk_hold || pass_hold),
+      .i_wr      (walk_hold ? walk_req : cand),
+      .i_wr_at   (walk_hold ? walk_at : cand_at),
+      .o_wr_room (hold_room),
+      .o_rd_valid(hold_valid),
+      .o_rd      (hold_req),
+      .i_rd_ready(hold_drain),
+      .o_count   (hold_count)
+  );
 
   agt_fifo #(
       .T    (rank_req_t),
@@ -482,9 +584,9 @@ module agt_pace_wheel
   ) u_release_fifo (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_wr_valid(rel_wait_r),
+      .i_wr_valid((rel_wait_r && !walk_hold) || hold_drain),
       .o_wr_ready(release_wr_ready),
-      .i_wr_data (walk_req),
+      .i_wr_data (rel_wait_r ? walk_req : hold_req),
       .o_rd_valid(o_release_valid),
       .i_rd_ready(i_release_ready),
       .o_rd_data (o_release),
@@ -512,7 +614,7 @@ module agt_pace_wheel
   ) u_pass_fifo (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_wr_valid(op == OP_PASS),
+      .i_wr_valid((op == OP_PASS) && !pass_hold),
       .o_wr_ready(pass_wr_ready),
       .i_wr_data (cand),
       .o_rd_valid(o_pass_valid),
@@ -543,6 +645,23 @@ module agt_pace_wheel
   assign o_ecc_corr  = ecc_corr_r;
   assign o_ecc_fatal = ecc_fatal_r;
 
+  // Error capture
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecc_capt_slot <= '0;
+      o_ecc_capt_node <= '0;
+    end else begin
+      o_ecc_capt_slot.corr     <= slot_used && slot_corr;
+      o_ecc_capt_slot.fatal    <= slot_used && slot_fatal;
+      o_ecc_capt_slot.addr     <= ECC_ADDR_W'(op2_idx_r);
+      o_ecc_capt_slot.syndrome <= ECC_SYND_W'(slot_syndrome);
+      o_ecc_capt_node.corr     <= node_used && node_corr;
+      o_ecc_capt_node.fatal    <= node_used && node_fatal;
+      o_ecc_capt_node.addr     <= ECC_ADDR_W'(rel_wait_r ? rel_flow_r : pw_flow_r);
+      o_ecc_capt_node.syndrome <= ECC_SYND_W'(node_syndrome);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -561,6 +680,24 @@ module agt_pace_wheel
   ap_never_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (op == OP_FILE) |-> (op_idx != SIDX_W'(rel_ptr_r)));
+  ap_ptr_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_done_r |-> (rel_ptr_next_r == rel_ptr_r + ABS_W'(1)));
+  ap_release_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_wait_r && !walk_hold |-> serial_lt(
+      head_rdata.elig - TIME_W'(RELEASE_LEAD), i_now + TIME_W'(SLOT_CYCLES)
+  ));
+  ap_release_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rel_wait_r && !walk_hold && hold_room |-> !serial_lt(
+      i_now, head_rdata.elig - TIME_W'(RELEASE_LEAD)
+  ));
+  ap_pass_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (op == OP_PASS) |-> serial_lt(
+      cand.eligible - TIME_W'(RELEASE_LEAD), i_now + TIME_W'(SLOT_CYCLES)
+  ));
+  ap_hold_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(hold_count) <= HOLD_DEPTH);
   ap_ptr_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r |-> !lead[ABS_W-1]);
 `endif

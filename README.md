@@ -73,19 +73,28 @@ Everything below runs in the full top-level testbench (`make top`).
 - 8,192-cell buffer in four single-port banks with a rotated stripe and
   write skid FIFOs, a free list with 16-cell prefetch, SECDED cell links and
   a packet-free walker.
+- A cell ownership audit that never stalls the packet path: an owned bit per
+  cell, double free and double allocation reports with the first failing
+  cell and counts, and a conservation check started by firmware.
 - 16,384 per-flow queues with same-flow forwarding, activation and
   continuation events, refunds for every dequeue, and DISCARD and DRAIN
   flushes that use only spare slots.
 - Per-class virtual time and 32-bit start and finish tags with lap counts,
   five rank programs, 256 tier lists with two-deep list records, and a PIFO
   with fused replace, bypass, raise and time-value aging.
-- Per-flow pacing on a 4,096-slot wheel with a parking list, class minimum
-  and maximum shapers and a port shaper.
-- Egress with next-packet prefetch, a beat budget, MAC pause handling
+- Per-flow pacing on a 4,096-slot wheel with a parking list and a release
+  hold that times each release to the cycle, class minimum and maximum
+  shapers and a port shaper.
+- Egress with next-packet prefetch, a beat budget of one MTU packet plus 32
+  beats that counts each decision in the cycle it arrives, MAC pause handling
   through the scheduler, and the abort bit on an uncorrectable link.
 - APB4 registers, class and tier tables, a flow table with three copies,
   class, source, error and per-flow byte counters, interrupt, and the C
   header `sw/agt_regs.h`.
+- SECDED on seven memories (free list, cell links, flow records, packet
+  links, tier nodes, wheel nodes and slots), a one-shot injection of one or
+  two bit flips into the next write of any of them, capture of the first
+  corrected and the first uncorrectable error, and counts of both.
 
 ## Measured results
 
@@ -95,12 +104,13 @@ default size unless stated. The targets are the requirements' figures.
 | Figure | Target | Measured | Target met | Make target (test) |
 |---|---|---|---|---|
 | Idle latency, last ingress beat to first egress beat | 48 cycles | 41 to 42 cycles | yes | `make top` (latency) |
-| Egress rate, 2,000 backlogged flows, 200 Gb/s offered, 64, 65, 129, 256, 1,518, 9,216 bytes and mixed | 99.9% of line rate | 99.997% to 100.002% | yes | `make top` (throughput_*) |
+| Egress rate, 2,000 backlogged flows, 200 Gb/s offered, 64, 65, 129, 256, 1,518, 9,216 bytes and mixed | 99.9% of line rate | 99.998% to 100.002% | yes | `make top` (throughput_*) |
 | Decisions, 64 and 65 bytes, one list and two lists | one per 2 cycles | 0.5000 per cycle | yes | `make top` (sched_rate_*) |
 | Fairness, backlogged flows, p-median weights from the six distributions | 99.9% within 1.47 us of exact WFQ | 100% (uniform, triangle, increasing, decreasing), 99.73% (unimodal), 99.82% (bimodal) | 4 of 6 | `make top` (sched_fairness_*) |
 | Fairness, flows that go idle and reactivate | 99.9% within 1.47 us of exact WFQ | 100% (decreasing), 99.908% (uniform, triangle), 99.77% (increasing), 99.63% (bimodal), 99.45% (unimodal) | 3 of 6 | `make top` (sched_fairness_*_onoff) |
-| Pacing below saturation | 99% within 640 ns of the eligible time | 78.4% | no | `make top` (sched_pacing) |
-| Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.19, 19.89 and 59.99 Gb/s | | `make top` (shaper) |
+| Pacing below saturation | 99% within 640 ns of the due cycle | 99.03% (32 paced flows), 100% (16 paced flows beside unpaced traffic, port at 80%) | yes | `make top` (sched_pacing, sched_pacing_mixed) |
+| Pacing at the wheel horizon, every packet | within 640 ns of the eligible time | 6 of 6 (worst 101 cycles early, 124 late) | yes | `make top` (sched_horizon) |
+| Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.21, 20.26 and 60.14 Gb/s | | `make top` (shaper) |
 | Initialization after reset | | 16,391 cycles | | `make top` (smoke) |
 | Line and branch coverage of every unit | 90% | 96.8% to 100% | yes | `make coverage` |
 
@@ -124,7 +134,7 @@ agt_tiers and the full-size top did not finish and has no figures yet.
 
 | Check | Make target | Result |
 |---|---|---|
-| Unit testbenches (ten units and the scheduling models) | `make unit` | all seeds pass |
+| Unit testbenches (ten units, the cell audit and the scheduling models) | `make unit` | all seeds pass |
 | Top-level suite (default and reduced size) | `make top` | all pass except the known failures below |
 | Block and branch coverage, and 119 cover properties bound into the units and the top (`dv/cover`) | `make coverage` | every unit at or above 90%; 113 of 119 cover points reached over the unit testbenches and 14 top-level tests, so the target fails |
 | agt_pifo at 8 entries: 1-induction for values in a 32-wide window across the wrap, bounded to depth 8 for full values; the free list: 1-induction at 4 cells, bounded to depth 22 at 16 cells; their covers, and the same properties as SVA in Verilator | `make formal` | 8 passed |
@@ -140,26 +150,38 @@ method and exclusions in `doc/coverage.rst`.
 Each failing test stays in the suite and is listed in `dv/tb/known_fail.list`,
 which keeps it from failing CI.
 
-- `sched_fairness_unimodal` and `sched_fairness_bimodal`: 99.73% and 99.82% of
-  packets within 1.47 us of exact WFQ against 99.9%, with backlogged flows.
-  The cause is not found.
-- `sched_fairness_*_onoff`: 99.45% to 99.77% against 99.9% for three of the
-  six distributions with flows that go idle. V is the start tag of the last
-  packet sent, as the requirements state, so a returning flow can restart
-  behind GPS virtual time and one FIFO per tier lets a late flow wait behind
-  its tier-mates.
-- `sched_pacing`: 78.4% within 640 ns against 99%, and `sched_horizon`: one
-  packet of six 259 cycles early. The meter takes the first MAC beat as the
-  decision time, which makes the block look early, so the figure is not a
-  true measure of the block. The exact measure needs the decision cycle in the
-  testbench record.
-- `sched_wrap`: the beat-budget flag of egress lags the pops by two cycles, so
-  up to three decisions can pass together and both flows of a tier can be in
-  transit when the next is chosen, which gives a choice out of tag order. A
-  fix that counts the current pop in the flag is known and not yet in.
-- `case_3`: the test expects an order that the specification does not
-  require, because the three lists were empty with their flows in transit.
-  The scenario needs a second flow in each light tier.
+- `sched_fairness_unimodal` (99.73%), `sched_fairness_bimodal` (99.82%) and,
+  with flows that go idle, `sched_fairness_increasing_onoff` (99.77%),
+  `sched_fairness_unimodal_onoff` (99.45%) and `sched_fairness_bimodal_onoff`
+  (99.63%) are below 99.9% within 1.47 us of exact WFQ. The tiered model run
+  on the same arrivals gives the same five figures, and the block's departure
+  order equals the model's packet for packet. The misses come from packets of
+  several tiers with the same finish tag (in the unimodal set 25 packets of
+  lists 11, 17 and 29 finish at 645,120). WFQ serves them by arrival, the
+  PIFO serves equal keys in entry order so the tied lists take turns, and
+  the run spans about 830 cycles, so flow 147 leaves 775 cycles early in the
+  model. With equal finish tags in any order all twelve sets reach 100%.
+  Whether the reference should break such ties by arrival is open, and the
+  target is still checked that way.
+- Lists wait outside the PIFO when more than one list needs to enter in a
+  slot, and the push is chosen among the popped list and four waiting lists
+  by key alone. A list can therefore be passed over for one slot after a list
+  of a paused class, or one that loses to an under-minimum class, took the
+  push ahead of it, and while more than four lists wait, a list beyond the
+  four can be passed over until it has joined them (the unit testbench counts
+  runs of up to 30 decisions after a burst of 31 activations). The rule is
+  stated under Eligibility and order of choice in the specification.
+- `sched_fairness_bimodal_onoff_64`: 99.37% within 1.47 us of exact WFQ with
+  64-byte packets and flows going idle, where the tiered model deciding with
+  no lead reaches 100%. Deciding ahead within the beat budget is the likely
+  cost and was not traced.
+- `flush` seed 1: 61 congestion drops of class 0 in a test that sets no
+  drops. The test offers more than the line for long enough that class 0,
+  the lowest priority, fills about half the shared pool, where the dynamic
+  threshold drops. With the beat budget cut to one MTU packet plus 32 beats,
+  less lower-priority work is committed ahead, and class 0 reaches the
+  threshold at 3,890 cells (its peak was 3,846 before). The drops follow the
+  admission rules, and the test's load leaves no margin for them.
 - Synthesis shows that the address nets of the large RAM arrays drive 128 to
   256 register-file macros (-6.7 ns as mapped in agt_rank). Buffering closes
   them in the estimate; no layout has been run to confirm it, and `make pnr`
@@ -180,9 +202,13 @@ which keeps it from failing CI.
   reset while a flush is in the flow queues (the reset test's flush of an
   idle flow has finished by then), and a flow id equal to FLOWS (reduced
   build, not run).
-- Memory errors, the fatal state and the abort bit are tested in the unit
-  testbenches only, because they cannot be caused from the ports. The aging of
-  time values past 2^30 cycles is tested in the unit testbenches only.
+- The aging of time values past 2^30 cycles is tested in the unit
+  testbenches only.
+- The audit's owned bits carry no code, so an upset in them reports a false
+  double free or double allocation. The audit does not enter the fatal state
+  for this reason.
+- The conservation check compares owned cells with charged cells exactly only
+  in an idle block; under traffic that comparison can report a false loss.
 - An APB read of a per-flow byte counter waits for a cycle with no packet
   leaving the MAC port.
 - In the fatal state egress keeps up to four accepted decisions whose cells
