@@ -190,6 +190,7 @@ module tb_cellbuf;
   bit                       seq_done         [int];
   int                       bank_q           [       BANKS] [$];
   int                       wr_seq_next;
+  int                       skid_peak        [       BANKS];
   int                       done_prev;
   beat_ref_t                wr_q             [           $];
   int                       wr_q_pending     [       CELLS];
@@ -591,6 +592,7 @@ module tb_cellbuf;
       end else if (bank == wr_bank) begin
         seq_done[seq] = 1;
       end
+      if (bank_q[bank].size() > skid_peak[bank]) skid_peak[bank] = bank_q[bank].size();
     end
 
     // Link write: packet links first, then random links of held cells
@@ -930,21 +932,51 @@ module tb_cellbuf;
     end
     $display("tb_cellbuf: bank phases done");
 
-    // Skid FIFO full: every read and every write on bank 2
-    stalls_before = stall_cycles;
-    rd_mode = RD_BANK;
-    rd_bank_sel = 2;
-    phase_cells(1, 200, cells_w);
-    foreach (cells_w[idx]) begin
-      wr_q.push_back('{cid: cells_w[idx], beat: 1});
-      wr_q_pending[cells_w[idx]]++;
+    // Skid FIFO full on each bank. Reads hold the bank while its writes queue
+    // in the skid, writes to the opposite bank complete around them, and some
+    // beats are written twice while the first write still waits.
+    for (int bank = 0; bank < BANKS; bank++) begin
+      int skid_beat;
+      int side_beat;
+      skid_beat = (bank + BANKS - 1) % BANKS;
+      side_beat = (bank + 1) % BANKS;
+      stalls_before = stall_cycles;
+      skid_peak[bank] = 0;
+      rd_mode = RD_BANK;
+      rd_bank_sel = bank;
+      phase_cells(1, 200, cells_w);
+      rd_stream.delete();
+      foreach (cells_w[idx]) begin
+        wr_q.push_back('{cid: cells_w[idx], beat: skid_beat});
+        wr_q_pending[cells_w[idx]]++;
+        if (idx % 2 == 0) begin
+          wr_q.push_back('{cid: cells_w[idx], beat: side_beat});
+          wr_q_pending[cells_w[idx]]++;
+          rd_stream.push_back('{cid: cells_w[idx], beat: side_beat});
+        end
+        if (idx % 3 == 0) begin
+          wr_q.push_back('{cid: cells_w[idx], beat: skid_beat});
+          wr_q_pending[cells_w[idx]]++;
+        end
+        rd_stream.push_back('{cid: cells_w[idx], beat: skid_beat});
+      end
+      cycles(60);
+      if (stall_cycles - stalls_before < 40) fail($sformatf("bank %0d skid FIFO never filled", bank));
+      if (skid_peak[bank] != SKID_DEPTH) begin
+        fail($sformatf("bank %0d skid peak %0d, depth %0d", bank, skid_peak[bank], SKID_DEPTH));
+      end
+      rd_mode = RD_RANDOM;
+      rd_pct  = 30;
+      wait_quiet();
+
+      // Every beat written in the phase reads back its last value
+      rd_mode = RD_STREAM;
+      while (rd_stream.size() != 0) @(posedge clk);
+      rd_mode = RD_OFF;
+      wait_quiet();
+      $display("tb_cellbuf: bank %0d skid full, %0d stall cycles", bank,
+               stall_cycles - stalls_before);
     end
-    cycles(60);
-    if (stall_cycles - stalls_before < 40) fail("skid FIFO never filled");
-    rd_mode = RD_RANDOM;
-    rd_pct  = 30;
-    wait_quiet();
-    $display("tb_cellbuf: skid full, %0d stall cycles", stall_cycles - stalls_before);
 
     // Free list at one allocation and one free per cycle
     rd_mode = RD_RANDOM;
