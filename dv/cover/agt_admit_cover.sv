@@ -18,6 +18,7 @@ module agt_admit_cover
     input logic                                       o_adm_rsp_valid,
     input adm_rsp_t                                   o_adm_rsp,
     input logic       [  NUM_SRC-1:0][NUM_CLASS-1:0]  o_adm_hold,
+    input logic                                       i_cfg_hold,
     input logic       [  NUM_SRC-1:0][NUM_CLASS-1:0]  o_src_xoff,
     input logic       [  NUM_SRC-1:0][NUM_CLASS-1:0]  o_xoff_ev,
     input class_cfg_t [NUM_CLASS-1:0]                 i_class_cfg,
@@ -38,6 +39,8 @@ module agt_admit_cover
   logic [NUM_SRC-1:0][NUM_CLASS-1:0] xoff_r;
   logic                  jumbo_hdrm_full;
   logic [CLASS_W-1:0]    req_cls;
+  logic                  cfg_hold_r;
+  logic                  pool_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -45,13 +48,26 @@ module agt_admit_cover
     end else begin
       running_r <= i_init_done && !i_fatal;
     end
-    xoff_r <= o_src_xoff;
+    xoff_r     <= o_src_xoff;
+    cfg_hold_r <= i_cfg_hold;
   end
 
   always_comb begin
     for (int unsigned src = 0; src < NUM_SRC; src++) begin
       xon[src] = running_r && i_init_done && !i_fatal && ((xoff_r[src] & ~o_src_xoff[src]) != '0);
     end
+  end
+
+  // A table access holds every source for a cycle. Only the pool hold of a
+  // lossless class counts, so a cycle after such an access is left out.
+  always_comb begin
+    pool_hold = 1'b0;
+    for (int unsigned src = 0; src < NUM_SRC; src++) begin
+      for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+        pool_hold = pool_hold || (o_adm_hold[src][cls] && i_class_cfg[cls].lossless);
+      end
+    end
+    pool_hold = pool_hold && !cfg_hold_r;
   end
 
   assign req_cls = i_adm_req.desc.cls;
@@ -92,7 +108,7 @@ module agt_admit_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) jumbo_hdrm_full);
   cp_hold_no_shared :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_adm_hold != '0) && (o_occ.shared_cells >= i_shared_cells));
+    pool_hold && (o_occ.shared_cells >= i_shared_cells));
   cp_len_mtu :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_adm_req_valid && i_adm_req.desc.len == i_mtu);
@@ -121,6 +137,7 @@ bind agt_admit agt_admit_cover #(
     .o_adm_rsp_valid(o_adm_rsp_valid),
     .o_adm_rsp      (o_adm_rsp),
     .o_adm_hold     (o_adm_hold),
+    .i_cfg_hold     (cfg_state_nxt == CFG_ST_SLOT),
     .o_src_xoff     (o_src_xoff),
     .o_xoff_ev      (o_xoff_ev),
     .i_class_cfg    (i_class_cfg),

@@ -75,5 +75,6 @@ package agt_tb_pkg;
   `include "agt_sched_adapter.svh"
   `include "agt_tests.svh"
   `include "agt_tests_ras.svh"
+  `include "agt_tests_cover.svh"
 
 endpackage

@@ -1168,6 +1168,7 @@ task automatic run_test(string name, agt_env env);
       bit found;
       run_sched_test(name, env, found);
       if (!found) run_ras_test(name, env, found);
+      if (!found) run_cover_test(name, env, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
       return;
     end
