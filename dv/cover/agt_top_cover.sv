@@ -54,7 +54,10 @@ module agt_top_cover
   // ---------------------------------------------------------------------------
   // Port state
   // ---------------------------------------------------------------------------
-  logic               rst_n_r;
+  // The reset points read checker state on the edge where reset falls. The
+  // first edge of a power-on reset would read random initial state, so the
+  // sampled reset starts low and that edge is not taken for a fall.
+  logic               rst_n_r = 1'b0;
   logic [NUM_SRC-1:0] beat;
   logic [NUM_SRC-1:0] in_packet_r;
   logic               mac_in_frame_r;
