@@ -176,8 +176,8 @@ Cover point                                     Condition                       
 ``admit:cp_pool_beyond``                        a lossless packet charged beyond the         lossless packet beyond the threshold
                                                 threshold
 ``admit:cp_pool_headroom``                      a packet charged to headroom                 lossless classes
-``admit:cp_hold_no_shared``                     a source held while no shared cell is free   lossless source held with no free
-                                                                                             shared cell
+``admit:cp_hold_no_shared``                     a lossless class held by the pool rule       lossless source held with no free
+                                                while no shared cell is free (Section 4.3)   shared cell
 ``ingress:cp_error_<c>_source_<s>``             a packet dropped with code c (1 to 9) on     every error code on every source,
 (36 points)                                     source s (0 to 3)                            new packet of a flushing flow (5),
                                                                                              R6, R12
@@ -245,6 +245,44 @@ Cover point                                     Condition                       
 ``egress:cp_mac_abort``                         a frame ended with the abort bit             uncorrectable link (R10)
 =============================================== ============================================ ======================================
 
+Lossless hold with no free shared cell
+--------------------------------------
+
+A lossless class is held once none of the pools it may draw on (its reserve,
+its headroom and the free shared cells) has room for four MTU packets, so the
+hold is set while shared cells are still free. The pool can still run out
+while the hold is on, for the reasons below, so the point is reachable.
+
+* A lossy class is admitted to the shared pool while its own shared
+  occupancy plus the packet is at most the free count shifted by
+  ALPHA_SHIFT. A lossy class with no shared cells and an ALPHA_SHIFT of 0
+  therefore takes a packet as large as the free count.
+* Lossless requests already between the merge and the decision when the
+  hold is set are still charged, beyond the threshold if need be.
+
+The point is kept and is reached by the ``hold_no_shared`` test. It uses a
+shared pool of 200 cells and stops the MAC port, so that no charge is
+released. Three sources send 1,518-byte packets of a lossless class until
+they are held, which happens with 60 shared cells in use on seeds 1 and 2.
+The fourth source then sends lossy packets of five classes, each sized from
+SHARED_USED and the class occupancy to fit the cells left, until SHARED_USED
+equals SHARED_CELLS. The test checks that the three sources keep TREADY low
+on a first beat before and after the pool runs out, that a further lossy
+packet is dropped, and that every lossless packet is sent once the port runs
+again.
+
+The condition was narrowed from any bit of ``o_adm_hold`` to the hold of a
+lossless class outside a flow table access. A flow table access holds every
+source for one cycle whatever the pools hold, and that hold is not the one
+the plan row names. The checker takes the access from the admission
+configuration state through its ``bind`` port list.
+
+Reading the hold rule also shows that a lossless class whose reserve,
+headroom and shared pool are each smaller than four MTU packets (144 cells at
+an MTU of 9,216) is held even when every pool is empty, so none of its
+packets enters. The admission rules of the specification hold a source only
+when no free shared cell is left. No test covers this configuration.
+
 Results
 =======
 
@@ -252,33 +290,38 @@ Code coverage
 -------------
 
 The figures below were produced by ``make coverage`` with Verilator 5.052
-over the ten unit testbenches that hold RTL, each on its seeds, and 14
-top-level tests of the default build on seed 1: random, reset, flush,
-errors, reconfig, headroom, apb, smoke, throughput_64, throughput_9216,
-two_source, lossless, pause and shaper. Every run passed. All builds were
-made before the PIFO phase B was pipelined, so the agt_pifo figures are for
-the earlier source. The bind files were checked against the pipelined PIFO
-by a Verilator lint of the agt_pifo unit testbench and of ``tb_top``. The
-rows of ``unit-ram`` and ``unit-sched_model`` report no result, because
-those testbenches were not run.
+over every unit testbench on its seeds (46 runs, all passed) and the whole
+top-level suite of ``dv/tb/tests.list`` on both builds (118 runs, of which
+111 passed). The seven known failures of ``dv/tb/known_fail.list`` (flush
+seed 1 and six fairness tests) stop without writing a data file, so they add
+no coverage. ``make coverage`` failed on the ``prim`` row alone.
+
+``rtl/prim`` is below the line target because ``unit-ram``, which no earlier
+coverage run included, builds the RAM macro wrappers. Their uncovered lines
+are elaboration-time code: the bodies of the constant functions that size
+the macro groups, and the arm of a conditional operator that is constant for
+every shape the testbench builds. Verilator places run-time counters on
+them that no simulation can advance. The exclusion kinds of Section 3 cannot
+name such a region, so the target fails in every run that includes
+``unit-ram``, as CI does.
 
 ========= ======= =========== ======= =========== ======== =========== =========
 Unit      Line %  Lines       Block % Blocks      Branch % Branches    Verdict
 ========= ======= =========== ======= =========== ======== =========== =========
 admit     100.0   127/127     100.0   51/51       97.6     41/42       pass
-cellbuf   100.0   48/48       100.0   29/29       100.0    64/64       pass
-csr       99.7    330/331     99.3    150/151     99.3     133/134     pass
+cellbuf   100.0   98/98       100.0   46/46       100.0    88/88       pass
+csr       99.8    410/411     99.5    186/187     99.0     194/196     pass
 egress    100.0   35/35       100.0   14/14       100.0    26/26       pass
-flowq     100.0   132/132     100.0   48/48       100.0    68/68       pass
+flowq     100.0   133/133     100.0   49/49       100.0    70/70       pass
 ingress   100.0   88/88       100.0   44/44       100.0    86/86       pass
-pace      100.0   179/179     100.0   82/82       99.2     131/132     pass
-pifo      100.0   83/83       100.0   29/29       100.0    38/38       pass
+pace      100.0   192/192     100.0   90/90       99.3     141/142     pass
+pifo      100.0   93/93       100.0   33/33       100.0    56/56       pass
 pkg       \-      \-          \-      \-          \-       \-          none
-prim      100.0   41/41       100.0   21/21       100.0    36/36       pass
+prim      80.4    74/92       86.4    38/44       98.4     61/62       fail
 rank      100.0   125/125     100.0   55/55       96.8     60/62       pass
-tiers     100.0   93/93       100.0   33/33       100.0    78/78       pass
+tiers     100.0   145/145     100.0   58/58       100.0    90/90       pass
 top       \-      \-          \-      \-          \-       \-          none
-overall   99.9    1281/1282   99.8    556/557     99.3     761/766
+overall   98.8    1520/1539   99.0    664/671     99.2     913/920
 ========= ======= =========== ======= =========== ======== =========== =========
 
 ``rtl/pkg`` and ``rtl/top`` hold no procedural block, so Verilator places no
@@ -289,155 +332,172 @@ continuous assignments, which carry no block point.
 Cover point results
 -------------------
 
-The same run reached 113 of the 119 cover points, so ``make coverage``
-failed. The count is summed over every run, and the first run in name order
-that reached each point is named.
+The same run reached all 119 cover points. The count is summed over every
+run, and the first run in name order that reached each point is named.
 
 ======================================= ========= ========== ==================================
 Cover point                             Result         Count First run
 ======================================= ========= ========== ==================================
-``admit:cp_flow_at_count``              reached            1 top-errors seed 1
-``admit:cp_flow_at_flows``              missed             0 
-``admit:cp_hold_no_shared``             missed             0 
-``admit:cp_jumbo_headroom_full``        reached           27 top-headroom seed 1
-``admit:cp_len_mtu``                    reached         3169 top-errors seed 1
-``admit:cp_pool_beyond``                reached          211 top-headroom seed 1
-``admit:cp_pool_headroom``              reached          568 top-headroom seed 1
-``admit:cp_xoff_source_0``              reached           24 top-headroom seed 1
-``admit:cp_xoff_source_1``              reached           23 top-headroom seed 1
-``admit:cp_xoff_source_2``              reached           25 top-headroom seed 1
-``admit:cp_xoff_source_3``              reached           29 top-lossless seed 1
-``admit:cp_xon_source_0``               reached           24 top-headroom seed 1
-``admit:cp_xon_source_1``               reached           23 top-headroom seed 1
-``admit:cp_xon_source_2``               reached           25 top-headroom seed 1
-``admit:cp_xon_source_3``               reached           29 top-lossless seed 1
-``cellbuf:cp_skid_full_bank_0``         missed             0 
-``cellbuf:cp_skid_full_bank_1``         missed             0 
-``cellbuf:cp_skid_full_bank_2``         reached          266 unit-cellbuf seed 1
-``cellbuf:cp_skid_full_bank_3``         missed             0 
-``csr:cp_class_cfg_refused``            reached          686 top-apb seed 1
-``csr:cp_class_cfg_written``            reached          683 top-apb seed 1
-``csr:cp_flow_access_before_init``      reached        50621 top-reset seed 1
-``egress:cp_mac_abort``                 reached           12 unit-egress seed 1
-``egress:cp_mac_stall_in_frame``        reached       600501 top-errors seed 1
-``flowq:cp_deq_after_enq``              reached        28685 top-errors seed 1
-``flowq:cp_enq_after_deq``              reached        26900 top-errors seed 1
-``flowq:cp_forward_1``                  reached        56361 top-errors seed 1
-``flowq:cp_forward_2``                  reached        85072 top-apb seed 1
-``flowq:cp_forward_3``                  reached        25432 top-errors seed 1
-``flowq:cp_forward_next``               reached         1420 top-errors seed 1
-``ingress:cp_ce_mark``                  reached         1965 top-random seed 1
-``ingress:cp_drop_congestion``          reached        24524 top-lossless seed 1
-``ingress:cp_error_1_source_0``         reached            5 top-errors seed 1
-``ingress:cp_error_1_source_1``         reached            9 top-errors seed 1
-``ingress:cp_error_1_source_2``         reached           13 top-errors seed 1
-``ingress:cp_error_1_source_3``         reached           14 top-errors seed 1
-``ingress:cp_error_2_source_0``         reached           10 top-errors seed 1
-``ingress:cp_error_2_source_1``         reached           10 top-errors seed 1
-``ingress:cp_error_2_source_2``         reached           11 top-errors seed 1
-``ingress:cp_error_2_source_3``         reached            9 top-errors seed 1
-``ingress:cp_error_3_source_0``         reached           10 top-errors seed 1
-``ingress:cp_error_3_source_1``         reached            8 top-errors seed 1
-``ingress:cp_error_3_source_2``         reached            8 top-errors seed 1
-``ingress:cp_error_3_source_3``         reached           11 top-errors seed 1
-``ingress:cp_error_4_source_0``         reached            8 top-errors seed 1
-``ingress:cp_error_4_source_1``         reached           14 top-errors seed 1
-``ingress:cp_error_4_source_2``         reached           16 top-errors seed 1
-``ingress:cp_error_4_source_3``         reached           10 top-errors seed 1
-``ingress:cp_error_5_source_0``         reached            8 top-errors seed 1
-``ingress:cp_error_5_source_1``         reached            9 top-errors seed 1
-``ingress:cp_error_5_source_2``         reached           14 top-errors seed 1
-``ingress:cp_error_5_source_3``         reached           12 top-errors seed 1
-``ingress:cp_error_6_source_0``         reached            9 top-errors seed 1
-``ingress:cp_error_6_source_1``         reached           18 top-errors seed 1
-``ingress:cp_error_6_source_2``         reached           17 top-errors seed 1
-``ingress:cp_error_6_source_3``         reached           11 top-errors seed 1
-``ingress:cp_error_7_source_0``         reached           90 top-errors seed 1
-``ingress:cp_error_7_source_1``         reached           95 top-errors seed 1
-``ingress:cp_error_7_source_2``         reached          118 top-errors seed 1
-``ingress:cp_error_7_source_3``         reached          110 top-errors seed 1
-``ingress:cp_error_8_source_0``         reached           40 top-errors seed 1
-``ingress:cp_error_8_source_1``         reached           35 top-errors seed 1
-``ingress:cp_error_8_source_2``         reached           51 top-errors seed 1
-``ingress:cp_error_8_source_3``         reached           50 top-errors seed 1
-``ingress:cp_error_9_source_0``         reached           49 top-errors seed 1
-``ingress:cp_error_9_source_1``         reached           63 top-errors seed 1
-``ingress:cp_error_9_source_2``         reached           66 top-errors seed 1
-``ingress:cp_error_9_source_3``         reached           62 top-errors seed 1
-``ingress:cp_four_sources_interleaved`` reached       119288 top-errors seed 1
-``ingress:cp_len_1``                    reached           48 top-errors seed 1
-``ingress:cp_len_256``                  reached           19 top-errors seed 1
-``ingress:cp_len_257``                  reached            8 top-errors seed 1
-``ingress:cp_len_63``                   reached           50 top-errors seed 1
-``ingress:cp_len_64``                   reached        44671 top-errors seed 1
-``ingress:cp_len_65``                   reached         2438 top-errors seed 1
-``ingress:cp_one_flow_two_sources``     reached        65753 top-errors seed 1
-``pace:cp_file_pass``                   reached            3 unit-pace seed 1
-``pace:cp_file_wheel``                  reached         1176 unit-pace seed 1
-``pace:cp_horizon``                     reached            3 unit-pace seed 1
-``pace:cp_horizon_less_1``              reached            3 unit-pace seed 1
-``pace:cp_horizon_less_2``              reached            6 unit-pace seed 1
-``pace:cp_park``                        reached           24 unit-pace seed 1
+``admit:cp_flow_at_count``              reached            5 top-errors seed 1
+``admit:cp_flow_at_flows``              reached            2 top-flow_range seed 1
+``admit:cp_hold_no_shared``             reached         1553 top-hold_no_shared seed 1
+``admit:cp_jumbo_headroom_full``        reached           33 top-headroom seed 1
+``admit:cp_len_mtu``                    reached         8344 top-admission seed 1
+``admit:cp_pool_beyond``                reached          591 top-headroom seed 1
+``admit:cp_pool_headroom``              reached         1791 top-case_4 seed 1
+``admit:cp_xoff_source_0``              reached          247 top-case_4 seed 1
+``admit:cp_xoff_source_1``              reached          307 top-case_4 seed 1
+``admit:cp_xoff_source_2``              reached          263 top-case_4 seed 1
+``admit:cp_xoff_source_3``              reached          277 top-case_4 seed 1
+``admit:cp_xon_source_0``               reached          246 top-case_4 seed 1
+``admit:cp_xon_source_1``               reached          305 top-case_4 seed 1
+``admit:cp_xon_source_2``               reached          258 top-case_4 seed 1
+``admit:cp_xon_source_3``               reached          275 top-case_4 seed 1
+``cellbuf:cp_skid_full_bank_0``         reached          226 unit-cellbuf seed 1
+``cellbuf:cp_skid_full_bank_1``         reached          230 unit-cellbuf seed 1
+``cellbuf:cp_skid_full_bank_2``         reached          225 unit-cellbuf seed 1
+``cellbuf:cp_skid_full_bank_3``         reached          226 unit-cellbuf seed 1
+``csr:cp_class_cfg_refused``            reached          719 top-apb seed 1
+``csr:cp_class_cfg_written``            reached         1068 top-admission seed 1
+``csr:cp_flow_access_before_init``      reached       150241 top-reset seed 1
+``egress:cp_mac_abort``                 reached           14 top-ecc_link_abort seed 1
+``egress:cp_mac_stall_in_frame``        reached      2914495 top-admission seed 1
+``flowq:cp_deq_after_enq``              reached        31825 top-case_1 seed 1
+``flowq:cp_enq_after_deq``              reached        29936 top-case_1 seed 1
+``flowq:cp_forward_1``                  reached        62541 top-case_1 seed 1
+``flowq:cp_forward_2``                  reached       118945 top-apb seed 1
+``flowq:cp_forward_3``                  reached        31604 top-case_1 seed 1
+``flowq:cp_forward_next``               reached         1672 top-case_1 seed 1
+``ingress:cp_ce_mark``                  reached         3589 top-admission seed 1
+``ingress:cp_drop_congestion``          reached        54022 top-admission seed 1
+``ingress:cp_error_1_source_0``         reached           10 top-errors seed 1
+``ingress:cp_error_1_source_1``         reached           16 top-errors seed 1
+``ingress:cp_error_1_source_2``         reached           20 top-errors seed 1
+``ingress:cp_error_1_source_3``         reached           19 top-errors seed 1
+``ingress:cp_error_2_source_0``         reached           18 top-errors seed 1
+``ingress:cp_error_2_source_1``         reached           14 top-errors seed 1
+``ingress:cp_error_2_source_2``         reached           14 top-errors seed 1
+``ingress:cp_error_2_source_3``         reached           12 top-errors seed 1
+``ingress:cp_error_3_source_0``         reached           12 top-errors seed 1
+``ingress:cp_error_3_source_1``         reached           10 top-errors seed 1
+``ingress:cp_error_3_source_2``         reached           10 top-errors seed 1
+``ingress:cp_error_3_source_3``         reached           13 top-errors seed 1
+``ingress:cp_error_4_source_0``         reached           12 top-errors seed 1
+``ingress:cp_error_4_source_1``         reached           18 top-errors seed 1
+``ingress:cp_error_4_source_2``         reached           19 top-errors seed 1
+``ingress:cp_error_4_source_3``         reached           13 top-errors seed 1
+``ingress:cp_error_5_source_0``         reached            9 top-errors seed 1
+``ingress:cp_error_5_source_1``         reached           10 top-errors seed 1
+``ingress:cp_error_5_source_2``         reached           15 top-errors seed 1
+``ingress:cp_error_5_source_3``         reached           13 top-errors seed 1
+``ingress:cp_error_6_source_0``         reached           14 top-errors seed 1
+``ingress:cp_error_6_source_1``         reached           23 top-errors seed 1
+``ingress:cp_error_6_source_2``         reached           22 top-errors seed 1
+``ingress:cp_error_6_source_3``         reached           16 top-errors seed 1
+``ingress:cp_error_7_source_0``         reached           92 top-errors seed 1
+``ingress:cp_error_7_source_1``         reached           97 top-errors seed 1
+``ingress:cp_error_7_source_2``         reached          120 top-errors seed 1
+``ingress:cp_error_7_source_3``         reached          112 top-errors seed 1
+``ingress:cp_error_8_source_0``         reached           42 top-errors seed 1
+``ingress:cp_error_8_source_1``         reached           37 top-errors seed 1
+``ingress:cp_error_8_source_2``         reached           53 top-errors seed 1
+``ingress:cp_error_8_source_3``         reached           52 top-errors seed 1
+``ingress:cp_error_9_source_0``         reached           51 top-errors seed 1
+``ingress:cp_error_9_source_1``         reached           65 top-errors seed 1
+``ingress:cp_error_9_source_2``         reached           68 top-errors seed 1
+``ingress:cp_error_9_source_3``         reached           64 top-errors seed 1
+``ingress:cp_four_sources_interleaved`` reached       458613 top-case_1 seed 1
+``ingress:cp_len_1``                    reached          209 top-admission seed 1
+``ingress:cp_len_256``                  reached        11465 top-admission seed 1
+``ingress:cp_len_257``                  reached           42 top-admission seed 1
+``ingress:cp_len_63``                   reached          149 top-ecc_corr_0 seed 1
+``ingress:cp_len_64``                   reached       176008 top-admission seed 1
+``ingress:cp_len_65``                   reached        63771 top-admission seed 1
+``ingress:cp_one_flow_two_sources``     reached       177553 top-ecc_corr_0 seed 1
+``pace:cp_file_pass``                   reached          112 top-sched_pacing seed 1
+``pace:cp_file_wheel``                  reached         4321 top-ecc_corr_5 seed 1
+``pace:cp_horizon_less_1``              reached            8 top-sched_horizon seed 1
+``pace:cp_horizon_less_2``              reached            4 top-sched_horizon seed 1
+``pace:cp_horizon``                     reached            4 top-sched_horizon seed 1
+``pace:cp_park``                        reached           27 top-sched_horizon seed 1
 ``pace:cp_refile_park``                 reached            9 unit-pace seed 1
-``pace:cp_refile_wheel``                reached           24 unit-pace seed 1
-``pace:cp_release``                     reached         1200 unit-pace seed 1
-``pifo:cp_bypass``                      reached        58581 top-errors seed 1
-``pifo:cp_class_over_max``              reached       278360 top-shaper seed 1
-``pifo:cp_head_paused``                 reached         7632 top-errors seed 1
-``pifo:cp_pop_raise``                   reached         1318 top-pause seed 1
-``pifo:cp_port_over_max``               reached        61624 top-shaper seed 1
+``pace:cp_refile_wheel``                reached           27 top-sched_horizon seed 1
+``pace:cp_release``                     reached         8153 top-ecc_corr_5 seed 1
+``pifo:cp_bypass``                      reached       214804 top-admission seed 1
+``pifo:cp_class_over_max``              reached       315775 top-sched_late_flow seed 1
+``pifo:cp_head_paused``                 reached         8757 top-errors seed 1
+``pifo:cp_pop_raise``                   reached         1328 top-pause seed 1
+``pifo:cp_port_over_max``               reached        62205 top-shaper seed 1
 ``pifo:cp_push_full_replace``           reached         2124 unit-pifo seed 1
 ``pifo:cp_push_full_wait``              reached         5272 unit-pifo seed 1
-``pifo:cp_replace_no_raise``            reached        27858 top-errors seed 1
+``pifo:cp_replace_no_raise``            reached        46273 top-case_3 seed 1
 ``pifo:cp_replace_raise``               reached         1213 unit-pifo seed 1
 ``pifo:cp_replace_subst``               reached          565 unit-pifo seed 1
-``pifo:cp_shared_prio_blocked``         reached         1598 top-pause seed 1
-``pifo:cp_under_min_pop``               reached         7126 unit-pifo seed 1
-``rank:cp_finish_lap_ahead``            reached          767 top-random seed 1
-``rank:cp_lap_change``                  reached       131264 top-random seed 1
-``rank:cp_prog_arrival``                reached         3690 top-pause seed 1
-``rank:cp_prog_constant``               reached         2134 top-pause seed 1
-``rank:cp_prog_finish_tag``             reached         9885 top-errors seed 1
-``rank:cp_prog_pacing``                 reached         1563 unit-rank seed 1
-``rank:cp_prog_start_tag``              reached        54073 top-apb seed 1
-``rank:cp_vtime_wrap``                  reached        32809 unit-rank seed 1
-``top:cp_first_cycle_access_and_beat``  reached            1 top-reset seed 1
-``top:cp_flow_cfg_cells_held``          reached           20 top-reconfig seed 1
-``top:cp_flush_ctrl_busy``              reached            1 top-apb seed 1
-``top:cp_flush_discard_paused``         reached           13 top-apb seed 1
-``top:cp_flush_discard_queued``         reached           89 top-apb seed 1
-``top:cp_flush_discard_sending``        reached            1 top-flush seed 1
-``top:cp_flush_drain_paused``           reached            8 top-flush seed 1
-``top:cp_flush_drain_queued``           reached          105 top-flush seed 1
-``top:cp_flush_drain_sending``          reached            2 top-flush seed 1
-``top:cp_lazy_source``                  reached            9 top-lossless seed 1
-``top:cp_mtu_change``                   reached            2 top-errors seed 1
-``top:cp_reset_in_flush``               missed             0 
-``top:cp_reset_mac_in_frame``           reached           15 top-apb seed 1
-``top:cp_reset_source_in_packet``       reached           16 top-apb seed 1
+``pifo:cp_shared_prio_blocked``         reached         1696 top-pause seed 1
+``pifo:cp_under_min_pop``               reached        29719 top-case_4 seed 1
+``rank:cp_finish_lap_ahead``            reached          834 top-random seed 1
+``rank:cp_lap_change``                  reached       131283 top-random seed 1
+``rank:cp_prog_arrival``                reached        14350 top-lossless_all seed 1
+``rank:cp_prog_constant``               reached        13489 top-lossless_all seed 1
+``rank:cp_prog_finish_tag``             reached        71986 top-admission seed 1
+``rank:cp_prog_pacing``                 reached         5123 top-ecc_corr_5 seed 1
+``rank:cp_prog_start_tag``              reached       276047 top-admission seed 1
+``rank:cp_vtime_wrap``                  reached        32813 top-sched_wrap seed 1
+``top:cp_first_cycle_access_and_beat``  reached            2 top-reset seed 1
+``top:cp_flow_cfg_cells_held``          reached           40 top-reconfig seed 1
+``top:cp_flush_ctrl_busy``              reached            5 top-apb seed 1
+``top:cp_flush_discard_paused``         reached          121 top-apb seed 1
+``top:cp_flush_discard_queued``         reached          283 top-apb seed 1
+``top:cp_flush_discard_sending``        reached           14 top-flush_in_fetch seed 1
+``top:cp_flush_drain_paused``           reached            8 top-flush seed 2
+``top:cp_flush_drain_queued``           reached          143 top-flush seed 2
+``top:cp_flush_drain_sending``          reached           18 top-flush seed 2
+``top:cp_lazy_source``                  reached          229 top-case_4 seed 1
+``top:cp_mtu_change``                   reached            4 top-errors seed 1
+``top:cp_reset_in_flush``               reached            4 top-reset_in_flush seed 1
+``top:cp_reset_mac_in_frame``           reached            4 top-reset seed 1
+``top:cp_reset_source_in_packet``       reached            7 top-ecc_fatal_0 seed 1
 ======================================= ========= ========== ==================================
 
-The six points that were not reached are listed below with what is known
-about each.
+The run before this one reached 113 points. The tests that reach the other
+six are listed below.
 
 =================================== ==========================================================
-Cover point                         Status
+Cover point                         Test that reaches it
 =================================== ==========================================================
-``cellbuf:cp_skid_full_bank_0``,    Not reached by the agt_cellbuf testbench (4 seeds) nor by
-``_1``, ``_3``                      the 14 top-level tests, which include two_source and the
-                                    throughput tests. Only bank 2 fills its skid, in the unit
-                                    testbench. A test that forces read conflicts on every bank
-                                    is missing.
-``admit:cp_hold_no_shared``         Not reached by headroom. The lossless hold acts once fewer
-                                    cells remain than four MTU packets, so a source is held
-                                    before the shared pool runs out, and the plan row may need
-                                    that wording instead.
-``top:cp_reset_in_flush``           Not reached by reset seed 1. The test resets 0 to 20 cycles
-                                    after FLUSH_CTRL for an idle flow, and the flush had
-                                    already finished in the flow queues when reset came.
-``admit:cp_flow_at_flows``          Exists only in the reduced build, which was not run.
-                                    flow_range covers it.
+``cellbuf:cp_skid_full_bank_0``     The agt_cellbuf testbench, every seed. For each bank in
+to ``_3``                           turn, reads take the bank in every cycle while writes to
+                                    it wait in its skid FIFO, writes to the opposite bank
+                                    complete around them, and a third of the cells have the
+                                    beat written twice while the first write still waits. The
+                                    write ready and the done sequence number are checked
+                                    against the model in every cycle, the skid must reach its
+                                    depth of 4, and every beat written is read back.
+``admit:cp_hold_no_shared``         ``hold_no_shared`` (Section 4.3).
+``top:cp_reset_in_flush``           ``reset_in_flush``, in two rounds. A flow has 40 packets
+                                    queued, with the MAC port holding TREADY low for a DRAIN
+                                    flush and with the flow's class paused for a DISCARD
+                                    flush. Reset comes while STATUS.FLUSH_BUSY is set, after
+                                    a refused second FLUSH_CTRL write. The test then checks
+                                    STATUS in the first cycle after reset (all four bits
+                                    clear), that a FLOW_CFG read of the flushed flow waits for
+                                    INIT_DONE and reads the flow invalid, the reset values of
+                                    STATUS, IRQ_STATUS and the pool and free counts, that no
+                                    frame leaves in 5,000 cycles with the port ready, that a
+                                    packet of the flow is dropped with code 2 and not 5, and
+                                    that once the flow is configured again its packets pass
+                                    and a new flush completes.
+``admit:cp_flow_at_flows``          ``flow_range`` on the reduced build.
 =================================== ==========================================================
+
+The reset points of ``agt_top_cover`` read checker registers on the edge
+where reset falls. Before this run the first edge of power-on read their
+random initial state, so ``cp_reset_source_in_packet``,
+``cp_reset_mac_in_frame`` and ``cp_reset_in_flush`` were counted in runs with
+no reset under traffic (``smoke`` among them). Over the suite that gave 111,
+73 and 40 hits, and the earlier results for these three points are not
+valid. The sampled reset in the checker now starts low, and the counts above
+were taken with that checker.
 
 Uncovered code
 ==============
@@ -449,16 +509,24 @@ written to ``build/cov/uncovered.txt`` and the annotated sources to
 ================================ ========= ========== =====================================================
 File                             Lines     Point      Test that would reach it
 ================================ ========= ========== =====================================================
-``agt_admit_acct.sv``            119-120   if arm     a lossy arrival while the shared pool is exhausted
-                                                      or overdrawn by headroom, so the free count is zero
-                                                      or below
-``agt_csr_regs.sv``              220       then arm   enough corrected ECC events to saturate
-                                                      ``ERR_COUNT`` of the ECC counter
-``agt_csr_regs.sv``              270       block      a class-table write to an unused word at the
+``agt_admit_acct.sv``            119-120   if arm     a threshold taken with no free shared cell. The arm
+                                                      runs in ``hold_no_shared``, where the function is
+                                                      entered 1,566 times more than its else arm is taken
+                                                      on seed 1, but Verilator leaves the counter of an arm
+                                                      that ends in ``return`` at zero.
+``agt_csr_errors.sv``            222       then arm   enough uncorrectable ECC events to saturate
+                                                      ``ECC_FATAL_COUNT``
+``agt_csr_regs.sv``              228       then arm   enough corrected ECC events to saturate
+                                                      ``ECC_CORR_COUNT``
+``agt_csr_regs.sv``              278       block      a class-table write to an unused word at the
                                                       ``agt_csr_regs`` ports (the APB decoder refuses
                                                       these, so this may instead be excluded)
-``agt_pace_event.sv``            439       else arm   a PACE_INTERVAL access while events hold the flow
+``agt_pace_event.sv``            454       else arm   a PACE_INTERVAL access while events hold the flow
                                                       table port for more than one cycle
+``agt_ram_1p_macro.sv``          34-38, 40 block      none, constant function run at elaboration
+``agt_ram_1p_macro.sv``          69        else arm   none, the operator is constant for the shapes built
+``agt_ram_1r1w_macro.sv``        28-34,    block      none, constant functions run at elaboration
+                                 38-44
 ``agt_rank.sv``                  422       else arm   a class table access while tag updates hold the
                                                       rank table port
 ``agt_rank.sv``                  433       else arm   a CLASS_CFG write that moves a flow to another class
@@ -470,9 +538,6 @@ Not run
 
 The items below were not part of the run.
 
-* The reduced build, and the top-level tests other than the 14 named above,
-  the second seeds, and the ``unit-ram`` and ``unit-sched_model``
-  testbenches.
 * Toggle, expression and FSM coverage, which are not enabled.
 * A failing run stops without writing its data file, so the known top-level
   failures contribute no coverage when the suite runs.

@@ -136,7 +136,7 @@ agt_tiers and the full-size top did not finish and has no figures yet.
 |---|---|---|
 | Unit testbenches (ten units, the cell audit and the scheduling models) | `make unit` | all seeds pass |
 | Top-level suite (default and reduced size) | `make top` | all pass except the known failures below |
-| Block and branch coverage, and 119 cover properties bound into the units and the top (`dv/cover`) | `make coverage` | every unit at or above 90%; 113 of 119 cover points reached over the unit testbenches and 14 top-level tests, so the target fails |
+| Block and branch coverage, and 119 cover properties bound into the units and the top (`dv/cover`) | `make coverage` | all 119 cover points reached over every unit testbench and the whole top-level suite on both builds; every unit at or above 90% except `prim` (80.4% of lines), whose RAM macro wrappers hold elaboration-time code that `unit-ram` builds, so the target fails |
 | agt_pifo at 8 entries: 1-induction for values in a 32-wide window across the wrap, bounded to depth 8 for full values; the free list: 1-induction at 4 cells, bounded to depth 22 at 16 cells; their covers, and the same properties as SVA in Verilator | `make formal` | 8 passed |
 | 30 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 27 killed by their unit tests, 3 proved equivalent by eqy, none waived |
 
@@ -196,12 +196,19 @@ which keeps it from failing CI.
 - Verilator's line coverage counts lines inside procedural blocks only, so
   continuous assignments are measured through their branch points at most.
   Toggle and expression coverage are not collected.
-- Six cover points were not reached in the last coverage run: skid full on
-  banks 0, 1 and 3 (no test forces read conflicts on those banks), a source
-  held with no free shared cell (the hold acts four MTU packets earlier), a
-  reset while a flush is in the flow queues (the reset test's flush of an
-  idle flow has finished by then), and a flow id equal to FLOWS (reduced
-  build, not run).
+- A lossless class whose reserve, headroom and shared pool are each smaller
+  than four MTU packets (144 cells at an MTU of 9,216) is held even when
+  every pool is empty, because the hold asks for room for four MTU packets
+  in one pool. The specification holds a source only when no free shared
+  cell is left. This was found by reading the hold rule, and no test covers
+  such a configuration.
+- `make coverage` fails whenever `unit-ram` runs, as in CI: `rtl/prim`
+  reaches 80.4% of lines because the RAM macro wrappers hold constant
+  functions and a constant conditional arm that Verilator counts at run
+  time, and the exclusion kinds cannot name them.
+- Verilator leaves the branch counter of an `if` arm that ends in `return`
+  at zero, so the zero-threshold arm of the admission threshold function
+  shows as uncovered although `hold_no_shared` runs it.
 - The aging of time values past 2^30 cycles is tested in the unit
   testbenches only.
 - The audit's owned bits carry no code, so an upset in them reports a false
