@@ -272,8 +272,9 @@ gate: syn-check
 # -----------------------------------------------------------------------------
 # Every simulation build carries block and branch counters, and every run of
 # the test target leaves its own coverage file beside its log in
-# $(BUILD)/results. The coverage target merges them and reports each unit
-# against the target, so it runs after test.
+# $(BUILD)/results. The coverage target merges them, reports each unit
+# against the target and fails on any cover point of dv/cover unreached, so
+# it runs after test.
 COV_BUILD  := $(BUILD)/cov
 COV_TARGET := 90
 COV_RUNS   := $(addprefix unit-,$(UNITS)) top
@@ -293,12 +294,15 @@ coverage:
 # -----------------------------------------------------------------------------
 # Formal
 # -----------------------------------------------------------------------------
-# Bounded proofs and covers of agt_pifo (8 entries) and the cell buffer free
-# list (16 cells), and a random run of the same properties in Verilator.
+# Proofs and covers of agt_pifo (8 entries) and the cell buffer free list
+# (16 cells, induction at 4), and a random run of the same properties in
+# Verilator. Jobs run four at a time.
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS  := dv/formal/pifo/agt_pifo.sby:bmc \
+                dv/formal/pifo/agt_pifo.sby:prove \
                 dv/formal/pifo/agt_pifo.sby:cover \
                 dv/formal/freelist/agt_cellbuf_freelist.sby:bmc \
+                dv/formal/freelist/agt_cellbuf_freelist.sby:prove \
                 dv/formal/freelist/agt_cellbuf_freelist.sby:cover \
                 sim:tb_pifo_fv:dv/formal/sim/pifo.f \
                 sim:tb_cellbuf_freelist_fv:dv/formal/sim/freelist.f

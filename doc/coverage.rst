@@ -11,8 +11,7 @@ Code coverage of the RTL is collected by Verilator 5.052 with
 ``--coverage-line --coverage-user`` added to the simulation flags of every
 unit testbench that holds RTL and of the top-level testbench. Toggle,
 expression and FSM coverage are not enabled. ``--coverage-user`` compiles in
-cover properties and covergroups, of which the RTL and the testbenches hold
-none at present.
+the cover properties that ``dv/cover`` binds into the design (Section 4).
 
 ``--coverage-line`` places two kinds of counter. A block point counts the
 executions of one procedural statement block (an ``always`` body, an ``if`` or
@@ -52,7 +51,8 @@ does the steps below, writing under ``build/cov``.
 1. ``verilator_coverage --write`` merges the data files into ``merged.dat``,
    and ``--annotate`` writes annotated sources to ``annotate/``.
 2. ``dv/coverage/cov_report.py`` applies ``dv/coverage/exclusions``, prints
-   the table and the uncovered regions, and checks the cover points.
+   the table and the uncovered regions, and lists every cover point with its
+   count and the runs that reached it.
 
 A failed run, a missing data file or a data file that does not parse fails
 the unit that owns the testbench, and a unit with no coverage data fails.
@@ -60,7 +60,8 @@ the unit that owns the testbench, and a unit with no coverage data fails.
 without a verdict. Known top-level failures listed in
 ``dv/tb/known_fail.list`` are reported and do not fail the suite. The target
 prints ``N passed, N failed`` over the units and exits with an error if any
-unit fails, any cover point is not reached or any exclusion is malformed.
+unit fails, any cover point is not reached or absent, or any exclusion is
+malformed.
 ``COV_TARGET`` (default 90) sets the line and branch target in percent.
 
 Exclusions
@@ -98,76 +99,434 @@ File                           Lines     Reason
 Cover points
 ============
 
-The cover points of the top-level verification plan are read from its cover
-point table. No covergroup samples them, so a cover point counts as reached
-when at least one of the tests named for it passes every seed in the coverage
-run, since each of those tests checks the point with an exact or a rule
-check. A cover point whose tests did not run is reported as not run and fails
-the target.
+Bound cover properties
+----------------------
+
+Functional cover points are concurrent ``cover property`` statements in
+``dv/cover``. Each file holds one checker module and the ``bind`` statement
+that places it in a unit, so nothing is added to the shipped RTL. The unit
+file lists and ``dv/tb/tb.f`` name the bind files of the units they build, so
+the cover points run in every unit testbench and top-level test that
+contains their unit. Most points are written on ports of the unit or of its
+submodules. Where a point needs the unit's own state, the ``bind`` port list
+names it, and a renamed signal then stops the build instead of leaving the
+point silent. The targets and the signals used are listed below.
+
+======================== ======================= ===================================================
+File                     Bound into              Signals
+======================== ======================= ===================================================
+``agt_ingress_cover``    ``agt_ingress``         source ports, packet outcome (``o_stat``)
+``agt_admit_cover``      ``agt_admit``           request, response, hold, XOFF, occupancy ports
+``agt_cellbuf_cover``    ``agt_cellbuf_data``    write request and the skid-room outputs of the banks
+``agt_flowq_cover``      ``agt_flowq_pipe``      forwarding match registers and pop stage
+``agt_pace_cover``       ``agt_pace_wheel``      filing decision, release pointer distance, release
+``agt_rank_cover``       ``agt_rank``            append port, class table, ``agt_rank_vtime`` outputs,
+                                                 tag stage laps
+``agt_pifo_cover``       ``agt_pifo``            ports, array, phase B decision
+``agt_egress_cover``     ``agt_egress``          MAC ports
+``agt_csr_cover``        ``agt_csr_apb``         APB ports and ``i_init_done``
+``agt_top_cover``        ``agt_top``             top ports and the flow queue, egress and admission
+                                                 ports inside it
+======================== ======================= ===================================================
+
+Every cover property is a single-cycle condition, and history (a packet in
+progress, a flush in progress, the flows on their way to egress) is kept in
+registers of the checker. Sequence operators are not used, because Verilator
+5.052 accepts ``or``, ``within`` and ``[->N]`` without checking them.
+Verilator merges the cover points of a generate loop into one counter, so a
+point per source, bank or error code is written out once per value.
+``--coverage-user`` writes each point to the data file of every run, and
+``make coverage`` sums them by file and label over all runs. Covergroups are
+not used, because their results can only be read back from the data file in
+the same way and ``get_coverage()`` returns 0 in Verilator.
+
+``dv/coverage/cov_report.py`` lists every point with its count and the first
+runs that reached it. The target fails when a point has a zero count, when a
+label in ``dv/cover`` appears in no data file (its unit was not built with
+the bind file), or when the data cannot be read.
+
+Cover point list
+----------------
+
+The cover points are listed below with the condition that each counts. The
+last column names the row of the cover point table of the Agouti-TM
+Top-Level Verification Plan, or the corner case or design review item, that
+the point measures.
+
+=============================================== ============================================ ======================================
+Cover point                                     Condition                                    Plan row or item
+=============================================== ============================================ ======================================
+``ingress:cp_len_1``, ``_63``, ``_64``,         a packet of that length enqueued             every length class
+``_65``, ``_256``, ``_257``
+``admit:cp_len_mtu``                            an admission request of length MTU           every length class
+``ingress:cp_four_sources_interleaved``         a beat taken while all four sources are in   packet interleave of four sources
+                                                a packet
+``ingress:cp_one_flow_two_sources``             two sources in a packet of one flow          one flow over several sources
+``egress:cp_mac_stall_in_frame``                MAC TREADY low after the first beat of a     backpressure with a frame in flight
+                                                frame
+``ingress:cp_drop_congestion``                  a congestion drop                            congestion drop of a lossy class
+``ingress:cp_ce_mark``                          an enqueued packet with CE set               CE mark
+``admit:cp_xoff_source_0`` to ``_3``            an XOFF event on that source                 XOFF and XON per source
+``admit:cp_xon_source_0`` to ``_3``             an XOFF bit of that source falls while       XOFF and XON per source
+                                                running
+``top:cp_lazy_source``                          a packet starts on a source whose class      XOFF rise and XON, lazy source
+                                                is under XOFF
+``admit:cp_jumbo_headroom_full``                a lossless request of 9,000 bytes or more    jumbo packet with headroom exactly
+                                                while the class headroom is exactly full     full (R13)
+``admit:cp_pool_beyond``                        a lossless packet charged beyond the         lossless packet beyond the threshold
+                                                threshold
+``admit:cp_pool_headroom``                      a packet charged to headroom                 lossless classes
+``admit:cp_hold_no_shared``                     a lossless class held by the pool rule       lossless source held with no free
+                                                while no shared cell is free (Section 4.3)   shared cell
+``ingress:cp_error_<c>_source_<s>``             a packet dropped with code c (1 to 9) on     every error code on every source,
+(36 points)                                     source s (0 to 3)                            new packet of a flushing flow (5),
+                                                                                             R6, R12
+``top:cp_reset_source_in_packet``               reset asserted while a source is in a        reset in mid-frame
+                                                packet
+``top:cp_reset_mac_in_frame``                   reset asserted while the MAC is in a frame   reset in mid-frame
+``top:cp_first_cycle_access_and_beat``          APB select and a source TVALID in the first  access and beat in the first cycle
+                                                cycle after reset                            after reset
+``csr:cp_flow_access_before_init``              a flow table access waiting while            flow table access waiting for
+                                                ``i_init_done`` is low                       INIT_DONE
+``top:cp_flush_discard_queued``                 a DISCARD flush frees a queued packet        flush against a queued flow
+``top:cp_flush_drain_queued``                   a DRAIN flush sees a dequeue of its flow     flush against a queued flow
+``top:cp_flush_discard_sending``,               a flush taken while a decision of its flow   flush mid-dequeue
+``top:cp_flush_drain_sending``                  is between the flow queues and the end of
+                                                its frame at egress
+``top:cp_flush_discard_paused``,                a flush frees or dequeues a packet of its    flush against a paused flow
+``top:cp_flush_drain_paused``                   flow whose class was paused since the flush
+                                                was taken
+``ingress:cp_error_5_source_<s>``               code 5                                       new packet of a flushing flow
+``top:cp_flush_ctrl_busy``                      a FLUSH_CTRL write while a flush is in the   FLUSH_CTRL while busy
+                                                flow queues
+``csr:cp_class_cfg_refused``,                   a CLASS_CFG write refused or taken           refused CLASS_CFG
+``csr:cp_class_cfg_written``
+``admit:cp_flow_at_count``                      a request for flow id FLOW_COUNT             flow id at FLOW_COUNT
+``admit:cp_flow_at_flows``                      a request for flow id FLOWS (reduced sizes   flow id at FLOWS
+                                                only)
+``top:cp_mtu_change``                           an MTU write after traffic                   MTU change between packets
+``pifo:cp_head_paused``                         a pop while the head entry is paused         pause of the class at the PIFO head
+``pifo:cp_shared_prio_blocked``                 a time-program class popped while a paused   blocked class sharing a priority
+                                                class shares its priority                    with a time program (R9)
+``top:cp_reset_in_flush``                       reset asserted while a flush is busy         reset during a flush
+``top:cp_flow_cfg_cells_held``                  a FLOW_CFG write while cells are charged     FLOW_CFG write with packets queued
+``pifo:cp_class_over_max``,                     a class or the port over its maximum rate    class and port maximum rate
+``pifo:cp_port_over_max``
+``pace:cp_file_wheel``                          a flow filed into the wheel                  paced flow
+``pace:cp_file_pass``                           a filed flow already due, sent to rank       paced flow
+``pace:cp_park``, ``pace:cp_refile_wheel``,     a flow parked, a parked flow filed into the  wheel park and re-file (R11)
+``pace:cp_refile_park``                         wheel, or parked again
+``pace:cp_horizon_less_2``,                     a filing 4,094, 4,095 or 4,096 slots from    wheel horizon boundary (R11)
+``_less_1``, ``pace:cp_horizon``                the release pointer
+``pace:cp_release``                             a flow released by the wheel                 paced flow (R4)
+``pifo:cp_bypass``                              a push popped in its own slot                bypass pop (R1)
+``pifo:cp_replace_no_raise``                    a fused replace with no raise                fused replace without a raise
+``pifo:cp_replace_raise``                       a fused replace that raises entries ahead    fused replace with a raise (R2)
+                                                of the popped one
+``pifo:cp_replace_subst``                       a replace whose push takes the popped value  fused replace with a raise (R2)
+                                                and place
+``pifo:cp_pop_raise``                           a pop without a push that raises entries     raise
+``pifo:cp_push_full_wait``                      a push held in phase B of a full array       push into a full PIFO
+``pifo:cp_push_full_replace``                   a replace of a full array                    push into a full PIFO
+``pifo:cp_under_min_pop``                       a pop of an under-minimum class              class minimum rate
+``cellbuf:cp_skid_full_bank_0`` to ``_3``       a write offered while that bank's skid is    skid full on each bank (R5)
+                                                full
+``flowq:cp_forward_1``, ``_2``, ``_3``          a flow record taken from the op resolved     same-flow forwarding
+                                                one, two or three ahead
+``flowq:cp_forward_next``                       a new head taken from the link write         same-flow forwarding
+                                                register
+``flowq:cp_enq_after_deq``,                     an enqueue and a dequeue of one flow         same-flow forwarding
+``flowq:cp_deq_after_enq``                      resolved back to back
+``rank:cp_prog_start_tag`` to                   an append under each of the five rank        each rank program chosen
+``rank:cp_prog_constant`` (5 points)            programs
+``rank:cp_lap_change``                          the lap count of a class's V changes         tag lap change
+``rank:cp_vtime_wrap``                          V of a class wraps past 2^32                 tag wraparound
+``rank:cp_finish_lap_ahead``                    a finish tag in a later lap than its start   tag lap change
+``egress:cp_mac_abort``                         a frame ended with the abort bit             uncorrectable link (R10)
+=============================================== ============================================ ======================================
+
+Lossless hold with no free shared cell
+--------------------------------------
+
+A lossless class is held once none of the pools it may draw on (its reserve,
+its headroom and the free shared cells) has room for four MTU packets, so the
+hold is set while shared cells are still free. The pool can still run out
+while the hold is on, for the reasons below, so the point is reachable.
+
+* A lossy class is admitted to the shared pool while its own shared
+  occupancy plus the packet is at most the free count shifted by
+  ALPHA_SHIFT. A lossy class with no shared cells and an ALPHA_SHIFT of 0
+  therefore takes a packet as large as the free count.
+* Lossless requests already between the merge and the decision when the
+  hold is set are still charged, beyond the threshold if need be.
+
+The point is kept and is reached by the ``hold_no_shared`` test. It uses a
+shared pool of 200 cells and stops the MAC port, so that no charge is
+released. Three sources send 1,518-byte packets of a lossless class until
+they are held, which happens with 60 shared cells in use on seeds 1 and 2.
+The fourth source then sends lossy packets of five classes, each sized from
+SHARED_USED and the class occupancy to fit the cells left, until SHARED_USED
+equals SHARED_CELLS. The test checks that the three sources keep TREADY low
+on a first beat before and after the pool runs out, that a further lossy
+packet is dropped, and that every lossless packet is sent once the port runs
+again.
+
+The condition was narrowed from any bit of ``o_adm_hold`` to the hold of a
+lossless class outside a flow table access. A flow table access holds every
+source for one cycle whatever the pools hold, and that hold is not the one
+the plan row names. The checker takes the access from the admission
+configuration state through its ``bind`` port list.
+
+Reading the hold rule also shows that a lossless class whose reserve,
+headroom and shared pool are each smaller than four MTU packets (144 cells at
+an MTU of 9,216) is held even when every pool is empty, so none of its
+packets enters. The admission rules of the specification hold a source only
+when no free shared cell is left. No test covers this configuration.
 
 Results
 =======
 
-The figures below were produced by ``make coverage`` with Verilator 5.052,
-over the ten unit testbenches that hold RTL on their seeds and the top-level
-suite of ``dv/tb/tests.list``. Every unit run passed. The top-level run had
-46 passing runs, 13 failures listed as known and 19 unexpected failures. All
-19 unexpected failures were tests that the top-level binary did not yet
-contain (``unknown test``), because the suite was being extended while the
-binary was built, so the top row fails.
+Code coverage
+-------------
+
+The figures below were produced by ``make coverage`` with Verilator 5.052
+over every unit testbench on its seeds (46 runs, all passed) and the whole
+top-level suite of ``dv/tb/tests.list`` on both builds (118 runs, of which
+111 passed). The seven known failures of ``dv/tb/known_fail.list`` (flush
+seed 1 and six fairness tests) stop without writing a data file, so they add
+no coverage. ``make coverage`` failed on the ``prim`` row alone.
+
+``rtl/prim`` is below the line target because ``unit-ram``, which no earlier
+coverage run included, builds the RAM macro wrappers. Their uncovered lines
+are elaboration-time code: the bodies of the constant functions that size
+the macro groups, and the arm of a conditional operator that is constant for
+every shape the testbench builds. Verilator places run-time counters on
+them that no simulation can advance. The exclusion kinds of Section 3 cannot
+name such a region, so the target fails in every run that includes
+``unit-ram``, as CI does.
 
 ========= ======= =========== ======= =========== ======== =========== =========
 Unit      Line %  Lines       Block % Blocks      Branch % Branches    Verdict
 ========= ======= =========== ======= =========== ======== =========== =========
 admit     100.0   127/127     100.0   51/51       97.6     41/42       pass
-cellbuf   100.0   48/48       100.0   29/29       100.0    64/64       pass
-csr       99.7    330/331     99.3    150/151     99.3     133/134     pass
+cellbuf   100.0   98/98       100.0   46/46       100.0    88/88       pass
+csr       99.8    410/411     99.5    186/187     99.0     194/196     pass
 egress    100.0   35/35       100.0   14/14       100.0    26/26       pass
-flowq     100.0   132/132     100.0   48/48       100.0    68/68       pass
+flowq     100.0   133/133     100.0   49/49       100.0    70/70       pass
 ingress   100.0   88/88       100.0   44/44       100.0    86/86       pass
-pace      100.0   170/170     100.0   79/79       99.2     119/120     pass
-pifo      100.0   84/84       100.0   30/30       100.0    46/46       pass
+pace      100.0   192/192     100.0   90/90       99.3     141/142     pass
+pifo      100.0   93/93       100.0   33/33       100.0    56/56       pass
 pkg       \-      \-          \-      \-          \-       \-          none
-prim      100.0   41/41       100.0   21/21       100.0    36/36       pass
+prim      80.4    74/92       86.4    38/44       98.4     61/62       fail
 rank      100.0   125/125     100.0   55/55       96.8     60/62       pass
-tiers     100.0   93/93       100.0   33/33       98.7     77/78       pass
-top       \-      \-          \-      \-          \-       \-          fail
-overall   99.9    1273/1274   99.8    554/555     99.2     756/762
+tiers     100.0   145/145     100.0   58/58       100.0    90/90       pass
+top       \-      \-          \-      \-          \-       \-          none
+overall   98.8    1520/1539   99.0    664/671     99.2     913/920
 ========= ======= =========== ======= =========== ======== =========== =========
 
 ``rtl/pkg`` and ``rtl/top`` hold no procedural block, so Verilator places no
-counter in them. ``agt_top`` is exercised only by the top-level suite, and its
-continuous assignments and connections are not measured by this flow. Every
-one of the 26 cover points of the plan was reached by at least one passing
-test. The run ended with ``11 passed, 1 failed``.
+counter in them. The high figures are partly a property of the measure.
+Only procedural blocks are counted, and much of the datapath is written as
+continuous assignments, which carry no block point.
 
-The high figures are partly a property of the measure. Only procedural
-blocks are counted, and much of the datapath is written as continuous
-assignments, which carry no block point.
+Cover point results
+-------------------
+
+The same run reached all 119 cover points. The count is summed over every
+run, and the first run in name order that reached each point is named.
+
+======================================= ========= ========== ==================================
+Cover point                             Result         Count First run
+======================================= ========= ========== ==================================
+``admit:cp_flow_at_count``              reached            5 top-errors seed 1
+``admit:cp_flow_at_flows``              reached            2 top-flow_range seed 1
+``admit:cp_hold_no_shared``             reached         1553 top-hold_no_shared seed 1
+``admit:cp_jumbo_headroom_full``        reached           33 top-headroom seed 1
+``admit:cp_len_mtu``                    reached         8344 top-admission seed 1
+``admit:cp_pool_beyond``                reached          591 top-headroom seed 1
+``admit:cp_pool_headroom``              reached         1791 top-case_4 seed 1
+``admit:cp_xoff_source_0``              reached          247 top-case_4 seed 1
+``admit:cp_xoff_source_1``              reached          307 top-case_4 seed 1
+``admit:cp_xoff_source_2``              reached          263 top-case_4 seed 1
+``admit:cp_xoff_source_3``              reached          277 top-case_4 seed 1
+``admit:cp_xon_source_0``               reached          246 top-case_4 seed 1
+``admit:cp_xon_source_1``               reached          305 top-case_4 seed 1
+``admit:cp_xon_source_2``               reached          258 top-case_4 seed 1
+``admit:cp_xon_source_3``               reached          275 top-case_4 seed 1
+``cellbuf:cp_skid_full_bank_0``         reached          226 unit-cellbuf seed 1
+``cellbuf:cp_skid_full_bank_1``         reached          230 unit-cellbuf seed 1
+``cellbuf:cp_skid_full_bank_2``         reached          225 unit-cellbuf seed 1
+``cellbuf:cp_skid_full_bank_3``         reached          226 unit-cellbuf seed 1
+``csr:cp_class_cfg_refused``            reached          719 top-apb seed 1
+``csr:cp_class_cfg_written``            reached         1068 top-admission seed 1
+``csr:cp_flow_access_before_init``      reached       150241 top-reset seed 1
+``egress:cp_mac_abort``                 reached           14 top-ecc_link_abort seed 1
+``egress:cp_mac_stall_in_frame``        reached      2914495 top-admission seed 1
+``flowq:cp_deq_after_enq``              reached        31825 top-case_1 seed 1
+``flowq:cp_enq_after_deq``              reached        29936 top-case_1 seed 1
+``flowq:cp_forward_1``                  reached        62541 top-case_1 seed 1
+``flowq:cp_forward_2``                  reached       118945 top-apb seed 1
+``flowq:cp_forward_3``                  reached        31604 top-case_1 seed 1
+``flowq:cp_forward_next``               reached         1672 top-case_1 seed 1
+``ingress:cp_ce_mark``                  reached         3589 top-admission seed 1
+``ingress:cp_drop_congestion``          reached        54022 top-admission seed 1
+``ingress:cp_error_1_source_0``         reached           10 top-errors seed 1
+``ingress:cp_error_1_source_1``         reached           16 top-errors seed 1
+``ingress:cp_error_1_source_2``         reached           20 top-errors seed 1
+``ingress:cp_error_1_source_3``         reached           19 top-errors seed 1
+``ingress:cp_error_2_source_0``         reached           18 top-errors seed 1
+``ingress:cp_error_2_source_1``         reached           14 top-errors seed 1
+``ingress:cp_error_2_source_2``         reached           14 top-errors seed 1
+``ingress:cp_error_2_source_3``         reached           12 top-errors seed 1
+``ingress:cp_error_3_source_0``         reached           12 top-errors seed 1
+``ingress:cp_error_3_source_1``         reached           10 top-errors seed 1
+``ingress:cp_error_3_source_2``         reached           10 top-errors seed 1
+``ingress:cp_error_3_source_3``         reached           13 top-errors seed 1
+``ingress:cp_error_4_source_0``         reached           12 top-errors seed 1
+``ingress:cp_error_4_source_1``         reached           18 top-errors seed 1
+``ingress:cp_error_4_source_2``         reached           19 top-errors seed 1
+``ingress:cp_error_4_source_3``         reached           13 top-errors seed 1
+``ingress:cp_error_5_source_0``         reached            9 top-errors seed 1
+``ingress:cp_error_5_source_1``         reached           10 top-errors seed 1
+``ingress:cp_error_5_source_2``         reached           15 top-errors seed 1
+``ingress:cp_error_5_source_3``         reached           13 top-errors seed 1
+``ingress:cp_error_6_source_0``         reached           14 top-errors seed 1
+``ingress:cp_error_6_source_1``         reached           23 top-errors seed 1
+``ingress:cp_error_6_source_2``         reached           22 top-errors seed 1
+``ingress:cp_error_6_source_3``         reached           16 top-errors seed 1
+``ingress:cp_error_7_source_0``         reached           92 top-errors seed 1
+``ingress:cp_error_7_source_1``         reached           97 top-errors seed 1
+``ingress:cp_error_7_source_2``         reached          120 top-errors seed 1
+``ingress:cp_error_7_source_3``         reached          112 top-errors seed 1
+``ingress:cp_error_8_source_0``         reached           42 top-errors seed 1
+``ingress:cp_error_8_source_1``         reached           37 top-errors seed 1
+``ingress:cp_error_8_source_2``         reached           53 top-errors seed 1
+``ingress:cp_error_8_source_3``         reached           52 top-errors seed 1
+``ingress:cp_error_9_source_0``         reached           51 top-errors seed 1
+``ingress:cp_error_9_source_1``         reached           65 top-errors seed 1
+``ingress:cp_error_9_source_2``         reached           68 top-errors seed 1
+``ingress:cp_error_9_source_3``         reached           64 top-errors seed 1
+``ingress:cp_four_sources_interleaved`` reached       458613 top-case_1 seed 1
+``ingress:cp_len_1``                    reached          209 top-admission seed 1
+``ingress:cp_len_256``                  reached        11465 top-admission seed 1
+``ingress:cp_len_257``                  reached           42 top-admission seed 1
+``ingress:cp_len_63``                   reached          149 top-ecc_corr_0 seed 1
+``ingress:cp_len_64``                   reached       176008 top-admission seed 1
+``ingress:cp_len_65``                   reached        63771 top-admission seed 1
+``ingress:cp_one_flow_two_sources``     reached       177553 top-ecc_corr_0 seed 1
+``pace:cp_file_pass``                   reached          112 top-sched_pacing seed 1
+``pace:cp_file_wheel``                  reached         4321 top-ecc_corr_5 seed 1
+``pace:cp_horizon_less_1``              reached            8 top-sched_horizon seed 1
+``pace:cp_horizon_less_2``              reached            4 top-sched_horizon seed 1
+``pace:cp_horizon``                     reached            4 top-sched_horizon seed 1
+``pace:cp_park``                        reached           27 top-sched_horizon seed 1
+``pace:cp_refile_park``                 reached            9 unit-pace seed 1
+``pace:cp_refile_wheel``                reached           27 top-sched_horizon seed 1
+``pace:cp_release``                     reached         8153 top-ecc_corr_5 seed 1
+``pifo:cp_bypass``                      reached       214804 top-admission seed 1
+``pifo:cp_class_over_max``              reached       315775 top-sched_late_flow seed 1
+``pifo:cp_head_paused``                 reached         8757 top-errors seed 1
+``pifo:cp_pop_raise``                   reached         1328 top-pause seed 1
+``pifo:cp_port_over_max``               reached        62205 top-shaper seed 1
+``pifo:cp_push_full_replace``           reached         2124 unit-pifo seed 1
+``pifo:cp_push_full_wait``              reached         5272 unit-pifo seed 1
+``pifo:cp_replace_no_raise``            reached        46273 top-case_3 seed 1
+``pifo:cp_replace_raise``               reached         1213 unit-pifo seed 1
+``pifo:cp_replace_subst``               reached          565 unit-pifo seed 1
+``pifo:cp_shared_prio_blocked``         reached         1696 top-pause seed 1
+``pifo:cp_under_min_pop``               reached        29719 top-case_4 seed 1
+``rank:cp_finish_lap_ahead``            reached          834 top-random seed 1
+``rank:cp_lap_change``                  reached       131283 top-random seed 1
+``rank:cp_prog_arrival``                reached        14350 top-lossless_all seed 1
+``rank:cp_prog_constant``               reached        13489 top-lossless_all seed 1
+``rank:cp_prog_finish_tag``             reached        71986 top-admission seed 1
+``rank:cp_prog_pacing``                 reached         5123 top-ecc_corr_5 seed 1
+``rank:cp_prog_start_tag``              reached       276047 top-admission seed 1
+``rank:cp_vtime_wrap``                  reached        32813 top-sched_wrap seed 1
+``top:cp_first_cycle_access_and_beat``  reached            2 top-reset seed 1
+``top:cp_flow_cfg_cells_held``          reached           40 top-reconfig seed 1
+``top:cp_flush_ctrl_busy``              reached            5 top-apb seed 1
+``top:cp_flush_discard_paused``         reached          121 top-apb seed 1
+``top:cp_flush_discard_queued``         reached          283 top-apb seed 1
+``top:cp_flush_discard_sending``        reached           14 top-flush_in_fetch seed 1
+``top:cp_flush_drain_paused``           reached            8 top-flush seed 2
+``top:cp_flush_drain_queued``           reached          143 top-flush seed 2
+``top:cp_flush_drain_sending``          reached           18 top-flush seed 2
+``top:cp_lazy_source``                  reached          229 top-case_4 seed 1
+``top:cp_mtu_change``                   reached            4 top-errors seed 1
+``top:cp_reset_in_flush``               reached            4 top-reset_in_flush seed 1
+``top:cp_reset_mac_in_frame``           reached            4 top-reset seed 1
+``top:cp_reset_source_in_packet``       reached            7 top-ecc_fatal_0 seed 1
+======================================= ========= ========== ==================================
+
+The run before this one reached 113 points. The tests that reach the other
+six are listed below.
+
+=================================== ==========================================================
+Cover point                         Test that reaches it
+=================================== ==========================================================
+``cellbuf:cp_skid_full_bank_0``     The agt_cellbuf testbench, every seed. For each bank in
+to ``_3``                           turn, reads take the bank in every cycle while writes to
+                                    it wait in its skid FIFO, writes to the opposite bank
+                                    complete around them, and a third of the cells have the
+                                    beat written twice while the first write still waits. The
+                                    write ready and the done sequence number are checked
+                                    against the model in every cycle, the skid must reach its
+                                    depth of 4, and every beat written is read back.
+``admit:cp_hold_no_shared``         ``hold_no_shared`` (Section 4.3).
+``top:cp_reset_in_flush``           ``reset_in_flush``, in two rounds. A flow has 40 packets
+                                    queued, with the MAC port holding TREADY low for a DRAIN
+                                    flush and with the flow's class paused for a DISCARD
+                                    flush. Reset comes while STATUS.FLUSH_BUSY is set, after
+                                    a refused second FLUSH_CTRL write. The test then checks
+                                    STATUS in the first cycle after reset (all four bits
+                                    clear), that a FLOW_CFG read of the flushed flow waits for
+                                    INIT_DONE and reads the flow invalid, the reset values of
+                                    STATUS, IRQ_STATUS and the pool and free counts, that no
+                                    frame leaves in 5,000 cycles with the port ready, that a
+                                    packet of the flow is dropped with code 2 and not 5, and
+                                    that once the flow is configured again its packets pass
+                                    and a new flush completes.
+``admit:cp_flow_at_flows``          ``flow_range`` on the reduced build.
+=================================== ==========================================================
+
+The reset points of ``agt_top_cover`` read checker registers on the edge
+where reset falls. Before this run the first edge of power-on read their
+random initial state, so ``cp_reset_source_in_packet``,
+``cp_reset_mac_in_frame`` and ``cp_reset_in_flush`` were counted in runs with
+no reset under traffic (``smoke`` among them). Over the suite that gave 111,
+73 and 40 hits, and the earlier results for these three points are not
+valid. The sampled reset in the checker now starts low, and the counts above
+were taken with that checker.
 
 Uncovered code
 ==============
 
-Every region left uncovered in the run is listed below with a test that would
-reach it. The full list is written to ``build/cov/uncovered.txt`` and the
-annotated sources to ``build/cov/annotate/``.
+Every region left uncovered in the run is listed below. The full list is
+written to ``build/cov/uncovered.txt`` and the annotated sources to
+``build/cov/annotate/``.
 
 ================================ ========= ========== =====================================================
 File                             Lines     Point      Test that would reach it
 ================================ ========= ========== =====================================================
-``agt_tiers_node.sv``            196-198   else arm   a correctable error in a list node that the scrubber
-                                                      must wait to write back while appends take every
-                                                      write slot
-``agt_admit_acct.sv``            119-120   if arm     a lossy arrival while the shared pool is exhausted
-                                                      or overdrawn by headroom, so the free count is zero
-                                                      or below
-``agt_csr_regs.sv``              220       then arm   enough corrected ECC events to saturate
-                                                      ``ERR_COUNT`` of the ECC counter
-``agt_csr_regs.sv``              270       block      a class-table write to an unused word at the
+``agt_admit_acct.sv``            119-120   if arm     a threshold taken with no free shared cell. The arm
+                                                      runs in ``hold_no_shared``, where the function is
+                                                      entered 1,566 times more than its else arm is taken
+                                                      on seed 1, but Verilator leaves the counter of an arm
+                                                      that ends in ``return`` at zero.
+``agt_csr_errors.sv``            222       then arm   enough uncorrectable ECC events to saturate
+                                                      ``ECC_FATAL_COUNT``
+``agt_csr_regs.sv``              228       then arm   enough corrected ECC events to saturate
+                                                      ``ECC_CORR_COUNT``
+``agt_csr_regs.sv``              278       block      a class-table write to an unused word at the
                                                       ``agt_csr_regs`` ports (the APB decoder refuses
                                                       these, so this may instead be excluded)
-``agt_pace_event.sv``            439       else arm   a PACE_INTERVAL access while events hold the flow
+``agt_pace_event.sv``            454       else arm   a PACE_INTERVAL access while events hold the flow
                                                       table port for more than one cycle
+``agt_ram_1p_macro.sv``          34-38, 40 block      none, constant function run at elaboration
+``agt_ram_1p_macro.sv``          69        else arm   none, the operator is constant for the shapes built
+``agt_ram_1r1w_macro.sv``        28-34,    block      none, constant functions run at elaboration
+                                 38-44
 ``agt_rank.sv``                  422       else arm   a class table access while tag updates hold the
                                                       rank table port
 ``agt_rank.sv``                  433       else arm   a CLASS_CFG write that moves a flow to another class
@@ -180,11 +539,6 @@ Not run
 The items below were not part of the run.
 
 * Toggle, expression and FSM coverage, which are not enabled.
-* The 19 top-level runs that failed as unknown tests, and the 13 known
-  failures. A failing run stops without writing its data file, so none of
-  them contributes coverage.
-* Functional coverage sampled by covergroups, because the testbenches hold
-  none. Cover points are judged from test results as described above.
-* The pifo unit run on seed 42 passes at time 0, because its done flags can
-  start high under random initial state, so that seed contributes no
-  coverage.
+* A failing run stops without writing its data file, so the known top-level
+  failures contribute no coverage when the suite runs.
+* Covergroups, which are not used (Section 4).

@@ -13,3 +13,4 @@ rtl/csr/agt_csr_errors.sv
 rtl/csr/agt_csr_apb.sv
 rtl/csr/agt_csr.sv
 dv/unit/csr/tb_csr.sv
+dv/cover/agt_csr_cover.sv

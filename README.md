@@ -190,8 +190,8 @@ out, and agt_ingress and agt_csr are past what the build machines can route.
 |---|---|---|
 | Unit testbenches (ten units, the cell audit, the RAM macro tilings and the scheduling models) | `make unit` | all seeds pass |
 | Top-level suite (default and reduced size) | `make top` | all pass except the known failures below |
-| Block and branch coverage, cover points of the test plan | `make coverage` | every unit at or above 90% |
-| Bounded proofs of agt_pifo (8 entries, depth 8) and the free list (16 cells, depth 22), their covers, and the same properties as SVA in Verilator | `make formal` | 6 passed; no induction proof finished |
+| Block and branch coverage, and 119 cover properties bound into the units and the top (`dv/cover`) | `make coverage` | all 119 cover points reached over every unit testbench and the whole top-level suite on both builds; every unit at or above 90% except `prim` (80.4% of lines), whose RAM macro wrappers hold elaboration-time code that `unit-ram` builds, so the target fails |
+| agt_pifo at 8 entries: 1-induction for values in a 32-wide window across the wrap, bounded to depth 8 for full values; the free list: 1-induction at 4 cells, bounded to depth 22 at 16 cells; their covers, and the same properties as SVA in Verilator | `make formal` | 8 passed |
 | 30 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 27 killed by their unit tests, 3 proved equivalent by eqy, none waived |
 
 The top-level tests and what each checks are listed in
@@ -258,11 +258,22 @@ which keeps it from failing CI.
   started from X, `o_mac_tlast` stays unknown after reset while
   `o_mac_tvalid` is low, because it is read from the output FIFO storage,
   which has no reset.
-- No induction proof finished for either formal target; both are bounded.
+- Formal: full 32-bit PIFO values (with aging) are proved to depth 8 only,
+  which cannot fill the array, and the free list at 16 cells to depth 22,
+  five cycles past its sweep. The unbounded proofs hold for PIFO values in a
+  32-wide window with one class table, and for a free list of 4 cells.
 - Verilator's line coverage counts lines inside procedural blocks only, so
   continuous assignments are measured through their branch points at most.
-  Toggle and expression coverage are not collected, and the cover points of
-  the test plan count as reached when their named tests pass.
+  Toggle and expression coverage are not collected.
+- A lossless class whose reserve, headroom and shared pool are each smaller
+  than four MTU packets (144 cells at an MTU of 9,216) is held even when
+  every pool is empty, because the hold asks for room for four MTU packets
+  in one pool. The specification holds a source only when no free shared
+  cell is left. This was found by reading the hold rule, and no test covers
+  such a configuration.
+- Verilator leaves the branch counter of an `if` arm that ends in `return`
+  at zero, so the zero-threshold arm of the admission threshold function
+  shows as uncovered although `hold_no_shared` runs it.
 - A double free or a double allocation cannot be caused from the ports, so
   the audit's fault reports are tested in the unit testbench only, and the
   top-level tests see them at zero. The aging of time values past 2^30
