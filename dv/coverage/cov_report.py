@@ -89,11 +89,24 @@ def default_arm(lines, anchor):
     return None
 
 
+def function_body(lines, name):
+    """Line range of the function with the given name, to its endfunction."""
+    heads = [n for n, line in enumerate(lines, 1)
+             if re.search(rf"\bfunction\b.*\b{re.escape(name)}\s*\(", line)]
+    if len(heads) != 1:
+        return None
+    for last in range(heads[0] + 1, len(lines) + 1):
+        if lines[last - 1].strip().startswith("endfunction"):
+            return (heads[0], last)
+    return None
+
+
 def read_exclusions(path):
     """Each line holds a file, a kind and a reason. The kind is `sim`, for
-    every `ifndef SYNTHESIS block of the file, or `default:<anchor>`, for the
+    every `ifndef SYNTHESIS block of the file, `default:<anchor>`, for the
     default arm of the case statement whose header contains the anchor text
-    (spaces in the anchor written as `~`)."""
+    (spaces in the anchor written as `~`), or `function:<name>`, for the body
+    of a function that is only called on constants at elaboration."""
     regions, errors = [], []
     with open(path) as table:
         for number, text in enumerate(table, 1):
@@ -111,6 +124,9 @@ def read_exclusions(path):
                 lines = source.read().splitlines()
             if parts[1] == "sim":
                 found = simulation_blocks(lines)
+            elif parts[1].startswith("function:"):
+                body = function_body(lines, parts[1][len("function:"):])
+                found = [body] if body else []
             elif parts[1].startswith("default:"):
                 arm = default_arm(lines, parts[1][len("default:"):].replace("~", " "))
                 found = [arm] if arm else []

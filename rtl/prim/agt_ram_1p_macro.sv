@@ -66,7 +66,12 @@ module agt_ram_1p_macro #(
   logic [  ROWS-1:0]              rrow_hit_r;
 
   assign wdata_wide = LINE_W'(i_wdata);
-  assign row        = (ROWS > 1) ? ROW_W'(i_addr >> MACRO_A) : '0;
+
+  if (ROWS > 1) begin : g_rows
+    assign row = ROW_W'(i_addr >> MACRO_A);
+  end else begin : g_one_row
+    assign row = '0;
+  end
 
   for (genvar grp = 0; grp < GRPS; grp++) begin : g_grp
     assign grp_en[grp] = i_req && ((32'(row) >> GRP_SH) == grp);
