@@ -71,12 +71,15 @@ Exclusions
 a reason. The kind ``sim`` names every ``ifndef SYNTHESIS`` block of the file,
 up to its matching ``endif``. The kind ``default:<anchor>`` names the default
 arm of the case statement whose header holds the anchor text, found by its
-indentation. Regions are found in the current source, so they follow RTL
+indentation. The kind ``function:<name>`` names the body of a function that
+is called only on parameters, at elaboration. Regions are found in the current source, so they follow RTL
 edits. An entry that finds no region fails the target. A point whose line
 lies in a region is removed before the figures are formed, and the report
 prints the number of points each region removed.
 
-Two kinds of region are excluded. Every ``ifndef SYNTHESIS`` block is
+Three kinds of region are excluded. The sizing functions of the RAM macro
+wrappers (``pow2_floor`` and ``lanes_for``) run only at elaboration, but
+Verilator places run-time counters in their bodies. Every ``ifndef SYNTHESIS`` block is
 simulation-only assertion code. Most hold only concurrent assertions, which
 carry no counter, but six also hold procedural helpers (shadow counts,
 ownership records and an elaboration check). The default arm of a case
@@ -296,14 +299,14 @@ top-level suite of ``dv/tb/tests.list`` on both builds (118 runs, of which
 seed 1 and six fairness tests) stop without writing a data file, so they add
 no coverage. ``make coverage`` failed on the ``prim`` row alone.
 
-``rtl/prim`` is below the line target because ``unit-ram``, which no earlier
-coverage run included, builds the RAM macro wrappers. Their uncovered lines
-are elaboration-time code: the bodies of the constant functions that size
-the macro groups, and the arm of a conditional operator that is constant for
-every shape the testbench builds. Verilator places run-time counters on
-them that no simulation can advance. The exclusion kinds of Section 3 cannot
-name such a region, so the target fails in every run that includes
-``unit-ram``, as CI does.
+``rtl/prim`` was below the line target in this run because ``unit-ram``,
+which no earlier coverage run included, builds the RAM macro wrappers. Their
+uncovered lines were elaboration-time code: the bodies of the constant
+functions that size the macro groups, and the arm of a conditional operator
+that is constant for every shape the testbench builds. The functions are now
+excluded by the ``function:<name>`` kind, and the row index of a one-row
+tiling is chosen by a generate branch, which carries no counter. The table
+below is from the run before that change.
 
 ========= ======= =========== ======= =========== ======== =========== =========
 Unit      Line %  Lines       Block % Blocks      Branch % Branches    Verdict

@@ -382,11 +382,12 @@ CE mark                                                  random, admission
 XOFF rise and XON, lazy source                           random, lossless
 headroom exactly full, jumbo from another source         headroom
 lossless packet beyond the threshold                     headroom
-lossless source held with no free shared cell            headroom
+lossless source held with no free shared cell            hold_no_shared
 every error code 1 to 9 on every source                  errors
 reset in mid-frame on source and MAC ports               reset
 access and beat in the first cycle after reset           reset
 flow table access waiting for INIT_DONE                  reset
+reset while a flush is busy                              reset_in_flush
 flush DRAIN and DISCARD, running and paused              flush
 flush with the head packet on the MAC port               flush_on_mac
 flush with the head packet chosen but not yet sent       flush_in_fetch
