@@ -253,6 +253,11 @@ agt_pifo      220,830   0      +693.2      +1,077.9      ``class_under_min_r`` t
 agt_rank      36,690    144    +404.5      +404.5        ``i_inv_weight`` to ``tag_span_r``   ``make synth UNIT=agt_rank``
 agt_admit     18,343    16     +280.2      +280.2        ``i_class_cfg`` to                   ``make synth UNIT=agt_admit``
                                                          ``u_acct.hdrm_src_r``
+agt_flowq     24,181    224    +503.8      +927.0        record read data to the packet-next  ``make synth UNIT=agt_flowq``
+                                                         read address
+agt_cellbuf   128,388   324    +792.1      +792.1        bank 2 skid to ``o_wr_done_seq``     ``make synth UNIT=agt_cellbuf``
+agt_pace      91,340    448    -329.8      -329.8        ``i_pop_ev`` to                      ``make synth UNIT=agt_pace``
+                                                         ``o_class_max_near`` (port to port)
 ============= ========= ====== =========== ============= ==================================== ================================
 
 The 256-entry PIFO meets 400 MHz as mapped. Its five worst endpoints as mapped
@@ -263,6 +268,11 @@ In agt_rank and agt_admit no path through a tiled array remains among the
 worst, where the earlier wrapper, with one net from the port to every macro,
 gave -6,707 ps and -2,615 ps as mapped. No endpoint of the three units fails
 in either column.
+agt_pace fails on 18 endpoints, all paths from the pop event input to the
+class and port near flags. The shaper projects a pop's charge in the cycle
+it arrives, so the path crosses the unit from input to output, and the unit
+constraints leave it 1,000 ps (750 ps of input delay and 750 ps of output
+delay). Its timing inside the top has not been run.
 
 The runs below did not give figures in this revision, and the cause is given
 for each.
@@ -278,13 +288,13 @@ agt_tiers                    At 8,192 bits the memory guard stopped the run at o
                              for more than 45 minutes on the agt_tiers module, which holds those
                              records and their read multiplexers, and had not finished when this
                              table was written.
-agt_flowq, agt_cellbuf,      Not run. Runs are made one at a time on the shared machine, and
-agt_pace, agt_csr,           agt_pifo took 40 minutes.
-full-size agt_top
-agt_ingress, agt_egress      Not rerun. Their RTL is unchanged, and the figures of the flat
-                             synthesis of the previous revision stand: agt_ingress 132,168 cells,
-                             +387.9 ps, agt_egress 21,665 cells, +1,107.1 ps, both as mapped and
-                             buffered.
+agt_csr, full-size agt_top   Not run. Runs are made one at a time on the shared machine, and
+                             agt_pifo took 40 minutes.
+agt_ingress, agt_egress      Not rerun. The figures of the flat synthesis of the previous
+                             revision are given: agt_ingress 132,168 cells, +387.9 ps, agt_egress
+                             21,665 cells, +1,107.1 ps, both as mapped and buffered. The RTL of
+                             agt_ingress is unchanged. agt_egress has since changed its beat
+                             budget and gates TLAST with the output valid flag.
 ============================ ======================================================================
 
 The layout runs of this revision are listed below. The first agt_egress run

@@ -87,8 +87,9 @@ and system) is the figure that adds up on an idle machine.
 | Formal | `make formal` | 5.3 min | 5.7 min |
 | Lint and elab | `make lint elab` | under 1 min each | |
 
-The whole of `make ci` was not run. These figures add up to about 75 CPU
-minutes, so `make ci` is expected to take 12 to 15 minutes on 8 idle cores.
+A whole `.ci/run` on a clean clone, with an empty HOME, took 25 minutes
+(1,497 s) on the same 8-core machine while a unit layout and a synthesis run
+shared it.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
@@ -147,7 +148,7 @@ default size unless stated. The targets are the requirements' figures.
 | Pacing at the wheel horizon, every packet | within 640 ns of the eligible time | 6 of 6 (none early, worst 124 cycles late) | yes | `make top` (sched_horizon) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.21, 20.26 and 60.14 Gb/s | | `make top` (shaper) |
 | Initialization after reset | | 16,391 cycles | | `make top` (smoke) |
-| Line and branch coverage of every unit | 90% | 96.8% to 100% | yes | `make coverage` |
+| Line and branch coverage of every unit | 90% | 96.0% to 100% | yes | `make coverage` |
 
 Synthesis on ASAP7 gives the figures below: cells, macros and the worst setup
 slack at the slow corner on the synthesized netlist with no wire load. The
@@ -161,12 +162,12 @@ method and the worst paths.
 | agt_rank | default | 36,690 | 144 | +405 ps | +405 ps | `make synth UNIT=agt_rank` |
 | agt_admit | default | 18,343 | 16 | +280 ps | +280 ps | `make synth UNIT=agt_admit` |
 | agt_ingress | default | 132,168 | 0 | +388 ps | +388 ps | `make synth UNIT=agt_ingress` (previous revision, same RTL) |
-| agt_egress | default | 21,665 | 0 | +1,107 ps | +1,107 ps | `make synth UNIT=agt_egress` (previous revision, same RTL) |
+| agt_egress | default | 21,665 | 0 | +1,107 ps | +1,107 ps | `make synth UNIT=agt_egress` (previous revision; the beat budget and the TLAST gate changed since) |
 | agt_csr | default | not run | 128 | not run | not run | `make synth UNIT=agt_csr` |
 | agt_tiers | default | not finished | 146 | not finished | not finished | `make synth UNIT=agt_tiers` |
-| agt_flowq | default | not run | 224 | not run | not run | `make synth UNIT=agt_flowq` |
-| agt_cellbuf | default | not run | 320 | not run | not run | `make synth UNIT=agt_cellbuf` |
-| agt_pace | default | not run | 448 | not run | not run | `make synth UNIT=agt_pace` |
+| agt_flowq | default | 24,181 | 224 | +504 ps | +927 ps | `make synth UNIT=agt_flowq` |
+| agt_cellbuf | default | 128,388 | 324 | +792 ps | +792 ps | `make synth UNIT=agt_cellbuf` |
+| agt_pace | default | 91,340 | 448 | -330 ps | -330 ps | `make synth UNIT=agt_pace` |
 | agt_top | full size | not run | 1,426 | not run | not run | `make synth` |
 
 The macro counts of the rows not run are read from the elaborated design. The
@@ -190,7 +191,7 @@ out, and agt_ingress and agt_csr are past what the build machines can route.
 |---|---|---|
 | Unit testbenches (ten units, the cell audit, the RAM macro tilings and the scheduling models) | `make unit` | all seeds pass |
 | Top-level suite (default and reduced size) | `make top` | all pass except the known failures below |
-| Block and branch coverage, and 119 cover properties bound into the units and the top (`dv/cover`) | `make coverage` | all 119 cover points reached over every unit testbench and the whole top-level suite on both builds; every unit at or above 90% except `prim` (80.4% of lines), whose RAM macro wrappers hold elaboration-time code that `unit-ram` builds, so the target fails |
+| Block and branch coverage, and 119 cover properties bound into the units and the top (`dv/cover`) | `make coverage` | all 119 cover points reached over every unit testbench and the whole top-level suite on both builds; every unit at or above 96.0% of lines, blocks and branches |
 | agt_pifo at 8 entries: 1-induction for values in a 32-wide window across the wrap, bounded to depth 8 for full values; the free list: 1-induction at 4 cells, bounded to depth 22 at 16 cells; their covers, and the same properties as SVA in Verilator | `make formal` | 8 passed |
 | 30 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 27 killed by their unit tests, 3 proved equivalent by eqy, none waived |
 
@@ -251,13 +252,20 @@ which keeps it from failing CI.
   platform. Packing and splitting bring the full size to 1,170 register files
   (1,426 macros with the SRAM). An array of 33 to 64 bits still takes a
   whole 64-bit word per entry (the 49-bit flow tag fills 77% of it).
-- Synthesis of agt_csr, agt_tiers (not finished), agt_flowq, agt_cellbuf,
-  agt_pace and the full-size top has no figures in this revision (synthesis
-  table above), and no unit has a layout sign-off figure.
-- `make gate UNIT=agt_egress` fails: in the synthesized agt_egress netlist
-  started from X, `o_mac_tlast` stays unknown after reset while
-  `o_mac_tvalid` is low, because it is read from the output FIFO storage,
-  which has no reset.
+- Synthesis of agt_csr, agt_tiers (not finished) and the full-size top has
+  no figures in this revision (synthesis table above), and no unit has a
+  layout sign-off figure.
+- agt_pace fails setup by 330 ps at the unit level, on 18 paths from the pop
+  event input to the class and port near flags (`i_pop_ev` to
+  `o_class_max_near`). The shaper projects the charge of a pop in the cycle
+  it arrives, so these paths cross the unit from input to output, and the
+  unit constraints leave them 1,000 ps of the 2,500 ps period. Their timing
+  inside the top has not been run.
+- `make gate UNIT=agt_egress` failed on the previous netlist: started from
+  X, `o_mac_tlast` stayed unknown after reset while `o_mac_tvalid` was low,
+  because it was read from the output FIFO storage, which has no reset.
+  TLAST is now gated by the FIFO's valid flag; the gate check has not been
+  run on a netlist with that change.
 - Formal: full 32-bit PIFO values (with aging) are proved to depth 8 only,
   which cannot fill the array, and the free list at 16 cells to depth 22,
   five cycles past its sweep. The unbounded proofs hold for PIFO values in a
