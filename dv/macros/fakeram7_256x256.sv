@@ -2,27 +2,25 @@
 // fakeram7_256x256.sv : simulation model of the ASAP7 256 x 256 SRAM macro
 // =============================================================================
 
-// The platform gives this macro a LEF and a Liberty view only. The model
-// follows the Liberty pins: one port, a read when ce_in is high and we_in low,
-// and rd_out kept until the next read.
 module fakeram7_256x256 (
-    input  logic         clk,
-    input  logic         ce_in,
-    input  logic         we_in,
-    input  logic [  7:0] addr_in,
-    input  logic [255:0] wd_in,
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [7:0] addr_in,
+    input logic [255:0] wd_in,
     output logic [255:0] rd_out
 );
 
-  logic [255:0] mem[256];
-
-  always_ff @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
+  agt_macro_1p_model #(
+      .DEPTH(256),
+      .WIDTH(256)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule
