@@ -258,6 +258,8 @@ agt_flowq     24,181    224    +503.8      +927.0        record read data to the
 agt_cellbuf   128,388   324    +792.1      +792.1        bank 2 skid to ``o_wr_done_seq``     ``make synth UNIT=agt_cellbuf``
 agt_pace      91,340    448    -329.8      -329.8        ``i_pop_ev`` to                      ``make synth UNIT=agt_pace``
                                                          ``o_class_max_near`` (port to port)
+agt_csr       80,252    128    +1,174.1    +1,174.1      ``i_occ`` to the audit's             ``make synth UNIT=agt_csr``
+                                                         ``charged_pair_r``
 ============= ========= ====== =========== ============= ==================================== ================================
 
 The 256-entry PIFO meets 400 MHz as mapped. Its five worst endpoints as mapped
@@ -288,7 +290,7 @@ agt_tiers                    At 8,192 bits the memory guard stopped the run at o
                              for more than 45 minutes on the agt_tiers module, which holds those
                              records and their read multiplexers, and had not finished when this
                              table was written.
-agt_csr, full-size agt_top   Not run. Runs are made one at a time on the shared machine, and
+full-size agt_top            Not run. Runs are made one at a time on the shared machine, and
                              agt_pifo took 40 minutes.
 agt_ingress, agt_egress      Not rerun. The figures of the flat synthesis of the previous
                              revision are given: agt_ingress 132,168 cells, +387.9 ps, agt_egress

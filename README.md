@@ -163,7 +163,7 @@ method and the worst paths.
 | agt_admit | default | 18,343 | 16 | +280 ps | +280 ps | `make synth UNIT=agt_admit` |
 | agt_ingress | default | 132,168 | 0 | +388 ps | +388 ps | `make synth UNIT=agt_ingress` (previous revision, same RTL) |
 | agt_egress | default | 21,665 | 0 | +1,107 ps | +1,107 ps | `make synth UNIT=agt_egress` (previous revision; the beat budget and the TLAST gate changed since) |
-| agt_csr | default | not run | 128 | not run | not run | `make synth UNIT=agt_csr` |
+| agt_csr | default | 80,252 | 128 | +1,174 ps | +1,174 ps | `make synth UNIT=agt_csr` |
 | agt_tiers | default | not finished | 146 | not finished | not finished | `make synth UNIT=agt_tiers` |
 | agt_flowq | default | 24,181 | 224 | +504 ps | +927 ps | `make synth UNIT=agt_flowq` |
 | agt_cellbuf | default | 128,388 | 324 | +792 ps | +792 ps | `make synth UNIT=agt_cellbuf` |
@@ -252,8 +252,8 @@ which keeps it from failing CI.
   platform. Packing and splitting bring the full size to 1,170 register files
   (1,426 macros with the SRAM). An array of 33 to 64 bits still takes a
   whole 64-bit word per entry (the 49-bit flow tag fills 77% of it).
-- Synthesis of agt_csr, agt_tiers (not finished) and the full-size top has
-  no figures in this revision (synthesis table above), and no unit has a
+- Synthesis of agt_tiers (not finished) and the full-size top has no
+  figures in this revision (synthesis table above), and no unit has a
   layout sign-off figure.
 - agt_pace fails setup by 330 ps at the unit level, on 18 paths from the pop
   event input to the class and port near flags (`i_pop_ev` to
