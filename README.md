@@ -304,3 +304,6 @@ which keeps it from failing CI.
   than four packets of MTU size in any one pool.
 - The packet-free walker frees about one cell every three cycles, one packet
   at a time.
+- The text of mutant row M07 appears twice in `rtl/prim/agt_scrub.sv`, so
+  the runner finds it by its line number alone; if that line moves, the row
+  reports its line as gone and `make mutants` fails until the row is updated.
