@@ -310,9 +310,12 @@ hold violation after clock tree synthesis.
 =========================== ========= ========================================================================
 Run                         Cells     Result
 =========================== ========= ========================================================================
-``make pnr-agt_egress``     22,055    No violation after clock tree synthesis. Still in detailed
-                                      routing when this table was written (the first pass at 30% with 682
-                                      violations), so no sign-off figure.
+``make pnr-agt_egress``     22,055    Passes ``syn/check_pnr.py``: every net routed, no router violation,
+                                      58,557 cells after layout. Worst setup slack +49.9 ps (WC) and
+                                      +574.0 ps (BC), worst hold slack +53.4 ps (WC) and +32.5 ps (BC).
+                                      The worst setup paths run from ``i_pop_ev`` to ``o_budget_ok`` and
+                                      ``o_budget_near``. The run took 46 minutes in detailed routing on 3
+                                      threads and peaked at 8.1 GB.
 other units                           Not run in this revision. agt_ingress (132,168 cells) and agt_csr
                                       (82,408 cells at full size in the previous revision) are past what the
                                       build machines can route.
@@ -320,7 +323,8 @@ other units                           Not run in this revision. agt_ingress (132
 
 ``make gate UNIT=agt_egress`` simulates the synthesized agt_egress netlist in
 Icarus with the platform cell models, from X, through 16 cycles of reset with
-every input at zero. It fails: ``o_mac_tlast`` stays unknown for the 64
-cycles checked after reset, while ``o_mac_tvalid`` is low, because it is read
-from the output FIFO storage, which has no reset. The other eight control
-outputs are known.
+every input at zero. It passes: all ten control outputs are known in each of
+the 64 cycles checked after reset. On the netlist of the previous revision
+``o_mac_tlast`` stayed unknown, because it was read from the output FIFO
+storage, which has no reset; it is now gated by the FIFO's valid flag. The
+synthesized netlist has not been run in a top-level test.

@@ -10,7 +10,7 @@ module tb_gate_egress;
 
   localparam int RESET_CYCLES = 16;
   localparam int CHECK_CYCLES = 64;
-  localparam int CONTROLS = 9;
+  localparam int CONTROLS = 10;
   localparam int WIDE = 1024;
 
   reg             clk;
@@ -38,7 +38,9 @@ module tb_gate_egress;
       .i_refund        (zeros),
       .i_pop_ev_valid  (1'b0),
       .i_pop_ev        (zeros),
+      .i_mtu           (zeros),
       .o_budget_ok     (control[1]),
+      .o_budget_near   (control[9]),
       .o_rd_valid      (control[2]),
       .o_rd            (unused_rd),
       .i_rd_valid      (1'b0),

@@ -179,11 +179,13 @@ written.
 
 The layout check (`make pnr`) lays out the units one by one at the reduced
 size, because the reduced top is far past 40,000 cells (agt_ingress alone has
-132,168 at every size). In this revision only `make pnr-agt_egress` (22,055
-cells) was started. It passed clock tree synthesis with no setup or hold
-violation and was still in detailed routing when this table was written, so
-no unit has a sign-off figure yet. The other nine units have not been laid
-out, and agt_ingress and agt_csr are past what the build machines can route.
+132,168 at every size). In this revision `make pnr-agt_egress` passed the
+layout check: every net routed, no router violation, and worst slack of
++49.9 ps setup and +53.4 ps hold at the slow corner, +574.0 ps setup and
++32.5 ps hold at the fast corner, with 58,557 cells after layout. Its
+synthesized netlist leaves reset with every control output known
+(`make gate UNIT=agt_egress`). The other nine units have not been laid out,
+and agt_ingress and agt_csr are past what the build machines can route.
 
 ## Verification
 
@@ -253,19 +255,14 @@ which keeps it from failing CI.
   (1,426 macros with the SRAM). An array of 33 to 64 bits still takes a
   whole 64-bit word per entry (the 49-bit flow tag fills 77% of it).
 - Synthesis of agt_tiers (not finished) and the full-size top has no
-  figures in this revision (synthesis table above), and no unit has a
-  layout sign-off figure.
+  figures in this revision (synthesis table above). Only agt_egress has been
+  laid out; no unit netlist has been run in a top-level test.
 - agt_pace fails setup by 330 ps at the unit level, on 18 paths from the pop
   event input to the class and port near flags (`i_pop_ev` to
   `o_class_max_near`). The shaper projects the charge of a pop in the cycle
   it arrives, so these paths cross the unit from input to output, and the
   unit constraints leave them 1,000 ps of the 2,500 ps period. Their timing
   inside the top has not been run.
-- `make gate UNIT=agt_egress` failed on the previous netlist: started from
-  X, `o_mac_tlast` stayed unknown after reset while `o_mac_tvalid` was low,
-  because it was read from the output FIFO storage, which has no reset.
-  TLAST is now gated by the FIFO's valid flag; the gate check has not been
-  run on a netlist with that change.
 - Formal: full 32-bit PIFO values (with aging) are proved to depth 8 only,
   which cannot fill the array, and the free list at 16 cells to depth 22,
   five cycles past its sweep. The unbounded proofs hold for PIFO values in a
