@@ -46,6 +46,7 @@ rtl/pace/agt_pace_wheel.sv
 rtl/pace/agt_pace.sv
 rtl/tiers/agt_tiers_pushq.sv
 rtl/tiers/agt_tiers_wait.sv
+rtl/tiers/agt_tiers_regfile.sv
 rtl/tiers/agt_tiers_node.sv
 rtl/tiers/agt_tiers.sv
 rtl/pifo/agt_pifo_group.sv

@@ -73,7 +73,6 @@ module agt_tiers
   // State
   // ---------------------------------------------------------------------------
   list_ctl_t                   ctl_r           [LISTS];
-  list_dat_t                   dat_r           [LISTS];
   logic        [NUM_CLASS-1:0] class_time_r;
   logic        [  VALUE_W-1:0] threshold_r;
   logic        [   LIDX_W-1:0] scrub_idx_r;
@@ -137,12 +136,13 @@ module agt_tiers
   // ---------------------------------------------------------------------------
   // The key is read in the cycle of the PIFO decision so that it is compared
   // in the very next slot. An append to the list in this cycle counts.
-  logic                     app_fire;
-  logic        [LIDX_W-1:0] app_idx;
-  logic        [LIDX_W-1:0] dec_idx;
-  logic                     dec_app_same;
-  logic                     repush_valid;
-  pifo_entry_t              repush;
+  logic                      app_fire;
+  logic        [ LIDX_W-1:0] app_idx;
+  logic        [ LIDX_W-1:0] dec_idx;
+  logic                      dec_app_same;
+  logic                      repush_valid;
+  pifo_entry_t               repush;
+  logic        [VALUE_W-1:0] dec_value;
 
   assign app_fire     = i_app_valid && o_app_ready;
   assign app_idx      = list_index(i_app.list);
@@ -153,7 +153,7 @@ module agt_tiers
   always_comb begin
     repush.list          = i_pop.list;
     repush.rank.prio_inv = ~i_class_cfg[i_pop.list[LIST_W-1-:CLASS_W]].prio;
-    repush.rank.value    = ctl_r[dec_idx].next1_valid ? dat_r[dec_idx].next1.value : i_app.value;
+    repush.rank.value    = ctl_r[dec_idx].next1_valid ? dec_value : i_app.value;
   end
 
   // ---------------------------------------------------------------------------
@@ -268,90 +268,79 @@ module agt_tiers
   assign o_push       = push_r;
 
   // ---------------------------------------------------------------------------
-  // Record updates
+  // Record control updates
   // ---------------------------------------------------------------------------
   logic      [ LIDX_W-1:0] pop_idx;
   list_ctl_t               pop_ctl;
-  list_dat_t               pop_dat;
   logic                    pop_more;
   list_ctl_t               refill_ctl;
-  list_dat_t               refill_dat;
   list_ctl_t               app_ctl_in;
-  list_dat_t               app_dat_in;
   list_ctl_t               app_ctl;
-  list_dat_t               app_dat;
+  logic                    app_head;
+  logic                    app_next1;
+  logic                    app_next2;
   logic                    activate;
   logic                    scrub_skip;
-  list_dat_t               scrub_dat;
   logic      [CLASS_W-1:0] scrub_class;
 
-  assign pop_idx = list_index(pop_entry_r.list);
-  assign pop_more = ctl_r[pop_idx].next2_valid
-                    && (dat_r[pop_idx].next2.flow != dat_r[pop_idx].tail);
+  // Record fields read at the pop
+  slot_t                   pop_head;
+  slot_t                   pop_next1;
+  slot_t                   pop_next2;
+  logic      [VALUE_W-1:0] pop_next2_value;
+  logic      [ FLOW_W-1:0] pop_tail;
+
+  assign pop_idx  = list_index(pop_entry_r.list);
+  assign pop_more = ctl_r[pop_idx].next2_valid && (pop_next2.flow != pop_tail);
 
   // Pop: the head leaves, the prefetch moves up, the second next flow is
   // refilled from the node of the old one when the list goes on past it
   always_comb begin
     pop_ctl             = ctl_r[pop_idx];
-    pop_dat             = dat_r[pop_idx];
     pop_ctl.head_valid  = ctl_r[pop_idx].next1_valid;
     pop_ctl.next1_valid = ctl_r[pop_idx].next2_valid;
     pop_ctl.next2_valid = 1'b0;
     pop_ctl.refill      = pop_more;
     pop_ctl.queued      = repush_r;
-    pop_dat.head_flow   = dat_r[pop_idx].next1.flow;
-    pop_dat.head_len    = dat_r[pop_idx].next1.len;
-    pop_dat.next1       = dat_r[pop_idx].next2;
   end
 
   // Refill return
   always_comb begin
     refill_ctl             = ctl_r[refill_idx_r];
-    refill_dat             = dat_r[refill_idx_r];
     refill_ctl.next2_valid = 1'b1;
     refill_ctl.refill      = 1'b0;
-    refill_dat.next2.flow  = node_data.next;
-    refill_dat.next2.value = node_data.value;
-    refill_dat.next2.len   = node_data.len;
   end
 
   // Append on top of any pop or refill of the same list in this cycle
   always_comb begin
     if (pop_r && (pop_idx == app_idx)) begin
       app_ctl_in = pop_ctl;
-      app_dat_in = pop_dat;
     end else if (node_data_valid && (refill_idx_r == app_idx)) begin
       app_ctl_in = refill_ctl;
-      app_dat_in = refill_dat;
     end else begin
       app_ctl_in = ctl_r[app_idx];
-      app_dat_in = dat_r[app_idx];
     end
 
-    app_ctl       = app_ctl_in;
-    app_dat       = app_dat_in;
-    app_dat.tail  = i_app.flow;
-    activate      = 1'b0;
-    node_wr_valid = 1'b0;
-    if (!app_ctl_in.head_valid) begin
+    app_head = !app_ctl_in.head_valid;
+    app_next1 = app_ctl_in.head_valid && !app_ctl_in.refill && !app_ctl_in.next1_valid;
+    app_next2 = app_ctl_in.head_valid && !app_ctl_in.refill && app_ctl_in.next1_valid
+                && !app_ctl_in.next2_valid;
+
+    app_ctl = app_ctl_in;
+    if (app_head) begin
       app_ctl.head_valid = 1'b1;
-      app_dat.head_flow  = i_app.flow;
-      app_dat.head_len   = i_app.len;
-      activate           = !app_ctl_in.queued;
       app_ctl.queued     = 1'b1;
-    end else begin
-      node_wr_valid = app_fire;
-      if (!app_ctl_in.refill && !app_ctl_in.next1_valid) begin
-        app_ctl.next1_valid = 1'b1;
-        app_dat.next1       = '{flow : i_app.flow, value: i_app.value, len: i_app.len};
-      end else if (!app_ctl_in.refill && !app_ctl_in.next2_valid) begin
-        app_ctl.next2_valid = 1'b1;
-        app_dat.next2       = '{flow : i_app.flow, value: i_app.value, len: i_app.len};
-      end
+    end
+    if (app_next1) begin
+      app_ctl.next1_valid = 1'b1;
+    end
+    if (app_next2) begin
+      app_ctl.next2_valid = 1'b1;
     end
   end
 
-  assign node_wr_flow = app_dat_in.tail;
+  assign activate      = app_head && !app_ctl_in.queued;
+  assign node_wr_valid = app_fire && app_ctl_in.head_valid;
 
   always_comb begin
     node_wr.cls   = i_app.list[LIST_W-1-:CLASS_W];
@@ -361,34 +350,12 @@ module agt_tiers
   end
 
   assign node_rd_valid = pop_r && pop_more;
-  assign node_rd_flow = dat_r[pop_idx].next2.flow;
+  assign node_rd_flow = pop_next2.flow;
 
   assign stage_wr = app_fire && activate;
   assign stage_wr_data.list = i_app.list;
   assign stage_wr_data.rank.prio_inv = ~i_class_cfg[i_app.list[LIST_W-1-:CLASS_W]].prio;
   assign stage_wr_data.rank.value = i_app.value;
-
-  // Age clamp of one record per cycle, skipped when the record is written
-  assign scrub_class = scrub_idx_r[LIDX_W-1-:CLASS_W];
-  assign scrub_skip  = (pop_r && (pop_idx == scrub_idx_r))
-                       || (node_data_valid && (refill_idx_r == scrub_idx_r))
-                       || (app_fire && (app_idx == scrub_idx_r));
-
-  always_comb begin
-    scrub_dat = dat_r[scrub_idx_r];
-    if (class_time_r[scrub_class]) begin
-      if (ctl_r[scrub_idx_r].next1_valid && !serial_lt(
-              threshold_r, dat_r[scrub_idx_r].next1.value
-          )) begin
-        scrub_dat.next1.value = threshold_r;
-      end
-      if (ctl_r[scrub_idx_r].next2_valid && !serial_lt(
-              threshold_r, dat_r[scrub_idx_r].next2.value
-          )) begin
-        scrub_dat.next2.value = threshold_r;
-      end
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -408,18 +375,126 @@ module agt_tiers
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!scrub_skip) begin
-      dat_r[scrub_idx_r] <= scrub_dat;
-    end
-    if (pop_r) begin
-      dat_r[pop_idx] <= pop_dat;
-    end
-    if (node_data_valid) begin
-      dat_r[refill_idx_r] <= refill_dat;
-    end
-    if (app_fire) begin
-      dat_r[app_idx] <= app_dat;
+  // ---------------------------------------------------------------------------
+  // Record data
+  // ---------------------------------------------------------------------------
+  // Each field of the record data is its own register file, with only the
+  // ports the field needs. A write port writes only the fields it changes,
+  // and the append port, last in priority, overrides the pop and the refill.
+  slot_t               app_slot;
+  logic  [VALUE_W-1:0] scrub_next1_value;
+  logic  [VALUE_W-1:0] scrub_next2_value;
+  logic  [VALUE_W-1:0] scrub_next1_clamped;
+  logic  [VALUE_W-1:0] scrub_next2_clamped;
+
+  assign app_slot = '{flow : i_app.flow, len: i_app.len};
+
+  // Head slot: pop, append
+  agt_tiers_regfile #(
+      .ENTRIES(LISTS),
+      .WIDTH  (SLOT_W),
+      .READS  (1),
+      .WRITES (2)
+  ) u_head (
+      .i_clk     (i_clk),
+      .i_rd_idx  (pop_idx),
+      .o_rd_data (pop_head),
+      .i_wr_valid({app_fire && app_head, pop_r}),
+      .i_wr_idx  ({app_idx, pop_idx}),
+      .i_wr_data ({app_slot, pop_next1})
+  );
+
+  // First next slot: pop, append
+  agt_tiers_regfile #(
+      .ENTRIES(LISTS),
+      .WIDTH  (SLOT_W),
+      .READS  (1),
+      .WRITES (2)
+  ) u_next1 (
+      .i_clk     (i_clk),
+      .i_rd_idx  (pop_idx),
+      .o_rd_data (pop_next1),
+      .i_wr_valid({app_fire && app_next1, pop_r}),
+      .i_wr_idx  ({app_idx, pop_idx}),
+      .i_wr_data ({app_slot, pop_next2})
+  );
+
+  // Second next slot: refill, append
+  agt_tiers_regfile #(
+      .ENTRIES(LISTS),
+      .WIDTH  (SLOT_W),
+      .READS  (1),
+      .WRITES (2)
+  ) u_next2 (
+      .i_clk     (i_clk),
+      .i_rd_idx  (pop_idx),
+      .o_rd_data (pop_next2),
+      .i_wr_valid({app_fire && app_next2, node_data_valid}),
+      .i_wr_idx  ({app_idx, refill_idx_r}),
+      .i_wr_data ({app_slot, slot_t'{flow : node_data.next, len: node_data.len}})
+  );
+
+  // First next value: scrub, pop, append. Read at the decision.
+  agt_tiers_regfile #(
+      .ENTRIES(LISTS),
+      .WIDTH  (VALUE_W),
+      .READS  (2),
+      .WRITES (3)
+  ) u_next1_value (
+      .i_clk     (i_clk),
+      .i_rd_idx  ({scrub_idx_r, dec_idx}),
+      .o_rd_data ({scrub_next1_value, dec_value}),
+      .i_wr_valid({app_fire && app_next1, pop_r, !scrub_skip}),
+      .i_wr_idx  ({app_idx, pop_idx, scrub_idx_r}),
+      .i_wr_data ({i_app.value, pop_next2_value, scrub_next1_clamped})
+  );
+
+  // Second next value: scrub, refill, append
+  agt_tiers_regfile #(
+      .ENTRIES(LISTS),
+      .WIDTH  (VALUE_W),
+      .READS  (2),
+      .WRITES (3)
+  ) u_next2_value (
+      .i_clk     (i_clk),
+      .i_rd_idx  ({scrub_idx_r, pop_idx}),
+      .o_rd_data ({scrub_next2_value, pop_next2_value}),
+      .i_wr_valid({app_fire && app_next2, node_data_valid, !scrub_skip}),
+      .i_wr_idx  ({app_idx, refill_idx_r, scrub_idx_r}),
+      .i_wr_data ({i_app.value, node_data.value, scrub_next2_clamped})
+  );
+
+  // Tail: append
+  agt_tiers_regfile #(
+      .ENTRIES(LISTS),
+      .WIDTH  (FLOW_W),
+      .READS  (2),
+      .WRITES (1)
+  ) u_tail (
+      .i_clk     (i_clk),
+      .i_rd_idx  ({app_idx, pop_idx}),
+      .o_rd_data ({node_wr_flow, pop_tail}),
+      .i_wr_valid(app_fire),
+      .i_wr_idx  (app_idx),
+      .i_wr_data (i_app.flow)
+  );
+
+  // Age clamp of one record per cycle, skipped when the record is written
+  assign scrub_class = scrub_idx_r[LIDX_W-1-:CLASS_W];
+  assign scrub_skip  = (pop_r && (pop_idx == scrub_idx_r))
+                       || (node_data_valid && (refill_idx_r == scrub_idx_r))
+                       || (app_fire && (app_idx == scrub_idx_r));
+
+  always_comb begin
+    scrub_next1_clamped = scrub_next1_value;
+    scrub_next2_clamped = scrub_next2_value;
+    if (class_time_r[scrub_class]) begin
+      if (ctl_r[scrub_idx_r].next1_valid && !serial_lt(threshold_r, scrub_next1_value)) begin
+        scrub_next1_clamped = threshold_r;
+      end
+      if (ctl_r[scrub_idx_r].next2_valid && !serial_lt(threshold_r, scrub_next2_value)) begin
+        scrub_next2_clamped = threshold_r;
+      end
     end
   end
 
@@ -430,9 +505,9 @@ module agt_tiers
   logic     [$clog2(DEQ_DEPTH+1)-1:0] deq_count;
   deq_req_t                           deq_wr;
 
-  assign deq_wr.flow        = dat_r[pop_idx].head_flow;
+  assign deq_wr.flow        = pop_head.flow;
   assign deq_wr.cls         = pop_entry_r.list[LIST_W-1-:CLASS_W];
-  assign deq_wr.charged_len = dat_r[pop_idx].head_len;
+  assign deq_wr.charged_len = pop_head.len;
 
   agt_fifo #(
       .T    (deq_req_t),
@@ -474,9 +549,9 @@ module agt_tiers
     refill_idx_r   <= pop_idx;
     threshold_r    <= age_threshold(i_now);
     pop_ev_r.list  <= pop_entry_r.list;
-    pop_ev_r.flow  <= dat_r[pop_idx].head_flow;
+    pop_ev_r.flow  <= pop_head.flow;
     pop_ev_r.value <= pop_entry_r.rank.value;
-    pop_ev_r.len   <= dat_r[pop_idx].head_len;
+    pop_ev_r.len   <= pop_head.len;
   end
 
   // ---------------------------------------------------------------------------

@@ -6,12 +6,13 @@ package agt_tiers_pkg;
 
   import agt_pkg::*;
 
-  // A queued flow with its rank value and head length
+  // Flow and head length of a list record slot
   typedef struct packed {
     logic [FLOW_W-1:0] flow;
-    logic [VALUE_W-1:0] value;
     logic [LEN_W-1:0] len;
-  } tier_flow_t;
+  } slot_t;
+
+  localparam int unsigned SLOT_W = $bits(slot_t);
 
   // Tier node of a flow: its successor in the list
   typedef struct packed {
@@ -32,14 +33,8 @@ package agt_tiers_pkg;
     logic queued;
   } list_ctl_t;
 
-  // List record, data part
-  typedef struct packed {
-    logic [FLOW_W-1:0] head_flow;
-    logic [LEN_W-1:0]  head_len;
-    tier_flow_t        next1;
-    tier_flow_t        next2;
-    logic [FLOW_W-1:0] tail;
-  } list_dat_t;
+  // The data part of a list record is held by field in agt_tiers_regfile:
+  // the head slot, the two next slots with their values, and the tail.
 
   // Age past which time values are clamped
   localparam int unsigned AGE_LIMIT_LOG2 = 30;

@@ -12,6 +12,7 @@ rtl/pifo/agt_pifo.sv
 rtl/tiers/agt_tiers_pkg.sv
 rtl/tiers/agt_tiers_pushq.sv
 rtl/tiers/agt_tiers_wait.sv
+rtl/tiers/agt_tiers_regfile.sv
 rtl/tiers/agt_tiers_node.sv
 rtl/tiers/agt_tiers.sv
 dv/unit/tiers/tb_tiers.sv

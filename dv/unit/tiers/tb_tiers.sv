@@ -627,14 +627,15 @@ module tb_tiers;
     for (int idx = 0; idx < LISTS; idx++) begin
       if (idx / TIERS == 2) begin
         if (u_dut.ctl_r[idx].next1_valid
-            && (u_dut.dat_r[idx].next1.value - value_floor) >> 31 != 0) begin
-          fail($sformatf("record %0d next value %h not clamped", idx, u_dut.dat_r[idx].next1.value
-               ));
+            && (u_dut.u_next1_value.data_r[idx] - value_floor) >> 31 != 0) begin
+          fail($sformatf(
+               "record %0d next value %h not clamped", idx, u_dut.u_next1_value.data_r[idx]));
         end
         if (u_dut.ctl_r[idx].next2_valid
-            && (u_dut.dat_r[idx].next2.value - value_floor) >> 31 != 0) begin
+            && (u_dut.u_next2_value.data_r[idx] - value_floor) >> 31 != 0) begin
           fail($sformatf(
-               "record %0d second next value %h not clamped", idx, u_dut.dat_r[idx].next2.value));
+               "record %0d second next value %h not clamped", idx, u_dut.u_next2_value.data_r[idx]
+               ));
         end
       end
     end
