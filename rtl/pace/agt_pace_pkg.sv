@@ -15,8 +15,8 @@ package agt_pace_pkg;
   // Bucket level in bytes, 8.12 units, signed with 21 integer bits
   localparam int unsigned LEVEL_W = 34;
   localparam int unsigned DELTA_W = LEN_W + 3;
-  // Charges not yet applied to a level, in whole bytes
-  localparam int unsigned PEND_W = LEN_W + 6;
+  // Projected maximum level in whole bytes
+  localparam int unsigned PROJ_W = LEVEL_W - RATE_FRAC_W + 1;
 
   // Eligible time with its fraction of a cycle
   typedef struct packed {

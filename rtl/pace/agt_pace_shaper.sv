@@ -30,47 +30,59 @@ module agt_pace_shaper
   // ---------------------------------------------------------------------------
   // Event capture
   // ---------------------------------------------------------------------------
-  logic                      charge_valid_r;
-  logic        [CLASS_W-1:0] charge_cls_r;
-  logic        [DELTA_W-1:0] charge_r;
-  logic                      refund_valid_r;
-  logic        [CLASS_W-1:0] refund_cls_r;
-  logic signed [DELTA_W-1:0] refund_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      charge_valid_r <= 1'b0;
-      refund_valid_r <= 1'b0;
-    end else begin
-      charge_valid_r <= i_pop_ev_valid;
-      refund_valid_r <= i_refund_valid;
-    end
-  end
-
-  // Refund: (charged + 20) - (actual + 20), or all of the charge for an empty pop
-  always_ff @(posedge i_clk) begin
-    charge_cls_r <= i_pop_ev.list[LIST_W-1-:CLASS_W];
-    charge_r     <= DELTA_W'(i_pop_ev.len) + DELTA_W'(FRAME_GAP);
-    refund_cls_r <= i_refund.cls;
-    if (i_refund.empty) begin
-      refund_r <= DELTA_W'(i_refund.charged_len) + DELTA_W'(FRAME_GAP);
-    end else begin
-      refund_r <= DELTA_W'(i_refund.charged_len) - DELTA_W'(i_refund.actual_len);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Net change per bucket
-  // ---------------------------------------------------------------------------
+  // Refund: (charged + 20) - (actual + 20), or all of the charge for an empty
+  // pop. The four sums a bucket can see are formed once and picked per class.
+  logic        [  CLASS_W-1:0]              pop_cls;
+  logic signed [  DELTA_W-1:0]              charge;
+  logic signed [  DELTA_W-1:0]              refund;
+  logic signed [  DELTA_W-1:0]              net;
+  logic signed [NUM_CLASS-1:0][DELTA_W-1:0] class_delta_nxt;
+  logic signed [  DELTA_W-1:0]              port_delta_nxt;
   logic signed [NUM_CLASS-1:0][DELTA_W-1:0] class_delta_r;
   logic signed [  DELTA_W-1:0]              port_delta_r;
 
-  always_ff @(posedge i_clk) begin
-    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
-      class_delta_r[cls] <= ((refund_valid_r && (32'(refund_cls_r) == cls)) ? refund_r : '0)
-                            - ((charge_valid_r && (32'(charge_cls_r) == cls)) ? charge_r : '0);
+  assign pop_cls = i_pop_ev.list[LIST_W-1-:CLASS_W];
+  assign charge  = DELTA_W'(i_pop_ev.len) + DELTA_W'(FRAME_GAP);
+
+  always_comb begin
+    if (i_refund.empty) begin
+      refund = DELTA_W'(i_refund.charged_len) + DELTA_W'(FRAME_GAP);
+    end else begin
+      refund = DELTA_W'(i_refund.charged_len) - DELTA_W'(i_refund.actual_len);
     end
-    port_delta_r <= (refund_valid_r ? refund_r : '0) - (charge_valid_r ? charge_r : '0);
+  end
+
+  assign net = refund - charge;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+      case ({
+        i_refund_valid && (32'(i_refund.cls) == cls), i_pop_ev_valid && (32'(pop_cls) == cls)
+      })
+        2'b11:   class_delta_nxt[cls] = net;
+        2'b10:   class_delta_nxt[cls] = refund;
+        2'b01:   class_delta_nxt[cls] = -charge;
+        default: class_delta_nxt[cls] = '0;
+      endcase
+    end
+    case ({
+      i_refund_valid, i_pop_ev_valid
+    })
+      2'b11:   port_delta_nxt = net;
+      2'b10:   port_delta_nxt = refund;
+      2'b01:   port_delta_nxt = -charge;
+      default: port_delta_nxt = '0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_delta_r <= '0;
+      port_delta_r  <= '0;
+    end else begin
+      class_delta_r <= class_delta_nxt;
+      port_delta_r  <= port_delta_nxt;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -124,65 +136,107 @@ module agt_pace_shaper
   assign o_class_under_min = min_above;
 
   // ---------------------------------------------------------------------------
-  // Maximum buckets with the charges not yet applied
+  // Projected maximum levels
   // ---------------------------------------------------------------------------
-  // A level is projected with the pop arriving now and the charges and
-  // refunds still in the two stages above, so that the PIFO sees every pop
-  // but the one it makes in the same cycle. A class is short when the
-  // projection is below zero and near when it is below MTU + 20 bytes, where
-  // one more packet could take it below zero.
-  logic signed [PEND_W-1:0] in_charge;
-  logic signed [PEND_W-1:0] near_gap;
-  logic signed [PEND_W-1:0] class_pend[NUM_CLASS];
-  logic signed [PEND_W-1:0] port_pend;
+  // The projection is the level plus the captured delta, less the pop of this
+  // cycle. Everything but that pop comes from registers, so the pop enters
+  // only through a compare of its length with a base that has its 20 bytes
+  // taken off. The compare is split in two halves behind kept nets, because
+  // ABC maps to the clock period without the port delays and would otherwise
+  // chain it bit by bit. The near offset is registered, so a new MTU reaches
+  // the near flags one cycle late.
+  localparam int unsigned NUM_BUCKET = NUM_CLASS + 1;
+  localparam int unsigned PORT_BUCKET = NUM_CLASS;
+  localparam int unsigned LOW_W = LEN_W / 2;
+  localparam logic signed [PROJ_W-1:0] GAP_FLOOR = -$signed(PROJ_W'(FRAME_GAP));
 
-  assign in_charge = PEND_W'(i_pop_ev.len) + PEND_W'(FRAME_GAP);
-  assign near_gap  = PEND_W'(i_mtu) + PEND_W'(FRAME_GAP);
+  logic        [    PROJ_W-1:0] near_offset_r;
+  logic signed [   LEVEL_W-1:0] bucket_level  [NUM_BUCKET];
+  logic signed [   DELTA_W-1:0] bucket_delta  [NUM_BUCKET];
+  logic        [NUM_BUCKET-1:0] bucket_hit;
+  logic        [NUM_BUCKET-1:0] bucket_enable;
+  logic        [NUM_BUCKET-1:0] bucket_over;
+  logic        [NUM_BUCKET-1:0] short_flag;
+  logic        [NUM_BUCKET-1:0] near_flag;
+
+  // MTU + 20 for the threshold and 20 for the base. Loaded in reset as well,
+  // so that the first cycle after reset has it.
+  always_ff @(posedge i_clk) begin
+    near_offset_r <= PROJ_W'(i_mtu) + PROJ_W'(2 * FRAME_GAP);
+  end
 
   always_comb begin
-    port_pend = PEND_W'(port_delta_r);
-    if (refund_valid_r) begin
-      port_pend = port_pend + PEND_W'(refund_r);
-    end
-    if (charge_valid_r) begin
-      port_pend = port_pend - PEND_W'(charge_r);
-    end
-    if (i_pop_ev_valid) begin
-      port_pend = port_pend - in_charge;
-    end
     for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
-      class_pend[cls] = PEND_W'($signed(class_delta_r[cls]));
-      if (refund_valid_r && (32'(refund_cls_r) == cls)) begin
-        class_pend[cls] = class_pend[cls] + PEND_W'(refund_r);
-      end
-      if (charge_valid_r && (32'(charge_cls_r) == cls)) begin
-        class_pend[cls] = class_pend[cls] - PEND_W'(charge_r);
-      end
-      if (i_pop_ev_valid && (32'(i_pop_ev.list[LIST_W-1-:CLASS_W]) == cls)) begin
-        class_pend[cls] = class_pend[cls] - in_charge;
-      end
+      bucket_level[cls]  = max_level[cls];
+      bucket_delta[cls]  = $signed(class_delta_r[cls]);
+      bucket_hit[cls]    = i_pop_ev_valid && (32'(pop_cls) == cls);
+      bucket_enable[cls] = (i_class_cfg[cls].max_rate != '0);
     end
+    bucket_level[PORT_BUCKET]  = port_level;
+    bucket_delta[PORT_BUCKET]  = port_delta_r;
+    bucket_hit[PORT_BUCKET]    = i_pop_ev_valid;
+    bucket_enable[PORT_BUCKET] = (i_port_cfg.max_rate != '0);
+    bucket_over                = {o_port_over_max, o_class_over_max};
   end
 
-  // The fraction bits are at least zero, so the whole bytes decide the sign.
-  function automatic logic proj_below(input logic signed [LEVEL_W-1:0] level,
-                                      input logic signed [PEND_W-1:0] pend);
-    logic signed [LEVEL_W-RATE_FRAC_W:0] whole;
-    whole = (LEVEL_W - RATE_FRAC_W + 1)'(level >>> RATE_FRAC_W)
-            + (LEVEL_W - RATE_FRAC_W + 1)'(pend);
-    return whole[LEVEL_W-RATE_FRAC_W];
-  endfunction
+  for (genvar bkt = 0; bkt < NUM_BUCKET; bkt++) begin : g_proj
+    logic signed [PROJ_W-1:0] whole;
+    logic signed [PROJ_W-1:0] pend;
+    (* keep *)
+    logic signed [PROJ_W-1:0] short_base;
+    (* keep *)
+    logic signed [PROJ_W-1:0] near_base;
+    logic        [       1:0] below;
 
-  for (genvar cls = 0; cls < NUM_CLASS; cls++) begin : g_proj
-    logic enable;
-    assign enable = (i_class_cfg[cls].max_rate != '0);
-    assign o_class_max_short[cls] = enable && proj_below(max_level[cls], class_pend[cls]);
-    assign o_class_max_near[cls] = enable && proj_below(max_level[cls], class_pend[cls] - near_gap);
+    // The fraction bits are at least zero, so the whole bytes decide the sign.
+    assign whole      = PROJ_W'(bucket_level[bkt] >>> RATE_FRAC_W);
+    assign pend       = PROJ_W'(bucket_delta[bkt]);
+    assign short_base = whole + pend - PROJ_W'(FRAME_GAP);
+    assign near_base  = whole + pend - $signed(near_offset_r);
+
+    // Below zero when base + 20 is, or when the pop is of this bucket and
+    // base is below its length
+    for (genvar kind = 0; kind < 2; kind++) begin : g_kind
+      logic signed [PROJ_W-1:0] base;
+      logic                     fits;
+      (* keep *)
+      logic                     high_less;
+      (* keep *)
+      logic                     high_equal;
+      (* keep *)
+      logic                     low_less;
+
+      assign base = (kind == 0) ? short_base : near_base;
+      assign fits = (base[PROJ_W-1:LEN_W] == '0);
+      assign high_less = (base[LEN_W-1:LOW_W] < i_pop_ev.len[LEN_W-1:LOW_W]);
+      assign high_equal = (base[LEN_W-1:LOW_W] == i_pop_ev.len[LEN_W-1:LOW_W]);
+      assign low_less = (base[LOW_W-1:0] < i_pop_ev.len[LOW_W-1:0]);
+      assign below[kind] = (base < GAP_FLOOR) || (bucket_hit[bkt] && (base[PROJ_W-1]
+          || (fits && (high_less || (high_equal && low_less)))));
+    end
+
+    assign short_flag[bkt] = bucket_enable[bkt] && below[0];
+    assign near_flag[bkt]  = bucket_enable[bkt] && below[1];
   end
 
-  assign o_port_max_short = (i_port_cfg.max_rate != '0) && proj_below(port_level, port_pend);
-  assign o_port_max_near = (i_port_cfg.max_rate != '0) && proj_below(
-      port_level, port_pend - near_gap
-  );
+  assign o_class_max_short = short_flag[NUM_CLASS-1:0];
+  assign o_class_max_near  = near_flag[NUM_CLASS-1:0];
+  assign o_port_max_short  = short_flag[PORT_BUCKET];
+  assign o_port_max_near   = near_flag[PORT_BUCKET];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  ap_short_is_near :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_class_max_short & ~o_class_max_near) == '0) && (!o_port_max_short || o_port_max_near));
+
+  for (genvar bkt = 0; bkt < NUM_BUCKET; bkt++) begin : g_assert
+    ap_over_is_short :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (bucket_delta[bkt] <= 0) && bucket_over[bkt] |-> short_flag[bkt]);
+  end
+`endif
 
 endmodule

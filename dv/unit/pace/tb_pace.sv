@@ -883,10 +883,6 @@ module tb_pace;
   longint      lvl_port;
   longint      delta_class   [NUM_CLASS];
   longint      delta_port;
-  bit          cap_pop_valid;
-  pop_ev_t     cap_pop;
-  bit          cap_ref_valid;
-  refund_t     cap_ref;
   bit          bucket_check;
   int unsigned seen_over;
   int unsigned seen_under;
@@ -909,7 +905,7 @@ module tb_pace;
   endfunction
 
   // The short and near flags project each maximum level with the pop of this
-  // cycle and the charges and refunds not yet applied.
+  // cycle and the captured charges and refunds not yet applied.
   int unsigned seen_short;
   int unsigned seen_short_early;
   int unsigned seen_near;
@@ -926,15 +922,11 @@ module tb_pace;
       longint gap;
       gap       = longint'(mtu) + FRAME_GAP;
       pend_port = delta_port;
-      if (cap_ref_valid) pend_port += refund_amount(cap_ref);
-      if (cap_pop_valid) pend_port -= cap_pop.len + FRAME_GAP;
       if (pop_valid) pend_port -= pop.len + FRAME_GAP;
       for (int unsigned c = 0; c < NUM_CLASS; c++) begin
         bit en;
         en            = class_cfg[c].max_rate != 0;
         pend_class[c] = delta_class[c];
-        if (cap_ref_valid && cap_ref.cls == c) pend_class[c] += refund_amount(cap_ref);
-        if (cap_pop_valid && cap_pop.list[7:5] == c) pend_class[c] -= cap_pop.len + FRAME_GAP;
         if (pop_valid && pop.list[7:5] == c) pend_class[c] -= pop.len + FRAME_GAP;
         if (max_short[c] !== proj_below(lvl_max[c], pend_class[c], en)) begin
           $fatal(1, "FAIL: class %0d max short %0b, model level %0d pending %0d", c, max_short[c],
@@ -960,7 +952,7 @@ module tb_pace;
     end
   endtask
 
-  // A pop or refund in cycle t shows in the flags of cycle t + 3
+  // A pop or refund in cycle t shows in the over and under flags of cycle t + 2
   always @(posedge clk) begin
     if (rst_n && bucket_check) begin
       check_projection();
@@ -973,16 +965,12 @@ module tb_pace;
       lvl_port = bucket_step(lvl_port, port_cfg.max_rate, port_cfg.max_burst, delta_port);
       for (int unsigned c = 0; c < NUM_CLASS; c++) begin
         delta_class[c] = 0;
-        if (cap_ref_valid && cap_ref.cls == c) delta_class[c] += refund_amount(cap_ref);
-        if (cap_pop_valid && cap_pop.list[7:5] == c) delta_class[c] -= cap_pop.len + FRAME_GAP;
+        if (refund_valid && refund.cls == c) delta_class[c] += refund_amount(refund);
+        if (pop_valid && pop.list[7:5] == c) delta_class[c] -= pop.len + FRAME_GAP;
       end
       delta_port = 0;
-      if (cap_ref_valid) delta_port += refund_amount(cap_ref);
-      if (cap_pop_valid) delta_port -= cap_pop.len + FRAME_GAP;
-      cap_pop_valid = pop_valid;
-      cap_pop       = pop;
-      cap_ref_valid = refund_valid;
-      cap_ref       = refund;
+      if (refund_valid) delta_port += refund_amount(refund);
+      if (pop_valid) delta_port -= pop.len + FRAME_GAP;
     end
   end
 
@@ -1014,8 +1002,6 @@ module tb_pace;
     end
     lvl_port               = 0;
     delta_port             = 0;
-    cap_pop_valid          = 1'b0;
-    cap_ref_valid          = 1'b0;
 
     // Rates in bytes per cycle, 8.12; classes 4 to 7 have no buckets
     class_cfg[0].max_rate  = 20'h00800;
