@@ -256,8 +256,8 @@ agt_admit     18,343    16     +280.2      +280.2        ``i_class_cfg`` to     
 agt_flowq     24,181    224    +503.8      +927.0        record read data to the packet-next  ``make synth UNIT=agt_flowq``
                                                          read address
 agt_cellbuf   128,388   324    +792.1      +792.1        bank 2 skid to ``o_wr_done_seq``     ``make synth UNIT=agt_cellbuf``
-agt_pace      91,340    448    -329.8      -329.8        ``i_pop_ev`` to                      ``make synth UNIT=agt_pace``
-                                                         ``o_class_max_near`` (port to port)
+agt_pace      92,458    448    +146.3      +398.4        ``i_now`` to the wheel slot memory   ``make synth UNIT=agt_pace``
+                                                         read address
 agt_csr       80,252    128    +1,174.1    +1,174.1      ``i_occ`` to the audit's             ``make synth UNIT=agt_csr``
                                                          ``charged_pair_r``
 ============= ========= ====== =========== ============= ==================================== ================================
@@ -270,11 +270,13 @@ In agt_rank and agt_admit no path through a tiled array remains among the
 worst, where the earlier wrapper, with one net from the port to every macro,
 gave -6,707 ps and -2,615 ps as mapped. No endpoint of the three units fails
 in either column.
-agt_pace fails on 18 endpoints, all paths from the pop event input to the
-class and port near flags. The shaper projects a pop's charge in the cycle
-it arrives, so the path crosses the unit from input to output, and the unit
-constraints leave it 1,000 ps (750 ps of input delay and 750 ps of output
-delay). Its timing inside the top has not been run.
+In agt_pace the pop event still reaches the class and port short and near
+flags in the cycle it arrives, because the PIFO needs them so, but only
+through a 14-bit length compare against registered values. These paths cross
+the unit from input to output and have +398.4 ps or more in the buffered
+estimate of the 1,000 ps that the unit constraints leave them. The earlier
+shaper, which added the pop to the level in the same path, failed them by
+329.8 ps.
 
 The runs below did not give figures in this revision, and the cause is given
 for each.

@@ -67,7 +67,7 @@ o_class_max_near    out   the same below MTU + 20 bytes
 o_port_max_short    out   port maximum bucket, less the charges not yet
                           applied, below zero
 o_port_max_near     out   the same below MTU + 20 bytes
-i_mtu               in    MTU register, for the near flags
+i_mtu               in    MTU register, for the near flags (registered)
 i_cfg_*, o_cfg_*    in    pace table operations, as in ``agt_rank``
 o_ecc_corr          out   one-cycle pulse per corrected wheel memory read
 o_ecc_fatal         out   one-cycle pulse per uncorrectable wheel memory read
@@ -172,20 +172,53 @@ net of the refund and the charge of that bucket's class (all classes for the
 port bucket). A pop charges ``len + 20`` bytes. A refund returns
 ``charged_len + 20`` for an empty pop and ``charged_len - actual_len``
 otherwise, which may be negative. Charges stop at a floor of -2^20 bytes. A
-bucket whose rate is zero is held at zero and drives no flag. A pop or refund
-in cycle ``t`` shows in the flags of cycle ``t+3``.
+bucket whose rate is zero is held at zero and drives no flag.
 
-The PIFO decides every two cycles, and a charge reaches the over flags three
-cycles after its pop event, which comes two cycles after the decision. The
-maximum buckets therefore also drive projected flags: the level plus the
-charges and refunds still in the capture and net stages plus the pop event of
-the current cycle. ``short`` is set when the projection is below zero and
-``near`` when it is below ``MTU + 20`` bytes, where one more packet could take
-it below zero. The projection covers every decision but the one the PIFO
-makes in the same cycle; the PIFO holds a near class (or, for the port, every
-class) for one slot after its pop to cover that one. Both flags come from
-``level_r`` and registers of the shaper and from ``i_pop_ev``; the sign is
-taken from the whole bytes of the level, so the add is 23 bits wide.
+The capture stage forms the net change of every bucket in the cycle of the
+pop or refund and registers it. The buckets apply it in the next cycle, so a
+pop or refund in cycle ``t`` shows in the over and under flags of cycle
+``t+2``.
+
+Projected flags
+---------------
+
+The PIFO decides every two cycles and samples the flags in its decision
+cycle, and the pop event of a decision arrives two cycles after it. The
+maximum buckets therefore also drive projected flags, formed from the level
+plus the captured net change less the pop event of the current cycle. The
+flags are listed below.
+
+========= ==================================================================
+Flag      Set when
+========= ==================================================================
+``short`` the projection is below zero
+``near``  the projection is below ``MTU + 20`` bytes, where one more packet
+          could take it below zero
+========= ==================================================================
+
+The projection covers every decision but the one the PIFO makes in the same
+cycle. The PIFO holds a near class (or, for the port, every class) for one
+slot after its pop to cover that one, so a maximum bucket goes below zero by
+at most one packet. This is the flag timing the PIFO expects, so the
+thresholds carry no extra margin.
+
+Everything in the projection except the pop of the current cycle comes from
+registers (``level_r``, the captured net change and the near offset). Each
+bucket adds the level and the captured net change and forms two bases, the
+sum less 20 bytes for ``short`` and less ``MTU + 40`` bytes for ``near``. A flag is set when its base is below -20,
+or when the pop is of that bucket and the base is below its length. The pop
+event therefore reaches the flags through its class decode and a 14-bit
+compare only, which is split into two 7-bit halves behind kept nets so that
+synthesis cannot map it as one long chain. The near offset is registered from
+``i_mtu``, so a new MTU reaches the near flags one cycle late. The sign is
+taken from the whole bytes of the level, because the fraction bits are at
+least zero, so the adds are 23 bits wide.
+
+The flags are not registered as a whole. A registered flag would also miss
+the pop event of the sampling cycle, which the PIFO hold does not cover. The
+short threshold would then have to rise to ``MTU + 20`` bytes and the near
+threshold to twice that, and a class whose burst is below ``MTU + 20`` bytes
+could never be chosen.
 
 Scrubber
 ========
@@ -283,6 +316,31 @@ pulses ``o_ecc_fatal``, and the unit goes on with the uncorrected data while
 the block enters its fatal state. Node words read past the end of a list are
 not checked, because they were never written.
 
+Synthesis
+=========
+
+``make synth UNIT=agt_pace`` at the default parameters gives the figures
+below, before placement and with the unit constraints (750 ps of input and
+output delay).
+
+=============================== ==========================================
+Figure                          Value
+=============================== ==========================================
+standard cells                  92,458
+macros                          448
+setup WNS, WC, as mapped        +146.3 ps
+setup WNS, WC, buffered         +398.4 ps
+setup WNS, BC                   +716.9 ps
+hold WNS, WC                    +15.9 ps
+hold WNS, BC                    -3.1 ps (before clock tree synthesis)
+=============================== ==========================================
+
+The worst paths as mapped run from ``i_now`` through the pointer move to the
+read address of the wheel slot memory, where one gate drives 16 macro pins.
+The paths from ``i_pop_ev`` to the short and near flags follow, with +398.4 ps
+or more in the buffered estimate. The BC hold figure is a write mask register
+to its macro pin inside the RAM wrapper, which the layout repairs.
+
 Verification
 ============
 
@@ -334,7 +392,4 @@ configuration                    read-back of every write, flush ack in one cycl
 
 The result of ``make unit-pace`` on the seeds in ``dv/unit/pace/seeds`` is
 three passes. The SECDED paths and the parking walk at full size are not
-exercised by this testbench. Timing was not checked by synthesis. The
-longest paths are the 14 x 24 multiply, the 44-bit record add, the slot
-distance compare with the operation select, the hold's due select, and the
-three-input bucket update.
+exercised by this testbench.

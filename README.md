@@ -167,7 +167,7 @@ method and the worst paths.
 | agt_tiers | default | not finished | 146 | not finished | not finished | `make synth UNIT=agt_tiers` |
 | agt_flowq | default | 24,181 | 224 | +504 ps | +927 ps | `make synth UNIT=agt_flowq` |
 | agt_cellbuf | default | 128,388 | 324 | +792 ps | +792 ps | `make synth UNIT=agt_cellbuf` |
-| agt_pace | default | 91,340 | 448 | -330 ps | -330 ps | `make synth UNIT=agt_pace` |
+| agt_pace | default | 92,458 | 448 | +146 ps | +398 ps | `make synth UNIT=agt_pace` |
 | agt_top | full size | not run | 1,426 | not run | not run | `make synth` |
 
 The macro counts of the rows not run are read from the elaborated design. The
@@ -257,12 +257,6 @@ which keeps it from failing CI.
 - Synthesis of agt_tiers (not finished) and the full-size top has no
   figures in this revision (synthesis table above). Only agt_egress has been
   laid out; no unit netlist has been run in a top-level test.
-- agt_pace fails setup by 330 ps at the unit level, on 18 paths from the pop
-  event input to the class and port near flags (`i_pop_ev` to
-  `o_class_max_near`). The shaper projects the charge of a pop in the cycle
-  it arrives, so these paths cross the unit from input to output, and the
-  unit constraints leave them 1,000 ps of the 2,500 ps period. Their timing
-  inside the top has not been run.
 - Formal: full 32-bit PIFO values (with aging) are proved to depth 8 only,
   which cannot fill the array, and the free list at 16 cells to depth 22,
   five cycles past its sweep. The unbounded proofs hold for PIFO values in a
