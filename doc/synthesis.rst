@@ -209,11 +209,12 @@ The flow configuration departs from the platform defaults in four places:
 
 * ``ADDER_MAP_FILE`` is empty, so adders are left to ABC and not mapped onto
   the platform's full-adder cells.
-* ``SYNTH_MEMORY_MAX_BITS`` is 65,536, because some arrays are flops by
-  design: the ingress staging FIFOs (8 x 609 bits) and the tiers list records
-  (256 x 162 bits). At 8,192 the flow stopped agt_tiers at once. Arrays in
-  the RAM wrappers never reach the guard, since those over 4,096 bits become
-  macros.
+* ``SYNTH_MEMORY_MAX_BITS`` is 8,192, because the ingress staging FIFOs
+  (8 x 609 bits) are flops by design. Arrays in the RAM wrappers never reach
+  the guard, since those over 4,096 bits become macros. The tiers list
+  record data is held in packed register files, which infer no memory, and
+  the largest array inferred in agt_tiers is its record control
+  (256 x 5 bits).
 * ``SYNTH_HIERARCHICAL`` is 1, for the run time of ABC (section 1).
 * ``MACRO_PLACE_HALO`` is 2 x 2 um, and ``GDS_ALLOW_EMPTY`` accepts the macros,
   which have no layout.
@@ -260,6 +261,8 @@ agt_pace      91,340    448    -329.8      -329.8        ``i_pop_ev`` to        
                                                          ``o_class_max_near`` (port to port)
 agt_csr       80,252    128    +1,174.1    +1,174.1      ``i_occ`` to the audit's             ``make synth UNIT=agt_csr``
                                                          ``charged_pair_r``
+agt_tiers     376,406   146    +189.1      +189.4        ``i_pop`` to the waiting set         ``make synth UNIT=agt_tiers``
+                                                         ``u_wait.entry_r`` (push-back)
 ============= ========= ====== =========== ============= ==================================== ================================
 
 The 256-entry PIFO meets 400 MHz as mapped. Its five worst endpoints as mapped
@@ -276,6 +279,19 @@ it arrives, so the path crosses the unit from input to output, and the unit
 constraints leave it 1,000 ps (750 ps of input delay and 750 ps of output
 delay). Its timing inside the top has not been run.
 
+In agt_tiers the 20 worst endpoints of the buffered estimate all lie on the
+push-back path. It starts at ``i_pop`` (the PIFO's phase B choice), reads the
+next-flow valid bit and value of the popped list through the 256-way record
+multiplexers, compares the key with the four waiting entries and ends in a
+waiting set entry, with +189.1 ps as mapped. The run took 38 minutes, of which ABC
+took 20 minutes of CPU for the nine kept modules, and peaked at 0.8 GB. The
+earlier RTL held the whole record in one array with five full-width read
+ports, and ABC did not finish the agt_tiers module in 45 minutes. The record
+data is now split by field into register files that carry only the ports
+each field needs (``agt_tiers`` datasheet, section 5). This also cuts the
+data read multiplexers from 680 bits wide per list to 240. The register
+files hold 341,600 of the unit's cells.
+
 The runs below did not give figures in this revision, and the cause is given
 for each.
 
@@ -285,11 +301,6 @@ Run                          Cause
 ``make synth UNIT=agt_pifo`` The flat synthesis spent 30 minutes in one ABC call on 224,000 gates
 (flat, earlier RTL)          with 36% of a core on the shared build machine and was stopped. The
                              hierarchical run of this revision took 40 minutes (15 minutes of CPU).
-agt_tiers                    At 8,192 bits the memory guard stopped the run at once on the list
-                             records (256 x 162 bits of flops). With the guard raised, ABC ran
-                             for more than 45 minutes on the agt_tiers module, which holds those
-                             records and their read multiplexers, and had not finished when this
-                             table was written.
 full-size agt_top            Not run. Runs are made one at a time on the shared machine, and
                              agt_pifo took 40 minutes.
 agt_ingress, agt_egress      Not rerun. The figures of the flat synthesis of the previous

@@ -28,12 +28,10 @@ export SYNTH_ARGS           = -noabc
 # size are still flattened into their parent. OpenROAD reads the netlist flat.
 export SYNTH_HIERARCHICAL   = 1
 
-# Some arrays are flops by design: the ingress staging FIFOs (8 x 609 bits)
-# and the tiers list records (256 x 162 bits, read on several ports in one
-# cycle). The inferred-memory guard is raised above the largest of them.
-# Arrays in the RAM wrappers over 4,096 bits never reach it, because they map
-# to macros.
-export SYNTH_MEMORY_MAX_BITS = 65536
+# The ingress staging FIFOs (8 x 609 bits) are flops by design, so the
+# inferred-memory guard is raised above them. Arrays in the RAM wrappers over
+# 4,096 bits never reach it, because they map to macros.
+export SYNTH_MEMORY_MAX_BITS = 8192
 
 # The platform adder map is left out on purpose, so that adders go through
 # the Kogge-Stone carry map and ABC like the rest of the logic.

@@ -20,10 +20,12 @@ two flows with their values and lengths, and the tail. Because the next flow's
 value is in flops, a popped list can be pushed back with it in the very next
 slot, and one list alone is served in every slot.
 
-The unit is built from ``agt_tiers`` (records, pop path, push register),
-``agt_tiers_node`` (node memory, SECDED, initialization sweep, scrubber),
-``agt_tiers_wait`` (set of four lists waiting to enter the PIFO, push
-contest) and ``agt_tiers_pushq`` (overflow queue of waiting lists in a RAM).
+The unit is built from ``agt_tiers`` (record control, pop path, push
+register), ``agt_tiers_regfile`` (one flop register file per record data
+field, section 5), ``agt_tiers_node`` (node memory, SECDED, initialization
+sweep, scrubber), ``agt_tiers_wait`` (set of four lists waiting to enter the
+PIFO, push contest) and ``agt_tiers_pushq`` (overflow queue of waiting lists
+in a RAM).
 
 Normal operation
 ================
@@ -149,12 +151,51 @@ read       refill of the second next flow                    ``d+1``
 read       scrubber read when the port is idle               any other cycle
 ========== ================================================= ===============
 
-The list records, tails, the push register, the waiting set and the dequeue
-and staging FIFOs are flops. The overflow queue is an ``agt_ram_1r1w`` of
-``LISTS`` entries with a head register. Records are reset to empty. No sweep of the records is needed,
-and the node sweep only gives every word a valid code so that the scrubber
-reads no error. ``o_init_done`` rises ``FLOWS`` cycles after reset, and
-``o_app_ready`` and ``o_pop_ready`` stay low until then.
+The list records, the push register, the waiting set and the dequeue and
+staging FIFOs are flops. The overflow queue is an ``agt_ram_1r1w`` of
+``LISTS`` entries with a head register. Records are reset to empty, which
+only needs the control bits. No sweep of the records is needed, and the node
+sweep only gives every word a valid code so that the scrubber reads no error.
+``o_init_done`` rises ``FLOWS`` cycles after reset, and ``o_app_ready`` and
+``o_pop_ready`` stay low until then.
+
+List records
+============
+
+A record is read in one cycle by up to five users (the decision, the pop, the
+refill return, the append and the record age clamp) and written by four. The
+five control bits (head, first and second next flow valid, refill pending,
+PIFO entry held) are reset flops in ``agt_tiers`` and are read whole by every
+user. The data part is split by field into ``agt_tiers_regfile`` instances of
+``LISTS`` entries, each with only the ports its field needs, so a field
+carries one or two read multiplexers instead of five. Every read port returns
+data in the cycle of its index, and on one entry the highest write port wins.
+A write port writes only the fields that its update changes. The table below
+gives the fields and their ports, writes in rising priority.
+
+================== ====== ======================= ==============================
+Field              Bits   Read by                 Written by
+================== ====== ======================= ==============================
+head slot          28     pop                     pop, append
+(flow, length)
+first next slot    28     pop                     pop, append
+(flow, length)
+first next value   32     decision, age clamp     age clamp, pop, append
+second next slot   28     pop                     refill, append
+(flow, length)
+second next value  32     pop, age clamp          age clamp, refill, append
+tail               14     pop, append             append
+================== ====== ======================= ==============================
+
+An append to a list that is popped or refilled in the same cycle takes its
+conditions from the control bits as updated by that pop or refill. The data
+it writes comes only from the append, so the pop and refill ports write their
+own fields on the same entry, and the append overrides the fields it fills.
+The age clamp writes only when no other port writes the record (section 7).
+
+In synthesis every register file instance is kept as its own module, so each
+is mapped on its own and no one mapping call sees all 41,000 record bits with
+their multiplexers.
 
 Collisions
 ==========
