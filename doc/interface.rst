@@ -644,6 +644,16 @@ one unit that report in the same cycle count once. A register read executed
 two cycles or more after a report includes it in the counts, the captures
 and IRQ_STATUS.
 
+Corrected errors are counted and captured only outside the fatal state. A
+corrected error reported in a cycle in which STATUS.FATAL reads 1, that is
+from the cycle after the first uncorrectable report on, leaves
+ECC_CORR_COUNT, ECC_CORR_CAPT and IRQ_STATUS.ECC_CORR unchanged. Corrected
+errors reported before that cycle, including those in the same cycle as the
+first uncorrectable report, are counted and captured as usual. A W1C clear
+of ECC_CORR_CAPT.VALID in the fatal state leaves it clear until reset.
+Uncorrectable errors are counted and captured in the fatal state as well, so
+ECC_FATAL_CAPT keeps the first of them until its VALID is cleared.
+
 Audit registers
 ---------------
 
@@ -850,8 +860,9 @@ stays low from 160 cycles after STATUS.FATAL is set. Packets chosen but not
 sent keep their cells and charges until reset. Registers, counters and the
 audit keep working. After an uncorrectable error in memories 2 to 6, reads of
 state that is no longer consistent can report further corrected errors at
-addresses that were never written, so ECC_CORR_COUNT, ECC_CORR_CAPT and
-IRQ_STATUS.ECC_CORR carry no meaning once STATUS.FATAL is set.
+addresses that were never written. These are not counted or captured
+(Section 7.9), so ECC_CORR_COUNT, ECC_CORR_CAPT and IRQ_STATUS.ECC_CORR keep
+the values they had when the fatal state was entered.
 
 Resources that requests share
 -----------------------------
