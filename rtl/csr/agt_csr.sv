@@ -136,6 +136,23 @@ module agt_csr
   assign o_fatal     = fatal_r;
 
   // ---------------------------------------------------------------------------
+  // Corrected errors outside the fatal state
+  // ---------------------------------------------------------------------------
+  // Units whose state is lost after an uncorrectable error keep reporting
+  // corrected errors on words never written, so these are dropped here.
+  logic      [NUM_ECC-1:0] ecc_corr;
+  ecc_capt_t [NUM_MEM-1:0] ecc_capt;
+
+  assign ecc_corr = fatal_r ? '0 : i_ecc_corr;
+
+  always_comb begin
+    ecc_capt = i_ecc_capt;
+    for (int mem = 0; mem < NUM_MEM; mem++) begin
+      ecc_capt[mem].corr = i_ecc_capt[mem].corr && !fatal_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // APB front end
   // ---------------------------------------------------------------------------
   agt_csr_apb #(
@@ -189,7 +206,7 @@ module agt_csr
       .i_now            (now_r),
       .i_init_done      (init_done_r),
       .i_fatal          (fatal_r),
-      .i_ecc_corr       (i_ecc_corr),
+      .i_ecc_corr       (ecc_corr),
       .i_ecc_fatal      (i_ecc_fatal),
       .i_flush_busy     (flush_busy),
       .i_flush_done     (flush_done),
@@ -224,7 +241,7 @@ module agt_csr
       .o_err        (error_err),
       .i_init_done  (init_done_r),
       .i_ecc_fatal  (i_ecc_fatal),
-      .i_ecc_capt   (i_ecc_capt),
+      .i_ecc_capt   (ecc_capt),
       .i_injected   (i_injected),
       .o_ecc_inject (o_ecc_inject),
       .i_audit      (i_audit),

@@ -911,6 +911,29 @@ module tb_csr;
   int unsigned stat_mode;
   int unsigned big_flow;
   bit          fatal_req;
+  bit          fatal_with_corr;
+  int unsigned corr_pulses;
+  bit          corr_capt_clear;
+  bit          fatal_before;
+
+  // Corrected reports of one cycle, with a capture from one memory. The
+  // model takes them only while the fatal state is not yet entered.
+  function automatic void corr_event(input bit in_fatal);
+    int unsigned mem;
+    ecc_corr                = 4'(1 + rnd(15));
+    mem                     = rnd(NUM_MEM);
+    ecc_capt[mem].corr      = 1'b1;
+    ecc_capt[mem].addr      = 14'($urandom);
+    ecc_capt[mem].syndrome  = 7'($urandom);
+    corr_capt_clear         = 1'b1;
+    if (!in_fatal) begin
+      m_ecc += $countones(ecc_corr);
+      m_irq_status[0] = 1'b1;
+      if (!m_corr_capt[31]) begin
+        m_corr_capt = {1'b1, 4'h0, 3'(mem), 1'b0, ecc_capt[mem].syndrome, 2'b00, ecc_capt[mem].addr};
+      end
+    end
+  endfunction
 
   always @(negedge clk) begin
     in_valid  = 1'b0;
@@ -920,12 +943,24 @@ module tb_csr;
     xoff_ev   = '0;
     ecc_corr  = '0;
     ecc_fatal = '0;
+    if (corr_capt_clear) begin
+      ecc_capt        = '0;
+      corr_capt_clear = 1'b0;
+    end
+    // Fatal state as the DUT sees it in the cycle that starts here
+    fatal_before = m_fatal;
     if (rst_n && fatal_req) begin
       ecc_fatal = 4'(1 << rnd(NUM_ECC));
       m_fatal = 1'b1;
       m_fatal_cnt++;
       m_irq_status[1] = 1'b1;
       fatal_req = 1'b0;
+      if (fatal_with_corr) begin
+        corr_event(fatal_before);
+      end
+    end else if (rst_n && corr_pulses > 0) begin
+      corr_event(fatal_before);
+      corr_pulses--;
     end
     if (rst_n && stat_mode == 1) begin
       // Random events
@@ -988,9 +1023,11 @@ module tb_csr;
       end
       if (rnd(5) == 0) begin
         ecc_corr = 4'($urandom);
-        m_ecc += $countones(ecc_corr);
-        if (ecc_corr != 0) begin
-          m_irq_status[0] = 1'b1;
+        if (!fatal_before) begin
+          m_ecc += $countones(ecc_corr);
+          if (ecc_corr != 0) begin
+            m_irq_status[0] = 1'b1;
+          end
         end
       end
     end else if (rst_n && stat_mode == 2) begin
@@ -1131,6 +1168,8 @@ module tb_csr;
     unit_init  = '0;
     stat_mode  = 0;
     fatal_req  = 1'b0;
+    fatal_with_corr = 1'b0;
+    corr_pulses = 0;
     fl_release = 1'b1;
     psel       = 1'b0;
     penable    = 1'b0;
@@ -1550,13 +1589,28 @@ module tb_csr;
   task automatic test_fatal();
     read(A_STATUS);
     write(A_IRQ_ENABLE, 32'h2);
-    fatal_req = 1'b1;
+
+    // Corrected errors before the fatal state, and in its first report cycle
+    write(A_CORR_CAPT, 32'h8000_0000);
+    write(A_IRQ_STATUS, 32'h1);
+    corr_pulses = 3;
+    idle(5);
+    read(A_ECC_CORR);
+    read(A_CORR_CAPT);
+    write(A_CORR_CAPT, 32'h8000_0000);
+    write(A_IRQ_STATUS, 32'h1);
+    read(A_IRQ_STATUS);
+    fatal_with_corr = 1'b1;
+    fatal_req       = 1'b1;
     idle(3);
+    fatal_with_corr = 1'b0;
     if (fatal !== 1'b1) begin
       fail("fatal not raised");
     end
     read(A_STATUS);
     read(A_IRQ_STATUS);
+    read(A_ECC_CORR);
+    read(A_CORR_CAPT);
     if (irq !== 1'b1) begin
       fail("fatal interrupt missing");
     end
@@ -1567,6 +1621,41 @@ module tb_csr;
       fail("fatal not held");
     end
     read(A_STATUS);
+
+    // Corrected errors in the fatal state change neither count, capture nor
+    // interrupt status, also after the capture and the status are cleared
+    write(A_IRQ_ENABLE, 32'h1);
+    corr_pulses = 10;
+    idle(14);
+    read(A_ECC_CORR);
+    read(A_CORR_CAPT);
+    read(A_IRQ_STATUS);
+    write(A_CORR_CAPT, 32'h8000_0000);
+    write(A_IRQ_STATUS, 32'h1);
+    corr_pulses = 10;
+    idle(14);
+    read(A_ECC_CORR);
+    read(A_CORR_CAPT);
+    read(A_IRQ_STATUS);
+    if (irq !== 1'b0) begin
+      fail("corrected-error interrupt raised in the fatal state");
+    end
+
+    // Uncorrectable captures go on; corrected ones do not
+    for (int round = 0; round < 60; round++) begin
+      random_capt((round % 3 == 0) ? 40 : 10);
+      idle(rnd(3));
+      if (rnd(4) == 0) begin
+        read(A_CORR_CAPT);
+        read(A_FATAL_CAPT);
+      end
+      if (rnd(6) == 0) write(A_FATAL_CAPT, $urandom);
+    end
+    idle(3);
+    read(A_CORR_CAPT);
+    read(A_FATAL_CAPT);
+    read(A_ECC_CORR);
+    write(A_IRQ_ENABLE, 32'h0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1577,7 +1666,8 @@ module tb_csr;
                             input logic [13:0] addr[NUM_MEM], input logic [6:0] synd[NUM_MEM]);
     bit corr_done;
     bit fatal_done;
-    corr_done  = m_corr_capt[31];
+    // No corrected error is captured in the fatal state
+    corr_done  = m_corr_capt[31] || m_fatal;
     fatal_done = m_fatal_capt[31];
     for (int m = 0; m < NUM_MEM; m++) begin
       ecc_capt[m].corr     = corr[m];
@@ -1953,8 +2043,8 @@ module tb_csr;
     test_flush(1'b1);
     test_counters(3);
     test_latch();
-    test_fatal();
     test_ecc_regs();
+    test_fatal();
     test_audit();
     read_all_regs();
     test_mid_reset();
