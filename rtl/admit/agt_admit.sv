@@ -244,6 +244,9 @@ module agt_admit
   agt_admit_acct u_acct (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_req_valid   (i_adm_req_valid),
+      .i_req_cls     (i_adm_req.desc.cls),
+      .i_req_cells   (len_cells(i_adm_req.desc.len)),
       .i_dec_valid   (req_valid_r && (err == ERR_NONE)),
       .i_dec_src     (req_r.src),
       .i_dec_cls     (desc.cls),

@@ -4,11 +4,14 @@
 
 module agt_admit_acct
   import agt_pkg::*;
-#(
-    parameter int unsigned HOLD_DEPTH = 4
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
+
+    // Request entering the table read, decided in the next cycle
+    input logic                   i_req_valid,
+    input logic [    CLASS_W-1:0] i_req_cls,
+    input logic [PKT_CELLS_W-1:0] i_req_cells,
 
     // Decision request (error-free first beat)
     input  logic                    i_dec_valid,
@@ -43,7 +46,6 @@ module agt_admit_acct
   // ---------------------------------------------------------------------------
   localparam int unsigned SUM_W = CELL_CNT_W + 1;
   localparam int unsigned FREE_W = CELL_CNT_W + 2;
-  localparam int unsigned HOLD_W = PKT_CELLS_W + $clog2(HOLD_DEPTH + 1);
   localparam int unsigned REL_IDX_W = $clog2(NUM_REL);
 
   typedef logic [CELL_CNT_W-1:0] cnt_t;
@@ -63,9 +65,8 @@ module agt_admit_acct
 
   logic        [  NUM_SRC-1:0][NUM_CLASS-1:0] xoff_r;
   logic        [  NUM_SRC-1:0][NUM_CLASS-1:0] xoff_ev_r;
-  logic        [  NUM_SRC-1:0][NUM_CLASS-1:0] hold_r;
+  logic        [  NUM_SRC-1:0][NUM_CLASS-1:0] hold;
   logic        [NUM_CLASS-1:0]                xon_ok_r;
-  logic        [   HOLD_W-1:0]                hold_cells_r;
 
   // ---------------------------------------------------------------------------
   // Release queues and arbiter
@@ -139,7 +140,6 @@ module agt_admit_acct
   logic       res_fit;
   logic       shr_fit;
   logic       hdrm_fit;
-  logic       beyond_fit;
   logic       dec_xoff;
   logic       dec_over;
   logic       xoff_touch;
@@ -153,7 +153,6 @@ module agt_admit_acct
   assign res_fit      = fits(res_occ_r[i_dec_cls], i_dec_cells, dec_min);
   assign shr_fit      = fits(shr_occ_r[i_dec_cls], i_dec_cells, dec_thr);
   assign hdrm_fit     = fits(hdrm_occ_r[i_dec_cls], i_dec_cells, dec_hdrm);
-  assign beyond_fit   = free_r >= free_t'(i_dec_cells);
   assign dec_xoff     = xoff_r[i_dec_src][i_dec_cls];
   assign dec_over     = !res_fit && !shr_fit;
 
@@ -173,7 +172,10 @@ module agt_admit_acct
       end
       o_dec_ce = o_dec_accept && i_dec_ecn && (cls_occ_r[i_dec_cls] >= dec_ecn);
     end else begin
-      // Lossless: headroom first while XOFF is set
+      // Lossless: headroom first while XOFF is set. The hold leaves a free
+      // shared cell for every cell of the packet, except after a limit was
+      // lowered in the last few cycles; the packet then still goes beyond the
+      // threshold and the free count runs below zero until it is released.
       xoff_touch = dec_xoff || dec_over;
       if (dec_xoff && hdrm_fit) begin
         o_dec_pool = POOL_HEADROOM;
@@ -183,10 +185,8 @@ module agt_admit_acct
         o_dec_pool = POOL_SHARED;
       end else if (hdrm_fit) begin
         o_dec_pool = POOL_HEADROOM;
-      end else if (beyond_fit) begin
-        o_dec_pool = POOL_BEYOND;
       end else begin
-        o_dec_accept = 1'b0;
+        o_dec_pool = POOL_BEYOND;
       end
     end
   end
@@ -309,23 +309,64 @@ module agt_admit_acct
   // ---------------------------------------------------------------------------
   // Hold
   // ---------------------------------------------------------------------------
-  // A lossless class is held unless one pool it may draw on still has room for
-  // HOLD_DEPTH MTU packets: the requests already between the merge and the
-  // decision plus the one about to be merged.
+  // A first beat merged in cycle m is decided in m+2, behind the decisions of
+  // m-1, m and m+1. The room of each pool is registered in m-1 from the
+  // counters less the decision and the request of that cycle, and the request
+  // of cycle m is taken off combinationally. Each pending packet is taken off
+  // every pool it could be charged to. A source stays unheld while one pool of
+  // the class keeps room for a packet of MTU size after all of them.
+  typedef logic signed [FREE_W-1:0] slack_t;
+
+  logic   [PKT_CELLS_W-1:0] mtu_cells_r;
+  logic                     hold_all_r;
+  slack_t [  NUM_CLASS-1:0] res_slack_r;
+  slack_t [  NUM_CLASS-1:0] hdrm_slack_r;
+  slack_t                   free_slack_r;
+
+  function automatic slack_t pend_cells(input logic valid, input logic [CLASS_W-1:0] cls,
+                                        input logic [PKT_CELLS_W-1:0] cells, input logic any_class,
+                                        input logic [CLASS_W-1:0] c);
+    return (valid && (any_class || (cls == c))) ? slack_t'(cells) : '0;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_cells_r <= '0;
-      hold_r       <= '1;
+      mtu_cells_r  <= '0;
+      hold_all_r   <= 1'b1;
+      res_slack_r  <= '0;
+      hdrm_slack_r <= '0;
+      free_slack_r <= '0;
     end else begin
-      hold_cells_r <= HOLD_W'(len_cells(i_mtu)) * HOLD_W'(HOLD_DEPTH);
+      mtu_cells_r <= len_cells(i_mtu);
+      hold_all_r  <= i_hold_all;
       for (int c = 0; c < NUM_CLASS; c++) begin
-        logic room;
-        room = (SUM_W'(res_occ_r[c]) + SUM_W'(hold_cells_r) <= SUM_W'(i_class_cfg[c].min_cells)) ||
-            (SUM_W'(hdrm_occ_r[c]) + SUM_W'(hold_cells_r) <= SUM_W'(i_class_cfg[c].hdrm_cells)) ||
-            (free_r >= free_t'(hold_cells_r));
-        for (int s = 0; s < NUM_SRC; s++) begin
-          hold_r[s][c] <= i_hold_all || (i_class_cfg[c].lossless && !room);
-        end
+        slack_t pend;
+        pend = pend_cells(i_dec_valid, i_dec_cls, i_dec_cells, 1'b0, CLASS_W'(c)) +
+            pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b0, CLASS_W'(c));
+        res_slack_r[c] <= slack_t'(i_class_cfg[c].min_cells) - slack_t'(res_occ_r[c]) - pend -
+            slack_t'(mtu_cells_r);
+        hdrm_slack_r[c] <= slack_t'(i_class_cfg[c].hdrm_cells) - slack_t'(hdrm_occ_r[c]) - pend -
+            slack_t'(mtu_cells_r);
+      end
+      begin
+        slack_t pend_any;
+        pend_any = pend_cells(i_dec_valid, i_dec_cls, i_dec_cells, 1'b1, '0) +
+            pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b1, '0);
+        free_slack_r <= free_r - pend_any - slack_t'(mtu_cells_r);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      slack_t need;
+      slack_t need_any;
+      logic   room;
+      need = pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b0, CLASS_W'(c));
+      need_any = pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b1, CLASS_W'(c));
+      room = (res_slack_r[c] >= need) || (hdrm_slack_r[c] >= need) || (free_slack_r >= need_any);
+      for (int s = 0; s < NUM_SRC; s++) begin
+        hold[s][c] = hold_all_r || (i_class_cfg[c].lossless && !room);
       end
     end
   end
@@ -335,7 +376,7 @@ module agt_admit_acct
   // ---------------------------------------------------------------------------
   assign o_xoff             = xoff_r;
   assign o_xoff_ev          = xoff_ev_r;
-  assign o_hold             = hold_r;
+  assign o_hold             = hold;
   assign o_occ.class_cells  = cls_occ_r;
   assign o_occ.hdrm_cells   = hdrm_occ_r;
   assign o_occ.shared_cells = shared_used_r;
@@ -374,9 +415,42 @@ module agt_admit_acct
   ));
   ap_rel_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel |-> (rel_sel.cells != '0));
-  ap_lossless_no_drop :
+  // A lossless packet finds room in a pool unless a limit was lowered, or the
+  // MTU raised, within the last HOLD_AHEAD cycles
+  localparam int unsigned HOLD_AHEAD = 4;
+
+  class_cfg_t [ NUM_CLASS-1:0] cfg_seen_r;
+  logic       [     LEN_W-1:0] mtu_seen_r;
+  cnt_t                        shared_seen_r;
+  logic       [HOLD_AHEAD-1:0] lowered_r;
+  logic                        lowered;
+  logic                        lossless_room;
+
+  always_comb begin
+    lowered = (i_mtu > mtu_seen_r) || (i_shared_cells < shared_seen_r);
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      lowered = lowered || (i_class_cfg[c].min_cells < cfg_seen_r[c].min_cells) ||
+          (i_class_cfg[c].hdrm_cells < cfg_seen_r[c].hdrm_cells) ||
+          (i_class_cfg[c].lossless != cfg_seen_r[c].lossless);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cfg_seen_r    <= i_class_cfg;
+    mtu_seen_r    <= i_mtu;
+    shared_seen_r <= i_shared_cells;
+    if (!i_rst_n) begin
+      lowered_r <= '1;
+    end else begin
+      lowered_r <= {lowered_r[HOLD_AHEAD-2:0], lowered};
+    end
+  end
+
+  assign lossless_room = res_fit || shr_fit || hdrm_fit || (free_r >= free_t'(i_dec_cells));
+
+  ap_lossless_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_valid && dec_lossless |-> o_dec_accept);
+    i_dec_valid && dec_lossless && !lowered && (lowered_r == '0) |-> lossless_room);
   ap_free_tracks_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r == free_t'($signed(
       {2'b0, shared_cfg_r}

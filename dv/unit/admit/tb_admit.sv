@@ -12,8 +12,7 @@ module tb_admit;
   localparam int unsigned CELLS = 8192;
   localparam int unsigned FLOW_COUNT = 1000;
   localparam int unsigned CFG_FLOWS = 48;
-  localparam int unsigned WATCHDOG = 400000;
-  localparam int unsigned HOLD_DEPTH = 4;
+  localparam int unsigned WATCHDOG = 600000;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -115,7 +114,6 @@ module tb_admit;
   bit          xoff_m           [  NUM_SRC] [NUM_CLASS];
   bit          xon_ok_m         [NUM_CLASS];
   bit          shared_charge;
-  bit          hold_m           [NUM_CLASS];
   adm_charge_t relq_m           [  NUM_REL] [        $];
   int          rr_last_m;
 
@@ -141,9 +139,17 @@ module tb_admit;
   int unsigned cov_alpha        [       16];
   int unsigned cov_jumbo_beyond;
   int unsigned cov_lossless_acc;
+  int unsigned cov_overdraw;
 
   bit          check_hold;
+  bit          overdraw_ok;
   int          flush_flow;
+
+  // Room of each pool beyond one MTU packet, less the packets still to be
+  // decided, as registered for the hold of the next cycle
+  int          res_slack_m      [NUM_CLASS];
+  int          hdrm_slack_m     [NUM_CLASS];
+  int          free_slack_m;
 
   // State at the start of the next cycle, for rules that use registered state
   bit          stage1_touch;
@@ -152,14 +158,16 @@ module tb_admit;
   int          hsrc_prev        [  NUM_SRC] [NUM_CLASS];
   int          shr_prev         [NUM_CLASS];
   int          thr_prev         [NUM_CLASS];
-  bit          room_prev        [NUM_CLASS];
 
   function automatic int cells_of(input int len);
     return (len + 255) / 256;
   endfunction
 
+  // The free count follows SHARED_CELLS one cycle late
+  logic [CELL_CNT_W-1:0] shared_seen;
+
   function automatic int free_m();
-    return int'(shared_cells) - used_m;
+    return int'(shared_seen) - used_m;
   endfunction
 
   function automatic int thr_m(input int c);
@@ -181,13 +189,15 @@ module tb_admit;
     return ERR_NONE;
   endfunction
 
-  // Decision of the model, without side effects
-  function automatic adm_rsp_t decide(input adm_req_t r, output bit touch);
+  // Decision of the model, without side effects. A lossless packet that fits
+  // no pool is charged beyond the threshold all the same (short).
+  function automatic adm_rsp_t decide(input adm_req_t r, output bit touch, output bit short);
     adm_rsp_t o;
     int c, s, n;
     bit rf, sf, hf, bf;
     o = '0;
     touch = 0;
+    short = 0;
     c = r.desc.cls;
     s = r.src;
     n = cells_of(r.desc.len);
@@ -216,8 +226,10 @@ module tb_admit;
       else if (rf) o.charge.pool = POOL_RESERVE;
       else if (sf) o.charge.pool = POOL_SHARED;
       else if (hf) o.charge.pool = POOL_HEADROOM;
-      else if (bf) o.charge.pool = POOL_BEYOND;
-      else o.verdict = ADM_DROP_CONGESTION;
+      else begin
+        o.charge.pool = POOL_BEYOND;
+        short = !bf;
+      end
     end
     if (o.verdict == ADM_ACCEPT) o.charge.cells = PKT_CELLS_W'(n);
     else o.charge.pool = POOL_RESERVE;
@@ -240,11 +252,36 @@ module tb_admit;
     endcase
   endfunction
 
-  function automatic bit room_m(input int c);
-    int hc;
-    hc = HOLD_DEPTH * cells_of(int'(mtu));
-    return (res_m[c] + hc <= class_cfg[c].min_cells) ||
-        (hdrm_m[c] + hc <= class_cfg[c].hdrm_cells) || (free_m() >= hc);
+  // Cells a pending request may take from a pool of class c
+  function automatic int pend_of(input bit valid, input adm_req_t r, input bit any_class,
+                                 input int c);
+    if (!valid || (!any_class && int'(r.desc.cls) != c)) return 0;
+    return cells_of(int'(r.desc.len));
+  endfunction
+
+  // Hold of this cycle: the request now in the table read is taken off too
+  function automatic bit hold_exp(input int c);
+    bit room;
+    room = (res_slack_m[c] >= pend_of(req_valid, req, 0, c)) ||
+        (hdrm_slack_m[c] >= pend_of(req_valid, req, 0, c)) ||
+        (free_slack_m >= pend_of(req_valid, req, 1, c));
+    return class_cfg[c].lossless && !room;
+  endfunction
+
+  // Pool room at the start of this cycle less the request decided in it,
+  // when free of errors, and the request read in it
+  function automatic void slack_update();
+    bit dec_ok;
+    int mc;
+    dec_ok = stage1_valid && (err_of(stage1_req) == ERR_NONE);
+    mc = cells_of(int'(mtu));
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      int pend;
+      pend = pend_of(dec_ok, stage1_req, 0, c) + pend_of(req_valid, req, 0, c);
+      res_slack_m[c]  = int'(class_cfg[c].min_cells) - res_m[c] - pend - mc;
+      hdrm_slack_m[c] = int'(class_cfg[c].hdrm_cells) - hdrm_m[c] - pend - mc;
+    end
+    free_slack_m = free_m() - pend_of(dec_ok, stage1_req, 1, 0) - pend_of(req_valid, req, 1, 0) - mc;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -268,8 +305,8 @@ module tb_admit;
         for (int s = 0; s < NUM_SRC; s++) begin
           if (xoff[s][c] != xoff_m[s][c])
             fail($sformatf("xoff[%0d][%0d] %0b model %0b", s, c, xoff[s][c], xoff_m[s][c]));
-          if (check_hold && (hold[s][c] != hold_m[c]))
-            fail($sformatf("hold[%0d][%0d] %0b model %0b", s, c, hold[s][c], hold_m[c]));
+          if (check_hold && (hold[s][c] != hold_exp(c)))
+            fail($sformatf("hold[%0d][%0d] %0b model %0b", s, c, hold[s][c], hold_exp(c)));
           if (hold[s][c] && class_cfg[c].lossless) cov_hold++;
           if (xoff_ev[s][c] != xoff_ev_exp[s][c]) fail($sformatf("xoff event [%0d][%0d]", s, c));
         end
@@ -287,14 +324,20 @@ module tb_admit;
       end
 
       // Decision of the request merged two cycles ago
+      slack_update();
       exp_valid = stage1_valid;
       if (stage1_valid) begin
         bit touch;
+        bit short;
         int c;
         int s;
         c = stage1_req.desc.cls;
         s = stage1_req.src;
-        exp_rsp = decide(stage1_req, touch);
+        exp_rsp = decide(stage1_req, touch, short);
+        if (short) begin
+          if (overdraw_ok) cov_overdraw++;
+          else fail($sformatf("lossless request %p found no pool with room", stage1_req));
+        end
         cov_err[exp_rsp.err]++;
         if (exp_rsp.verdict == ADM_ACCEPT) begin
           cov_pool[exp_rsp.charge.pool]++;
@@ -358,7 +401,6 @@ module tb_admit;
         // XON is never granted on counters the charge has already overtaken.
         xon_ok_m[c] = !class_cfg[c].lossless ||
             (!shared_charge && (shr_prev[c] + class_cfg[c].xon_offset <= thr_prev[c]));
-        hold_m[c] = class_cfg[c].lossless && !room_prev[c];
       end
       xoff_ev_exp = xoff_ev_m;
       snapshot();
@@ -380,13 +422,13 @@ module tb_admit;
       stage1_valid = req_valid;
       stage1_req   = req;
     end
+    shared_seen = shared_cells;
   end
 
   function automatic void snapshot();
     for (int c = 0; c < NUM_CLASS; c++) begin
       shr_prev[c]  = shr_m[c];
       thr_prev[c]  = thr_m(c);
-      room_prev[c] = room_m(c);
       for (int s = 0; s < NUM_SRC; s++) hsrc_prev[s][c] = hsrc_m[s][c];
     end
   endfunction
@@ -609,6 +651,162 @@ module tb_admit;
     cls_only  = -1;
   endtask
 
+  // Lossless class lc alone on its pools, with lossy classes beside it that
+  // share the free pool. Pools of one MTU packet or more must not hold an
+  // empty class; below that the class stays held.
+  typedef struct {
+    int min;
+    int hdrm;
+    int shared;
+    bit held;
+  } pool_case_t;
+
+  task automatic small_pools_phase();
+    pool_case_t cases[$];
+    int lc;
+    int mc;
+    lc = 3;
+    mc = cells_of(9216);
+    // Each pool under four MTU packets, together and alone
+    cases.push_back('{100, 100, 100, 0});
+    cases.push_back('{4 * mc - 1, 0, 0, 0});
+    cases.push_back('{0, 4 * mc - 1, 0, 0});
+    cases.push_back('{0, 0, 4 * mc - 1, 0});
+    cases.push_back('{4 * mc, 4 * mc, 4 * mc, 0});
+    // One MTU packet exactly, and one cell less
+    cases.push_back('{mc, 0, 0, 0});
+    cases.push_back('{0, mc, 0, 0});
+    cases.push_back('{0, 0, mc, 0});
+    cases.push_back('{mc - 1, mc - 1, mc - 1, 1});
+    foreach (cases[i]) begin
+      int accepted_before;
+      $display("cycle %0d: pools %0d/%0d/%0d", cycle, cases[i].min, cases[i].hdrm, cases[i].shared);
+      check_hold = 0;
+      mtu        = 9216;
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        class_cfg[c]             = '0;
+        class_cfg[c].enable      = 1'b1;
+        class_cfg[c].alpha_shift = 4'(c % 3);
+        class_cfg[c].min_cells   = CELL_CNT_W'(c == 0 ? 20 : 0);
+        class_cfg[c].ecn_cells   = 14'h3fff;
+      end
+      class_cfg[lc].lossless   = 1'b1;
+      class_cfg[lc].min_cells  = CELL_CNT_W'(cases[i].min);
+      class_cfg[lc].hdrm_cells = CELL_CNT_W'(cases[i].hdrm);
+      // XON needs the offset under the threshold, which is zero with no
+      // shared pool
+      class_cfg[lc].xon_offset = CELL_CNT_W'(cases[i].shared > 0 ? rnd(0, 4) : 0);
+      shared_cells             = CELL_CNT_W'(cases[i].shared);
+      idle(4);
+      check_hold = 1;
+      idle(2);
+      for (int s = 0; s < NUM_SRC; s++)
+      if (hold[s][lc] != cases[i].held)
+        fail($sformatf(
+             "pools %0d/%0d/%0d empty: hold[%0d] %0b, expected %0b",
+             cases[i].min,
+             cases[i].hdrm,
+             cases[i].shared,
+             s,
+             hold[s][lc],
+             cases[i].held
+             ));
+
+      // Lossless traffic alone, jumbos and random lengths, from every source
+      accepted_before = cov_lossless_acc;
+      cls_only   = lc;
+      jumbo_rate = 40;
+      req_rate   = 60;
+      rel_rate   = rnd(3, 30);
+      rel_on     = 1;
+      traffic_on = 1;
+      idle(300);
+      traffic_on = 0;
+      idle(6);
+      cls_only = -1;
+      if (cases[i].held && cov_lossless_acc != accepted_before)
+        fail($sformatf("pools %0d/%0d/%0d: a lossless packet merged while held", cases[i].min,
+                       cases[i].hdrm, cases[i].shared));
+      if (!cases[i].held && cov_lossless_acc - accepted_before < 3)
+        fail($sformatf(
+             "pools %0d/%0d/%0d: %0d lossless packets admitted",
+             cases[i].min,
+             cases[i].hdrm,
+             cases[i].shared,
+             cov_lossless_acc - accepted_before
+             ));
+
+      // Then beside lossy traffic that takes the free pool as well
+      req_rate   = 90;
+      traffic_on = 1;
+      idle(400);
+      drain();
+      idle(20);
+      check_empty($sformatf("pools %0d/%0d/%0d", cases[i].min, cases[i].hdrm, cases[i].shared));
+    end
+    jumbo_rate = 5;
+  endtask
+
+  // Limits lowered under traffic: requests already past the hold find no
+  // room, are charged beyond the threshold and are not dropped
+  task automatic lower_limits_phase();
+    int lc;
+    lc = 3;
+    check_hold = 0;
+    mtu        = 9216;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      class_cfg[c]           = '0;
+      class_cfg[c].enable    = 1'b1;
+      class_cfg[c].ecn_cells = 14'h3fff;
+    end
+    class_cfg[lc].lossless   = 1'b1;
+    class_cfg[lc].min_cells  = 200;
+    class_cfg[lc].hdrm_cells = 200;
+    shared_cells             = 2000;
+    idle(4);
+    check_hold = 1;
+    cls_only   = lc;
+    jumbo_rate = 100;
+    req_rate   = 100;
+    rel_on     = 0;
+    for (int round = 0; round < 3; round++) begin
+      int guard;
+      traffic_on = 1;
+      idle(rnd(10, 30));
+      // Lowered in a cycle with requests in flight
+      guard = 0;
+      while (!(req_valid && stage1_valid) && guard < 200) begin
+        idle(1);
+        guard++;
+      end
+      if (guard == 200) fail("no requests in flight to lower the limits under");
+      check_hold               = 0;
+      overdraw_ok              = 1;
+      class_cfg[lc].min_cells  = 0;
+      class_cfg[lc].hdrm_cells = 0;
+      shared_cells             = CELL_CNT_W'(used_m / 2);
+      idle(8);
+      check_hold = 1;
+      idle(100);
+      traffic_on = 0;
+      drain();
+      idle(10);
+      check_hold  = 0;
+      overdraw_ok = 0;
+      check_empty($sformatf("lowered limits round %0d", round));
+      class_cfg[lc].min_cells  = 200;
+      class_cfg[lc].hdrm_cells = 200;
+      shared_cells             = 2000;
+      idle(4);
+      check_hold = 1;
+      rel_on     = 0;
+    end
+    traffic_on = 0;
+    cls_only   = -1;
+    jumbo_rate = 5;
+    if (cov_overdraw == 0) fail("no request found the lowered limits");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -626,6 +824,7 @@ module tb_admit;
     len_fixed    = 0;
     jumbo_rate   = 5;
     check_hold   = 0;
+    overdraw_ok  = 0;
     rr_last_m    = NUM_REL - 1;
     mtu          = 2048;
     flow_count   = (FLOW_W + 1)'(FLOW_COUNT);
@@ -685,10 +884,16 @@ module tb_admit;
       check_empty($sformatf("variant %0d", variant));
     end
 
+    $display("cycle %0d: jumbo phase", cycle);
     jumbo_phase();
     drain();
     idle(60);
     check_empty("jumbo");
+
+    $display("cycle %0d: small pools", cycle);
+    small_pools_phase();
+    $display("cycle %0d: limits lowered under traffic", cycle);
+    lower_limits_phase();
 
     // Coverage of the rules exercised
     for (int e = 0; e < NUM_ERR - 3; e++)
@@ -702,8 +907,9 @@ module tb_admit;
     if (cov_hold == 0) fail("hold never asserted");
     if (cov_rel_with_dec == 0) fail("no release in a decision cycle");
     if (cov_jumbo_beyond == 0) fail("no jumbo beyond the threshold");
-    $display("coverage: err %p pool %p ce %0d cong %0d xoff %0d xon %0d hold %0d rel %p", cov_err,
-             cov_pool, cov_ce, cov_cong, cov_xoff_ev, cov_xon, cov_hold, cov_rel);
+    $display("coverage: err %p pool %p ce %0d cong %0d xoff %0d xon %0d hold %0d rel %p overdraw %0d",
+             cov_err, cov_pool, cov_ce, cov_cong, cov_xoff_ev, cov_xon, cov_hold, cov_rel,
+             cov_overdraw);
     if (errors == 0) begin
       $display("PASS tb_admit seed %0d cycles %0d", seed, cycle);
       $finish;
