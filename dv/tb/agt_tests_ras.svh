@@ -784,17 +784,16 @@ class agt_test_ecc_fatal extends agt_test_ecc;
     env.regs.ecc_capture_read(1, capture);
     check_capture(capture, what);
 
-    // The state behind memories 2 to 6 is undefined after the error, and
-    // what the units then read is not checked. The first two have defined
-    // outcomes and must report nothing else.
+    // No word but the injected one was in error before the fatal state, and
+    // corrected errors are neither counted nor captured in it, although the
+    // units behind memories 2 to 6 may report them on undefined state
     env.regs.read(REG_ECC_CORR_COUNT, count);
     env.regs.ecc_capture_read(0, capture);
-    if (mem inside {MEM_FREE_LIST, MEM_CELL_LINK}) begin
-      tb_check(count == 0, $sformatf("%s: ECC_CORR_COUNT %0d", what, count));
-      tb_check(!capture.valid, {what, ": ECC_CORR_CAPT.VALID set"});
-    end else if (count != 0)
-      tb_info($sformatf("%s: %0d corrected errors reported after it, the first in memory %0d at %0d, syndrome 0x%02h",
-                        what, count, capture.mem, capture.addr, capture.syndrome));
+    tb_check(count == 0, $sformatf("%s: ECC_CORR_COUNT %0d in the fatal state", what, count));
+    tb_check(!capture.valid,
+             $sformatf("%s: ECC_CORR_CAPT.VALID set in the fatal state, memory %0d at %0d, syndrome 0x%02h",
+                       what, capture.mem, capture.addr, capture.syndrome));
+    env.regs.check_reg(REG_IRQ_STATUS, 'h1, 'h0, {what, ": IRQ_STATUS.ECC_CORR in the fatal state"});
     tb_check(env.sb.aborted_pkts.size() == ((mem == MEM_CELL_LINK) ? 1 : 0),
              $sformatf("%s: %0d aborted frames", what, env.sb.aborted_pkts.size()));
 
