@@ -179,7 +179,7 @@ Event                           Counters
 ``in_stat`` IN_DROP_ERROR       source ERR_DROPS, ERR_COUNT[err] for err 1 to 9
 ``out_stat`` with aborted clear class PKTS_OUT, BYTES_OUT (+len), flow bytes
 ``i_xoff_ev[s][c]``             class ``c`` XOFF_EVENTS, +1 for every source
-``i_ecc_corr``                  ECC_CORR_COUNT, +1 for every unit, and
+``i_ecc_corr``, ``o_fatal`` low ECC_CORR_COUNT, +1 for every unit, and
                                 IRQ_STATUS.ECC_CORR
 ``i_ecc_fatal``                 ``o_fatal``, STATUS.FATAL, IRQ_STATUS.ECC_FATAL,
                                 ECC_FATAL_COUNT, +1 for every unit
@@ -249,6 +249,14 @@ the cycle its unit pulses ``i_ecc_corr`` or ``i_ecc_fatal``. The inputs are
 registered once. A capture register that is not valid takes the lowest
 numbered memory reporting its kind in that cycle. A W1C clear and a new
 error in one cycle leave the new error captured.
+
+While ``o_fatal`` is high, ``agt_csr`` masks ``i_ecc_corr`` and the corrected
+kind of every ``ecc_capt_t`` before they reach the count, the capture and
+IRQ_STATUS. The units behind memories 2 to 6 read undefined state after an
+uncorrectable error and report corrected errors on words never written, and
+the mask keeps them out of the registers. A corrected report in the cycle of
+the first ``i_ecc_fatal`` pulse is still taken, because ``o_fatal`` rises one
+cycle later. Uncorrectable reports are not masked.
 
 Audit
 -----
@@ -339,7 +347,13 @@ counters                       random ``in_stat``, ``out_stat``, XOFF and ECC ev
 latch                          270,000 maximum-length events to one class and one flow, then
                                low-word reads followed by other counters' high words
 fatal                          ``o_fatal`` set and held, STATUS.FATAL, IRQ_STATUS.ECC_FATAL,
-                               ECC_FATAL_COUNT, ``o_irq``
+                               ECC_FATAL_COUNT, ``o_irq``; corrected reports before the fatal
+                               state and in the cycle of the first uncorrectable report
+                               counted and captured; 20 cycles of corrected reports after it,
+                               before and after W1C clears of ECC_CORR_CAPT and
+                               IRQ_STATUS.ECC_CORR, leaving the count, the capture, the status
+                               and ``o_irq`` unchanged; 60 rounds of random capture inputs in
+                               the fatal state, capturing uncorrectable errors only
 memory errors                  an injection armed during init reaches the units only after
                                it; every memory number with BIT and BIT2 at and past the code
                                width, equal bits, memory 7 and a second arming refused; the
@@ -365,3 +379,5 @@ high-word latch, the ack collection and the ECC pulse count were each caught
 by the test or by the unit's assertions. Three faults planted in a copy of
 ``agt_csr_errors`` (capture priority reversed, no capture in the cycle of a
 clear, equal BIT and BIT2 accepted) were each caught by the test on seed 1.
+The same test run against ``agt_csr`` without the corrected-error mask fails
+every seed on the first ECC_CORR_COUNT read in the fatal state.
