@@ -202,11 +202,11 @@ order:
 4. **Lossless classes.** Otherwise XOFF is asserted for source ``s`` and class
    ``c``, and the packet is charged to the class headroom (``HDRM_CELLS[c]``,
    charged per source and class). If the headroom is also spent, the packet
-   takes free shared-pool cells beyond the threshold. If there are none, the
-   source is held (its TREADY stays low at the first beat) until cells are
-   released. A lossless packet is never dropped for congestion. Cells taken
-   beyond the threshold count in the class's shared occupancy and in the
-   shared cells in use.
+   takes free shared-pool cells beyond the threshold. A lossless packet is
+   never dropped for congestion, because the source hold below keeps a pool
+   open for every lossless first beat that is merged. Cells taken beyond the
+   threshold count in the class's shared occupancy and in the shared cells
+   in use.
 
 Once XOFF is set for source ``s`` and class ``c``, every packet of that pair
 is charged to the headroom. XOFF is released when the pair's headroom charge
@@ -217,7 +217,36 @@ in the deciding cycle. Each of these 41 beats can start a packet of one cell,
 and the last can start a packet of MTU size, so the headroom needed per source
 and class is ``41 + ceil(MTU/256)`` cells (77 cells at an MTU of 9,216).
 ``HDRM_CELLS`` is the class total over the four sources, so a class that must
-never reach the fallback needs four times that (308 cells).
+never reach the fallback needs four times that (308 cells). While XOFF is set
+for every source of such a class, the source hold below does not stop it
+either, because a source's packets in its window before the last take at
+most 41 cells, so the headroom keeps room for an MTU packet after every
+pending packet.
+
+The source hold is decided before admission. A first beat is admitted two
+cycles after it is merged, behind up to three earlier first beats that are
+not yet decided, and the block does not see a staged packet's length. The
+hold therefore asks for room for a packet of MTU size once those pending
+packets are charged. A first beat of lossless class ``c`` is merged in cycle
+``m`` only while one of the values below is at least ``ceil(MTU/256)``:
+
+* ``MIN_CELLS[c]`` minus the class's reserve occupancy,
+* ``HDRM_CELLS[c]`` minus the class's headroom occupancy (HDRM_USED),
+* ``SHARED_CELLS`` minus the shared cells in use (SHARED_USED),
+
+each less the cells of every packet whose first beat was merged in cycles
+``m-3`` to ``m-1`` and that may be charged to that pool. A packet of class
+``c`` counts against all three values, and a packet of another class against
+the shared pool only. The occupancies are those at the start of cycle
+``m-1``. A pending packet counts with all its cells whether or not it is
+admitted, except one that fails a descriptor check in cycle ``m-1``. While
+none of the three values is large enough, the first beat waits at the head
+of the source's staging, the source's later beats queue behind it whatever
+their class, and TREADY goes low once the 8 staging places are full. The
+hold is the same for every source and ends when releases open a pool.
+Because the hold must allow for an MTU packet, a lossless class whose three
+pools each have fewer than ``ceil(MTU/256)`` cells is held even when they are
+empty, although a shorter packet would fit.
 
 A lossy ECN-capable packet that is admitted while the class occupancy (all
 pools) is at or above ``ECN_CELLS[c]`` is CE-marked: ``o_mac_tuser[3]`` is set
@@ -582,6 +611,13 @@ given below.
 * **CLASS_CFG, tier weights, shaper and pool registers.** Take effect for
   decisions made from the cycle after the write.
 * **FLOW_COUNT, MTU.** Apply to first beats merged after the write.
+* **Pool limits lowered under lossless traffic.** A write that lowers
+  MIN_CELLS, HDRM_CELLS or SHARED_CELLS, raises MTU or sets LOSSLESS can
+  reach a lossless first beat that was merged under the old hold. If no
+  pool then fits, the packet is charged beyond the threshold although fewer
+  free shared cells are left than it needs. SHARED_USED then exceeds
+  SHARED_CELLS by at most four packets of MTU size until they are released,
+  and no lossless packet is dropped.
 
 Memory error registers
 ----------------------
