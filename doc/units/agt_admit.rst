@@ -31,8 +31,8 @@ Cycle  Action
 ====== ======================================================================
 t      Table read at ``flow mod FLOWS``. Request registered.
 t+1    First-beat checks on the table entry. Pool choice on the counters as
-       they stand at the start of the cycle. Counters, XOFF and hold
-       updated at the end of the cycle.
+       they stand at the start of the cycle. Counters, XOFF and the pool
+       room of the hold updated at the end of the cycle.
 t+2    ``o_adm_rsp_valid`` and ``o_adm_rsp``.
 ====== ======================================================================
 
@@ -78,8 +78,12 @@ or above ``ecn_cells``.
 
 A lossless class tries reserve, shared, headroom and beyond, in that order.
 While XOFF is set for ``(s, c)`` it tries headroom first. A lossless packet is
-never marked and never dropped for congestion. Shared and beyond charges both
-count in the class shared cells and in the shared cells in use.
+never marked and never dropped for congestion. The hold leaves a fitting pool
+for every lossless request, so beyond fits unless a limit was lowered, or the
+MTU raised, while the request was in flight. The packet is then charged to
+``POOL_BEYOND`` all the same, and the free shared count goes below zero until
+the charge is released. Shared and beyond charges both count in the class
+shared cells and in the shared cells in use.
 
 The headroom limit ``hdrm_cells`` is the class total over all four sources.
 The charge is also kept per source and class, and only that per-source figure
@@ -153,25 +157,54 @@ and then to the hold.
 Hold
 ====
 
-``o_adm_hold`` is registered. In cycle ``h`` it reflects the counters at the
-start of cycle ``h-1``. A first beat merged in cycle ``h`` is requested in
-``h+1`` and decided in ``h+2``, so at most three decisions come between the
-counters used for the hold and its own. Bit ``[s][c]`` is set for a lossless
-class ``c`` unless one of these pools has room for ``HOLD_DEPTH`` (4)
-packets of MTU size:
+A first beat merged in cycle ``m`` is requested in ``m+1`` and decided in
+``m+2``, behind the decisions of cycles ``m-1``, ``m`` and ``m+1``. The hold
+for cycle ``m`` must therefore leave a pool for the packet after those three
+requests, whose pools are not known in advance. Each pool's room beyond one
+MTU packet is kept in a register, written at the end of cycle ``m-1`` as
+listed below, with ``M = ceil(MTU/256)`` taken from ``i_mtu`` of the cycle
+before.
 
-* class reserve: reserve cells + ``4 × ceil(MTU/256)`` <= ``min_cells``;
-* class headroom: headroom cells + ``4 × ceil(MTU/256)`` <= ``hdrm_cells``;
-* free shared cells >= ``4 × ceil(MTU/256)``.
+=============== ==============================================================
+Register        Value written in cycle ``m-1``
+=============== ==============================================================
+reserve slack   ``min_cells`` - reserve cells - P(c) - M, per class
+headroom slack  ``hdrm_cells`` - headroom cells - P(c) - M, per class
+free slack      free shared cells - P(all) - M
+=============== ==============================================================
 
-Each of those pools can lose at most one MTU packet to each request ahead, so
-a lossless request that was not held when merged always finds a pool. The
-guarantee assumes that ingress registers its request one cycle after the
-merge and that the class table, MTU and shared pool size are not lowered
-while lossless traffic is buffered. All bits of ``o_adm_hold`` are also set
-while a configuration access waits for a table read cycle (see Configuration
-access). The
-hold is the same for every source, and it is pessimistic for small packets.
+P(c) is the sum of the cells of the error-free decision of cycle ``m-1`` and
+of the request valid in cycle ``m-1``, each counted if it is of class ``c``.
+P(all) counts both whatever their class. In cycle ``m`` the request then
+valid on ``i_adm_req`` (merged in ``m-1``) is taken off combinationally, as
+``n`` against the slacks of its own class and against the free slack.
+``o_adm_hold[s][c]`` is set for a lossless class ``c`` unless one slack is at
+least its share of ``n``:
+
+* reserve slack ``>=`` ``n`` if the request is of class ``c``, else 0;
+* headroom slack ``>=`` ``n`` if the request is of class ``c``, else 0;
+* free slack ``>=`` ``n``.
+
+A pending request is taken off every pool it could be charged to, so at most
+one pool loses its cells in fact, and a request that fails its checks in
+cycle ``m`` or ``m+1`` is counted as if it were charged. Releases applied
+from cycle ``m-1`` on are not counted. All bits of ``o_adm_hold`` are also
+set while a configuration access waits for a table read cycle (see
+Configuration access). The hold is the same for every source.
+
+The path from ``i_adm_req_valid`` and ``i_adm_req`` to ``o_adm_hold`` is
+combinational: the request's cell count, and per class one class compare,
+three comparisons with 16-bit registers and an OR. It is placed here rather than in the
+registered value because the request merged in ``m-1`` is known to the unit
+only in cycle ``m``. Without it the hold would have to allow for a packet of
+MTU size in its place, and a class whose pools each hold fewer than two MTU
+packets would never be released.
+
+The guarantee assumes that ``agt_ingress`` requests a first beat in the cycle
+after its merge, never merges a first beat whose bit is set, and that no
+limit is lowered, nor the MTU raised, while lossless requests are in flight.
+The assertion ``ap_lossless_room`` checks that every lossless decision finds a
+pool unless such a change came within the four cycles before it.
 
 Flow admission table
 ====================
@@ -233,7 +266,8 @@ Path                                                 Cycles
 request to response                                  2
 decision to counters, ``o_occ`` and ``o_src_xoff``   1
 decision to ``o_xoff_ev``                            1
-counters to ``o_adm_hold``                           1
+counters and decision to ``o_adm_hold``              1
+request to ``o_adm_hold``                            0
 release accepted to counters                         2 or more
 configuration operation to ack, no traffic           3
 configuration operation to ack, full traffic         4 at most
@@ -248,9 +282,33 @@ most one per cycle and never for a held source and class, with scripted flow
 table contents, random lengths and errors, and releases from all three
 requesters with random rates. Its model is written from the rules above and
 checks every response, ``o_occ``, ``o_src_xoff``, ``o_xoff_ev`` and
-``o_adm_hold`` in every cycle. It runs five class configurations with alpha
-values 0 to 4, flush set, read and clear under traffic, a jumbo packet from
-every source with lossless headroom exactly full, and jumbo traffic into the
-hold. Every counter and XOFF bit must be back to zero after each phase, and
-every error code, pool, CE mark, congestion drop, XOFF/XON cycle, hold and
-same-cycle release must have occurred.
+``o_adm_hold`` in every cycle, and fails any lossless request that finds no
+pool with room. It runs five class configurations with alpha values 0 to 4,
+flush set, read and clear under traffic, a jumbo packet from every source
+with lossless headroom exactly full, and jumbo traffic into the hold. The
+small-pool phase runs a lossless class at an MTU of 9,216 bytes (36 cells)
+with the pool sizes below, first alone and then beside lossy classes that
+take the free shared pool.
+
+===================== ================================ ======================
+Reserve, headroom,    Case                             Expected with every
+shared (cells)                                         pool empty
+===================== ================================ ======================
+100, 100, 100         each under four MTU packets      not held, admitted
+143, 0, 0 (and the    one pool, one cell under four    not held, admitted
+two rotations)        MTU packets
+144, 144, 144         four MTU packets each            not held, admitted
+36, 0, 0 (and the     one pool of exactly one MTU      not held, admitted
+two rotations)        packet
+35, 35, 35            every pool one cell short        held, none admitted
+===================== ================================ ======================
+
+A last phase lowers the reserve, headroom and shared pool under lossless
+jumbo traffic in a cycle with two requests in flight, and expects those
+requests to be charged beyond the threshold and none to be dropped. Every
+counter and XOFF bit must be back to zero after each phase and case, and
+every error code, pool, CE mark, congestion drop, XOFF/XON cycle, hold,
+charge after a lowered limit and same-cycle release must have occurred. With
+the hold's combinational request term removed in a copy of
+``agt_admit_acct``, the model flags the hold on all three seeds, and with the
+hold check of the testbench off, ``ap_lossless_room`` fails on all three.
