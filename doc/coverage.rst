@@ -252,27 +252,26 @@ Lossless hold with no free shared cell
 --------------------------------------
 
 A lossless class is held once none of the pools it may draw on (its reserve,
-its headroom and the free shared cells) has room for four MTU packets, so the
-hold is set while shared cells are still free. The pool can still run out
-while the hold is on, for the reasons below, so the point is reachable.
-
-* A lossy class is admitted to the shared pool while its own shared
-  occupancy plus the packet is at most the free count shifted by
-  ALPHA_SHIFT. A lossy class with no shared cells and an ALPHA_SHIFT of 0
-  therefore takes a packet as large as the free count.
-* Lossless requests already between the merge and the decision when the
-  hold is set are still charged, beyond the threshold if need be.
+its headroom and the free shared cells) keeps room for a packet of MTU size
+after the requests still to be decided, so the hold is set while shared cells
+are still free. The pool can still run out while the hold is on, because a
+lossy class is admitted to the shared pool while its own shared occupancy
+plus the packet is at most the free count shifted by ALPHA_SHIFT. A lossy
+class with no shared cells and an ALPHA_SHIFT of 0 therefore takes a packet
+as large as the free count.
 
 The point is kept and is reached by the ``hold_no_shared`` test. It uses a
-shared pool of 200 cells and stops the MAC port, so that no charge is
-released. Three sources send 1,518-byte packets of a lossless class until
-they are held, which happens with 60 shared cells in use on seeds 1 and 2.
-The fourth source then sends lossy packets of five classes, each sized from
-SHARED_USED and the class occupancy to fit the cells left, until SHARED_USED
-equals SHARED_CELLS. The test checks that the three sources keep TREADY low
-on a first beat before and after the pool runs out, that a further lossy
-packet is dropped, and that every lossless packet is sent once the port runs
-again.
+shared pool of 200 cells, a lossless class with a reserve and a headroom of
+16 cells each, and stops the MAC port, so that no charge is released. The
+fourth source first sends lossy packets of five classes, each sized from
+SHARED_USED and the class occupancy, until fewer free shared cells are left
+than an MTU packet needs (18 of 36 at an MTU of 9,216). Three sources then
+send 1,518-byte packets of the lossless class, which are held at once,
+because no pool of the class has room for an MTU packet. The fourth source
+then takes the cells left, until SHARED_USED equals SHARED_CELLS. The test
+checks that the three sources keep TREADY low on a first beat before and
+after the pool runs out, that a further lossy packet is dropped, and that
+every lossless packet is sent once the port runs again.
 
 The condition was narrowed from any bit of ``o_adm_hold`` to the hold of a
 lossless class outside a flow table access. A flow table access holds every
@@ -280,11 +279,10 @@ source for one cycle whatever the pools hold, and that hold is not the one
 the plan row names. The checker takes the access from the admission
 configuration state through its ``bind`` port list.
 
-Reading the hold rule also shows that a lossless class whose reserve,
-headroom and shared pool are each smaller than four MTU packets (144 cells at
-an MTU of 9,216) is held even when every pool is empty, so none of its
-packets enters. The admission rules of the specification hold a source only
-when no free shared cell is left. No test covers this configuration.
+Lossless classes with small pools are run by the admission unit testbench,
+with pools of 143, 144 and 36 cells, where the class must be admitted from
+empty pools, and of 35 cells, where it stays held as the specification
+states.
 
 Results
 =======

@@ -93,7 +93,9 @@ charge record (``adm_rsp_t``). Requests may come every cycle.
 merge must not pick a first beat of that class from that source. A lossless
 request that was not held when it was merged is always accepted. The hold is
 what keeps a lossless packet waiting when reserve, headroom and free shared
-cells are all spent.
+cells are all spent. It depends combinationally on ``o_adm_req``, because
+the request merged in the cycle before must be taken off the pools before
+the next first beat is let through.
 
 The charge record (``adm_charge_t``) names the pool, source, class and number
 of cells charged. It travels with the packet (packet info in ``agt_flowq``,

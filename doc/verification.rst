@@ -358,9 +358,9 @@ ecc_corr_<m>     both     a single-bit error in memory ``m`` (0 to 6) on a known
                           The reduced size runs memories 2, 3, 5 and 6
 ecc_fatal_<m>    both     a double-bit error in memory ``m`` (0, 2 to 6): STATUS.FATAL,
                           sources held with XOFF all ones, MAC quiet, ECC_FATAL_COUNT,
-                          ECC_FATAL_CAPT, the conservation check, then reset, registers
-                          back to zero and traffic again. The reduced size runs memories
-                          2, 3, 5 and 6
+                          ECC_FATAL_CAPT, no corrected error counted or captured, the
+                          conservation check, then reset, registers back to zero and
+                          traffic again. The reduced size runs memories 2, 3, 5 and 6
 ecc_link_abort   default  a double-bit error in a cell link in the middle of a 9,216-byte
                           packet: the frame aborted in the failing cell, the cells behind
                           it kept out of the free list and found by the audit, the fatal
@@ -515,8 +515,10 @@ STATUS.FATAL is set, that every source holds TREADY low and XOFF all ones for
 cycles after FATAL was seen, IRQ_STATUS.ECC_FATAL and ``o_irq``,
 ECC_FATAL_COUNT, ECC_FATAL_CAPT with the syndrome equal to the exclusive OR of
 the two positions, that no frame is aborted, and PKTS_OUT, BYTES_OUT and the
-flow bytes of the frames sent. For the free list, which has a defined outcome,
-ECC_CORR_COUNT must stay zero. A conservation check without IDLE must find
+flow bytes of the frames sent. No word but the injected one is in error before
+the fatal state, and corrected errors are not counted or captured in it, so
+ECC_CORR_COUNT must read zero and ECC_CORR_CAPT.VALID and IRQ_STATUS.ECC_CORR
+must be clear for every memory. A conservation check without IDLE must find
 AUDIT_FREE plus AUDIT_OWNED equal to ``CELLS``, less one for the free list,
 whose failing entry is lost, and set LOST exactly then. The block is then
 reset, every error and audit register must read zero, FREE_CELLS must be
@@ -620,10 +622,11 @@ times the line rate over eight rounds without a pause, so the drops follow
 the specification. Each round now drains before the next.
 
 After a double-bit error in the flow record, packet next or wheel node
-memory, the block went on to report corrected errors (7 to 1,506 of them,
-in the packet next and wheel node memories, at addresses that the test never
-wrote). The Interface Specification leaves the state behind those memories
-undefined until reset, so the tests only log these reports.
+memory, the units go on to report corrected errors at addresses that the test
+never wrote (7 to 1,506 of them counted before the registers left them out
+in the fatal state). The Interface Specification leaves the state behind
+those memories undefined until reset, and the registers now ignore these
+reports, so the tests expect ECC_CORR_COUNT at zero.
 
 The following are not covered by these tests. A double free and a double
 allocation cannot be caused from the ports, so AUDIT_CELL, AUDIT_COUNT and
