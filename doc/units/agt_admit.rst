@@ -176,13 +176,13 @@ free slack      free shared cells - P(all) - M
 P(c) is the sum of the cells of the error-free decision of cycle ``m-1`` and
 of the request valid in cycle ``m-1``, each counted if it is of class ``c``.
 P(all) counts both whatever their class. In cycle ``m`` the request then
-valid on ``i_adm_req`` (merged in ``m-1``) is taken off combinationally, as
-``n`` against the slacks of its own class and against the free slack.
-``o_adm_hold[s][c]`` is set for a lossless class ``c`` unless one slack is at
-least its share of ``n``:
+valid on ``i_adm_req`` (merged in ``m-1``) is taken off combinationally. Let
+``n`` be its cells, or 0 with no request, and ``n(c)`` the same but 0 for a
+request of another class. ``o_adm_hold[s][c]`` is set for a lossless class
+``c`` unless one of these holds:
 
-* reserve slack ``>=`` ``n`` if the request is of class ``c``, else 0;
-* headroom slack ``>=`` ``n`` if the request is of class ``c``, else 0;
+* reserve slack of ``c`` ``>=`` ``n(c)``;
+* headroom slack of ``c`` ``>=`` ``n(c)``;
 * free slack ``>=`` ``n``.
 
 A pending request is taken off every pool it could be charged to, so at most
@@ -194,17 +194,18 @@ Configuration access). The hold is the same for every source.
 
 The path from ``i_adm_req_valid`` and ``i_adm_req`` to ``o_adm_hold`` is
 combinational: the request's cell count, and per class one class compare,
-three comparisons with 16-bit registers and an OR. It is placed here rather than in the
-registered value because the request merged in ``m-1`` is known to the unit
-only in cycle ``m``. Without it the hold would have to allow for a packet of
-MTU size in its place, and a class whose pools each hold fewer than two MTU
-packets would never be released.
+three comparisons with 16-bit registers and an OR. The request merged in
+``m-1`` reaches the unit only in cycle ``m``, so a registered hold would have
+to allow for an MTU packet in its place, and a class whose pools each hold
+fewer than two MTU packets would be held with every pool empty.
 
 The guarantee assumes that ``agt_ingress`` requests a first beat in the cycle
-after its merge, never merges a first beat whose bit is set, and that no
+after its merge and never merges a first beat whose bit is set, and that no
 limit is lowered, nor the MTU raised, while lossless requests are in flight.
-The assertion ``ap_lossless_room`` checks that every lossless decision finds a
-pool unless such a change came within the four cycles before it.
+After such a change a lossless request can find no pool and is charged to
+``POOL_BEYOND`` (Pool choice). The assertion ``ap_lossless_room`` checks that
+every lossless decision finds a pool unless such a change came within the
+four cycles before it.
 
 Flow admission table
 ====================
