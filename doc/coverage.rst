@@ -265,7 +265,8 @@ shared pool of 200 cells, a lossless class with a reserve and a headroom of
 16 cells each, and stops the MAC port, so that no charge is released. The
 fourth source first sends lossy packets of five classes, each sized from
 SHARED_USED and the class occupancy, until fewer free shared cells are left
-than an MTU packet needs (18 of 36 at an MTU of 9,216). Three sources then
+than an MTU packet needs (20, against 36 at an MTU of 9,216, on seeds 1 and
+2). Three sources then
 send 1,518-byte packets of the lossless class, which are held at once,
 because no pool of the class has room for an MTU packet. The fourth source
 then takes the cells left, until SHARED_USED equals SHARED_CELLS. The test

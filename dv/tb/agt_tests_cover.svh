@@ -13,6 +13,7 @@ class agt_test_hold_no_shared extends agt_test;
   localparam int HELD_CYCLES  = 2000;
 
   int lossy_classes [$] = '{1, 3, 4, 5, 6};
+  int lossy_flows   [$] = '{80, 81, 82, 83, 84};
 
   function new(agt_env env);
     super.new(env);
@@ -38,12 +39,49 @@ class agt_test_hold_no_shared extends agt_test;
                $sformatf("source %0d not held %s: TREADY low in %0d of %0d cycles", s, when, low[s], cycles));
   endtask
 
+  // Lossy packets of the classes given, on the fourth source, until `left`
+  // shared cells are free or no class can take more. A class is admitted to
+  // the shared pool while its occupancy plus the packet is at most the free
+  // count (ALPHA_SHIFT 0), so each packet is sized to fit.
+  task fill_shared(int left, int classes [$], int class_flows [$], output int filled);
+    int mtu_cells = (env.cfg.mtu + 255) / 256;
+    filled = 0;
+    for (int step = 0; step < 40; step++) begin
+      int best = -1;
+      int best_occ = 0;
+      int best_flow = 0;
+      int cells;
+      int used;
+      int free;
+      agt_pkt p;
+      read_cells(REG_SHARED_USED, used);
+      free = SHARED - used;
+      if (free <= left) break;
+      foreach (classes[i]) begin
+        int occ;
+        read_cells(CLASS_BASE + BLOCK_STRIDE * classes[i] + CLS_OCC_CELLS, occ);
+        if (free - occ > 0 && (best < 0 || occ < best_occ)) begin
+          best      = classes[i];
+          best_occ  = occ;
+          best_flow = class_flows[i];
+        end
+      end
+      if (best < 0) break;
+      cells = free - best_occ;
+      if (cells > free - left) cells = free - left;
+      if (cells > mtu_cells) cells = mtu_cells;
+      p = env.send(LOSSY_SOURCE, best_flow, best, 256 * cells - env.rng.range(0, 255), 0);
+      wait_accepted(p);
+      env.wait_cycles(100);
+      filled += cells;
+    end
+  endtask
+
   task body();
     agt_pkt lossless [$];
     agt_pkt late;
     int     mtu_cells;
     int     used;
-    int     free;
     int     filled;
     int     reserve;
 
@@ -70,53 +108,33 @@ class agt_test_hold_no_shared extends agt_test;
     // Nothing leaves, so no charge is released
     env.mac.stall = 1 << 30;
 
-    // Lossless packets until their sources are held. The hold comes while
-    // shared cells are still free.
+    // Lossy packets on the fourth source leave fewer free shared cells than
+    // an MTU packet needs, and the reserve and headroom of the lossless class
+    // are smaller than that too. Class 7 is kept empty for the last cells.
+    fill_shared(mtu_cells / 2, lossy_classes, lossy_flows, filled);
+    read_cells(REG_SHARED_USED, used);
+    tb_info($sformatf("lossy packets took %0d cells, shared pool at %0d of %0d", filled, used, SHARED));
+    tb_check(SHARED - used > 0 && SHARED - used < mtu_cells,
+             $sformatf("stimulus: %0d free shared cells, expected 1 to %0d", SHARED - used, mtu_cells - 1));
+
+    // Lossless sources held while shared cells are still free
     for (int k = 0; k < 30; k++)
       for (int s = 0; s < LOSSY_SOURCE; s++) lossless.push_back(env.send(s, 70 + s, LOSSLESS, 1518, 0));
     env.wait_cycles(HELD_CYCLES);
     check_held(200, "with shared cells free");
     read_cells(REG_SHARED_USED, used);
     tb_info($sformatf("lossless sources held at %0d of %0d shared cells", used, SHARED));
-    tb_check(used < SHARED, $sformatf("stimulus: shared pool used up (%0d cells) by the lossless class", used));
+    tb_check(used < SHARED, $sformatf("stimulus: shared pool used up (%0d cells) before the hold", used));
 
-    // Lossy packets on the fourth source take what is left. A class is
-    // admitted to the shared pool while its occupancy plus the packet is at
-    // most the free count (ALPHA_SHIFT 0), so each packet is sized to fit.
-    filled = 0;
-    for (int step = 0; step < 16; step++) begin
-      int best = -1;
-      int best_occ = 0;
-      int best_flow = 0;
-      int cells;
-      agt_pkt p;
-      read_cells(REG_SHARED_USED, used);
-      free = SHARED - used;
-      if (free <= 0) break;
-      foreach (lossy_classes[i]) begin
-        int occ;
-        read_cells(CLASS_BASE + BLOCK_STRIDE * lossy_classes[i] + CLS_OCC_CELLS, occ);
-        if (free - occ > 0 && (best < 0 || occ < best_occ)) begin
-          best      = lossy_classes[i];
-          best_occ  = occ;
-          best_flow = 80 + i;
-        end
-      end
-      if (best < 0) break;
-      cells = free - best_occ;
-      if (cells > mtu_cells) cells = mtu_cells;
-      p = env.send(LOSSY_SOURCE, best_flow, best, 256 * cells - env.rng.range(0, 255), 0);
-      wait_accepted(p);
-      env.wait_cycles(100);
-      filled += cells;
-    end
+    // The lossy source takes what is left while they are held
+    fill_shared(0, '{7}, '{87}, filled);
     read_cells(REG_SHARED_USED, used);
-    tb_info($sformatf("lossy packets took %0d cells, shared pool at %0d of %0d", filled, used, SHARED));
+    tb_info($sformatf("lossy packets took %0d more cells, shared pool at %0d of %0d", filled, used, SHARED));
     tb_check(used == SHARED, $sformatf("stimulus: shared pool at %0d of %0d cells", used, SHARED));
 
     // Held with no shared cell free, and a lossy packet is now dropped
     check_held(200, "with no shared cell free");
-    late = env.send(LOSSY_SOURCE, 87, 7, 64, 0);
+    late = env.send(LOSSY_SOURCE, lossy_flows[0], lossy_classes[0], 64, 0);
     wait_accepted(late);
     env.wait_cycles(200);
     read_cells(REG_SHARED_USED, used);
