@@ -129,7 +129,8 @@ Everything below runs in the full top-level testbench (`make top`).
 - SECDED on seven memories (free list, cell links, flow records, packet
   links, tier nodes, wheel nodes and slots), a one-shot injection of one or
   two bit flips into the next write of any of them, capture of the first
-  corrected and the first uncorrectable error, and counts of both.
+  corrected and the first uncorrectable error, and counts of both, with
+  corrected errors left out once the block is in the fatal state.
 
 ## Measured results
 
@@ -160,7 +161,7 @@ method and the worst paths.
 |---|---|---|---|---|---|---|
 | agt_pifo | default (256 entries) | 220,830 | 0 | +693 ps | +1,078 ps | `make synth UNIT=agt_pifo` |
 | agt_rank | default | 36,690 | 144 | +405 ps | +405 ps | `make synth UNIT=agt_rank` |
-| agt_admit | default | 18,343 | 16 | +280 ps | +280 ps | `make synth UNIT=agt_admit` |
+| agt_admit | default | 18,343 | 16 | +280 ps | +280 ps | `make synth UNIT=agt_admit` (previous revision; the hold changed since) |
 | agt_ingress | default | 132,168 | 0 | +388 ps | +388 ps | `make synth UNIT=agt_ingress` (previous revision, same RTL) |
 | agt_egress | default | 21,665 | 0 | +1,107 ps | +1,107 ps | `make synth UNIT=agt_egress` (previous revision; the beat budget and the TLAST gate changed since) |
 | agt_csr | default | 80,252 | 128 | +1,174 ps | +1,174 ps | `make synth UNIT=agt_csr` |
@@ -270,12 +271,6 @@ which keeps it from failing CI.
 - Verilator's line coverage counts lines inside procedural blocks only, so
   continuous assignments are measured through their branch points at most.
   Toggle and expression coverage are not collected.
-- A lossless class whose reserve, headroom and shared pool are each smaller
-  than four MTU packets (144 cells at an MTU of 9,216) is held even when
-  every pool is empty, because the hold asks for room for four MTU packets
-  in one pool. The specification holds a source only when no free shared
-  cell is left. This was found by reading the hold rule, and no test covers
-  such a configuration.
 - Verilator leaves the branch counter of an `if` arm that ends in `return`
   at zero, so the zero-threshold arm of the admission threshold function
   shows as uncovered although `hold_no_shared` runs it.
@@ -283,11 +278,6 @@ which keeps it from failing CI.
   the audit's fault reports are tested in the unit testbench only, and the
   top-level tests see them at zero. The aging of time values past 2^30
   cycles is tested in the unit testbenches only.
-- After an uncorrectable error in the flow record, packet-next or wheel-node
-  memory, the units keep reporting corrected errors at addresses never
-  written (up to 1,506 in `ecc_fatal_5`), so ECC_CORR_CAPT fills with false
-  captures. The specification states that these registers carry no meaning
-  once STATUS.FATAL is set; the units do not stop reporting.
 - The audit's owned bits carry no code, so an upset in them reports a false
   double free or double allocation. The audit does not enter the fatal state
   for this reason.
@@ -297,8 +287,19 @@ which keeps it from failing CI.
   leaving the MAC port.
 - In the fatal state egress keeps up to four accepted decisions whose cells
   and charges are not released until reset.
-- The lossless hold is conservative: a source is held once fewer cells remain
-  than four packets of MTU size in any one pool.
+- The lossless source hold allows for a packet of MTU size, because
+  agt_admit sees a packet's length only at its request, and it counts each
+  pending request against every pool the request may use. A source is
+  therefore held while no pool keeps room for an MTU packet after the
+  pending requests, even when its staged packet is shorter, and a lossless
+  class whose three pools are each smaller than one MTU packet (36 cells at
+  an MTU of 9,216) is held even when they are empty. The specification
+  states this rule. Passing the length of each staged first beat from
+  agt_ingress would let the hold follow the packet's own size.
+- The hold now has a combinational path from the admission request input
+  to `o_adm_hold`, which feeds the agt_ingress merge. agt_admit has not been
+  synthesized again with it, so its synthesis row is from the previous
+  revision.
 - The packet-free walker frees about one cell every three cycles, one packet
   at a time.
 - The text of mutant row M07 appears twice in `rtl/prim/agt_scrub.sv`, so
