@@ -65,7 +65,7 @@ module agt_admit_acct
 
   logic        [  NUM_SRC-1:0][NUM_CLASS-1:0] xoff_r;
   logic        [  NUM_SRC-1:0][NUM_CLASS-1:0] xoff_ev_r;
-  logic        [  NUM_SRC-1:0][NUM_CLASS-1:0] hold;
+  logic        [NUM_CLASS-1:0]                hold;
   logic        [NUM_CLASS-1:0]                xon_ok_r;
 
   // ---------------------------------------------------------------------------
@@ -316,18 +316,41 @@ module agt_admit_acct
   // every pool it could be charged to. A source stays unheld while one pool of
   // the class keeps room for a packet of MTU size after all of them.
   typedef logic signed [FREE_W-1:0] slack_t;
+  typedef logic [PKT_CELLS_W-1:0] cells_t;
+  typedef logic [PKT_CELLS_W:0] pend_t;
 
-  logic   [PKT_CELLS_W-1:0] mtu_cells_r;
-  logic                     hold_all_r;
-  slack_t [  NUM_CLASS-1:0] res_slack_r;
-  slack_t [  NUM_CLASS-1:0] hdrm_slack_r;
-  slack_t                   free_slack_r;
+  cells_t                 mtu_cells_r;
+  logic                   hold_all_r;
+  slack_t [NUM_CLASS-1:0] res_slack_r;
+  slack_t [NUM_CLASS-1:0] hdrm_slack_r;
+  slack_t                 free_slack_r;
 
-  function automatic slack_t pend_cells(input logic valid, input logic [CLASS_W-1:0] cls,
-                                        input logic [PKT_CELLS_W-1:0] cells, input logic any_class,
+  function automatic cells_t pend_cells(input logic valid, input logic [CLASS_W-1:0] cls,
+                                        input cells_t cells, input logic any_class,
                                         input logic [CLASS_W-1:0] c);
-    return (valid && (any_class || (cls == c))) ? slack_t'(cells) : '0;
+    return (valid && (any_class || (cls == c))) ? cells : '0;
   endfunction
+
+  pend_t  [NUM_CLASS-1:0] pend_cls;
+  pend_t                  pend_any;
+  cells_t [NUM_CLASS-1:0] need_cls;
+  cells_t                 need_any;
+  logic   [NUM_CLASS-1:0] room;
+
+  // Pending cells: the decision and the request of this cycle for the
+  // registered slack, the request alone against it
+  always_comb begin
+    pend_any = pend_t'(pend_cells(i_dec_valid, i_dec_cls, i_dec_cells, 1'b1, '0)) +
+        pend_t'(pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b1, '0));
+    need_any = pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b1, '0);
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      pend_cls[c] = pend_t'(pend_cells(i_dec_valid, i_dec_cls, i_dec_cells, 1'b0, CLASS_W'(c))) +
+          pend_t'(pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b0, CLASS_W'(c)));
+      need_cls[c] = pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b0, CLASS_W'(c));
+      room[c] = (res_slack_r[c] >= slack_t'(need_cls[c])) ||
+          (hdrm_slack_r[c] >= slack_t'(need_cls[c])) || (free_slack_r >= slack_t'(need_any));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -340,34 +363,18 @@ module agt_admit_acct
       mtu_cells_r <= len_cells(i_mtu);
       hold_all_r  <= i_hold_all;
       for (int c = 0; c < NUM_CLASS; c++) begin
-        slack_t pend;
-        pend = pend_cells(i_dec_valid, i_dec_cls, i_dec_cells, 1'b0, CLASS_W'(c)) +
-            pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b0, CLASS_W'(c));
-        res_slack_r[c] <= slack_t'(i_class_cfg[c].min_cells) - slack_t'(res_occ_r[c]) - pend -
-            slack_t'(mtu_cells_r);
-        hdrm_slack_r[c] <= slack_t'(i_class_cfg[c].hdrm_cells) - slack_t'(hdrm_occ_r[c]) - pend -
-            slack_t'(mtu_cells_r);
+        res_slack_r[c] <= slack_t'(i_class_cfg[c].min_cells) - slack_t'(res_occ_r[c]) -
+            slack_t'(pend_cls[c]) - slack_t'(mtu_cells_r);
+        hdrm_slack_r[c] <= slack_t'(i_class_cfg[c].hdrm_cells) - slack_t'(hdrm_occ_r[c]) -
+            slack_t'(pend_cls[c]) - slack_t'(mtu_cells_r);
       end
-      begin
-        slack_t pend_any;
-        pend_any = pend_cells(i_dec_valid, i_dec_cls, i_dec_cells, 1'b1, '0) +
-            pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b1, '0);
-        free_slack_r <= free_r - pend_any - slack_t'(mtu_cells_r);
-      end
+      free_slack_r <= free_r - slack_t'(pend_any) - slack_t'(mtu_cells_r);
     end
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CLASS; c++) begin
-      slack_t need;
-      slack_t need_any;
-      logic   room;
-      need = pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b0, CLASS_W'(c));
-      need_any = pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b1, CLASS_W'(c));
-      room = (res_slack_r[c] >= need) || (hdrm_slack_r[c] >= need) || (free_slack_r >= need_any);
-      for (int s = 0; s < NUM_SRC; s++) begin
-        hold[s][c] = hold_all_r || (i_class_cfg[c].lossless && !room);
-      end
+      hold[c] = hold_all_r || (i_class_cfg[c].lossless && !room[c]);
     end
   end
 
@@ -376,7 +383,7 @@ module agt_admit_acct
   // ---------------------------------------------------------------------------
   assign o_xoff             = xoff_r;
   assign o_xoff_ev          = xoff_ev_r;
-  assign o_hold             = hold;
+  assign o_hold             = {NUM_SRC{hold}};
   assign o_occ.class_cells  = cls_occ_r;
   assign o_occ.hdrm_cells   = hdrm_occ_r;
   assign o_occ.shared_cells = shared_used_r;
