@@ -34,6 +34,8 @@ interfaces          ``dv/tb/agt_tb_if.sv``         system, source, MAC and APB i
 ``agt_env``         ``dv/tb/agt_env.svh``          construction, reset, drain, end-of-test checks
 tests               ``dv/tb/agt_tests.svh``        one class per test
 flush and ECC tests ``dv/tb/agt_tests_ras.svh``    flush mid-dequeue, memory errors, audit
+small pool tests    ``dv/tb/agt_tests_pools.svh``  lossless classes with pools under four MTU
+                                                   packets
 reference model     ``dv/model/agt_model_pkg.sv``  packet record, register mirror, admission
 =================== ============================== ===============================================
 
@@ -365,6 +367,11 @@ ecc_link_abort   default  a double-bit error in a cell link in the middle of a 9
                           packet: the frame aborted in the failing cell, the cells behind
                           it kept out of the free list and found by the audit, the fatal
                           state, reset and traffic again
+pools_*          default  a lossless class whose reserve, headroom and shared pool each hold
+                          fewer than four MTU packets, or one of them exactly four, at MTUs
+                          of 9,216 and 1,518 bytes: admission step by step against the
+                          model with the class paused, the hold, the resume and XON, then
+                          random traffic from reset with no lossless loss and no stall
 ================ ======== ===================================================================
 
 The cover points of the tests are listed below. Each is reached by the named
@@ -383,6 +390,7 @@ XOFF rise and XON, lazy source                           random, lossless
 headroom exactly full, jumbo from another source         headroom
 lossless packet beyond the threshold                     headroom
 lossless source held with no free shared cell            hold_no_shared
+lossless pools under four MTU packets, held and resumed  pools_*
 every error code 1 to 9 on every source                  errors
 reset in mid-frame on source and MAC ports               reset
 access and beat in the first cycle after reset           reset
@@ -531,6 +539,72 @@ IDLE must find no fault, and a check with IDLE after 1,100 quiet cycles must
 find AUDIT_OWNED equal to ``35 - j``, AUDIT_CHARGED zero and LOST set.
 The fatal state is checked as above, with exactly one uncorrectable error.
 
+Lossless classes with small pools
+---------------------------------
+
+The ``pools_*`` tests configure lossless class 2 with the pools below, in
+cells, and lossy class 0 with a reserve of every other cell, so that
+``SHARED_CELLS`` comes out at the value given and class 0 never uses the
+shared pool. Four MTU packets are 144 cells at an MTU of 9,216 bytes and 24
+cells at 1,518 bytes.
+
+===================== ====== ======= ======== ====== ===== ==========
+Test                  MTU    Reserve Headroom Shared Alpha XON_OFFSET
+===================== ====== ======= ======== ====== ===== ==========
+pools_small_jumbo     9,216  100     100      100    0     8
+pools_boundary_jumbo  9,216  144     100      100    0     8
+pools_small_1518      1,518  16      16       20     0     2
+pools_boundary_1518   1,518  16      24       20     1     2
+pools_headroom_jumbo  9,216  100     400      100    0     8
+===================== ====== ======= ======== ====== ===== ==========
+
+In ``pools_headroom_jumbo`` the headroom is larger than the cells that the
+four sources can charge to it before each has XOFF, so the model holds no
+packet and the test expects no hold. It checks the same steps, the XON of
+every source after the release and the second phase.
+
+In the first phase class 2 is paused at the MAC, so none of its charges are
+released, and MTU packets of class 2 are sent one step at a time from the
+sources in turn, each from a source whose XOFF is clear. Where the model
+says the packet would set XOFF, the step sends a shorter packet (the MTU at
+1,518 bytes, 1,024 bytes at 9,216) and the MTU packet back to back, so the
+second starts fewer than 32 beats after XOFF can rise. Every packet is
+predicted by ``agt_model_admit``, which follows Section 5.3 of the Interface
+Specification, and the steps go on until the model holds one. A packet the
+model admits must be taken within 2,000 cycles. Taken means that its ninth
+beat is accepted, which needs its first beat to have left the 8-beat
+staging. After each step OCC_CELLS and HDRM_USED of class 2, SHARED_USED and
+the XOFF bit of every source must match the model. A packet that fits
+neither the reserve nor the threshold asserts XOFF for its source even when
+it is then held, because rule 4 of Section 5.3 asserts XOFF ahead of the
+headroom and the hold. XON is due when the source's headroom charge is zero
+and the class's shared cells lie below the threshold by XON_OFFSET. The
+specification does not say whether a margin of exactly XON_OFFSET is below,
+so where only that reading differs, either value is accepted.
+
+The held packet must not be taken for 3,000 cycles, its source must show
+TVALID high and TREADY low for 200 cycles, the registers must still match the
+model, and six 1,518-byte packets of class 0 from the next source must be
+sent while it waits. The pause is then lifted. The model returns each
+charge at the packet's last MAC beat and finds the held packet room at some
+cycle. It must be taken no earlier than 32 cycles before that cycle, which
+covers the beats that egress holds after it has read a packet's last cell,
+and no later than 150 cycles after it. An XOFF bit may fall from 32 cycles
+before the model's XON under the lenient reading and must fall within 150
+cycles of it under the strict one. The XOFF rises seen at the ports must
+equal the model's count, and the test then ends as every test does.
+
+Where the block holds a packet that the model admits, the test reports the
+step, the pool the specification gives and the pool occupancy, then raises
+the reserve of class 2 by four MTU packets so that the test can drain, and
+skips the resume and XON checks. In the second phase the block is reset and
+configured again, and 800 packets of the mixed profile go to both classes
+from every source at 70% load, with lazy XOFF on sources 0 and 2 and 30% MAC
+backpressure. No packet may be lost, and a stretch of 40,000 cycles in
+which class 2 has packets waiting and sends none is an error, after which
+the reserve is raised as above. This phase checks no hold against the
+model, because releases under backpressure are not timed exactly.
+
 Running
 =======
 
@@ -610,6 +684,32 @@ ecc_link_abort      2     2       frame ended on beat 44 of 144, in cell 10 of 3
 reduced size        23    23      code widths 28, 15, 15 and 27 for memories 2, 3,
                                   5 and 6
 =================== ===== ======= ==================================================
+
+The small pool tests were run with ``make top TOP_LIST=<list>`` and a list
+of their own on the default-size binary, on the seeds of
+``dv/tb/tests.list``. The results are listed below.
+
+==================== ===== ======= ===================================================
+Test                 Runs  Passed  Observed
+==================== ===== ======= ===================================================
+pools_small_jumbo    2     0       first 9,216-byte packet held for 2,000 cycles with
+                                   every pool empty, where the reserve admits it,
+                                   and class 2 sent nothing for 40,000 cycles in the
+                                   random phase
+pools_small_1518     2     0       the same with 1,518-byte packets
+pools_boundary_jumbo 2     0       first packet charged to the reserve, the second
+                                   held with 36 of 144 reserve cells in use
+pools_boundary_1518  2     0       first packet of source 3 charged to the headroom
+                                   with XOFF, the second held with 6 of 24 headroom
+                                   cells in use
+pools_headroom_jumbo 2     2       seven steps and eleven packets as the model gives,
+                                   no hold, 27 XOFF rises of class 2 in the random
+                                   phase of seed 1
+==================== ===== ======= ===================================================
+
+The checks of the hold itself, of the resume after the release and of XON
+in the four failing pool tests have not run, because each diverges from the
+model before its hold.
 
 Before the change to ``flush``, its seed 1 dropped 46 packets of class 0. The
 no-drop premise check found 92 packets of class 0 whose drop the admission

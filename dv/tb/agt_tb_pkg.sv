@@ -76,5 +76,6 @@ package agt_tb_pkg;
   `include "agt_tests.svh"
   `include "agt_tests_ras.svh"
   `include "agt_tests_cover.svh"
+  `include "agt_tests_pools.svh"
 
 endpackage

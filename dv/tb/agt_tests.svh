@@ -1177,6 +1177,7 @@ task automatic run_test(string name, agt_env env);
       run_sched_test(name, env, found);
       if (!found) run_ras_test(name, env, found);
       if (!found) run_cover_test(name, env, found);
+      if (!found) run_pool_test(name, env, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
       return;
     end

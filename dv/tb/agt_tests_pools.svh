@@ -1,0 +1,518 @@
+// =============================================================================
+// agt_tests_pools.svh : lossless classes with small pools
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// pools_<case>: a lossless class whose pools hold fewer than four MTU packets
+// -----------------------------------------------------------------------------
+// Class 2 is lossless with the reserve, headroom and shared pool of the case.
+// Class 0 is lossy and its reserve takes every other cell, so SHARED_CELLS
+// comes out at the case's shared pool and class 0 never touches it. Flow
+// 60 + s carries class 2 from source s, flow 70 + s class 0.
+//
+// The first phase pauses class 2 at the MAC, so nothing of it is released,
+// and sends MTU packets one step at a time against the admission model until
+// the model holds a packet. Every step is checked against the model, the
+// hold is kept for HOLD_CYCLES, and the pause is then lifted so that the
+// releases resume the held source and clear XOFF. The second phase starts
+// from reset and runs random traffic of both classes.
+class agt_test_small_pools extends agt_test;
+  localparam int LOSSLESS      = 2;
+  localparam int LOSSY         = 0;
+  localparam int LOSSLESS_FLOW = 60;
+  localparam int LOSSY_FLOW    = 70;
+  localparam int MAX_STEPS     = 24;
+  localparam int ACCEPT_CYCLES = 2000;
+  localparam int HOLD_CYCLES   = 3000;
+  localparam int SETTLE_CYCLES = 100;
+  localparam int STALL_CYCLES  = 40000;
+  localparam int STAGED_BEATS  = 8;
+
+  // A release may come ahead of the packet's last MAC beat by the beats the
+  // egress holds, and the hold follows a release within a few cycles.
+  localparam int EARLY         = 32;
+  localparam int LATE          = 150;
+
+  int             mtu;
+  int             reserve;
+  int             headroom;
+  int             shared;
+  int             alpha;
+  int             xon_offset;
+  bit             expect_hold;
+  agt_model_admit pools;
+  agt_pkt         admitted [$];
+  agt_pkt         waiting [$];
+  bit             freed [agt_pkt];
+  bit             diverged;
+  bit             hold_reached;
+
+  function new(agt_env env, int mtu, int reserve, int headroom, int shared, int alpha, int xon_offset,
+               bit expect_hold = 1);
+    super.new(env);
+    this.expect_hold = expect_hold;
+    this.mtu        = mtu;
+    this.reserve    = reserve;
+    this.headroom   = headroom;
+    this.shared     = shared;
+    this.alpha      = alpha;
+    this.xon_offset = xon_offset;
+  endfunction
+
+  function int mtu_cells();
+    return cells_of(mtu);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  task configure();
+    int lossy_reserve = env.cfg.cells - reserve - headroom - shared;
+    env.regs.set_mtu(mtu);
+    env.regs.agt_class(.inst(1), .cls(LOSSLESS), .prio(5), .lossless(1), .rank(START_TAG), .min_cells(reserve),
+                       .hdrm_cells(headroom), .alpha_shift(alpha), .xon_offset(xon_offset), .update_shared(0));
+    env.regs.agt_class(.inst(1), .cls(LOSSY), .prio(2), .rank(FINISH_TAG), .min_cells(lossy_reserve));
+    tb_check(env.cfg.shared_cells == shared,
+             $sformatf("stimulus: SHARED_CELLS %0d, expected %0d", env.cfg.shared_cells, shared));
+    for (int s = 0; s < NUM_SRC; s++) begin
+      env.regs.agt_flow(.inst(1), .flow(LOSSLESS_FLOW + s), .cls(LOSSLESS), .tier(s));
+      env.regs.agt_flow(.inst(1), .flow(LOSSY_FLOW + s), .cls(LOSSY), .tier(s));
+    end
+    pools = new(env.cfg);
+    admitted.delete();
+    waiting.delete();
+    freed.delete();
+    diverged     = 0;
+    hold_reached = 0;
+    tb_info($sformatf("MTU %0d bytes (%0d cells, four packets %0d): reserve %0d, headroom %0d, shared %0d, alpha %0d, XON offset %0d",
+                      mtu, mtu_cells(), 4 * mtu_cells(), reserve, headroom, shared, alpha, xon_offset));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Model helpers
+  // ---------------------------------------------------------------------------
+  function agt_model_admit copy_model();
+    agt_model_admit probe = new(env.cfg);
+    probe.shared_used = pools.shared_used;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      probe.reserve_occ[c] = pools.reserve_occ[c];
+      probe.shared_occ[c]  = pools.shared_occ[c];
+      probe.occ[c]         = pools.occ[c];
+      probe.hdrm_used[c]   = pools.hdrm_used[c];
+      probe.xoff_events[c] = pools.xoff_events[c];
+      for (int s = 0; s < NUM_SRC; s++) begin
+        probe.hdrm_src[s][c] = pools.hdrm_src[s][c];
+        probe.xoff[s][c]     = pools.xoff[s][c];
+      end
+    end
+    return probe;
+  endfunction
+
+  // Pool the specification gives packet p now, the model left unchanged
+  function agt_pool_e predict(agt_pkt p);
+    agt_model_admit probe = copy_model();
+    agt_pool_e      pool  = probe.admit(p);
+    p.exp_pool = POOL_NONE;
+    return pool;
+  endfunction
+
+  // XON for (s, class 2): no headroom charge of the pair, and the class's
+  // shared cells below the threshold by XON_OFFSET. The text does not say
+  // whether a margin of exactly XON_OFFSET is below it, so both readings are
+  // formed, and the strict one asks for one cell more.
+  function bit xon_due(int s, bit strict);
+    int need = pools.shared_occ[LOSSLESS] + env.cfg.xon_offset[LOSSLESS];
+    if (pools.hdrm_src[s][LOSSLESS] != 0) return 0;
+    return strict ? need < pools.threshold(LOSSLESS) : need <= pools.threshold(LOSSLESS);
+  endfunction
+
+  function string state_image();
+    return $sformatf("reserve %0d of %0d, headroom %0d of %0d, shared in use %0d of %0d (class %0d, threshold %0d)",
+                     pools.reserve_occ[LOSSLESS], reserve, pools.hdrm_used[LOSSLESS], headroom,
+                     pools.shared_used, shared, pools.shared_occ[LOSSLESS], pools.threshold(LOSSLESS));
+  endfunction
+
+  task read_cells(int unsigned addr, output int cells);
+    logic [31:0] data;
+    env.regs.read(addr, data);
+    cells = int'(data & 'h3FFF);
+  endtask
+
+  // Registers and XOFF against the model. Where only the two readings of
+  // the XON margin differ, the model takes the value seen.
+  task check_registers(string when);
+    int unsigned base = CLASS_BASE + BLOCK_STRIDE * LOSSLESS;
+    for (int s = 0; s < NUM_SRC; s++)
+      if (pools.xoff[s][LOSSLESS] && xon_due(s, 1)) pools.xoff[s][LOSSLESS] = 0;
+    env.regs.check_reg(base + CLS_OCC_CELLS, 'h3FFF, pools.occ[LOSSLESS], {"class 2 OCC_CELLS ", when});
+    env.regs.check_reg(base + CLS_HDRM_USED, 'h3FFF, pools.hdrm_used[LOSSLESS], {"class 2 HDRM_USED ", when});
+    env.regs.check_reg(REG_SHARED_USED, 'h3FFF, pools.shared_used, {"SHARED_USED ", when});
+    for (int s = 0; s < NUM_SRC; s++) begin
+      bit seen = env.src_vif[s].xoff[LOSSLESS];
+      if (pools.xoff[s][LOSSLESS] && xon_due(s, 0)) begin
+        tb_info($sformatf("XOFF of source %0d at a margin of exactly XON_OFFSET, seen %0b %s", s, seen, when));
+        pools.xoff[s][LOSSLESS] = seen;
+      end
+      tb_check(seen === pools.xoff[s][LOSSLESS],
+               $sformatf("XOFF of source %0d class 2 is %0b, model %0b, %s", s, seen, pools.xoff[s][LOSSLESS], when));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Port observation
+  // ---------------------------------------------------------------------------
+  // The ninth beat of a packet is taken only once its first beat has left
+  // the staging, so it marks the admission of a packet longer than that.
+  function bit taken(agt_pkt p);
+    if (p.t_last >= 0) return 1;
+    if (p.t_first < 0) return 0;
+    return env.src[p.src].accepted_beats >= p.src_beat_first + STAGED_BEATS;
+  endfunction
+
+  // TVALID high and TREADY low on the source in every cycle
+  task check_stalled(int s, int cycles, string when);
+    int low = 0;
+    repeat (cycles) begin
+      @(posedge env.sys.clk);
+      if (env.src_vif[s].tvalid === 1'b1 && env.src_vif[s].tready === 1'b0) low++;
+    end
+    tb_check(low == cycles, $sformatf("source %0d not held %s: TREADY low in %0d of %0d cycles", s, when, low, cycles));
+  endtask
+
+  // Lossy packets from another source are sent while class 2 is held
+  task check_port_runs(int held_source, string when);
+    agt_pkt lossy [$];
+    int     s = (held_source + 1) % NUM_SRC;
+    for (int i = 0; i < 6; i++) lossy.push_back(env.send(s, LOSSY_FLOW + s, LOSSY, 1518, 0));
+    foreach (lossy[i]) wait_sent(lossy[i], 20000);
+    foreach (lossy[i])
+      tb_check(lossy[i].fate == FATE_SENT, $sformatf("lossy packet not sent %s: %s", when, lossy[i].image()));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phase 1: one step at a time with class 2 paused
+  // ---------------------------------------------------------------------------
+  // One packet of MTU size, or, where it would set XOFF, a shorter packet
+  // and then the MTU packet back to back. The second starts fewer than 32
+  // beats after the first beat of the first, so the source may start it
+  // after XOFF is asserted.
+  task step(int index, int s);
+    agt_pkt    probe_pkt;
+    agt_pkt    pkts [$];
+    agt_pool_e want;
+    int        first_len = (beats_of(mtu) <= 24) ? mtu : 1024;
+    string     what;
+
+    probe_pkt = new(0, s, LOSSLESS_FLOW + s, LOSSLESS, mtu, 0);
+    want = predict(probe_pkt);
+    env.src[s].lazy_xoff = !(want inside {POOL_RESERVE, POOL_SHARED});
+    if (!env.src[s].lazy_xoff) pkts.push_back(env.send(s, LOSSLESS_FLOW + s, LOSSLESS, mtu, 0));
+    else begin
+      pkts.push_back(env.send(s, LOSSLESS_FLOW + s, LOSSLESS, first_len, 0));
+      pkts.push_back(env.send(s, LOSSLESS_FLOW + s, LOSSLESS, mtu, 0));
+    end
+
+    foreach (pkts[i]) begin
+      agt_pkt p = pkts[i];
+      longint start = env.sys.cycle;
+      want = predict(p);
+      what = $sformatf("step %0d, source %0d, packet %0d of %0d (%0d bytes, %0d cells)", index, s, i + 1,
+                       pkts.size(), p.len, cells_of(p.len));
+
+      if (want == POOL_HOLD) begin
+        tb_info($sformatf("%s: the model holds it, %s", what, state_image()));
+        hold_reached = 1;
+
+        // XOFF is asserted by a packet that fits neither the reserve nor
+        // the threshold, ahead of the headroom and the hold
+        if (!pools.xoff[s][LOSSLESS]) begin
+          pools.xoff[s][LOSSLESS] = 1;
+          pools.xoff_events[LOSSLESS]++;
+        end
+        for (int k = i; k < pkts.size(); k++) waiting.push_back(pkts[k]);
+        env.wait_cycles(HOLD_CYCLES);
+        tb_check(!taken(p), $sformatf("%s taken with no pool room: %s", what, state_image()));
+        check_stalled(s, 200, what);
+        check_registers($sformatf("with the source held at %s", what));
+        check_port_runs(s, {"while ", what, " is held"});
+        tb_check(!taken(p), $sformatf("%s taken with no pool room after the lossy packets", what));
+        return;
+      end
+
+      while (!taken(p) && env.sys.cycle - start < ACCEPT_CYCLES) @(posedge env.sys.clk);
+      if (!taken(p)) begin
+        if (p.t_first < 0 && env.src[s].cur != p)
+          tb_error($sformatf("stimulus: %s never started at the source", what));
+        else
+          tb_error($sformatf("%s held for %0d cycles, where the specification charges it to %s: %s", what,
+                             ACCEPT_CYCLES, want.name(), state_image()));
+        diverged = 1;
+        waiting  = pkts;
+        for (int k = 0; k < i; k++) void'(waiting.pop_front());
+        return;
+      end
+      void'(pools.admit(p));
+      admitted.push_back(p);
+      tb_info($sformatf("%s: %s, %s", what, p.exp_pool.name(), state_image()));
+    end
+    while (pkts[pkts.size() - 1].t_last < 0) @(posedge env.sys.clk);
+    env.src[s].lazy_xoff = 0;
+    env.wait_cycles(SETTLE_CYCLES);
+    check_registers($sformatf("after step %0d", index));
+  endtask
+
+  task exact_phase();
+    int s = NUM_SRC - 1;
+    env.mac.set_pause(8'h1 << LOSSLESS);
+    env.wait_cycles(50);
+    for (int index = 1; index <= MAX_STEPS; index++) begin
+      int fresh = -1;
+      for (int k = 1; k <= NUM_SRC; k++)
+        if (fresh < 0 && !pools.xoff[(s + k) % NUM_SRC][LOSSLESS]) fresh = (s + k) % NUM_SRC;
+      if (fresh < 0) begin
+        tb_info($sformatf("every source has XOFF after step %0d: %s", index - 1, state_image()));
+        break;
+      end
+      s = fresh;
+      step(index, s);
+      if (diverged || hold_reached) break;
+    end
+    if (expect_hold)
+      tb_check(diverged || hold_reached, $sformatf("stimulus: no hold reached in %0d steps", MAX_STEPS));
+    else
+      tb_check(!hold_reached, "stimulus: the model held a packet in a case meant to have room");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phase 1, release: class 2 sent, the held source resumes and XOFF clears
+  // ---------------------------------------------------------------------------
+  // Charges are returned to the model at each packet's last MAC beat. The
+  // packet at the head of the waiting list, once its source shows it, must
+  // be taken no earlier than EARLY cycles before the model finds it room and
+  // no later than LATE cycles after. A packet queued behind the held one
+  // is shown only after XON. An XOFF bit may fall from EARLY cycles before
+  // the model's XON under the lenient reading, and must fall within LATE
+  // cycles of it under the strict one.
+  task release_phase();
+    longint room     = -1;
+    longint taken_at = -1;
+    longint xon_lo   [NUM_SRC];
+    longint xon_hi   [NUM_SRC];
+    longint fall     [NUM_SRC];
+    bit     prev     [NUM_SRC];
+    longint start    = env.sys.cycle;
+    longint done_at  = -1;
+
+    for (int s = 0; s < NUM_SRC; s++) begin
+      xon_lo[s] = -1;
+      xon_hi[s] = -1;
+      fall[s]   = -1;
+      prev[s]   = env.src_vif[s].xoff[LOSSLESS];
+    end
+    env.mac.set_pause(8'h00);
+
+    // Watched until LATE cycles after the last charge is returned, for the
+    // XON that the last release brings
+    while (done_at < 0 || env.sys.cycle < done_at + EARLY + LATE) begin
+      @(posedge env.sys.clk);
+      if (done_at < 0 && waiting.size() == 0 && all_sent()) done_at = env.sys.cycle;
+      if (env.sys.cycle - start > 400000) begin
+        tb_error($sformatf("class 2 not drained 400,000 cycles after the pause was lifted: %s", state_image()));
+        return;
+      end
+
+      // charges returned
+      foreach (admitted[i])
+        if (admitted[i].fate == FATE_SENT && !freed.exists(admitted[i])) begin
+          pools.free(admitted[i]);
+          freed[admitted[i]] = 1;
+        end
+
+      // the waiting packets, in order
+      if (waiting.size() > 0) begin
+        agt_pkt p     = waiting[0];
+        bit     shown = p.t_first >= 0 || env.src[p.src].cur == p;
+        if (shown && room < 0 && predict(p) != POOL_HOLD) begin
+          room = env.sys.cycle;
+          tb_info($sformatf("model finds room for the held %s at cycle %0d: %s", p.image(), room, state_image()));
+        end
+        if (taken_at < 0 && taken(p)) taken_at = env.sys.cycle;
+        if (taken_at >= 0 && room >= 0) begin
+          tb_info($sformatf("held %s taken at cycle %0d, %0d cycles after the model found room", p.image(),
+                            taken_at, taken_at - room));
+          void'(pools.admit(p));
+          admitted.push_back(p);
+          void'(waiting.pop_front());
+          room     = -1;
+          taken_at = -1;
+        end else if (taken_at >= 0 && env.sys.cycle - taken_at > EARLY) begin
+          tb_error($sformatf("held %s taken at cycle %0d before the specification gives it room: %s", p.image(),
+                             taken_at, state_image()));
+          diverged = 1;
+          return;
+        end else if (room >= 0 && env.sys.cycle - room > LATE) begin
+          tb_error($sformatf("held %s not taken %0d cycles after the specification gives it room: %s", p.image(),
+                             LATE, state_image()));
+          diverged = 1;
+          return;
+        end
+      end
+
+      // XON windows
+      for (int s = 0; s < NUM_SRC; s++) begin
+        bit now = env.src_vif[s].xoff[LOSSLESS];
+        if (pools.xoff[s][LOSSLESS]) begin
+          if (xon_due(s, 0)) begin if (xon_lo[s] < 0) xon_lo[s] = env.sys.cycle; end
+          else xon_lo[s] = -1;
+          if (xon_due(s, 1)) begin if (xon_hi[s] < 0) xon_hi[s] = env.sys.cycle; end
+          else xon_hi[s] = -1;
+        end
+        if (prev[s] && !now) fall[s] = env.sys.cycle;
+        prev[s] = now;
+        if (fall[s] >= 0) begin
+          if (pools.xoff[s][LOSSLESS] && xon_lo[s] >= 0) begin
+            pools.xoff[s][LOSSLESS] = 0;
+            fall[s] = -1;
+          end else if (!pools.xoff[s][LOSSLESS]) begin
+            tb_error($sformatf("XOFF of source %0d fell at cycle %0d while the model had it clear", s, fall[s]));
+            fall[s] = -1;
+          end else if (env.sys.cycle - fall[s] > EARLY) begin
+            tb_error($sformatf("XOFF of source %0d fell at cycle %0d ahead of XON: headroom charge %0d, %s", s,
+                               fall[s], pools.hdrm_src[s][LOSSLESS], state_image()));
+            pools.xoff[s][LOSSLESS] = 0;
+            fall[s] = -1;
+          end
+        end
+        if (pools.xoff[s][LOSSLESS] && xon_hi[s] >= 0 && now && env.sys.cycle > xon_hi[s] + LATE) begin
+          tb_error($sformatf("XOFF of source %0d still set %0d cycles after XON is due: %s", s, LATE, state_image()));
+          pools.xoff[s][LOSSLESS] = 0;
+        end
+      end
+    end
+  endtask
+
+  function bit all_sent();
+    foreach (admitted[i]) if (admitted[i].fate != FATE_SENT) return 0;
+    return 1;
+  endfunction
+
+  // A packet held against the specification has no room in the model to
+  // follow, so the reserve is raised to four MTU packets beyond its
+  // occupancy to let the test drain.
+  task unblock(string why);
+    int value = env.cfg.min_cells[LOSSLESS] + 4 * mtu_cells();
+    tb_info($sformatf("MIN_CELLS of class 2 raised to %0d to let the test go on after %s", value, why));
+    env.regs.write(CLASS_BASE + BLOCK_STRIDE * LOSSLESS + CLS_MIN_CELLS, value);
+    env.cfg.min_cells[LOSSLESS] = value;
+  endtask
+
+  task pool_phase();
+    exact_phase();
+    if (!diverged) release_phase();
+    if (diverged) begin
+      unblock("a hold the specification does not make");
+      env.mac.set_pause(8'h00);
+    end else
+      tb_check(env.sb.xoff_rises[LOSSLESS] == pools.xoff_events[LOSSLESS],
+               $sformatf("class 2 XOFF rises at the ports %0d, model %0d", env.sb.xoff_rises[LOSSLESS],
+                         pools.xoff_events[LOSSLESS]));
+    env.end_of_test();
+    foreach (admitted[i])
+      tb_check(admitted[i].fate == FATE_SENT, $sformatf("lossless packet not sent: %s", admitted[i].image()));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phase 2: random traffic of both classes from reset
+  // ---------------------------------------------------------------------------
+  // Lossless and lossy packets on every source, lazy XOFF on two of them and
+  // MAC backpressure. No lossless packet may be lost, and class 2 must keep
+  // moving: a stretch of STALL_CYCLES with lossless packets waiting and none
+  // sent is an error, after which the reserve is raised as above.
+  task random_phase();
+    int     flows [$];
+    longint last_sent;
+    int     unblocks = 0;
+    env.reset_dut();
+    env.wait_init();
+    configure();
+    env.sb.no_drop = 1;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      flows.push_back(LOSSLESS_FLOW + s);
+      flows.push_back(LOSSY_FLOW + s);
+      env.src[s].lazy_xoff    = (s % 2 == 0);
+      env.src[s].load_pct     = 70;
+      env.src[s].beat_gap_pct = 3;
+    end
+    env.mac.backpressure_pct = 30;
+    repeat (800) begin
+      int f   = flows[env.rng.range(0, flows.size() - 1)];
+      int len = env.pick_len(LEN_MIXED);
+      void'(env.send(env.rng.range(0, NUM_SRC - 1), f, env.cfg.flow_cls[f], (len > mtu) ? mtu : len, 0));
+    end
+
+    last_sent = env.sys.cycle;
+    while ((!env.sources_idle() || env.sb.pending() > 0) && unblocks < 3) begin
+      longint sent = lossless_sent();
+      env.wait_cycles(500);
+      if (lossless_sent() != sent || lossless_waiting() == 0) last_sent = env.sys.cycle;
+      if (env.sys.cycle - last_sent > STALL_CYCLES) begin
+        tb_error($sformatf("class 2 sent nothing for %0d cycles with %0d lossless packets waiting", STALL_CYCLES,
+                           lossless_waiting()));
+        unblock("a stall of class 2");
+        unblocks++;
+        last_sent = env.sys.cycle;
+      end
+    end
+    env.mac.backpressure_pct = 0;
+    env.end_of_test();
+    foreach (env.sb.all[i])
+      if (env.sb.all[i].cls == LOSSLESS)
+        tb_check(env.sb.all[i].fate == FATE_SENT, $sformatf("lossless packet not sent: %s", env.sb.all[i].image()));
+    tb_info($sformatf("random phase: %0d XOFF rises on class 2", env.sb.xoff_rises[LOSSLESS]));
+  endtask
+
+  function longint lossless_sent();
+    longint n = 0;
+    foreach (env.sb.all[i]) if (env.sb.all[i].cls == LOSSLESS && env.sb.all[i].fate == FATE_SENT) n++;
+    return n;
+  endfunction
+
+  function int lossless_waiting();
+    int n = 0;
+    foreach (env.sb.all[i]) if (env.sb.all[i].cls == LOSSLESS && env.sb.all[i].fate == FATE_PENDING) n++;
+    for (int s = 0; s < NUM_SRC; s++)
+      foreach (env.src[s].queue[i]) if (env.src[s].queue[i].cls == LOSSLESS) n++;
+    return n;
+  endfunction
+
+  task body();
+    env.power_on();
+    configure();
+    env.sb.no_drop = 1;
+    pool_phase();
+    random_phase();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Test selection
+// -----------------------------------------------------------------------------
+// Four MTU packets are 144 cells at 9,216 bytes and 24 cells at 1,518 bytes.
+// In pools_headroom_jumbo the headroom holds more than four MTU packets past
+// the point where every source has XOFF, so no hold is expected.
+task automatic run_pool_test(string name, agt_env env, output bit found);
+  agt_test_small_pools test;
+  found = 1'b1;
+  case (name)
+    "pools_small_jumbo":    test = new(env, 9216, 100, 100, 100, 0, 8);
+    "pools_small_1518":     test = new(env, 1518, 16, 16, 20, 0, 2);
+    "pools_boundary_jumbo": test = new(env, 9216, 144, 100, 100, 0, 8);
+    "pools_boundary_1518":  test = new(env, 1518, 16, 24, 20, 1, 2);
+    "pools_headroom_jumbo": test = new(env, 9216, 100, 400, 100, 0, 8, 0);
+    default: begin
+      found = 1'b0;
+      return;
+    end
+  endcase
+  test.body();
+endtask

@@ -274,8 +274,13 @@ which keeps it from failing CI.
   than four MTU packets (144 cells at an MTU of 9,216) is held even when
   every pool is empty, because the hold asks for room for four MTU packets
   in one pool. The specification holds a source only when no free shared
-  cell is left. This was found by reading the hold rule, and no test covers
-  such a configuration.
+  cell is left. `pools_small_jumbo` and `pools_small_1518` fail on it: the
+  first lossless packet is held with every pool empty, and class 2 stalls
+  under random traffic. `pools_boundary_jumbo` and `pools_boundary_1518`,
+  with the reserve or the headroom at exactly four MTU packets, fail on the
+  second packet of the pool (reserve 36 of 144 cells, headroom 6 of 24 cells
+  in use). Their checks of the hold itself, of the resume on release and of
+  XON have not run against a block that admits as the specification does.
 - Verilator leaves the branch counter of an `if` arm that ends in `return`
   at zero, so the zero-threshold arm of the admission threshold function
   shows as uncovered although `hold_no_shared` runs it.
