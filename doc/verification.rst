@@ -360,13 +360,19 @@ ecc_corr_<m>     both     a single-bit error in memory ``m`` (0 to 6) on a known
                           The reduced size runs memories 2, 3, 5 and 6
 ecc_fatal_<m>    both     a double-bit error in memory ``m`` (0, 2 to 6): STATUS.FATAL,
                           sources held with XOFF all ones, MAC quiet, ECC_FATAL_COUNT,
-                          ECC_FATAL_CAPT, the conservation check, then reset, registers
-                          back to zero and traffic again. The reduced size runs memories
-                          2, 3, 5 and 6
+                          ECC_FATAL_CAPT kept for ``4 x FLOWS`` cycles, no corrected error
+                          counted, captured or signalled, the conservation check, then
+                          reset, registers back to zero and traffic again. The reduced
+                          size runs memories 2, 3, 5 and 6
 ecc_link_abort   default  a double-bit error in a cell link in the middle of a 9,216-byte
                           packet: the frame aborted in the failing cell, the cells behind
                           it kept out of the free list and found by the audit, the fatal
                           state, reset and traffic again
+ecc_after_fatal  default  a corrected flow record error captured before the fatal state,
+                          then a corrected and an uncorrectable wheel slot error read a
+                          wheel turn into it: the corrected count, capture and interrupt
+                          bit unchanged, a W1C of the corrected capture kept until reset,
+                          and the first uncorrectable capture kept
 pools_*          default  a lossless class whose reserve, headroom and shared pool each hold
                           fewer than four MTU packets, or one of them exactly four, at MTUs
                           of 9,216 and 1,518 bytes: admission step by step against the
@@ -414,6 +420,7 @@ paced flow                                               pace
 single-bit error in each SECDED memory                   ecc_corr_<m>
 double-bit error in each SECDED memory, fatal state      ecc_fatal_<m>, ecc_link_abort
 frame aborted on an uncorrectable cell link              ecc_link_abort
+errors reported in the fatal state                       ecc_fatal_<m>, ecc_after_fatal
 code widths of the reduced size                          ecc_regs, ecc_corr_<m>, ecc_fatal_<m>
 conservation check under traffic and idle                ecc_regs, ecc_fatal_<m>, ecc_link_abort
 ======================================================== =================================
@@ -523,8 +530,14 @@ STATUS.FATAL is set, that every source holds TREADY low and XOFF all ones for
 cycles after FATAL was seen, IRQ_STATUS.ECC_FATAL and ``o_irq``,
 ECC_FATAL_COUNT, ECC_FATAL_CAPT with the syndrome equal to the exclusive OR of
 the two positions, that no frame is aborted, and PKTS_OUT, BYTES_OUT and the
-flow bytes of the frames sent. For the free list, which has a defined outcome,
-ECC_CORR_COUNT must stay zero. A conservation check without IDLE must find
+flow bytes of the frames sent. The only flipped word holds two flips, so no
+corrected error can be reported before the fatal state, and the corrected
+errors reported in it must not count (Section 7.9 of the Interface
+Specification). ECC_CORR_COUNT must therefore read zero, ECC_CORR_CAPT must
+not be valid and IRQ_STATUS.ECC_CORR must be clear, both after the 3,000
+cycles and after a further ``4 x FLOWS + 2,000`` cycles, which cover a whole
+scrubber pass. ECC_FATAL_CAPT must read the same at both times, and
+ECC_FATAL_COUNT must not fall. A conservation check without IDLE must find
 AUDIT_FREE plus AUDIT_OWNED equal to ``CELLS``, less one for the free list,
 whose failing entry is lost, and set LOST exactly then. The block is then
 reset, every error and audit register must read zero, FREE_CELLS must be
@@ -538,6 +551,23 @@ behind it are lost: FREE_CELLS must read ``CELLS - 35 + j``, a check without
 IDLE must find no fault, and a check with IDLE after 1,100 quiet cycles must
 find AUDIT_OWNED equal to ``35 - j``, AUDIT_CHARGED zero and LOST set.
 The fatal state is checked as above, with exactly one uncorrectable error.
+
+In ``ecc_after_fatal`` a single-bit error is written into the flow record of
+flow 600 with class 0 paused and reported when the class is released, so
+ECC_CORR_COUNT reads 1, ECC_CORR_CAPT names memory 2, flow 600 and the flipped
+bit, and IRQ_STATUS.ECC_CORR is set. A single-bit and then a double-bit
+injection into memory 6 land on two slots as they are cleared. No paced flow
+files into them, so they are read only at their next release, 1,048,576
+cycles later. A double-bit error in the link of a 2,000-byte packet then
+enters the fatal state within a few hundred cycles. In the fatal state the
+corrected registers must still read as before it, and after a W1C of
+ECC_CORR_CAPT the capture must stay clear. A wheel turn and 20,000 cycles
+after the slots were written, ECC_CORR_COUNT must still read 1,
+ECC_CORR_CAPT must be clear, IRQ_STATUS.ECC_CORR must still be set,
+ECC_FATAL_CAPT must still name the cell link, and ECC_FATAL_COUNT is
+logged. A count of 2 shows that the slot with two flips was reported in the
+fatal state, and 1 that the wheel did not report it, which the
+specification does not decide. The block is then reset and runs traffic.
 
 Lossless classes with small pools
 ---------------------------------
@@ -685,8 +715,10 @@ reduced size        23    23      code widths 28, 15, 15 and 27 for memories 2, 
                                   5 and 6
 =================== ===== ======= ==================================================
 
-The small pool tests were run with ``make top TOP_LIST=<list>`` and a list
-of their own on the default-size binary, on the seeds of
+The small pool tests and the fatal-state checks were run with the runner of
+``make top`` on the default-size binary, the pool tests through
+``make top TOP_LIST=<list>`` with a list of their own and the memory error
+tests through ``dv/tb/run_top.sh run``, each on the seeds of
 ``dv/tb/tests.list``. The results are listed below.
 
 ==================== ===== ======= ===================================================
@@ -705,11 +737,26 @@ pools_boundary_1518  2     0       first packet of source 3 charged to the headr
 pools_headroom_jumbo 2     2       seven steps and eleven packets as the model gives,
                                    no hold, 27 XOFF rises of class 2 in the random
                                    phase of seed 1
+ecc_after_fatal      1     0       ECC_CORR_COUNT 2 and ECC_CORR_CAPT valid a wheel
+                                   turn into the fatal state, after 1 and a W1C,
+                                   and ECC_FATAL_COUNT 2 with the first capture kept
+ecc_fatal_0          2     2
+ecc_fatal_2          2     1       seed 1: 8 corrected errors counted in the fatal
+                                   state
+ecc_fatal_3          2     1       seed 1: 7 corrected errors counted in the fatal
+                                   state
+ecc_fatal_4          2     2       ECC_FATAL_COUNT 1, then 3 after 67,536 cycles, with
+                                   the first capture kept (seed 1)
+ecc_fatal_5          2     1       seed 1: ECC_CORR_COUNT 1,506, then 35,637 after
+                                   67,536 cycles
+ecc_fatal_6          1     1
+ecc_link_abort       2     2
 ==================== ===== ======= ===================================================
 
 The checks of the hold itself, of the resume after the release and of XON
 in the four failing pool tests have not run, because each diverges from the
-model before its hold.
+model before its hold. The memory error tests at the reduced size have not
+been run with the fatal-state checks.
 
 Before the change to ``flush``, its seed 1 dropped 46 packets of class 0. The
 no-drop premise check found 92 packets of class 0 whose drop the admission

@@ -784,17 +784,7 @@ class agt_test_ecc_fatal extends agt_test_ecc;
     env.regs.ecc_capture_read(1, capture);
     check_capture(capture, what);
 
-    // The state behind memories 2 to 6 is undefined after the error, and
-    // what the units then read is not checked. The first two have defined
-    // outcomes and must report nothing else.
-    env.regs.read(REG_ECC_CORR_COUNT, count);
-    env.regs.ecc_capture_read(0, capture);
-    if (mem inside {MEM_FREE_LIST, MEM_CELL_LINK}) begin
-      tb_check(count == 0, $sformatf("%s: ECC_CORR_COUNT %0d", what, count));
-      tb_check(!capture.valid, {what, ": ECC_CORR_CAPT.VALID set"});
-    end else if (count != 0)
-      tb_info($sformatf("%s: %0d corrected errors reported after it, the first in memory %0d at %0d, syndrome 0x%02h",
-                        what, count, capture.mem, capture.addr, capture.syndrome));
+    check_no_corrected(what);
     tb_check(env.sb.aborted_pkts.size() == ((mem == MEM_CELL_LINK) ? 1 : 0),
              $sformatf("%s: %0d aborted frames", what, env.sb.aborted_pkts.size()));
 
@@ -813,6 +803,43 @@ class agt_test_ecc_fatal extends agt_test_ecc;
     tb_check(free_cells[13:0] == audit.free_cells,
              $sformatf("%s: FREE_CELLS %0d, audit free %0d", what, free_cells[13:0], audit.free_cells));
     check_fatal_counters(what);
+    check_fatal_capture_stays(what);
+  endtask
+
+  // The only flipped word holds two flips, so no corrected error comes
+  // before the fatal state, and none in it may count, capture or interrupt
+  task check_no_corrected(string what);
+    agt_ecc_capture_t capture;
+    logic [31:0]      data;
+    env.regs.read(REG_ECC_CORR_COUNT, data);
+    tb_check(data == 0, $sformatf("%s: ECC_CORR_COUNT %0d in the fatal state", what, data));
+    env.regs.ecc_capture_read(0, capture);
+    tb_check(!capture.valid, $sformatf("%s: ECC_CORR_CAPT valid in the fatal state, memory %0d address %0d syndrome 0x%02h",
+                                       what, capture.mem, capture.addr, capture.syndrome));
+    env.regs.read(REG_IRQ_STATUS, data);
+    tb_check(!data[IRQ_ECC_CORR], {what, ": IRQ_STATUS.ECC_CORR set in the fatal state"});
+  endtask
+
+  // The first uncorrectable capture holds while VALID is set, whatever is
+  // reported after it. The wait covers a whole scrubber pass of the tier
+  // nodes, which reads the failing word of memory 4 again.
+  task check_fatal_capture_stays(string what);
+    logic [31:0] first;
+    logic [31:0] later;
+    logic [31:0] count_first;
+    logic [31:0] count_later;
+    env.regs.read(REG_ECC_FATAL_CAPT, first);
+    env.regs.read(REG_ECC_FATAL_COUNT, count_first);
+    env.wait_cycles(4 * env.cfg.flows + 2000);
+    env.regs.read(REG_ECC_FATAL_CAPT, later);
+    env.regs.read(REG_ECC_FATAL_COUNT, count_later);
+    tb_check(later == first, $sformatf("%s: ECC_FATAL_CAPT 0x%08h, 0x%08h when first read %0d cycles earlier", what,
+                                       later, first, 4 * env.cfg.flows + 2000));
+    tb_check(count_later >= count_first, $sformatf("%s: ECC_FATAL_COUNT fell from %0d to %0d", what, count_first,
+                                                   count_later));
+    tb_info($sformatf("%s: ECC_FATAL_COUNT %0d, then %0d after %0d cycles in the fatal state", what, count_first,
+                      count_later, 4 * env.cfg.flows + 2000));
+    check_no_corrected({what, ", later"});
   endtask
 
   // Reset clears the fatal state, the counts, the captures and the audit
@@ -907,6 +934,139 @@ class agt_test_ecc_link_abort extends agt_test_ecc_fatal;
     env.regs.check_reg(REG_FREE_CELLS, 'h3FFF, env.cfg.cells - orphans, {what, ": FREE_CELLS"});
     env.regs.check_reg(CLASS_BASE + CLS_OCC_CELLS, 'h3FFF, 0, {what, ": class 0 OCC_CELLS"});
     env.regs.check_reg(REG_IRQ_STATUS, 1 << IRQ_AUDIT, (orphans != 0) << IRQ_AUDIT, {what, ": IRQ_STATUS.AUDIT"});
+    recover(what);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// ecc_after_fatal: error registers when errors follow the fatal state
+// -----------------------------------------------------------------------------
+// A single-bit error in the flow record of flow 600 is reported and captured
+// first. A single-bit and then a double-bit error are written into two wheel
+// slots as they are cleared, and no paced flow files into them, so they are
+// read only when the slots are released again one wheel turn later. A
+// double-bit error in the link of a 2,000-byte packet then enters the fatal
+// state within a few hundred cycles. The corrected capture is cleared in
+// the fatal state, and the registers are read again after the wheel turn.
+class agt_test_ecc_after_fatal extends agt_test_ecc_fatal;
+  int record_bit;
+  int slot_bit;
+  int slot_bits [2];
+  int link_bits [2];
+
+  function new(agt_env env);
+    super.new(env, MEM_CELL_LINK);
+  endfunction
+
+  task wait_applied(string what);
+    logic [31:0] data;
+    longint      start = env.sys.cycle;
+    do begin
+      env.wait_cycles(20);
+      env.regs.read(REG_ECC_INJECT, data);
+    end while (data[31] && env.sys.cycle - start < 20000);
+    if (data[31]) tb_abort($sformatf("stimulus: %s, ECC_INJECT.ARM still set after 20,000 cycles", what));
+  endtask
+
+  function void pick(int memory, bit double_flip, output int bits [2]);
+    mem   = memory;
+    fatal = double_flip;
+    pick_bits();
+    bits[0] = bit1;
+    bits[1] = bit2;
+  endfunction
+
+  task check_corrected(int count, bit valid, bit irq, string when);
+    agt_ecc_capture_t capture;
+    logic [31:0]      data;
+    env.regs.check_reg(REG_ECC_CORR_COUNT, '1, count, {"ECC_CORR_COUNT ", when});
+    env.regs.ecc_capture_read(0, capture);
+    tb_check(capture.valid == valid, $sformatf("ECC_CORR_CAPT.VALID %0b, expected %0b, %s", capture.valid, valid, when));
+    if (valid)
+      tb_check(capture.mem == MEM_FLOW_RECORD && capture.addr == TRIGGER && capture.syndrome == record_bit,
+               $sformatf("ECC_CORR_CAPT memory %0d address %0d syndrome 0x%02h, expected %0d, %0d, 0x%02h, %s",
+                         capture.mem, capture.addr, capture.syndrome, MEM_FLOW_RECORD, TRIGGER, record_bit, when));
+    env.regs.read(REG_IRQ_STATUS, data);
+    tb_check(data[IRQ_ECC_CORR] == irq, $sformatf("IRQ_STATUS.ECC_CORR %0b, expected %0b, %s", data[IRQ_ECC_CORR],
+                                                  irq, when));
+  endtask
+
+  task body();
+    agt_ecc_capture_t capture;
+    agt_pkt           p;
+    logic [31:0]      first;
+    logic [31:0]      later;
+    logic [31:0]      count;
+    longint           slot_written;
+    string            what = "errors after the fatal state";
+
+    setup();
+    mac_ready();
+    pick(MEM_FLOW_RECORD, 0, slot_bits);
+    record_bit = slot_bits[0];
+    pick(MEM_WHEEL_SLOT, 0, slot_bits);
+    slot_bit = slot_bits[0];
+    pick(MEM_WHEEL_SLOT, 1, slot_bits);
+    pick(MEM_CELL_LINK, 1, link_bits);
+
+    // Corrected error reported and captured before the fatal state
+    env.mac.set_pause(8'h01);
+    env.wait_cycles(50);
+    env.regs.ecc_inject(MEM_FLOW_RECORD, record_bit);
+    p = env.send(0, TRIGGER, 0, 700, 0);
+    wait_accepted(p);
+    env.wait_cycles(100);
+    env.mac.set_pause(8'h00);
+    wait_sent(p);
+    env.wait_cycles(100);
+    check_corrected(1, 1, 1, "after the flow record error");
+
+    // Two wheel slot words, read again one turn later
+    env.regs.ecc_inject(MEM_WHEEL_SLOT, slot_bit);
+    wait_applied("single-bit wheel slot injection");
+    slot_written = env.sys.cycle;
+    env.regs.ecc_inject(MEM_WHEEL_SLOT, slot_bits[0], slot_bits[1]);
+    wait_applied("double-bit wheel slot injection");
+    env.regs.check_reg(REG_ECC_FATAL_COUNT, '1, 0, "ECC_FATAL_COUNT before the cell link injection");
+    check_corrected(1, 1, 1, "before the cell link injection");
+
+    // The cell link error, which the egress read reports at once
+    env.sb.aborts_allowed = 1;
+    env.fatal_expected    = 1;
+    trigger_start         = env.sys.cycle;
+    env.regs.ecc_inject(MEM_CELL_LINK, link_bits[0], link_bits[1]);
+    void'(env.send(2, flows[1], 1, 2000, 0));
+    wait_fatal(what, 100000);
+    env.regs.read(REG_ECC_FATAL_CAPT, first);
+    capture = ecc_capture(first);
+    tb_check(capture.valid && capture.mem == MEM_CELL_LINK &&
+             capture.syndrome == ecc_syndrome(link_bits[0], link_bits[1]) && capture.addr < env.cfg.cells,
+             $sformatf("%s: ECC_FATAL_CAPT valid %0b memory %0d address %0d syndrome 0x%02h, expected the cell link",
+                       what, capture.valid, capture.mem, capture.addr, capture.syndrome));
+    watch_ports(3000, what);
+    env.regs.check_reg(REG_STATUS, 'h3, 'h3, {what, ": STATUS INIT_DONE and FATAL"});
+    env.regs.check_reg(REG_IRQ_STATUS, 'h2, 'h2, {what, ": IRQ_STATUS.ECC_FATAL"});
+    env.regs.check_reg(REG_ECC_FATAL_COUNT, '1, 1, {what, ": ECC_FATAL_COUNT"});
+    tb_check(env.sb.aborted_pkts.size() == 1, $sformatf("%s: %0d aborted frames", what, env.sb.aborted_pkts.size()));
+
+    // The capture made before the fatal state is kept, and a W1C clear in
+    // the fatal state holds until reset
+    check_corrected(1, 1, 1, "in the fatal state");
+    env.regs.ecc_capture_clear(0);
+    check_corrected(1, 0, 1, "after the W1C of ECC_CORR_CAPT in the fatal state");
+
+    // The wheel turn brings both slot words back
+    while (env.sys.cycle < slot_written + WHEEL_SLOTS_RESET * SLOT_CYCLES_RESET + 20000) env.wait_cycles(10000);
+    check_corrected(1, 0, 1, "a wheel turn into the fatal state");
+    env.regs.read(REG_ECC_FATAL_CAPT, later);
+    tb_check(later == first, $sformatf("%s: ECC_FATAL_CAPT 0x%08h a wheel turn later, 0x%08h at first", what, later,
+                                       first));
+    env.regs.read(REG_ECC_FATAL_COUNT, count);
+    tb_info($sformatf("%s: ECC_FATAL_COUNT %0d a wheel turn later, so the slot with two flips was %s", what, count,
+                      (count > 1) ? "reported in the fatal state" : "not reported"));
+    check_fatal_counters(what);
+
+    mem = MEM_CELL_LINK;
     recover(what);
   endtask
 endclass
@@ -1029,6 +1189,7 @@ task automatic run_ras_test(string name, agt_env env, output bit found);
     "pause_budget":   begin agt_test_pause_budget   t = new(env); test = t; end
     "ecc_link_abort": begin agt_test_ecc_link_abort t = new(env); test = t; end
     "ecc_regs":       begin agt_test_ecc_regs       t = new(env); test = t; end
+    "ecc_after_fatal": begin agt_test_ecc_after_fatal t = new(env); test = t; end
     default: begin
       found = 1'b0;
       for (int m = 0; m < NUM_MEMS; m++) begin

@@ -288,11 +288,16 @@ which keeps it from failing CI.
   the audit's fault reports are tested in the unit testbench only, and the
   top-level tests see them at zero. The aging of time values past 2^30
   cycles is tested in the unit testbenches only.
-- After an uncorrectable error in the flow record, packet-next or wheel-node
-  memory, the units keep reporting corrected errors at addresses never
-  written (up to 1,506 in `ecc_fatal_5`), so ECC_CORR_CAPT fills with false
-  captures. The specification states that these registers carry no meaning
-  once STATUS.FATAL is set; the units do not stop reporting.
+- Corrected errors reported in the fatal state are still counted and
+  captured and set IRQ_STATUS.ECC_CORR, while the specification leaves all
+  three unchanged from the cycle after the first uncorrectable report. After
+  an uncorrectable error in the flow record, packet-next or wheel-node
+  memory the units report corrected errors at addresses never written, so
+  `ecc_fatal_2` (8 errors), `ecc_fatal_3` (7) and `ecc_fatal_5` (1,506 after
+  3,000 cycles, 35,637 after 67,536 more) fail on seed 1. `ecc_after_fatal`
+  fails because a corrected wheel slot error a wheel turn into the fatal
+  state raises ECC_CORR_COUNT from 1 to 2 and sets ECC_CORR_CAPT again after
+  its W1C. The uncorrectable capture is kept in every run.
 - The audit's owned bits carry no code, so an upset in them reports a false
   double free or double allocation. The audit does not enter the fatal state
   for this reason.
