@@ -585,30 +585,36 @@ pools_small_jumbo     9,216  100     100      100    0     8
 pools_boundary_jumbo  9,216  144     100      100    0     8
 pools_small_1518      1,518  16      16       20     0     2
 pools_boundary_1518   1,518  16      24       20     1     2
+pools_one_mtu_jumbo   9,216  36      35       35     0     2
 pools_headroom_jumbo  9,216  100     400      100    0     8
 ===================== ====== ======= ======== ====== ===== ==========
 
-In ``pools_headroom_jumbo`` the headroom is larger than the cells that the
-four sources can charge to it before each has XOFF, so the model holds no
-packet and the test expects no hold. It checks the same steps, the XON of
-every source after the release and the second phase.
+In ``pools_one_mtu_jumbo`` only the reserve has room for one MTU packet, so
+the second packet is held while 35 headroom and 35 shared cells are free. In
+``pools_headroom_jumbo`` the headroom is larger than the cells that the four
+sources can charge to it before each has XOFF, so the model holds no packet
+and the test expects no hold. It checks the same steps, the XON of every
+source after the release and the second phase.
 
 In the first phase class 2 is paused at the MAC, so none of its charges are
 released, and MTU packets of class 2 are sent one step at a time from the
 sources in turn, each from a source whose XOFF is clear. Where the model
 says the packet would set XOFF, the step sends a shorter packet (the MTU at
 1,518 bytes, 1,024 bytes at 9,216) and the MTU packet back to back, so the
-second starts fewer than 32 beats after XOFF can rise. Every packet is
-predicted by ``agt_model_admit``, which follows Section 5.3 of the Interface
-Specification, and the steps go on until the model holds one. A packet the
-model admits must be taken within 2,000 cycles. Taken means that its ninth
-beat is accepted, which needs its first beat to have left the 8-beat
-staging. After each step OCC_CELLS and HDRM_USED of class 2, SHARED_USED and
-the XOFF bit of every source must match the model. A packet that fits
-neither the reserve nor the threshold asserts XOFF for its source even when
-it is then held, because rule 4 of Section 5.3 asserts XOFF ahead of the
-headroom and the hold. XON is due when the source's headroom charge is zero
-and the class's shared cells lie below the threshold by XON_OFFSET. The
+second starts fewer than 32 beats after XOFF can rise. The source hold of
+Section 5.3 of the Interface Specification keeps a lossless first beat in
+the staging while none of the reserve, the headroom and the shared pool has
+room for a packet of MTU size, whatever the packet's own length. Each step is
+decided before the next first beat is merged, so no packet is pending when
+the hold is taken. A packet that is not held is charged as
+``agt_model_admit`` gives, which follows the same section, and the steps go
+on until the hold stops one. A packet the model admits must be taken within
+2,000 cycles. Taken means that its ninth beat is accepted, which needs its
+first beat to have left the 8-beat staging. After each step OCC_CELLS and
+HDRM_USED of class 2, SHARED_USED and the XOFF bit of every source must
+match the model. A held packet is not admitted, so it changes no pool and
+no XOFF bit. XON is due when the source's headroom charge is zero and the
+class's shared cells lie below the threshold by XON_OFFSET. The
 specification does not say whether a margin of exactly XON_OFFSET is below,
 so where only that reading differs, either value is accepted.
 
@@ -616,13 +622,15 @@ The held packet must not be taken for 3,000 cycles, its source must show
 TVALID high and TREADY low for 200 cycles, the registers must still match the
 model, and six 1,518-byte packets of class 0 from the next source must be
 sent while it waits. The pause is then lifted. The model returns each
-charge at the packet's last MAC beat and finds the held packet room at some
-cycle. It must be taken no earlier than 32 cycles before that cycle, which
-covers the beats that egress holds after it has read a packet's last cell,
-and no later than 150 cycles after it. An XOFF bit may fall from 32 cycles
-before the model's XON under the lenient reading and must fall within 150
-cycles of it under the strict one. The XOFF rises seen at the ports must
-equal the model's count, and the test then ends as every test does.
+charge at the packet's last MAC beat, and the hold ends in the model when a
+pool has room for an MTU packet again. The packet must be taken no earlier
+than 32 cycles before that, which covers the beats that egress holds after
+it has read a packet's last cell, and no later than 150 cycles after it. A
+packet queued behind it on the same source is then held in turn if no pool
+has room when it is merged. An XOFF bit may fall from 32 cycles before the
+model's XON under the lenient reading and must fall within 150 cycles of it
+under the strict one. The XOFF rises seen at the ports must equal the
+model's count, and the test then ends as every test does.
 
 Where the block holds a packet that the model admits, the test reports the
 step, the pool the specification gives and the pool occupancy, then raises

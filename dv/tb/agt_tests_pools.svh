@@ -12,7 +12,8 @@
 //
 // The first phase pauses class 2 at the MAC, so nothing of it is released,
 // and sends MTU packets one step at a time against the admission model until
-// the model holds a packet. Every step is checked against the model, the
+// the source hold stops one. A held packet is not admitted, so it changes
+// no pool and no XOFF bit. Every step is checked against the model, the
 // hold is kept for HOLD_CYCLES, and the pause is then lifted so that the
 // releases resume the held source and clear XOFF. The second phase starts
 // from reset and runs random traffic of both classes.
@@ -50,13 +51,13 @@ class agt_test_small_pools extends agt_test;
   function new(agt_env env, int mtu, int reserve, int headroom, int shared, int alpha, int xon_offset,
                bit expect_hold = 1);
     super.new(env);
+    this.mtu         = mtu;
+    this.reserve     = reserve;
+    this.headroom    = headroom;
+    this.shared      = shared;
+    this.alpha       = alpha;
+    this.xon_offset  = xon_offset;
     this.expect_hold = expect_hold;
-    this.mtu        = mtu;
-    this.reserve    = reserve;
-    this.headroom   = headroom;
-    this.shared     = shared;
-    this.alpha      = alpha;
-    this.xon_offset = xon_offset;
   endfunction
 
   function int mtu_cells();
@@ -108,11 +109,30 @@ class agt_test_small_pools extends agt_test;
     return probe;
   endfunction
 
-  // Pool the specification gives packet p now, the model left unchanged
+  // Source hold: a lossless first beat waits while no pool has room for a
+  // packet of MTU size, whatever its own length. No packet is pending in
+  // these steps, because each is decided before the next is merged.
+  function bit held();
+    int room = mtu_cells();
+    return env.cfg.min_cells[LOSSLESS] - pools.reserve_occ[LOSSLESS] < room &&
+           env.cfg.hdrm_cells[LOSSLESS] - pools.hdrm_used[LOSSLESS] < room &&
+           env.cfg.shared_cells - pools.shared_used < room;
+  endfunction
+
+  // Pool the specification gives packet p now, the model left unchanged.
+  // A packet that is not held always finds a pool, so the model's own hold
+  // outcome cannot occur here.
   function agt_pool_e predict(agt_pkt p);
-    agt_model_admit probe = copy_model();
-    agt_pool_e      pool  = probe.admit(p);
+    agt_model_admit probe;
+    agt_pool_e      pool;
+    if (held()) return POOL_HOLD;
+    probe = copy_model();
+    pool  = probe.admit(p);
     p.exp_pool = POOL_NONE;
+    if (pool == POOL_HOLD) begin
+      tb_error($sformatf("model: %s is not held but fits no pool: %s", p.image(), state_image()));
+      pool = POOL_NONE;
+    end
     return pool;
   endfunction
 
@@ -222,13 +242,6 @@ class agt_test_small_pools extends agt_test;
       if (want == POOL_HOLD) begin
         tb_info($sformatf("%s: the model holds it, %s", what, state_image()));
         hold_reached = 1;
-
-        // XOFF is asserted by a packet that fits neither the reserve nor
-        // the threshold, ahead of the headroom and the hold
-        if (!pools.xoff[s][LOSSLESS]) begin
-          pools.xoff[s][LOSSLESS] = 1;
-          pools.xoff_events[LOSSLESS]++;
-        end
         for (int k = i; k < pkts.size(); k++) waiting.push_back(pkts[k]);
         env.wait_cycles(HOLD_CYCLES);
         tb_check(!taken(p), $sformatf("%s taken with no pool room: %s", what, state_image()));
@@ -498,7 +511,9 @@ endclass
 // Test selection
 // -----------------------------------------------------------------------------
 // Four MTU packets are 144 cells at 9,216 bytes and 24 cells at 1,518 bytes.
-// In pools_headroom_jumbo the headroom holds more than four MTU packets past
+// In pools_one_mtu_jumbo only the reserve holds one MTU packet, so the
+// second packet is held with 35 headroom and 35 shared cells free. In
+// pools_headroom_jumbo the headroom holds more than four MTU packets past
 // the point where every source has XOFF, so no hold is expected.
 task automatic run_pool_test(string name, agt_env env, output bit found);
   agt_test_small_pools test;
@@ -508,6 +523,7 @@ task automatic run_pool_test(string name, agt_env env, output bit found);
     "pools_small_1518":     test = new(env, 1518, 16, 16, 20, 0, 2);
     "pools_boundary_jumbo": test = new(env, 9216, 144, 100, 100, 0, 8);
     "pools_boundary_1518":  test = new(env, 1518, 16, 24, 20, 1, 2);
+    "pools_one_mtu_jumbo":  test = new(env, 9216, 36, 35, 35, 0, 2);
     "pools_headroom_jumbo": test = new(env, 9216, 100, 400, 100, 0, 8, 0);
     default: begin
       found = 1'b0;
