@@ -775,10 +775,11 @@ times the line rate over eight rounds without a pause, so the drops follow
 the specification. Each round now drains before the next.
 
 After a double-bit error in the flow record, packet next or wheel node
-memory, the block went on to report corrected errors (7 to 1,506 of them,
-in the packet next and wheel node memories, at addresses that the test never
-wrote). The Interface Specification leaves the state behind those memories
-undefined until reset, so the tests only log these reports.
+memory, the units go on to report corrected errors at addresses that the test
+never wrote (7 to 1,506 of them counted before the registers left them out
+in the fatal state). The Interface Specification leaves the state behind
+those memories undefined until reset, and the registers now ignore these
+reports, so the tests expect ECC_CORR_COUNT at zero.
 
 The following are not covered by these tests. A double free and a double
 allocation cannot be caused from the ports, so AUDIT_CELL, AUDIT_COUNT and
