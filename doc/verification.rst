@@ -723,48 +723,52 @@ reduced size        23    23      code widths 28, 15, 15 and 27 for memories 2, 
                                   5 and 6
 =================== ===== ======= ==================================================
 
-The small pool tests and the fatal-state checks were run with the runner of
-``make top`` on the default-size binary, the pool tests through
-``make top TOP_LIST=<list>`` with a list of their own and the memory error
-tests through ``dv/tb/run_top.sh run``, each on the seeds of
-``dv/tb/tests.list``. The results are listed below.
+The small pool tests, the fatal-state checks and their neighbours were run
+with ``make top TOP_LIST=<list>`` and a list of their own on the default-size
+binary, on the seeds of ``dv/tb/tests.list``, after the source hold on the
+room for one MTU packet and the corrected-error mask of the fatal state were
+merged. The results are listed below.
 
 ==================== ===== ======= ===================================================
 Test                 Runs  Passed  Observed
 ==================== ===== ======= ===================================================
-pools_small_jumbo    2     0       first 9,216-byte packet held for 2,000 cycles with
-                                   every pool empty, where the reserve admits it,
-                                   and class 2 sent nothing for 40,000 cycles in the
-                                   random phase
-pools_small_1518     2     0       the same with 1,518-byte packets
-pools_boundary_jumbo 2     0       first packet charged to the reserve, the second
-                                   held with 36 of 144 reserve cells in use
-pools_boundary_1518  2     0       first packet of source 3 charged to the headroom
-                                   with XOFF, the second held with 6 of 24 headroom
-                                   cells in use
+pools_small_jumbo    2     2       held at the 1,024-byte packet of step 7 with 16
+                                   reserve, 28 headroom and 28 shared cells free,
+                                   taken 6 cycles before the model found room, the
+                                   MTU packet behind it 9 cycles after
+pools_small_1518     2     0       the second packet of source 1 held, then taken
+                                   on the reserve room with XOFF set, where the
+                                   admission rule names no pool (known failure)
+pools_boundary_jumbo 2     2       four MTU packets in the reserve, held at step 9
+pools_boundary_1518  2     2       headroom exactly full at 24 cells, held at step 7
+pools_one_mtu_jumbo  2     2       held at step 2 with 35 headroom and 35 shared
+                                   cells free, taken 6 cycles before the model found
+                                   room
 pools_headroom_jumbo 2     2       seven steps and eleven packets as the model gives,
-                                   no hold, 27 XOFF rises of class 2 in the random
-                                   phase of seed 1
-ecc_after_fatal      1     0       ECC_CORR_COUNT 2 and ECC_CORR_CAPT valid a wheel
-                                   turn into the fatal state, after 1 and a W1C,
-                                   and ECC_FATAL_COUNT 2 with the first capture kept
-ecc_fatal_0          2     2
-ecc_fatal_2          2     1       seed 1: 8 corrected errors counted in the fatal
-                                   state
-ecc_fatal_3          2     1       seed 1: 7 corrected errors counted in the fatal
-                                   state
-ecc_fatal_4          2     2       ECC_FATAL_COUNT 1, then 3 after 67,536 cycles, with
-                                   the first capture kept (seed 1)
-ecc_fatal_5          2     1       seed 1: ECC_CORR_COUNT 1,506, then 35,637 after
-                                   67,536 cycles
-ecc_fatal_6          1     1
-ecc_link_abort       2     2
+                                   no hold
+ecc_after_fatal      1     1       ECC_FATAL_COUNT 2 a wheel turn into the fatal
+                                   state with the first capture kept, ECC_CORR_COUNT
+                                   1 and the capture clear after its W1C
+ecc_fatal_2, _3, _5  6     6
+ecc_fatal_4          1     1       ECC_FATAL_COUNT 1, then 3 after 67,536 cycles, with
+                                   the first capture kept
+ecc_link_abort       1     1
+headroom, admission, 3     3
+lossless
+hold_no_shared       2     0       sources not held with 92 of 200 shared cells free
+                                   (known failure)
 ==================== ===== ======= ===================================================
 
-The checks of the hold itself, of the resume after the release and of XON
-in the four failing pool tests have not run, because each diverges from the
-model before its hold. The memory error tests at the reduced size have not
-been run with the fatal-state checks.
+Every held packet was taken between 7 cycles before and 9 cycles after the
+model found it room. The random phase saw 15 to 80 XOFF rises of class 2
+per run in every pool test but ``pools_one_mtu_jumbo``, which saw none. Before the
+hold was changed, every pool test but ``pools_headroom_jumbo`` failed at a
+packet held with room in its pool, at the first packet with every pool empty
+in ``pools_small_jumbo`` and ``pools_small_1518``. Before the mask, a
+corrected error was counted and captured in the fatal state on seed 1 of
+``ecc_fatal_2``, ``ecc_fatal_3``, ``ecc_fatal_5`` and ``ecc_after_fatal``.
+The memory error tests at the reduced size have not been run with these
+checks.
 
 Before the change to ``flush``, its seed 1 dropped 46 packets of class 0. The
 no-drop premise check found 92 packets of class 0 whose drop the admission

@@ -270,17 +270,17 @@ which keeps it from failing CI.
 - Verilator's line coverage counts lines inside procedural blocks only, so
   continuous assignments are measured through their branch points at most.
   Toggle and expression coverage are not collected.
-- A lossless class whose reserve, headroom and shared pool are each smaller
-  than four MTU packets (144 cells at an MTU of 9,216) is held even when
-  every pool is empty, because the hold asks for room for four MTU packets
-  in one pool. The specification holds a source only when no free shared
-  cell is left. `pools_small_jumbo` and `pools_small_1518` fail on it: the
-  first lossless packet is held with every pool empty, and class 2 stalls
-  under random traffic. `pools_boundary_jumbo` and `pools_boundary_1518`,
-  with the reserve or the headroom at exactly four MTU packets, fail on the
-  second packet of the pool (reserve 36 of 144 cells, headroom 6 of 24 cells
-  in use). Their checks of the hold itself, of the resume on release and of
-  XON have not run against a block that admits as the specification does.
+- `pools_small_1518` fails on a case that the specification leaves open. A
+  source whose XOFF is set has a 1,518-byte packet held with 4 headroom and 2
+  free shared cells, and a reserve release then leaves 10 reserve cells
+  free. The source hold ends on the reserve room, but the admission rule
+  charges every packet of a pair with XOFF to the headroom and then beyond
+  the threshold, so it names no pool for the packet, which the block takes.
+- `hold_no_shared` expects lossless sources held while 92 of 200 shared
+  cells are free, and then stalled at a first beat once the pool is full.
+  The source hold now holds a class only while no pool has room for an MTU
+  packet, and the sources honour XOFF and start no packet of the class, so
+  neither stall is seen. The test follows the earlier hold.
 - Verilator leaves the branch counter of an `if` arm that ends in `return`
   at zero, so the zero-threshold arm of the admission threshold function
   shows as uncovered although `hold_no_shared` runs it.
@@ -288,16 +288,6 @@ which keeps it from failing CI.
   the audit's fault reports are tested in the unit testbench only, and the
   top-level tests see them at zero. The aging of time values past 2^30
   cycles is tested in the unit testbenches only.
-- Corrected errors reported in the fatal state are still counted and
-  captured and set IRQ_STATUS.ECC_CORR, while the specification leaves all
-  three unchanged from the cycle after the first uncorrectable report. After
-  an uncorrectable error in the flow record, packet-next or wheel-node
-  memory the units report corrected errors at addresses never written, so
-  `ecc_fatal_2` (8 errors), `ecc_fatal_3` (7) and `ecc_fatal_5` (1,506 after
-  3,000 cycles, 35,637 after 67,536 more) fail on seed 1. `ecc_after_fatal`
-  fails because a corrected wheel slot error a wheel turn into the fatal
-  state raises ECC_CORR_COUNT from 1 to 2 and sets ECC_CORR_CAPT again after
-  its W1C. The uncorrectable capture is kept in every run.
 - The audit's owned bits carry no code, so an upset in them reports a false
   double free or double allocation. The audit does not enter the fatal state
   for this reason.
@@ -307,8 +297,9 @@ which keeps it from failing CI.
   leaving the MAC port.
 - In the fatal state egress keeps up to four accepted decisions whose cells
   and charges are not released until reset.
-- The lossless hold is conservative: a source is held once fewer cells remain
-  than four packets of MTU size in any one pool.
+- The lossless hold asks for room for a packet of MTU size after the pending
+  packets, so a lossless class whose reserve, headroom and shared pool each
+  have fewer than `ceil(MTU/256)` cells is held even when they are empty.
 - The packet-free walker frees about one cell every three cycles, one packet
   at a time.
 - The text of mutant row M07 appears twice in `rtl/prim/agt_scrub.sv`, so
