@@ -375,9 +375,11 @@ ecc_after_fatal  default  a corrected flow record error captured before the fata
                           and the first uncorrectable capture kept
 pools_*          default  a lossless class whose reserve, headroom and shared pool each hold
                           fewer than four MTU packets, or one of them exactly four, at MTUs
-                          of 9,216 and 1,518 bytes: admission step by step against the
-                          model with the class paused, the hold, the resume and XON, then
-                          random traffic from reset with no lossless loss and no stall
+                          of 9,216 and 1,518 bytes, with two more cases at 9,216 bytes
+                          (only the reserve at one MTU packet, a large headroom):
+                          admission step by step against the model with the class paused,
+                          the hold, the resume and XON, then random traffic from reset
+                          with no lossless loss and no stall
 ================ ======== ===================================================================
 
 The cover points of the tests are listed below. Each is reached by the named

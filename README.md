@@ -279,7 +279,7 @@ which keeps it from failing CI.
 - `hold_no_shared` expects lossless sources held while 92 of 200 shared
   cells are free, and then stalled at a first beat once the pool is full.
   The source hold now holds a class only while no pool has room for an MTU
-  packet, and the sources honour XOFF and start no packet of the class, so
+  packet, and the sources honor XOFF and start no packet of the class, so
   neither stall is seen. The test follows the earlier hold.
 - Verilator leaves the branch counter of an `if` arm that ends in `return`
   at zero, so the zero-threshold arm of the admission threshold function
