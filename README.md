@@ -129,7 +129,8 @@ Everything below runs in the full top-level testbench (`make top`).
 - SECDED on seven memories (free list, cell links, flow records, packet
   links, tier nodes, wheel nodes and slots), a one-shot injection of one or
   two bit flips into the next write of any of them, capture of the first
-  corrected and the first uncorrectable error, and counts of both.
+  corrected and the first uncorrectable error, and counts of both, with
+  corrected errors left out once the block is in the fatal state.
 
 ## Measured results
 
@@ -160,7 +161,7 @@ method and the worst paths.
 |---|---|---|---|---|---|---|
 | agt_pifo | default (256 entries) | 220,830 | 0 | +693 ps | +1,078 ps | `make synth UNIT=agt_pifo` |
 | agt_rank | default | 36,690 | 144 | +405 ps | +405 ps | `make synth UNIT=agt_rank` |
-| agt_admit | default | 18,343 | 16 | +280 ps | +280 ps | `make synth UNIT=agt_admit` |
+| agt_admit | default | 18,343 | 16 | +280 ps | +280 ps | `make synth UNIT=agt_admit` (previous revision; the hold changed since) |
 | agt_ingress | default | 132,168 | 0 | +388 ps | +388 ps | `make synth UNIT=agt_ingress` (previous revision, same RTL) |
 | agt_egress | default | 21,665 | 0 | +1,107 ps | +1,107 ps | `make synth UNIT=agt_egress` (previous revision; the beat budget and the TLAST gate changed since) |
 | agt_csr | default | 80,252 | 128 | +1,174 ps | +1,174 ps | `make synth UNIT=agt_csr` |
@@ -276,11 +277,6 @@ which keeps it from failing CI.
   free. The source hold ends on the reserve room, but the admission rule
   charges every packet of a pair with XOFF to the headroom and then beyond
   the threshold, so it names no pool for the packet, which the block takes.
-- `hold_no_shared` expects lossless sources held while 92 of 200 shared
-  cells are free, and then stalled at a first beat once the pool is full.
-  The source hold now holds a class only while no pool has room for an MTU
-  packet, and the sources honor XOFF and start no packet of the class, so
-  neither stall is seen. The test follows the earlier hold.
 - Verilator leaves the branch counter of an `if` arm that ends in `return`
   at zero, so the zero-threshold arm of the admission threshold function
   shows as uncovered although `hold_no_shared` runs it.
@@ -297,9 +293,19 @@ which keeps it from failing CI.
   leaving the MAC port.
 - In the fatal state egress keeps up to four accepted decisions whose cells
   and charges are not released until reset.
-- The lossless hold asks for room for a packet of MTU size after the pending
-  packets, so a lossless class whose reserve, headroom and shared pool each
-  have fewer than `ceil(MTU/256)` cells is held even when they are empty.
+- The lossless source hold allows for a packet of MTU size, because
+  agt_admit sees a packet's length only at its request, and it counts each
+  pending request against every pool the request may use. A source is
+  therefore held while no pool keeps room for an MTU packet after the
+  pending requests, even when its staged packet is shorter, and a lossless
+  class whose three pools are each smaller than one MTU packet (36 cells at
+  an MTU of 9,216) is held even when they are empty. The specification
+  states this rule. Passing the length of each staged first beat from
+  agt_ingress would let the hold follow the packet's own size.
+- The hold now has a combinational path from the admission request input
+  to `o_adm_hold`, which feeds the agt_ingress merge. agt_admit has not been
+  synthesized again with it, so its synthesis row is from the previous
+  revision.
 - The packet-free walker frees about one cell every three cycles, one packet
   at a time.
 - The text of mutant row M07 appears twice in `rtl/prim/agt_scrub.sv`, so
