@@ -34,6 +34,8 @@ interfaces          ``dv/tb/agt_tb_if.sv``         system, source, MAC and APB i
 ``agt_env``         ``dv/tb/agt_env.svh``          construction, reset, drain, end-of-test checks
 tests               ``dv/tb/agt_tests.svh``        one class per test
 flush and ECC tests ``dv/tb/agt_tests_ras.svh``    flush mid-dequeue, memory errors, audit
+small pool tests    ``dv/tb/agt_tests_pools.svh``  lossless classes with pools under four MTU
+                                                   packets
 reference model     ``dv/model/agt_model_pkg.sv``  packet record, register mirror, admission
 =================== ============================== ===============================================
 
@@ -358,13 +360,26 @@ ecc_corr_<m>     both     a single-bit error in memory ``m`` (0 to 6) on a known
                           The reduced size runs memories 2, 3, 5 and 6
 ecc_fatal_<m>    both     a double-bit error in memory ``m`` (0, 2 to 6): STATUS.FATAL,
                           sources held with XOFF all ones, MAC quiet, ECC_FATAL_COUNT,
-                          ECC_FATAL_CAPT, no corrected error counted or captured, the
-                          conservation check, then reset, registers back to zero and
-                          traffic again. The reduced size runs memories 2, 3, 5 and 6
+                          ECC_FATAL_CAPT kept for ``4 x FLOWS`` cycles, no corrected error
+                          counted, captured or signalled, the conservation check, then
+                          reset, registers back to zero and traffic again. The reduced
+                          size runs memories 2, 3, 5 and 6
 ecc_link_abort   default  a double-bit error in a cell link in the middle of a 9,216-byte
                           packet: the frame aborted in the failing cell, the cells behind
                           it kept out of the free list and found by the audit, the fatal
                           state, reset and traffic again
+ecc_after_fatal  default  a corrected flow record error captured before the fatal state,
+                          then a corrected and an uncorrectable wheel slot error read a
+                          wheel turn into it: the corrected count, capture and interrupt
+                          bit unchanged, a W1C of the corrected capture kept until reset,
+                          and the first uncorrectable capture kept
+pools_*          default  a lossless class whose reserve, headroom and shared pool each hold
+                          fewer than four MTU packets, or one of them exactly four, at MTUs
+                          of 9,216 and 1,518 bytes, with two more cases at 9,216 bytes
+                          (only the reserve at one MTU packet, a large headroom):
+                          admission step by step against the model with the class paused,
+                          the hold, the resume and XON, then random traffic from reset
+                          with no lossless loss and no stall
 ================ ======== ===================================================================
 
 The cover points of the tests are listed below. Each is reached by the named
@@ -383,6 +398,7 @@ XOFF rise and XON, lazy source                           random, lossless
 headroom exactly full, jumbo from another source         headroom
 lossless packet beyond the threshold                     headroom
 lossless source held with no free shared cell            hold_no_shared
+lossless pools under four MTU packets, held and resumed  pools_*
 every error code 1 to 9 on every source                  errors
 reset in mid-frame on source and MAC ports               reset
 access and beat in the first cycle after reset           reset
@@ -406,6 +422,7 @@ paced flow                                               pace
 single-bit error in each SECDED memory                   ecc_corr_<m>
 double-bit error in each SECDED memory, fatal state      ecc_fatal_<m>, ecc_link_abort
 frame aborted on an uncorrectable cell link              ecc_link_abort
+errors reported in the fatal state                       ecc_fatal_<m>, ecc_after_fatal
 code widths of the reduced size                          ecc_regs, ecc_corr_<m>, ecc_fatal_<m>
 conservation check under traffic and idle                ecc_regs, ecc_fatal_<m>, ecc_link_abort
 ======================================================== =================================
@@ -515,10 +532,14 @@ STATUS.FATAL is set, that every source holds TREADY low and XOFF all ones for
 cycles after FATAL was seen, IRQ_STATUS.ECC_FATAL and ``o_irq``,
 ECC_FATAL_COUNT, ECC_FATAL_CAPT with the syndrome equal to the exclusive OR of
 the two positions, that no frame is aborted, and PKTS_OUT, BYTES_OUT and the
-flow bytes of the frames sent. No word but the injected one is in error before
-the fatal state, and corrected errors are not counted or captured in it, so
-ECC_CORR_COUNT must read zero and ECC_CORR_CAPT.VALID and IRQ_STATUS.ECC_CORR
-must be clear for every memory. A conservation check without IDLE must find
+flow bytes of the frames sent. The only flipped word holds two flips, so no
+corrected error can be reported before the fatal state, and the corrected
+errors reported in it must not count (Section 7.9 of the Interface
+Specification). ECC_CORR_COUNT must therefore read zero, ECC_CORR_CAPT must
+not be valid and IRQ_STATUS.ECC_CORR must be clear, both after the 3,000
+cycles and after a further ``4 x FLOWS + 2,000`` cycles, which cover a whole
+scrubber pass. ECC_FATAL_CAPT must read the same at both times, and
+ECC_FATAL_COUNT must not fall. A conservation check without IDLE must find
 AUDIT_FREE plus AUDIT_OWNED equal to ``CELLS``, less one for the free list,
 whose failing entry is lost, and set LOST exactly then. The block is then
 reset, every error and audit register must read zero, FREE_CELLS must be
@@ -532,6 +553,97 @@ behind it are lost: FREE_CELLS must read ``CELLS - 35 + j``, a check without
 IDLE must find no fault, and a check with IDLE after 1,100 quiet cycles must
 find AUDIT_OWNED equal to ``35 - j``, AUDIT_CHARGED zero and LOST set.
 The fatal state is checked as above, with exactly one uncorrectable error.
+
+In ``ecc_after_fatal`` a single-bit error is written into the flow record of
+flow 600 with class 0 paused and reported when the class is released, so
+ECC_CORR_COUNT reads 1, ECC_CORR_CAPT names memory 2, flow 600 and the flipped
+bit, and IRQ_STATUS.ECC_CORR is set. A single-bit and then a double-bit
+injection into memory 6 land on two slots as they are cleared. No paced flow
+files into them, so they are read only at their next release, 1,048,576
+cycles later. A double-bit error in the link of a 2,000-byte packet then
+enters the fatal state within a few hundred cycles. In the fatal state the
+corrected registers must still read as before it, and after a W1C of
+ECC_CORR_CAPT the capture must stay clear. A wheel turn and 20,000 cycles
+after the slots were written, ECC_CORR_COUNT must still read 1,
+ECC_CORR_CAPT must be clear, IRQ_STATUS.ECC_CORR must still be set,
+ECC_FATAL_CAPT must still name the cell link, and ECC_FATAL_COUNT is
+logged. A count of 2 shows that the slot with two flips was reported in the
+fatal state, and 1 that the wheel did not report it, which the
+specification does not decide. The block is then reset and runs traffic.
+
+Lossless classes with small pools
+---------------------------------
+
+The ``pools_*`` tests configure lossless class 2 with the pools below, in
+cells, and lossy class 0 with a reserve of every other cell, so that
+``SHARED_CELLS`` comes out at the value given and class 0 never uses the
+shared pool. Four MTU packets are 144 cells at an MTU of 9,216 bytes and 24
+cells at 1,518 bytes.
+
+===================== ====== ======= ======== ====== ===== ==========
+Test                  MTU    Reserve Headroom Shared Alpha XON_OFFSET
+===================== ====== ======= ======== ====== ===== ==========
+pools_small_jumbo     9,216  100     100      100    0     8
+pools_boundary_jumbo  9,216  144     100      100    0     8
+pools_small_1518      1,518  16      16       20     0     2
+pools_boundary_1518   1,518  16      24       20     1     2
+pools_one_mtu_jumbo   9,216  36      35       35     0     2
+pools_headroom_jumbo  9,216  100     400      100    0     8
+===================== ====== ======= ======== ====== ===== ==========
+
+In ``pools_one_mtu_jumbo`` only the reserve has room for one MTU packet, so
+the second packet is held while 35 headroom and 35 shared cells are free. In
+``pools_headroom_jumbo`` the headroom is larger than the cells that the four
+sources can charge to it before each has XOFF, so the model holds no packet
+and the test expects no hold. It checks the same steps, the XON of every
+source after the release and the second phase.
+
+In the first phase class 2 is paused at the MAC, so none of its charges are
+released, and MTU packets of class 2 are sent one step at a time from the
+sources in turn, each from a source whose XOFF is clear. Where the model
+says the packet would set XOFF, the step sends a shorter packet (the MTU at
+1,518 bytes, 1,024 bytes at 9,216) and the MTU packet back to back, so the
+second starts fewer than 32 beats after XOFF can rise. The source hold of
+Section 5.3 of the Interface Specification keeps a lossless first beat in
+the staging while none of the reserve, the headroom and the shared pool has
+room for a packet of MTU size, whatever the packet's own length. Each step is
+decided before the next first beat is merged, so no packet is pending when
+the hold is taken. A packet that is not held is charged as
+``agt_model_admit`` gives, which follows the same section, and the steps go
+on until the hold stops one. A packet the model admits must be taken within
+2,000 cycles. Taken means that its ninth beat is accepted, which needs its
+first beat to have left the 8-beat staging. After each step OCC_CELLS and
+HDRM_USED of class 2, SHARED_USED and the XOFF bit of every source must
+match the model. A held packet is not admitted, so it changes no pool and
+no XOFF bit. XON is due when the source's headroom charge is zero and the
+class's shared cells lie below the threshold by XON_OFFSET. The
+specification does not say whether a margin of exactly XON_OFFSET is below,
+so where only that reading differs, either value is accepted.
+
+The held packet must not be taken for 3,000 cycles, its source must show
+TVALID high and TREADY low for 200 cycles, the registers must still match the
+model, and six 1,518-byte packets of class 0 from the next source must be
+sent while it waits. The pause is then lifted. The model returns each
+charge at the packet's last MAC beat, and the hold ends in the model when a
+pool has room for an MTU packet again. The packet must be taken no earlier
+than 32 cycles before that, which covers the beats that egress holds after
+it has read a packet's last cell, and no later than 150 cycles after it. A
+packet queued behind it on the same source is then held in turn if no pool
+has room when it is merged. An XOFF bit may fall from 32 cycles before the
+model's XON under the lenient reading and must fall within 150 cycles of it
+under the strict one. The XOFF rises seen at the ports must equal the
+model's count, and the test then ends as every test does.
+
+Where the block holds a packet that the model admits, the test reports the
+step, the pool the specification gives and the pool occupancy, then raises
+the reserve of class 2 by four MTU packets so that the test can drain, and
+skips the resume and XON checks. In the second phase the block is reset and
+configured again, and 800 packets of the mixed profile go to both classes
+from every source at 70% load, with lazy XOFF on sources 0 and 2 and 30% MAC
+backpressure. No packet may be lost, and a stretch of 40,000 cycles in
+which class 2 has packets waiting and sends none is an error, after which
+the reserve is raised as above. This phase checks no hold against the
+model, because releases under backpressure are not timed exactly.
 
 Running
 =======
@@ -612,6 +724,53 @@ ecc_link_abort      2     2       frame ended on beat 44 of 144, in cell 10 of 3
 reduced size        23    23      code widths 28, 15, 15 and 27 for memories 2, 3,
                                   5 and 6
 =================== ===== ======= ==================================================
+
+The small pool tests, the fatal-state checks and their neighbours were run
+with ``make top TOP_LIST=<list>`` and a list of their own on the default-size
+binary, on the seeds of ``dv/tb/tests.list``, after the source hold on the
+room for one MTU packet and the corrected-error mask of the fatal state were
+merged. The results are listed below.
+
+==================== ===== ======= ===================================================
+Test                 Runs  Passed  Observed
+==================== ===== ======= ===================================================
+pools_small_jumbo    2     2       held at the 1,024-byte packet of step 7 with 16
+                                   reserve, 28 headroom and 28 shared cells free,
+                                   taken 6 cycles before the model found room, the
+                                   MTU packet behind it 9 cycles after
+pools_small_1518     2     0       the second packet of source 1 held, then taken
+                                   on the reserve room with XOFF set, where the
+                                   admission rule names no pool (known failure)
+pools_boundary_jumbo 2     2       four MTU packets in the reserve, held at step 9
+pools_boundary_1518  2     2       headroom exactly full at 24 cells, held at step 7
+pools_one_mtu_jumbo  2     2       held at step 2 with 35 headroom and 35 shared
+                                   cells free, taken 6 cycles before the model found
+                                   room
+pools_headroom_jumbo 2     2       seven steps and eleven packets as the model gives,
+                                   no hold
+ecc_after_fatal      1     1       ECC_FATAL_COUNT 2 a wheel turn into the fatal
+                                   state with the first capture kept, ECC_CORR_COUNT
+                                   1 and the capture clear after its W1C
+ecc_fatal_2, _3, _5  6     6
+ecc_fatal_4          1     1       ECC_FATAL_COUNT 1, then 3 after 67,536 cycles, with
+                                   the first capture kept
+ecc_link_abort       1     1
+headroom, admission, 3     3
+lossless
+hold_no_shared       2     0       sources not held with 92 of 200 shared cells free
+                                   (known failure)
+==================== ===== ======= ===================================================
+
+Every held packet was taken between 7 cycles before and 9 cycles after the
+model found it room. The random phase saw 15 to 80 XOFF rises of class 2
+per run in every pool test but ``pools_one_mtu_jumbo``, which saw none. Before the
+hold was changed, every pool test but ``pools_headroom_jumbo`` failed at a
+packet held with room in its pool, at the first packet with every pool empty
+in ``pools_small_jumbo`` and ``pools_small_1518``. Before the mask, a
+corrected error was counted and captured in the fatal state on seed 1 of
+``ecc_fatal_2``, ``ecc_fatal_3``, ``ecc_fatal_5`` and ``ecc_after_fatal``.
+The memory error tests at the reduced size have not been run with these
+checks.
 
 Before the change to ``flush``, its seed 1 dropped 46 packets of class 0. The
 no-drop premise check found 92 packets of class 0 whose drop the admission
