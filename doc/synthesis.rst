@@ -145,40 +145,63 @@ RAM wrapper timing
 
 A tiled array spreads one port over up to 256 macros, so the wrappers keep
 every net of the port to a group of about 16 macro pins, and no net relies on
-buffers inserted in placement. The read latency stays one cycle, as the
-wrappers state and their users expect. The methods are given in the table
-below.
+buffers inserted in placement. Both wrappers take a ``READ_LATENCY`` parameter
+of 1 or 2. A read requested in cycle ``t`` returns its word in cycle
+``t + READ_LATENCY`` and holds it until the next read returns. At either
+latency a read returns every write requested before cycle ``t``, and no write
+requested in cycle ``t`` or later. A write leaves the read data unchanged. The
+behavioral model follows the same rule, so a unit sees the same data in
+simulation and in the tiled array for every overlap of reads and writes.
 
-===================== ================================================================================
-Port                  Method
-===================== ================================================================================
-1R1W write            Address, data, lane and row enable are registered once per group of rows, each
-                      copy loaded only by writes to its group. The macros are written one cycle after
-                      the request, and a read of that address in the next cycle takes the registered
-                      data, so the port behaves as the model does.
-1R1W read             The row address reaches each group through its own AND gate with the group
-                      select, and each row enable comes from a two-level decode.
-1P (all)              Address, write data and write enable reach each group through an AND gate with
-                      the group select. A write cannot be delayed on a single port without meeting
-                      the next read.
-Read data (both)      The row and lane selects are registered one-hot, one flop per row and lane,
-                      and the data passes an AND-OR over the rows.
-===================== ================================================================================
+The methods per port are given in the table below.
 
-The read address itself is not registered inside the wrapper, because that
-would add a cycle of read latency to every user. It is gated per group, so
-its nets are short, but the path from the user's address logic through the
-gate to the macro still runs in the cycle of the request.
+===================== ========= ======================================================================
+Port                  Latency   Method
+===================== ========= ======================================================================
+1R1W write            1         Address, data, lane and row enable are registered once per group of
+                                rows, each copy loaded only by writes to its group. The macros are
+                                written one cycle after the request.
+1R1W write            2         The write is first registered once (the pending write) and then per
+                                group of rows, so the macros are written two cycles after the
+                                request.
+1R1W read             1         The row address reaches each group through its own AND gate with
+                                the group select, and each row enable comes from a two-level decode.
+1R1W read             2         The row address is registered once per group of rows, loaded only by
+                                reads of the group, and the row enable once per row. The macros are
+                                read one cycle after the request.
+1R1W forwarding       both      A read requested in the cycle after a write of its address meets that
+                                write at the macros, so it takes the pending write data instead. No
+                                other overlap meets at the macros.
+1P (all)              1         Address, write data and write enable reach each group through an AND
+                                gate with the group select.
+1P (all)              2         Address, write data, write enable and row enable are registered per
+                                group of rows, so every access reaches the macros one cycle after its
+                                request and the accesses keep their order.
+Read data (both)      both      The row and lane selects are registered one-hot, one flop per row
+                                and lane, one cycle behind the macro read, and the data passes an
+                                AND-OR over the rows.
+===================== ========= ======================================================================
 
-The write registers have no reset. At the first clock edge after power-up they
-may write one random word into one macro, which is no different from the
-random contents of the array, and every user writes a word before it reads it.
+At ``READ_LATENCY`` 1 the read address is gated per group, so its nets are
+short, but the path from the user's address logic through the gate to the
+macro still runs in the cycle of the request. At 2 that path ends at the
+group registers, and the macro pins are driven from flops.
+
+The registers in the wrappers have no reset. At the first clock edge after
+power-up they may write one random word into one macro, which is no
+different from the random contents of the array, and every user writes a
+word before it reads it.
 
 ``dv/unit/ram`` (``make unit-ram``) builds both wrappers with
 ``AGT_ASAP7_MACROS`` and simulation models of the five macros
-(``dv/macros``), at eight shapes of the design, and compares every read with a
-reference array. A third of the reads fall on the address written in the same
-or the previous cycle.
+(``dv/macros``), at eight shapes of the design and both read latencies, and
+compares the read data in every cycle with a reference array that states
+the rule above. A third of the reads fall on the address of a write in the
+same cycle or in one of the three cycles before, and the test fails if any
+of these four distances is reached by fewer than 250 reads.
+``dv/unit/ram_model`` (``make unit-ram_model``) runs the same shapes,
+stimulus and reference without ``AGT_ASAP7_MACROS``, so it checks the
+behavioral model that every other simulation uses.
 
 Constraints
 ===========

@@ -2,10 +2,15 @@
 // agt_ram_1p.sv : single-port RAM wrapper
 // =============================================================================
 
+// READ_LATENCY is 1 or 2. A read requested in cycle t returns its word in
+// t + READ_LATENCY, and o_rdata holds it until the next read returns. A read
+// returns every write requested in an earlier cycle. A write leaves o_rdata
+// unchanged.
 module agt_ram_1p #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 32,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH        = 256,
+    parameter  int unsigned WIDTH        = 32,
+    parameter  int unsigned READ_LATENCY = 1,
+    localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_req,
@@ -14,6 +19,10 @@ module agt_ram_1p #(
     input  logic [ WIDTH-1:0] i_wdata,
     output logic [ WIDTH-1:0] o_rdata
 );
+
+  if (READ_LATENCY != 1 && READ_LATENCY != 2) begin : g_bad_latency
+    $error("agt_ram_1p: READ_LATENCY must be 1 or 2");
+  end
 
   // Arrays over 4,096 bits map to PDK macros when the synthesis flow defines
   // AGT_ASAP7_MACROS. Smaller ones, and every array in simulation, use the
@@ -26,8 +35,9 @@ module agt_ram_1p #(
 
   if (USE_MACRO) begin : g_macro
     agt_ram_1p_macro #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .READ_LATENCY(READ_LATENCY)
     ) u_macro (
         .i_clk  (i_clk),
         .i_req  (i_req),
@@ -37,8 +47,6 @@ module agt_ram_1p #(
         .o_rdata(o_rdata)
     );
   end else begin : g_model
-    // Behavioral model. A read returns data in the cycle after the request; a
-    // write leaves o_rdata unchanged.
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
@@ -51,7 +59,21 @@ module agt_ram_1p #(
       end
     end
 
-    assign o_rdata = rdata_r;
+    if (READ_LATENCY == 2) begin : g_late
+      logic             read_r;
+      logic [WIDTH-1:0] rdata_late_r;
+
+      always_ff @(posedge i_clk) begin
+        read_r <= i_req && !i_we;
+        if (read_r) begin
+          rdata_late_r <= rdata_r;
+        end
+      end
+
+      assign o_rdata = rdata_late_r;
+    end else begin : g_early
+      assign o_rdata = rdata_r;
+    end
   end
 
 `ifndef SYNTHESIS

@@ -3,9 +3,10 @@
 // =============================================================================
 
 module agt_ram_1p_macro #(
-    parameter  int unsigned DEPTH  = 8192,
-    parameter  int unsigned WIDTH  = 512,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH        = 8192,
+    parameter  int unsigned WIDTH        = 512,
+    parameter  int unsigned READ_LATENCY = 1,
+    localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_req,
@@ -52,18 +53,12 @@ module agt_ram_1p_macro #(
   localparam int unsigned GRP_SH = $clog2(GRP_ROWS);
 
   // ---------------------------------------------------------------------------
-  // Access gated per group of rows
+  // Group decode
   // ---------------------------------------------------------------------------
-  // The address, write data and write enable reach each group through its own
-  // gate, so no net of the port spans the array and idle groups do not toggle.
-  logic [LINE_W-1:0]              wdata_wide;
-  logic [ ROW_W-1:0]              row;
-  logic [  GRPS-1:0]              grp_en;
-  logic [  GRPS-1:0][MACRO_A-1:0] grp_addr;
-  logic [  GRPS-1:0][ LINE_W-1:0] grp_wdata;
-  logic [  GRPS-1:0]              grp_we;
-  logic [  ROWS-1:0]              ce_row;
-  logic [  ROWS-1:0]              rrow_hit_r;
+  logic [LINE_W-1:0] wdata_wide;
+  logic [ ROW_W-1:0] row;
+  logic [  GRPS-1:0] grp_en;
+  logic [  ROWS-1:0] ce_row;
 
   assign wdata_wide = LINE_W'(i_wdata);
 
@@ -73,17 +68,8 @@ module agt_ram_1p_macro #(
     assign row = '0;
   end
 
-  for (genvar grp = 0; grp < GRPS; grp++) begin : g_grp
+  for (genvar grp = 0; grp < GRPS; grp++) begin : g_grp_en
     assign grp_en[grp] = i_req && ((32'(row) >> GRP_SH) == grp);
-    if (GRPS > 1) begin : g_gate
-      assign grp_addr[grp]  = i_addr[MACRO_A-1:0] & {MACRO_A{grp_en[grp]}};
-      assign grp_wdata[grp] = wdata_wide & {LINE_W{grp_en[grp]}};
-      assign grp_we[grp]    = i_we && grp_en[grp];
-    end else begin : g_pass
-      assign grp_addr[grp]  = i_addr[MACRO_A-1:0];
-      assign grp_wdata[grp] = wdata_wide;
-      assign grp_we[grp]    = i_we;
-    end
   end
 
   for (genvar idx = 0; idx < ROWS; idx++) begin : g_ce
@@ -91,10 +77,72 @@ module agt_ram_1p_macro #(
                          && ((row & ROW_W'(GRP_ROWS - 1)) == ROW_W'(idx & (GRP_ROWS - 1)));
   end
 
-  // Read select, one cycle behind the address like the macro data
+  // ---------------------------------------------------------------------------
+  // Macro access per group of rows
+  // ---------------------------------------------------------------------------
+  // Each group has its own copy of the address, write data and write enable,
+  // so no net of the port spans the array and idle groups do not toggle. At
+  // READ_LATENCY 1 the copy is an AND gate with the group select. At 2 it is
+  // a register loaded only by requests to its group, and every access, read
+  // or write, reaches the macros one cycle after its request, so the accesses
+  // keep their order and a read still returns every earlier write.
+  logic [GRPS-1:0][MACRO_A-1:0] grp_addr;
+  logic [GRPS-1:0][ LINE_W-1:0] grp_wdata;
+  logic [GRPS-1:0]              grp_we;
+  logic [ROWS-1:0]              macro_ce;
+  logic                         macro_read;
+  logic [ROWS-1:0]              rrow_hit_r;
+
+  if (READ_LATENCY == 2) begin : g_req_reg
+    logic [ROWS-1:0] ce_row_r;
+    logic            read_r;
+
+    for (genvar grp = 0; grp < GRPS; grp++) begin : g_grp
+      logic [MACRO_A-1:0] addr_r;
+      logic [ LINE_W-1:0] wdata_r;
+      logic               we_r;
+
+      always_ff @(posedge i_clk) begin
+        if (grp_en[grp]) begin
+          addr_r  <= i_addr[MACRO_A-1:0];
+          wdata_r <= wdata_wide;
+          we_r    <= i_we;
+        end
+      end
+
+      assign grp_addr[grp]  = addr_r;
+      assign grp_wdata[grp] = wdata_r;
+      assign grp_we[grp]    = we_r;
+    end
+
+    always_ff @(posedge i_clk) begin
+      ce_row_r <= ce_row;
+      read_r   <= i_req && !i_we;
+    end
+
+    assign macro_ce   = ce_row_r;
+    assign macro_read = read_r;
+  end else begin : g_req_gate
+    for (genvar grp = 0; grp < GRPS; grp++) begin : g_grp
+      if (GRPS > 1) begin : g_gate
+        assign grp_addr[grp]  = i_addr[MACRO_A-1:0] & {MACRO_A{grp_en[grp]}};
+        assign grp_wdata[grp] = wdata_wide & {LINE_W{grp_en[grp]}};
+        assign grp_we[grp]    = i_we && grp_en[grp];
+      end else begin : g_pass
+        assign grp_addr[grp]  = i_addr[MACRO_A-1:0];
+        assign grp_wdata[grp] = wdata_wide;
+        assign grp_we[grp]    = i_we;
+      end
+    end
+
+    assign macro_ce   = ce_row;
+    assign macro_read = i_req && !i_we;
+  end
+
+  // Read select, one cycle behind the macro access like the macro data
   always_ff @(posedge i_clk) begin
-    if (i_req && !i_we) begin
-      rrow_hit_r <= ce_row;
+    if (macro_read) begin
+      rrow_hit_r <= macro_ce;
     end
   end
 
@@ -110,7 +158,7 @@ module agt_ram_1p_macro #(
       if (MACRO_W == 256 && MACRO_D == 256) begin : g_256x256
         fakeram7_256x256 u_macro (
             .clk    (i_clk),
-            .ce_in  (ce_row[idx]),
+            .ce_in  (macro_ce[idx]),
             .we_in  (grp_we[GRP]),
             .addr_in(grp_addr[GRP]),
             .wd_in  (grp_wdata[GRP][col*MACRO_W+:MACRO_W]),
@@ -119,7 +167,7 @@ module agt_ram_1p_macro #(
       end else if (MACRO_W == 256) begin : g_64x256
         fakeram7_64x256 u_macro (
             .clk    (i_clk),
-            .ce_in  (ce_row[idx]),
+            .ce_in  (macro_ce[idx]),
             .we_in  (grp_we[GRP]),
             .addr_in(grp_addr[GRP]),
             .wd_in  (grp_wdata[GRP][col*MACRO_W+:MACRO_W]),
@@ -128,7 +176,7 @@ module agt_ram_1p_macro #(
       end else if (MACRO_W == 39) begin : g_2048x39
         fakeram7_2048x39 u_macro (
             .clk    (i_clk),
-            .ce_in  (ce_row[idx]),
+            .ce_in  (macro_ce[idx]),
             .we_in  (grp_we[GRP]),
             .addr_in(grp_addr[GRP]),
             .wd_in  (grp_wdata[GRP][col*MACRO_W+:MACRO_W]),
@@ -137,7 +185,7 @@ module agt_ram_1p_macro #(
       end else begin : g_256x32
         fakeram7_256x32 u_macro (
             .clk    (i_clk),
-            .ce_in  (ce_row[idx]),
+            .ce_in  (macro_ce[idx]),
             .we_in  (grp_we[GRP]),
             .addr_in(grp_addr[GRP]),
             .wd_in  (grp_wdata[GRP][col*MACRO_W+:MACRO_W]),

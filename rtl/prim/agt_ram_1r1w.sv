@@ -2,10 +2,15 @@
 // agt_ram_1r1w.sv : one-read one-write RAM wrapper
 // =============================================================================
 
+// READ_LATENCY is 1 or 2. A read requested in cycle t returns its word in
+// t + READ_LATENCY, and o_rdata holds it until the next read returns. At
+// either latency a read returns every write requested before cycle t, and
+// not a write requested in cycle t or later.
 module agt_ram_1r1w #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 32,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH        = 256,
+    parameter  int unsigned WIDTH        = 32,
+    parameter  int unsigned READ_LATENCY = 1,
+    localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_re,
@@ -15,6 +20,10 @@ module agt_ram_1r1w #(
     input  logic [ADDR_W-1:0] i_waddr,
     input  logic [ WIDTH-1:0] i_wdata
 );
+
+  if (READ_LATENCY != 1 && READ_LATENCY != 2) begin : g_bad_latency
+    $error("agt_ram_1r1w: READ_LATENCY must be 1 or 2");
+  end
 
   // Arrays over 4,096 bits map to PDK macros when the synthesis flow defines
   // AGT_ASAP7_MACROS. Smaller ones, and every array in simulation, use the
@@ -35,8 +44,9 @@ module agt_ram_1r1w #(
     localparam int unsigned MAIN_W = WIDTH - TAIL_W;
 
     agt_ram_1r1w_macro #(
-        .DEPTH(DEPTH),
-        .WIDTH(MAIN_W)
+        .DEPTH       (DEPTH),
+        .WIDTH       (MAIN_W),
+        .READ_LATENCY(READ_LATENCY)
     ) u_main (
         .i_clk  (i_clk),
         .i_re   (i_re),
@@ -48,8 +58,9 @@ module agt_ram_1r1w #(
     );
 
     agt_ram_1r1w_macro #(
-        .DEPTH(DEPTH),
-        .WIDTH(TAIL_W)
+        .DEPTH       (DEPTH),
+        .WIDTH       (TAIL_W),
+        .READ_LATENCY(READ_LATENCY)
     ) u_tail (
         .i_clk  (i_clk),
         .i_re   (i_re),
@@ -61,8 +72,9 @@ module agt_ram_1r1w #(
     );
   end else if (USE_MACRO) begin : g_macro
     agt_ram_1r1w_macro #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .READ_LATENCY(READ_LATENCY)
     ) u_macro (
         .i_clk  (i_clk),
         .i_re   (i_re),
@@ -73,8 +85,6 @@ module agt_ram_1r1w #(
         .i_wdata(i_wdata)
     );
   end else begin : g_model
-    // Behavioral model. Read data is valid in the cycle after i_re. A read and a
-    // write of one address in the same cycle return the old data.
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
@@ -87,7 +97,21 @@ module agt_ram_1r1w #(
       end
     end
 
-    assign o_rdata = rdata_r;
+    if (READ_LATENCY == 2) begin : g_late
+      logic             read_r;
+      logic [WIDTH-1:0] rdata_late_r;
+
+      always_ff @(posedge i_clk) begin
+        read_r <= i_re;
+        if (read_r) begin
+          rdata_late_r <= rdata_r;
+        end
+      end
+
+      assign o_rdata = rdata_late_r;
+    end else begin : g_early
+      assign o_rdata = rdata_r;
+    end
   end
 
 `ifndef SYNTHESIS

@@ -3,9 +3,10 @@
 // =============================================================================
 
 module agt_ram_1r1w_macro #(
-    parameter  int unsigned DEPTH  = 16384,
-    parameter  int unsigned WIDTH  = 40,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH        = 16384,
+    parameter  int unsigned WIDTH        = 40,
+    parameter  int unsigned READ_LATENCY = 1,
+    localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_re,
@@ -77,8 +78,33 @@ module agt_ram_1r1w_macro #(
   localparam int unsigned RGRP_SH = $clog2(RGRP_ROWS);
 
   // ---------------------------------------------------------------------------
+  // Pending write
+  // ---------------------------------------------------------------------------
+  // One registered copy of the last write, for forwarding and, at
+  // READ_LATENCY 2, as the source of the group write registers.
+  logic              pend_valid_r;
+  logic [ADDR_W-1:0] pend_addr_r;
+  logic [ WIDTH-1:0] pend_data_r;
+
+  always_ff @(posedge i_clk) begin
+    pend_valid_r <= i_we;
+    if (i_we) begin
+      pend_addr_r <= i_waddr;
+      pend_data_r <= i_wdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Address split
   // ---------------------------------------------------------------------------
+  // At READ_LATENCY 2 a write is taken from the pending copy, so the macros
+  // are written two cycles after the request and a read reaches them one
+  // cycle after its request. Only the read one cycle after a write of its
+  // address then meets that write at the macro, as at READ_LATENCY 1, and the
+  // same forwarding serves both.
+  logic              wsrc_valid;
+  logic [ADDR_W-1:0] wsrc_addr;
+  logic [ WIDTH-1:0] wsrc_data;
   logic [LANE_W-1:0] rlane;
   logic [WORD_W-1:0] rword;
   logic [ ROW_W-1:0] rrow;
@@ -87,16 +113,26 @@ module agt_ram_1r1w_macro #(
   logic [ LANES-1:0] wlane_onehot;
   logic [ LANES-1:0] rlane_onehot;
 
+  if (READ_LATENCY == 2) begin : g_wsrc_pend
+    assign wsrc_valid = pend_valid_r;
+    assign wsrc_addr  = pend_addr_r;
+    assign wsrc_data  = pend_data_r;
+  end else begin : g_wsrc_port
+    assign wsrc_valid = i_we;
+    assign wsrc_addr  = i_waddr;
+    assign wsrc_data  = i_wdata;
+  end
+
   assign rlane = (LANES > 1) ? LANE_W'(i_raddr) : '0;
   assign rword = WORD_W'(i_raddr >> $clog2(LANES));
   assign rrow  = (ROWS > 1) ? ROW_W'(rword >> MACRO_A) : '0;
-  assign wword = WORD_W'(i_waddr >> $clog2(LANES));
+  assign wword = WORD_W'(wsrc_addr >> $clog2(LANES));
   assign wrow  = (ROWS > 1) ? ROW_W'(wword >> MACRO_A) : '0;
 
   always_comb begin
     wlane_onehot = '0;
     rlane_onehot = '0;
-    wlane_onehot[(LANES>1)?LANE_W'(i_waddr) : 0] = 1'b1;
+    wlane_onehot[(LANES>1)?LANE_W'(wsrc_addr) : 0] = 1'b1;
     rlane_onehot[rlane] = 1'b1;
   end
 
@@ -115,12 +151,12 @@ module agt_ram_1r1w_macro #(
   logic [WGRPS-1:0][  LANES-1:0] wgrp_lane_r;
 
   for (genvar grp = 0; grp < WGRPS; grp++) begin : g_wgrp
-    assign wgrp_hit[grp] = i_we && ((32'(wrow) >> WGRP_SH) == grp);
+    assign wgrp_hit[grp] = wsrc_valid && ((32'(wrow) >> WGRP_SH) == grp);
 
     always_ff @(posedge i_clk) begin
       if (wgrp_hit[grp]) begin
         wgrp_addr_r[grp] <= wword[MACRO_A-1:0];
-        wgrp_data_r[grp] <= i_wdata;
+        wgrp_data_r[grp] <= wsrc_data;
         wgrp_lane_r[grp] <= wlane_onehot;
       end
     end
@@ -134,22 +170,14 @@ module agt_ram_1r1w_macro #(
   end
 
   // ---------------------------------------------------------------------------
-  // Forwarding of the registered write
+  // Forwarding of the pending write
   // ---------------------------------------------------------------------------
   // A read in the cycle after a write of its address would see the macro
-  // before the write, so it takes the registered write data instead.
-  logic              pend_valid_r;
-  logic [ADDR_W-1:0] pend_addr_r;
-  logic [ WIDTH-1:0] pend_data_r;
-  logic              fwd_r;
-  logic [ WIDTH-1:0] fwd_data_r;
+  // before the write, so it takes the pending write data instead.
+  logic             fwd_r;
+  logic [WIDTH-1:0] fwd_data_r;
 
   always_ff @(posedge i_clk) begin
-    pend_valid_r <= i_we;
-    if (i_we) begin
-      pend_addr_r <= i_waddr;
-      pend_data_r <= i_wdata;
-    end
     if (i_re) begin
       fwd_r      <= pend_valid_r && (pend_addr_r == i_raddr);
       fwd_data_r <= pend_data_r;
@@ -157,18 +185,24 @@ module agt_ram_1r1w_macro #(
   end
 
   // ---------------------------------------------------------------------------
-  // Read address gated per group of rows
+  // Read address per group of rows
   // ---------------------------------------------------------------------------
+  // At READ_LATENCY 1 the row address reaches each group through an AND gate
+  // with the group select. At 2 each group has its own address register,
+  // loaded only by reads of its rows, and each row its own enable flop.
   logic [RGRPS-1:0]              rgrp_en;
   logic [RGRPS-1:0][MACRO_A-1:0] rgrp_addr;
   logic [ ROWS-1:0]              ren_row;
+  logic [ ROWS-1:0]              macro_ren;
+  logic                          macro_read;
+  logic [LANES-1:0]              macro_lane;
+  logic                          fwd_hit;
+  logic [WIDTH-1:0]              fwd_data;
   logic [ ROWS-1:0]              rrow_hit_r;
   logic [LANES-1:0]              rlane_hit_r;
 
-  for (genvar grp = 0; grp < RGRPS; grp++) begin : g_rgrp
+  for (genvar grp = 0; grp < RGRPS; grp++) begin : g_rgrp_en
     assign rgrp_en[grp] = i_re && ((32'(rrow) >> RGRP_SH) == grp);
-    assign rgrp_addr[grp] = (RGRPS > 1) ? (rword[MACRO_A-1:0] & {MACRO_A{rgrp_en[grp]}})
-                                        : rword[MACRO_A-1:0];
   end
 
   for (genvar row = 0; row < ROWS; row++) begin : g_ren
@@ -176,11 +210,60 @@ module agt_ram_1r1w_macro #(
                           && ((rrow & ROW_W'(RGRP_ROWS - 1)) == ROW_W'(row & (RGRP_ROWS - 1)));
   end
 
-  // Read select, one cycle behind the address like the macro data
+  if (READ_LATENCY == 2) begin : g_raddr_reg
+    logic [ ROWS-1:0] ren_row_r;
+    logic             read_r;
+    logic [LANES-1:0] lane_r;
+    logic             fwd_late_r;
+    logic [WIDTH-1:0] fwd_data_late_r;
+
+    for (genvar grp = 0; grp < RGRPS; grp++) begin : g_rgrp
+      logic [MACRO_A-1:0] addr_r;
+
+      always_ff @(posedge i_clk) begin
+        if (rgrp_en[grp]) begin
+          addr_r <= rword[MACRO_A-1:0];
+        end
+      end
+
+      assign rgrp_addr[grp] = addr_r;
+    end
+
+    always_ff @(posedge i_clk) begin
+      ren_row_r <= ren_row;
+      read_r    <= i_re;
+      if (i_re) begin
+        lane_r <= rlane_onehot;
+      end
+      if (read_r) begin
+        fwd_late_r      <= fwd_r;
+        fwd_data_late_r <= fwd_data_r;
+      end
+    end
+
+    assign macro_ren  = ren_row_r;
+    assign macro_read = read_r;
+    assign macro_lane = lane_r;
+    assign fwd_hit    = fwd_late_r;
+    assign fwd_data   = fwd_data_late_r;
+  end else begin : g_raddr_gate
+    for (genvar grp = 0; grp < RGRPS; grp++) begin : g_rgrp
+      assign rgrp_addr[grp] = (RGRPS > 1) ? (rword[MACRO_A-1:0] & {MACRO_A{rgrp_en[grp]}})
+                                          : rword[MACRO_A-1:0];
+    end
+
+    assign macro_ren  = ren_row;
+    assign macro_read = i_re;
+    assign macro_lane = rlane_onehot;
+    assign fwd_hit    = fwd_r;
+    assign fwd_data   = fwd_data_r;
+  end
+
+  // Read select, one cycle behind the macro read like the macro data
   always_ff @(posedge i_clk) begin
-    if (i_re) begin
-      rrow_hit_r  <= ren_row;
-      rlane_hit_r <= rlane_onehot;
+    if (macro_read) begin
+      rrow_hit_r  <= macro_ren;
+      rlane_hit_r <= macro_lane;
     end
   end
 
@@ -210,7 +293,7 @@ module agt_ram_1r1w_macro #(
       fakeregfile_128x64 u_macro (
           .rclk     (i_clk),
           .wclk     (i_clk),
-          .ren_in   (ren_row[row]),
+          .ren_in   (macro_ren[row]),
           .raddr_in (rgrp_addr[RGRP]),
           .rdata_out(rdata_rows[row][col*MACRO_W+:MACRO_W]),
           .wen_in   (wen_row_r[row]),
@@ -238,6 +321,6 @@ module agt_ram_1r1w_macro #(
     end
   end
 
-  assign o_rdata = fwd_r ? fwd_data_r : rword_data;
+  assign o_rdata = fwd_hit ? fwd_data : rword_data;
 
 endmodule

@@ -1,93 +1,46 @@
 // =============================================================================
-// tb_ram.sv : RAM macro tilings at the shapes of the design
+// tb_ram.sv : RAM wrappers at the shapes of the design, both read latencies
 // =============================================================================
 
 module tb_ram;
 
-  localparam int unsigned PAIRS = 8;
+  // ---------------------------------------------------------------------------
+  // Shapes
+  // ---------------------------------------------------------------------------
+  // Packed, split, multi-row, one-row and single-port tilings, each at read
+  // latency 1 and 2
+  localparam int unsigned SHAPES = 8;
+  localparam int unsigned PAIRS = 2 * SHAPES;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
+
+  localparam int unsigned SHAPE_DEPTH[SHAPES] = '{16384, 8192, 16384, 16384, 16384, 1024, 8192, 4096};
+  localparam int unsigned SHAPE_WIDTH[SHAPES] = '{5, 19, 49, 78, 71, 5, 512, 20};
+  localparam bit SHAPE_ONE_PORT[SHAPES] = '{0, 0, 0, 0, 0, 0, 1, 1};
 
   logic                    clk;
   int unsigned             seed;
   logic        [PAIRS-1:0] done;
-  int unsigned             errors[PAIRS];
+  int unsigned             errors   [PAIRS];
 
-  // One instance per tiling case: packed, split, multi-row, one-row, 1P
-  tb_ram_pair #(
-      .DEPTH(16384),
-      .WIDTH(5)
-  ) u_admit (
-      .i_clk(clk),
-      .i_seed(seed),
-      .o_done(done[0]),
-      .o_errors(errors[0])
-  );
-  tb_ram_pair #(
-      .DEPTH(8192),
-      .WIDTH(19)
-  ) u_link (
-      .i_clk(clk),
-      .i_seed(seed),
-      .o_done(done[1]),
-      .o_errors(errors[1])
-  );
-  tb_ram_pair #(
-      .DEPTH(16384),
-      .WIDTH(49)
-  ) u_tag (
-      .i_clk(clk),
-      .i_seed(seed),
-      .o_done(done[2]),
-      .o_errors(errors[2])
-  );
-  tb_ram_pair #(
-      .DEPTH(16384),
-      .WIDTH(78)
-  ) u_head (
-      .i_clk(clk),
-      .i_seed(seed),
-      .o_done(done[3]),
-      .o_errors(errors[3])
-  );
-  tb_ram_pair #(
-      .DEPTH(16384),
-      .WIDTH(71)
-  ) u_node (
-      .i_clk(clk),
-      .i_seed(seed),
-      .o_done(done[4]),
-      .o_errors(errors[4])
-  );
-  tb_ram_pair #(
-      .DEPTH(1024),
-      .WIDTH(5)
-  ) u_small (
-      .i_clk(clk),
-      .i_seed(seed),
-      .o_done(done[5]),
-      .o_errors(errors[5])
-  );
-  tb_ram_pair #(
-      .DEPTH(8192),
-      .WIDTH(512),
-      .ONE_PORT(1'b1)
-  ) u_bank (
-      .i_clk(clk),
-      .i_seed(seed),
-      .o_done(done[6]),
-      .o_errors(errors[6])
-  );
-  tb_ram_pair #(
-      .DEPTH(4096),
-      .WIDTH(20),
-      .ONE_PORT(1'b1)
-  ) u_narrow (
-      .i_clk(clk),
-      .i_seed(seed),
-      .o_done(done[7]),
-      .o_errors(errors[7])
-  );
+  for (genvar shape = 0; shape < SHAPES; shape++) begin : g_shape
+    for (genvar latency = 1; latency <= 2; latency++) begin : g_latency
+      tb_ram_pair #(
+          .DEPTH       (SHAPE_DEPTH[shape]),
+          .WIDTH       (SHAPE_WIDTH[shape]),
+          .ONE_PORT    (SHAPE_ONE_PORT[shape]),
+          .READ_LATENCY(latency)
+      ) u_pair (
+          .i_clk   (clk),
+          .i_seed  (seed),
+          .o_done  (done[2*shape+latency-1]),
+          .o_errors(errors[2*shape+latency-1])
+      );
+    end
+  end
 
+  // ---------------------------------------------------------------------------
+  // Clock and verdict
+  // ---------------------------------------------------------------------------
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -97,7 +50,11 @@ module tb_ram;
     int unsigned cycles;
     int unsigned total;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    $display("tb_ram: seed %0d", seed);
+`ifdef AGT_ASAP7_MACROS
+    $display("tb_ram: macro tilings, seed %0d", seed);
+`else
+    $display("tb_ram: behavioral models, seed %0d", seed);
+`endif
     cycles = 0;
     @(posedge clk);
     while (done !== '1) begin

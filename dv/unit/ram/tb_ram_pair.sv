@@ -1,12 +1,13 @@
 // =============================================================================
-// tb_ram_pair.sv : one RAM macro tiling against a reference array
+// tb_ram_pair.sv : one RAM wrapper against a reference array
 // =============================================================================
 
 module tb_ram_pair #(
-    parameter int unsigned DEPTH    = 1024,
-    parameter int unsigned WIDTH    = 8,
-    parameter bit          ONE_PORT = 1'b0,
-    parameter int unsigned CYCLES   = 20000
+    parameter int unsigned DEPTH        = 1024,
+    parameter int unsigned WIDTH        = 8,
+    parameter bit          ONE_PORT     = 1'b0,
+    parameter int unsigned READ_LATENCY = 1,
+    parameter int unsigned CYCLES       = 20000
 ) (
     input  logic        i_clk,
     input  int unsigned i_seed,
@@ -15,69 +16,70 @@ module tb_ram_pair #(
 );
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned HISTORY = 4;
 
   logic              re;
   logic [ADDR_W-1:0] raddr;
   logic              we;
   logic [ADDR_W-1:0] waddr;
   logic [ WIDTH-1:0] wdata;
-  logic [ WIDTH-1:0] model_rdata;
-  logic [ WIDTH-1:0] macro_rdata;
+  logic [ WIDTH-1:0] ref_rdata;
+  logic [ WIDTH-1:0] dut_rdata;
 
   // ---------------------------------------------------------------------------
   // Reference and wrapper
   // ---------------------------------------------------------------------------
-  // The wrapper is built with AGT_ASAP7_MACROS, so it is the macro tiling.
-  // The reference keeps the documented port behavior: read data one cycle
-  // after the read and held until the next, the old word when a read meets a
-  // write of its address.
-  logic [WIDTH-1:0] ref_mem[DEPTH];
+  // The reference states the port rule of both wrappers: a read in cycle t
+  // returns the word as written by every write before cycle t, in cycle
+  // t + READ_LATENCY, and keeps it until the next read returns.
+  logic [WIDTH-1:0] ref_mem       [DEPTH];
+  logic [WIDTH-1:0] ref_early_r;
+  logic [WIDTH-1:0] ref_late_r;
+  logic             ref_read_r;
+  logic             ref_read;
+  logic [ADDR_W-1:0] ref_raddr;
+
+  assign ref_read  = re && !(ONE_PORT && we);
+  assign ref_raddr = raddr;
+
+  always_ff @(posedge i_clk) begin
+    if (we) begin
+      ref_mem[waddr] <= wdata;
+    end
+    if (ref_read) begin
+      ref_early_r <= ref_mem[ref_raddr];
+    end
+    ref_read_r <= ref_read;
+    if (ref_read_r) begin
+      ref_late_r <= ref_early_r;
+    end
+  end
+
+  assign ref_rdata = (READ_LATENCY == 2) ? ref_late_r : ref_early_r;
 
   if (ONE_PORT) begin : g_1p
-    logic              req;
-    logic [ADDR_W-1:0] addr;
-
-    assign req  = re || we;
-    assign addr = we ? waddr : raddr;
-
-    always_ff @(posedge i_clk) begin
-      if (req && we) begin
-        ref_mem[addr] <= wdata;
-      end
-      if (req && !we) begin
-        model_rdata <= ref_mem[addr];
-      end
-    end
-
     agt_ram_1p #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
-    ) u_macro (
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .READ_LATENCY(READ_LATENCY)
+    ) u_dut (
         .i_clk  (i_clk),
-        .i_req  (req),
+        .i_req  (re || we),
         .i_we   (we),
-        .i_addr (addr),
+        .i_addr (we ? waddr : raddr),
         .i_wdata(wdata),
-        .o_rdata(macro_rdata)
+        .o_rdata(dut_rdata)
     );
   end else begin : g_1r1w
-    always_ff @(posedge i_clk) begin
-      if (we) begin
-        ref_mem[waddr] <= wdata;
-      end
-      if (re) begin
-        model_rdata <= ref_mem[raddr];
-      end
-    end
-
     agt_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
-    ) u_macro (
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .READ_LATENCY(READ_LATENCY)
+    ) u_dut (
         .i_clk  (i_clk),
         .i_re   (re),
         .i_raddr(raddr),
-        .o_rdata(macro_rdata),
+        .o_rdata(dut_rdata),
         .i_we   (we),
         .i_waddr(waddr),
         .i_wdata(wdata)
@@ -95,24 +97,34 @@ module tb_ram_pair #(
     return word;
   endfunction
 
-  initial begin
-    int unsigned errors;
-    int unsigned reads;
-    int unsigned near;
-    logic [ADDR_W-1:0] last_waddr;
+  // Reads at each distance from a write of the same address, distance 0
+  // being a write in the same cycle
+  int unsigned near[HISTORY];
 
-    void'($urandom(i_seed + DEPTH + WIDTH));
+  initial begin
+    int unsigned       errors;
+    int unsigned       reads;
+    int unsigned       first_read;
+    int unsigned       distance;
+    logic              hist_we  [HISTORY];
+    logic [ADDR_W-1:0] hist_addr[HISTORY];
+
+    void'($urandom(i_seed + DEPTH + WIDTH + READ_LATENCY));
     o_done     = 1'b0;
     o_errors   = 0;
     errors     = 0;
     reads      = 0;
-    near       = 0;
+    first_read = 0;
     re         = 1'b0;
     we         = 1'b0;
     raddr      = '0;
     waddr      = '0;
     wdata      = '0;
-    last_waddr = '0;
+    for (int unsigned idx = 0; idx < HISTORY; idx++) begin
+      near[idx]      = 0;
+      hist_we[idx]   = 1'b0;
+      hist_addr[idx] = '0;
+    end
 
     // Every word written once
     for (int unsigned addr = 0; addr < DEPTH; addr++) begin
@@ -124,36 +136,60 @@ module tb_ram_pair #(
     @(negedge i_clk);
     we = 1'b0;
 
-    // Random reads and writes, a third of them on the address just written
+    // Random reads and writes. A third of the reads go to the address of a
+    // write in the same cycle or one of the three before.
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge i_clk);
-      if (cycle > 0 && reads > 0 && macro_rdata !== model_rdata) begin
+      if (reads > 0 && cycle >= first_read + READ_LATENCY && dut_rdata !== ref_rdata) begin
         errors++;
         if (errors < 10) begin
-          $display("FAIL tb_ram[%0d x %0d%s] cycle %0d: macro %h, model %h", DEPTH, WIDTH,
-                   ONE_PORT ? " 1p" : "", cycle, macro_rdata, model_rdata);
+          $display("FAIL tb_ram[%0d x %0d%s latency %0d] cycle %0d: wrapper %h, reference %h",
+                   DEPTH, WIDTH, ONE_PORT ? " 1p" : "", READ_LATENCY, cycle, dut_rdata, ref_rdata);
         end
       end
-      we = ($urandom_range(0, 2) == 0);
-      waddr = ($urandom_range(0, 3) == 0) ? last_waddr : ADDR_W'($urandom);
+      for (int unsigned idx = HISTORY - 1; idx > 0; idx--) begin
+        hist_we[idx]   = hist_we[idx-1];
+        hist_addr[idx] = hist_addr[idx-1];
+      end
+      we    = ($urandom_range(0, 1) == 0);
+      waddr = ADDR_W'($urandom);
       wdata = random_word();
-      re = ($urandom_range(0, 3) != 0);
-      raddr = ($urandom_range(0, 2) == 0) ? (($urandom_range(0, 1) == 0) ? waddr : last_waddr) :
-          ADDR_W'($urandom);
-      if (ONE_PORT && we) re = 1'b0;
-      if (re) reads++;
-      if (re && (raddr == waddr || raddr == last_waddr)) near++;
-      if (we) last_waddr = waddr;
+      re    = ONE_PORT ? !we : ($urandom_range(0, 3) != 0);
+      raddr = ADDR_W'($urandom);
+      distance = $urandom_range(ONE_PORT ? 1 : 0, HISTORY - 1);
+      if ($urandom_range(0, 2) == 0) begin
+        if (distance == 0) begin
+          raddr = waddr;
+        end else if (hist_we[distance]) begin
+          raddr = hist_addr[distance];
+        end
+      end
+      hist_we[0]   = we;
+      hist_addr[0] = waddr;
+      if (re) begin
+        if (reads == 0) first_read = cycle;
+        reads++;
+        for (int unsigned idx = 0; idx < HISTORY; idx++) begin
+          if (hist_we[idx] && hist_addr[idx] == raddr) near[idx]++;
+        end
+      end
     end
     @(negedge i_clk);
     re = 1'b0;
     we = 1'b0;
-    if (near < CYCLES / 10) begin
-      errors++;
-      $display("FAIL tb_ram[%0d x %0d]: %0d reads near a write", DEPTH, WIDTH, near);
+    repeat (READ_LATENCY) @(negedge i_clk);
+    if (dut_rdata !== ref_rdata) errors++;
+
+    for (int unsigned idx = ONE_PORT ? 1 : 0; idx < HISTORY; idx++) begin
+      if (near[idx] < CYCLES / 80) begin
+        errors++;
+        $display("FAIL tb_ram[%0d x %0d latency %0d]: %0d reads at distance %0d from a write",
+                 DEPTH, WIDTH, READ_LATENCY, near[idx], idx);
+      end
     end
-    $display("tb_ram[%0d x %0d%s]: %0d reads, %0d near a write, %0d errors", DEPTH, WIDTH,
-             ONE_PORT ? " 1p" : "", reads, near, errors);
+    $display("tb_ram[%0d x %0d%s latency %0d]: %0d reads, %0d/%0d/%0d/%0d at distance 0/1/2/3 from a write, %0d errors",
+             DEPTH, WIDTH, ONE_PORT ? " 1p" : "", READ_LATENCY, reads, near[0], near[1], near[2],
+             near[3], errors);
     o_errors = errors;
     o_done   = 1'b1;
   end
