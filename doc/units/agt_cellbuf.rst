@@ -43,9 +43,12 @@ Reads
 -----
 
 A read presented on ``i_rd`` in cycle ``t`` goes to its bank in the same
-cycle, is selected in ``t+1`` and registered, and is valid on ``o_rd_valid``
-and ``o_rd_data`` in ``t+2`` (``CB_RD_LAT``). Reads always win their bank, so
-read data returns in order with this fixed latency.
+cycle. The bank RAM (read latency 2) registers the access per group of
+macros and reads the macros in ``t+1``. In ``t+2`` the bank output passes
+the bank select to ``o_rd_valid`` and ``o_rd_data`` (``CB_RD_LAT``) without a
+further register, so ``o_rd_data`` is a path from the macro outputs. Reads
+always win their bank, so read data returns in order with this fixed
+latency.
 
 Writes
 ------

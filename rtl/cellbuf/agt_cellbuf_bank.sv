@@ -13,7 +13,7 @@ module agt_cellbuf_bank
     input logic i_clk,
     input logic i_rst_n,
 
-    // Read
+    // Read, data in the second cycle after i_rd
     input  logic              i_rd,
     input  logic [ADDR_W-1:0] i_rd_addr,
     output logic [DATA_W-1:0] o_rd_data,
@@ -54,7 +54,9 @@ module agt_cellbuf_bank
   // ---------------------------------------------------------------------------
   // A read always wins. Otherwise the oldest skid entry is written, and a new
   // write goes straight to the bank only when the skid FIFO is empty, so the
-  // bank sees its writes in arrival order.
+  // bank sees its writes in arrival order. The RAM registers every access
+  // per group of macros, so a write reaches the macros one cycle after its
+  // request and a read returns its data two cycles after.
   assign skid_pop  = !i_rd && skid_valid;
   assign direct    = !i_rd && !skid_valid && i_wr;
   assign skid_push = i_wr && !direct;
@@ -65,8 +67,9 @@ module agt_cellbuf_bank
   assign ram_wdata = skid_valid ? skid_head.data : i_wr_data;
 
   agt_ram_1p #(
-      .DEPTH(CELLS),
-      .WIDTH(DATA_W)
+      .DEPTH       (CELLS),
+      .WIDTH       (DATA_W),
+      .READ_LATENCY(2)
   ) u_ram (
       .i_clk  (i_clk),
       .i_req  (ram_req),

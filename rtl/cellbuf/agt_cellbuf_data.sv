@@ -44,7 +44,7 @@ module agt_cellbuf_data
   logic                                rd_valid_d1_r;
   logic [BEAT_SEL_W-1:0]               rd_bank_d1_r;
   logic                                rd_valid_d2_r;
-  logic [    DATA_W-1:0]               rd_data_d2_r;
+  logic [BEAT_SEL_W-1:0]               rd_bank_d2_r;
   logic [  WR_SEQ_W-1:0]               wr_seq_r;
   logic [  WR_SEQ_W-1:0]               done_seq_r;
 
@@ -88,6 +88,8 @@ module agt_cellbuf_data
   // ---------------------------------------------------------------------------
   // Read data pipeline
   // ---------------------------------------------------------------------------
+  // The banks return a read two cycles after the request, so the bank data
+  // is selected in that cycle and leaves without a further register.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_valid_d1_r <= 1'b0;
@@ -100,13 +102,11 @@ module agt_cellbuf_data
 
   always_ff @(posedge i_clk) begin
     rd_bank_d1_r <= rd_bank;
-    if (rd_valid_d1_r) begin
-      rd_data_d2_r <= bank_rdata[rd_bank_d1_r];
-    end
+    rd_bank_d2_r <= rd_bank_d1_r;
   end
 
   assign o_rd_valid = rd_valid_d2_r;
-  assign o_rd_data  = rd_data_d2_r;
+  assign o_rd_data  = bank_rdata[rd_bank_d2_r];
 
   // ---------------------------------------------------------------------------
   // Write numbering
