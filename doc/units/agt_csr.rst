@@ -197,14 +197,16 @@ counters included. Every high-word read returns the latch.
 Flow byte counters
 ------------------
 
-The bytes sent by each flow are kept in a ``FLOWS`` x 48 ``agt_ram_1r1w``. An
-``out_stat`` event with ``aborted`` clear is read, added and written back in a
-three-stage pipeline (A read, B add, C write). Stage B takes the sum of stage
-C, or of the write made in the cycle before (stage D), when the flow matches,
-so back-to-back events of one flow are all counted. Events may come every
-cycle. A low-word APB read travels the same stages with nothing added and no
-write, so it returns the count including every event that entered stage A
-before it.
+The bytes sent by each flow are kept in a ``FLOWS`` x 48 ``agt_ram_1r1w``
+with a read latency of 2. An ``out_stat`` event with ``aborted`` clear is
+read in the cycle it arrives, and then passes three stages (A wait, B add,
+C write). The read misses the write-backs made in its own cycle and the two
+cycles after it, so stage B takes the sum of stage C, of the write made one
+cycle before (stage D) or of the write made two cycles before (stage E),
+newest first, when the flow matches. Back-to-back events of one flow are
+therefore all counted. Events may come every cycle. A low-word APB read
+travels the same stages with nothing added and no write, so it returns the
+count including every event that entered stage A before it.
 
 The table below gives the use of each RAM port per cycle.
 
@@ -213,10 +215,10 @@ Port        User                                 Cycle
 =========== ==================================== =====================================
 write       clear sweep                          every cycle for FLOWS cycles after
                                                  reset, address 0 upwards
-write       event write-back (stage C)           two cycles after the event's read
-read        event (stage A)                      the cycle after ``i_out_stat_valid``
-read        APB low-word read (stage A)          a cycle with no event in stage A,
-                                                 after the sweep
+write       event write-back (stage C)           three cycles after the event's read
+read        event                                the cycle of ``i_out_stat_valid``
+read        APB low-word read                    a cycle with no event, after the
+                                                 sweep
 =========== ==================================== =====================================
 
 No scrubber, flush or configuration operation uses this RAM. Events during
@@ -284,8 +286,8 @@ Case                                                      Outcome
 ========================================================= ====================================
 flow counter event and APB read in one cycle              event takes the read port, the read
                                                           waits
-APB read or event read of a flow whose write-back is      forwarded from stage C or D, so the
-pending or happens in the same cycle                      newest sum is used
+APB read or event read of a flow whose write-back is      forwarded from stage C, D or E, so
+pending or happens in the same cycle                      the newest sum is used
 two events of one flow in consecutive cycles              both counted, by forwarding
 IRQ_STATUS W1C and a new event of the same bit            bit stays set
 FLUSH_CTRL write and completion of a flush                cannot meet, a write while busy

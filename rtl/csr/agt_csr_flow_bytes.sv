@@ -50,10 +50,12 @@ module agt_csr_flow_bytes
   // ---------------------------------------------------------------------------
   // Read-modify-write pipeline
   // ---------------------------------------------------------------------------
-  // Stage A reads the RAM, stage B adds, stage C writes back. Stage C and the
-  // write of the cycle before (stage D) are forwarded into stage B, which
-  // covers both the pending write and the RAM's read-old-data cycle.
-  // A register read travels the same stages with nothing added and no write.
+  // The RAM (read latency 2) is read in the cycle an event or register read
+  // is taken, so its data meets stage B. Stage B adds and stage C writes
+  // back. The read misses the writes of its own cycle and the two after it,
+  // which are those of stages C, D and E when it reaches stage B, so all
+  // three are forwarded into stage B. A register read travels the same
+  // stages with nothing added and no write.
   logic              a_valid_r;
   logic              a_read_r;
   logic [ADDR_W-1:0] a_flow_r;
@@ -69,8 +71,13 @@ module agt_csr_flow_bytes
   logic              d_valid_r;
   logic [ADDR_W-1:0] d_flow_r;
   logic [ CNT_W-1:0] d_sum_r;
+  logic              e_valid_r;
+  logic [ADDR_W-1:0] e_flow_r;
+  logic [ CNT_W-1:0] e_sum_r;
 
   logic              event_in;
+  logic              take;
+  logic [ADDR_W-1:0] take_flow;
   logic [ CNT_W-1:0] ram_rdata;
   logic [ CNT_W-1:0] base;
   logic [ CNT_W-1:0] sum;
@@ -83,6 +90,8 @@ module agt_csr_flow_bytes
   assign event_in   = i_sent_valid && !sweep_r;
   assign o_rd_ready = !event_in && !sweep_r;
   assign c_write    = c_valid_r && !c_read_r;
+  assign take       = event_in || i_rd_valid && o_rd_ready;
+  assign take_flow  = event_in ? ADDR_W'(i_sent_flow) : ADDR_W'(i_rd_flow);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -90,24 +99,25 @@ module agt_csr_flow_bytes
       b_valid_r <= 1'b0;
       c_valid_r <= 1'b0;
       d_valid_r <= 1'b0;
+      e_valid_r <= 1'b0;
     end else begin
-      a_valid_r <= event_in || i_rd_valid && o_rd_ready;
+      a_valid_r <= take;
       b_valid_r <= a_valid_r;
       c_valid_r <= b_valid_r;
       d_valid_r <= c_write;
+      e_valid_r <= d_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (event_in) begin
       a_read_r <= 1'b0;
-      a_flow_r <= ADDR_W'(i_sent_flow);
       a_len_r  <= i_sent_len;
     end else begin
       a_read_r <= 1'b1;
-      a_flow_r <= ADDR_W'(i_rd_flow);
       a_len_r  <= '0;
     end
+    a_flow_r <= take_flow;
     b_read_r <= a_read_r;
     b_flow_r <= a_flow_r;
     b_len_r  <= a_len_r;
@@ -116,6 +126,8 @@ module agt_csr_flow_bytes
     c_sum_r  <= sum;
     d_flow_r <= c_flow_r;
     d_sum_r  <= c_sum_r;
+    e_flow_r <= d_flow_r;
+    e_sum_r  <= d_sum_r;
   end
 
   // Forwarding, newest first
@@ -124,6 +136,8 @@ module agt_csr_flow_bytes
       base = c_sum_r;
     end else if (d_valid_r && d_flow_r == b_flow_r) begin
       base = d_sum_r;
+    end else if (e_valid_r && e_flow_r == b_flow_r) begin
+      base = e_sum_r;
     end else begin
       base = ram_rdata;
     end
@@ -133,7 +147,7 @@ module agt_csr_flow_bytes
 
   // Both ports are held off during reset, when the pipeline flops may still
   // hold their power-up state.
-  assign ram_re = i_rst_n && a_valid_r;
+  assign ram_re = i_rst_n && take;
 
   // Write port: the clear sweep, then stage C
   always_comb begin
@@ -149,12 +163,13 @@ module agt_csr_flow_bytes
   end
 
   agt_ram_1r1w #(
-      .DEPTH(FLOWS),
-      .WIDTH(CNT_W)
+      .DEPTH       (FLOWS),
+      .WIDTH       (CNT_W),
+      .READ_LATENCY(2)
   ) u_ram (
       .i_clk  (i_clk),
       .i_re   (ram_re),
-      .i_raddr(a_flow_r),
+      .i_raddr(take_flow),
       .o_rdata(ram_rdata),
       .i_we   (ram_we),
       .i_waddr(ram_waddr),
