@@ -19,7 +19,7 @@ it. Every operation reads its flow record, resolves it in exactly one cycle and
 writes it back two cycles later. Operations resolve one per cycle in a fixed
 order (the enqueue of slot k, the dequeue or flush operation of slot k, the
 enqueue of slot k+1, and so on), and each one sees the results of all earlier
-operations through a three-deep forwarding window, so same-flow hazards never
+operations through a four-deep forwarding window, so same-flow hazards never
 stall the other flows.
 
 The unit is split into ``agt_flowq`` (slot acceptance, output FIFOs and
@@ -175,8 +175,10 @@ enqueue and flush request in one cycle      order free; the flush sees the enque
 Memories
 ========
 
-The three memories sit behind ``agt_ram_1r1w``. Read data is available in the
-cycle after the read. Flow record and packet-next words carry SECDED.
+The three memories sit behind ``agt_ram_1r1w``. The flow record memory has
+a read latency of two cycles and registers its read address per group of
+macros. Packet info and packet next return read data in the cycle after the
+read. Flow record and packet-next words carry SECDED.
 
 =============== ====================================== =========== =======
 Memory          Depth x data bits (full size)          Code bits   SECDED
@@ -198,8 +200,8 @@ configuration access to these memories. The sweep runs only before
 =============== ======= ========= ==========================================================
 Memory          Port    Cycle     User
 =============== ======= ========= ==========================================================
-flow record     read    a+1       enqueue of the slot
-flow record     read    a+2       dequeue or flush operation of the slot
+flow record     read    a         enqueue of the slot
+flow record     read    a+1       dequeue or flush operation of the slot
 flow record     write   a+4       write-back of the enqueue
 flow record     write   a+5       write-back of the dequeue or flush operation
 flow record     write   init      sweep, one flow per cycle for FLOWS cycles, writes zero
@@ -210,8 +212,9 @@ packet next     write   a+3       link from the old tail, for an enqueue that ap
 packet next     read    a+3       link of the popped head, when the pop leaves packets
 =============== ======= ========= ==========================================================
 
-A record read misses the write-backs of the three operations resolved just
-before it, and these are forwarded from the result registers. The new head of
+A record read is made two cycles before its operation resolves and misses
+the write-backs of the four operations resolved just before it, which are
+forwarded from the result registers. The new head of
 a pop reaches the record one cycle after the pop resolves, so the enqueue that
 resolves next takes it straight from the packet-next read data. A link read
 and written in the same cycle (the enqueue of a slot appends to the packet the

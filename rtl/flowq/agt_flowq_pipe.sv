@@ -136,11 +136,10 @@ module agt_flowq_pipe
       iss_r   <= '0;
       rs_r    <= '0;
     end else begin
+      iss_r <= iss_nxt;
       if (slot_start) begin
-        iss_r   <= enq_op;
         dpend_r <= i_dop;
       end else begin
-        iss_r        <= dpend_r;
         dpend_r.kind <= OP_NONE;
       end
       rs_r <= iss_r;
@@ -209,8 +208,9 @@ module agt_flowq_pipe
   );
 
   agt_ram_1r1w #(
-      .DEPTH(FLOWS),
-      .WIDTH(REC_CODE_W)
+      .DEPTH       (FLOWS),
+      .WIDTH       (REC_CODE_W),
+      .READ_LATENCY(2)
   ) u_rec_ram (
       .i_clk  (i_clk),
       .i_re   (rec_re),
@@ -272,28 +272,46 @@ module agt_flowq_pipe
   // ---------------------------------------------------------------------------
   // Flow record read and forwarding window
   // ---------------------------------------------------------------------------
-  // A record is written two cycles after its op resolves, and a read returns
-  // the old word on a same-cycle write, so the three ops resolved before the
-  // current one are forwarded. Only the newest (result1) can still wait for
-  // its head from the packet-next memory.
-  fq_result_t result1_r;
-  fq_result_t result2_r;
-  fq_rec_t    result3_rec_r;
-  logic       match1_r;
-  logic       match2_r;
-  logic       match3_r;
-  logic       iss_valid;
-  logic       rs_valid;
+  // The record RAM (read latency 2) is read in the cycle before the op is
+  // issued, with the value iss_r takes, so its data meets the op in resolve.
+  // A record is written two cycles after its op resolves, and a read misses
+  // the write of its own cycle, so the four ops resolved before the current
+  // one are forwarded. Only the newest (result1) can still wait for its head
+  // from the packet-next memory.
+  fq_result_t              result1_r;
+  fq_result_t              result2_r;
+  logic                    result3_valid_r;
+  logic       [FLOW_W-1:0] result3_flow_r;
+  fq_rec_t                 result3_rec_r;
+  fq_rec_t                 result4_rec_r;
+  logic                    match1_r;
+  logic                    match2_r;
+  logic                    match3_r;
+  logic                    match4_r;
+  logic                    iss_valid;
+  logic                    rs_valid;
+  fq_op_t                  iss_nxt;
+
+  always_comb begin
+    if (!i_rst_n) begin
+      iss_nxt = '0;
+    end else if (slot_start) begin
+      iss_nxt = enq_op;
+    end else begin
+      iss_nxt = dpend_r;
+    end
+  end
 
   assign iss_valid = (iss_r.kind != OP_NONE);
   assign rs_valid  = (rs_r.kind != OP_NONE);
-  assign rec_re    = iss_valid;
-  assign rec_raddr = iss_r.flow[FLOW_AW-1:0];
+  assign rec_re    = (iss_nxt.kind != OP_NONE);
+  assign rec_raddr = iss_nxt.flow[FLOW_AW-1:0];
 
   always_ff @(posedge i_clk) begin
     match1_r <= iss_valid && rs_valid && (iss_r.flow == rs_r.flow);
     match2_r <= iss_valid && result1_r.valid && (iss_r.flow == result1_r.flow);
     match3_r <= iss_valid && result2_r.valid && (iss_r.flow == result2_r.flow);
+    match4_r <= iss_valid && result3_valid_r && (iss_r.flow == result3_flow_r);
   end
 
   // Record decode
@@ -341,13 +359,15 @@ module agt_flowq_pipe
     if (result1_r.head_pending) begin
       forward1.head = new_head;
     end
-    use_ram = rs_valid && !match1_r && !match2_r && !match3_r;
+    use_ram = rs_valid && !match1_r && !match2_r && !match3_r && !match4_r;
     if (match1_r) begin
       cur = forward1;
     end else if (match2_r) begin
       cur = result2_r.rec;
     end else if (match3_r) begin
       cur = result3_rec_r;
+    end else if (match4_r) begin
+      cur = result4_rec_r;
     end else begin
       cur = rec_unpack(rec_rword);
     end
@@ -411,7 +431,17 @@ module agt_flowq_pipe
   end
 
   always_ff @(posedge i_clk) begin
-    result3_rec_r <= result2_r.rec;
+    if (!i_rst_n) begin
+      result3_valid_r <= 1'b0;
+    end else begin
+      result3_valid_r <= result2_r.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    result3_flow_r <= result2_r.flow;
+    result3_rec_r  <= result2_r.rec;
+    result4_rec_r  <= result3_rec_r;
   end
 
   // Record write: sweep or write-back
