@@ -121,6 +121,7 @@ module agt_flowq_pipe
   logic      [CLASS_W-1:0] deq_cls_r;
   logic      [  LEN_W-1:0] deq_charged_r;
   fq_op_t                  enq_op;
+  fq_op_t                  iss_nxt;
 
   always_comb begin
     enq_op         = '0;
@@ -128,6 +129,17 @@ module agt_flowq_pipe
     enq_op.flow    = i_enq.flow;
     enq_op.mode    = FLUSH_DISCARD;
     enq_op.busy_ok = 1'b0;
+  end
+
+  // Issue register input, also the flow record read
+  always_comb begin
+    if (!i_rst_n) begin
+      iss_nxt = '0;
+    end else if (slot_start) begin
+      iss_nxt = enq_op;
+    end else begin
+      iss_nxt = dpend_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -290,17 +302,6 @@ module agt_flowq_pipe
   logic                    match4_r;
   logic                    iss_valid;
   logic                    rs_valid;
-  fq_op_t                  iss_nxt;
-
-  always_comb begin
-    if (!i_rst_n) begin
-      iss_nxt = '0;
-    end else if (slot_start) begin
-      iss_nxt = enq_op;
-    end else begin
-      iss_nxt = dpend_r;
-    end
-  end
 
   assign iss_valid = (iss_r.kind != OP_NONE);
   assign rs_valid  = (rs_r.kind != OP_NONE);
