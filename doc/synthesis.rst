@@ -109,32 +109,33 @@ The tilings at full size and at the ``make pnr`` size are listed below. The
 counts were read from the elaborated top (``read_slang`` with
 ``AGT_ASAP7_MACROS``, then a count of macro cells). Widths at the reduced size
 are smaller where a field holds a flow or cell index, so some arrays pack
-further there.
+further there. The last column gives the ``READ_LATENCY`` of each array
+(section 4).
 
-=============================== ================ ==================================== ============ ==============
-Array                           Depth x width    Tiling at full size                  Full size    ``make pnr``
-=============================== ================ ==================================== ============ ==============
-cellbuf data (4 banks)          8192 x 512       ``fakeram7_256x256``, 32 x 2         4 x 64       4 x 8
-cellbuf cell link               8192 x 19        2 words per macro word               32           4
-cellbuf free list               8192 x 19        2 words per macro word               32           4
-flowq packet info               8192 x 61        one column                           64           8
-flowq packet next               8192 x 19        2 words per macro word               32           2
-flowq flow record               16384 x 35       one column                           128          4
-admit flow table                16384 x 5        8 words per macro word               16           1
-rank flow tag                   16384 x 49       one column                           128          8
-rank flow schedule              16384 x 8        8 words per macro word               16           1
-pace flow time                  16384 x 45       one column                           128          8
-pace flow interval              16384 x 24       2 words per macro word               64           4
-pace wheel head                 16384 x 78       64-bit column, 14-bit remainder      128 + 32     8 + 2
+=============================== ================ ==================================== ============ ============== =======
+Array                           Depth x width    Tiling at full size                  Full size    ``make pnr``   Latency
+=============================== ================ ==================================== ============ ============== =======
+cellbuf data (4 banks)          8192 x 512       ``fakeram7_256x256``, 32 x 2         4 x 64       4 x 8          2
+cellbuf cell link               8192 x 19        2 words per macro word               32           4              1
+cellbuf free list               8192 x 19        2 words per macro word               32           4              1
+flowq packet info               8192 x 61        one column                           64           8              1
+flowq packet next               8192 x 19        2 words per macro word               32           2              1
+flowq flow record               16384 x 35       one column                           128          4              2
+admit flow table                16384 x 5        8 words per macro word               16           1              1
+rank flow tag                   16384 x 49       one column                           128          8              1
+rank flow schedule              16384 x 8        8 words per macro word               16           1              1
+pace flow time                  16384 x 45       one column                           128          8              1
+pace flow interval              16384 x 24       2 words per macro word               64           4              1
+pace wheel head                 16384 x 78       64-bit column, 14-bit remainder      128 + 32     8 + 2          1
                                                  at 4 words per macro word
-pace wheel node                 16384 x 20       2 words per macro word               64           2
-pace wheel slot                 4096 x 36        one column                           32           16
-tiers node                      16384 x 71       64-bit column, 7-bit remainder       128 + 16     8 + 1
+pace wheel node                 16384 x 20       2 words per macro word               64           2              1
+pace wheel slot                 4096 x 36        one column                           32           16             1
+tiers node                      16384 x 71       64-bit column, 7-bit remainder       128 + 16     8 + 1          1
                                                  at 8 words per macro word
-tiers queue                     256 x 43         one column                           2            flops
-csr flow bytes                  16384 x 48       one column                           128          8
+tiers queue                     256 x 43         one column                           2            flops          1
+csr flow bytes                  16384 x 48       one column                           128          8              2
 **Total**                                                                             **1,426**    **121**
-=============================== ================ ==================================== ============ ==============
+=============================== ================ ==================================== ============ ============== =======
 
 The full-size instance holds 256 SRAM macros and 1,170 register-file macros,
 against 256 and 1,842 before packing and splitting. The reduced one holds 32
@@ -186,6 +187,36 @@ At ``READ_LATENCY`` 1 the read address is gated per group, so its nets are
 short, but the path from the user's address logic through the gate to the
 macro still runs in the cycle of the request. At 2 that path ends at the
 group registers, and the macro pins are driven from flops.
+
+Three arrays use a read latency of 2: the four cell data banks, the flowq
+flow record and the csr flow byte counters, 512 of the 1,426 macros at full
+size. The flow record and flow byte reads are made one cycle earlier than
+before, and the data banks drop the register after their bank select, so no
+unit latency has changed. The arrays below stay at 1, and the reason is
+given for each.
+
+=========================== ==============================================================================
+Array                       Reason for read latency 1
+=========================== ==============================================================================
+rank flow tag and schedule  Read from the request port in the cycle of acceptance, with a re-read stall
+                            and a scrubber (``agt_scrub``) that expect data in the next cycle. Latency 2
+                            needs a further stage and a longer re-read window.
+pace flow time and interval Read from the event queue head with the same re-read stall and scrubber as
+                            rank.
+pace wheel head and node    Read by the release walk, which follows one node per cycle. Latency 2 would
+                            halve the walk rate unless the walk is restructured.
+pace wheel slot             Read and written back by the wheel operation pipeline in consecutive cycles.
+tiers node                  Read from the pop logic of ``agt_tiers`` in the pop cycle, so the refill would
+                            need a new stage in that unit.
+admit flow table            16 macros in one group. Read from the request port, and the response at
+                            ``ADM_LAT`` (2) needs the data in the next cycle.
+cellbuf cell link           32 macros in two groups. Its corrected link is registered for ``CB_LINK_LAT``
+                            (2), so latency 2 would leave the SECDED decode on the output path.
+cellbuf free list           32 macros in two groups. It could read one cycle earlier with two reads in
+                            flight, which changes the free list that the formal proofs cover.
+flowq packet info and next  Read from the record resolved in the same cycle, and the data is used in the
+                            next cycle.
+=========================== ==============================================================================
 
 The registers in the wrappers have no reset. At the first clock edge after
 power-up they may write one random word into one macro, which is no
@@ -276,14 +307,26 @@ agt_pifo      220,830   0      +693.2      +1,077.9      ``class_under_min_r`` t
 agt_rank      36,690    144    +404.5      +404.5        ``i_inv_weight`` to ``tag_span_r``   ``make synth UNIT=agt_rank``
 agt_admit     18,343    16     +280.2      +280.2        ``i_class_cfg`` to                   ``make synth UNIT=agt_admit``
                                                          ``u_acct.hdrm_src_r``
-agt_flowq     24,181    224    +503.8      +927.0        record read data to the packet-next  ``make synth UNIT=agt_flowq``
-                                                         read address
-agt_cellbuf   128,388   324    +792.1      +792.1        bank 2 skid to ``o_wr_done_seq``     ``make synth UNIT=agt_cellbuf``
+agt_flowq     24,796    224    +575.7      +1,003.6      packet-next read data to the         ``make synth UNIT=agt_flowq``
+                                                         packet-next read address
+agt_cellbuf   145,396   324    +611.5      +612.7        bank 0 skid to ``o_wr_done_seq``     ``make synth UNIT=agt_cellbuf``
 agt_pace      91,340    448    -329.8      -329.8        ``i_pop_ev`` to                      ``make synth UNIT=agt_pace``
                                                          ``o_class_max_near`` (port to port)
-agt_csr       80,252    128    +1,174.1    +1,174.1      ``i_occ`` to the audit's             ``make synth UNIT=agt_csr``
+agt_csr       80,846    128    +1,174.1    +1,174.1      ``i_occ`` to the audit's             ``make synth UNIT=agt_csr``
                                                          ``charged_pair_r``
 ============= ========= ====== =========== ============= ==================================== ================================
+
+The agt_flowq, agt_cellbuf and agt_csr rows were measured after their
+arrays moved to read latency 2 (section 4). Against the runs before, agt_cellbuf
+gained 17,008 cells, most of them the per-group request registers of the four
+data banks (512 data bits, address and enables per group of 16 macros), and
+agt_flowq 615 and agt_csr 594. The other rows were not rerun, and their arrays
+keep read latency 1, whose wrapper logic is unchanged. In the agt_cellbuf
+netlist the cell data read path, now unregistered from the macros through the
+row and bank selects to ``o_rd_data``, arrives at 525.4 ps (218.0 ps of it the
+macro), which leaves +1,224.6 ps against the 750 ps output delay. That figure
+was taken from the same netlist with a ``report_checks`` to the ``o_rd_data``
+ports.
 
 The 256-entry PIFO meets 400 MHz as mapped. Its five worst endpoints as mapped
 are in phase A, and phase B (compare of the candidate, replace decision and

@@ -163,10 +163,10 @@ method and the worst paths.
 | agt_admit | default | 18,343 | 16 | +280 ps | +280 ps | `make synth UNIT=agt_admit` |
 | agt_ingress | default | 132,168 | 0 | +388 ps | +388 ps | `make synth UNIT=agt_ingress` (previous revision, same RTL) |
 | agt_egress | default | 21,665 | 0 | +1,107 ps | +1,107 ps | `make synth UNIT=agt_egress` (previous revision; the beat budget and the TLAST gate changed since) |
-| agt_csr | default | 80,252 | 128 | +1,174 ps | +1,174 ps | `make synth UNIT=agt_csr` |
+| agt_csr | default | 80,846 | 128 | +1,174 ps | +1,174 ps | `make synth UNIT=agt_csr` |
 | agt_tiers | default | not finished | 146 | not finished | not finished | `make synth UNIT=agt_tiers` |
-| agt_flowq | default | 24,181 | 224 | +504 ps | +927 ps | `make synth UNIT=agt_flowq` |
-| agt_cellbuf | default | 128,388 | 324 | +792 ps | +792 ps | `make synth UNIT=agt_cellbuf` |
+| agt_flowq | default | 24,796 | 224 | +576 ps | +1,004 ps | `make synth UNIT=agt_flowq` |
+| agt_cellbuf | default | 145,396 | 324 | +612 ps | +613 ps | `make synth UNIT=agt_cellbuf` |
 | agt_pace | default | 91,340 | 448 | -330 ps | -330 ps | `make synth UNIT=agt_pace` |
 | agt_top | full size | not run | 1,426 | not run | not run | `make synth` |
 
@@ -245,11 +245,16 @@ which keeps it from failing CI.
   waiting lists tightly, and in the fairness runs more than four may wait
   at 96% to 99.9% of the decisions, so there a passed-over list would not be
   flagged. No decision of the scheduling runs needed either allowance.
-- The read address of a tiled RAM array is gated per group of about 16
-  macros but not registered inside the wrapper, because a register there would
-  add a cycle of read latency to every user. Writes are registered per group.
-  The path from a user's address logic to the macro pins therefore still runs
-  in the request cycle. agt_rank and agt_admit meet 400 MHz as mapped with it.
+- Three tiled arrays read at a latency of two cycles, with the read address
+  and enable registered per group of about 16 macros: the cell data banks,
+  the flow record and the per-flow byte counters (512 of the 1,426 macros).
+  The others, among them the rank flow tag, the pace flow time, wheel head
+  and node and the tiers node, keep a latency of one cycle and a read
+  address that is gated per group but not registered, so the path from the
+  user's address logic to their macro pins still runs in the request cycle.
+  The reason for each is given in `doc/synthesis.rst`. Writes are registered
+  per group in every 1R1W array. The cell data read port is now driven from
+  the macro outputs through the row and bank selects, without a register.
 - The 1R1W arrays map onto `fakeregfile_128x64`, the only 1R1W macro of the
   platform. Packing and splitting bring the full size to 1,170 register files
   (1,426 macros with the SRAM). An array of 33 to 64 bits still takes a
