@@ -17,6 +17,7 @@ rtl/prim/agt_secded_dec.sv
 rtl/prim/agt_secded_inject.sv
 rtl/prim/agt_scrub.sv
 rtl/ingress/agt_ingress_pkg.sv
+rtl/ingress/agt_ingress_stage.sv
 rtl/ingress/agt_ingress_pend.sv
 rtl/ingress/agt_ingress_wr.sv
 rtl/ingress/agt_ingress_cq.sv

@@ -10,24 +10,44 @@ Design
 ``agt_ingress`` takes beats from four 512-bit AXI4-Stream sources, merges them
 into one stream of at most one beat per cycle, writes accepted packets into
 the cell buffer and hands completed packets to ``agt_flowq`` in the order of
-their last beats at the merge. It is built from four modules.
+their last beats at the merge. It is built from the five modules below.
 
-==================== ============================================================
-Module               Contents
-==================== ============================================================
-``agt_ingress``      staging FIFOs, merge, admission request, merged beat queue
-``agt_ingress_pend`` requests waiting for their verdict and write
-``agt_ingress_wr``   per-source write contexts, beat checks, cell and link writes
-``agt_ingress_cq``   completion queue, enqueue, error-drop free and release
-==================== ============================================================
+===================== ============================================================
+Module                Contents
+===================== ============================================================
+``agt_ingress``       merge, admission request, merged beat queue
+``agt_ingress_stage`` source write arbiter, staging control FIFOs, staging RAM
+``agt_ingress_pend``  requests waiting for their verdict and write
+``agt_ingress_wr``    per-source write contexts, beat checks, cell and link writes
+``agt_ingress_cq``    completion queue, enqueue, error-drop free and release
+===================== ============================================================
 
 Beat path
 =========
 
-Each source has an 8-beat staging FIFO (two cells). ``o_src_tready[s]`` is
-high while its FIFO has room, ``i_init_done`` is high and ``i_fatal`` is low.
+Each source has 8 beats (two cells) of staging. A staged beat is split in
+two. Its control part (TLAST, the TKEEP code below and the descriptor) sits in
+a per-source FIFO of flops, and its 512 data bits sit in one staging RAM
+shared by the four sources. The RAM has one write port, so the staging takes
+at most one beat per cycle over all sources, which is the rate of the merge.
+A write arbiter picks one source per cycle round-robin among those with
+``i_src_tvalid`` high and room in their control FIFO, while ``i_init_done``
+is high and ``i_fatal`` is low, and ``o_src_tready`` is high for that source
+only. ``o_src_tready`` therefore depends on ``i_src_tvalid`` in the same
+cycle, which AXI4-Stream allows.
 
-The merge picks one source per cycle round-robin among those whose staging
+TKEEP is reduced to an 8-bit code on the way in: all ones, a run of ones
+from byte 0, and the length of that run modulo 64. The code decides every
+keep check below exactly as the 64-bit TKEEP would.
+
+The staging RAM (``agt_ram_1r1w``, 64 x 512 bits) gives each source 16 data
+slots, used in turn. A beat keeps its slot from its write until the cell
+buffer takes it, or until the write stage discards it. A source can have at
+most 15 beats in that span (8 staged, 6 in the merged beat queue and one in
+the write output register), so a slot is never written while its previous
+beat still needs it. An assertion checks this.
+
+The merge picks one source per cycle round-robin among those whose control
 FIFO holds a beat, while the merged beat queue (6 entries) has room. A source
 whose next beat is a first beat of class ``c`` is skipped while
 ``i_adm_hold[s][c]`` is set. The merged beat is stamped with ``i_now``.
@@ -37,10 +57,14 @@ On a first beat the merge registers an admission request, so
 flow) to the pending table. The response, which arrives ``ADM_LAT`` cycles
 after the request, is stored in that entry.
 
-The write stage takes the head of the merged beat queue with the context of
-its source. A first beat waits until its verdict is stored. The write stage
-handles one beat per cycle and stalls on a missing verdict, no free cell
-offered, a full write output register or a full completion queue.
+The merged beat queue holds the control part of each beat with its source
+and slot, not its data. The write stage takes the head of the queue with the
+context of its source. A first beat waits until its verdict is stored. The
+write stage handles one beat per cycle and stalls on a missing verdict, no
+free cell offered, a full write output register or a full completion queue.
+A beat that is discarded waits for the write output register too, so that it
+never passes a held write of its own source and the slots of a source are
+freed in order.
 
 Write contexts
 ==============
@@ -93,7 +117,10 @@ Cell writes and completion
 ==========================
 
 ``o_cb_wr`` comes from a one-entry output register that holds its payload
-until ``i_cb_wr_ready``. Writes leave in the order they are made, and the
+until ``i_cb_wr_ready``. The cell and offset are flops. The data is the
+output of the staging RAM, read in the cycle the beat enters the register and
+read again in every cycle that the register waits for ``i_cb_wr_ready``, so
+that the data stays valid without a copy in flops. Writes leave in the order they are made, and the
 unit numbers them from zero after reset, modulo ``2^16``, exactly as the cell
 buffer numbers accepted writes.
 
@@ -130,20 +157,23 @@ Flush query
 ``i_flush_query_flow`` sits in the pending table (merged, not yet written), in
 a context in ``CTX_WRITE`` or in a good completion-queue entry. A packet moves
 between these places without a gap, so a packet merged before the flush is
-never missed. Beats still in the staging FIFOs are not counted, because their
-admission sees the flushing flag.
+never missed. Beats still staged are not counted, because their admission
+sees the flushing flag.
 
 Resources and shared points
 ===========================
 
-The unit has no RAM. Its storage is in flops: four staging FIFOs (8 × 609
-bits each), the merged beat queue (6 × 644 bits), the pending table
-(6 entries) and the completion queue (8 entries). The points where two
-requests meet are listed below.
+The staging data is held in one RAM of 64 x 512 bits, which synthesis maps
+to eight ``fakeregfile_128x64`` macros. The rest of the storage is in flops:
+four staging control FIFOs (8 × 41 bits each), the merged beat queue (6 × 80
+bits), the pending table (6 entries) and the completion queue (8 entries).
+The points where two requests meet are listed below.
 
 ======================================== ======================================
 Resource                                 Outcome
 ======================================== ======================================
+staging RAM write, several sources with  round-robin, one beat per cycle
+a beat offered
 merge, several sources with a beat       round-robin, one beat per cycle
 cell allocation                          one cell per cycle for the write stage
 write output register, stalled by the    the write stage stops, error and drop

@@ -69,42 +69,35 @@ module agt_ingress
   // ---------------------------------------------------------------------------
   // Staging
   // ---------------------------------------------------------------------------
-  logic                      accept_en;
-  logic        [NUM_SRC-1:0] stage_ready;
-  logic        [NUM_SRC-1:0] stage_valid;
-  stage_beat_t [NUM_SRC-1:0] stage_head;
-  logic        [NUM_SRC-1:0] stage_pop;
+  logic                                       accept_en;
+  logic        [     NUM_SRC-1:0]             stage_valid;
+  stage_beat_t [     NUM_SRC-1:0]             stage_head;
+  logic        [     NUM_SRC-1:0][SLOT_W-1:0] stage_slot;
+  logic        [     NUM_SRC-1:0]             stage_pop;
+  logic                                       data_re;
+  logic        [STAGE_ADDR_W-1:0]             data_raddr;
+  logic        [      DATA_W-1:0]             data;
 
   assign accept_en = i_init_done && !i_fatal;
 
-  for (genvar s = 0; s < NUM_SRC; s++) begin : g_stage
-    stage_beat_t in_beat;
-    // Fill level is not needed, ready covers it
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [$clog2(STAGE_BEATS+1)-1:0] fill;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign in_beat.last = i_src_tlast[s];
-    assign in_beat.keep = i_src_tkeep[s];
-    assign in_beat.data = i_src_tdata[s];
-    assign in_beat.desc = src_desc_t'(i_src_tuser[s]);
-    assign o_src_tready[s] = stage_ready[s] && accept_en;
-
-    agt_fifo #(
-        .T    (stage_beat_t),
-        .DEPTH(STAGE_BEATS)
-    ) u_stage (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_wr_valid(i_src_tvalid[s] && o_src_tready[s]),
-        .o_wr_ready(stage_ready[s]),
-        .i_wr_data (in_beat),
-        .o_rd_valid(stage_valid[s]),
-        .i_rd_ready(stage_pop[s]),
-        .o_rd_data (stage_head[s]),
-        .o_count   (fill)
-    );
-  end
+  agt_ingress_stage u_stage (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_accept_en (accept_en),
+      .i_src_tvalid(i_src_tvalid),
+      .o_src_tready(o_src_tready),
+      .i_src_tlast (i_src_tlast),
+      .i_src_tdata (i_src_tdata),
+      .i_src_tkeep (i_src_tkeep),
+      .i_src_tuser (i_src_tuser),
+      .o_head_valid(stage_valid),
+      .o_head      (stage_head),
+      .o_head_slot (stage_slot),
+      .i_head_pop  (stage_pop),
+      .i_data_re   (data_re),
+      .i_data_raddr(data_raddr),
+      .o_data      (data)
+  );
 
   // ---------------------------------------------------------------------------
   // Merge
@@ -141,6 +134,7 @@ module agt_ingress
   assign stage_pop    = merge_grant;
   assign merge_first  = !in_pkt_r[merge_src];
   assign merged.src   = merge_src;
+  assign merged.slot  = stage_slot[merge_src];
   assign merged.first = merge_first;
   assign merged.stamp = i_now;
   assign merged.beat  = stage_head[merge_src];
@@ -244,6 +238,9 @@ module agt_ingress
       .i_alloc_valid     (i_alloc_valid),
       .i_alloc_cell      (i_alloc_cell),
       .o_alloc_take      (o_alloc_take),
+      .o_data_re         (data_re),
+      .o_data_raddr      (data_raddr),
+      .i_data            (data),
       .o_cb_wr_valid     (o_cb_wr_valid),
       .o_cb_wr           (o_cb_wr),
       .i_cb_wr_ready     (i_cb_wr_ready),
@@ -315,6 +312,33 @@ module agt_ingress
   ap_flow_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_enq_valid |-> (32'(o_enq.flow) < FLOWS));
+
+  // Data slots in use per source, from the staging write until the cell
+  // buffer takes the beat or the beat is discarded
+  logic [NUM_SRC-1:0][SLOT_W:0] slot_use_r;
+  logic [  SRC_W-1:0]           held_src_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_use_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        slot_use_r[s] <= slot_use_r[s]
+            + (SLOT_W + 1)'(i_src_tvalid[s] && o_src_tready[s])
+            - (SLOT_W + 1)'(beat_pop && !data_re && (beat_head.src == SRC_W'(s)))
+            - (SLOT_W + 1)'(o_cb_wr_valid && i_cb_wr_ready && (held_src_r == SRC_W'(s)));
+      end
+    end
+    if (beat_pop && data_re) begin
+      held_src_r <= beat_head.src;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_slot_check
+    ap_slot_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_src_tvalid[s] && o_src_tready[s] |-> (32'(slot_use_r[s]) < SLOTS));
+  end
 `endif
 
 endmodule

@@ -24,6 +24,11 @@ module agt_ingress_wr
     input  logic [CELL_W-1:0] i_alloc_cell,
     output logic              o_alloc_take,
 
+    // Staged data
+    output logic                    o_data_re,
+    output logic [STAGE_ADDR_W-1:0] o_data_raddr,
+    input  logic [      DATA_W-1:0] i_data,
+
     // Cell writes
     output logic     o_cb_wr_valid,
     output cb_wr_t   o_cb_wr,
@@ -44,25 +49,6 @@ module agt_ingress_wr
   // ---------------------------------------------------------------------------
   // Write context
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    CTX_IDLE,
-    CTX_WRITE,
-    CTX_DISCARD
-  } ctx_state_e;
-
-  typedef struct packed {
-    logic [CELL_W-1:0]       cur_cell;
-    logic [CELL_W-1:0]       head;
-    logic [BEAT_SEL_W-1:0]   offset;
-    logic [PKT_BEATS_W-1:0]  beats;
-    logic [PKT_BEATS_W-1:0]  exp_beats;
-    logic [PKT_CELLS_W-1:0]  cells;
-    logic [LEN_W-1:0]        len;
-    logic [FLOW_W-1:0] flow;
-    logic                    ce;
-    adm_charge_t             charge;
-  } ctx_t;
-
   ctx_state_e  [    NUM_SRC-1:0] state_r;
   ctx_t        [    NUM_SRC-1:0] ctx_r;
 
@@ -77,25 +63,27 @@ module agt_ingress_wr
   logic        [PKT_BEATS_W-1:0] beat_num;
   logic        [PKT_BEATS_W-1:0] exp_beats;
   logic        [      LEN_W-1:0] len;
-  logic        [     KEEP_W-1:0] last_keep;
+  logic                          last_keep_ok;
   logic                          keep_ok;
   logic                          admitted;
   logic                          dropped;
   err_e                          beat_err;
 
-  assign src       = i_beat.src;
-  assign beat      = i_beat.beat;
-  assign state     = state_r[src];
-  assign ctx       = ctx_r[src];
-  assign first     = (state == CTX_IDLE);
+  assign src = i_beat.src;
+  assign beat = i_beat.beat;
+  assign state = state_r[src];
+  assign ctx = ctx_r[src];
+  assign first = (state == CTX_IDLE);
 
-  assign beat_num  = first ? PKT_BEATS_W'(1) : ctx.beats + PKT_BEATS_W'(1);
+  assign beat_num = first ? PKT_BEATS_W'(1) : ctx.beats + PKT_BEATS_W'(1);
   assign exp_beats = first ? len_beats(beat.desc.len) : ctx.exp_beats;
-  assign len       = first ? beat.desc.len : ctx.len;
-  assign last_keep = (len[5:0] == '0) ? '1 : ((KEEP_W'(1) << len[5:0]) - KEEP_W'(1));
-  assign keep_ok   = (beat_num < exp_beats) ? (beat.keep == '1) : (beat.keep == last_keep);
-  assign admitted  = first ? (i_rsp.verdict == ADM_ACCEPT) : (state == CTX_WRITE);
-  assign dropped   = first && (i_rsp.verdict != ADM_ACCEPT);
+  assign len = first ? beat.desc.len : ctx.len;
+  assign admitted = first ? (i_rsp.verdict == ADM_ACCEPT) : (state == CTX_WRITE);
+  assign dropped = first && (i_rsp.verdict != ADM_ACCEPT);
+
+  assign last_keep_ok = (len[BYTE_SEL_W-1:0] == '0) ? beat.keep.full :
+      (beat.keep.prefix && (beat.keep.bytes == len[BYTE_SEL_W-1:0]));
+  assign keep_ok = (beat_num < exp_beats) ? beat.keep.full : last_keep_ok;
 
   always_comb begin
     if (!first && (ctx.beats == ctx.exp_beats)) begin
@@ -130,8 +118,10 @@ module agt_ingress_wr
   assign need_cq = dropped || do_bad || do_good;
   assign wr_free = !o_cb_wr_valid || i_cb_wr_ready;
 
+  // Every beat waits for the write register, so that a discarded beat never
+  // passes a held write of its source and slots are freed in order.
   assign stall = (need_rsp && !i_rsp_valid) ||
-      (!need_rsp || i_rsp_valid) && ((new_cell && !i_alloc_valid) || (do_write && !wr_free) ||
+      (!need_rsp || i_rsp_valid) && ((new_cell && !i_alloc_valid) || !wr_free ||
       (need_cq && !i_cq_ready));
   assign fire = i_beat_valid && !stall;
 
@@ -185,13 +175,23 @@ module agt_ingress_wr
   end
 
   // ---------------------------------------------------------------------------
+  // Staged data read
+  // ---------------------------------------------------------------------------
+  // Read again while the write waits, so the RAM output keeps its data
+  logic [STAGE_ADDR_W-1:0] wr_raddr_r;
+
+  assign o_data_re    = (fire && do_write) || (o_cb_wr_valid && !i_cb_wr_ready);
+  assign o_data_raddr = (fire && do_write) ? {src, i_beat.slot} : wr_raddr_r;
+
+  // ---------------------------------------------------------------------------
   // Cell and link writes
   // ---------------------------------------------------------------------------
-  logic                    wr_valid_r;
-  cb_wr_t                  wr_r;
-  logic     [WR_SEQ_W-1:0] wr_seq_r;
-  logic                    link_valid_r;
-  cb_link_t                link_r;
+  logic                      wr_valid_r;
+  logic     [    CELL_W-1:0] wr_cell_r;
+  logic     [BEAT_SEL_W-1:0] wr_beat_r;
+  logic     [  WR_SEQ_W-1:0] wr_seq_r;
+  logic                      link_valid_r;
+  cb_link_t                  link_r;
 
   // wr_seq_r is the number the cell buffer gives the next write it accepts,
   // because writes leave this register in the order they are loaded.
@@ -213,9 +213,9 @@ module agt_ingress_wr
 
   always_ff @(posedge i_clk) begin
     if (fire && do_write) begin
-      wr_r.cell_id <= new_cell ? i_alloc_cell : ctx.cur_cell;
-      wr_r.beat    <= first ? '0 : ctx.offset;
-      wr_r.data    <= beat.data;
+      wr_cell_r  <= new_cell ? i_alloc_cell : ctx.cur_cell;
+      wr_beat_r  <= first ? '0 : ctx.offset;
+      wr_raddr_r <= {src, i_beat.slot};
     end
     if (fire && new_cell) begin
       link_r.cell_id <= ctx.cur_cell;
@@ -224,7 +224,9 @@ module agt_ingress_wr
   end
 
   assign o_cb_wr_valid      = wr_valid_r;
-  assign o_cb_wr            = wr_r;
+  assign o_cb_wr.cell_id    = wr_cell_r;
+  assign o_cb_wr.beat       = wr_beat_r;
+  assign o_cb_wr.data       = i_data;
   assign o_cb_link_wr_valid = link_valid_r;
   assign o_cb_link_wr       = link_r;
 

@@ -1,0 +1,143 @@
+// =============================================================================
+// agt_ingress_stage.sv : source staging, beat control in flops, data in RAM
+// =============================================================================
+
+module agt_ingress_stage
+  import agt_pkg::*;
+  import agt_ingress_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_accept_en,
+
+    // Sources
+    input  logic [NUM_SRC-1:0]                 i_src_tvalid,
+    output logic [NUM_SRC-1:0]                 o_src_tready,
+    input  logic [NUM_SRC-1:0]                 i_src_tlast,
+    input  logic [NUM_SRC-1:0][    DATA_W-1:0] i_src_tdata,
+    input  logic [NUM_SRC-1:0][    KEEP_W-1:0] i_src_tkeep,
+    input  logic [NUM_SRC-1:0][TUSER_IN_W-1:0] i_src_tuser,
+
+    // Staged beat at the head of each source
+    output logic        [NUM_SRC-1:0]             o_head_valid,
+    output stage_beat_t [NUM_SRC-1:0]             o_head,
+    output logic        [NUM_SRC-1:0][SLOT_W-1:0] o_head_slot,
+    input  logic        [NUM_SRC-1:0]             i_head_pop,
+
+    // Data read
+    input  logic                    i_data_re,
+    input  logic [STAGE_ADDR_W-1:0] i_data_raddr,
+    output logic [      DATA_W-1:0] o_data
+);
+
+  // ---------------------------------------------------------------------------
+  // Write arbiter
+  // ---------------------------------------------------------------------------
+  // The staging RAM takes one beat per cycle, as many as the merge can pass
+  // on. Ready therefore follows valid, which AXI4-Stream allows.
+  logic [NUM_SRC-1:0] room;
+  logic [NUM_SRC-1:0] wr_req;
+  logic [NUM_SRC-1:0] wr_grant;
+  logic [  SRC_W-1:0] wr_src;
+  logic               wr_valid;
+
+  assign wr_req = i_src_tvalid & room & {NUM_SRC{i_accept_en}};
+
+  agt_rr_arb #(
+      .N(NUM_SRC)
+  ) u_wr_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (wr_req),
+      .i_advance  (1'b1),
+      .o_valid    (wr_valid),
+      .o_grant    (wr_grant),
+      .o_grant_idx(wr_src)
+  );
+
+  assign o_src_tready = wr_grant;
+
+  // ---------------------------------------------------------------------------
+  // Beat control
+  // ---------------------------------------------------------------------------
+  stage_beat_t in_beat;
+
+  assign in_beat.last = i_src_tlast[wr_src];
+  assign in_beat.keep = keep_encode(i_src_tkeep[wr_src]);
+  assign in_beat.desc = src_desc_t'(i_src_tuser[wr_src]);
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+    // Fill level is not needed, ready covers it
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [$clog2(STAGE_BEATS+1)-1:0] fill;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    agt_fifo #(
+        .T    (stage_beat_t),
+        .DEPTH(STAGE_BEATS)
+    ) u_ctrl (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_wr_valid(wr_grant[s]),
+        .o_wr_ready(room[s]),
+        .i_wr_data (in_beat),
+        .o_rd_valid(o_head_valid[s]),
+        .i_rd_ready(i_head_pop[s]),
+        .o_rd_data (o_head[s]),
+        .o_count   (fill)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slots
+  // ---------------------------------------------------------------------------
+  logic [NUM_SRC-1:0][SLOT_W-1:0] wr_slot_r;
+  logic [NUM_SRC-1:0][SLOT_W-1:0] rd_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_slot_r <= '0;
+      rd_slot_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (wr_grant[s]) begin
+          wr_slot_r[s] <= wr_slot_r[s] + SLOT_W'(1);
+        end
+        if (o_head_valid[s] && i_head_pop[s]) begin
+          rd_slot_r[s] <= rd_slot_r[s] + SLOT_W'(1);
+        end
+      end
+    end
+  end
+
+  assign o_head_slot = rd_slot_r;
+
+  // ---------------------------------------------------------------------------
+  // Data RAM
+  // ---------------------------------------------------------------------------
+  agt_ram_1r1w #(
+      .DEPTH(NUM_SRC * SLOTS),
+      .WIDTH(DATA_W)
+  ) u_data (
+      .i_clk  (i_clk),
+      .i_re   (i_data_re),
+      .i_raddr(i_data_raddr),
+      .o_rdata(o_data),
+      .i_we   (wr_valid),
+      .i_waddr({wr_src, wr_slot_r[wr_src]}),
+      .i_wdata(i_src_tdata[wr_src])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  ap_ready_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_src_tready));
+  ap_ready_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_src_tready & ~room) == '0);
+  ap_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_head_pop & ~o_head_valid) == '0);
+`endif
+
+endmodule
