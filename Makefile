@@ -256,16 +256,56 @@ GATE_TAG   = $(call syn_tag,$(UNIT),$(PNR_$(UNIT)))
 GATE_NET   = $(BUILD)/syn/$(GATE_TAG)/results/asap7/$(GATE_TAG)/base/1_2_yosys.v
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_MACROS = $(wildcard dv/macros/*.sv)
 
 .PHONY: gate
 gate: syn-check
 	@test -f $(GATE_NET) || { echo "FAIL gate: no netlist $(GATE_NET), run make pnr first"; exit 1; }
 	@mkdir -p $(BUILD)/gate
-	iverilog -g2012 -o $(BUILD)/gate/$(UNIT).vvp -s tb_gate_$(subst agt_,,$(UNIT)) \
-	  dv/gate/tb_gate_$(subst agt_,,$(UNIT)).sv $(GATE_NET) $(GATE_CELLS) \
+	iverilog -g2012 -I dv/gate -o $(BUILD)/gate/$(UNIT).vvp -s tb_gate_$(subst agt_,,$(UNIT)) \
+	  dv/gate/tb_gate_$(subst agt_,,$(UNIT)).sv $(GATE_NET) $(GATE_CELLS) $(GATE_MACROS) \
 	  > $(BUILD)/gate/$(UNIT).build.log 2>&1
 	vvp -n $(BUILD)/gate/$(UNIT).vvp | tee $(BUILD)/gate/$(UNIT).log
 	@grep -q "^PASS" $(BUILD)/gate/$(UNIT).log
+
+# make gate-top UNIT=agt_egress TEST=smoke runs one test of dv/tb/tests.list,
+# at its size, cycle limit and checks, in the top-level testbench with the
+# unit replaced by GATE_NET. The RTL files of modules the netlist defines and
+# the unit's bound cover points are left out of the file list. The platform
+# flop models are replaced by dv/gate/asap7_seq_cells.sv, whose header gives
+# the reason. GATE_NAME names the build folder, so that a changed copy of a
+# netlist can be built beside the original.
+TEST       ?= smoke
+SEED       ?= 1
+GATE_NAME  ?= $(UNIT)
+GATE_JOB    = $(shell awk '$$1 == "$(TEST)" { print $$2, $$3; exit }' dv/tb/tests.list)
+GATE_SIZE   = $(word 1,$(GATE_JOB))
+GATE_LIMIT  = $(word 2,$(GATE_JOB))
+GATE_DIR    = $(BUILD)/gate/top-$(GATE_NAME)
+GATE_MODS   = $(shell sed -n 's/^module \([A-Za-z_][A-Za-z0-9_]*\)[^A-Za-z0-9_].*/\1/p' $(GATE_NET) 2>/dev/null)
+GATE_RTL    = $(filter-out $(foreach m,$(GATE_MODS),%/$(m).sv),$(RTL_SRCS))
+GATE_VCELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) dv/gate/asap7_seq_cells.sv
+
+.PHONY: gate-top FORCE
+gate-top: $(GATE_DIR)/$(GATE_SIZE)/sim
+	@mkdir -p $(GATE_DIR)/results
+	@bash dv/tb/run_top.sh run $< $(GATE_DIR)/results $(TEST) $(GATE_LIMIT) $(SEED) "$(SIM_RUN)"
+	@test -f $(GATE_DIR)/results/top-$(TEST).seed$(SEED).ok
+
+# The list is rewritten only when it changes, so a new netlist rebuilds
+$(GATE_DIR)/tb.f: FORCE
+	@test -n "$(GATE_SIZE)" || { echo "FAIL gate-top: no test $(TEST) in dv/tb/tests.list"; exit 1; }
+	@test -f $(GATE_NET) || { echo "FAIL gate-top: no netlist $(GATE_NET)"; exit 1; }
+	@test -n "$(filter $(UNIT),$(GATE_MODS))" || { echo "FAIL gate-top: $(GATE_NET) has no module $(UNIT)"; exit 1; }
+	@mkdir -p $(@D)
+	@{ printf '%s\n' $(GATE_RTL) $(abspath $(GATE_NET)) $(GATE_VCELLS); \
+	   grep -v -e '^-f rtl/agt.f' -e '^dv/cover/$(UNIT)_cover.sv' dv/tb/tb.f; } > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+FORCE:
+
+$(GATE_DIR)/full/sim $(GATE_DIR)/reduced/sim: $(GATE_DIR)/%/sim: $(GATE_DIR)/tb.f $(wildcard $(GATE_NET)) dv/gate/asap7_seq_cells.sv $(TOP_SRCS)
+	$(call sim_build,$(GATE_DIR)/$*,tb_top,--timescale 1ns/1ps -f $(GATE_DIR)/tb.f $(TOP_SIZE_$*))
 
 # -----------------------------------------------------------------------------
 # Coverage
