@@ -2,14 +2,12 @@
 // tb_gate_egress.sv : reset of the agt_egress netlist from X
 // =============================================================================
 
-// Runs on the synthesized netlist in Icarus with the platform cell models.
-// Every flop starts at X. The inputs are held at zero with reset asserted for
-// RESET_CYCLES, then released, and every control output must be 0 or 1 in
-// each of the CHECK_CYCLES that follow.
+// Control outputs: every valid and ready, the budget flags and TLAST.
 module tb_gate_egress;
 
-  localparam int RESET_CYCLES = 16;
+  localparam string NAME = "tb_gate_egress";
   localparam int CHECK_CYCLES = 64;
+  localparam int HAS_INIT = 0;
   localparam int CONTROLS = 10;
   localparam int WIDE = 1024;
 
@@ -25,6 +23,7 @@ module tb_gate_egress;
   wire [WIDE-1:0] unused_tuser;
   wire [WIDE-1:0] unused_stat;
   wire [CONTROLS-1:0] control;
+  wire                init_done = 1'b1;
 
   // Wide nets meet ports of any width; Icarus pads or truncates them
   agt_egress u_dut (
@@ -65,33 +64,6 @@ module tb_gate_egress;
       .o_stat          (unused_stat)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin
-    integer cycle;
-    integer unknown;
-    zeros   = {WIDE{1'b0}};
-    rst_n   = 1'b0;
-    unknown = 0;
-    repeat (RESET_CYCLES) @(negedge clk);
-    rst_n = 1'b1;
-    for (cycle = 0; cycle < CHECK_CYCLES; cycle = cycle + 1) begin
-      @(negedge clk);
-      if (^control === 1'bx) begin
-        unknown = unknown + 1;
-        if (unknown < 5) $display("FAIL tb_gate_egress: cycle %0d control %b", cycle, control);
-      end
-    end
-    if (unknown != 0) begin
-      $display("FAIL tb_gate_egress: %0d cycles with an unknown control output", unknown);
-      $fatal(1);
-    end
-    $display("PASS tb_gate_egress: %0d control outputs known for %0d cycles after reset",
-             CONTROLS, CHECK_CYCLES);
-    $finish;
-  end
+  `include "gate_reset.svh"
 
 endmodule
