@@ -255,6 +255,12 @@ which keeps it from failing CI.
   The reason for each is given in `doc/synthesis.rst`. Writes are registered
   per group in every 1R1W array. The cell data read port is now driven from
   the macro outputs through the row and bank selects, without a register.
+- In a packed 1R1W array a read can reach a register-file word in the same
+  edge as a masked write to another lane of that word (the read one cycle
+  after the write, at either read latency). Its own lane is unchanged, and
+  the macro model returns the old word, but the platform views do not state
+  what the macro returns in that case. This was found by reading the tiling,
+  and only the macro model has been simulated.
 - The 1R1W arrays map onto `fakeregfile_128x64`, the only 1R1W macro of the
   platform. Packing and splitting bring the full size to 1,170 register files
   (1,426 macros with the SRAM). An array of 33 to 64 bits still takes a
