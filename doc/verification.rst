@@ -726,10 +726,11 @@ reduced size        23    23      code widths 28, 15, 15 and 27 for memories 2, 
 =================== ===== ======= ==================================================
 
 The small pool tests, the fatal-state checks and their neighbours were run
-with ``make top TOP_LIST=<list>`` and a list of their own on the default-size
-binary, on the seeds of ``dv/tb/tests.list``, after the source hold on the
-room for one MTU packet and the corrected-error mask of the fatal state were
-merged. The results are listed below.
+with ``make top TOP_LIST=<list>`` and lists of their own, on the seeds of
+``dv/tb/tests.list``, after the source hold on the room for one MTU packet
+and the corrected-error mask of the fatal state were merged. All but the
+reduced-size memory error tests ran on the default-size binary. The results
+are listed below.
 
 ==================== ===== ======= ===================================================
 Test                 Runs  Passed  Observed
@@ -755,22 +756,22 @@ ecc_fatal_2, _3, _5  6     6
 ecc_fatal_4          1     1       ECC_FATAL_COUNT 1, then 3 after 67,536 cycles, with
                                    the first capture kept
 ecc_link_abort       1     1
+ecc_fatal_2, _3, _5, 7     7       reduced size
+_6 (reduced)
 headroom, admission, 3     3
 lossless
-hold_no_shared       2     0       sources not held with 92 of 200 shared cells free
-                                   (known failure)
+hold_no_shared       2     2       as changed with the hold
 ==================== ===== ======= ===================================================
 
 Every held packet was taken between 7 cycles before and 9 cycles after the
 model found it room. The random phase saw 15 to 80 XOFF rises of class 2
-per run in every pool test but ``pools_one_mtu_jumbo``, which saw none. Before the
-hold was changed, every pool test but ``pools_headroom_jumbo`` failed at a
-packet held with room in its pool, at the first packet with every pool empty
-in ``pools_small_jumbo`` and ``pools_small_1518``. Before the mask, a
-corrected error was counted and captured in the fatal state on seed 1 of
-``ecc_fatal_2``, ``ecc_fatal_3``, ``ecc_fatal_5`` and ``ecc_after_fatal``.
-The memory error tests at the reduced size have not been run with these
-checks.
+per run in every pool test but ``pools_one_mtu_jumbo``, which saw none.
+Before the hold was changed, every pool test but ``pools_headroom_jumbo``
+failed at a packet held with room in its pool, at the first packet with
+every pool empty in ``pools_small_jumbo`` and ``pools_small_1518``. Before
+the mask, a corrected error was counted and captured in the fatal state on
+seed 1 of ``ecc_fatal_2``, ``ecc_fatal_3``, ``ecc_fatal_5`` and
+``ecc_after_fatal``.
 
 Before the change to ``flush``, its seed 1 dropped 46 packets of class 0. The
 no-drop premise check found 92 packets of class 0 whose drop the admission
