@@ -756,10 +756,10 @@ ecc_fatal_2, _3, _5  6     6
 ecc_fatal_4          1     1       ECC_FATAL_COUNT 1, then 3 after 67,536 cycles, with
                                    the first capture kept
 ecc_link_abort       1     1
-ecc_fatal_2, _3, _5, 7     7       reduced size
-_6 (reduced)
-headroom, admission, 3     3
-lossless
+ecc_fatal_*_reduced  7     7       memories 2, 3, 5 and 6 at the reduced size
+headroom             1     1
+admission            1     1
+lossless             1     1
 hold_no_shared       2     2       as changed with the hold
 ==================== ===== ======= ===================================================
 
