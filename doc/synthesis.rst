@@ -251,15 +251,16 @@ Unit          Cells     Macros As mapped   Buffered      Worst path as mapped (s
 agt_pifo      220,830   0      +693.2      +1,077.9      ``class_under_min_r`` to a group's   ``make synth UNIT=agt_pifo``
                                                          ``o_pop_before`` (phase A select)
 agt_rank      36,690    144    +404.5      +404.5        ``i_inv_weight`` to ``tag_span_r``   ``make synth UNIT=agt_rank``
-agt_admit     18,343    16     +280.2      +280.2        ``i_class_cfg`` to                   ``make synth UNIT=agt_admit``
-                                                         ``u_acct.hdrm_src_r``
+agt_admit     22,875    16     +218.3      +218.3        ``i_adm_req`` to ``o_adm_hold``      ``make synth UNIT=agt_admit``
+                                                         (port to port)
 agt_flowq     24,181    224    +503.8      +927.0        record read data to the packet-next  ``make synth UNIT=agt_flowq``
                                                          read address
 agt_cellbuf   128,388   324    +792.1      +792.1        bank 2 skid to ``o_wr_done_seq``     ``make synth UNIT=agt_cellbuf``
 agt_pace      91,340    448    -329.8      -329.8        ``i_pop_ev`` to                      ``make synth UNIT=agt_pace``
                                                          ``o_class_max_near`` (port to port)
 agt_csr       80,252    128    +1,174.1    +1,174.1      ``i_occ`` to the audit's             ``make synth UNIT=agt_csr``
-                                                         ``charged_pair_r``
+                                                         ``charged_pair_r``                   (previous revision, before the
+                                                                                              fatal-state error mask)
 ============= ========= ====== =========== ============= ==================================== ================================
 
 The 256-entry PIFO meets 400 MHz as mapped. Its five worst endpoints as mapped
@@ -275,6 +276,9 @@ class and port near flags. The shaper projects a pop's charge in the cycle
 it arrives, so the path crosses the unit from input to output, and the unit
 constraints leave it 1,000 ps (750 ps of input delay and 750 ps of output
 delay). Its timing inside the top has not been run.
+The worst path of agt_admit also crosses the unit, from the admission
+request to the lossless hold, within the same 1,000 ps. It continues into
+the agt_ingress merge, and its timing through both units has not been run.
 
 The runs below did not give figures in this revision, and the cause is given
 for each.

@@ -161,10 +161,10 @@ method and the worst paths.
 |---|---|---|---|---|---|---|
 | agt_pifo | default (256 entries) | 220,830 | 0 | +693 ps | +1,078 ps | `make synth UNIT=agt_pifo` |
 | agt_rank | default | 36,690 | 144 | +405 ps | +405 ps | `make synth UNIT=agt_rank` |
-| agt_admit | default | 18,343 | 16 | +280 ps | +280 ps | `make synth UNIT=agt_admit` (previous revision; the hold changed since) |
+| agt_admit | default | 22,875 | 16 | +218 ps | +218 ps | `make synth UNIT=agt_admit` |
 | agt_ingress | default | 132,168 | 0 | +388 ps | +388 ps | `make synth UNIT=agt_ingress` (previous revision, same RTL) |
 | agt_egress | default | 21,665 | 0 | +1,107 ps | +1,107 ps | `make synth UNIT=agt_egress` (previous revision; the beat budget and the TLAST gate changed since) |
-| agt_csr | default | 80,252 | 128 | +1,174 ps | +1,174 ps | `make synth UNIT=agt_csr` |
+| agt_csr | default | 80,252 | 128 | +1,174 ps | +1,174 ps | `make synth UNIT=agt_csr` (previous revision, before the fatal-state error mask) |
 | agt_tiers | default | not finished | 146 | not finished | not finished | `make synth UNIT=agt_tiers` |
 | agt_flowq | default | 24,181 | 224 | +504 ps | +927 ps | `make synth UNIT=agt_flowq` |
 | agt_cellbuf | default | 128,388 | 324 | +792 ps | +792 ps | `make synth UNIT=agt_cellbuf` |
@@ -296,10 +296,10 @@ which keeps it from failing CI.
   an MTU of 9,216) is held even when they are empty. The specification
   states this rule. Passing the length of each staged first beat from
   agt_ingress would let the hold follow the packet's own size.
-- The hold now has a combinational path from the admission request input
-  to `o_adm_hold`, which feeds the agt_ingress merge. agt_admit has not been
-  synthesized again with it, so its synthesis row is from the previous
-  revision.
+- The lossless hold has a combinational path from the admission request
+  input to `o_adm_hold`, which feeds the agt_ingress merge. It is the worst
+  path of agt_admit (+218 ps within the unit's port budgets), and its timing
+  through both units inside the top has not been run.
 - The packet-free walker frees about one cell every three cycles, one packet
   at a time.
 - The text of mutant row M07 appears twice in `rtl/prim/agt_scrub.sv`, so
