@@ -306,15 +306,16 @@ Unit          Cells     Macros As mapped   Buffered      Worst path as mapped (s
 agt_pifo      220,830   0      +693.2      +1,077.9      ``class_under_min_r`` to a group's   ``make synth UNIT=agt_pifo``
                                                          ``o_pop_before`` (phase A select)
 agt_rank      36,690    144    +404.5      +404.5        ``i_inv_weight`` to ``tag_span_r``   ``make synth UNIT=agt_rank``
-agt_admit     18,343    16     +280.2      +280.2        ``i_class_cfg`` to                   ``make synth UNIT=agt_admit``
-                                                         ``u_acct.hdrm_src_r``
+agt_admit     22,875    16     +218.3      +218.3        ``i_adm_req`` to ``o_adm_hold``      ``make synth UNIT=agt_admit``
+                                                         (port to port)
 agt_flowq     24,796    224    +575.7      +1,003.6      packet-next read data to the         ``make synth UNIT=agt_flowq``
                                                          packet-next read address
 agt_cellbuf   145,396   324    +611.5      +612.7        bank 0 skid to ``o_wr_done_seq``     ``make synth UNIT=agt_cellbuf``
 agt_pace      92,458    448    +146.3      +398.4        ``i_now`` to the wheel slot memory   ``make synth UNIT=agt_pace``
                                                          read address
 agt_csr       80,846    128    +1,174.1    +1,174.1      ``i_occ`` to the audit's             ``make synth UNIT=agt_csr``
-                                                         ``charged_pair_r``
+                                                         ``charged_pair_r``                   (previous revision, before the
+                                                                                              fatal-state error mask)
 agt_tiers     376,406   146    +189.1      +189.4        ``i_pop`` to the waiting set         ``make synth UNIT=agt_tiers``
                                                          ``u_wait.entry_r`` (push-back)
 ============= ========= ====== =========== ============= ==================================== ================================
@@ -359,6 +360,11 @@ data is now split by field into register files that carry only the ports
 each field needs (``agt_tiers`` datasheet, section 5). This also cuts the
 data read multiplexers from 680 bits wide per list to 240. The register
 files hold 341,600 of the unit's cells.
+
+The worst path of agt_admit crosses the unit, from the admission request to
+the lossless hold, within the 1,000 ps that the unit constraints leave a
+path from input to output. It continues into the agt_ingress merge, so its
+timing is set by the full-size top run below.
 
 The runs below did not give figures in this revision, and the cause is given
 for each.
