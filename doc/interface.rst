@@ -208,8 +208,9 @@ order:
    threshold count in the class's shared occupancy and in the shared cells
    in use.
 
-Once XOFF is set for source ``s`` and class ``c``, every packet of that pair
-is charged to the headroom. XOFF is released when the pair's headroom charge
+Once XOFF is set for source ``s`` and class ``c``, a packet of that pair
+tries the headroom first, and then the reserve, the shared pool and the cells
+beyond the threshold in the order above. XOFF is released when the pair's headroom charge
 is zero and the class's shared occupancy is below its threshold by
 ``XON_OFFSET[c]`` cells. After XOFF is set, a source can still deliver its 8
 staged beats, the 32 beats it may send before it reacts, and the beat merged
