@@ -609,8 +609,12 @@ the staging while none of the reserve, the headroom and the shared pool has
 room for a packet of MTU size, whatever the packet's own length. Each step is
 decided before the next first beat is merged, so no packet is pending when
 the hold is taken. A packet that is not held is charged as
-``agt_model_admit`` gives, which follows the same section, and the steps go
-on until the hold stops one. A packet the model admits must be taken within
+``agt_model_admit`` gives, except a packet whose source and class have XOFF
+set. That packet tries the headroom first and then the reserve, the shared
+pool and the cells beyond the threshold, as the same section gives, and the
+test charges it in that order itself, because ``agt_model_admit`` still
+tries only the headroom and the cells beyond the threshold for it. The steps
+go on until the hold stops one. A packet the model admits must be taken within
 2,000 cycles. Taken means that its ninth beat is accepted, which needs its
 first beat to have left the 8-beat staging. After each step OCC_CELLS and
 HDRM_USED of class 2, SHARED_USED and the XOFF bit of every source must
@@ -739,9 +743,9 @@ pools_small_jumbo    2     2       held at the 1,024-byte packet of step 7 with 
                                    reserve, 28 headroom and 28 shared cells free,
                                    taken 6 cycles before the model found room, the
                                    MTU packet behind it 9 cycles after
-pools_small_1518     2     0       the second packet of source 1 held, then taken
-                                   on the reserve room with XOFF set, where the
-                                   admission rule names no pool (known failure)
+pools_small_1518     2     2       the second packet of source 1 held with XOFF
+                                   set, then taken 7 cycles before the model found
+                                   it room in the reserve, which it charges
 pools_boundary_jumbo 2     2       four MTU packets in the reserve, held at step 9
 pools_boundary_1518  2     2       headroom exactly full at 24 cells, held at step 7
 pools_one_mtu_jumbo  2     2       held at step 2 with 35 headroom and 35 shared
@@ -764,7 +768,13 @@ hold_no_shared       2     2       as changed with the hold
 ==================== ===== ======= ===================================================
 
 Every held packet was taken between 7 cycles before and 9 cycles after the
-model found it room. The random phase saw 15 to 80 XOFF rises of class 2
+model found it room. The ``pools_small_1518`` row is from the runs made after
+the model took the pool order of a packet whose source and class have XOFF
+set. Before that, both seeds failed, because the model charged such a packet
+to the headroom and then beyond the threshold only and found no pool for it.
+The six pool tests were then run again on seeds 1 and 2 with ``make top
+TOP_LIST=<list>``, and all 12 runs passed with the held packets taken at the
+cycles given above. The random phase saw 15 to 80 XOFF rises of class 2
 per run in every pool test but ``pools_one_mtu_jumbo``, which saw none.
 Before the hold was changed, every pool test but ``pools_headroom_jumbo``
 failed at a packet held with room in its pool, at the first packet with

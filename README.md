@@ -274,12 +274,6 @@ which keeps it from failing CI.
 - Verilator's line coverage counts lines inside procedural blocks only, so
   continuous assignments are measured through their branch points at most.
   Toggle and expression coverage are not collected.
-- `pools_small_1518` fails on a case that the specification leaves open. A
-  source whose XOFF is set has a 1,518-byte packet held with 4 headroom and 2
-  free shared cells, and a reserve release then leaves 10 reserve cells
-  free. The source hold ends on the reserve room, but the admission rule
-  charges every packet of a pair with XOFF to the headroom and then beyond
-  the threshold, so it names no pool for the packet, which the block takes.
 - Verilator leaves the branch counter of an `if` arm that ends in `return`
   at zero, so the zero-threshold arm of the admission threshold function
   shows as uncovered although `hold_no_shared` runs it.
