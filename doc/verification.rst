@@ -220,7 +220,8 @@ Admission model
 ``agt_model_admit`` follows Section 5.3 of the Interface Specification:
 reserve, then the shared pool under ``free_shared >> ALPHA_SHIFT``, then a
 drop for a lossy class, or XOFF and the headroom for a lossless one, then free
-shared cells beyond the threshold. HDRM_CELLS is taken as the headroom of the
+shared cells beyond the threshold. A packet of a lossless source and class in
+XOFF tries the headroom first and then the same order. HDRM_CELLS is taken as the headroom of the
 class as a whole, with the charge kept per source for XON. Cells taken beyond
 the threshold count in the class's shared occupancy and in SHARED_USED. Releases return
 exactly the stored charge. The model is used where packets are admitted and
@@ -609,12 +610,8 @@ the staging while none of the reserve, the headroom and the shared pool has
 room for a packet of MTU size, whatever the packet's own length. Each step is
 decided before the next first beat is merged, so no packet is pending when
 the hold is taken. A packet that is not held is charged as
-``agt_model_admit`` gives, except a packet whose source and class have XOFF
-set. That packet tries the headroom first and then the reserve, the shared
-pool and the cells beyond the threshold, as the same section gives, and the
-test charges it in that order itself, because ``agt_model_admit`` still
-tries only the headroom and the cells beyond the threshold for it. The steps
-go on until the hold stops one. A packet the model admits must be taken within
+``agt_model_admit`` gives, which follows the same section, and the steps go
+on until the hold stops one. A packet the model admits must be taken within
 2,000 cycles. Taken means that its ninth beat is accepted, which needs its
 first beat to have left the 8-beat staging. After each step OCC_CELLS and
 HDRM_USED of class 2, SHARED_USED and the XOFF bit of every source must
@@ -768,13 +765,13 @@ hold_no_shared       2     2       as changed with the hold
 ==================== ===== ======= ===================================================
 
 Every held packet was taken between 7 cycles before and 9 cycles after the
-model found it room. The ``pools_small_1518`` row is from the runs made after
-the model took the pool order of a packet whose source and class have XOFF
-set. Before that, both seeds failed, because the model charged such a packet
-to the headroom and then beyond the threshold only and found no pool for it.
-The six pool tests were then run again on seeds 1 and 2 with ``make top
-TOP_LIST=<list>``, and all 12 runs passed with the held packets taken at the
-cycles given above. The random phase saw 15 to 80 XOFF rises of class 2
+model found it room. Before the specification gave the pool order of a
+packet whose source and class have XOFF set (headroom, then reserve, shared
+and beyond), both seeds of ``pools_small_1518`` failed, because the model
+charged such a packet to the headroom and then beyond the threshold only and
+found no pool for it. The six pool tests were then run again on seeds 1 and 2
+with ``make top TOP_LIST=<list>``, and all 12 runs passed with the held
+packets taken at the cycles given above. The random phase saw 15 to 80 XOFF rises of class 2
 per run in every pool test but ``pools_one_mtu_jumbo``, which saw none.
 Before the hold was changed, every pool test but ``pools_headroom_jumbo``
 failed at a packet held with room in its pool, at the first packet with

@@ -538,7 +538,8 @@ package agt_model_pkg;
       agt_pool_e pool;
       int occ_before = occ[c];
 
-      if (cfg.lossless[c] && xoff[s][c])
+      // A pair in XOFF tries the headroom ahead of the usual order
+      if (cfg.lossless[c] && xoff[s][c] && hdrm_used[c] + n <= cfg.hdrm_cells[c])
         pool = POOL_HEADROOM;
       else if (reserve_occ[c] + n <= cfg.min_cells[c])
         pool = POOL_RESERVE;
@@ -546,6 +547,8 @@ package agt_model_pkg;
         pool = POOL_SHARED;
       else if (!cfg.lossless[c])
         pool = POOL_DROP;
+      else if (xoff[s][c])
+        pool = (shared_used + n <= cfg.shared_cells) ? POOL_BEYOND : POOL_HOLD;
       else begin
         xoff[s][c] = 1;
         xoff_events[c]++;

@@ -3,51 +3,6 @@
 // =============================================================================
 
 // -----------------------------------------------------------------------------
-// Admission with the pool order of an XOFF pair
-// -----------------------------------------------------------------------------
-// Once XOFF is set for a lossless source and class, its packets try the
-// headroom, then the reserve, the shared pool and the cells beyond the
-// threshold. Every other packet is admitted as in the package model.
-class agt_pools_admit extends agt_model_admit;
-  function new(agt_model_cfg cfg);
-    super.new(cfg);
-  endfunction
-
-  function agt_pool_e admit(agt_pkt p);
-    int        n = cells_of(p.len);
-    int        c = p.cls;
-    int        s = p.src;
-    agt_pool_e pool;
-
-    if (!cfg.lossless[c] || !xoff[s][c]) return super.admit(p);
-
-    if (hdrm_used[c] + n <= cfg.hdrm_cells[c])
-      pool = POOL_HEADROOM;
-    else if (reserve_occ[c] + n <= cfg.min_cells[c])
-      pool = POOL_RESERVE;
-    else if (shared_occ[c] + n <= threshold(c))
-      pool = POOL_SHARED;
-    else if (shared_used + n <= cfg.shared_cells)
-      pool = POOL_BEYOND;
-    else
-      pool = POOL_HOLD;
-
-    case (pool)
-      POOL_RESERVE:  reserve_occ[c] += n;
-      POOL_SHARED:   begin shared_occ[c] += n; shared_used += n; end
-      POOL_BEYOND:   begin shared_occ[c] += n; shared_used += n; end
-      POOL_HEADROOM: begin hdrm_used[c] += n; hdrm_src[s][c] += n; end
-      default: ;
-    endcase
-    if (pool != POOL_HOLD) occ[c] += n;
-
-    p.exp_pool = pool;
-    p.exp_ce   = 0;
-    return pool;
-  endfunction
-endclass
-
-// -----------------------------------------------------------------------------
 // pools_<case>: a lossless class whose pools hold fewer than four MTU packets
 // -----------------------------------------------------------------------------
 // Class 2 is lossless with the reserve, headroom and shared pool of the case.
@@ -86,7 +41,7 @@ class agt_test_small_pools extends agt_test;
   int             alpha;
   int             xon_offset;
   bit             expect_hold;
-  agt_pools_admit pools;
+  agt_model_admit pools;
   agt_pkt         admitted [$];
   agt_pkt         waiting [$];
   bit             freed [agt_pkt];
@@ -137,8 +92,8 @@ class agt_test_small_pools extends agt_test;
   // ---------------------------------------------------------------------------
   // Model helpers
   // ---------------------------------------------------------------------------
-  function agt_pools_admit copy_model();
-    agt_pools_admit probe = new(env.cfg);
+  function agt_model_admit copy_model();
+    agt_model_admit probe = new(env.cfg);
     probe.shared_used = pools.shared_used;
     for (int c = 0; c < NUM_CLASS; c++) begin
       probe.reserve_occ[c] = pools.reserve_occ[c];
@@ -168,7 +123,7 @@ class agt_test_small_pools extends agt_test;
   // A packet that is not held always finds a pool, so the model's own hold
   // outcome cannot occur here.
   function agt_pool_e predict(agt_pkt p);
-    agt_pools_admit probe;
+    agt_model_admit probe;
     agt_pool_e      pool;
     if (held()) return POOL_HOLD;
     probe = copy_model();
