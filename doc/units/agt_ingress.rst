@@ -62,9 +62,9 @@ and slot, not its data. The write stage takes the head of the queue with the
 context of its source. A first beat waits until its verdict is stored. The
 write stage handles one beat per cycle and stalls on a missing verdict, no
 free cell offered, a full write output register or a full completion queue.
-A beat that is discarded waits for the write output register too, so that it
-never passes a held write of its own source and the slots of a source are
-freed in order.
+A beat that is discarded also waits while the write output register holds a
+beat of its own source, so that it never passes that write and the slots of
+a source are freed in order. Discarded beats of other sources go ahead.
 
 Write contexts
 ==============

@@ -314,9 +314,13 @@ module agt_ingress
     o_enq_valid |-> (32'(o_enq.flow) < FLOWS));
 
   // Data slots in use per source, from the staging write until the cell
-  // buffer takes the beat or the beat is discarded
+  // buffer takes the beat or the beat is discarded. A merged beat is written
+  // when the data read in its cycle is its own.
   logic [NUM_SRC-1:0][SLOT_W:0] slot_use_r;
   logic [  SRC_W-1:0]           held_src_r;
+  logic                         beat_written;
+
+  assign beat_written = beat_pop && data_re && (data_raddr == {beat_head.src, beat_head.slot});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -325,11 +329,11 @@ module agt_ingress
       for (int s = 0; s < NUM_SRC; s++) begin
         slot_use_r[s] <= slot_use_r[s]
             + (SLOT_W + 1)'(i_src_tvalid[s] && o_src_tready[s])
-            - (SLOT_W + 1)'(beat_pop && !data_re && (beat_head.src == SRC_W'(s)))
+            - (SLOT_W + 1)'(beat_pop && !beat_written && (beat_head.src == SRC_W'(s)))
             - (SLOT_W + 1)'(o_cb_wr_valid && i_cb_wr_ready && (held_src_r == SRC_W'(s)));
       end
     end
-    if (beat_pop && data_re) begin
+    if (beat_written) begin
       held_src_r <= beat_head.src;
     end
   end

@@ -107,6 +107,8 @@ module agt_ingress_wr
   logic need_rsp;
   logic need_cq;
   logic wr_free;
+  logic [STAGE_ADDR_W-1:0] wr_raddr_r;
+  logic wr_held_src;
   logic stall;
   logic fire;
 
@@ -118,11 +120,10 @@ module agt_ingress_wr
   assign need_cq = dropped || do_bad || do_good;
   assign wr_free = !o_cb_wr_valid || i_cb_wr_ready;
 
-  // Every beat waits for the write register, so that a discarded beat never
-  // passes a held write of its source and slots are freed in order.
+  // A discard waits behind a held write of its source, to free slots in order
   assign stall = (need_rsp && !i_rsp_valid) ||
-      (!need_rsp || i_rsp_valid) && ((new_cell && !i_alloc_valid) || !wr_free ||
-      (need_cq && !i_cq_ready));
+      (!need_rsp || i_rsp_valid) && ((new_cell && !i_alloc_valid) || (do_write && !wr_free) ||
+      wr_held_src || (need_cq && !i_cq_ready));
   assign fire = i_beat_valid && !stall;
 
   assign o_beat_pop = fire;
@@ -178,10 +179,9 @@ module agt_ingress_wr
   // Staged data read
   // ---------------------------------------------------------------------------
   // Read again while the write waits, so the RAM output keeps its data
-  logic [STAGE_ADDR_W-1:0] wr_raddr_r;
-
-  assign o_data_re    = (fire && do_write) || (o_cb_wr_valid && !i_cb_wr_ready);
+  assign o_data_re    = (fire && do_write) || !wr_free;
   assign o_data_raddr = (fire && do_write) ? {src, i_beat.slot} : wr_raddr_r;
+  assign wr_held_src  = !wr_free && (wr_raddr_r[STAGE_ADDR_W-1:SLOT_W] == src);
 
   // ---------------------------------------------------------------------------
   // Cell and link writes
