@@ -47,8 +47,8 @@ Layout
 
 The requirements allow a block past 40,000 cells to be laid out at reduced
 sizes or unit by unit. The reduced top (``FLOWS=1024 CELLS=1024 TIERS=4``) is
-far past that limit, because ``agt_ingress`` alone has 132,168 cells at every
-size (its staging and merge do not depend on the flow or cell count). About
+past that limit, since ``agt_ingress`` and ``agt_egress`` alone have 50,515
+cells after synthesis and neither depends on the flow or cell count. About
 30,000 cells route in an hour on the build machines, and 60,000 take 18 GB.
 ``make pnr`` therefore lays out the units one by one, each at the parameters
 that ``agt_top`` gives it at the reduced size. The table below gives them.
@@ -209,9 +209,9 @@ The flow configuration departs from the platform defaults in four places:
 
 * ``ADDER_MAP_FILE`` is empty, so adders are left to ABC and not mapped onto
   the platform's full-adder cells.
-* ``SYNTH_MEMORY_MAX_BITS`` is 65,536, because some arrays are flops by
-  design: the ingress staging FIFOs (8 x 609 bits) and the tiers list records
-  (256 x 162 bits). At 8,192 the flow stopped agt_tiers at once. Arrays in
+* ``SYNTH_MEMORY_MAX_BITS`` is 65,536, because the tiers list records
+  (256 x 162 bits) are flops by design. At 8,192 the flow stopped agt_tiers
+  at once. Arrays in
   the RAM wrappers never reach the guard, since those over 4,096 bits become
   macros.
 * ``SYNTH_HIERARCHICAL`` is 1, for the run time of ABC (section 1).
@@ -260,6 +260,8 @@ agt_pace      91,340    448    -329.8      -329.8        ``i_pop_ev`` to        
                                                          ``o_class_max_near`` (port to port)
 agt_csr       80,252    128    +1,174.1    +1,174.1      ``i_occ`` to the audit's             ``make synth UNIT=agt_csr``
                                                          ``charged_pair_r``
+agt_ingress   28,460    8      +442.0      +442.0        ``i_fatal`` to ``o_src_tready[0]``   ``make synth UNIT=agt_ingress``
+                                                         (port to port)
 ============= ========= ====== =========== ============= ==================================== ================================
 
 The 256-entry PIFO meets 400 MHz as mapped. Its five worst endpoints as mapped
@@ -275,6 +277,31 @@ class and port near flags. The shaper projects a pop's charge in the cycle
 it arrives, so the path crosses the unit from input to output, and the unit
 constraints leave it 1,000 ps (750 ps of input delay and 750 ps of output
 delay). Its timing inside the top has not been run.
+
+agt_ingress stages the data of its beats in one 64 x 512 RAM (eight
+``fakeregfile_128x64`` macros) and keeps only 41 bits of control per staged
+beat in flops. Before this change the four staging FIFOs held all 609 bits of
+every beat in flops, and the merged beat queue held 644 bits per entry. The
+table below gives the cells of each part in the run before the change and in
+this revision, both from ``make synth UNIT=agt_ingress``.
+
+============================================= ========= ========= =========
+Part                                          Before    After     Flops now
+============================================= ========= ========= =========
+staging (four FIFOs, then the write arbiter,  105,604   11,435    1,398
+control FIFOs and RAM write multiplexer)
+staging RAM wrapper (``agt_ram_1r1w_macro``)  none      4,479     1,032
+merge and merged beat queue                   23,254    3,040     534
+write contexts (``agt_ingress_wr``)           4,553     3,275     457
+completion queue (``agt_ingress_cq``)         5,027     5,081     1,040
+pending table (``agt_ingress_pend``)          1,158     1,158     231
+total                                         139,596   28,468    4,692
+============================================= ========= ========= =========
+
+The total after the change counts the eight macros. The worst paths of
+agt_ingress run from ``i_fatal`` through the staging write arbiter to
+``o_src_tready``, because the arbiter grants a source in the cycle its beat is
+offered.
 
 The runs below did not give figures in this revision, and the cause is given
 for each.
@@ -292,11 +319,10 @@ agt_tiers                    At 8,192 bits the memory guard stopped the run at o
                              table was written.
 full-size agt_top            Not run. Runs are made one at a time on the shared machine, and
                              agt_pifo took 40 minutes.
-agt_ingress, agt_egress      Not rerun. The figures of the flat synthesis of the previous
-                             revision are given: agt_ingress 132,168 cells, +387.9 ps, agt_egress
-                             21,665 cells, +1,107.1 ps, both as mapped and buffered. The RTL of
-                             agt_ingress is unchanged. agt_egress has since changed its beat
-                             budget and gates TLAST with the output valid flag.
+agt_egress                   Not rerun. The figures of the flat synthesis of the previous
+                             revision are 21,665 cells and +1,107.1 ps, as mapped and buffered.
+                             agt_egress has since changed its beat budget and gates TLAST with
+                             the output valid flag.
 ============================ ======================================================================
 
 The layout runs of this revision are listed below. The first agt_egress run

@@ -161,7 +161,7 @@ method and the worst paths.
 | agt_pifo | default (256 entries) | 220,830 | 0 | +693 ps | +1,078 ps | `make synth UNIT=agt_pifo` |
 | agt_rank | default | 36,690 | 144 | +405 ps | +405 ps | `make synth UNIT=agt_rank` |
 | agt_admit | default | 18,343 | 16 | +280 ps | +280 ps | `make synth UNIT=agt_admit` |
-| agt_ingress | default | 132,168 | 0 | +388 ps | +388 ps | `make synth UNIT=agt_ingress` (previous revision, same RTL) |
+| agt_ingress | default | 28,460 | 8 | +442 ps | +442 ps | `make synth UNIT=agt_ingress` |
 | agt_egress | default | 21,665 | 0 | +1,107 ps | +1,107 ps | `make synth UNIT=agt_egress` (previous revision; the beat budget and the TLAST gate changed since) |
 | agt_csr | default | 80,252 | 128 | +1,174 ps | +1,174 ps | `make synth UNIT=agt_csr` |
 | agt_tiers | default | not finished | 146 | not finished | not finished | `make synth UNIT=agt_tiers` |
@@ -178,8 +178,7 @@ records (256 x 162 bits of flops with their read multiplexers) when this was
 written.
 
 The layout check (`make pnr`) lays out the units one by one at the reduced
-size, because the reduced top is far past 40,000 cells (agt_ingress alone has
-132,168 at every size). In this revision `make pnr-agt_egress` passed the
+size, because the reduced top is far past 40,000 cells. In this revision `make pnr-agt_egress` passed the
 layout check: every net routed, no router violation, and worst slack of
 +49.9 ps setup and +53.4 ps hold at the slow corner, +574.0 ps setup and
 +32.5 ps hold at the fast corner, with 58,557 cells after layout. Its
