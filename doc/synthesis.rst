@@ -342,9 +342,18 @@ Run                         Cells     Result
                                       The worst setup paths run from ``i_pop_ev`` to ``o_budget_ok`` and
                                       ``o_budget_near``. The run took 46 minutes in detailed routing on 3
                                       threads and peaked at 8.1 GB.
-other units                           Not run in this revision. agt_ingress (132,168 cells) and agt_csr
-                                      (82,408 cells at full size in the previous revision) are past what the
-                                      build machines can route.
+``make pnr-agt_ingress``    28,595    Not finished. Run on the RTL with the staging RAM, before the discard
+                                      wait was narrowed to the beat's own source. Placement, clock tree
+                                      synthesis and global routing completed, the last with no overflow
+                                      after extra iterations. After global routing the worst setup slack
+                                      is +212.8 ps (WC), from ``i_fatal`` to ``o_src_tready[1]``, and two
+                                      endpoints fail hold at BC by up to -1.75 ps. Both are write data pins
+                                      of a ``fakeregfile_128x64`` macro, fed by the wrapper's write
+                                      register, and the macro clock pins sit on one leaf with a 287 ps
+                                      slew. Pin access alone took 35 minutes, and detailed routing had not
+                                      finished when this table was written.
+other units                           Not run in this revision. agt_csr (82,408 cells at full size in the
+                                      previous revision) is past what the build machines can route.
 =========================== ========= ========================================================================
 
 ``make gate UNIT=agt_egress`` simulates the synthesized agt_egress netlist in

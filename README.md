@@ -183,8 +183,16 @@ layout check: every net routed, no router violation, and worst slack of
 +49.9 ps setup and +53.4 ps hold at the slow corner, +574.0 ps setup and
 +32.5 ps hold at the fast corner, with 58,557 cells after layout. Its
 synthesized netlist leaves reset with every control output known
-(`make gate UNIT=agt_egress`). The other nine units have not been laid out,
-and agt_ingress and agt_csr are past what the build machines can route.
+(`make gate UNIT=agt_egress`). `make pnr-agt_ingress` was run on the RTL
+with the staging RAM, before the discard wait was narrowed to the beat's own
+source (a 2-bit compare in the write stage). It passed placement, clock tree
+synthesis and global routing with no overflow, with worst setup slack
++212.8 ps at the slow corner (from `i_fatal` to `o_src_tready`, port to port)
+and two hold violations of up to -1.75 ps at the fast corner, both at the
+write data pins of a staging RAM macro. Detailed routing had not finished
+when this was written, so agt_ingress has not passed the layout check. The
+other eight units have not been laid out, and agt_csr is past what the build
+machines can route.
 
 ## Verification
 
