@@ -47,8 +47,8 @@ Layout
 
 The requirements allow a block past 40,000 cells to be laid out at reduced
 sizes or unit by unit. The reduced top (``FLOWS=1024 CELLS=1024 TIERS=4``) is
-far past that limit, because ``agt_ingress`` alone has 132,168 cells at every
-size (its staging and merge do not depend on the flow or cell count). About
+past that limit, since ``agt_ingress`` and ``agt_egress`` alone have 50,515
+cells after synthesis and neither depends on the flow or cell count. About
 30,000 cells route in an hour on the build machines, and 60,000 take 18 GB.
 ``make pnr`` therefore lays out the units one by one, each at the parameters
 that ``agt_top`` gives it at the reduced size. The table below gives them.
@@ -263,12 +263,11 @@ The flow configuration departs from the platform defaults in four places:
 
 * ``ADDER_MAP_FILE`` is empty, so adders are left to ABC and not mapped onto
   the platform's full-adder cells.
-* ``SYNTH_MEMORY_MAX_BITS`` is 8,192, because the ingress staging FIFOs
-  (8 x 609 bits) are flops by design. Arrays in the RAM wrappers never reach
-  the guard, since those over 4,096 bits become macros. The tiers list
-  record data is held in packed register files, which infer no memory, and
-  the largest array inferred in agt_tiers is its record control
-  (256 x 5 bits).
+* ``SYNTH_MEMORY_MAX_BITS`` is 8,192. Arrays over 4,096 bits sit in the RAM
+  wrappers and become macros, so the guard only stops a large array left in
+  flops by mistake. The tiers list record data is held in packed register
+  files, which infer no memory, and the largest array inferred in agt_tiers
+  is its record control (256 x 5 bits).
 * ``SYNTH_HIERARCHICAL`` is 1, for the run time of ABC (section 1).
 * ``MACRO_PLACE_HALO`` is 2 x 2 um, and ``GDS_ALLOW_EMPTY`` accepts the macros,
   which have no layout.
@@ -318,6 +317,8 @@ agt_csr       80,846    128    +1,174.1    +1,174.1      ``i_occ`` to the audit'
                                                                                               fatal-state error mask)
 agt_tiers     376,406   146    +189.1      +189.4        ``i_pop`` to the waiting set         ``make synth UNIT=agt_tiers``
                                                          ``u_wait.entry_r`` (push-back)
+agt_ingress   28,460    8      +442.0      +442.0        ``i_fatal`` to ``o_src_tready[0]``   ``make synth UNIT=agt_ingress``
+                                                         (port to port)
 ============= ========= ====== =========== ============= ==================================== ================================
 
 The agt_flowq, agt_cellbuf and agt_csr rows were measured after their
@@ -366,6 +367,31 @@ the lossless hold, within the 1,000 ps that the unit constraints leave a
 path from input to output. It continues into the agt_ingress merge, so its
 timing is set by the full-size top run below.
 
+agt_ingress stages the data of its beats in one 64 x 512 RAM (eight
+``fakeregfile_128x64`` macros) and keeps only 41 bits of control per staged
+beat in flops. Before this change the four staging FIFOs held all 609 bits of
+every beat in flops, and the merged beat queue held 644 bits per entry. The
+table below gives the cells of each part in the run before the change and in
+this revision, both from ``make synth UNIT=agt_ingress``.
+
+============================================= ========= ========= =========
+Part                                          Before    After     Flops now
+============================================= ========= ========= =========
+staging (four FIFOs, then the write arbiter,  105,604   11,435    1,398
+control FIFOs and RAM write multiplexer)
+staging RAM wrapper (``agt_ram_1r1w_macro``)  none      4,479     1,032
+merge and merged beat queue                   23,254    3,040     534
+write contexts (``agt_ingress_wr``)           4,553     3,275     457
+completion queue (``agt_ingress_cq``)         5,027     5,081     1,040
+pending table (``agt_ingress_pend``)          1,158     1,158     231
+total                                         139,596   28,468    4,692
+============================================= ========= ========= =========
+
+The total after the change counts the eight macros. The worst paths of
+agt_ingress run from ``i_fatal`` through the staging write arbiter to
+``o_src_tready``, because the arbiter grants a source in the cycle its beat is
+offered.
+
 The runs below did not give figures in this revision, and the cause is given
 for each.
 
@@ -377,11 +403,10 @@ Run                          Cause
                              hierarchical run of this revision took 40 minutes (15 minutes of CPU).
 full-size agt_top            Not run. Runs are made one at a time on the shared machine, and
                              agt_pifo took 40 minutes.
-agt_ingress, agt_egress      Not rerun. The figures of the flat synthesis of the previous
-                             revision are given: agt_ingress 132,168 cells, +387.9 ps, agt_egress
-                             21,665 cells, +1,107.1 ps, both as mapped and buffered. The RTL of
-                             agt_ingress is unchanged. agt_egress has since changed its beat
-                             budget and gates TLAST with the output valid flag.
+agt_egress                   Not rerun. The figures of the flat synthesis of the previous
+                             revision are 21,665 cells and +1,107.1 ps, as mapped and buffered.
+                             agt_egress has since changed its beat budget and gates TLAST with
+                             the output valid flag.
 ============================ ======================================================================
 
 The layout runs of this revision are listed below. The first agt_egress run
@@ -401,9 +426,18 @@ Run                         Cells     Result
                                       The worst setup paths run from ``i_pop_ev`` to ``o_budget_ok`` and
                                       ``o_budget_near``. The run took 46 minutes in detailed routing on 3
                                       threads and peaked at 8.1 GB.
-other units                           Not run in this revision. agt_ingress (132,168 cells) and agt_csr
-                                      (82,408 cells at full size in the previous revision) are past what the
-                                      build machines can route.
+``make pnr-agt_ingress``    28,595    Not finished. Run on the RTL with the staging RAM, before the discard
+                                      wait was narrowed to the beat's own source. Placement, clock tree
+                                      synthesis and global routing completed, the last with no overflow
+                                      after extra iterations. After global routing the worst setup slack
+                                      is +212.8 ps (WC), from ``i_fatal`` to ``o_src_tready[1]``, and two
+                                      endpoints fail hold at BC by up to -1.75 ps. Both are write data pins
+                                      of a ``fakeregfile_128x64`` macro, fed by the wrapper's write
+                                      register, and the macro clock pins sit on one leaf with a 287 ps
+                                      slew. Pin access alone took 35 minutes, and detailed routing had not
+                                      finished when this table was written.
+other units                           Not run in this revision. agt_csr (82,408 cells at full size in the
+                                      previous revision) is past what the build machines can route.
 =========================== ========= ========================================================================
 
 ``make gate UNIT=agt_egress`` simulates the synthesized agt_egress netlist in

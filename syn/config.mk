@@ -28,9 +28,8 @@ export SYNTH_ARGS           = -noabc
 # size are still flattened into their parent. OpenROAD reads the netlist flat.
 export SYNTH_HIERARCHICAL   = 1
 
-# The ingress staging FIFOs (8 x 609 bits) are flops by design, so the
-# inferred-memory guard is raised above them. Arrays in the RAM wrappers over
-# 4,096 bits never reach it, because they map to macros.
+# Arrays over 4,096 bits sit in the RAM wrappers and map to macros, so the
+# inferred-memory guard only stops a large array left in flops by mistake.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
 # The platform adder map is left out on purpose, so that adders go through

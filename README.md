@@ -162,7 +162,7 @@ method and the worst paths.
 | agt_pifo | default (256 entries) | 220,830 | 0 | +693 ps | +1,078 ps | `make synth UNIT=agt_pifo` |
 | agt_rank | default | 36,690 | 144 | +405 ps | +405 ps | `make synth UNIT=agt_rank` |
 | agt_admit | default | 22,875 | 16 | +218 ps | +218 ps | `make synth UNIT=agt_admit` |
-| agt_ingress | default | 132,168 | 0 | +388 ps | +388 ps | `make synth UNIT=agt_ingress` (previous revision, same RTL) |
+| agt_ingress | default | 28,460 | 8 | +442 ps | +442 ps | `make synth UNIT=agt_ingress` |
 | agt_egress | default | 21,665 | 0 | +1,107 ps | +1,107 ps | `make synth UNIT=agt_egress` (previous revision; the beat budget and the TLAST gate changed since) |
 | agt_csr | default | 80,846 | 128 | +1,174 ps | +1,174 ps | `make synth UNIT=agt_csr` (previous revision, before the fatal-state error mask) |
 | agt_tiers | default | 376,406 | 146 | +189 ps | +189 ps | `make synth UNIT=agt_tiers` |
@@ -177,14 +177,21 @@ at a time on a shared machine, and the 256-entry PIFO alone took 40 minutes
 and agt_tiers 38 minutes.
 
 The layout check (`make pnr`) lays out the units one by one at the reduced
-size, because the reduced top is far past 40,000 cells (agt_ingress alone has
-132,168 at every size). In this revision `make pnr-agt_egress` passed the
+size, because the reduced top is far past 40,000 cells. In this revision `make pnr-agt_egress` passed the
 layout check: every net routed, no router violation, and worst slack of
 +49.9 ps setup and +53.4 ps hold at the slow corner, +574.0 ps setup and
 +32.5 ps hold at the fast corner, with 58,557 cells after layout. Its
 synthesized netlist leaves reset with every control output known
-(`make gate UNIT=agt_egress`). The other nine units have not been laid out,
-and agt_ingress and agt_csr are past what the build machines can route.
+(`make gate UNIT=agt_egress`). `make pnr-agt_ingress` was run on the RTL
+with the staging RAM, before the discard wait was narrowed to the beat's own
+source (a 2-bit compare in the write stage). It passed placement, clock tree
+synthesis and global routing with no overflow, with worst setup slack
++212.8 ps at the slow corner (from `i_fatal` to `o_src_tready`, port to port)
+and two hold violations of up to -1.75 ps at the fast corner, both at the
+write data pins of a staging RAM macro. Detailed routing had not finished
+when this was written, so agt_ingress has not passed the layout check. The
+other eight units have not been laid out, and agt_csr is past what the build
+machines can route.
 
 ## Verification
 
