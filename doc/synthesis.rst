@@ -261,7 +261,7 @@ agt_pace      91,340    448    -329.8      -329.8        ``i_pop_ev`` to        
                                                          ``o_class_max_near`` (port to port)
 agt_csr       80,252    128    +1,174.1    +1,174.1      ``i_occ`` to the audit's             ``make synth UNIT=agt_csr``
                                                          ``charged_pair_r``
-agt_tiers     376,406   146    +189.1      +189.4        ``i_pop`` to the waiting set         ``make synth UNIT=agt_tiers``
+agt_tiers     288,542   146    +165.9      +166.1        ``i_pop`` to the waiting set         ``make synth UNIT=agt_tiers``
                                                          ``u_wait.entry_r`` (push-back)
 ============= ========= ====== =========== ============= ==================================== ================================
 
@@ -283,14 +283,17 @@ In agt_tiers the 20 worst endpoints of the buffered estimate all lie on the
 push-back path. It starts at ``i_pop`` (the PIFO's phase B choice), reads the
 next-flow valid bit and value of the popped list through the 256-way record
 multiplexers, compares the key with the four waiting entries and ends in a
-waiting set entry, with +189.1 ps as mapped. The run took 38 minutes, of which ABC
-took 20 minutes of CPU for the nine kept modules, and peaked at 0.8 GB. The
-earlier RTL held the whole record in one array with five full-width read
-ports, and ABC did not finish the agt_tiers module in 45 minutes. The record
-data is now split by field into register files that carry only the ports
-each field needs (``agt_tiers`` datasheet, section 5). This also cuts the
-data read multiplexers from 680 bits wide per list to 240. The register
-files hold 341,600 of the unit's cells.
+waiting set entry, with +165.9 ps as mapped. The run took 63 minutes on the
+loaded build machine, of which ABC took 21 minutes of CPU for the nine kept
+modules, and peaked at 0.8 GB. The earlier RTL held the whole record in one
+array with five full-width read ports, and ABC did not finish the agt_tiers
+module in 45 minutes. The record data is now split by field into register
+files that carry only the ports each field needs (``agt_tiers`` datasheet,
+section 5), which also cuts the data read multiplexers from 680 bits wide
+per list to 240. The register files hold 253,809 of the unit's cells. Their
+reads and writes are one-hot AND-OR selects, because binary multiplexer
+trees of the same register files gave 341,600 cells (376,406 for the unit,
++189.1 ps).
 
 The runs below did not give figures in this revision, and the cause is given
 for each.

@@ -169,7 +169,8 @@ PIFO entry held) are reset flops in ``agt_tiers`` and are read whole by every
 user. The data part is split by field into ``agt_tiers_regfile`` instances of
 ``LISTS`` entries, each with only the ports its field needs, so a field
 carries one or two read multiplexers instead of five. Every read port returns
-data in the cycle of its index, and on one entry the highest write port wins.
+data in the cycle of its index through a one-hot AND-OR select, and on one
+entry the highest write port wins.
 A write port writes only the fields that its update changes. The table below
 gives the fields and their ports, writes in rising priority.
 

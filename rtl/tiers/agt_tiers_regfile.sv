@@ -24,8 +24,8 @@ module agt_tiers_regfile #(
   logic [ENTRIES-1:0][  WIDTH-1:0] data_r;
   logic [ENTRIES-1:0][  WIDTH-1:0] data_nxt;
 
-  // Reads and writes are one-hot AND-OR selects rather than binary mux trees,
-  // so that they map to the AO22 and AO222 cells of the platform.
+  // Reads and writes are one-hot AND-OR selects, which map to fewer cells
+  // than binary mux trees of the same ports.
 
   // ---------------------------------------------------------------------------
   // Reads

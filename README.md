@@ -164,7 +164,7 @@ method and the worst paths.
 | agt_ingress | default | 132,168 | 0 | +388 ps | +388 ps | `make synth UNIT=agt_ingress` (previous revision, same RTL) |
 | agt_egress | default | 21,665 | 0 | +1,107 ps | +1,107 ps | `make synth UNIT=agt_egress` (previous revision; the beat budget and the TLAST gate changed since) |
 | agt_csr | default | 80,252 | 128 | +1,174 ps | +1,174 ps | `make synth UNIT=agt_csr` |
-| agt_tiers | default | 376,406 | 146 | +189 ps | +189 ps | `make synth UNIT=agt_tiers` |
+| agt_tiers | default | 288,542 | 146 | +166 ps | +166 ps | `make synth UNIT=agt_tiers` |
 | agt_flowq | default | 24,181 | 224 | +504 ps | +927 ps | `make synth UNIT=agt_flowq` |
 | agt_cellbuf | default | 128,388 | 324 | +792 ps | +792 ps | `make synth UNIT=agt_cellbuf` |
 | agt_pace | default | 91,340 | 448 | -330 ps | -330 ps | `make synth UNIT=agt_pace` |
@@ -173,7 +173,7 @@ method and the worst paths.
 The macro counts of the rows not run are read from the elaborated design. The
 runs without figures are a failure of this revision. Synthesis runs one unit
 at a time on a shared machine, and the 256-entry PIFO alone took 40 minutes
-and agt_tiers 38 minutes.
+and agt_tiers 63 minutes.
 
 The layout check (`make pnr`) lays out the units one by one at the reduced
 size, because the reduced top is far past 40,000 cells (agt_ingress alone has
