@@ -165,7 +165,7 @@ method and the worst paths.
 | agt_ingress | default | 28,460 | 8 | +442 ps | +442 ps | `make synth UNIT=agt_ingress` |
 | agt_egress | default | 21,665 | 0 | +1,107 ps | +1,107 ps | `make synth UNIT=agt_egress` (previous revision; the beat budget and the TLAST gate changed since) |
 | agt_csr | default | 80,846 | 128 | +1,174 ps | +1,174 ps | `make synth UNIT=agt_csr` (previous revision, before the fatal-state error mask) |
-| agt_tiers | default | 376,406 | 146 | +189 ps | +189 ps | `make synth UNIT=agt_tiers` |
+| agt_tiers | default | 288,542 | 146 | +166 ps | +166 ps | `make synth UNIT=agt_tiers` |
 | agt_flowq | default | 24,796 | 224 | +576 ps | +1,004 ps | `make synth UNIT=agt_flowq` |
 | agt_cellbuf | default | 145,396 | 324 | +612 ps | +613 ps | `make synth UNIT=agt_cellbuf` |
 | agt_pace | default | 92,458 | 448 | +146 ps | +398 ps | `make synth UNIT=agt_pace` |
@@ -174,7 +174,7 @@ method and the worst paths.
 The macro counts of the rows not run are read from the elaborated design. The
 runs without figures are a failure of this revision. Synthesis runs one unit
 at a time on a shared machine, and the 256-entry PIFO alone took 40 minutes
-and agt_tiers 38 minutes.
+and agt_tiers 63 minutes.
 
 The layout check (`make pnr`) lays out the units one by one at the reduced
 size, because the reduced top is far past 40,000 cells. In this revision `make pnr-agt_egress` passed the
