@@ -167,15 +167,34 @@ class agt_scoreboard;
   // ---------------------------------------------------------------------------
   // Egress side
   // ---------------------------------------------------------------------------
+  // A packet under 4 bytes carries only part of its uid, so two pending
+  // packets can match. A candidate that leaves no earlier packet of its flow
+  // passed over is taken first.
   function agt_pkt find_short(int len, int cls, logic [511:0] data);
+    agt_pkt first = null;
     foreach (short_pending[i]) begin
       agt_pkt q = short_pending[i];
       logic [511:0] want = beat_data(q.uid, 0);
       bit same = (q.len == len) && (q.cls == cls);
       for (int b = 0; b < len; b++) if (want[b*8 +: 8] !== data[b*8 +: 8]) same = 0;
-      if (same) return q;
+      if (!same) continue;
+      if (!passes_over(q)) return q;
+      if (first == null) first = q;
     end
-    return null;
+    return first;
+  endfunction
+
+  // Whether sending p now would skip an earlier packet of its flow
+  function bit passes_over(agt_pkt p);
+    if (!flowq.exists(p.flow)) return 0;
+    foreach (flowq[p.flow][i]) begin
+      agt_pkt q = flowq[p.flow][i];
+      longint gap;
+      if (q == p) return 0;
+      gap = (q.t_last > p.t_last) ? q.t_last - p.t_last : p.t_last - q.t_last;
+      if (!(q.src != p.src && (gap <= order_window || q.maybe_held))) return 1;
+    end
+    return 0;
   endfunction
 
   function void drop_from_short(agt_pkt p);
