@@ -250,8 +250,10 @@ endef
 $(foreach u,agt_ingress agt_admit agt_cellbuf agt_flowq agt_egress agt_rank agt_pace \
   agt_tiers agt_pifo agt_csr,$(eval $(call PNR_RULE,$(u))))
 
-# make gate UNIT=agt_egress simulates the unit's synthesized netlist from its
-# make pnr run in Icarus, from X, through reset (dv/gate/tb_gate_<unit>.sv).
+# make gate UNIT=<unit> simulates the unit's synthesized netlist in Icarus,
+# from X, through reset (dv/gate/tb_gate_<unit>.sv). The netlist is that of
+# its make pnr run, or of make synth at the same parameters, which writes the
+# same folder; GATE_NET names another.
 GATE_TAG   = $(call syn_tag,$(UNIT),$(PNR_$(UNIT)))
 GATE_NET   = $(BUILD)/syn/$(GATE_TAG)/results/asap7/$(GATE_TAG)/base/1_2_yosys.v
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
@@ -274,7 +276,12 @@ gate: syn-check
 # the unit's bound cover points are left out of the file list. The platform
 # flop models are replaced by dv/gate/asap7_seq_cells.sv, whose header gives
 # the reason. GATE_NAME names the build folder, so that a changed copy of a
-# netlist can be built beside the original.
+# netlist can be built beside the original. A unit with make pnr parameters
+# is synthesized at the reduced size and runs only in the reduced build,
+# where agt_top passes it the parameters the netlist was made with. Its
+# netlist has no parameters left, so PINNOTFOUND is made a warning, and the
+# build fails on any such warning but a parameter override. Verilation is
+# never skipped, so that the warnings are always in the log.
 TEST       ?= smoke
 SEED       ?= 1
 GATE_NAME  ?= $(UNIT)
@@ -292,20 +299,25 @@ gate-top: $(GATE_DIR)/$(GATE_SIZE)/sim
 	@bash dv/tb/run_top.sh run $< $(GATE_DIR)/results $(TEST) $(GATE_LIMIT) $(SEED) "$(SIM_RUN)"
 	@test -f $(GATE_DIR)/results/top-$(TEST).seed$(SEED).ok
 
-# The list is rewritten only when it changes, so a new netlist rebuilds
+# The list is rewritten only when it changes, so a new netlist rebuilds. Runs
+# of one build may share it.
 $(GATE_DIR)/tb.f: FORCE
 	@test -n "$(GATE_SIZE)" || { echo "FAIL gate-top: no test $(TEST) in dv/tb/tests.list"; exit 1; }
 	@test -f $(GATE_NET) || { echo "FAIL gate-top: no netlist $(GATE_NET)"; exit 1; }
+	@test -z "$(PNR_$(UNIT))" -o "$(GATE_SIZE)" = reduced || \
+	  { echo "FAIL gate-top: $(TEST) runs at $(GATE_SIZE) size, the $(UNIT) netlist is reduced"; exit 1; }
 	@test -n "$(filter $(UNIT),$(GATE_MODS))" || { echo "FAIL gate-top: $(GATE_NET) has no module $(UNIT)"; exit 1; }
 	@mkdir -p $(@D)
-	@{ printf '%s\n' $(GATE_RTL) $(abspath $(GATE_NET)) $(GATE_VCELLS); \
-	   grep -v -e '^-f rtl/agt.f' -e '^dv/cover/$(UNIT)_cover.sv' dv/tb/tb.f; } > $@.new
-	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+	@{ printf '%s\n' $(GATE_RTL) $(abspath $(GATE_NET)) $(GATE_VCELLS) $(GATE_MACROS); \
+	   grep -v -e '^-f rtl/agt.f' -e '^dv/cover/$(UNIT)_cover.sv' dv/tb/tb.f; } > $@.$$$$ && \
+	{ cmp -s $@.$$$$ $@ && rm $@.$$$$ || mv $@.$$$$ $@; }
 
 FORCE:
 
 $(GATE_DIR)/full/sim $(GATE_DIR)/reduced/sim: $(GATE_DIR)/%/sim: $(GATE_DIR)/tb.f $(wildcard $(GATE_NET)) dv/gate/asap7_seq_cells.sv $(TOP_SRCS)
-	$(call sim_build,$(GATE_DIR)/$*,tb_top,--timescale 1ns/1ps -f $(GATE_DIR)/tb.f $(TOP_SIZE_$*))
+	$(call sim_build,$(GATE_DIR)/$*,tb_top,--timescale 1ns/1ps --no-skip-identical -Wwarn-PINNOTFOUND -f $(GATE_DIR)/tb.f $(TOP_SIZE_$*))
+	@! grep '%Warning-PINNOTFOUND' $(GATE_DIR)/$*/verilate.log | grep -v 'Parameter not found' || \
+	  { rm -f $@; echo "FAIL gate-top: port not found, see $(GATE_DIR)/$*/verilate.log"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Coverage

@@ -321,10 +321,141 @@ other units                           Not run in this revision. agt_ingress (132
                                       build machines can route.
 =========================== ========= ========================================================================
 
-``make gate UNIT=agt_egress`` simulates the synthesized agt_egress netlist in
-Icarus with the platform cell models, from X, through 16 cycles of reset with
-every input at zero. It passes: all ten control outputs are known in each of
-the 64 cycles checked after reset. On the netlist of the previous revision
-``o_mac_tlast`` stayed unknown, because it was read from the output FIFO
-storage, which has no reset; it is now gated by the FIFO's valid flag. The
-synthesized netlist has not been run in a top-level test.
+Netlist simulation
+==================
+
+Two targets simulate the netlist of a unit as synthesized
+(``1_2_yosys.v`` of its ``make synth`` or ``make pnr`` run). ``GATE_NET``
+points them to another netlist.
+
+* ``make gate UNIT=<unit>`` runs the unit alone in Icarus with the platform
+  cell models, so every flop and macro word starts at X. Every input is held
+  at zero, with reset asserted for 16 cycles, and the testbench
+  (``dv/gate/tb_gate_<unit>.sv``) then checks that each of its control
+  outputs is 0 or 1 in every cycle of a window after reset. A unit with an
+  initialization sweep must also raise ``o_init_done`` within the window.
+* ``make gate-top UNIT=<unit> TEST=<test>`` runs one test of the top-level
+  list in Verilator with that unit replaced by its netlist, at the test's
+  size and cycle limit and with all of its checks. The RTL of the modules the
+  netlist defines and the unit's bound cover points are left out. A unit with
+  ``make pnr`` parameters runs only in the reduced build, and the build
+  fails if a netlist port is missing.
+
+The platform flop models are tables of user-defined primitives. Verilator
+5.052 compiles them but writes the flop state with blocking assignments.
+With them the agt_egress netlist failed the top-level smoke test on a packet
+that never left, and a build of the egress unit testbench with the netlist in
+place of the RTL, made by hand, failed at cycle 14. Verilator builds
+therefore use ``dv/gate/asap7_seq_cells.sv``, which models
+``DFFHQx4_ASAP7_75t_R``, the only sequential cell in the netlists of
+section 8.1, as its Liberty view states it (``next_state`` D on the rising
+edge of CLK, Q equal to the state). With it the same hand-made unit build
+passed its four seeds. Icarus keeps the platform models, because the reset check
+relies on their X behaviour.
+
+Reset from X
+------------
+
+The unit netlists and the outputs checked are listed below. Each netlist is
+at its ``make pnr`` parameters (section 2). The rank, admit, flowq and
+cellbuf netlists come from ``make synth UNIT=<unit> SYN_PARAMS="..."`` and the
+egress netlist from ``make synth UNIT=agt_egress``, all of this revision. The
+PIFO netlist is the synthesis step of ``make pnr-agt_pifo`` on the same RTL.
+
+============== ======== ======== ===================================================== ==========
+Unit           Cells    Window   Control outputs checked                               Result
+============== ======== ======== ===================================================== ==========
+agt_egress     21,515   64       every valid and ready, ``o_budget_ok``,               pass
+                                 ``o_budget_near``, ``o_mac_tlast``
+agt_pifo       29,578   256      ``o_push_ready``, ``o_pop_valid``, ``o_slot_end``,    pass
+                                 ``o_count``
+agt_rank       28,177   2,048    ``o_init_done``, ``o_req_ready``, ``o_app_valid``,    pass, init
+                                 ``o_cfg_ack``                                         done 1,023
+agt_admit      17,983   2,048    ``o_init_done``, ``o_adm_rsp_valid``, ``o_adm_hold``, pass, init
+                                 ``o_src_xoff``, ``o_xoff_ev``, ``o_rel_ready``,       done 1,023
+                                 ``o_cfg_ack``, ``o_occ``
+agt_flowq      12,247   2,048    ``o_init_done``, every valid and ready,               pass, init
+                                 ``o_flush_done``, ``o_flush_query_flow``, the error   done 1,023
+                                 and injection flags, the flags of both captures
+agt_cellbuf    90,017   2,048    ``o_init_done``, every valid and ready,               fail
+                                 ``o_link_rd_uncorr``, the error and injection flags,
+                                 the flags of both captures and of the audit,
+                                 ``o_wr_done_seq``, ``o_free_count``, the audit counts
+============== ======== ======== ===================================================== ==========
+
+The window counts cycles after reset, and init done gives the cycle of the
+window in which ``o_init_done`` rose. In agt_admit, ``i_init_done`` rises 64
+cycles after reset, so both states of the XOFF override are seen.
+
+agt_cellbuf fails on ``o_link_rd_uncorr`` alone, which is unknown in every
+cycle of the window while ``o_link_rd_valid`` is low. Every other bit checked
+is known. No link read is made in the check, so the flag is most likely
+decoded from the link memory's read data, which is X until the first read,
+and not gated by the valid flag. The flag travels with ``o_link_rd_valid``.
+A copy of the agt_egress reset check, run by hand with ``i_link_rd_uncorr``
+driven to X and ``i_link_rd_valid`` low, kept all ten egress control outputs
+known, so in the assembled block the unknown value was not seen to spread.
+The check stays as
+it is, because the same condition on ``o_mac_tlast`` was treated as a fault
+and fixed in agt_egress. The agt_tiers, agt_pace, agt_csr and agt_ingress
+netlists have no reset check.
+
+Top-level tests on a netlist
+----------------------------
+
+The runs below replace agt_egress by its netlist in the full-size top-level
+testbench, and each passed with all of its checks. Each figure was measured
+with ``make gate-top UNIT=agt_egress TEST=<test>``.
+
+==================== ============ ========= =================================================
+Test                 Cycles       Checks    Result
+==================== ============ ========= =================================================
+smoke                19,356       7,302     pass
+throughput_mixed     214,441      309,915   pass, 100.002% of line rate over 40,047 cycles
+throughput_64        211,368      403,604   pass, 100.000% of line rate
+throughput_9216      192,601      288,532   pass, 100.000% of line rate
+random (seed 1)      156,860      295,938   pass
+reset                266,434      243,460   pass
+pause                264,577      282,539   pass
+pause_budget         102,465      45,143    pass
+errors               176,443      226,935   pass
+ecc_link_abort       87,295       60,045    pass
+flush_in_fetch       37,397       29,885    pass
+flush_on_mac         73,628       87,945    pass
+latency              28,814       6,906     pass
+==================== ============ ========= =================================================
+
+The runs below replace agt_pifo (32 entries) by its netlist in the
+reduced-size testbench, and each passed with all of its checks. Each figure
+was measured with ``make gate-top UNIT=agt_pifo TEST=<test> SEED=<seed>
+GATE_NET=<netlist>``.
+
+========================== ============ ========= =====================================
+Test                       Cycles       Checks    Result
+========================== ============ ========= =====================================
+flow_range                 6,331        2,111     pass
+random_reduced (seed 5)    116,386      222,140   pass, 2,290 packets sent
+random_reduced (seed 6)    108,038      205,155   pass, 2,232 packets sent
+lossless_all_reduced       171,509      383,762   pass, 2,500 packets sent
+(seed 2)
+many_flows_reduced         247,354      411,606   pass, 4,000 packets sent
+(seed 2)
+========================== ============ ========= =====================================
+
+The first build of the full-size testbench with the netlist took 13 minutes
+on the shared machine. Later builds took 1 to 2 minutes, because ccache kept
+the objects, and every run above took less than 3 minutes.
+
+The tests can fail on the netlist. Two copies of the agt_egress netlist, each
+with one cell changed, failed smoke (``make gate-top UNIT=agt_egress
+TEST=smoke GATE_NET=<copy> GATE_NAME=<name>``). In the first, the AO21 gate
+that drives ``o_mac_tdata[2]`` was replaced by an OA21 gate, and the
+scoreboard reported a data mismatch in beat 1 of a 65-byte packet before the
+cycle watchdog ended the run. In the second, the AND2 gate that forms
+``o_mac_tlast`` from the output FIFO's valid flag was replaced by an OR2
+gate, and a 65-byte packet ended after 64 bytes. A copy of the PIFO netlist
+whose ``o_slot_end`` flop lost its reset gate (one AND2 replaced by a buffer)
+failed ``make gate UNIT=agt_pifo``, with ``o_slot_end`` and ``o_pop_valid``
+unknown from the first cycle after reset and ``o_count`` from the second.
+All three copies are deliberate test bugs, made in the build folder and not
+committed.

@@ -39,7 +39,7 @@ plan is `doc/verification.rst`, and the design review table is
 | `dv/unit/` | unit testbenches |
 | `dv/tb/`, `dv/model/` | top-level testbench, reference model, scoreboard |
 | `dv/mutants/` | mutation table and runner |
-| `dv/macros/`, `dv/gate/` | simulation models of the ASAP7 macros, netlist reset test |
+| `dv/macros/`, `dv/gate/` | simulation models of the ASAP7 macros, netlist reset tests, flop model for Verilator netlist runs |
 | `doc/` | specification and design documents (reStructuredText) |
 | `syn/` | elaboration script, flow configuration, constraints, timing report and layout check |
 | `sw/` | C register header |
@@ -64,6 +64,8 @@ and calls it.
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units listed in the Makefile; `make mutant-M07` runs one row |
 | `make synth UNIT=NAME` | synthesis and timing of one unit on ASAP7, outside CI |
 | `make pnr` | layout of each unit at the reduced size, then the sign-off check, outside CI |
+| `make gate UNIT=NAME` | the unit's synthesized netlist in Icarus from X through reset, with every control output checked, outside CI |
+| `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its synthesized netlist, outside CI |
 
 Use `make -j3 ...` to run any target with three slots. Every testbench is
 built once, and its runs give both the test verdict and the coverage files.
@@ -182,10 +184,22 @@ size, because the reduced top is far past 40,000 cells (agt_ingress alone has
 132,168 at every size). In this revision `make pnr-agt_egress` passed the
 layout check: every net routed, no router violation, and worst slack of
 +49.9 ps setup and +53.4 ps hold at the slow corner, +574.0 ps setup and
-+32.5 ps hold at the fast corner, with 58,557 cells after layout. Its
-synthesized netlist leaves reset with every control output known
-(`make gate UNIT=agt_egress`). The other nine units have not been laid out,
-and agt_ingress and agt_csr are past what the build machines can route.
++32.5 ps hold at the fast corner, with 58,557 cells after layout. The other
+nine units have not been laid out, and agt_ingress and agt_csr are past what
+the build machines can route.
+
+The synthesized netlists of agt_egress, agt_pifo, agt_rank, agt_admit and
+agt_flowq, at their layout parameters, leave reset from X in Icarus with
+every control output their testbenches check known (`make gate UNIT=...`).
+The agt_cellbuf netlist fails that check on `o_link_rd_uncorr` (known
+issues). With agt_egress replaced by its netlist, 13 full-size top-level
+tests pass with all their checks (`make gate-top UNIT=agt_egress TEST=...`),
+smoke and throughput_mixed among them, the latter at 100.002% of line rate.
+With
+agt_pifo replaced by its 32-entry netlist, five reduced-size runs pass
+(`make gate-top UNIT=agt_pifo TEST=...`). Two copies of the egress netlist,
+each with one gate changed (on `o_mac_tdata[2]` and on `o_mac_tlast`), fail
+smoke. `doc/synthesis.rst` lists the runs.
 
 ## Verification
 
@@ -256,7 +270,18 @@ which keeps it from failing CI.
   whole 64-bit word per entry (the 49-bit flow tag fills 77% of it).
 - Synthesis of agt_tiers (not finished) and the full-size top has no
   figures in this revision (synthesis table above). Only agt_egress has been
-  laid out; no unit netlist has been run in a top-level test.
+  laid out. Only the agt_egress and agt_pifo netlists have been run in
+  top-level tests, and only on the tests listed in `doc/synthesis.rst`.
+- The agt_cellbuf netlist fails `make gate UNIT=agt_cellbuf`:
+  `o_link_rd_uncorr` is unknown after reset from X in every cycle while
+  `o_link_rd_valid` is low, most likely because the flag follows the link
+  memory's read data without a gate by the valid flag. Every other control
+  output of the unit is known. The egress netlist kept its control outputs
+  known with that input at X in a run made by hand. The agt_tiers, agt_pace,
+  agt_csr and agt_ingress netlists have no reset check.
+- Verilator netlist runs use a behavioral model of the one flop cell the
+  netlists contain (`dv/gate/asap7_seq_cells.sv`) instead of the platform's
+  UDP model, with which the egress netlist failed smoke in Verilator 5.052.
 - agt_pace fails setup by 330 ps at the unit level, on 18 paths from the pop
   event input to the class and port near flags (`i_pop_ev` to
   `o_class_max_near`). The shaper projects the charge of a pop in the cycle
