@@ -195,8 +195,7 @@ The agt_cellbuf netlist fails that check on `o_link_rd_uncorr` (known
 issues). With agt_egress replaced by its netlist, 13 full-size top-level
 tests pass with all their checks (`make gate-top UNIT=agt_egress TEST=...`),
 smoke and throughput_mixed among them, the latter at 100.002% of line rate.
-With
-agt_pifo replaced by its 32-entry netlist, five reduced-size runs pass
+With agt_pifo replaced by its 32-entry netlist, five reduced-size runs pass
 (`make gate-top UNIT=agt_pifo TEST=...`). Two copies of the egress netlist,
 each with one gate changed (on `o_mac_tdata[2]` and on `o_mac_tlast`), fail
 smoke. `doc/synthesis.rst` lists the runs.
