@@ -425,26 +425,31 @@ flush_on_mac         73,628       87,945    pass
 latency              28,814       6,906     pass
 ==================== ============ ========= =================================================
 
-The runs below replace agt_pifo (32 entries) by its netlist in the
-reduced-size testbench, and each passed with all of its checks. Each figure
-was measured with ``make gate-top UNIT=agt_pifo TEST=<test> SEED=<seed>
-GATE_NET=<netlist>``.
+The runs below replace one unit at a time by its netlist in the
+reduced-size testbench, agt_pifo at 32 entries and the others at their
+``make pnr`` parameters, and each passed with all of its checks. Each figure
+was measured with ``make gate-top UNIT=<unit> TEST=<test> SEED=<seed>``
+(with ``GATE_NET`` for the PIFO netlist). The figures are the same for every
+unit, as expected of netlists that follow their RTL cycle for cycle.
 
-========================== ============ ========= =====================================
-Test                       Cycles       Checks    Result
-========================== ============ ========= =====================================
-flow_range                 6,331        2,111     pass
-random_reduced (seed 5)    116,386      222,140   pass, 2,290 packets sent
-random_reduced (seed 6)    108,038      205,155   pass, 2,232 packets sent
-lossless_all_reduced       171,509      383,762   pass, 2,500 packets sent
+========================== ========== ========= ===========================
+Test                       Cycles     Checks    Units replaced
+========================== ========== ========= ===========================
+flow_range                 6,331      2,111     agt_pifo, agt_rank,
+                                                agt_flowq
+random_reduced (seed 5)    116,386    222,140   agt_pifo, agt_rank,
+                                                agt_flowq
+lossless_all_reduced       171,509    383,762   agt_pifo, agt_rank,
+(seed 2)                                        agt_flowq
+random_reduced (seed 6)    108,038    205,155   agt_pifo
+many_flows_reduced         247,354    411,606   agt_pifo
 (seed 2)
-many_flows_reduced         247,354      411,606   pass, 4,000 packets sent
-(seed 2)
-========================== ============ ========= =====================================
+========================== ========== ========= ===========================
 
 The first build of the full-size testbench with the netlist took 13 minutes
-on the shared machine. Later builds took 1 to 2 minutes, because ccache kept
-the objects, and every run above took less than 3 minutes.
+on the shared machine, and a reduced-size build with a new netlist 9 to 17
+minutes. A rebuild of the same netlist took 1 to 2 minutes, because ccache
+kept the objects, and every run above took less than 3 minutes.
 
 The tests can fail on the netlist. Two copies of the agt_egress netlist, each
 with one cell changed, failed smoke (``make gate-top UNIT=agt_egress
