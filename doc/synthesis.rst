@@ -436,18 +436,18 @@ unit, as expected of netlists that follow their RTL cycle for cycle.
 Test                       Cycles     Checks    Units replaced
 ========================== ========== ========= ===========================
 flow_range                 6,331      2,111     agt_pifo, agt_rank,
-                                                agt_flowq
+                                                agt_admit, agt_flowq
 random_reduced (seed 5)    116,386    222,140   agt_pifo, agt_rank,
-                                                agt_flowq
+                                                agt_admit, agt_flowq
 lossless_all_reduced       171,509    383,762   agt_pifo, agt_rank,
-(seed 2)                                        agt_flowq
+(seed 2)                                        agt_admit, agt_flowq
 random_reduced (seed 6)    108,038    205,155   agt_pifo
 many_flows_reduced         247,354    411,606   agt_pifo
 (seed 2)
 ========================== ========== ========= ===========================
 
 The first build of the full-size testbench with the netlist took 13 minutes
-on the shared machine, and a reduced-size build with a new netlist 9 to 17
+on the shared machine, and a reduced-size build with a new netlist 8 to 17
 minutes. A rebuild of the same netlist took 1 to 2 minutes, because ccache
 kept the objects, and every run above took less than 3 minutes.
 

@@ -195,9 +195,9 @@ The agt_cellbuf netlist fails that check on `o_link_rd_uncorr` (known
 issues). With agt_egress replaced by its netlist, 13 full-size top-level
 tests pass with all their checks (`make gate-top UNIT=agt_egress TEST=...`),
 smoke and throughput_mixed among them, the latter at 100.002% of line rate.
-With agt_pifo (32 entries), agt_rank or agt_flowq replaced by its netlist,
-reduced-size runs pass: five for the PIFO and three for each of the others
-(`make gate-top UNIT=... TEST=...`). Two copies of the egress netlist,
+With agt_pifo (32 entries), agt_rank, agt_admit or agt_flowq replaced by
+its netlist, reduced-size runs pass: five for the PIFO and three for each of
+the others (`make gate-top UNIT=... TEST=...`). Two copies of the egress netlist,
 each with one gate changed (on `o_mac_tdata[2]` and on `o_mac_tlast`), fail
 smoke. `doc/synthesis.rst` lists the runs.
 
@@ -270,8 +270,8 @@ which keeps it from failing CI.
   whole 64-bit word per entry (the 49-bit flow tag fills 77% of it).
 - Synthesis of agt_tiers (not finished) and the full-size top has no
   figures in this revision (synthesis table above). Only agt_egress has been
-  laid out. Only the agt_egress, agt_pifo, agt_rank and agt_flowq netlists
-  have been run in top-level tests, and only on the tests listed in
+  laid out. Only the agt_egress, agt_pifo, agt_rank, agt_admit and agt_flowq
+  netlists have been run in top-level tests, and only on the tests listed in
   `doc/synthesis.rst`.
 - The agt_cellbuf netlist fails `make gate UNIT=agt_cellbuf`:
   `o_link_rd_uncorr` is unknown after reset from X in every cycle while
