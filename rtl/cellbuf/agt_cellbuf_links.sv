@@ -119,6 +119,7 @@ module agt_cellbuf_links
       walk_d1_r   <= 1'b0;
       egress_d2_r <= 1'b0;
       walk_d2_r   <= 1'b0;
+      uncorr_d2_r <= 1'b0;
       capt_r      <= '0;
     end else begin
       egress_d1_r     <= i_link_rd_valid;
@@ -129,6 +130,9 @@ module agt_cellbuf_links
       capt_r.fatal    <= (egress_d1_r || walk_d1_r) && dec_uncorr;
       capt_r.addr     <= ECC_ADDR_W'(raddr_d1_r);
       capt_r.syndrome <= ECC_SYND_W'(dec_syndrome);
+      if (egress_d1_r || walk_d1_r) begin
+        uncorr_d2_r <= dec_uncorr;
+      end
     end
   end
 
@@ -140,8 +144,7 @@ module agt_cellbuf_links
 
   always_ff @(posedge i_clk) begin
     if (egress_d1_r || walk_d1_r) begin
-      next_d2_r   <= dec_next;
-      uncorr_d2_r <= dec_uncorr;
+      next_d2_r <= dec_next;
     end
   end
 
