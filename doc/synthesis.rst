@@ -499,8 +499,8 @@ agt_admit      17,983   2,048    ``o_init_done``, ``o_adm_rsp_valid``, ``o_adm_h
 agt_flowq      12,247   2,048    ``o_init_done``, every valid and ready,               pass, init
                                  ``o_flush_done``, ``o_flush_query_flow``, the error   done 1,023
                                  and injection flags, the flags of both captures
-agt_cellbuf    90,017   2,048    ``o_init_done``, every valid and ready,               fail
-                                 ``o_link_rd_uncorr``, the error and injection flags,
+agt_cellbuf    95,605   2,048    ``o_init_done``, every valid and ready,               pass, init
+                                 ``o_link_rd_uncorr``, the error and injection flags,  done 1,023
                                  the flags of both captures and of the audit,
                                  ``o_wr_done_seq``, ``o_free_count``, the audit counts
 ============== ======== ======== ===================================================== ==========
@@ -509,17 +509,10 @@ The window counts cycles after reset, and init done gives the cycle of the
 window in which ``o_init_done`` rose. In agt_admit, ``i_init_done`` rises 64
 cycles after reset, so both states of the XOFF override are seen.
 
-agt_cellbuf fails on ``o_link_rd_uncorr`` alone, which is unknown in every
-cycle of the window while ``o_link_rd_valid`` is low. Every other bit checked
-is known. No link read is made in the check, so the flag is most likely
-decoded from the link memory's read data, which is X until the first read,
-and not gated by the valid flag. The flag travels with ``o_link_rd_valid``.
-A copy of the agt_egress reset check, run by hand with ``i_link_rd_uncorr``
-driven to X and ``i_link_rd_valid`` low, kept all ten egress control outputs
-known, so in the assembled block the unknown value was not seen to spread.
-The check stays as
-it is, because the same condition on ``o_mac_tlast`` was treated as a fault
-and fixed in agt_egress. The agt_tiers, agt_pace, agt_csr and agt_ingress
+An earlier agt_cellbuf netlist failed on ``o_link_rd_uncorr`` alone, which
+stayed unknown while ``o_link_rd_valid`` was low, because the flag register
+had no reset. It is now reset, and the row above is from a netlist of that
+revision. The agt_tiers, agt_pace, agt_csr and agt_ingress
 netlists have no reset check.
 
 Top-level tests on a netlist

@@ -195,11 +195,11 @@ when this was written, so agt_ingress has not passed the layout check. The
 other eight units have not been laid out, and agt_csr is past what the build
 machines can route.
 
-The synthesized netlists of agt_egress, agt_pifo, agt_rank, agt_admit and
-agt_flowq, at their layout parameters, leave reset from X in Icarus with
-every control output their testbenches check known (`make gate UNIT=...`).
-The agt_cellbuf netlist fails that check on `o_link_rd_uncorr` (known
-issues). With agt_egress replaced by its netlist, 13 full-size top-level
+The synthesized netlists of agt_egress, agt_pifo, agt_rank, agt_admit,
+agt_flowq and agt_cellbuf, at their layout parameters, leave reset from X in
+Icarus with every control output their testbenches check known
+(`make gate UNIT=...`). agt_cellbuf passes since its link read uncorrectable
+flag is reset; before that it stayed unknown while its valid was low. With agt_egress replaced by its netlist, 13 full-size top-level
 tests pass with all their checks (`make gate-top UNIT=agt_egress TEST=...`),
 smoke and throughput_mixed among them, the latter at 100.002% of line rate.
 With agt_pifo (32 entries), agt_rank, agt_admit or agt_flowq replaced by
@@ -290,13 +290,8 @@ which keeps it from failing CI.
   (synthesis table above). Only agt_egress has been laid out. Only the agt_egress, agt_pifo, agt_rank, agt_admit and agt_flowq
   netlists have been run in top-level tests, and only on the tests listed in
   `doc/synthesis.rst`.
-- The agt_cellbuf netlist fails `make gate UNIT=agt_cellbuf`:
-  `o_link_rd_uncorr` is unknown after reset from X in every cycle while
-  `o_link_rd_valid` is low, most likely because the flag follows the link
-  memory's read data without a gate by the valid flag. Every other control
-  output of the unit is known. The egress netlist kept its control outputs
-  known with that input at X in a run made by hand. The agt_tiers, agt_pace,
-  agt_csr and agt_ingress netlists have no reset check.
+- The agt_tiers, agt_pace, agt_csr and agt_ingress netlists have no reset
+  check from X.
 - Verilator netlist runs use a behavioral model of the one flop cell the
   netlists contain (`dv/gate/asap7_seq_cells.sv`) instead of the platform's
   UDP model, with which the egress netlist failed smoke in Verilator 5.052.
