@@ -330,6 +330,12 @@ Run                         Cells     Result
                                       The worst setup paths run from ``i_pop_ev`` to ``o_budget_ok`` and
                                       ``o_budget_near``. The run took 46 minutes in detailed routing on 3
                                       threads and peaked at 8.1 GB.
+``make pnr-agt_tiers``       57,713    Did not finish. The run of the binary-multiplexer register files was
+                                      stopped in global routing after about 2 hours on 2 threads, at
+                                      1.3 GB peak memory, so no routed figure exists. After clock tree
+                                      synthesis (314 hold buffers) the worst setup slack at WC was
+                                      +18.3 ps, from ``i_pop`` to the push register, and the worst hold
+                                      slack +0.1 ps.
 other units                           Not run in this revision. agt_ingress (132,168 cells) and agt_csr
                                       (82,408 cells at full size in the previous revision) are past what the
                                       build machines can route.

@@ -253,8 +253,13 @@ which keeps it from failing CI.
   (1,426 macros with the SRAM). An array of 33 to 64 bits still takes a
   whole 64-bit word per entry (the 49-bit flow tag fills 77% of it).
 - Synthesis of the full-size top has no figures in this revision
-  (synthesis table above). Only agt_egress has been
-  laid out; no unit netlist has been run in a top-level test.
+  (synthesis table above). Only agt_egress has been laid out; no unit
+  netlist has been run in a top-level test.
+- The agt_tiers layout run (`make pnr-agt_tiers`) did not finish and was
+  stopped in global routing. After its clock tree synthesis the push-back
+  path from `i_pop` to the push register had +18.3 ps of setup slack with
+  only 32 lists, against +166 ps for 256 lists in synthesis, so this path
+  may fail at full size once placed.
 - agt_pace fails setup by 330 ps at the unit level, on 18 paths from the pop
   event input to the class and port near flags (`i_pop_ev` to
   `o_class_max_near`). The shaper projects the charge of a pop in the cycle
