@@ -439,6 +439,12 @@ Run                         Cells     Result
                                       register, and the macro clock pins sit on one leaf with a 287 ps
                                       slew. Pin access alone took 35 minutes, and detailed routing had not
                                       finished when this table was written.
+``make pnr-agt_tiers``       57,713    Did not finish. The run of the binary-multiplexer register files was
+                                      stopped in global routing after about 2 hours on 2 threads, at
+                                      1.3 GB peak memory, so no routed figure exists. After clock tree
+                                      synthesis (314 hold buffers) the worst setup slack at WC was
+                                      +18.3 ps, from ``i_pop`` to the push register, and the worst hold
+                                      slack +0.1 ps.
 other units                           Not run in this revision. agt_csr (82,408 cells at full size in the
                                       previous revision) is past what the build machines can route.
 =========================== ========= ========================================================================

@@ -295,6 +295,11 @@ which keeps it from failing CI.
 - Verilator netlist runs use a behavioral model of the one flop cell the
   netlists contain (`dv/gate/asap7_seq_cells.sv`) instead of the platform's
   UDP model, with which the egress netlist failed smoke in Verilator 5.052.
+- The agt_tiers layout run (`make pnr-agt_tiers`) did not finish and was
+  stopped in global routing. After its clock tree synthesis the push-back
+  path from `i_pop` to the push register had +18.3 ps of setup slack with
+  only 32 lists, against +166 ps for 256 lists in synthesis, so this path
+  may fail at full size once placed.
 - Formal: full 32-bit PIFO values (with aging) are proved to depth 8 only,
   which cannot fill the array, and the free list at 16 cells to depth 22,
   five cycles past its sweep. The unbounded proofs hold for PIFO values in a
