@@ -319,6 +319,8 @@ agt_tiers     288,542   146    +165.9      +166.1        ``i_pop`` to the waitin
                                                          ``u_wait.entry_r`` (push-back)
 agt_ingress   28,460    8      +442.0      +442.0        ``i_fatal`` to ``o_src_tready[0]``   ``make synth UNIT=agt_ingress``
                                                          (port to port)
+agt_top       1,142,675 1,430  +305.6      +306.8        PIFO group 9 ``o_le`` flags to       ``make synth`` (earlier revision,
+                                                         ``u_tiers.u_wait.entry_r``           see below)
 ============= ========= ====== =========== ============= ==================================== ================================
 
 The agt_flowq, agt_cellbuf and agt_csr rows were measured after their
@@ -390,6 +392,17 @@ pending table (``agt_ingress_pend``)          1,158     1,158     231
 total                                         139,596   28,468    4,692
 ============================================= ========= ========= =========
 
+The agt_top row is from the RTL with the tiers record data in register files
+selected by binary multiplexers, the agt_ingress staging FIFOs in flops, the
+earlier lossless hold and every array at read latency 1, so its ingress,
+tiers, admit, cellbuf, flowq and csr parts are the earlier ones. No endpoint
+fails at either corner. The worst path crosses two units: from the PIFO's
+comparison flags through the tiers push-back compare into a waiting-set
+entry. The run took 77 minutes in Yosys and ABC on 2 threads, peaking at
+3.1 GB, and its timing report 10 minutes at 8.2 GB. The fast-corner hold
+figure before clock tree synthesis is -3.1 ps, at a RAM wrapper write
+register to its macro pin, as in the units.
+
 The total after the change counts the eight macros. The worst paths of
 agt_ingress run from ``i_fatal`` through the staging write arbiter to
 ``o_src_tready``, because the arbiter grants a source in the cycle its beat is
@@ -404,8 +417,6 @@ Run                          Cause
 ``make synth UNIT=agt_pifo`` The flat synthesis spent 30 minutes in one ABC call on 224,000 gates
 (flat, earlier RTL)          with 36% of a core on the shared build machine and was stopped. The
                              hierarchical run of this revision took 40 minutes (15 minutes of CPU).
-full-size agt_top            Not run. Runs are made one at a time on the shared machine, and
-                             agt_pifo took 40 minutes.
 agt_egress                   Not rerun. The figures of the flat synthesis of the previous
                              revision are 21,665 cells and +1,107.1 ps, as mapped and buffered.
                              agt_egress has since changed its beat budget and gates TLAST with
@@ -429,24 +440,33 @@ Run                         Cells     Result
                                       The worst setup paths run from ``i_pop_ev`` to ``o_budget_ok`` and
                                       ``o_budget_near``. The run took 46 minutes in detailed routing on 3
                                       threads and peaked at 8.1 GB.
-``make pnr-agt_ingress``    28,595    Not finished. Run on the RTL with the staging RAM, before the discard
-                                      wait was narrowed to the beat's own source. Placement, clock tree
-                                      synthesis and global routing completed, the last with no overflow
-                                      after extra iterations. After global routing the worst setup slack
-                                      is +212.8 ps (WC), from ``i_fatal`` to ``o_src_tready[1]``, and two
-                                      endpoints fail hold at BC by up to -1.75 ps. Both are write data pins
-                                      of a ``fakeregfile_128x64`` macro, fed by the wrapper's write
-                                      register, and the macro clock pins sit on one leaf with a 287 ps
-                                      slew. Pin access alone took 35 minutes, and detailed routing had not
-                                      finished when this table was written.
+``make pnr-agt_ingress``    28,595    Not finished. A first run, on the RTL before the discard wait was
+                                      narrowed to the beat's own source, completed placement, clock tree
+                                      synthesis and global routing, the last with no overflow after extra
+                                      iterations. After global routing the worst setup slack is +212.8 ps
+                                      (WC), from ``i_fatal`` to ``o_src_tready[1]``, and two endpoints fail
+                                      hold at BC by up to -1.75 ps. Both are write data pins of a
+                                      ``fakeregfile_128x64`` macro, fed by the wrapper's write register, and
+                                      the macro clock pins sit on one leaf with a 287 ps slew. It was
+                                      stopped in detailed routing. A second run on this revision failed in
+                                      clock tree synthesis, where detailed placement could not place one
+                                      inserted cell (DPL-0036).
+``make pnr-agt_pifo``       28,588    Did not finish. The first detailed routing pass ended with 11,716
+                                      violations after 75 minutes on 4 threads (2,671 at 30% of the pass),
+                                      and the run was stopped in the second pass at 8.8 GB.
+``make pnr-agt_pace``                 Did not finish. Stopped after global routing (61,443 nets, no
+                                      overflow on any layer). After clock tree synthesis the worst setup
+                                      slack was +129.05 ps, with 1,509 hold buffers inserted and maximum-slew
+                                      violations of up to -168 ps on the wheel slot RAM wrapper nets.
 ``make pnr-agt_tiers``       57,713    Did not finish. The run of the binary-multiplexer register files was
                                       stopped in global routing after about 2 hours on 2 threads, at
                                       1.3 GB peak memory, so no routed figure exists. After clock tree
                                       synthesis (314 hold buffers) the worst setup slack at WC was
                                       +18.3 ps, from ``i_pop`` to the push register, and the worst hold
                                       slack +0.1 ps.
-other units                           Not run in this revision. agt_csr (82,408 cells at full size in the
-                                      previous revision) is past what the build machines can route.
+other units                           agt_admit, agt_rank, agt_flowq, agt_cellbuf and agt_csr were not run
+                                      in this revision. agt_csr (82,408 cells at full size in the previous
+                                      revision) is past what the build machines can route.
 =========================== ========= ========================================================================
 
 Netlist simulation

@@ -171,29 +171,24 @@ method and the worst paths.
 | agt_flowq | default | 24,796 | 224 | +576 ps | +1,004 ps | `make synth UNIT=agt_flowq` |
 | agt_cellbuf | default | 145,396 | 324 | +612 ps | +613 ps | `make synth UNIT=agt_cellbuf` |
 | agt_pace | default | 92,458 | 448 | +146 ps | +398 ps | `make synth UNIT=agt_pace` |
-| agt_top | full size | not run | 1,426 | not run | not run | `make synth` |
+| agt_top | full size | 1,142,675 | 1,430 | +306 ps | +307 ps | `make synth` (revision with the record register files as binary multiplexers, the staging FIFOs of agt_ingress in flops and every array at read latency 1; the rows above are later) |
 
-The macro counts of the rows not run are read from the elaborated design. The
-runs without figures are a failure of this revision. Synthesis runs one unit
-at a time on a shared machine, and the 256-entry PIFO alone took 40 minutes
-and agt_tiers 63 minutes.
+Every row of the table meets 400 MHz as mapped at the slow corner. The worst path of the top runs from a PIFO group's
+comparison flags through the tiers push-back compare into a waiting-set entry.
+The top run took 77 minutes in Yosys and ABC at 3.1 GB, and the fast-corner
+hold figure before clock tree synthesis is -3.1 ps, at a RAM wrapper's write
+register to its macro pin, as in every unit with macros. The 256-entry PIFO
+alone took 40 minutes and agt_tiers 63 minutes.
 
 The layout check (`make pnr`) lays out the units one by one at the reduced
-size, because the reduced top is far past 40,000 cells. In this revision `make pnr-agt_egress` passed the
-layout check: every net routed, no router violation, and worst slack of
-+49.9 ps setup and +53.4 ps hold at the slow corner, +574.0 ps setup and
-+32.5 ps hold at the fast corner, with 58,557 cells after layout. Its
-synthesized netlist leaves reset with every control output known
-(`make gate UNIT=agt_egress`). `make pnr-agt_ingress` was run on the RTL
-with the staging RAM, before the discard wait was narrowed to the beat's own
-source (a 2-bit compare in the write stage). It passed placement, clock tree
-synthesis and global routing with no overflow, with worst setup slack
-+212.8 ps at the slow corner (from `i_fatal` to `o_src_tready`, port to port)
-and two hold violations of up to -1.75 ps at the fast corner, both at the
-write data pins of a staging RAM macro. Detailed routing had not finished
-when this was written, so agt_ingress has not passed the layout check. The
-other eight units have not been laid out, and agt_csr is past what the build
-machines can route.
+size, because the reduced top is far past 40,000 cells. Only agt_egress has
+passed it (`make pnr-agt_egress`): every net routed, no router violation, and
+worst slack of +49.9 ps setup and +53.4 ps hold at the slow corner, +574.0 ps
+setup and +32.5 ps hold at the fast corner, with 58,557 cells after layout.
+Four more units were started and none passed, so the layout of the block at
+the reduced size is a miss of this revision (known issues give each run's
+best figure). agt_admit, agt_rank, agt_flowq, agt_cellbuf and agt_csr have
+not been laid out.
 
 The synthesized netlists of agt_egress, agt_pifo, agt_rank, agt_admit,
 agt_flowq and agt_cellbuf, at their layout parameters, leave reset from X in
@@ -286,20 +281,36 @@ which keeps it from failing CI.
   platform. Packing and splitting bring the full size to 1,170 register files
   (1,426 macros with the SRAM). An array of 33 to 64 bits still takes a
   whole 64-bit word per entry (the 49-bit flow tag fills 77% of it).
-- Synthesis of the full-size top has no figures in this revision
-  (synthesis table above). Only agt_egress has been laid out. Only the agt_egress, agt_pifo, agt_rank, agt_admit and agt_flowq
-  netlists have been run in top-level tests, and only on the tests listed in
+- The layout of the block at the reduced size is missed after two attempts:
+  only agt_egress passes `make pnr`. Each unit run of this revision stopped
+  short, with these best figures:
+  - `make pnr-agt_pifo` (32 entries, 28,588 cells): the first detailed
+    routing pass ended with 11,716 violations after 75 minutes, up from 2,671
+    at 30% of it, and the run was stopped in the second pass. The shift and
+    compare array of the PIFO is congested at this density.
+  - `make pnr-agt_tiers` (57,713 cells, the register files as binary
+    multiplexers): stopped in global routing after 2 hours on 2 threads.
+    After clock tree synthesis the push-back path from `i_pop` to the push
+    register had +18.3 ps setup slack with 32 lists, against +166 ps for 256
+    lists in synthesis, so this path may fail at full size once placed.
+  - `make pnr-agt_pace`: stopped after global routing (61,443 nets, no
+    overflow). After clock tree synthesis setup slack was +129 ps, with
+    maximum-slew violations of up to -168 ps on the wheel slot RAM nets.
+  - `make pnr-agt_ingress` (28,595 cells): one run, before the discard wait
+    was narrowed, reached global routing with no overflow, +212.8 ps setup at
+    the slow corner and two hold misses of up to -1.75 ps at the fast corner
+    on the write data pins of a staging macro, and was stopped in detailed
+    routing; a second run on this revision failed in clock tree synthesis,
+    where detailed placement could not place one inserted cell (DPL-0036).
+  - agt_admit, agt_rank, agt_flowq, agt_cellbuf and agt_csr were not run.
+- Only the agt_egress, agt_pifo, agt_rank, agt_admit and agt_flowq netlists
+  have been run in top-level tests, and only on the tests listed in
   `doc/synthesis.rst`.
 - The agt_tiers, agt_pace, agt_csr and agt_ingress netlists have no reset
   check from X.
 - Verilator netlist runs use a behavioral model of the one flop cell the
   netlists contain (`dv/gate/asap7_seq_cells.sv`) instead of the platform's
   UDP model, with which the egress netlist failed smoke in Verilator 5.052.
-- The agt_tiers layout run (`make pnr-agt_tiers`) did not finish and was
-  stopped in global routing. After its clock tree synthesis the push-back
-  path from `i_pop` to the push register had +18.3 ps of setup slack with
-  only 32 lists, against +166 ps for 256 lists in synthesis, so this path
-  may fail at full size once placed.
 - Formal: full 32-bit PIFO values (with aging) are proved to depth 8 only,
   which cannot fill the array, and the free list at 16 cells to depth 22,
   five cycles past its sweep. The unbounded proofs hold for PIFO values in a
