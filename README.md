@@ -149,7 +149,7 @@ default size unless stated. The targets are the requirements' figures.
 | Fairness, 64-byte packets | 99.9% within 1.47 us of exact WFQ | 100% (decreasing, backlogged), 99.37% (bimodal, idle and reactivating), the same with equal finish tags in any order | 1 of 2 | `make top` (sched_fairness_*_64) |
 | Pacing below saturation | 99% within 640 ns of the due cycle | 100% (32 paced flows), 100% (16 paced flows beside unpaced traffic, port at 80%), none early | yes | `make top` (sched_pacing, sched_pacing_mixed) |
 | Pacing at the wheel horizon, every packet | within 640 ns of the eligible time | 6 of 6 (none early, worst 124 cycles late) | yes | `make top` (sched_horizon) |
-| Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.21, 20.26 and 60.14 Gb/s | | `make top` (shaper) |
+| Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.11, 20.20 and 60.17 Gb/s | | `make top` (shaper) |
 | Initialization after reset | | 16,391 cycles | | `make top` (smoke) |
 | Line and branch coverage of every unit | 90% | 96.0% to 100% | yes | `make coverage` |
 
