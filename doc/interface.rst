@@ -80,6 +80,10 @@ Each source is an AXI4-Stream slave. A beat transfers in a cycle where
 beats ending with ``i_src_tlast``. The first beat after reset or after a
 beat with ``i_src_tlast`` is a first beat. Sources may insert idle cycles
 anywhere. The block may hold ``o_src_tready`` low for any number of cycles.
+It takes at most one beat per cycle over the four sources, which is the rate
+of the cell buffer's write port, so ``o_src_tready`` is high for at most one
+source in a cycle and follows ``i_src_tvalid`` in the same cycle. Sources
+with room in their staging take turns.
 
 Descriptor
 ----------
