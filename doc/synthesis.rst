@@ -319,6 +319,8 @@ agt_tiers     288,542   146    +165.9      +166.1        ``i_pop`` to the waitin
                                                          ``u_wait.entry_r`` (push-back)
 agt_ingress   28,460    8      +442.0      +442.0        ``i_fatal`` to ``o_src_tready[0]``   ``make synth UNIT=agt_ingress``
                                                          (port to port)
+agt_egress    21,515    0      +204.6      +204.6        ``i_pop_ev`` to ``o_budget_ok``      ``make synth UNIT=agt_egress``
+                                                         (port to port)
 agt_top       1,142,675 1,430  +305.6      +306.8        PIFO group 9 ``o_le`` flags to       ``make synth`` (earlier revision,
                                                          ``u_tiers.u_wait.entry_r``           see below)
 ============= ========= ====== =========== ============= ==================================== ================================
@@ -396,7 +398,7 @@ The agt_top row is from the RTL with the tiers record data in register files
 selected by binary multiplexers, the agt_ingress staging FIFOs in flops, the
 earlier lossless hold and every array at read latency 1, so its ingress,
 tiers, admit, cellbuf, flowq and csr parts are the earlier ones. No endpoint
-fails at either corner. The worst path crosses two units: from the PIFO's
+fails setup at either corner. The worst path crosses two units: from the PIFO's
 comparison flags through the tiers push-back compare into a waiting-set
 entry. The run took 77 minutes in Yosys and ABC on 2 threads, peaking at
 3.1 GB, and its timing report 10 minutes at 8.2 GB. The fast-corner hold
@@ -417,10 +419,6 @@ Run                          Cause
 ``make synth UNIT=agt_pifo`` The flat synthesis spent 30 minutes in one ABC call on 224,000 gates
 (flat, earlier RTL)          with 36% of a core on the shared build machine and was stopped. The
                              hierarchical run of this revision took 40 minutes (15 minutes of CPU).
-agt_egress                   Not rerun. The figures of the flat synthesis of the previous
-                             revision are 21,665 cells and +1,107.1 ps, as mapped and buffered.
-                             agt_egress has since changed its beat budget and gates TLAST with
-                             the output valid flag.
 ============================ ======================================================================
 
 The layout runs of this revision are listed below. The first agt_egress run
