@@ -312,9 +312,8 @@ agt_flowq     24,796    224    +575.7      +1,003.6      packet-next read data t
 agt_cellbuf   145,396   324    +611.5      +612.7        bank 0 skid to ``o_wr_done_seq``     ``make synth UNIT=agt_cellbuf``
 agt_pace      92,458    448    +146.3      +398.4        ``i_now`` to the wheel slot memory   ``make synth UNIT=agt_pace``
                                                          read address
-agt_csr       80,846    128    +1,174.1    +1,174.1      ``i_occ`` to the audit's             ``make synth UNIT=agt_csr``
-                                                         ``charged_pair_r``                   (previous revision, before the
-                                                                                              fatal-state error mask)
+agt_csr       80,821    128    +1,174.1    +1,174.1      ``i_occ`` to the audit's             ``make synth UNIT=agt_csr``
+                                                         ``charged_pair_r``
 agt_tiers     288,542   146    +165.9      +166.1        ``i_pop`` to the waiting set         ``make synth UNIT=agt_tiers``
                                                          ``u_wait.entry_r`` (push-back)
 agt_ingress   28,460    8      +442.0      +442.0        ``i_fatal`` to ``o_src_tready[0]``   ``make synth UNIT=agt_ingress``
@@ -329,8 +328,10 @@ The agt_flowq, agt_cellbuf and agt_csr rows were measured after their
 arrays moved to read latency 2 (section 4). Against the runs before, agt_cellbuf
 gained 17,008 cells, most of them the per-group request registers of the four
 data banks (512 data bits, address and enables per group of 16 macros), and
-agt_flowq 615 and agt_csr 594. The other rows were not rerun, and their arrays
-keep read latency 1, whose wrapper logic is unchanged. In the agt_cellbuf
+agt_flowq 615 and agt_csr 594. The agt_pifo and agt_rank rows were not rerun,
+because neither unit has changed, and the arrays of agt_rank keep read
+latency 1, whose wrapper logic is unchanged. The agt_csr row was then run
+once more with the fatal-state error mask (80,821 cells). In the agt_cellbuf
 netlist the cell data read path, now unregistered from the macros through the
 row and bank selects to ``o_rd_data``, arrives at 525.4 ps (218.0 ps of it the
 macro), which leaves +1,224.6 ps against the 750 ps output delay. That figure

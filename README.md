@@ -166,7 +166,7 @@ method and the worst paths.
 | agt_admit | default | 22,875 | 16 | +218 ps | +218 ps | `make synth UNIT=agt_admit` |
 | agt_ingress | default | 28,460 | 8 | +442 ps | +442 ps | `make synth UNIT=agt_ingress` |
 | agt_egress | default | 21,515 | 0 | +205 ps | +205 ps | `make synth UNIT=agt_egress` |
-| agt_csr | default | 80,846 | 128 | +1,174 ps | +1,174 ps | `make synth UNIT=agt_csr` (previous revision, before the fatal-state error mask) |
+| agt_csr | default | 80,821 | 128 | +1,174 ps | +1,174 ps | `make synth UNIT=agt_csr` |
 | agt_tiers | default | 288,542 | 146 | +166 ps | +166 ps | `make synth UNIT=agt_tiers` |
 | agt_flowq | default | 24,796 | 224 | +576 ps | +1,004 ps | `make synth UNIT=agt_flowq` |
 | agt_cellbuf | default | 145,396 | 324 | +612 ps | +613 ps | `make synth UNIT=agt_cellbuf` |
