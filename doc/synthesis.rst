@@ -47,7 +47,7 @@ Layout
 
 The requirements allow a block past 40,000 cells to be laid out at reduced
 sizes or unit by unit. The reduced top (``FLOWS=1024 CELLS=1024 TIERS=4``) is
-past that limit, since ``agt_ingress`` and ``agt_egress`` alone have 50,515
+past that limit, since ``agt_ingress`` and ``agt_egress`` alone have 49,975
 cells after synthesis and neither depends on the flow or cell count. About
 30,000 cells route in an hour on the build machines, and 60,000 take 18 GB.
 ``make pnr`` therefore lays out the units one by one, each at the parameters
