@@ -543,7 +543,7 @@ Test                            Block     Model, no lead Model, budget Ties in a
 =============================== ========= ============== ============= ================= =============
 sched_fairness_decreasing_64    100%      100%           100%          100%              met, 15,876
                                                                                          judged
-sched_fairness_bimodal_onoff_64 99.372%   100%           90.656%       99.372%           met, 15,454
+sched_fairness_bimodal_onoff_64 99.502%   100%           90.378%       99.508%           met, 15,454
                                                                                          judged
 =============================== ========= ============== ============= ================= =============
 
@@ -552,9 +552,12 @@ at departure 7, among the first packets after the release. The model appends
 each of the 1,024 preloaded packets at its arrival with no latency, so its
 first choices need not be the block's. Both score 100%.
 
-In ``sched_fairness_bimodal_onoff_64`` 97 of 15,454 packets miss, all of
-them early (worst 956 cycles), and no packet is late beyond the window
-(worst 464). The first three in departure order are packet 7,477 of flow 23
+In ``sched_fairness_bimodal_onoff_64`` 77 of 15,454 packets miss, all of
+them early (worst 897 cycles), and no packet is late beyond the window
+(worst 466). The account below, down to the budget sweep, was taken on the
+previous revision, where the block scored 99.372% with 97 early misses (worst
+956 cycles) and the budget run 90.656%; the ingress staging has changed
+the arrival timing since. The first three in departure order are packet 7,477 of flow 23
 (list 3, 1/349), 593 cycles before its WFQ departure, and packets 4,717 and
 4,899 of flows 189 and 238 (list 0, 1/752), 601 cycles early. Each belongs to
 a low-weight flow and had been queued for 3,300 to 11,400 cycles. The packets
@@ -587,7 +590,7 @@ none (no lead)   100%
 176 beats        90.656%
 ================ ===========================
 
-The block's 99.372% lies between the 16-beat and 32-beat figures.
+The block's 99.502% lies between the 16-beat and 32-beat figures.
 
 The block's order leaves the budget run's at departure 1,909, where the
 block sends packet 2,588 of list 30 and the model packet 2,176 of list 21

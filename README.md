@@ -146,7 +146,7 @@ default size unless stated. The targets are the requirements' figures.
 | Decisions, 64 and 65 bytes, one list and two lists | one per 2 cycles | 0.5000 per cycle | yes | `make top` (sched_rate_*) |
 | Fairness, backlogged flows, p-median weights from the six distributions | 99.9% within 1.47 us of exact WFQ | 100% (uniform, triangle, increasing, decreasing), 99.73% (unimodal), 99.82% (bimodal); 100% for all six with equal finish tags in any order | 4 of 6 | `make top` (sched_fairness_*) |
 | Fairness, flows that go idle and reactivate | 99.9% within 1.47 us of exact WFQ | 100% (decreasing), 99.908% (uniform, triangle), 99.77% (increasing), 99.63% (bimodal), 99.45% (unimodal); 100% for all six with equal finish tags in any order | 3 of 6 | `make top` (sched_fairness_*_onoff) |
-| Fairness, 64-byte packets | 99.9% within 1.47 us of exact WFQ | 100% (decreasing, backlogged), 99.37% (bimodal, idle and reactivating), the same with equal finish tags in any order | 1 of 2 | `make top` (sched_fairness_*_64) |
+| Fairness, 64-byte packets | 99.9% within 1.47 us of exact WFQ | 100% (decreasing, backlogged), 99.50% (bimodal, idle and reactivating), the same with equal finish tags in any order | 1 of 2 | `make top` (sched_fairness_*_64) |
 | Pacing below saturation | 99% within 640 ns of the due cycle | 100% (32 paced flows), 100% (16 paced flows beside unpaced traffic, port at 80%), none early | yes | `make top` (sched_pacing, sched_pacing_mixed) |
 | Pacing at the wheel horizon, every packet | within 640 ns of the eligible time | 6 of 6 (none early, worst 124 cycles late) | yes | `make top` (sched_horizon) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.11, 20.20 and 60.17 Gb/s | | `make top` (shaper) |
@@ -236,13 +236,13 @@ which keeps it from failing CI.
   tied lists take turns, and the run spans about 830 cycles, so flow 147
   leaves 775 cycles early in the model. The target is checked with ties
   broken by arrival.
-- `sched_fairness_bimodal_onoff_64`: 99.37% within 1.47 us of exact WFQ with
-  64-byte packets and flows going idle, and 99.37% with equal finish tags in
-  any order. All 97 misses are early, by up to 956 cycles, and belong to
-  low-weight flows that had been queued for thousands of cycles. The tiered
-  model deciding with no lead reaches 100%, and the model deciding ahead
-  whenever the beat budget allows reaches 90.66% and sends the same packets
-  earlier still. In the model a flow that empties restarts at `V`, and with 64-byte
+- `sched_fairness_bimodal_onoff_64`: 99.50% within 1.47 us of exact WFQ with
+  64-byte packets and flows going idle, and 99.51% with equal finish tags in
+  any order. All 77 misses are early, by up to 897 cycles, and in the
+  previous revision's analysis they belonged to low-weight flows that had
+  been queued for thousands of cycles. The tiered model deciding with no lead
+  reaches 100%, and the model deciding ahead whenever the beat budget allows
+  reaches 90.38%. In the model a flow that empties restarts at `V`, and with 64-byte
   packets up to 176 packets are chosen and not yet sent, so `V` runs ahead of
   the wire and returning flows are ranked behind the queued low-weight
   packets. The rule check finds no error in the block's 15,454 decisions, so
