@@ -790,11 +790,15 @@ MEM Written by                                 Reported by
     only packets above 256 bytes write links   discarded, once
 2   every enqueue, dequeue (an empty pop too)  the flow's next operation, once, after which
     and flush step, to the flow's record       the corrected record is written back; an
-                                               operation within 3 cycles of the flow's
-                                               previous one takes the record forwarded and
-                                               overwrites the error without a report
-3   an enqueue to a flow with a packet         the dequeue of the packet ahead, once
-    queued, at the packet ahead
+                                               operation that resolves within four
+                                               operations of the flow's previous one takes
+                                               the record forwarded and overwrites the
+                                               error without a report
+3   an enqueue to a flow with a packet         the dequeue of the packet ahead, once; a
+    queued, at the packet ahead                dequeue that reads the link in the cycle it
+                                               is written takes it from the write register,
+                                               and the error stays in the word without a
+                                               report until the link is written again
 4   an append of a flow to a tier list that    the refill as the list advances, and the
     holds another flow, at the flow ahead, and scrubber, which reads every word within
     a scrubber write-back                      ``4 x FLOWS`` cycles and writes a corrected

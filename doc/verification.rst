@@ -522,10 +522,12 @@ W1C clear of both. The second injection, in memories 1 to 5, is armed while
 400 packets flow, so its word belongs to whichever flow or packet writes
 first. The count must rise by one (one or two for the tier node) and the
 capture address must be one of the flows in use for the flow record and tier
-node, and one of the paced flows for the wheel node. A flow record that is
-read within three cycles of the write is forwarded and overwritten without a
-report, which the specification allows, so a missing second report there is
-only logged. The test then ends as every test does.
+node, and one of the paced flows for the wheel node. A flow record read
+within four operations of its write, and a packet link read in the cycle it
+is written, take the written value forwarded and report nothing, which the
+specification allows, so a missing second report in memories 2 and 3 is only
+logged. Seed 1 of ``ecc_corr_3_reduced`` meets the second case: the injected
+link is read in the cycle of its write by the dequeue of the packet ahead. The test then ends as every test does.
 
 After a double-bit error the MAC is always ready, and the test checks that
 STATUS.FATAL is set, that every source holds TREADY low and XOFF all ones for

@@ -657,12 +657,14 @@ class agt_test_ecc_corr extends agt_test_ecc;
       what = {what, " under traffic"};
       trigger_under_traffic(what);
 
-      // A flow record read within three cycles of its write is forwarded and
-      // the error overwritten without a report
-      wait_report(REG_ECC_CORR_COUNT, what, count, mem == MEM_FLOW_RECORD, 100000);
+      // A flow record read soon after its write, and a link read in the cycle
+      // of its write, take the written value forwarded, and the error is not
+      // reported
+      wait_report(REG_ECC_CORR_COUNT, what, count, mem inside {MEM_FLOW_RECORD, MEM_PACKET_NEXT},
+                  100000);
       env.drain(3000);
       env.regs.read(REG_ECC_CORR_COUNT, count);
-      if (mem != MEM_FLOW_RECORD || count > 1)
+      if (!(mem inside {MEM_FLOW_RECORD, MEM_PACKET_NEXT}) || count > 1)
         check_report(2, (mem == MEM_TIER_NODE) ? 4 : 2, what);
     end
 

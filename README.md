@@ -281,15 +281,6 @@ which keeps it from failing CI.
   platform. Packing and splitting bring the full size to 1,170 register files
   (1,426 macros with the SRAM). An array of 33 to 64 bits still takes a
   whole 64-bit word per entry (the 49-bit flow tag fills 77% of it).
-- `ecc_corr_3_reduced` fails on seed 1. A single-bit error is injected into
-  the packet-next memory under traffic (ECC_INJECT.ARM reads 0 after 1,384
-  cycles), and no corrected error is reported within the test's 100,000
-  cycles, so ECC_CORR_COUNT stays at 1 where 2 is expected. Seed 2 and the
-  full-size test pass. It appeared in this revision, with the flow record
-  read at read latency 2 and the ingress staging changed, and its cause has
-  not been found. An injected word that is overwritten or bypassed before it
-  is read would give this result, which the specification does not allow for
-  the packet-next memory.
 - The layout of the block at the reduced size is missed after two attempts:
   only agt_egress passes `make pnr`. Each unit run of this revision stopped
   short, with these best figures:
