@@ -526,8 +526,9 @@ node, and one of the paced flows for the wheel node. A flow record read
 within four operations of its write, and a packet link read in the cycle it
 is written, take the written value forwarded and report nothing, which the
 specification allows, so a missing second report in memories 2 and 3 is only
-logged. Seed 1 of ``ecc_corr_3_reduced`` meets the second case: the injected
-link is read in the cycle of its write by the dequeue of the packet ahead. The test then ends as every test does.
+logged. In seed 1 of ``ecc_corr_3_reduced`` a dequeue took its link from the
+write register in the cycle the injection was applied, and no read of the
+memory reported the error within 100,000 cycles. The test then ends as every test does.
 
 After a double-bit error the MAC is always ready, and the test checks that
 STATUS.FATAL is set, that every source holds TREADY low and XOFF all ones for
