@@ -320,8 +320,8 @@ agt_ingress   28,460    8      +442.0      +442.0        ``i_fatal`` to ``o_src_
                                                          (port to port)
 agt_egress    21,515    0      +204.6      +204.6        ``i_pop_ev`` to ``o_budget_ok``      ``make synth UNIT=agt_egress``
                                                          (port to port)
-agt_top       1,142,675 1,430  +305.6      +306.8        PIFO group 9 ``o_le`` flags to       ``make synth`` (earlier revision,
-                                                         ``u_tiers.u_wait.entry_r``           see below)
+agt_top       963,170   1,438  +299.9      +300.6        PIFO group 1 ``o_le`` flags to       ``make synth``
+                                                         ``u_tiers.u_wait.entry_r``
 ============= ========= ====== =========== ============= ==================================== ================================
 
 The agt_flowq, agt_cellbuf and agt_csr rows were measured after their
@@ -395,16 +395,19 @@ pending table (``agt_ingress_pend``)          1,158     1,158     231
 total                                         139,596   28,468    4,692
 ============================================= ========= ========= =========
 
-The agt_top row is from the RTL with the tiers record data in register files
-selected by binary multiplexers, the agt_ingress staging FIFOs in flops, the
-earlier lossless hold and every array at read latency 1, so its ingress,
-tiers, admit, cellbuf, flowq and csr parts are the earlier ones. No endpoint
-fails setup at either corner. The worst path crosses two units: from the PIFO's
-comparison flags through the tiers push-back compare into a waiting-set
-entry. The run took 77 minutes in Yosys and ABC on 2 threads, peaking at
-3.1 GB, and its timing report 10 minutes at 8.2 GB. The fast-corner hold
-figure before clock tree synthesis is -3.1 ps, at a RAM wrapper write
-register to its macro pin, as in the units.
+The agt_top row is from this revision's RTL except the reset of the
+agt_cellbuf link read uncorrectable flag, which was added after the run. No
+endpoint fails setup at either corner. The worst path crosses two units: from
+the PIFO's comparison flags through the tiers push-back compare into a
+waiting-set entry. The run took 65 minutes in Yosys and ABC, peaking at
+3.3 GB. The fast-corner hold figure before clock tree synthesis is -3.1 ps,
+at a RAM wrapper write register to its macro pin, as in the units. An
+earlier run, with the tiers record register files as binary multiplexers,
+the agt_ingress staging FIFOs in flops, the earlier lossless hold and every
+array at read latency 1, gave 1,142,675 cells, 1,430 macros and +305.6 ps on
+the same path. The new path from the admission request to the lossless hold
+and on into the agt_ingress merge is in this run and is not among the 20
+worst endpoints.
 
 The total after the change counts the eight macros. The worst paths of
 agt_ingress run from ``i_fatal`` through the staging write arbiter to

@@ -171,11 +171,11 @@ method and the worst paths.
 | agt_flowq | default | 24,796 | 224 | +576 ps | +1,004 ps | `make synth UNIT=agt_flowq` |
 | agt_cellbuf | default | 145,396 | 324 | +612 ps | +613 ps | `make synth UNIT=agt_cellbuf` |
 | agt_pace | default | 92,458 | 448 | +146 ps | +398 ps | `make synth UNIT=agt_pace` |
-| agt_top | full size | 1,142,675 | 1,430 | +306 ps | +307 ps | `make synth` (revision with the record register files as binary multiplexers, the staging FIFOs of agt_ingress in flops and every array at read latency 1; the rows above are later) |
+| agt_top | full size | 963,170 | 1,438 | +300 ps | +301 ps | `make synth` (this revision's RTL but for the reset of one agt_cellbuf flag) |
 
 Every row of the table meets 400 MHz as mapped at the slow corner. The worst path of the top runs from a PIFO group's
 comparison flags through the tiers push-back compare into a waiting-set entry.
-The top run took 77 minutes in Yosys and ABC at 3.1 GB, and the fast-corner
+The top run took 65 minutes in Yosys and ABC at 3.3 GB, and the fast-corner
 hold figure before clock tree synthesis is -3.1 ps, at a RAM wrapper's write
 register to its macro pin, as in every unit with macros. The 256-entry PIFO
 alone took 40 minutes and agt_tiers 63 minutes.
