@@ -345,8 +345,9 @@ which keeps it from failing CI.
   agt_ingress would let the hold follow the packet's own size.
 - The lossless hold has a combinational path from the admission request
   input to `o_adm_hold`, which feeds the agt_ingress merge. It is the worst
-  path of agt_admit (+218 ps within the unit's port budgets), and its timing
-  through both units inside the top has not been run.
+  path of agt_admit (+218 ps within the unit's port budgets). In the
+  full-size top synthesis it is not among the 20 worst endpoints (worst
+  +300 ps), and it has not been timed after placement.
 - The packet-free walker frees about one cell every three cycles, one packet
   at a time.
 - The text of mutant row M07 appears twice in `rtl/prim/agt_scrub.sv`, so
