@@ -27,6 +27,9 @@ checks = [
     ("hold WNS WC", "slack"),
     ("hold WNS BC", "slack"),
     ("routed", "yes"),
+    ("max slew violations", "zero"),
+    ("max cap violations", "zero"),
+    ("max fanout violations", "zero"),
 ]
 for key, kind in checks:
     value = summary.get(key)
@@ -38,6 +41,11 @@ for key, kind in checks:
             errors.append(f"{key}: cannot parse '{value}'")
         elif float(number.group(1)) < 0:
             errors.append(f"{key}: {number.group(1)} ps is negative")
+    elif kind == "zero":
+        if not re.fullmatch(r"\d+", value):
+            errors.append(f"{key}: cannot parse '{value}'")
+        elif int(value) != 0:
+            errors.append(f"{key}: {value}")
     elif value != kind:
         errors.append(f"{key}: '{value}'")
 

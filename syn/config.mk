@@ -66,4 +66,20 @@ export CORE_UTILIZATION    ?= 40
 export CORE_ASPECT_RATIO   ?= 1
 export CORE_MARGIN         ?= 2
 export PLACE_DENSITY       ?= 0.55
-export MACRO_PLACE_HALO     = 2 2
+export MACRO_PLACE_HALO    ?= 2 2
+
+# Per-unit floorplan
+# The PIFO entries are one shift and compare array with wide broadcasts, and
+# at the common density the first detailed routing pass left thousands of
+# violations in it, so it is spread over a larger core. The ingress staging
+# macros are given a wider halo and a lower density, because detailed
+# placement after clock tree synthesis found no site for one inserted buffer
+# beside them.
+ifeq ($(SYN_DESIGN),agt_pifo)
+  export CORE_UTILIZATION   = 25
+  export PLACE_DENSITY      = 0.35
+endif
+ifeq ($(SYN_DESIGN),agt_ingress)
+  export PLACE_DENSITY      = 0.45
+  export MACRO_PLACE_HALO   = 5 5
+endif

@@ -123,6 +123,13 @@ report_checks -path_delay min -corner BC -group_path_count $detail \
   > $report_dir/hold_paths_bc.rpt
 report_design_area > $report_dir/area.rpt
 
+# Electrical limits of the libraries, at every corner
+set slew_fails   [sta::max_slew_violation_count]
+set cap_fails    [sta::max_capacitance_violation_count]
+set fanout_fails [sta::max_fanout_violation_count]
+report_check_types -max_slew -max_capacitance -max_fanout -violators \
+  > $report_dir/limits.rpt
+
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
@@ -143,6 +150,9 @@ if {$stage eq "synth"} {
 puts $summary "setup WNS BC          $setup_bc ps"
 puts $summary "hold WNS WC           $hold_wc ps"
 puts $summary "hold WNS BC           $hold_bc ps"
+puts $summary "max slew violations   $slew_fails"
+puts $summary "max cap violations    $cap_fails"
+puts $summary "max fanout violations $fanout_fails"
 if {$stage ne "synth"} {
   puts $summary "routed                [expr {[design_is_routed] ? {yes} : {no}}]"
 }
