@@ -27,9 +27,9 @@ checks = [
     ("hold WNS WC", "slack"),
     ("hold WNS BC", "slack"),
     ("routed", "yes"),
-    ("max slew violations", "zero"),
-    ("max cap violations", "zero"),
-    ("max fanout violations", "zero"),
+    ("slew violations", "zero"),
+    ("cap violations", "zero"),
+    ("fanout violations", "zero"),
 ]
 for key, kind in checks:
     value = summary.get(key)

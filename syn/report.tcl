@@ -150,9 +150,9 @@ if {$stage eq "synth"} {
 puts $summary "setup WNS BC          $setup_bc ps"
 puts $summary "hold WNS WC           $hold_wc ps"
 puts $summary "hold WNS BC           $hold_bc ps"
-puts $summary "max slew violations   $slew_fails"
-puts $summary "max cap violations    $cap_fails"
-puts $summary "max fanout violations $fanout_fails"
+puts $summary "slew violations       $slew_fails"
+puts $summary "cap violations        $cap_fails"
+puts $summary "fanout violations     $fanout_fails"
 if {$stage ne "synth"} {
   puts $summary "routed                [expr {[design_is_routed] ? {yes} : {no}}]"
 }
