@@ -16,13 +16,12 @@ bmc: mode bmc
 bmc: depth 22
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+bmc: smtbmc yices
 
 [script]
-# The induction step closes at four cells and a two-entry prefetch only
-prove: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv -G CELLS=4 -G PF_DEPTH=2
-cover: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv
-bmc: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv
+read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv
 prep -top agt_cellbuf_freelist_fv
 
 [files]

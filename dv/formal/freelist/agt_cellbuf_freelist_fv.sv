@@ -114,56 +114,18 @@ module agt_cellbuf_freelist_fv
   end
 
   // ---------------------------------------------------------------------------
-  // Ownership by the environment
-  // ---------------------------------------------------------------------------
-  logic                        alloc;
-  logic                        walk_take;
-  logic [CELLS-1:0]            owned_r;
-  logic [CELLS-1:0][AGE_W-1:0] free_age_r;
-
-  assign alloc     = o_alloc_valid && i_alloc_take;
-  assign walk_take = i_walk_valid && o_walk_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      owned_r <= '0;
-    end else begin
-      if (alloc) begin
-        owned_r[ADDR_W'(o_alloc_cell)] <= 1'b1;
-      end
-      if (i_free_valid) begin
-        owned_r[ADDR_W'(i_free_cell)] <= 1'b0;
-      end
-      if (walk_take) begin
-        owned_r[ADDR_W'(i_walk_cell)] <= 1'b0;
-      end
-    end
-  end
-
-  // Cycles since the last egress free of each cell, saturating
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_age_r <= '1;
-    end else begin
-      for (int unsigned id = 0; id < CELLS; id++) begin
-        if (i_free_valid && 32'(i_free_cell) == id) begin
-          free_age_r[id] <= AGE_W'(1);
-        end else if (free_age_r[id] != '1) begin
-          free_age_r[id] <= free_age_r[id] + AGE_W'(1);
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Free places
   // ---------------------------------------------------------------------------
   // Every place that can hold a free cell: list words, the list read in
-  // flight, prefetch entries and the free delay line.
+  // flight, prefetch entries and the free delay line. Two more codes stand
+  // for a cell owned by the environment and a cell not yet swept.
   localparam int unsigned PLACE_READ = CELLS;
   localparam int unsigned PLACE_PF = CELLS + 1;
   localparam int unsigned PLACE_DELAY = PLACE_PF + PF_DEPTH;
   localparam int unsigned NUM_PLACES = PLACE_DELAY + FREE_DELAY;
+  localparam int unsigned PLACE_OWNED = NUM_PLACES;
+  localparam int unsigned PLACE_UNSWEPT = NUM_PLACES + 1;
+  localparam int unsigned PLACE_W = $clog2(NUM_PLACES + 2);
 
   logic [NUM_PLACES-1:0]             place_used;
   logic [NUM_PLACES-1:0]             place_known;
@@ -201,43 +163,79 @@ module agt_cellbuf_freelist_fv
     end
   end
 
-  logic [CELL_CNT_W-1:0] free_cells;
-  logic [     CNT_W-1:0] owned_count;
-  logic [     CELLS-1:0] free_present;
-  logic [     CELLS-1:0] in_read;
-  logic [     CELLS-1:0] in_prefetch;
-  logic                  places_known;
-  logic                  owned_once;
+  // ---------------------------------------------------------------------------
+  // Ownership map
+  // ---------------------------------------------------------------------------
+  // The place of every cell follows the moves of the unit from its pointers
+  // and handshakes alone. The map never reads the list or prefetch data,
+  // because that data is what it is checked against.
+  logic                          alloc;
+  logic                          walk_take;
+  logic                          list_re;
+  logic [CELLS-1:0][PLACE_W-1:0] cell_place_r;
+  logic [CELLS-1:0][PLACE_W-1:0] cell_place_nxt;
+  logic [CELLS-1:0]              owned;
+  logic [CELLS-1:0][  AGE_W-1:0] free_age_r;
+
+  assign alloc     = o_alloc_valid && i_alloc_take;
+  assign walk_take = i_walk_valid && o_walk_ready;
+  assign list_re   = u_freelist.list_re;
 
   always_comb begin
-    free_cells   = '0;
-    owned_count  = '0;
-    free_present = '0;
-    in_read      = '0;
-    in_prefetch  = '0;
-    places_known = 1'b1;
-    owned_once   = 1'b1;
-    for (int unsigned place = 0; place < NUM_PLACES; place++) begin
-      if (place_used[place]) begin
-        free_cells = free_cells + CELL_CNT_W'(1);
-        places_known = places_known && place_known[place];
-        owned_once = owned_once && !owned_r[place_id[place]];
-        free_present[place_id[place]] = 1'b1;
-        if (place == PLACE_READ) begin
-          in_read[place_id[place]] = 1'b1;
-        end
-        if (place >= PLACE_PF && place < PLACE_DELAY) begin
-          in_prefetch[place_id[place]] = 1'b1;
-        end
-        for (int unsigned other = place + 1; other < NUM_PLACES; other++) begin
-          if (place_used[other] && place_id[other] == place_id[place]) begin
-            owned_once = 1'b0;
-          end
+    for (int unsigned id = 0; id < CELLS; id++) begin
+      logic [PLACE_W-1:0] place;
+      place = cell_place_r[id];
+      owned[id] = (32'(place) == PLACE_OWNED);
+      cell_place_nxt[id] = place;
+      if (!init_done && 32'(init_cell) == id) begin
+        cell_place_nxt[id] = PLACE_W'(list_wr_ptr);
+      end else if (32'(place) == PLACE_DELAY + FREE_DELAY - 1) begin
+        cell_place_nxt[id] = PLACE_W'(list_wr_ptr);
+      end else if (32'(place) >= PLACE_DELAY && 32'(place) < NUM_PLACES) begin
+        cell_place_nxt[id] = place + PLACE_W'(1);
+      end else if (owned[id] && i_free_valid && 32'(i_free_cell) == id) begin
+        cell_place_nxt[id] = PLACE_W'(PLACE_DELAY);
+      end else if (owned[id] && walk_take && 32'(i_walk_cell) == id) begin
+        cell_place_nxt[id] = PLACE_W'(list_wr_ptr);
+      end else if (list_re && place == PLACE_W'(list_rd_ptr)) begin
+        cell_place_nxt[id] = PLACE_W'(PLACE_READ);
+      end else if (rd_pending && 32'(place) == PLACE_READ) begin
+        cell_place_nxt[id] = PLACE_W'(PLACE_PF) + PLACE_W'(pf_wr_ptr);
+      end else if (alloc && 32'(place) == PLACE_PF + 32'(pf_rd_ptr)) begin
+        cell_place_nxt[id] = PLACE_W'(PLACE_OWNED);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cell_place_r <= {CELLS{PLACE_W'(PLACE_UNSWEPT)}};
+    end else begin
+      cell_place_r <= cell_place_nxt;
+    end
+  end
+
+  // Cycles since the last egress free of each cell, saturating
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_age_r <= '1;
+    end else begin
+      for (int unsigned id = 0; id < CELLS; id++) begin
+        if (i_free_valid && 32'(i_free_cell) == id) begin
+          free_age_r[id] <= AGE_W'(1);
+        end else if (free_age_r[id] != '1) begin
+          free_age_r[id] <= free_age_r[id] + AGE_W'(1);
         end
       end
     end
+  end
+
+  logic [CNT_W-1:0] owned_count;
+
+  always_comb begin
+    owned_count = '0;
     for (int unsigned id = 0; id < CELLS; id++) begin
-      owned_count = owned_count + CNT_W'(owned_r[id]);
+      owned_count = owned_count + CNT_W'(owned[id]);
     end
   end
 
@@ -251,6 +249,9 @@ module agt_cellbuf_freelist_fv
   logic reuse_late;
   logic freed_behind;
   logic pointers_match;
+  logic cells_placed;
+  logic places_mapped;
+  logic sweep_mapped;
   logic init_done_r;
 
   always_ff @(posedge i_clk) begin
@@ -261,15 +262,14 @@ module agt_cellbuf_freelist_fv
     end
   end
 
-  assign conserved = (32'(o_free_count) + 32'(owned_count) == CELLS)
-                     && ((free_present | owned_r) == '1);
+  assign conserved = 32'(o_free_count) + 32'(owned_count) == CELLS;
 
   // The sweep writes cell i at list address i, and the prefetch takes the
   // list from address 0 with nothing allocated.
   always_comb begin
     swept_in_order = (32'(list_wr_ptr) == 32'(init_cell)) && (pf_rd_ptr == '0)
                      && (32'(list_rd_ptr) == 32'(pf_count) + 32'(rd_pending))
-                     && (delay_valid == '0) && (owned_r == '0)
+                     && (delay_valid == '0) && (owned == '0)
                      && (32'(o_free_count) == 32'(init_cell));
     for (int unsigned place = 0; place < CELLS; place++) begin
       if (place_used[place] && 32'(place_id[place]) != place) begin
@@ -286,38 +286,71 @@ module agt_cellbuf_freelist_fv
     end
   end
 
-  assign sweep_full = (free_present == '1) && (owned_r == '0) && (32'(o_free_count) == CELLS);
+  always_comb begin
+    sweep_full = 32'(o_free_count) == CELLS;
+    for (int unsigned id = 0; id < CELLS; id++) begin
+      sweep_full = sweep_full && (32'(cell_place_r[id]) < NUM_PLACES);
+    end
+  end
+
+  // Every cell's mapped place is used and holds it, every used place holds
+  // the cell mapped to it, and only the cells not yet swept are unmapped.
+  always_comb begin
+    cells_placed = 1'b1;
+    sweep_mapped = 1'b1;
+    for (int unsigned id = 0; id < CELLS; id++) begin
+      logic [PLACE_W-1:0] place;
+      place = cell_place_r[id];
+      if (32'(place) < NUM_PLACES) begin
+        cells_placed = cells_placed && place_used[place] && (32'(place_id[place]) == id);
+      end else if (32'(place) != PLACE_OWNED) begin
+        cells_placed = cells_placed && (32'(place) == PLACE_UNSWEPT);
+      end
+      sweep_mapped = sweep_mapped
+                     && ((32'(place) == PLACE_UNSWEPT) == (!init_done && id >= 32'(init_cell)));
+    end
+  end
+
+  always_comb begin
+    places_mapped = 1'b1;
+    for (int unsigned place = 0; place < NUM_PLACES; place++) begin
+      if (place_used[place]) begin
+        places_mapped = places_mapped && place_known[place]
+                        && (32'(cell_place_r[place_id[place]]) == place);
+      end
+    end
+  end
 
   // A cell freed by egress a cycles ago sits in delay stage a - 1 for the
   // first FREE_DELAY cycles, then in the list, then in the read in flight.
   always_comb begin
     freed_behind = 1'b1;
-    for (int unsigned stage = 0; stage < FREE_DELAY; stage++) begin
-      if (delay_valid[stage]) begin
-        freed_behind = freed_behind && (32'(delay_cell[stage]) < CELLS)
-                       && (32'(free_age_r[ADDR_W'(delay_cell[stage])]) == stage + 1);
-      end
-    end
     for (int unsigned id = 0; id < CELLS; id++) begin
+      logic [PLACE_W-1:0] place;
+      place = cell_place_r[id];
+      if (32'(place) >= PLACE_DELAY && 32'(place) < NUM_PLACES) begin
+        freed_behind = freed_behind && (32'(free_age_r[id]) == 32'(place) - PLACE_DELAY + 1);
+      end
       if (free_age_r[id] == '0) begin
         freed_behind = 1'b0;
       end else if (32'(free_age_r[id]) <= FREE_DELAY) begin
-        freed_behind = freed_behind && delay_valid[free_age_r[id]-1]
-                       && (32'(delay_cell[free_age_r[id]-1]) == id);
+        freed_behind = freed_behind && (32'(place) == PLACE_DELAY + 32'(free_age_r[id]) - 1);
+      end else if (32'(free_age_r[id]) < REUSE_GAP - 1) begin
+        freed_behind = freed_behind && (32'(place) < CELLS);
       end else if (32'(free_age_r[id]) < REUSE_GAP) begin
-        freed_behind = freed_behind && free_present[id] && !owned_r[id] && !in_prefetch[id]
-                       && !(in_read[id] && 32'(free_age_r[id]) < REUSE_GAP - 1);
+        freed_behind = freed_behind && (32'(place) <= PLACE_READ);
       end
     end
   end
 
-  assign alloc_fresh = (32'(o_alloc_cell) < CELLS) && !owned_r[ADDR_W'(o_alloc_cell)];
+  assign alloc_fresh = (32'(o_alloc_cell) < CELLS) && !owned[ADDR_W'(o_alloc_cell)];
   assign reuse_late = 32'(free_age_r[ADDR_W'(o_alloc_cell)]) >= REUSE_GAP;
   assign pointers_match = (ADDR_W'(list_rd_ptr + ADDR_W'(list_count)) == list_wr_ptr)
                           && (32'(list_count) <= CELLS)
                           && (PF_PTR_W'(pf_rd_ptr + PF_PTR_W'(pf_count)) == pf_wr_ptr)
                           && (32'(pf_count) + 32'(rd_pending) <= PF_DEPTH)
-                          && (o_free_count == free_cells);
+                          && (32'(o_free_count) == 32'(list_count) + 32'(rd_pending)
+                              + 32'(pf_count) + 32'($countones(delay_valid)));
 
 `ifdef FORMAL
   // ===========================================================================
@@ -351,10 +384,10 @@ module agt_cellbuf_freelist_fv
       am_take_valid : assume (!i_alloc_take || o_alloc_valid);
       am_free_owned :
       assume (!i_free_valid || ((32'(i_free_cell) < CELLS)
-                              && owned_r[ADDR_W'(i_free_cell)]
+                              && owned[ADDR_W'(i_free_cell)]
                               && !(i_walk_valid && i_walk_cell == i_free_cell)));
       am_walk_owned :
-      assume (!i_walk_valid || ((32'(i_walk_cell) < CELLS) && owned_r[ADDR_W'(i_walk_cell)]));
+      assume (!i_walk_valid || ((32'(i_walk_cell) < CELLS) && owned[ADDR_W'(i_walk_cell)]));
       if (walk_wait_r) begin
         am_walk_stable : assume (i_walk_valid && i_walk_cell == walk_cell_r);
       end
@@ -364,7 +397,6 @@ module agt_cellbuf_freelist_fv
   // Properties
   always_comb begin
     if (i_rst_n) begin
-      ap_owned_once : assert (owned_once);
       ap_conserved : assert (!init_done || conserved);
       ap_alloc_fresh : assert (!o_alloc_valid || alloc_fresh);
       ap_reuse_gap : assert (!alloc || reuse_late);
@@ -372,9 +404,11 @@ module agt_cellbuf_freelist_fv
       ap_sweep_done : assert (!(init_done && !init_done_r) || sweep_full);
       ap_no_ecc : assert (!o_ecc_corr && !o_ecc_fatal);
       // Induction lemmas
-      ap_places_known : assert (places_known);
       ap_pointers : assert (pointers_match);
       ap_freed_behind : assert (freed_behind);
+      ap_cells_placed : assert (cells_placed);
+      ap_places_mapped : assert (places_mapped);
+      ap_sweep_mapped : assert (sweep_mapped);
     end
   end
 
@@ -399,11 +433,11 @@ module agt_cellbuf_freelist_fv
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_take |-> o_alloc_valid);
   am_free_owned :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_free_valid |-> (32'(i_free_cell) < CELLS) && owned_r[ADDR_W'(i_free_cell)]
+    i_free_valid |-> (32'(i_free_cell) < CELLS) && owned[ADDR_W'(i_free_cell)]
                      && !(i_walk_valid && i_walk_cell == i_free_cell));
   am_walk_owned :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_walk_valid |-> (32'(i_walk_cell) < CELLS) && owned_r[ADDR_W'(i_walk_cell)]);
+    i_walk_valid |-> (32'(i_walk_cell) < CELLS) && owned[ADDR_W'(i_walk_cell)]);
   am_walk_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     i_walk_valid && !o_walk_ready |=> i_walk_valid && $stable(
@@ -411,8 +445,6 @@ module agt_cellbuf_freelist_fv
   ));
 
   // Properties
-  ap_owned_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) owned_once);
   ap_conserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done |-> conserved);
   ap_alloc_fresh :
@@ -425,12 +457,16 @@ module agt_cellbuf_freelist_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(init_done) |-> sweep_full);
   ap_no_ecc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ecc_corr && !o_ecc_fatal);
-  ap_places_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) places_known);
   ap_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pointers_match);
   ap_freed_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) freed_behind);
+  ap_cells_placed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cells_placed);
+  ap_places_mapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) places_mapped);
+  ap_sweep_mapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_mapped);
 
   // Reachability
   cp_alloc :
@@ -440,7 +476,7 @@ module agt_cellbuf_freelist_fv
   cp_walk_blocked :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_walk_valid && !o_walk_ready);
   cp_all_owned :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) owned_r == '1);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) owned == '1);
   cp_reuse :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     alloc && 32'(free_age_r[ADDR_W'(o_alloc_cell)]) == REUSE_GAP);

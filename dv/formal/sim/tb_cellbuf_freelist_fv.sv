@@ -108,7 +108,7 @@ module tb_cellbuf_freelist_fv;
       if (rst_n && u_fv.alloc && u_fv.free_age_r[alloc_cell[3:0]] == 3'(u_fv.REUSE_GAP)) begin
         reuse_hits++;
       end
-      if (rst_n && u_fv.owned_r == '1) begin
+      if (rst_n && u_fv.owned == '1) begin
         full_hits++;
       end
 
