@@ -39,7 +39,8 @@ File                                                Contents
 ``dv/formal/pifo/agt_pifo_fv.sv``                   PIFO wrapper, properties in both forms
 ``dv/formal/pifo/agt_pifo.sby``                     PIFO tasks ``prove``, ``bmc``, ``cover``
 ``dv/formal/freelist/agt_cellbuf_freelist_fv.sv``   free list wrapper, properties in both forms
-``dv/formal/freelist/agt_cellbuf_freelist.sby``     free list tasks ``bmc``, ``cover``, ``prove``
+``dv/formal/freelist/agt_cellbuf_freelist.sby``     free list tasks ``prove``, ``prove_refill``,
+                                                    ``bmc``, ``cover``
 ``dv/formal/sim/tb_pifo_fv.sv``                     random PIFO run of the concurrent form
 ``dv/formal/sim/tb_cellbuf_freelist_fv.sv``         random free list run of the concurrent form
 ``dv/formal/sim/pifo.f``, ``freelist.f``            file lists of the two runs
@@ -194,12 +195,35 @@ Environment
 -----------
 
 ``agt_cellbuf_freelist`` is checked with ``CELLS = 16`` and the 16-entry
-prefetch of the full design, so the prefetch can hold every cell. The
-``prove`` task sets ``CELLS = 4`` and ``PF_DEPTH = 2``. The wrapper
-keeps an owned bit per cell, set at allocation and cleared at an egress or
-walker free, and the number of cycles since each cell's last egress free. The
-list memory is the behavioral model of ``agt_ram_1r1w``, so no ECC error is
-injected.
+prefetch of the full design, so the prefetch can hold every cell. With every
+cell fitting in the prefetch its room limit never holds back a list read, so
+the ``prove_refill`` task repeats the proof with 8 cells and a 4-entry
+prefetch. The list memory is the behavioral model of ``agt_ram_1r1w``, and the
+error injection input is tied off, so no injection is ever armed.
+
+The wrapper keeps an ownership map with one place code per cell. A cell is
+either in one of 35 free places, owned by the environment, or not yet
+written by the sweep. The free places are the 16 list words, the list read
+in flight, the 16 prefetch entries and the 2 stages of the free delay line.
+The map follows the moves of the unit from its pointers and handshakes
+alone, as listed below. It never reads the stored cells, which are checked
+against it.
+
+=============================== ======================================================
+Event                           Move of the cell
+=============================== ======================================================
+sweep write                     not yet written to the list word at the write pointer
+egress free                     owned to delay stage 0, then delay stage 1
+delay stage 1                   to the list word at the write pointer
+walker free taken               owned to the list word at the write pointer
+list read                       list word at the read pointer to the read in flight
+read return                     read in flight to the prefetch entry at its write
+                                pointer
+allocation                      prefetch entry at its read pointer to owned
+=============================== ======================================================
+
+The wrapper also counts the cycles since each cell's last egress free,
+saturating at 7. The assumptions below hold whenever reset is released.
 
 ================== ================================================ ===========================================
 Assumption         Rule                                             Source
@@ -217,38 +241,54 @@ am_walk_stable     A walker free stays valid and stable until       Agouti-TM Mi
 Properties
 ----------
 
-A free cell can sit in four places: the list words between the read and write
-pointers, the list read in flight, the prefetch entries and the free delay
-line. These 35 places are checked together with the owned bits.
+A free place is used when it holds a cell: a list word between the read
+pointer and the read pointer plus the list count, the read in flight while
+it is pending, a prefetch entry between its pointers, and a valid delay
+stage. The first three properties below make up the ownership statement. By
+ap_cells_placed each cell is owned or in the used place its map entry names,
+and by ap_places_mapped no other used place holds it, so after the sweep
+every cell is in exactly one place.
 
-================ =================================================================
-Property         Statement
-================ =================================================================
-ap_owned_once    No two used places hold the same cell, and no used place holds
-                 an owned cell.
-ap_conserved     After the sweep, ``o_free_count`` plus the owned cells is 16, and
-                 every cell is in a free place or owned. With ap_owned_once, every
-                 cell is in exactly one place.
-ap_alloc_fresh   ``o_alloc_cell`` is below 16 and not owned whenever
-                 ``o_alloc_valid`` is high.
-ap_reuse_gap     A cell is allocated no earlier than 5 cycles after its egress
-                 free, the figure the unit description gives.
-ap_sweep         During the sweep, list address ``i`` and prefetch entry ``i``
-                 hold cell ``i``, nothing is owned, nothing is in the delay line,
-                 and ``o_free_count`` equals the cells written.
-ap_sweep_done    In the first cycle of ``o_init_done`` every cell is in a free
-                 place, none is owned and ``o_free_count`` is 16.
-ap_no_ecc        ``o_ecc_corr`` and ``o_ecc_fatal`` stay low, so every list word
-                 decodes to the cell written.
-ap_places_known  Every used place holds a valid code of a cell below 16 (lemma).
-ap_pointers      List and prefetch pointers match their counts, the prefetch count
-                 plus the read in flight is at most the prefetch depth, and
-                 ``o_free_count`` equals the used places (lemma).
-ap_freed_behind  A cell freed by egress 1 or 2 cycles ago is in delay stage 0 or
-                 1, every used delay stage holds a cell freed exactly that long
-                 ago, and a cell freed 3 or 4 cycles ago is free and not in the
-                 prefetch, and at 3 cycles not being read (lemma).
-================ =================================================================
+================= =================================================================
+Property          Statement
+================= =================================================================
+ap_cells_placed   Every cell whose map entry names a free place is in that place,
+                  and the place is used. Any other cell is owned or not yet
+                  written.
+ap_places_mapped  Every used place holds a cell below 16 whose map entry names
+                  this place. A used list word and the read in flight hold the
+                  SECDED code word of that cell, so the stored check bits equal the
+                  encoding of their data.
+ap_sweep_mapped   During the sweep the cells not yet written are exactly those at
+                  and above the sweep counter, and after it there are none.
+ap_conserved      After the sweep, ``o_free_count`` plus the owned cells is 16.
+ap_alloc_fresh    ``o_alloc_cell`` is below 16 and not owned whenever
+                  ``o_alloc_valid`` is high.
+ap_reuse_gap      A cell is allocated no earlier than 5 cycles after its egress
+                  free, the figure the unit description gives.
+ap_sweep          During the sweep, list address ``i`` and prefetch entry ``i``
+                  hold cell ``i``, nothing is owned, nothing is in the delay line,
+                  and ``o_free_count`` equals the cells written.
+ap_sweep_done     In the first cycle of ``o_init_done`` every cell is in a used
+                  place and ``o_free_count`` is 16.
+ap_no_ecc         ``o_ecc_corr`` and ``o_ecc_fatal`` stay low, so every list word
+                  decodes to the cell written.
+ap_pointers       The list write pointer is the read pointer plus the list count,
+                  and the count is at most 16. The same holds for the prefetch
+                  pointers and count. The prefetch count plus the read in flight
+                  is at most 16, and ``o_free_count`` is the list count plus the
+                  read in flight, the prefetch count and the valid delay stages
+                  (lemma).
+ap_freed_behind   A cell freed by egress 1 or 2 cycles ago is in delay stage 0 or
+                  1, and a cell in a delay stage was freed exactly that long ago.
+                  A cell freed 3 cycles ago is in the list, and one freed 4 cycles
+                  ago is in the list or the read in flight (lemma).
+================= =================================================================
+
+The free count lemma in ap_pointers is stated over the unit's counters and
+not over the used places. Together with ap_conserved it shows that the list
+has room whenever an owned cell is freed, by arithmetic alone, where a proof
+from the places would need a counting argument over all 16 cells.
 
 The cover statements below were reached from reset at the step given. Two
 cases need every other cell allocated first and lie deeper than the formal
@@ -261,8 +301,8 @@ Cover             Scenario                                      Step
 ================= ============================================= =====
 cp_sweep_done     first cycle of ``o_init_done``                17
 cp_alloc          allocation                                    17
-cp_walk           walker free taken                             18
 cp_free           egress free                                   18
+cp_walk           walker free taken                             18
 cp_pf_full        prefetch holds all 16 cells                   19
 cp_walk_blocked   walker free held by an egress free            20
 ================= ============================================= =====

@@ -41,6 +41,11 @@ module agt_cellbuf_freelist_fv
   // Earliest allocation after an egress free, in cycles
   localparam int unsigned REUSE_GAP = 5;
 
+  // The used places are found with wrapping pointer differences
+  if ((CELLS & (CELLS - 1)) != 0 || (PF_DEPTH & (PF_DEPTH - 1)) != 0) begin : g_bad_size
+    $error("agt_cellbuf_freelist_fv: CELLS and PF_DEPTH must be powers of two");
+  end
+
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
