@@ -354,7 +354,7 @@ FORMAL_JOBS  := dv/formal/pifo/agt_pifo.sby:bmc \
                 dv/formal/pifo/agt_pifo.sby:prove \
                 dv/formal/pifo/agt_pifo.sby:cover \
                 dv/formal/freelist/agt_cellbuf_freelist.sby:prove \
-                dv/formal/freelist/agt_cellbuf_freelist.sby:prove_refill \
+                dv/formal/freelist/agt_cellbuf_freelist.sby:refill \
                 dv/formal/freelist/agt_cellbuf_freelist.sby:bmc \
                 dv/formal/freelist/agt_cellbuf_freelist.sby:cover \
                 sim:tb_pifo_fv:dv/formal/sim/pifo.f \

@@ -39,7 +39,7 @@ File                                                Contents
 ``dv/formal/pifo/agt_pifo_fv.sv``                   PIFO wrapper, properties in both forms
 ``dv/formal/pifo/agt_pifo.sby``                     PIFO tasks ``prove``, ``bmc``, ``cover``
 ``dv/formal/freelist/agt_cellbuf_freelist_fv.sv``   free list wrapper, properties in both forms
-``dv/formal/freelist/agt_cellbuf_freelist.sby``     free list tasks ``prove``, ``prove_refill``,
+``dv/formal/freelist/agt_cellbuf_freelist.sby``     free list tasks ``prove``, ``refill``,
                                                     ``bmc``, ``cover``
 ``dv/formal/sim/tb_pifo_fv.sv``                     random PIFO run of the concurrent form
 ``dv/formal/sim/tb_cellbuf_freelist_fv.sv``         random free list run of the concurrent form
@@ -197,8 +197,8 @@ Environment
 ``agt_cellbuf_freelist`` is checked with ``CELLS = 16`` and the 16-entry
 prefetch of the full design, so the prefetch can hold every cell. With every
 cell fitting in the prefetch its room limit never holds back a list read, so
-the ``prove_refill`` task repeats the proof with 8 cells and a 4-entry
-prefetch. The list memory is the behavioral model of ``agt_ram_1r1w``, and the
+the ``refill`` task repeats the proof with 8 cells and a 4-entry prefetch.
+The list memory is the behavioral model of ``agt_ram_1r1w``, and the
 error injection input is tied off, so no injection is ever armed.
 
 The wrapper keeps an ownership map with one place code per cell. A cell is
@@ -212,14 +212,17 @@ against it.
 =============================== ======================================================
 Event                           Move of the cell
 =============================== ======================================================
-sweep write                     not yet written to the list word at the write pointer
-egress free                     owned to delay stage 0, then delay stage 1
-delay stage 1                   to the list word at the write pointer
-walker free taken               owned to the list word at the write pointer
-list read                       list word at the read pointer to the read in flight
-read return                     read in flight to the prefetch entry at its write
+sweep write                     from not yet written to the list word at the write
                                 pointer
-allocation                      prefetch entry at its read pointer to owned
+egress free                     from owned to delay stage 0, then to delay stage 1
+delay stage 1 written           from delay stage 1 to the list word at the write
+                                pointer
+walker free taken               from owned to the list word at the write pointer
+list read                       from the list word at the read pointer to the read
+                                in flight
+read return                     from the read in flight to the prefetch entry at its
+                                write pointer
+allocation                      from the prefetch entry at its read pointer to owned
 =============================== ======================================================
 
 The wrapper also counts the cycles since each cell's last egress free,
@@ -326,16 +329,24 @@ agt_pifo ``bmc``                all PIFO properties but the two induction    271
                                 lemmas, full values, depth 8, smtbmc
                                 bitwuzla
 agt_pifo ``cover``              11 covers, depth 18                          297 s  pass
-agt_cellbuf_freelist ``prove``  all free list properties, 4 cells and a      30 s   pass
-                                2-entry prefetch, 1-induction, smtbmc yices
-agt_cellbuf_freelist ``bmc``    all free list properties, 16 cells, depth    195 s  pass
+agt_cellbuf_freelist ``prove``  all free list properties, 16 cells and a     174 s  pass
+                                16-entry prefetch, 1-induction, smtbmc
+                                bitwuzla
+agt_cellbuf_freelist ``refill`` all free list properties, 8 cells and a      19 s   pass
+                                4-entry prefetch, 1-induction, smtbmc
+                                bitwuzla
+agt_cellbuf_freelist ``bmc``    all free list properties, 16 cells, depth    129 s  pass
                                 22, smtbmc yices
-agt_cellbuf_freelist ``cover``  6 covers, depth 21                           25 s   pass
+agt_cellbuf_freelist ``cover``  6 covers, depth 21                           19 s   pass
 ``tb_pifo_fv``                  concurrent form, seeds 1, 7, 42,             143 s  pass
                                 100,000 cycles each
-``tb_cellbuf_freelist_fv``      concurrent form, seeds 1, 7, 42,             98 s   pass
+``tb_cellbuf_freelist_fv``      concurrent form, seeds 1, 7, 42,             57 s   pass
                                 100,000 cycles each
 =============================== ============================================ ====== ======
+
+The free list rows come from a later run of ``make formal`` with
+``FORMAL_PARALLEL=2`` at a load average near 20, which took 7 minutes 46
+seconds in all.
 
 The times include the build. A bounded depth counts cycles from the reset
 cycle, so depth 8 reaches the end of the fourth slot and depth 22 reaches
@@ -361,18 +372,30 @@ an answer, the window environment with a free class table ran 17 minutes
 with yices without an answer, and ``abc bmc3`` over full or window values
 needed over a minute per step by depth 8.
 
-The free list ``prove`` task holds at every depth for 4 cells and a 2-entry
-prefetch. The list there fills, empties and turns every cell any number of
-times, with egress and walker frees in any order. At 16 cells with the
-16-entry prefetch of the full design only the ``bmc`` task finished, to
-depth 22, which covers the sweep and five cycles after it. The induction
-step at 16 cells ran 13 minutes with yices without an answer, and 15 minutes
-with yices and 12 minutes with ``abc pdr`` at a 4-entry prefetch. At 8 cells
-it ran 10 minutes with yices. ``abc bmc3`` took 33 seconds for step 22
-alone. Deeper
-behavior at 16 cells (reuse of a freed cell, the list running empty, all
-cells allocated) is reached only by the random runs, which make 100,000
-cycles on each of seeds 1, 7 and 42 with a reset at cycle 40,000.
+The free list ``prove`` task holds at every depth for 16 cells and the
+16-entry prefetch of the full design. The list fills, empties and turns every
+cell any number of times, with egress and walker frees in any order and any
+allocation pattern, and every cell stays in exactly one place. The
+``refill`` task holds at every depth for 8 cells and a 4-entry prefetch,
+where the room limit of the prefetch holds back list reads. The
+same lemmas did not close at 16 cells with a smaller prefetch: the induction
+step with bitwuzla ran 5 minutes without an answer at an 8-entry and at a
+4-entry prefetch. At 16 cells and the 16-entry prefetch the induction step
+ran 7 minutes with yices and 5 minutes with ``abc pdr`` without an answer,
+which is why bitwuzla is used. The covers reach only the first cycles after
+the sweep. All 16 cells allocated and a reuse at the earliest cycle are
+reached by the random runs, which make 100,000 cycles on each of seeds 1, 7
+and 42 with a reset at cycle 40,000.
+
+Two deliberate test bugs were applied to copies of ``agt_cellbuf_freelist``
+to check that the proofs can fail. A walker free taken in the cycle of a
+delayed egress free fails ``ap_cells_placed`` and ``ap_pointers`` at step 21
+of the ``bmc`` task, fails the induction step of ``prove``, and fails
+``ap_cells_placed`` in the random run with seed 1. A list read issued when
+the prefetch and the read in flight already fill the prefetch fails the
+induction step of ``refill`` on ``ap_pointers``. That second bug does not
+change the behavior at 16 cells and a 16-entry prefetch, because the list is
+empty whenever the prefetch and the read in flight hold 16 cells.
 
 The lemmas ``ap_group_regs`` and ``ap_window_values`` are checked only by
 the PIFO ``prove`` task and the random run, because they slowed the bounded

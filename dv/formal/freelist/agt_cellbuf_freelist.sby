@@ -4,15 +4,15 @@
 
 [tasks]
 prove
-prove_refill
+refill
 cover
 bmc
 
 [options]
 prove: mode prove
 prove: depth 1
-prove_refill: mode prove
-prove_refill: depth 1
+refill: mode prove
+refill: depth 1
 cover: mode cover
 cover: depth 21
 bmc: mode bmc
@@ -20,14 +20,14 @@ bmc: depth 22
 
 [engines]
 prove: smtbmc bitwuzla
-prove_refill: smtbmc bitwuzla
+refill: smtbmc bitwuzla
 cover: smtbmc yices
 bmc: smtbmc yices
 
 [script]
 # At 16 cells the prefetch holds every cell, so its room limit never stops a
 # list read. The refill task proves that limit with fewer cells than entries.
-prove_refill: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv -G CELLS=8 -G PF_DEPTH=4
+refill: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv -G CELLS=8 -G PF_DEPTH=4
 prove: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv
 cover: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv
 bmc: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv

@@ -71,7 +71,7 @@ module agt_cellbuf_freelist_fv
       .o_ecc_corr   (o_ecc_corr),
       .o_ecc_fatal  (o_ecc_fatal),
       .i_ecc_inject ('0),
-      .o_injected(),
+      .o_injected   (),
       .o_ecc_capt   ()
   );
 
@@ -235,12 +235,18 @@ module agt_cellbuf_freelist_fv
     end
   end
 
+  // Owned cells and valid delay stages
   logic [CNT_W-1:0] owned_count;
+  logic [CNT_W-1:0] delay_count;
 
   always_comb begin
     owned_count = '0;
     for (int unsigned id = 0; id < CELLS; id++) begin
       owned_count = owned_count + CNT_W'(owned[id]);
+    end
+    delay_count = '0;
+    for (int unsigned stage = 0; stage < FREE_DELAY; stage++) begin
+      delay_count = delay_count + CNT_W'(delay_valid[stage]);
     end
   end
 
@@ -355,7 +361,7 @@ module agt_cellbuf_freelist_fv
                           && (PF_PTR_W'(pf_rd_ptr + PF_PTR_W'(pf_count)) == pf_wr_ptr)
                           && (32'(pf_count) + 32'(rd_pending) <= PF_DEPTH)
                           && (32'(o_free_count) == 32'(list_count) + 32'(rd_pending)
-                              + 32'(pf_count) + 32'($countones(delay_valid)));
+                              + 32'(pf_count) + 32'(delay_count));
 
 `ifdef FORMAL
   // ===========================================================================
