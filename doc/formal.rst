@@ -39,7 +39,8 @@ File                                                Contents
 ``dv/formal/pifo/agt_pifo_fv.sv``                   PIFO wrapper, properties in both forms
 ``dv/formal/pifo/agt_pifo.sby``                     PIFO tasks ``prove``, ``bmc``, ``cover``
 ``dv/formal/freelist/agt_cellbuf_freelist_fv.sv``   free list wrapper, properties in both forms
-``dv/formal/freelist/agt_cellbuf_freelist.sby``     free list tasks ``bmc``, ``cover``, ``prove``
+``dv/formal/freelist/agt_cellbuf_freelist.sby``     free list tasks ``prove``, ``refill``,
+                                                    ``bmc``, ``cover``
 ``dv/formal/sim/tb_pifo_fv.sv``                     random PIFO run of the concurrent form
 ``dv/formal/sim/tb_cellbuf_freelist_fv.sv``         random free list run of the concurrent form
 ``dv/formal/sim/pifo.f``, ``freelist.f``            file lists of the two runs
@@ -194,12 +195,38 @@ Environment
 -----------
 
 ``agt_cellbuf_freelist`` is checked with ``CELLS = 16`` and the 16-entry
-prefetch of the full design, so the prefetch can hold every cell. The
-``prove`` task sets ``CELLS = 4`` and ``PF_DEPTH = 2``. The wrapper
-keeps an owned bit per cell, set at allocation and cleared at an egress or
-walker free, and the number of cycles since each cell's last egress free. The
-list memory is the behavioral model of ``agt_ram_1r1w``, so no ECC error is
-injected.
+prefetch of the full design, so the prefetch can hold every cell. With every
+cell fitting in the prefetch its room limit never holds back a list read, so
+the ``refill`` task repeats the proof with 8 cells and a 4-entry prefetch.
+The list memory is the behavioral model of ``agt_ram_1r1w``, and the
+error injection input is tied off, so no injection is ever armed.
+
+The wrapper keeps an ownership map with one place code per cell. A cell is
+either in one of 35 free places, owned by the environment, or not yet
+written by the sweep. The free places are the 16 list words, the list read
+in flight, the 16 prefetch entries and the 2 stages of the free delay line.
+The map follows the moves of the unit from its pointers and handshakes
+alone, as listed below. It never reads the stored cells, which are checked
+against it.
+
+=============================== ======================================================
+Event                           Move of the cell
+=============================== ======================================================
+sweep write                     from not yet written to the list word at the write
+                                pointer
+egress free                     from owned to delay stage 0, then to delay stage 1
+delay stage 1 written           from delay stage 1 to the list word at the write
+                                pointer
+walker free taken               from owned to the list word at the write pointer
+list read                       from the list word at the read pointer to the read
+                                in flight
+read return                     from the read in flight to the prefetch entry at its
+                                write pointer
+allocation                      from the prefetch entry at its read pointer to owned
+=============================== ======================================================
+
+The wrapper also counts the cycles since each cell's last egress free,
+saturating at 7. The assumptions below hold whenever reset is released.
 
 ================== ================================================ ===========================================
 Assumption         Rule                                             Source
@@ -217,38 +244,54 @@ am_walk_stable     A walker free stays valid and stable until       Agouti-TM Mi
 Properties
 ----------
 
-A free cell can sit in four places: the list words between the read and write
-pointers, the list read in flight, the prefetch entries and the free delay
-line. These 35 places are checked together with the owned bits.
+A free place is used when it holds a cell: a list word between the read
+pointer and the read pointer plus the list count, the read in flight while
+it is pending, a prefetch entry between its pointers, and a valid delay
+stage. The first three properties below make up the ownership statement. By
+ap_cells_placed each cell is owned or in the used place its map entry names,
+and by ap_places_mapped no other used place holds it, so after the sweep
+every cell is in exactly one place.
 
-================ =================================================================
-Property         Statement
-================ =================================================================
-ap_owned_once    No two used places hold the same cell, and no used place holds
-                 an owned cell.
-ap_conserved     After the sweep, ``o_free_count`` plus the owned cells is 16, and
-                 every cell is in a free place or owned. With ap_owned_once, every
-                 cell is in exactly one place.
-ap_alloc_fresh   ``o_alloc_cell`` is below 16 and not owned whenever
-                 ``o_alloc_valid`` is high.
-ap_reuse_gap     A cell is allocated no earlier than 5 cycles after its egress
-                 free, the figure the unit description gives.
-ap_sweep         During the sweep, list address ``i`` and prefetch entry ``i``
-                 hold cell ``i``, nothing is owned, nothing is in the delay line,
-                 and ``o_free_count`` equals the cells written.
-ap_sweep_done    In the first cycle of ``o_init_done`` every cell is in a free
-                 place, none is owned and ``o_free_count`` is 16.
-ap_no_ecc        ``o_ecc_corr`` and ``o_ecc_fatal`` stay low, so every list word
-                 decodes to the cell written.
-ap_places_known  Every used place holds a valid code of a cell below 16 (lemma).
-ap_pointers      List and prefetch pointers match their counts, the prefetch count
-                 plus the read in flight is at most the prefetch depth, and
-                 ``o_free_count`` equals the used places (lemma).
-ap_freed_behind  A cell freed by egress 1 or 2 cycles ago is in delay stage 0 or
-                 1, every used delay stage holds a cell freed exactly that long
-                 ago, and a cell freed 3 or 4 cycles ago is free and not in the
-                 prefetch, and at 3 cycles not being read (lemma).
-================ =================================================================
+================= =================================================================
+Property          Statement
+================= =================================================================
+ap_cells_placed   Every cell whose map entry names a free place is in that place,
+                  and the place is used. Any other cell is owned or not yet
+                  written.
+ap_places_mapped  Every used place holds a cell below 16 whose map entry names
+                  this place. A used list word and the read in flight hold the
+                  SECDED code word of that cell, so the stored check bits equal the
+                  encoding of their data.
+ap_sweep_mapped   During the sweep the cells not yet written are exactly those at
+                  and above the sweep counter, and after it there are none.
+ap_conserved      After the sweep, ``o_free_count`` plus the owned cells is 16.
+ap_alloc_fresh    ``o_alloc_cell`` is below 16 and not owned whenever
+                  ``o_alloc_valid`` is high.
+ap_reuse_gap      A cell is allocated no earlier than 5 cycles after its egress
+                  free, the figure the unit description gives.
+ap_sweep          During the sweep, list address ``i`` and prefetch entry ``i``
+                  hold cell ``i``, nothing is owned, nothing is in the delay line,
+                  and ``o_free_count`` equals the cells written.
+ap_sweep_done     In the first cycle of ``o_init_done`` every cell is in a used
+                  place and ``o_free_count`` is 16.
+ap_no_ecc         ``o_ecc_corr`` and ``o_ecc_fatal`` stay low, so every list word
+                  decodes to the cell written.
+ap_pointers       The list write pointer is the read pointer plus the list count,
+                  and the count is at most 16. The same holds for the prefetch
+                  pointers and count. The prefetch count plus the read in flight
+                  is at most 16, and ``o_free_count`` is the list count plus the
+                  read in flight, the prefetch count and the valid delay stages
+                  (lemma).
+ap_freed_behind   A cell freed by egress 1 or 2 cycles ago is in delay stage 0 or
+                  1, and a cell in a delay stage was freed exactly that long ago.
+                  A cell freed 3 cycles ago is in the list, and one freed 4 cycles
+                  ago is in the list or the read in flight (lemma).
+================= =================================================================
+
+The free count lemma in ap_pointers is stated over the unit's counters and
+not over the used places. Together with ap_conserved it shows that the list
+has room whenever an owned cell is freed, by arithmetic alone, where a proof
+from the places would need a counting argument over all 16 cells.
 
 The cover statements below were reached from reset at the step given. Two
 cases need every other cell allocated first and lie deeper than the formal
@@ -261,8 +304,8 @@ Cover             Scenario                                      Step
 ================= ============================================= =====
 cp_sweep_done     first cycle of ``o_init_done``                17
 cp_alloc          allocation                                    17
-cp_walk           walker free taken                             18
 cp_free           egress free                                   18
+cp_walk           walker free taken                             18
 cp_pf_full        prefetch holds all 16 cells                   19
 cp_walk_blocked   walker free held by an egress free            20
 ================= ============================================= =====
@@ -286,16 +329,24 @@ agt_pifo ``bmc``                all PIFO properties but the two induction    271
                                 lemmas, full values, depth 8, smtbmc
                                 bitwuzla
 agt_pifo ``cover``              11 covers, depth 18                          297 s  pass
-agt_cellbuf_freelist ``prove``  all free list properties, 4 cells and a      30 s   pass
-                                2-entry prefetch, 1-induction, smtbmc yices
-agt_cellbuf_freelist ``bmc``    all free list properties, 16 cells, depth    195 s  pass
+agt_cellbuf_freelist ``prove``  all free list properties, 16 cells and a     174 s  pass
+                                16-entry prefetch, 1-induction, smtbmc
+                                bitwuzla
+agt_cellbuf_freelist ``refill`` all free list properties, 8 cells and a      19 s   pass
+                                4-entry prefetch, 1-induction, smtbmc
+                                bitwuzla
+agt_cellbuf_freelist ``bmc``    all free list properties, 16 cells, depth    129 s  pass
                                 22, smtbmc yices
-agt_cellbuf_freelist ``cover``  6 covers, depth 21                           25 s   pass
+agt_cellbuf_freelist ``cover``  6 covers, depth 21                           19 s   pass
 ``tb_pifo_fv``                  concurrent form, seeds 1, 7, 42,             143 s  pass
                                 100,000 cycles each
-``tb_cellbuf_freelist_fv``      concurrent form, seeds 1, 7, 42,             98 s   pass
+``tb_cellbuf_freelist_fv``      concurrent form, seeds 1, 7, 42,             57 s   pass
                                 100,000 cycles each
 =============================== ============================================ ====== ======
+
+The free list rows come from a later run of ``make formal`` with
+``FORMAL_PARALLEL=2`` at a load average near 20, which took 7 minutes 46
+seconds in all.
 
 The times include the build. A bounded depth counts cycles from the reset
 cycle, so depth 8 reaches the end of the fourth slot and depth 22 reaches
@@ -321,18 +372,30 @@ an answer, the window environment with a free class table ran 17 minutes
 with yices without an answer, and ``abc bmc3`` over full or window values
 needed over a minute per step by depth 8.
 
-The free list ``prove`` task holds at every depth for 4 cells and a 2-entry
-prefetch. The list there fills, empties and turns every cell any number of
-times, with egress and walker frees in any order. At 16 cells with the
-16-entry prefetch of the full design only the ``bmc`` task finished, to
-depth 22, which covers the sweep and five cycles after it. The induction
-step at 16 cells ran 13 minutes with yices without an answer, and 15 minutes
-with yices and 12 minutes with ``abc pdr`` at a 4-entry prefetch. At 8 cells
-it ran 10 minutes with yices. ``abc bmc3`` took 33 seconds for step 22
-alone. Deeper
-behavior at 16 cells (reuse of a freed cell, the list running empty, all
-cells allocated) is reached only by the random runs, which make 100,000
-cycles on each of seeds 1, 7 and 42 with a reset at cycle 40,000.
+The free list ``prove`` task holds at every depth for 16 cells and the
+16-entry prefetch of the full design. The list fills, empties and turns every
+cell any number of times, with egress and walker frees in any order and any
+allocation pattern, and every cell stays in exactly one place. The
+``refill`` task holds at every depth for 8 cells and a 4-entry prefetch,
+where the room limit of the prefetch holds back list reads. The
+same lemmas did not close at 16 cells with a smaller prefetch: the induction
+step with bitwuzla ran 5 minutes without an answer at an 8-entry and at a
+4-entry prefetch. At 16 cells and the 16-entry prefetch the induction step
+ran 7 minutes with yices and 5 minutes with ``abc pdr`` without an answer,
+which is why bitwuzla is used. The covers reach only the first cycles after
+the sweep. All 16 cells allocated and a reuse at the earliest cycle are
+reached by the random runs, which make 100,000 cycles on each of seeds 1, 7
+and 42 with a reset at cycle 40,000.
+
+Two deliberate test bugs were applied to copies of ``agt_cellbuf_freelist``
+to check that the proofs can fail. A walker free taken in the cycle of a
+delayed egress free fails ``ap_cells_placed`` and ``ap_pointers`` at step 21
+of the ``bmc`` task, fails the induction step of ``prove``, and fails
+``ap_cells_placed`` in the random run with seed 1. A list read issued when
+the prefetch and the read in flight already fill the prefetch fails the
+induction step of ``refill`` on ``ap_pointers``. That second bug does not
+change the behavior at 16 cells and a 16-entry prefetch, because the list is
+empty whenever the prefetch and the read in flight hold 16 cells.
 
 The lemmas ``ap_group_regs`` and ``ap_window_values`` are checked only by
 the PIFO ``prove`` task and the random run, because they slowed the bounded

@@ -4,23 +4,31 @@
 
 [tasks]
 prove
+refill
 cover
 bmc
 
 [options]
 prove: mode prove
 prove: depth 1
+refill: mode prove
+refill: depth 1
 cover: mode cover
 cover: depth 21
 bmc: mode bmc
 bmc: depth 22
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+refill: smtbmc bitwuzla
+cover: smtbmc yices
+bmc: smtbmc yices
 
 [script]
-# The induction step closes at four cells and a two-entry prefetch only
-prove: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv -G CELLS=4 -G PF_DEPTH=2
+# At 16 cells the prefetch holds every cell, so its room limit never stops a
+# list read. The refill task proves that limit with fewer cells than entries.
+refill: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv -G CELLS=8 -G PF_DEPTH=4
+prove: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv
 cover: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv
 bmc: read_slang -D FORMAL agt_pkg.sv agt_secded_pkg.sv agt_secded_enc.sv agt_secded_dec.sv agt_secded_inject.sv agt_ram_1r1w.sv agt_fifo.sv agt_cellbuf_freelist.sv agt_cellbuf_freelist_fv.sv --top agt_cellbuf_freelist_fv
 prep -top agt_cellbuf_freelist_fv
