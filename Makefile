@@ -347,8 +347,8 @@ coverage:
 # Formal
 # -----------------------------------------------------------------------------
 # Proofs and covers of agt_pifo (8 entries) and the cell buffer free list
-# (16 cells, induction at 4), and a random run of the same properties in
-# Verilator. Jobs run four at a time.
+# (16 cells, and 8 cells with a 4-entry prefetch for the refill limit), and a
+# random run of the same properties in Verilator. Jobs run four at a time.
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS  := dv/formal/pifo/agt_pifo.sby:bmc \
                 dv/formal/pifo/agt_pifo.sby:prove \
