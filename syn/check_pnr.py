@@ -29,7 +29,7 @@ checks = [
     ("routed", "yes"),
     ("slew violations", "zero"),
     ("cap violations", "zero"),
-    ("fanout violations", "zero"),
+    ("fanout violations", "zero or no limit"),
 ]
 for key, kind in checks:
     value = summary.get(key)
@@ -41,7 +41,9 @@ for key, kind in checks:
             errors.append(f"{key}: cannot parse '{value}'")
         elif float(number.group(1)) < 0:
             errors.append(f"{key}: {number.group(1)} ps is negative")
-    elif kind == "zero":
+    elif kind == "zero or no limit" and value == "no limit set":
+        pass
+    elif kind.startswith("zero"):
         if not re.fullmatch(r"\d+", value):
             errors.append(f"{key}: cannot parse '{value}'")
         elif int(value) != 0:

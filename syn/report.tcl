@@ -123,12 +123,20 @@ report_checks -path_delay min -corner BC -group_path_count $detail \
   > $report_dir/hold_paths_bc.rpt
 report_design_area > $report_dir/area.rpt
 
-# Electrical limits of the libraries, at every corner
-set slew_fails   [sta::max_slew_violation_count]
-set cap_fails    [sta::max_capacitance_violation_count]
-set fanout_fails [sta::max_fanout_violation_count]
-report_check_types -max_slew -max_capacitance -max_fanout -violators \
-  > $report_dir/limits.rpt
+# Electrical limits, at every corner, on the routed design only, because
+# before placement no net is buffered. Neither the ASAP7 libraries nor the
+# constraints set a fanout limit, and the summary says so where none is set.
+if {$stage ne "synth"} {
+  set slew_fails [sta::max_slew_violation_count]
+  set cap_fails  [sta::max_capacitance_violation_count]
+  if {[sta::max_fanout_check_limit] < 1e30} {
+    set fanout_fails [sta::max_fanout_violation_count]
+  } else {
+    set fanout_fails "no limit set"
+  }
+  report_check_types -max_slew -max_capacitance -max_fanout -violators \
+    > $report_dir/limits.rpt
+}
 
 # -----------------------------------------------------------------------------
 # Summary
@@ -150,9 +158,11 @@ if {$stage eq "synth"} {
 puts $summary "setup WNS BC          $setup_bc ps"
 puts $summary "hold WNS WC           $hold_wc ps"
 puts $summary "hold WNS BC           $hold_bc ps"
-puts $summary "slew violations       $slew_fails"
-puts $summary "cap violations        $cap_fails"
-puts $summary "fanout violations     $fanout_fails"
+if {$stage ne "synth"} {
+  puts $summary "slew violations       $slew_fails"
+  puts $summary "cap violations        $cap_fails"
+  puts $summary "fanout violations     $fanout_fails"
+}
 if {$stage ne "synth"} {
   puts $summary "routed                [expr {[design_is_routed] ? {yes} : {no}}]"
 }
