@@ -20,9 +20,18 @@ module agt_tiers_pushq
     output logic        [$clog2(DEPTH+2)-1:0] o_count
 );
 
-  localparam int unsigned PTR_W = $clog2(DEPTH);
+  // The RAM is kept at least one register-file macro deep (128 words), so
+  // that the RAM wrapper maps it to a macro at every size. At 32 lists the
+  // queue alone holds 1,376 bits, which the wrapper would keep in flops.
+  localparam int unsigned MACRO_WORDS = 128;
+  localparam int unsigned RAM_DEPTH = (DEPTH > MACRO_WORDS) ? DEPTH : MACRO_WORDS;
+  localparam int unsigned PTR_W = $clog2(RAM_DEPTH);
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam int unsigned HELD_W = $clog2(DEPTH + 2);
+
+  if ((1 << PTR_W) != RAM_DEPTH) begin : g_bad_depth
+    $error("agt_tiers_pushq: DEPTH must be a power of two");
+  end
 
   logic        [PTR_W-1:0] wr_ptr_r;
   logic        [PTR_W-1:0] rd_ptr_r;
@@ -43,7 +52,7 @@ module agt_tiers_pushq
   assign rd_ram    = head_free && (ram_count_r != '0) && !read_pending_r;
 
   agt_ram_1r1w #(
-      .DEPTH(DEPTH),
+      .DEPTH(RAM_DEPTH),
       .WIDTH($bits(pifo_entry_t))
   ) u_ram (
       .i_clk  (i_clk),
