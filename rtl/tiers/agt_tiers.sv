@@ -156,6 +156,27 @@ module agt_tiers
     repush.rank.value    = ctl_r[dec_idx].next1_valid ? dec_value : i_app.value;
   end
 
+  // The first waiting entry is compared with the first next value of every
+  // list from flops, and the popped list only selects its result. This keeps
+  // the 35-bit compare off the path from i_pop into the push register.
+  rank_t                          first_rank;
+  logic  [LISTS-1:0][VALUE_W-1:0] next1_values;
+  logic  [LISTS-1:0]              list_first_ahead;
+  logic                           app_first_ahead;
+  logic                           first_ahead;
+
+  always_comb begin
+    for (int unsigned idx = 0; idx < LISTS; idx++) begin
+      list_first_ahead[idx] = agt_pifo_pkg::key_le(
+          first_rank, '{prio_inv: ~i_class_cfg[idx>>TIER_IDX_W].prio, value: next1_values[idx]});
+    end
+  end
+
+  assign app_first_ahead = agt_pifo_pkg::key_le(
+      first_rank, '{prio_inv: repush.rank.prio_inv, value: i_app.value}
+  );
+  assign first_ahead = ctl_r[dec_idx].next1_valid ? list_first_ahead[dec_idx] : app_first_ahead;
+
   // ---------------------------------------------------------------------------
   // Push register, waiting set, queue and activation staging
   // ---------------------------------------------------------------------------
@@ -196,6 +217,8 @@ module agt_tiers
       .i_contest      (contest),
       .i_repush_valid (repush_valid),
       .i_repush       (repush),
+      .o_first_rank   (first_rank),
+      .i_first_ahead  (first_ahead),
       .o_load_valid   (load_valid),
       .o_load         (load),
       .i_stage_valid  (stage_valid),
@@ -389,6 +412,9 @@ module agt_tiers
 
   assign app_slot = '{flow : i_app.flow, len: i_app.len};
 
+  // Only the first next values are read whole, for the push contest
+  /* verilator lint_off PINCONNECTEMPTY */
+
   // Head slot: pop, append
   agt_tiers_regfile #(
       .ENTRIES(LISTS),
@@ -401,7 +427,8 @@ module agt_tiers
       .o_rd_data (pop_head),
       .i_wr_valid({app_fire && app_head, pop_r}),
       .i_wr_idx  ({app_idx, pop_idx}),
-      .i_wr_data ({app_slot, pop_next1})
+      .i_wr_data ({app_slot, pop_next1}),
+      .o_data    ()
   );
 
   // First next slot: pop, append
@@ -416,7 +443,8 @@ module agt_tiers
       .o_rd_data (pop_next1),
       .i_wr_valid({app_fire && app_next1, pop_r}),
       .i_wr_idx  ({app_idx, pop_idx}),
-      .i_wr_data ({app_slot, pop_next2})
+      .i_wr_data ({app_slot, pop_next2}),
+      .o_data    ()
   );
 
   // Second next slot: refill, append
@@ -431,7 +459,8 @@ module agt_tiers
       .o_rd_data (pop_next2),
       .i_wr_valid({app_fire && app_next2, node_data_valid}),
       .i_wr_idx  ({app_idx, refill_idx_r}),
-      .i_wr_data ({app_slot, slot_t'{flow : node_data.next, len: node_data.len}})
+      .i_wr_data ({app_slot, slot_t'{flow : node_data.next, len: node_data.len}}),
+      .o_data    ()
   );
 
   // First next value: scrub, pop, append. Read at the decision.
@@ -446,7 +475,8 @@ module agt_tiers
       .o_rd_data ({scrub_next1_value, dec_value}),
       .i_wr_valid({app_fire && app_next1, pop_r, !scrub_skip}),
       .i_wr_idx  ({app_idx, pop_idx, scrub_idx_r}),
-      .i_wr_data ({i_app.value, pop_next2_value, scrub_next1_clamped})
+      .i_wr_data ({i_app.value, pop_next2_value, scrub_next1_clamped}),
+      .o_data    (next1_values)
   );
 
   // Second next value: scrub, refill, append
@@ -461,7 +491,8 @@ module agt_tiers
       .o_rd_data ({scrub_next2_value, pop_next2_value}),
       .i_wr_valid({app_fire && app_next2, node_data_valid, !scrub_skip}),
       .i_wr_idx  ({app_idx, refill_idx_r, scrub_idx_r}),
-      .i_wr_data ({i_app.value, node_data.value, scrub_next2_clamped})
+      .i_wr_data ({i_app.value, node_data.value, scrub_next2_clamped}),
+      .o_data    ()
   );
 
   // Tail: append
@@ -476,8 +507,10 @@ module agt_tiers
       .o_rd_data ({node_wr_flow, pop_tail}),
       .i_wr_valid(app_fire),
       .i_wr_idx  (app_idx),
-      .i_wr_data (i_app.flow)
+      .i_wr_data (i_app.flow),
+      .o_data    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Age clamp of one record per cycle, skipped when the record is written
   assign scrub_class = scrub_idx_r[LIDX_W-1-:CLASS_W];

@@ -18,7 +18,10 @@ module agt_tiers_regfile #(
     // Writes, the highest port wins on a shared entry
     input logic [WRITES-1:0]            i_wr_valid,
     input logic [WRITES-1:0][IDX_W-1:0] i_wr_idx,
-    input logic [WRITES-1:0][WIDTH-1:0] i_wr_data
+    input logic [WRITES-1:0][WIDTH-1:0] i_wr_data,
+
+    // Every entry, for compares made ahead of a read
+    output logic [ENTRIES-1:0][WIDTH-1:0] o_data
 );
 
   logic [ENTRIES-1:0][  WIDTH-1:0] data_r;
@@ -86,6 +89,8 @@ module agt_tiers_regfile #(
   always_ff @(posedge i_clk) begin
     data_r <= data_nxt;
   end
+
+  assign o_data = data_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

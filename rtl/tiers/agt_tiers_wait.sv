@@ -16,6 +16,8 @@ module agt_tiers_wait
     input  logic        i_contest,
     input  logic        i_repush_valid,
     input  pifo_entry_t i_repush,
+    output rank_t       o_first_rank,
+    input  logic        i_first_ahead,
     output logic        o_load_valid,
     output pifo_entry_t o_load,
 
@@ -99,22 +101,14 @@ module agt_tiers_wait
   // ---------------------------------------------------------------------------
   // Contest: the earlier of the re-push and the first waiting entry
   // ---------------------------------------------------------------------------
-  // The re-push key arrives late in the decision cycle, so it is compared
-  // with every entry at once and the first one's result is picked after.
-  logic [DEPTH-1:0] ahead_of_repush;
-  logic             wait_first;
-  logic             take_first;
-  logic             displace;
+  // The re-push key arrives late in the decision cycle. The parent compares
+  // the first entry with the next value of every list ahead of the pop and
+  // returns the popped list's result in i_first_ahead.
+  logic take_first;
+  logic displace;
 
-  always_comb begin
-    wait_first = 1'b0;
-    for (int unsigned i = 0; i < DEPTH; i++) begin
-      ahead_of_repush[i] = agt_pifo_pkg::key_le(entry_r[i].rank, i_repush.rank);
-      wait_first         = wait_first | (first_onehot[i] & ahead_of_repush[i]);
-    end
-  end
-
-  assign take_first   = i_contest && any_valid && (!i_repush_valid || wait_first);
+  assign o_first_rank = first_entry.rank;
+  assign take_first   = i_contest && any_valid && (!i_repush_valid || i_first_ahead);
   assign displace     = take_first && i_repush_valid;
   assign o_load_valid = i_contest && (any_valid || i_repush_valid);
   assign o_load       = take_first ? first_entry : i_repush;
@@ -253,6 +247,12 @@ module agt_tiers_wait
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_repush_valid |-> i_contest);
   ap_fill_stage_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_stage |-> i_queue_empty);
+  ap_first_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_repush_valid && any_valid
+    |-> (i_first_ahead == agt_pifo_pkg::key_le(
+      first_entry.rank, i_repush.rank
+  )));
 `endif
 
 endmodule
