@@ -132,14 +132,22 @@ pace wheel node                 16384 x 20       2 words per macro word         
 pace wheel slot                 4096 x 36        one column                           32           16             1
 tiers node                      16384 x 71       64-bit column, 7-bit remainder       128 + 16     8 + 1          1
                                                  at 8 words per macro word
-tiers queue                     256 x 43         one column                           2            flops          1
+tiers queue                     256 x 43         one column                           2            1              1
 csr flow bytes                  16384 x 48       one column                           128          8              2
-**Total**                                                                             **1,426**    **121**
+**Total**                                                                             **1,426**    **122**
 =============================== ================ ==================================== ============ ============== =======
 
 The full-size instance holds 256 SRAM macros and 1,170 register-file macros,
 against 256 and 1,842 before packing and splitting. The reduced one holds 32
-and 89, against 32 and 160.
+and 90, against 32 and 161.
+
+The tiers queue RAM is at least 128 words deep at every size (``agt_tiers``
+datasheet, section 4), so at the ``make pnr`` size it is one macro and not
+1,376 bits of flops, and the unit has one structure at both sizes. Its count
+there is from ``make synth UNIT=agt_tiers SYN_PARAMS="FLOWS=1024 TIERS=4"``,
+and the other rows were not read again. Every other array of agt_tiers is a
+macro at both sizes (the node memory) or flops at both sizes (the list
+records, the record control, the waiting set and the FIFOs).
 
 RAM wrapper timing
 ==================
@@ -369,6 +377,70 @@ per list to 240. The register files hold 253,809 of the unit's cells. Their
 reads and writes are one-hot AND-OR selects, because binary multiplexer
 trees of the same register files gave 341,600 cells (376,406 for the unit,
 +189.1 ps).
+That run is of the RTL before the two changes below and was not repeated.
+
+At the ``make pnr`` size agt_tiers was synthesized before and after two
+changes of this revision, each time with ``make synth UNIT=agt_tiers
+SYN_PARAMS="FLOWS=1024 TIERS=4" NUM_CORES=2``. The overflow queue RAM was
+made at least 128 words deep, so it is one ``fakeregfile_128x64`` as at full
+size instead of a flop array. The push contest no longer compares the
+push-back key after the record multiplexer. The earliest waiting entry is
+compared with the first next value of every list from flops, and ``i_pop``
+only selects the result (``agt_tiers`` datasheet, section 2.3). The cell
+counts per part are given below, read from ``synth_stat.txt``, where each
+macro counts as one cell.
+
+============================================== ========= =========
+Part                                           Before    After
+============================================== ========= =========
+list record register files (six)               31,777    32,583
+overflow queue RAM                             7,408     409
+node memory tiling (9 macros)                  1,176     1,176
+node SECDED, sweep and scrubber                2,013     2,020
+waiting set                                    3,817     3,420
+record control, pop path, push register        4,913     9,249
+total                                          51,104    47,681
+============================================== ========= =========
+
+The summary figures of the same runs are given below. Slack is at the WC
+corner as mapped, and the buffered estimate gives the same worst figure in
+both runs.
+
+======================================= ======================= =======================
+Figure                                  Before                  After
+======================================= ======================= =======================
+standard cells                          51,095                  47,671
+macros                                  9                       10
+worst setup slack                       +358.7, ``i_pop`` to    +630.5, node read to
+                                        the push register       ``o_ecc_capt``
+``i_pop`` to the push register          +358.7                  +905.6
+worst hold slack, BC                    -2.3                    -2.3
+slew violations                         33                      22
+capacitance violations                  0                       4
+======================================= ======================= =======================
+
+Before the change the 35-bit compare took about 570 ps of the ``i_pop``
+path. The worst path into the push register now starts at a waiting set
+entry and runs through the per-list compares, with +743.6 ps. The compares
+cost about 130 cells per list, so at full size the 256 lists should add
+about 35,000 cells. That figure is an estimate, because the full-size unit
+was not synthesized again. The ``i_pop`` figure after the change comes from
+``report_checks`` from the ``i_pop`` ports on the same netlist.
+
+The 57,713 cells of the layout run (section 2) came from the
+binary-multiplexer register files. Of the 51,095 cells before this change,
+the register files hold 31,777 with their 5,184 flops, and they keep this
+structure at both sizes. The overflow queue held 7,408 cells for 1,376 bits,
+where the full-size unit has two macros, and it is the part that the
+reduced layout did not need.
+
+The report step of ``make synth`` (``syn/report.tcl``) stopped with a
+segmentation fault in the OpenSTA fanout check
+(``sta::max_fanout_violation_count``) on both netlists, so ``make synth``
+failed without writing a summary. The figures above were taken with a copy
+of the script, run on the same netlists, that leaves out the fanout count
+and the fanout part of the limits report. The fanout limits of these
+netlists were therefore not checked.
 
 The worst path of agt_admit crosses the unit, from the admission request to
 the lossless hold, within the 1,000 ps that the unit constraints leave a
@@ -460,12 +532,13 @@ Run                         Cells     Result
                                       overflow on any layer). After clock tree synthesis the worst setup
                                       slack was +129.05 ps, with 1,509 hold buffers inserted and maximum-slew
                                       violations of up to -168 ps on the wheel slot RAM wrapper nets.
-``make pnr-agt_tiers``       57,713    Did not finish. The run of the binary-multiplexer register files was
+``make pnr-agt_tiers``      57,713    Did not finish. The run of the binary-multiplexer register files was
                                       stopped in global routing after about 2 hours on 2 threads, at
                                       1.3 GB peak memory, so no routed figure exists. After clock tree
                                       synthesis (314 hold buffers) the worst setup slack at WC was
                                       +18.3 ps, from ``i_pop`` to the push register, and the worst hold
-                                      slack +0.1 ps.
+                                      slack +0.1 ps. The queue and the push contest have changed since
+                                      (section 7), and the unit was not laid out again.
 other units                           agt_admit, agt_rank, agt_flowq, agt_cellbuf and agt_csr were not run
                                       in this revision. agt_csr (82,408 cells at full size in the previous
                                       revision) is past what the build machines can route.

@@ -111,9 +111,12 @@ misses one slot. Beyond four waiting lists the queue is not sorted, and a list
 in it is compared only when it reaches the head, at one rotation per slot.
 
 The push-back key arrives late in the decision cycle, after the PIFO select
-and the record mux. It is compared with all four set entries at once, and the
-result of the earliest entry is picked with a one-hot mux, so only one 35-bit
-compare and an AND-OR follow the record mux.
+and the record mux, so the contest is decided without comparing it. In every
+cycle the earliest set entry is compared with the first next value of every
+list (with the priority of the list's class) and with the value of the
+append. The popped list picks its result through a one-bit ``LISTS``-way mux,
+like its next-flow valid bit, and only that select and the load mux follow
+``i_pop``. The compares cost one 35-bit comparator per list.
 
 Every list has at most one entry in the PIFO, the push register, the set, the
 queue or the staging FIFO, so the queue never holds more than ``LISTS``
@@ -152,10 +155,14 @@ read       scrubber read when the port is idle               any other cycle
 ========== ================================================= ===============
 
 The list records, the push register, the waiting set and the dequeue and
-staging FIFOs are flops. The overflow queue is an ``agt_ram_1r1w`` of
-``LISTS`` entries with a head register. Records are reset to empty, which
-only needs the control bits. No sweep of the records is needed, and the node
-sweep only gives every word a valid code so that the scrubber reads no error.
+staging FIFOs are flops. The overflow queue is an ``agt_ram_1r1w`` with a head
+register. It holds at most ``LISTS`` entries, but its RAM is at least 128
+words deep, one ``fakeregfile_128x64`` macro, so that synthesis maps it to a
+macro at every size. At 32 lists a queue of ``LISTS`` words would hold 1,376
+bits and stay in flops under the RAM wrapper's limit of 4,096 bits. Records
+are reset to empty, which only needs the control bits. No sweep of the
+records is needed, and the node sweep only gives every word a valid code so
+that the scrubber reads no error.
 ``o_init_done`` rises ``FLOWS`` cycles after reset, and ``o_app_ready`` and
 ``o_pop_ready`` stay low until then.
 
@@ -263,9 +270,10 @@ slot end, the dequeue FIFO has room for every pop, and the push and append
 handshakes are stable. The node module checks that the sweep sees no access
 and that a scrubber hold frees the write port. The waiting set checks that it
 holds a list at most once, that its first and last selects are one-hot, that
-the pushed key is not later than any entry left in the set, that a push-back
-only comes at a slot end, and that the staging FIFO is taken directly only
-when the queue is empty.
+the pushed key is not later than any entry left in the set, that the contest
+result computed ahead of the pop equals a direct compare of the push-back
+with the earliest entry, that a push-back only comes at a slot end, and that
+the staging FIFO is taken directly only when the queue is empty.
 
 Verification
 ============
