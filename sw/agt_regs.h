@@ -74,13 +74,16 @@
 #define AGT_FLOW_COUNT_MASK          0x00007FFFu
 #define AGT_MTU_SHIFT                0
 #define AGT_MTU_MASK                 0x00003FFFu
+#define AGT_MTU_RESET                9216u
 #define AGT_SHARED_CELLS_SHIFT       0
 #define AGT_SHARED_CELLS_MASK        0x00003FFFu
 #define AGT_PORT_MAX_RATE_SHIFT      0
 #define AGT_PORT_MAX_RATE_MASK       0x000FFFFFu
 #define AGT_PORT_MAX_BURST_SHIFT     0
 #define AGT_PORT_MAX_BURST_MASK      0x000FFFFFu
+#define AGT_FREE_CELLS_SHIFT         0
 #define AGT_FREE_CELLS_MASK          0x00003FFFu
+#define AGT_SHARED_USED_SHIFT        0
 #define AGT_SHARED_USED_MASK         0x00003FFFu
 
 #define AGT_FLUSH_CTRL_FLOW_SHIFT    0
@@ -144,8 +147,11 @@
 #define AGT_AUDIT_COUNT_FREES_MASK          0x0000FFFFu
 #define AGT_AUDIT_COUNT_ALLOCS_SHIFT        16
 #define AGT_AUDIT_COUNT_ALLOCS_MASK         0xFFFF0000u
+#define AGT_AUDIT_FREE_SHIFT                0
 #define AGT_AUDIT_FREE_MASK                 0x00003FFFu
+#define AGT_AUDIT_OWNED_SHIFT               0
 #define AGT_AUDIT_OWNED_MASK                0x00003FFFu
+#define AGT_AUDIT_CHARGED_SHIFT             0
 #define AGT_AUDIT_CHARGED_MASK              0x0001FFFFu
 
 /* Error codes of ERR_COUNT and the packet checks */
@@ -193,16 +199,24 @@
 #define AGT_RANK_PACING         3u
 #define AGT_RANK_CONSTANT       4u
 
+/* MIN_CELLS, HDRM_CELLS, ECN_CELLS, XON_OFFSET, OCC_CELLS and HDRM_USED */
+#define AGT_CELLS_SHIFT         0
 #define AGT_CELLS_MASK          0x00003FFFu
 #define AGT_ECN_CELLS_RESET     0x00003FFFu
+
+/* MIN_RATE and MAX_RATE, MIN_BURST and MAX_BURST */
+#define AGT_RATE_SHIFT          0
 #define AGT_RATE_MASK           0x000FFFFFu
+#define AGT_BURST_SHIFT         0
 #define AGT_BURST_MASK          0x000FFFFFu
 
 /* -----------------------------------------------------------------------------
  * Tier weights
  * ----------------------------------------------------------------------------- */
 #define AGT_INV_WEIGHT(c, t)    (0x04000u + 4u * (AGT_MAX_TIERS * (uint32_t)(c) + (uint32_t)(t)))
+#define AGT_INV_WEIGHT_SHIFT    0
 #define AGT_INV_WEIGHT_MASK     0x0000FFFFu
+#define AGT_INV_WEIGHT_RESET    1u
 
 /* -----------------------------------------------------------------------------
  * Counters
@@ -212,6 +226,7 @@
  * and any high word read returns the latched bits, so read low then high. */
 #define AGT_CNT_LO              0x0u
 #define AGT_CNT_HI              0x4u
+#define AGT_CNT_HI_SHIFT        0
 #define AGT_CNT_HI_MASK         0x0000FFFFu
 
 #define AGT_CLASS_CNT_BASE(c)   (0x02000u + 0x40u * (uint32_t)(c))
@@ -247,6 +262,7 @@
 #define AGT_FLOW_CFG_TIER_MASK       0x000001F0u
 #define AGT_FLOW_CFG_FLUSHING_SHIFT  9
 #define AGT_FLOW_CFG_FLUSHING_MASK   0x00000200u
+#define AGT_PACE_INTERVAL_SHIFT      0
 #define AGT_PACE_INTERVAL_MASK       0x00FFFFFFu
 
 /* -----------------------------------------------------------------------------
@@ -297,12 +313,19 @@ static inline uint32_t agt_rate_from_mbps(uint32_t mbps)
 
 /* -----------------------------------------------------------------------------
  * Layout checks
- * ----------------------------------------------------------------------------- */
-_Static_assert(AGT_INV_WEIGHT(7, 31) == 0x043FCu, "tier table ends at 0x043FC");
-_Static_assert(AGT_CLASS_XOFF_EVENTS(7) + AGT_CNT_HI == 0x021F4u, "class counter layout");
-_Static_assert(AGT_FLOW_BYTES(AGT_MAX_FLOWS - 1u) + AGT_CNT_HI == 0x9FFFCu, "flow counters");
-_Static_assert(AGT_ERR_COUNT(AGT_ERR_KEEP) == 0x00064u, "error counters");
-_Static_assert(AGT_AUDIT_CHARGED == 0x000B8u, "audit registers");
-_Static_assert(AGT_PACE_CYC_PER_BYTE_X4096_MBPS / 12u == 1092266u, "12 Mb/s pacing");
+ * -----------------------------------------------------------------------------
+ * _Static_assert is C11 only, so C++ users get static_assert. */
+#ifdef __cplusplus
+#define AGT_STATIC_ASSERT(cond, msg) static_assert(cond, msg)
+#else
+#define AGT_STATIC_ASSERT(cond, msg) _Static_assert(cond, msg)
+#endif
+
+AGT_STATIC_ASSERT(AGT_INV_WEIGHT(7, 31) == 0x043FCu, "tier table ends at 0x043FC");
+AGT_STATIC_ASSERT(AGT_CLASS_XOFF_EVENTS(7) + AGT_CNT_HI == 0x021F4u, "class counter layout");
+AGT_STATIC_ASSERT(AGT_FLOW_BYTES(AGT_MAX_FLOWS - 1u) + AGT_CNT_HI == 0x9FFFCu, "flow counters");
+AGT_STATIC_ASSERT(AGT_ERR_COUNT(AGT_ERR_KEEP) == 0x00064u, "error counters");
+AGT_STATIC_ASSERT(AGT_AUDIT_CHARGED == 0x000B8u, "audit registers");
+AGT_STATIC_ASSERT(AGT_PACE_CYC_PER_BYTE_X4096_MBPS / 12u == 1092266u, "12 Mb/s pacing");
 
 #endif /* AGT_REGS_H */
