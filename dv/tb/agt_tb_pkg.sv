@@ -77,5 +77,6 @@ package agt_tb_pkg;
   `include "agt_tests_ras.svh"
   `include "agt_tests_cover.svh"
   `include "agt_tests_pools.svh"
+  `include "agt_tests_regs.svh"
 
 endpackage

@@ -6,6 +6,7 @@ dv/model/agt_model_pkg.sv
 dv/tb/agt_tb_if.sv
 dv/tb/agt_tb_pkg.sv
 dv/tb/tb_top.sv
+dv/tb/agt_regs_dpi.c
 dv/cover/agt_ingress_cover.sv
 dv/cover/agt_admit_cover.sv
 dv/cover/agt_cellbuf_cover.sv
