@@ -265,9 +265,110 @@ endclass
 // reset: reset under traffic, access and beat in the first cycle after it
 // -----------------------------------------------------------------------------
 class agt_test_reset extends agt_test;
-  function new(agt_env env);
+  localparam int MID_FRAME_WAIT = 20000;
+
+  // Requests made in reset cycles (sources, MAC, APB), and whether a reset
+  // found a source and the MAC port in mid-frame
+  bit     check_first;
+  longint requests [3];
+  longint reset_cycles;
+  bit     src_mid_frame;
+  bit     mac_mid_frame;
+
+  function new(agt_env env, bit check_first = 0);
     super.new(env);
+    this.check_first = check_first;
   endfunction
+
+  // No port completes a transfer in a cycle with i_rst_n low. The first
+  // cycle of each reset is checked only with check_first set.
+  task watch_reset();
+    bit prev_low = 0;
+    forever begin
+      @(posedge env.sys.clk);
+      if (env.sys.rst_n === 1'b0) begin
+        bit    first = !prev_low;
+        string taken = "";
+        reset_cycles++;
+        for (int s = 0; s < NUM_SRC; s++) begin
+          if (env.src_vif[s].tvalid === 1'b1) requests[0]++;
+          if (env.src_vif[s].tvalid === 1'b1 && env.src_vif[s].tready !== 1'b0)
+            taken = {taken, $sformatf(" source %0d", s)};
+        end
+        if (env.mac_vif.tready === 1'b1) requests[1]++;
+        if (env.mac_vif.tready === 1'b1 && env.mac_vif.tvalid !== 1'b0) taken = {taken, " MAC"};
+        if (env.apb_vif.psel === 1'b1 && env.apb_vif.penable === 1'b1) begin
+          requests[2]++;
+          if (env.apb_vif.pready !== 1'b0) taken = {taken, " APB"};
+        end
+        if (!first || check_first)
+          tb_check(taken == "", $sformatf("transfer in the %s cycle of a reset at cycle %0d:%s",
+                                          first ? "first" : "a later", env.sys.cycle, taken));
+        else if (taken != "")
+          tb_info($sformatf("transfer in the first cycle of a reset at cycle %0d:%s (checked by reset_first_cycle)",
+                            env.sys.cycle, taken));
+      end
+      prev_low = (env.sys.rst_n === 1'b0);
+    end
+  endtask
+
+  // Every port requests a transfer in every cycle of the reset: TVALID on
+  // the sources, TREADY on the MAC port and an APB read in its access
+  // phase, which is dropped in the last cycle. The drivers idle the ports in
+  // reset with non-blocking assignments at the edge, so the requests are
+  // placed half a nanosecond after it.
+  task drive_in_reset(int cycles);
+    @(posedge env.sys.clk);
+    for (int i = 0; i < cycles; i++) begin
+      #0.5;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        env.src_vif[s].tvalid = 1'b1;
+        env.src_vif[s].tlast  = 1'b0;
+        env.src_vif[s].tkeep  = '1;
+        env.src_vif[s].tdata  = {8{env.rng.next()}};
+        env.src_vif[s].tuser  = 32'(env.rng.next());
+      end
+      env.mac_vif.tready  = 1'b1;
+      env.apb_vif.psel    = (i < cycles - 1);
+      env.apb_vif.penable = (i < cycles - 1);
+      env.apb_vif.pwrite  = 1'b0;
+      env.apb_vif.paddr   = 20'(REG_ID);
+      @(posedge env.sys.clk);
+    end
+  endtask
+
+  // Waits for a source and the MAC port both in mid-frame, then resets
+  task reset_with_requests(int cycles, agt_pkt force_pkt = null);
+    longint start = env.sys.cycle;
+    bit     src_mid;
+    bit     mac_mid;
+    do begin
+      @(posedge env.sys.clk);
+      src_mid = 0;
+      for (int s = 0; s < NUM_SRC; s++)
+        if (env.src[s].cur != null && env.src[s].beat > 0) src_mid = 1;
+      mac_mid = env.mac.data_q.size() > 0;
+    end while (!(src_mid && mac_mid) && env.sys.cycle - start < MID_FRAME_WAIT);
+    src_mid_frame |= src_mid;
+    mac_mid_frame |= mac_mid;
+    tb_info($sformatf("reset of %0d cycles at cycle %0d, source in mid-frame %0b, MAC in mid-frame %0b",
+                      cycles, env.sys.cycle, src_mid, mac_mid));
+    fork
+      env.reset_dut(.cycles(cycles), .force_pkt(force_pkt));
+      drive_in_reset(cycles);
+    join
+  endtask
+
+  task check_requests();
+    tb_check(src_mid_frame && mac_mid_frame,
+             $sformatf("stimulus: no reset found a source (%0b) and the MAC port (%0b) in mid-frame",
+                       src_mid_frame, mac_mid_frame));
+    tb_check(requests[0] > 0 && requests[1] > 0 && requests[2] > 0,
+             $sformatf("stimulus: requests in %0d reset cycles: %0d source, %0d MAC, %0d APB", reset_cycles,
+                       requests[0], requests[1], requests[2]));
+    tb_info($sformatf("%0d reset cycles watched: %0d source, %0d MAC and %0d APB requests", reset_cycles,
+                      requests[0], requests[1], requests[2]));
+  endtask
 
   task traffic(int npkts);
     int flows [$];
@@ -283,24 +384,27 @@ class agt_test_reset extends agt_test;
     logic [31:0] data;
     bit          slverr;
     longint      t0;
+    fork watch_reset(); join_none
     env.power_on();
 
-    // Resets at random points of the traffic
-    repeat (2) begin
+    // Resets at random points of the traffic, the second with every port
+    // requesting a transfer in reset
+    for (int round = 0; round < 2; round++) begin
       traffic(2000);
       env.wait_cycles(env.rng.range(500, 8000));
-      env.reset_dut(.cycles(env.rng.range(1, 20)));
+      if (round == 0) env.reset_dut(.cycles(env.rng.range(1, 20)));
+      else reset_with_requests(env.rng.range(2, 20));
       env.wait_init();
     end
     traffic(2000);
     env.wait_cycles(3000 + env.rng.range(0, 2000));
 
-    // Reset in mid-traffic, during a flush, with a beat and a register read
-    // in its first cycle
+    // Reset in mid-traffic, during a flush, with requests on every port in
+    // reset and a beat and a register read in its first cycle after
     env.regs.agt_flush(.inst(1), .flow(11), .mode(DISCARD), .wait_done(0));
     env.wait_cycles(env.rng.range(0, 20));
     forced = env.sb.create(0, 10, 0, 40, 0);
-    env.reset_dut(.cycles(10), .force_pkt(forced));
+    reset_with_requests(10, forced);
     t0 = env.sys.cycle;
     env.regs.read(REG_ID, data, 0, 1);
     tb_check(data == ID_VALUE, $sformatf("ID read in the first cycle after reset: 0x%08h", data));
@@ -336,6 +440,30 @@ class agt_test_reset extends agt_test;
     tb_check(data == 0, $sformatf("flow byte counter %0d after reset", data));
     env.regs.check_reg(REG_STATUS, 1, 1, "STATUS.INIT_DONE after a flow counter access");
     env.wait_init();
+    check_requests();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// reset_first_cycle: no transfer in any cycle of a reset, the first included
+// -----------------------------------------------------------------------------
+class agt_test_reset_first_cycle extends agt_test_reset;
+  function new(agt_env env);
+    super.new(env, 1);
+  endfunction
+
+  task body();
+    fork watch_reset(); join_none
+    env.power_on();
+    for (int round = 0; round < 4; round++) begin
+      traffic(400);
+      env.wait_cycles(env.rng.range(200, 2000));
+      reset_with_requests(env.rng.range(1, 6));
+      env.wait_init();
+    end
+    traffic(300);
+    env.end_of_test();
+    check_requests();
   endtask
 endclass
 
@@ -1151,6 +1279,7 @@ task automatic run_test(string name, agt_env env);
     "many_flows": begin agt_test_many_flows t = new(env); test = t; end
     "two_source": begin agt_test_two_source t = new(env); test = t; end
     "reset":      begin agt_test_reset      t = new(env); test = t; end
+    "reset_first_cycle": begin agt_test_reset_first_cycle t = new(env); test = t; end
     "errors":     begin agt_test_errors     t = new(env); test = t; end
     "flow_range": begin agt_test_flow_range t = new(env); test = t; end
     "lossless":   begin agt_test_lossless   t = new(env); test = t; end
