@@ -492,6 +492,8 @@ package agt_model_pkg;
   // ---------------------------------------------------------------------------
   // Exact when packets are admitted and released one at a time in a known
   // order. The scoreboard only uses it where a test makes the order known.
+  // A lossless packet that passes the source hold always finds a pool, so
+  // POOL_HOLD from admit() marks a packet the hold should have stopped.
   class agt_model_admit;
     agt_model_cfg cfg;
 
@@ -522,6 +524,29 @@ package agt_model_pkg;
           xoff[s][c]     = 0;
         end
       end
+    endfunction
+
+    // Source hold of a lossless first beat of class c and length len, with
+    // the cells of the packets merged in the three cycles before it that may
+    // be charged to class c (pending_own) or only to the shared pool
+    // (pending_other). The beat waits unless one pool has room for its own
+    // cells. A lossy beat, or one whose length fails the descriptor check,
+    // is never held.
+    function bit held(int c, int len, int pending_own = 0, int pending_other = 0);
+      int n = cells_of(len);
+      if (!cfg.lossless[c] || len == 0 || len > cfg.mtu) return 0;
+      return cfg.min_cells[c] - reserve_occ[c] - pending_own < n &&
+             cfg.hdrm_cells[c] - hdrm_used[c] - pending_own < n &&
+             cfg.shared_cells - shared_used - pending_own - pending_other < n;
+    endfunction
+
+    // A lossless packet larger than every pool limit of its class is held
+    // even with the pools empty, until a limit is raised or the MTU register
+    // is lowered below its length
+    function bit never_fits(int c, int len);
+      int n = cells_of(len);
+      if (!cfg.lossless[c] || len == 0 || len > cfg.mtu) return 0;
+      return n > cfg.min_cells[c] && n > cfg.hdrm_cells[c] && n > cfg.shared_cells;
     endfunction
 
     function int threshold(int c);

@@ -78,5 +78,6 @@ package agt_tb_pkg;
   `include "agt_tests_cover.svh"
   `include "agt_tests_pools.svh"
   `include "agt_tests_regs.svh"
+  `include "agt_tests_hold.svh"
 
 endpackage
