@@ -288,6 +288,7 @@ class agt_test_reset extends agt_test;
       @(posedge env.sys.clk);
       if (env.sys.rst_n === 1'b0) begin
         bit    first = !prev_low;
+        string which = first ? "first" : "a later";
         string taken = "";
         reset_cycles++;
         for (int s = 0; s < NUM_SRC; s++) begin
@@ -303,7 +304,7 @@ class agt_test_reset extends agt_test;
         end
         if (!first || check_first)
           tb_check(taken == "", $sformatf("transfer in the %s cycle of a reset at cycle %0d:%s",
-                                          first ? "first" : "a later", env.sys.cycle, taken));
+                                          which, env.sys.cycle, taken));
         else if (taken != "")
           tb_info($sformatf("transfer in the first cycle of a reset at cycle %0d:%s (checked by reset_first_cycle)",
                             env.sys.cycle, taken));

@@ -74,7 +74,8 @@ class agt_test_hold_tiny_pools extends agt_test;
     return env.src[p.src].accepted_beats >= p.src_beat_first + STAGED_BEATS;
   endfunction
 
-  // A source with packets to send must take a beat within STALL_CYCLES
+  // A source with packets to send must take a beat within STALL_CYCLES. A
+  // stall ends the test, because nothing in it would release the source.
   task watch_stalls();
     longint last_beats [NUM_SRC];
     longint last_move  [NUM_SRC];
@@ -83,6 +84,7 @@ class agt_test_hold_tiny_pools extends agt_test;
       last_move[s]  = env.sys.cycle;
     end
     while (!stall_stop) begin
+      int stalled = 0;
       env.wait_cycles(100);
       for (int s = 0; s < NUM_SRC; s++) begin
         if (env.src[s].accepted_beats != last_beats[s] || env.src[s].idle()) begin
@@ -91,10 +93,23 @@ class agt_test_hold_tiny_pools extends agt_test;
         end else if (env.sys.cycle - last_move[s] > STALL_CYCLES) begin
           tb_error($sformatf("source %0d took no beat for %0d cycles with %0d packets to send", s, STALL_CYCLES,
                              env.src[s].queue.size() + (env.src[s].cur != null)));
-          last_move[s] = env.sys.cycle;
+          stalled++;
         end
       end
+      if (stalled > 0) begin
+        check_pools_stalled();
+        tb_abort($sformatf("%0d sources stalled", stalled));
+      end
     end
+  endtask
+
+  task check_pools_stalled();
+    logic [31:0] occ;
+    logic [31:0] used;
+    env.regs.read(CLASS_BASE + BLOCK_STRIDE * LOSSLESS + CLS_OCC_CELLS, occ);
+    env.regs.read(REG_SHARED_USED, used);
+    tb_info($sformatf("at the stall: class 2 OCC_CELLS %0d, SHARED_USED %0d, MAC frames %0d", occ, used,
+                      env.mac.frames));
   endtask
 
   task check_idle_pools(string when);

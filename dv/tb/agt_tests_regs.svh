@@ -491,15 +491,19 @@ class agt_test_regs extends agt_test;
   // All ones, the two checkerboards and back to the reset value. CLASS_CFG
   // takes RANK 4 in the all-ones word, because 7 is refused; the
   // checkerboard 0xAAAAAAAA names program 5 and is refused.
+  // MTU takes 0x3F00 in the all-ones word, and regs_mtu_max writes the
+  // field maximum.
   task check_read_write();
     logic [31:0] patterns [3] = '{32'hFFFF_FFFF, 32'h5555_5555, 32'hAAAA_AAAA};
     foreach (map[i]) begin
       agt_reg_spec r = map[i];
       if (r.access != ACC_RW || r.name == "AUDIT_CTRL" || r.name == "PACE_INTERVAL") continue;
+      if (r.index <= 0) tb_info($sformatf("read-write sweep of %s", r.image()));
       foreach (patterns[k]) begin
         logic [31:0] data = patterns[k];
         if (r.name == "CLASS_CFG" && k == 0) data[7:5] = 4;
         if (r.name == "ECC_INJECT" && k == 0) data[31] = 0;
+        if (r.name == "MTU" && k == 0) data = 32'hFFFF_FF00;
         write_rw(r, data, $sformatf("after writing 0x%08h", data));
       end
       write_rw(r, r.reset_word(), "after writing the reset value back");
@@ -750,6 +754,10 @@ class agt_test_regs extends agt_test;
     expect_counter(get("FLOW_BYTES[0]"), bytes, "after two packets");
   endtask
 
+  task step(string what);
+    tb_info($sformatf("%s from cycle %0d", what, env.sys.cycle));
+  endtask
+
   task body();
     env.power_on();
     build_map();
@@ -760,18 +768,59 @@ class agt_test_regs extends agt_test;
       cls_rank[c]   = 0;
     end
 
+    step("reset values");
     check_reset_values();
+    step("read-only registers");
     check_read_only();
     check_time();
+    step("read-write registers");
     check_read_write();
+    step("CLASS_CFG refusals");
     check_class_refusals();
+    step("PACE_INTERVAL");
     check_pace_interval();
+    step("strobes and unmapped addresses");
     check_strobes();
     check_unmapped();
+    step("audit and interrupt");
     check_audit_and_irq();
+    step("ECC_INJECT");
     check_inject();
+    step("flush");
     check_flush();
+    step("counters");
     check_counters_after_traffic();
+    env.end_of_test();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// regs_mtu_max: MTU at its field maximum and a packet of that length
+// -----------------------------------------------------------------------------
+// MTU is a 14-bit field with no limit below it, so 16,383 bytes (64 cells)
+// is a legal MTU and a legal packet length.
+class agt_test_regs_mtu_max extends agt_test_regs;
+  function new(agt_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    agt_reg_spec mtu;
+    agt_pkt      p;
+    env.power_on();
+    build_map();
+    check_header();
+    mtu = get("MTU");
+    write_rw(mtu, '1, "after writing all ones");
+    env.cfg.mtu = mtu.value;
+    env.wait_cycles(100);
+    env.regs.agt_class(.inst(1), .cls(0), .prio(0), .rank(START_TAG), .min_cells(128));
+    env.regs.agt_flow(.inst(1), .flow(7), .cls(0), .tier(0));
+    p = env.send(0, 7, 0, mtu.value, 0);
+    wait_sent(p);
+    tb_check(p.fate == FATE_SENT, $sformatf("packet of %0d bytes at the MTU not sent: %s", mtu.value, p.image()));
+    env.regs.set_mtu(9216);
+    mtu.value = 9216;
     env.end_of_test();
   endtask
 endclass
@@ -784,6 +833,10 @@ task automatic run_regs_test(string name, agt_env env, output bit found);
   case (name)
     "regs": begin
       agt_test_regs test = new(env);
+      test.body();
+    end
+    "regs_mtu_max": begin
+      agt_test_regs_mtu_max test = new(env);
       test.body();
     end
     default: found = 1'b0;
