@@ -36,6 +36,11 @@ tests               ``dv/tb/agt_tests.svh``        one class per test
 flush and ECC tests ``dv/tb/agt_tests_ras.svh``    flush mid-dequeue, memory errors, audit
 small pool tests    ``dv/tb/agt_tests_pools.svh``  lossless classes with pools under four MTU
                                                    packets
+hold tests          ``dv/tb/agt_tests_hold.svh``   lossless classes with every pool under one
+                                                   MTU packet
+register map test   ``dv/tb/agt_tests_regs.svh``   the register map through the C header
+header lookups      ``dv/tb/agt_regs_dpi.c``       offsets, shifts, masks and constants of
+                                                   ``sw/agt_regs.h``, imported through DPI-C
 reference model     ``dv/model/agt_model_pkg.sv``  packet record, register mirror, admission
 =================== ============================== ===============================================
 
@@ -227,6 +232,15 @@ the threshold count in the class's shared occupancy and in SHARED_USED. Releases
 exactly the stored charge. The model is used where packets are admitted and
 released in a known order.
 
+The model also gives the source hold. A lossless first beat of ``n =
+ceil(L/256)`` cells is held while none of MIN_CELLS less the reserve
+occupancy, HDRM_CELLS less HDRM_USED and SHARED_CELLS less SHARED_USED,
+each less the cells of the pending packets that may take that pool, is at
+least ``n``. A lossy beat and a beat whose length is 0 or above the MTU
+register are never held. A packet whose ``n`` exceeds all three limits is
+held even with the pools empty, until a limit is raised or the MTU register
+is lowered below its length.
+
 End-of-test checks
 ==================
 
@@ -273,6 +287,16 @@ a_src_ready_known   source TREADY is never unknown out of reset
 a_apb_known         PREADY is never unknown during a transfer
 =================== ===============================================================
 
+The reset tests add a check of their own in every cycle with ``i_rst_n`` low.
+No source beat (TVALID and TREADY), MAC beat (TVALID and TREADY) or APB access
+phase (PSEL, PENABLE and PREADY) may complete. To give the check something to
+refuse, the test raises TVALID on every source, ``i_mac_tready`` and an APB
+read in its access phase in each cycle of the reset. The source driver and
+MAC model idle their ports in reset at the clock edge, so these requests are
+placed 0.5 ns after each edge. ``reset`` checks from the second cycle of each
+reset, as ``a_reset_outputs`` does, and ``reset_first_cycle`` checks the
+first cycle as well, since the specification makes no exception for it.
+
 Tests
 =====
 
@@ -280,108 +304,141 @@ The tests are listed below with their build and what they check. The seeds
 and cycle limits are in ``dv/tb/tests.list``. A test marked for both builds
 runs at the reduced size under the name ``<test>_reduced``.
 
-================ ======== ===================================================================
-Test             Build    Checks
-================ ======== ===================================================================
-smoke            default  reset values, one packet at a time for lengths 1 to 9,216
-latency          default  last ingress beat to first egress beat on an idle instance,
-                          against the 48-cycle target
-random           both     a configuration drawn from the seed: 3 to 8 classes on distinct
-                          priorities with random programs, reserves, alpha, ECN thresholds
-                          and up to two lossless classes, 8 to 120 flows, random tiers and
-                          weights, four sources at 15 to 60% load with gaps and lazy XOFF,
-                          up to 50% MAC backpressure with long stalls, drops and CE marks by
-                          rule, PKTS_OUT read under traffic
-many_flows       both     2,000 flows (1,000 at the reduced size) over eight classes and
-                          eight tiers, four rank programs, 80% load, no loss allowed
-two_source       default  one flow alternating between two sources back to back under
-                          backpressure, order kept
-reset            default  three resets at random points of the traffic, the last during a
-                          flush, an ID read and a source
-                          beat in the first cycle after reset, no beat accepted before
-                          INIT_DONE, XOFF all ones during initialization, flush status
-                          cleared, traffic again, then a flow table read and a flow
-                          counter read in the first cycle after further resets, each
-                          waiting for INIT_DONE
-errors           default  codes 1 to 9 on every source among running traffic, code 5 with
-                          a busy flush, ERR_COUNT and ERR_DROPS, no cell leaked
-flow_range       reduced  flow ids against the default and a reduced FLOW_COUNT, a
-                          FLOW_COUNT write above FLOWS, table indices out of range
-headroom         default  headroom filled exactly with the class paused, then a jumbo
-                          packet from another source, pools and XOFF against the model,
-                          then a source held while no shared cell is free
-lossless         default  two lossless classes and a lossy one under congestion with 50%
-                          backpressure and lazy XOFF, no lossless drop
-lossless_all     both     every class lossless with small reserves and headroom, 60%
-                          backpressure with long stalls, sources held often, no drop
-flush            default  DRAIN and DISCARD in mid-traffic, DISCARD and DRAIN with the class
-                          paused and code 5 for new packets, FLUSH_DONE interrupt, six more
-                          flushes of random flows and modes under traffic, each round
-                          drained before the next, no drop and the no-drop premise
-admission        default  reserve, threshold, drops and CE marks predicted exactly for two
-                          paused classes, registers against the model
-apb              default  reset values, read-only and unmapped addresses, partial strobes,
-                          unused bits, refused CLASS_CFG writes, TIME, FLUSH_CTRL while busy
-pause            default  random pauses of four classes under load, two of them sharing a
-                          priority with the ARRIVAL program, pause budget
-shaper           default  class maximum rates of 30 and 20 Gb/s and a port maximum of
-                          60 Gb/s under overload, measured within 1%
-pace             default  two paced flows at 2,000 and 500 Mb/s, no departure earlier than
-                          the pacing interval less one wheel slot, mean gap within 2%
-reconfig         default  tier changes under traffic, VALID cleared with packets queued,
-                          a class change after a DRAIN flush
-throughput_*     default  egress rate with 2,000 flows and 200 Gb/s offered, for 64, 65,
-                          129, 256, 1,518 and 9,216 bytes and the mixed profile, against
-                          the 99.9% target
-flush_on_mac     default  DRAIN and DISCARD of a flow while its 9,216-byte head packet is
-                          held on the MAC port after 40 beats, then eight rounds that flush
-                          at a random point of a jumbo head packet with the MAC running
-                          under 20% backpressure and other flows on two sources. The frame
-                          on the port is sent whole, DRAIN sends every packet, DISCARD sends
-                          a head of the queue within the pause budget, FLUSH_DONE and its
-                          interrupt, the pools back to idle after each flush
-pause_budget     default  the MAC held 4 beats before the end of a 9,216-byte head packet
-                          while 64-, 9,216- and 1,518-byte packets of the flow wait, so the
-                          chosen work reaches the budget, then the class paused and the MAC
-                          released. The packets sent after the pause, less the largest,
-                          fit in the pause budget, and the rest is sent after it
-flush_in_fetch   default  DISCARD, DRAIN and DISCARD of a flow whose 9,216-byte head packet
-                          was chosen behind a jumbo packet of a higher class held on the MAC
-                          after 20 beats, with five more packets of the flow queued. The
-                          chosen head packet is sent, DISCARD frees the other five
-ecc_regs         both     reset values of the error and audit registers, refused arming
-                          writes for every memory at the build's code widths, a refused
-                          rearm, a disarmed injection that flips nothing, an idle audit
-                          with AUDIT_DONE, ``o_irq`` and the W1C of CHECK_DONE, audits
-                          under traffic with backpressure
-ecc_corr_<m>     both     a single-bit error in memory ``m`` (0 to 6) on a known word, then
-                          a second one under traffic. Data and order of every packet,
-                          ECC_CORR_COUNT, ECC_CORR_CAPT with the flipped bit as syndrome
-                          and an address the trigger allows, IRQ_STATUS.ECC_CORR, ``o_irq``.
-                          The reduced size runs memories 2, 3, 5 and 6
-ecc_fatal_<m>    both     a double-bit error in memory ``m`` (0, 2 to 6): STATUS.FATAL,
-                          sources held with XOFF all ones, MAC quiet, ECC_FATAL_COUNT,
-                          ECC_FATAL_CAPT kept for ``4 x FLOWS`` cycles, no corrected error
-                          counted, captured or signalled, the conservation check, then
-                          reset, registers back to zero and traffic again. The reduced
-                          size runs memories 2, 3, 5 and 6
-ecc_link_abort   default  a double-bit error in a cell link in the middle of a 9,216-byte
-                          packet: the frame aborted in the failing cell, the cells behind
-                          it kept out of the free list and found by the audit, the fatal
-                          state, reset and traffic again
-ecc_after_fatal  default  a corrected flow record error captured before the fatal state,
-                          then a corrected and an uncorrectable wheel slot error read a
-                          wheel turn into it: the corrected count, capture and interrupt
-                          bit unchanged, a W1C of the corrected capture kept until reset,
-                          and the first uncorrectable capture kept
-pools_*          default  a lossless class whose reserve, headroom and shared pool each hold
-                          fewer than four MTU packets, or one of them exactly four, at MTUs
-                          of 9,216 and 1,518 bytes, with two more cases at 9,216 bytes
-                          (only the reserve at one MTU packet, a large headroom):
-                          admission step by step against the model with the class paused,
-                          the hold, the resume and XON, then random traffic from reset
-                          with no lossless loss and no stall
-================ ======== ===================================================================
+====================== ======== ===================================================================
+Test                   Build    Checks
+====================== ======== ===================================================================
+smoke                  default  reset values, one packet at a time for lengths 1 to 9,216
+latency                default  last ingress beat to first egress beat on an idle instance,
+                                against the 48-cycle target
+random                 both     a configuration drawn from the seed: 3 to 8 classes on distinct
+                                priorities with random programs, reserves, alpha, ECN thresholds
+                                and up to two lossless classes, 8 to 120 flows, random tiers and
+                                weights, four sources at 15 to 60% load with gaps and lazy XOFF,
+                                up to 50% MAC backpressure with long stalls, drops and CE marks by
+                                rule, PKTS_OUT read under traffic
+many_flows             both     2,000 flows (1,000 at the reduced size) over eight classes and
+                                eight tiers, four rank programs, 80% load, no loss allowed
+two_source             default  one flow alternating between two sources back to back under
+                                backpressure, order kept
+reset                  default  three resets at random points of the traffic. The second and third
+                                start with a source and the MAC port in mid-frame and raise a
+                                request on every port in every reset cycle, and from the second
+                                cycle of each reset no transfer may complete. The third comes
+                                during a flush and is followed by an ID read and a source beat
+                                in the first cycle after reset, no beat accepted before
+                                INIT_DONE, XOFF all ones during initialization, flush status
+                                cleared, traffic again, then a flow table read and a flow
+                                counter read in the first cycle after further resets, each
+                                waiting for INIT_DONE
+reset_first_cycle      default  four resets of 1 to 6 cycles in mid-frame with a request on every
+                                port in every reset cycle, and no transfer in any of them, the
+                                first cycle included, then traffic and the end-of-test checks
+regs                   default  every register of the map addressed through ``sw/agt_regs.h``
+                                (offsets, shifts and masks compared with the map first): reset
+                                values and unused bits, refused writes to read-only registers
+                                and counter words, all ones and both checkerboards on every
+                                read-write register, FLOW_COUNT stored as FLOWS above it,
+                                refused CLASS_CFG programs and priority clashes, refused
+                                ECC_INJECT arming and rearming, PACE_INTERVAL held until the
+                                next FLOW_CFG write, partial strobes, unmapped addresses, the
+                                W1C bits of IRQ_STATUS and AUDIT_STATUS, ``o_irq`` against
+                                IRQ_ENABLE, AUDIT_CTRL.CHECK reading 0, FLUSH_CTRL and
+                                FLOW_CFG.FLUSHING, FLUSH_CTRL refused while busy, counters after
+                                traffic. The flow table and flow counters are sampled every
+                                97th flow and the last. MTU takes 0x3F00 for all ones
+regs_mtu_max           default  MTU written at its field maximum (16,383 bytes, 64 cells) and
+                                read back, then a lossy packet of that length sent
+errors                 default  codes 1 to 9 on every source among running traffic, code 5 with
+                                a busy flush, ERR_COUNT and ERR_DROPS, no cell leaked
+flow_range             reduced  flow ids against the default and a reduced FLOW_COUNT, a
+                                FLOW_COUNT write above FLOWS, table indices out of range
+headroom               default  headroom filled exactly with the class paused, then a jumbo
+                                packet from another source, pools and XOFF against the model,
+                                then a source held while no shared cell is free
+lossless               default  two lossless classes and a lossy one under congestion with 50%
+                                backpressure and lazy XOFF, no lossless drop
+lossless_all           both     every class lossless with small reserves and headroom, 60%
+                                backpressure with long stalls, sources held often, no drop
+flush                  default  DRAIN and DISCARD in mid-traffic, DISCARD and DRAIN with the class
+                                paused and code 5 for new packets, FLUSH_DONE interrupt, six more
+                                flushes of random flows and modes under traffic, each round
+                                drained before the next, no drop and the no-drop premise
+admission              default  reserve, threshold, drops and CE marks predicted exactly for two
+                                paused classes, registers against the model
+apb                    default  reset values, read-only and unmapped addresses, partial strobes,
+                                unused bits, refused CLASS_CFG writes, TIME, FLUSH_CTRL while busy
+pause                  default  random pauses of four classes under load, two of them sharing a
+                                priority with the ARRIVAL program, pause budget
+shaper                 default  class maximum rates of 30 and 20 Gb/s and a port maximum of
+                                60 Gb/s under overload, measured within 1%
+pace                   default  two paced flows at 2,000 and 500 Mb/s, no departure earlier than
+                                the pacing interval less one wheel slot, mean gap within 2%
+reconfig               default  tier changes under traffic, VALID cleared with packets queued,
+                                a class change after a DRAIN flush
+throughput_*           default  egress rate with 2,000 flows and 200 Gb/s offered, for 64, 65,
+                                129, 256, 1,518 and 9,216 bytes and the mixed profile, against
+                                the 99.9% target
+flush_on_mac           default  DRAIN and DISCARD of a flow while its 9,216-byte head packet is
+                                held on the MAC port after 40 beats, then eight rounds that flush
+                                at a random point of a jumbo head packet with the MAC running
+                                under 20% backpressure and other flows on two sources. The frame
+                                on the port is sent whole, DRAIN sends every packet, DISCARD sends
+                                a head of the queue within the pause budget, FLUSH_DONE and its
+                                interrupt, the pools back to idle after each flush
+pause_budget           default  the MAC held 4 beats before the end of a 9,216-byte head packet
+                                while 64-, 9,216- and 1,518-byte packets of the flow wait, so the
+                                chosen work reaches the budget, then the class paused and the MAC
+                                released. The packets sent after the pause, less the largest,
+                                fit in the pause budget, and the rest is sent after it
+flush_in_fetch         default  DISCARD, DRAIN and DISCARD of a flow whose 9,216-byte head packet
+                                was chosen behind a jumbo packet of a higher class held on the MAC
+                                after 20 beats, with five more packets of the flow queued. The
+                                chosen head packet is sent, DISCARD frees the other five
+ecc_regs               both     reset values of the error and audit registers, refused arming
+                                writes for every memory at the build's code widths, a refused
+                                rearm, a disarmed injection that flips nothing, an idle audit
+                                with AUDIT_DONE, ``o_irq`` and the W1C of CHECK_DONE, audits
+                                under traffic with backpressure
+ecc_corr_<m>           both     a single-bit error in memory ``m`` (0 to 6) on a known word, then
+                                a second one under traffic. Data and order of every packet,
+                                ECC_CORR_COUNT, ECC_CORR_CAPT with the flipped bit as syndrome
+                                and an address the trigger allows, IRQ_STATUS.ECC_CORR, ``o_irq``.
+                                The reduced size runs memories 2, 3, 5 and 6
+ecc_fatal_<m>          both     a double-bit error in memory ``m`` (0, 2 to 6): STATUS.FATAL,
+                                sources held with XOFF all ones, MAC quiet, ECC_FATAL_COUNT,
+                                ECC_FATAL_CAPT kept for ``4 x FLOWS`` cycles, no corrected error
+                                counted, captured or signalled, the conservation check, then
+                                reset, registers back to zero and traffic again. The reduced
+                                size runs memories 2, 3, 5 and 6
+ecc_link_abort         default  a double-bit error in a cell link in the middle of a 9,216-byte
+                                packet: the frame aborted in the failing cell, the cells behind
+                                it kept out of the free list and found by the audit, the fatal
+                                state, reset and traffic again
+ecc_after_fatal        default  a corrected flow record error captured before the fatal state,
+                                then a corrected and an uncorrectable wheel slot error read a
+                                wheel turn into it: the corrected count, capture and interrupt
+                                bit unchanged, a W1C of the corrected capture kept until reset,
+                                and the first uncorrectable capture kept
+pools_*                default  a lossless class whose reserve, headroom and shared pool each hold
+                                fewer than four MTU packets, or one of them exactly four, at MTUs
+                                of 9,216 and 1,518 bytes, with two more cases at 9,216 bytes
+                                (only the reserve at one MTU packet, a large headroom):
+                                admission step by step against the model with the class paused,
+                                the hold, the resume and XON, then random traffic from reset
+                                with no lossless loss and no stall
+hold_tiny_pools_short  default  lossless class 2 with a reserve of 20, a headroom of 24 and a
+                                shared pool of 30 cells, each under the 36 cells of an MTU
+                                packet, and 1,200 packets of 1 to 1,518 bytes (80% class 2, the
+                                rest lossy) on all four sources at 70% load, lazy XOFF on two
+                                and 30% MAC backpressure. Every packet sent, none dropped, no
+                                source without a beat for 20,000 cycles while it has packets
+hold_tiny_pools_mtu    default  the same pools with a 9,216-byte class 2 packet and a lossy one
+                                behind it on every source: all four held with the pools empty
+                                (staging full, TREADY low, nothing merged or sent, no XOFF), then
+                                sent one at a time once MIN_CELLS is raised to 36, then held
+                                again and dropped with code 6 once the MTU register is lowered
+                                below their length
+====================== ======== ===================================================================
 
 The cover points of the tests are listed below. Each is reached by the named
 test, which checks it with an exact check or a rule check.
@@ -400,8 +457,11 @@ headroom exactly full, jumbo from another source         headroom
 lossless packet beyond the threshold                     headroom
 lossless source held with no free shared cell            hold_no_shared
 lossless pools under four MTU packets, held and resumed  pools_*
+lossless pools each under one MTU packet                 hold_tiny_pools_short,
+                                                         hold_tiny_pools_mtu
 every error code 1 to 9 on every source                  errors
-reset in mid-frame on source and MAC ports               reset
+reset in mid-frame on source and MAC ports               reset, reset_first_cycle
+transfer requested on every port in every reset cycle    reset, reset_first_cycle
 access and beat in the first cycle after reset           reset
 flow table access waiting for INIT_DONE                  reset
 reset while a flush is busy                              reset_in_flush
@@ -410,7 +470,8 @@ flush with the head packet on the MAC port               flush_on_mac
 flush with the head packet chosen but not yet sent       flush_in_fetch
 new packet of a flushing flow                            errors, flush
 FLUSH_CTRL while busy                                    apb
-refused CLASS_CFG                                        apb
+refused CLASS_CFG                                        apb, regs
+every register through the C header                      regs
 flow id at FLOW_COUNT and at FLOWS                       flow_range
 MTU change between packets                               errors
 pause of the class at the PIFO head                      pause

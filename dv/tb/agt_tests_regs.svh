@@ -491,8 +491,8 @@ class agt_test_regs extends agt_test;
   // All ones, the two checkerboards and back to the reset value. CLASS_CFG
   // takes RANK 4 in the all-ones word, because 7 is refused; the
   // checkerboard 0xAAAAAAAA names program 5 and is refused.
-  // MTU takes 0x3F00 in the all-ones word, and regs_mtu_max writes the
-  // field maximum.
+  // MTU takes 0x3F00 in the all-ones word, and SHARED_CELLS keeps below
+  // CELLS. regs_mtu_max and regs_shared_max write the field maximum of each.
   task check_read_write();
     logic [31:0] patterns [3] = '{32'hFFFF_FFFF, 32'h5555_5555, 32'hAAAA_AAAA};
     foreach (map[i]) begin
@@ -504,6 +504,7 @@ class agt_test_regs extends agt_test;
         if (r.name == "CLASS_CFG" && k == 0) data[7:5] = 4;
         if (r.name == "ECC_INJECT" && k == 0) data[31] = 0;
         if (r.name == "MTU" && k == 0) data = 32'hFFFF_FF00;
+        if (r.name == "SHARED_CELLS" && (data & 32'h3FFF) > env.cfg.cells) data &= ~32'h3FFF | 32'(env.cfg.cells - 1);
         write_rw(r, data, $sformatf("after writing 0x%08h", data));
       end
       write_rw(r, r.reset_word(), "after writing the reset value back");
@@ -826,6 +827,37 @@ class agt_test_regs_mtu_max extends agt_test_regs;
 endclass
 
 // -----------------------------------------------------------------------------
+// regs_shared_max: SHARED_CELLS above CELLS, up to its field maximum
+// -----------------------------------------------------------------------------
+// SHARED_CELLS is a 14-bit read-write field, so any value is stored. The
+// block is idle while it holds them, and traffic runs once CELLS is back.
+class agt_test_regs_shared_max extends agt_test_regs;
+  function new(agt_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    agt_reg_spec shared;
+    int          flows [$];
+    env.power_on();
+    build_map();
+    check_header();
+    shared = get("SHARED_CELLS");
+    write_rw(shared, 32'hFFFF_FFFF, "after writing all ones");
+    env.wait_cycles(100);
+    write_rw(shared, 32'(env.cfg.cells + 1), "after writing CELLS + 1");
+    env.wait_cycles(100);
+    write_rw(shared, 32'hAAAA_AAAA, "after writing 0xAAAAAAAA");
+    env.wait_cycles(100);
+    write_rw(shared, 32'(env.cfg.cells), "after writing CELLS back");
+    setup_classes(2);
+    setup_flows(20, 8, 2, 2, flows);
+    env.random_traffic(200, flows, 'hF, LEN_MIXED, 0);
+    env.end_of_test();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
 // Test selection
 // -----------------------------------------------------------------------------
 task automatic run_regs_test(string name, agt_env env, output bit found);
@@ -837,6 +869,10 @@ task automatic run_regs_test(string name, agt_env env, output bit found);
     end
     "regs_mtu_max": begin
       agt_test_regs_mtu_max test = new(env);
+      test.body();
+    end
+    "regs_shared_max": begin
+      agt_test_regs_shared_max test = new(env);
       test.body();
     end
     default: found = 1'b0;
