@@ -345,9 +345,13 @@ regs                   default  every register of the map addressed through ``sw
                                 IRQ_ENABLE, AUDIT_CTRL.CHECK reading 0, FLUSH_CTRL and
                                 FLOW_CFG.FLUSHING, FLUSH_CTRL refused while busy, counters after
                                 traffic. The flow table and flow counters are sampled every
-                                97th flow and the last. MTU takes 0x3F00 for all ones
+                                97th flow and the last. MTU takes 0x3F00 for all ones, and
+                                SHARED_CELLS is kept below CELLS
 regs_mtu_max           default  MTU written at its field maximum (16,383 bytes, 64 cells) and
                                 read back, then a lossy packet of that length sent
+regs_shared_max        default  SHARED_CELLS written above CELLS (all ones, CELLS + 1 and
+                                0x2AAA) and read back on an idle block, then CELLS again and
+                                random traffic of two classes
 errors                 default  codes 1 to 9 on every source among running traffic, code 5 with
                                 a busy flush, ERR_COUNT and ERR_DROPS, no cell leaked
 flow_range             reduced  flow ids against the default and a reduced FLOW_COUNT, a
