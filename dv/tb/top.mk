@@ -8,7 +8,8 @@ TOP_RESULTS := $(BUILD)/results
 TOP_LIST    ?= dv/tb/tests.list
 TOP_SRCS    := $(call f_deps,dv/tb/tb.f) $(RTL_F) $(RTL_SRCS) \
                $(wildcard dv/tb/*.sv dv/tb/*.svh dv/model/*.sv dv/model/*.svh \
-                 dv/model/sched/*.sv dv/model/sched/*.svh dv/cover/*.sv) Makefile dv/tb/top.mk
+                 dv/model/sched/*.sv dv/model/sched/*.svh dv/cover/*.sv dv/tb/*.c) \
+               sw/agt_regs.h Makefile dv/tb/top.mk
 TOP_ARGS    := --timescale 1ns/1ps -f dv/tb/tb.f
 
 # -----------------------------------------------------------------------------
