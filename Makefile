@@ -350,9 +350,21 @@ coverage:
 # (16 cells, induction at 4), and a random run of the same properties in
 # Verilator. Jobs run four at a time.
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_JOBS  := dv/formal/pifo/agt_pifo.sby:bmc \
-                dv/formal/pifo/agt_pifo.sby:prove \
-                dv/formal/pifo/agt_pifo.sby:cover \
+FORMAL_JOBS  := dv/formal/pifo/agt_pifo.sby:cover \
+                dv/formal/pifo/agt_pifo.sby:bmc \
+                dv/formal/pifo/agt_pifo.sby:prove_source \
+                dv/formal/pifo/agt_pifo.sby:prove_place \
+                dv/formal/pifo/agt_pifo.sby:prove_next_replace \
+                dv/formal/pifo/agt_pifo.sby:prove_order \
+                dv/formal/pifo/agt_pifo.sby:prove_next_ahead \
+                dv/formal/pifo/agt_pifo.sby:prove_next_push \
+                dv/formal/pifo/agt_pifo.sby:prove_next_pop \
+                dv/formal/pifo/agt_pifo.sby:prove_next_subst \
+                dv/formal/pifo/agt_pifo.sby:prove_next_hold \
+                dv/formal/pifo/agt_pifo.sby:prove_le \
+                dv/formal/pifo/agt_pifo.sby:prove_output \
+                dv/formal/pifo/agt_pifo.sby:prove_shape \
+                dv/formal/pifo/agt_pifo.sby:prove_pipe \
                 dv/formal/freelist/agt_cellbuf_freelist.sby:bmc \
                 dv/formal/freelist/agt_cellbuf_freelist.sby:prove \
                 dv/formal/freelist/agt_cellbuf_freelist.sby:cover \

@@ -64,6 +64,10 @@ module agt_pifo_fv
     return {list[LIST_W-2-:2], list[0]};
   endfunction
 
+  function automatic logic [CLASS_W-1:0] list_class(input logic [LIST_IDX_W-1:0] index);
+    return CLASS_W'(index[LIST_IDX_W-1:1]);
+  endfunction
+
   // b - a below half the value space: a is at or before b
   function automatic logic value_le(input logic [VALUE_W-1:0] a, input logic [VALUE_W-1:0] b);
     return (b - a) < HALF_RANGE;
@@ -74,6 +78,28 @@ module agt_pifo_fv
       return a.prio_inv < b.prio_inv;
     end
     return value_le(a.value, b.value);
+  endfunction
+
+  // A value of a priority with entries lies after the first of them or
+  // before the last, within half the value space
+  function automatic logic run_window(input pifo_entry_t [ENTRIES-1:0] array,
+                                      input logic [ENTRIES-1:0] present, input rank_t rank);
+    logic               found;
+    logic [VALUE_W-1:0] low;
+    logic [VALUE_W-1:0] high;
+    found = 1'b0;
+    low   = '0;
+    high  = '0;
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      if (present[idx] && array[idx].rank.prio_inv == rank.prio_inv) begin
+        if (!found) begin
+          low = array[idx].rank.value;
+        end
+        found = 1'b1;
+        high  = array[idx].rank.value;
+      end
+    end
+    return !found || value_le(low, rank.value) || value_le(rank.value, high);
   endfunction
 
   function automatic logic is_time_prog(input rank_prog_e prog);
@@ -255,12 +281,57 @@ module agt_pifo_fv
     end
   end
 
+  // Classes in use
+  // A class is busy while one of its lists is held or pushed. Its priority
+  // and program must then stay put, because the unit keeps the priority of
+  // every entry and clamps it by the program of its class.
+  logic [NUM_CLASS-1:0] class_held;
+  logic [NUM_CLASS-1:0] class_busy;
+  logic [NUM_CLASS-1:0] class_busy_r;
+  logic [NUM_CLASS-1:0] class_pushing;
+  logic [NUM_CLASS-1:0] class_pushing_r;
+  logic [NUM_CLASS-1:0] class_fixed;
+
+  always_comb begin
+    class_held = '0;
+    for (int unsigned list = 0; list < NUM_LISTS; list++) begin
+      if (held_r[list]) begin
+        class_held[list_class(LIST_IDX_W'(list))] = 1'b1;
+      end
+    end
+    class_pushing = '0;
+    if (i_push_valid) begin
+      class_pushing[class_of(i_push.list)] = 1'b1;
+    end
+    class_busy = class_held | class_pushing;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_busy_r    <= '0;
+      class_pushing_r <= '0;
+    end else begin
+      class_busy_r    <= class_busy;
+      class_pushing_r <= class_pushing;
+    end
+  end
+
+  // Classes held still by the environment
+`ifdef FV_CLASS_FREE
+  // Only a push holds its class still, so a class may change while its
+  // entries wait in the array
+  assign class_fixed = class_pushing | class_pushing_r;
+`else
+  assign class_fixed = class_busy | class_busy_r;
+`endif
+
   // ---------------------------------------------------------------------------
   // Array shape
   // ---------------------------------------------------------------------------
   logic             sorted;
   logic             prefix;
   logic [CNT_W-1:0] valid_count;
+  logic [CNT_W-1:0] held_count;
   logic             entries_known;
   logic             entries_prio;
   logic             entries_recent;
@@ -272,6 +343,15 @@ module agt_pifo_fv
 
   assign time_span = clamp_seen_r ? AGE_LIMIT + TIME_LEAD + (phase_b_r ? 32'd5 : 32'd4)
                    : EARLY_SPAN + (phase_b_r ? 32'd3 : 32'd2);
+
+  // With ap_no_loss and ap_prefix this excludes a list held twice, in a form
+  // that the induction step checks without comparing entries.
+  always_comb begin
+    held_count = '0;
+    for (int unsigned list = 0; list < NUM_LISTS; list++) begin
+      held_count = held_count + CNT_W'(held_r[list]);
+    end
+  end
 
   always_comb begin
     sorted         = 1'b1;
@@ -404,6 +484,36 @@ module agt_pifo_fv
                              && (u_pifo.threshold_r == slot_threshold_r)
                              && (!phase_b_r || (u_pifo.push_valid_r == push_sampled_r));
 
+  // First two slots and the clamp threshold
+  logic first_slots;
+  logic threshold_match;
+
+  assign first_slots = (slot_seen_r || (valid == '0 && count == '0)) && (!slot_seen_r || live_r)
+                       && (clamp_seen_r || count <= CNT_W'(1)) && (!clamp_seen_r || slot_seen_r)
+                       && (slot_seen_r || (slot_time_r == '0 && slot_threshold_r == '0
+                                           && slot_eligible_r == '0 && !slot_pop_ok_r));
+  assign threshold_match = !slot_seen_r
+                           || slot_threshold_r == i_now - AGE_LIMIT
+                                                  - (phase_b_r ? TIME_W'(2) : TIME_W'(1));
+
+  // Sampled programs against the class table
+  // In phase A the programs were sampled in the last cycle. A busy class has
+  // kept its program since then, which is what the clamp relies on.
+  logic [NUM_CLASS-1:0] last_time;
+  logic                 slot_table_match;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+      last_time[cls] = is_time_prog(cfg_r[cls].prog);
+    end
+    slot_table_match = !slot_seen_r
+        || ((phase_b_r || slot_time_r == last_time)
+            && ((slot_time_r ^ class_time) & class_held) == '0
+            && (!(phase_b_r && push_sampled_r)
+                || slot_time_r[class_of(push_sampled_entry_r.list)]
+                   == class_time[class_of(push_sampled_entry_r.list)]));
+  end
+
   // Phase A results held for phase B
   // The selection, compare and group registers of phase B must equal what
   // phase A derives from the unchanged array, class registers and sampled
@@ -500,6 +610,8 @@ module agt_pifo_fv
                                     && !held_r[list_index(held_push.list)]
                                     && held_push.rank.prio_inv
                                        == class_prio_inv[class_of(held_push.list)]))
+            && (!push_sampled_r || class_time[class_of(held_push.list)]
+                || run_window(entry, valid, push_sampled_entry_r.rank))
             && (!push_sampled_r || !slot_time_r[class_of(held_push.list)]
                 || ((i_now - TIME_W'(1) + TIME_LEAD - push_sampled_entry_r.rank.value)
                     < (clamp_seen_r ? HALF_RANGE : EARLY_SPAN)))
@@ -511,42 +623,20 @@ module agt_pifo_fv
                                             && slot_under_min_r[class_of(held_push.list)])));
   end
 
-  // Every value of the array and of the sampled push lies in the window
-  logic window_values;
+  // Compare results form a prefix
+  logic le_prefix;
 
-  always_comb begin
-    window_values = !(phase_b_r && push_sampled_r)
-                    || (((push_sampled_entry_r.rank.value + 32'd16) >> 5) == '0);
-    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
-      if (valid[idx] && (((entry[idx].rank.value + 32'd16) >> 5) != '0)) begin
-        window_values = 1'b0;
-      end
-    end
-  end
+  assign le_prefix = !phase_b_r || !push_sampled_r || ((held_le + ENTRIES'(1)) & held_le) == '0;
 
   // Environment terms
   logic push_window;
   logic push_recent;
   logic class_rule;
-  logic class_static;
+  logic class_steady;
+  logic class_progs_known;
 
   always_comb begin
-    logic               found;
-    logic [VALUE_W-1:0] low;
-    logic [VALUE_W-1:0] high;
-    found = 1'b0;
-    low   = '0;
-    high  = '0;
-    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
-      if (valid[idx] && entry[idx].rank.prio_inv == i_push.rank.prio_inv) begin
-        if (!found) begin
-          low = entry[idx].rank.value;
-        end
-        found = 1'b1;
-        high  = entry[idx].rank.value;
-      end
-    end
-    push_window = !found || value_le(low, i_push.rank.value) || value_le(i_push.rank.value, high);
+    push_window = run_window(entry, valid, i_push.rank);
     // A time value cannot predate the reset in the first two slots, because
     // the time base restarts with it. Later slots allow any age.
     if (clamp_seen_r) begin
@@ -555,16 +645,31 @@ module agt_pifo_fv
       push_recent = (i_now + TIME_LEAD - i_push.rank.value) < EARLY_SPAN;
     end
 
-    class_rule   = 1'b1;
-    class_static = 1'b1;
+    class_rule        = 1'b1;
+    class_steady      = 1'b1;
+    class_progs_known = 1'b1;
     for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
-      class_static = class_static && (cfg_r[cls].prio == i_class_cfg[cls].prio)
-                     && (cfg_r[cls].prog == i_class_cfg[cls].prog);
+      class_progs_known = class_progs_known && (i_class_cfg[cls].prog <= RANK_CONSTANT);
+      if (class_fixed[cls]) begin
+        class_steady = class_steady && (cfg_r[cls].prio == i_class_cfg[cls].prio)
+                       && (cfg_r[cls].prog == i_class_cfg[cls].prog);
+      end
       for (int unsigned other = cls + 1; other < NUM_CLASS; other++) begin
-        if (i_class_cfg[cls].prio == i_class_cfg[other].prio
+        if ((i_class_cfg[cls].enable || class_busy[cls])
+            && (i_class_cfg[other].enable || class_busy[other])
+            && i_class_cfg[cls].prio == i_class_cfg[other].prio
             && i_class_cfg[cls].prog != i_class_cfg[other].prog) begin
           class_rule = 1'b0;
         end
+`ifdef FV_CLASS_FREE
+        // The interface rule also keeps tag programs on separate priorities
+        if ((i_class_cfg[cls].enable || class_busy[cls])
+            && (i_class_cfg[other].enable || class_busy[other])
+            && i_class_cfg[cls].prio == i_class_cfg[other].prio
+            && !is_time_prog(i_class_cfg[cls].prog) && i_class_cfg[cls].prog != RANK_CONSTANT) begin
+          class_rule = 1'b0;
+        end
+`endif
       end
     end
   end
@@ -595,6 +700,95 @@ module agt_pifo_fv
     end
   end
 
+  // Age bound of the next phase A, where the clamp has been seen once a
+  // slot has
+  logic [VALUE_W-1:0] next_span;
+
+  assign next_span = slot_seen_r ? AGE_LIMIT + TIME_LEAD + 32'd4 : EARLY_SPAN + 32'd2;
+
+  // Raised and clamped array, and the push key against it
+  // Phase B shifts these sources and the push key. Sorted sources and a
+  // push key on the right side of every compare result keep the next array
+  // sorted, which the case lemmas then check without the clamp arithmetic.
+  pifo_entry_t [NUM_GRP-1:0][GRP_SIZE-1:0] group_src;
+  pifo_entry_t [ ENTRIES-1:0]              source;
+  logic        [ ENTRIES-1:0]              le_flat;
+  logic                                    source_sorted;
+  logic                                    source_recent;
+  logic                                    push_placed;
+  logic                                    push_recent_next;
+
+  for (genvar grp = 0; grp < NUM_GRP; grp++) begin : g_group_src
+    assign group_src[grp] = u_pifo.g_grp[grp].u_group.src;
+  end
+
+  assign source  = group_src;
+  assign le_flat = u_pifo.grp_le;
+
+  always_comb begin
+    source_sorted    = 1'b1;
+    source_recent    = 1'b1;
+    push_placed      = 1'b1;
+    push_recent_next = !push_sampled_r || !class_time[class_of(u_pifo.push_new.list)]
+        || (i_now + TIME_W'(1) + TIME_LEAD - u_pifo.push_new.rank.value) < next_span;
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      if (valid[idx] && class_time[class_of(source[idx].list)]
+          && (i_now + TIME_W'(1) + TIME_LEAD - source[idx].rank.value) >= next_span) begin
+        source_recent = 1'b0;
+      end
+      for (int unsigned later = idx + 1; later < ENTRIES; later++) begin
+        if (valid[later] && !rank_le(source[idx].rank, source[later].rank)) begin
+          source_sorted = 1'b0;
+        end
+      end
+      if (valid[idx] && push_sampled_r) begin
+        if (le_flat[idx] ? !rank_le(source[idx].rank, u_pifo.push_new.rank)
+                         : !rank_le(u_pifo.push_new.rank, source[idx].rank)) begin
+          push_placed = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Next array, as phase B writes it
+  pifo_entry_t [ENTRIES-1:0] next_entry;
+  logic        [ENTRIES-1:0] next_valid;
+  logic                      next_sorted;
+  logic                      next_recent;
+  logic        [        2:0] next_case;
+
+  assign next_entry = u_pifo.entry_nxt;
+  assign next_valid = u_pifo.valid_nxt;
+
+  always_comb begin
+    next_sorted = 1'b1;
+    next_recent = 1'b1;
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      if (next_valid[idx] && class_time[class_of(next_entry[idx].list)]
+          && (i_now + TIME_W'(1) + TIME_LEAD - next_entry[idx].rank.value) >= next_span) begin
+        next_recent = 1'b0;
+      end
+      for (int unsigned later = idx + 1; later < ENTRIES; later++) begin
+        if (next_valid[later] && !rank_le(next_entry[idx].rank, next_entry[later].rank)) begin
+          next_sorted = 1'b0;
+        end
+      end
+    end
+    if (!u_pifo.pop_do && !u_pifo.push_do) begin
+      next_case = 3'd0;
+    end else if (!u_pifo.pop_do) begin
+      next_case = 3'd1;
+    end else if (!u_pifo.push_do) begin
+      next_case = 3'd2;
+    end else if (!u_pifo.push_ahead) begin
+      next_case = 3'd3;
+    end else if (!u_pifo.subst) begin
+      next_case = 3'd4;
+    end else begin
+      next_case = 3'd5;
+    end
+  end
+
 `ifdef FORMAL
   // ===========================================================================
   // Formal checks
@@ -606,13 +800,63 @@ module agt_pifo_fv
     start_r <= 1'b0;
   end
 
+  // Groups proven by another task are assumed one cycle late where the two
+  // tasks rely on each other, so that neither proof rests on the other's
+  // claim for the same cycle.
+  logic shape_ok;
+  logic order_ok;
+  logic next_ok;
+  logic shape_prior_r;
+  logic order_prior_r;
+  logic next_prior_r;
+  logic le_prior_r;
+
+  assign shape_ok = prefix && valid_count == count && list_dup == '0 && entries_known
+                    && in_array == held_r && held_count == count && entries_prio;
+  assign order_ok = sorted && entries_recent;
+  assign next_ok  = !phase_b_r || (next_sorted && next_recent);
+
+  always_ff @(posedge i_clk) begin
+    shape_prior_r <= !i_rst_n || shape_ok;
+    order_prior_r <= !i_rst_n || order_ok;
+    next_prior_r  <= !i_rst_n || next_ok;
+    le_prior_r    <= !i_rst_n || le_prefix;
+  end
+
+  always_comb begin
+    if (!start_r) begin
+`ifdef FV_SHAPE_PRIOR
+      am_shape_prior : assume (shape_prior_r);
+`endif
+`ifdef FV_ORDER_PRIOR
+      am_order_prior : assume (order_prior_r);
+`endif
+`ifdef FV_LE_PRIOR
+      am_le_prior : assume (le_prior_r);
+`endif
+`ifdef FV_NEXT_PRIOR
+      am_next_prior : assume (next_prior_r);
+`endif
+    end
+  end
+
+`ifdef FV_NEXT
+  // Replace cases of this task, one bit per value of next_case
+  localparam logic [5:0] NEXT_CASES = `FV_CASES;
+`endif
+
   // Assumptions
   always_comb begin
     if (start_r) begin
       am_start_in_reset : assume (!i_rst_n);
     end
     am_class_rule : assume (class_rule);
-    am_class_static : assume (class_static);
+    if (live_r) begin
+      am_class_steady : assume (class_steady);
+    end
+`ifdef FV_CLASS_FREE
+    am_class_prog : assume (class_progs_known);
+`endif
     if (live_r) begin
       am_time_base : assume (i_now == now_r + TIME_W'(1));
     end
@@ -624,57 +868,60 @@ module agt_pifo_fv
         am_push_legal : assume (push_legal);
       end
     end
-`ifdef FV_WINDOW
-    // Values from -16 to 15 across the wrap, and time from zero at reset to
-    // below 2^29 cycles, so no value reaches the clamp threshold.
-    am_window_value : assume (((i_push.rank.value + 32'd16) >> 5) == '0);
-    am_window_span : assume (i_now < 32'h2000_0000);
-    if (!live_r) begin
-      am_window_start : assume (i_now == '0);
-    end
-`ifdef FV_FIXED_TABLE
-    am_window_table :
-    assume (i_class_cfg[0].prio == 3'd7 && i_class_cfg[0].prog == RANK_START_TAG
-            && i_class_cfg[1].prio == 3'd7 && i_class_cfg[1].prog == RANK_START_TAG
-            && i_class_cfg[2].prio == 3'd6 && i_class_cfg[2].prog == RANK_ARRIVAL
-            && i_class_cfg[3].prio == 3'd5 && i_class_cfg[3].prog == RANK_FINISH_TAG);
-`endif
-`endif
   end
 
   // Properties
+  // Each group is asserted or assumed as its task names it (FV_PIPE,
+  // FV_LEMMA, FV_ARRAY, FV_OUTPUT), and left out when not named. A task
+  // assumes only groups that another task proves without them.
   always_comb begin
     if (i_rst_n) begin
-      ap_sorted : assert (sorted);
-      ap_prefix : assert (prefix && valid_count == count);
-      ap_one_entry_per_list : assert (list_dup == '0);
-      ap_no_loss : assert (entries_known && in_array == held_r);
-      ap_pop_once : assert (!o_pop_valid || pop_held);
-      ap_pop_eligible : assert (!o_pop_valid || pop_eligible);
-      ap_pop_first : assert (!o_pop_valid || pop_first);
-      ap_pop_progress : assert (!(phase_b_r && expect_pop) || o_pop_valid);
-      ap_push_taken : assert (!(phase_b_r && push_sampled_r) || o_push_ready);
-      ap_push_phase : assert (!o_push_ready || (phase_b_r && push_sampled_r && i_push_valid));
-      ap_slot : assert (slot_match);
-      // Induction lemmas
-      ap_entry_prio : assert (entries_prio);
-      ap_entry_recent : assert (entries_recent);
-      ap_slot_inputs : assert (slot_inputs_match);
-`ifdef FV_WINDOW
-      // Induction lemmas of the prove task only, because they slow the
-      // bounded run; the simulation checks them on every run.
-      ap_group_regs : assert (group_regs_match);
-      ap_window_values : assert (window_values);
+`ifdef FV_PIPE
+      ap_slot : `FV_PIPE (slot_match);
+      ap_slot_inputs : `FV_PIPE (slot_inputs_match);
+      ap_slot_table : `FV_PIPE (slot_table_match);
+      ap_group_regs : `FV_PIPE (group_regs_match);
+      ap_first_slots : `FV_PIPE (first_slots);
+      ap_threshold : `FV_PIPE (threshold_match);
 `endif
-      ap_first_slots :
-      assert ((slot_seen_r || valid == '0) && (!slot_seen_r || live_r) && (clamp_seen_r || count <= CNT_W'(1))
-                               && (!clamp_seen_r || slot_seen_r)
-                               && (!slot_seen_r || slot_time_r == class_time)
-                               && (slot_seen_r || (slot_time_r == '0 && slot_threshold_r == '0
-                                                   && slot_eligible_r == '0 && !slot_pop_ok_r)));
-      ap_threshold :
-      assert (!slot_seen_r || slot_threshold_r == i_now - AGE_LIMIT
-                             - (phase_b_r ? TIME_W'(2) : TIME_W'(1)));
+`ifdef FV_SHAPE
+      ap_prefix : `FV_SHAPE (prefix && valid_count == count);
+      ap_one_entry_per_list : `FV_SHAPE (list_dup == '0);
+      ap_no_loss : `FV_SHAPE (entries_known && in_array == held_r);
+      ap_held_count : `FV_SHAPE (held_count == count);
+      ap_entry_prio : `FV_SHAPE (entries_prio);
+`endif
+`ifdef FV_ORDER
+      ap_sorted : `FV_ORDER (sorted);
+      ap_entry_recent : `FV_ORDER (entries_recent);
+`endif
+`ifdef FV_LE
+      ap_le_prefix : `FV_LE (le_prefix);
+`endif
+`ifdef FV_SOURCE
+      ap_source_sorted : `FV_SOURCE (!phase_b_r || source_sorted);
+      ap_source_recent : `FV_SOURCE (!phase_b_r || source_recent);
+`endif
+`ifdef FV_PLACE
+      ap_push_placed : `FV_PLACE (!phase_b_r || push_placed);
+      ap_push_recent : `FV_PLACE (!phase_b_r || push_recent_next);
+`endif
+`ifdef FV_NEXT
+      ap_next_sorted : `FV_NEXT (!phase_b_r || !NEXT_CASES[next_case] || next_sorted);
+      ap_next_recent : `FV_NEXT (!phase_b_r || !NEXT_CASES[next_case] || next_recent);
+`endif
+`ifdef FV_CLASS_FREE
+      // Order under class table changes of classes with waiting entries
+      ap_sorted : assert (sorted);
+`endif
+`ifdef FV_OUTPUT
+      ap_pop_once : `FV_OUTPUT (!o_pop_valid || pop_held);
+      ap_pop_eligible : `FV_OUTPUT (!o_pop_valid || pop_eligible);
+      ap_pop_first : `FV_OUTPUT (!o_pop_valid || pop_first);
+      ap_pop_progress : `FV_OUTPUT (!(phase_b_r && expect_pop) || o_pop_valid);
+      ap_push_taken : `FV_OUTPUT (!(phase_b_r && push_sampled_r) || o_push_ready);
+      ap_push_phase : `FV_OUTPUT (!o_push_ready || (phase_b_r && push_sampled_r && i_push_valid));
+`endif
     end
   end
 
@@ -704,6 +951,8 @@ module agt_pifo_fv
   // Environment
   am_class_rule :
   assume property (@(posedge i_clk) class_rule);
+  am_class_steady :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) live_r |-> class_steady);
   am_time_base :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) live_r |-> i_now == now_r + TIME_W'(1));
   am_push_stable :
@@ -747,6 +996,28 @@ module agt_pifo_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) entries_recent);
   ap_slot_inputs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_inputs_match);
+  ap_slot_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_table_match);
+  ap_first_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_slots);
+  ap_held_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_count == count);
+  ap_le_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) le_prefix);
+  ap_source_sorted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> source_sorted);
+  ap_push_placed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> push_placed);
+  ap_source_recent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> source_recent);
+  ap_push_recent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> push_recent_next);
+  ap_next_sorted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> next_sorted);
+  ap_next_recent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> next_recent);
+  ap_threshold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) threshold_match);
   ap_group_regs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) group_regs_match);
 

@@ -66,12 +66,14 @@ module tb_pifo_fv;
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
-  int unsigned               seed;
-  logic        [ENTRIES-1:0] held;
-  logic        [VALUE_W-1:0] base        [1<<PRIO_W];
-  int unsigned               since_reset;
-  int unsigned               pops;
-  int unsigned               pushes;
+  int unsigned                 seed;
+  logic        [  ENTRIES-1:0] held;
+  logic        [  VALUE_W-1:0] base           [1<<PRIO_W];
+  int unsigned                 since_reset;
+  int unsigned                 pops;
+  int unsigned                 pushes;
+  int unsigned                 changes;
+  class_cfg_t  [NUM_CLASS-1:0] next_class_cfg;
 
   function automatic logic [LIST_W-1:0] list_of(input int unsigned index);
     return LIST_W'({index[2:1], 4'b0000, index[0]});
@@ -79,6 +81,39 @@ module tb_pifo_fv;
 
   function automatic logic is_time(input logic [CLASS_W-1:0] cls);
     return (class_cfg[cls].prog == RANK_ARRIVAL) || (class_cfg[cls].prog == RANK_PACING);
+  endfunction
+
+  // Classes with a held list, as the wrapper counts them
+  function automatic logic [NUM_CLASS-1:0] held_classes(input logic [ENTRIES-1:0] lists);
+    logic [NUM_CLASS-1:0] classes;
+    classes = '0;
+    for (int unsigned index = 0; index < ENTRIES; index++) begin
+      if (lists[index]) begin
+        classes[index/2] = 1'b1;
+      end
+    end
+    return classes;
+  endfunction
+
+  // A class may join the classes in use if it shares a program with every
+  // class in use at its priority
+  function automatic logic fits_rule(input logic [CLASS_W-1:0] cls, input class_cfg_t cfg,
+                                     input logic [NUM_CLASS-1:0] in_use);
+    for (int unsigned other = 0; other < NUM_CLASS; other++) begin
+      if (other != cls && in_use[other] && class_cfg[other].prio == cfg.prio
+          && class_cfg[other].prog != cfg.prog) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic [NUM_CLASS-1:0] enabled_classes();
+    logic [NUM_CLASS-1:0] classes;
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+      classes[cls] = class_cfg[cls].enable;
+    end
+    return classes;
   endfunction
 
   task automatic next_push(output pifo_entry_t entry, output logic valid);
@@ -90,9 +125,11 @@ module tb_pifo_fv;
     for (int unsigned step = 0; step < ENTRIES; step++) begin
       int unsigned index;
       index = (start + step) % ENTRIES;
-      if (!held[index]) begin
+      cls   = CLASS_W'(index / 2);
+      if (!held[index] && fits_rule(
+              cls, class_cfg[cls], enabled_classes() | held_classes(held)
+          )) begin
         entry.list = list_of(index);
-        cls = entry.list[LIST_W-1-:CLASS_W];
         entry.rank.prio_inv = ~class_cfg[cls].prio;
         if (is_time(cls)) begin
           if (since_reset > 16 && ($urandom % 8) == 0) begin
@@ -122,8 +159,9 @@ module tb_pifo_fv;
     end
     class_cfg = '0;
     for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
-      class_cfg[cls].prio = PRIO_W'($urandom % 3);
-      class_cfg[cls].prog = prio_prog[class_cfg[cls].prio];
+      class_cfg[cls].prio   = PRIO_W'($urandom % 3);
+      class_cfg[cls].prog   = prio_prog[class_cfg[cls].prio];
+      class_cfg[cls].enable = 1'b1;
     end
 
     now             = $urandom;
@@ -145,16 +183,20 @@ module tb_pifo_fv;
     since_reset     = 0;
     pops            = 0;
     pushes          = 0;
+    changes         = 0;
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
-      logic        next_rst_n;
-      logic        next_valid;
-      pifo_entry_t next_push_entry;
+      logic                        next_rst_n;
+      logic                        next_valid;
+      pifo_entry_t                 next_push_entry;
+      logic        [NUM_CLASS-1:0] held_before_classes;
 
       // Transfers of this cycle, taken at the coming edge
       @(negedge clk);
-      next_valid      = push_valid;
-      next_push_entry = push;
+      held_before_classes = held_classes(held);
+      next_class_cfg      = class_cfg;
+      next_valid          = push_valid;
+      next_push_entry     = push;
       if (rst_n) begin
         if (push_valid && push_ready) begin
           held[{push.list[6:5], push.list[0]}] = 1'b1;
@@ -181,11 +223,47 @@ module tb_pifo_fv;
         next_push(next_push_entry, next_valid);
       end
 
+      // Class table change
+      // Only a class that is busy neither in this cycle nor in the next may
+      // change, and it keeps the program of any class in use at its new
+      // priority.
+      if (($urandom % 32) == 0) begin
+        logic       [NUM_CLASS-1:0] busy;
+        logic       [NUM_CLASS-1:0] in_use;
+        logic       [  CLASS_W-1:0] cls;
+        class_cfg_t                 cfg;
+        busy = held_before_classes | held_classes(held);
+        if (push_valid) begin
+          busy[push.list[LIST_W-1-:CLASS_W]] = 1'b1;
+        end
+        if (next_valid) begin
+          busy[next_push_entry.list[LIST_W-1-:CLASS_W]] = 1'b1;
+        end
+        cls = CLASS_W'($urandom % NUM_CLASS);
+        if (!busy[cls]) begin
+          in_use = enabled_classes() | busy;
+          cfg = class_cfg[cls];
+          cfg.enable = ($urandom % 4) != 0;
+          cfg.prio = PRIO_W'($urandom % 3);
+          cfg.prog = rank_prog_e'($urandom % 5);
+          for (int unsigned other = 0; other < NUM_CLASS; other++) begin
+            if (other != cls && in_use[other] && class_cfg[other].prio == cfg.prio) begin
+              cfg.prog = class_cfg[other].prog;
+            end
+          end
+          if (!cfg.enable || fits_rule(cls, cfg, in_use)) begin
+            next_class_cfg[cls] = cfg;
+            changes++;
+          end
+        end
+      end
+
       @(posedge clk);
       rst_n      <= next_rst_n;
       now        <= now + 1;
       push_valid <= next_valid;
       push       <= next_push_entry;
+      class_cfg  <= next_class_cfg;
       if (($urandom % 16) == 0) begin
         class_paused    <= NUM_CLASS'($urandom) & NUM_CLASS'($urandom);
         class_over_max  <= NUM_CLASS'($urandom) & NUM_CLASS'($urandom) & NUM_CLASS'($urandom);
@@ -201,7 +279,11 @@ module tb_pifo_fv;
       budget_near     <= ($urandom % 8) == 0;
     end
 
-    $display("PASS tb_pifo_fv seed %0d: %0d pushes, %0d pops", seed, pushes, pops);
+    if (changes == 0) begin
+      $fatal(1, "FAIL tb_pifo_fv seed %0d: no class table change", seed);
+    end
+    $display("PASS tb_pifo_fv seed %0d: %0d pushes, %0d pops, %0d class changes", seed, pushes,
+             pops, changes);
     $finish;
   end
 
