@@ -29,7 +29,8 @@ holds at every depth. A ``bmc`` task checks every property on every trace
 from reset up to its depth. A ``cover`` task finds a trace from reset to each
 cover statement. Properties marked as lemmas in the tables below are the
 strengthening that the induction step needs, and they are checked like the
-others in every task.
+others in every task, except that the PIFO proof gives each group of
+properties its own task (Section 2.3).
 
 The files are listed below.
 
@@ -37,7 +38,7 @@ The files are listed below.
 File                                                Contents
 =================================================== =========================================
 ``dv/formal/pifo/agt_pifo_fv.sv``                   PIFO wrapper, properties in both forms
-``dv/formal/pifo/agt_pifo.sby``                     PIFO tasks ``prove``, ``bmc``, ``cover``
+``dv/formal/pifo/agt_pifo.sby``                     PIFO tasks ``prove_*``, ``bmc``, ``cover``
 ``dv/formal/freelist/agt_cellbuf_freelist_fv.sv``   free list wrapper, properties in both forms
 ``dv/formal/freelist/agt_cellbuf_freelist.sby``     free list tasks ``bmc``, ``cover``, ``prove``
 ``dv/formal/sim/tb_pifo_fv.sv``                     random PIFO run of the concurrent form
@@ -56,7 +57,10 @@ Environment
 Eight lists exist, one per entry: classes 0 to 3 with tiers 0 and 1 (list
 ``{class, tier}`` with ``list[7]`` and ``list[4:1]`` zero). The wrapper keeps
 a held bit per list, set when a push is taken and cleared by the pop of that
-list. The assumptions below hold whenever reset is released.
+list. A class is busy in a cycle if one of its lists is held or its push is
+valid. Values are full 32-bit values, ``i_now`` starts anywhere, and the
+clamp of aged time values is active. The assumptions below hold whenever
+reset is released.
 
 ================== ================================================ ===========================================
 Assumption         Rule                                             Source
@@ -76,39 +80,21 @@ am_push_legal      Any other value keeps the values of its priority Agouti-TM In
                    in the array and the push within one window of   Eligibility and order of choice
                    less than 2^31 (the push is not both before the
                    first and after the last entry of its priority).
-am_class_rule      Classes that share a priority share a program.   Agouti-TM Interface Specification,
-                                                                    Eligibility and order of choice
-am_class_static    Priority and program of every class are          formal scope
-                   constant.
-am_time_base       ``i_now`` advances by one every cycle, from any  Agouti-TM Microarchitecture, Time base
-                   value after reset.
+am_class_rule      Classes that are enabled or busy and share a     Agouti-TM Interface Specification,
+                   priority share a program.                        Eligibility and order of choice
+am_class_steady    The priority and program of a class change only  formal scope, Section 2.4
+                   between two cycles in which it is not busy.
+am_time_base       ``i_now`` advances by one every cycle.           Agouti-TM Microarchitecture, Time base
 ================== ================================================ ===========================================
 
-The pause, maximum, minimum, short and near flags, the port and budget inputs
-and ``i_pop_ready`` are free in every cycle. The window rule is checked
-against the array, which matches the real contract, in which values stay
-comparable for as long as they are held. The two tag programs are not
-restricted to separate priorities, which makes the proof more general than
-the class table rule.
-
-The ``prove`` task adds the window environment below (``FV_WINDOW`` and
-``FV_FIXED_TABLE`` in the wrapper). The induction step over the full 32-bit
-values did not finish (Section 5), while the window keeps the wrap of the
-value space and every interaction of push, pop and replace.
-
-================== ================================================================
-Assumption         Rule
-================== ================================================================
-am_window_value    Every pushed value lies from -16 to 15, that is from
-                   ``0xFFFF_FFF0`` to ``0x0000_000F``, so values of one priority
-                   straddle the 2^32 wrap.
-am_window_start    ``i_now`` is zero in the first cycle after reset.
-am_window_span     ``i_now`` stays below 2^29, so no value reaches the clamp
-                   threshold ``now - 2^30``.
-am_window_table    Classes 0 and 1 have priority 7 and START_TAG, class 2 has
-                   priority 6 and ARRIVAL, and class 3 has priority 5 and
-                   FINISH_TAG.
-================== ================================================================
+The class table is an input. Every field of every class may change in any
+cycle within the two class rules, including the enable bit, the priority and
+the program of a class that is not busy. The pause, maximum, minimum, short
+and near flags, the port and budget inputs and ``i_pop_ready`` are free in
+every cycle. The window rule is checked against the array, which matches the
+real contract, in which values stay comparable for as long as they are held.
+Two tag programs are not kept on separate priorities and program codes 5 to 7
+are allowed, which makes the proof more general than the class table rule.
 
 Properties
 ----------
@@ -120,56 +106,79 @@ given in the agt_pifo unit description, Interface, including the budget
 near flag. The reference selection clamps the array and the push key with
 ``now - 2^30``, places the push key behind every entry at or ahead of it, and
 takes the first eligible entry of an under-minimum class, or else the first
-eligible entry.
+eligible entry. The properties are listed below by group.
 
-================================ =============================================================
-Property                         Statement
-================================ =============================================================
-ap_sorted                        Every valid entry is at or behind every entry ahead of it:
-                                 lower ``prio_inv`` first, and within a priority ``b - a``
-                                 below 2^31 for ``a`` ahead of ``b``. This holds for all
-                                 pairs, not only neighbours, so each priority lies in one
-                                 window and the serial order is consistent.
-ap_prefix                        Valid entries form a prefix and ``o_count`` counts them.
-ap_one_entry_per_list            No list appears twice among the valid entries.
-ap_no_loss                       The lists in the array are exactly the held lists, and every
-                                 entry is one of the eight lists.
-ap_pop_once                      A pop is of a held list or of the push taken in that cycle
-                                 (bypass), so every taken push is popped exactly once.
-ap_pop_eligible                  A pop comes in phase B of a slot whose pop enable was set and
-                                 is of a class that was eligible for that slot.
-ap_pop_first                     The popped entry, with its clamped value, equals the
-                                 reference selection.
-ap_pop_progress                  If pops are enabled for the slot and an eligible entry or an
-                                 eligible push is present, a pop is made in that slot.
-ap_push_taken                    A push valid in phase A is taken in phase B of the same slot.
-ap_push_phase                    ``o_push_ready`` is high only in phase B for a push that was
-                                 valid in phase A.
-ap_slot                          ``o_slot_end`` is high in every second cycle from reset.
-ap_entry_prio                    Every entry carries the priority of its class (lemma).
-ap_entry_recent                  Every time value in the array is at most 256 cycles ahead of
-                                 ``i_now``. From the third slot on it is at most 2^30 + 3
-                                 cycles behind in phase A and 2^30 + 4 in phase B, and in the
-                                 first two slots at most 9 and 10 (lemma).
-ap_slot_inputs                   The unit's slot registers equal the wrapper's copies (lemma).
-ap_first_slots                   The array is empty in the first slot and holds at most one
-                                 entry in the second, the time base runs from the second cycle
-                                 after reset, and the sampled programs match the class table
-                                 (lemma).
-ap_threshold                     The sampled clamp threshold is ``now - 2^30`` of the last
-                                 phase B (lemma).
-ap_group_regs                    In phase B the selection registers (candidate, its clamp
-                                 flag, eligible and under-minimum found), the group compare,
-                                 clamp, pop position and same-priority registers and the push
-                                 register equal what phase A derives from the unchanged array
-                                 and the push sampled in phase A, and that push was legal when
-                                 sampled (lemma).
-ap_window_values                 Every value in the array, and a sampled push, lies in the
-                                 window (lemma, ``prove`` task only).
-================================ =============================================================
+========================== ====== ==================================================================
+Property                   Group  Statement
+========================== ====== ==================================================================
+ap_sorted                  order  Every valid entry is at or behind every entry ahead of it: lower
+                                  ``prio_inv`` first, and within a priority ``b - a`` below 2^31 for
+                                  ``a`` ahead of ``b``. This holds for all pairs, not only
+                                  neighbours, so each priority lies in one window and the serial
+                                  order is consistent.
+ap_prefix                  shape  Valid entries form a prefix and ``o_count`` counts them.
+ap_one_entry_per_list      shape  No list appears twice among the valid entries.
+ap_no_loss                 shape  The lists in the array are exactly the held lists, and every entry
+                                  is one of the eight lists. A push sampled in phase A is of a list
+                                  that is not held (ap_group_regs), so no list is both in the array
+                                  and pushed.
+ap_pop_once                output A pop is of a held list or of the push taken in that cycle
+                                  (bypass), so every taken push is popped exactly once.
+ap_pop_eligible            output A pop comes in phase B of a slot whose pop enable was set and is
+                                  of a class that was eligible for that slot.
+ap_pop_first               output The popped entry, with its clamped value, equals the reference
+                                  selection.
+ap_pop_progress            output If pops are enabled for the slot and an eligible entry or an
+                                  eligible push is present, a pop is made in that slot.
+ap_push_taken              output A push valid in phase A is taken in phase B of the same slot.
+ap_push_phase              output ``o_push_ready`` is high only in phase B for a push that was
+                                  valid in phase A.
+ap_slot                    pipe   ``o_slot_end`` is high in every second cycle from reset.
+ap_entry_prio              shape  Every entry carries the priority of its class (lemma).
+ap_held_count              shape  The number of held lists equals ``o_count`` (lemma). With
+                                  ap_no_loss and ap_prefix it excludes a list held twice without a
+                                  compare of entries.
+ap_entry_recent            order  Every time value in the array is at most 256 cycles ahead of
+                                  ``i_now``. From the third slot on it is at most 2^30 + 3 cycles
+                                  behind in phase A and 2^30 + 4 in phase B, and in the first two
+                                  slots at most 9 and 10 (lemma). This is the relation to
+                                  ``i_now`` that the clamp relies on.
+ap_slot_inputs             pipe   The unit's slot registers equal the wrapper's copies (lemma).
+ap_slot_table              pipe   In phase A the sampled programs are those of the last cycle, and
+                                  for every busy class they equal the class table (lemma).
+ap_first_slots             pipe   The array is empty and the count zero in the first slot, the
+                                  array holds at most one entry in the second, and the time base
+                                  runs from the second cycle after reset (lemma).
+ap_threshold               pipe   The sampled clamp threshold is ``now - 2^30`` of the last phase
+                                  B (lemma).
+ap_group_regs              pipe   In phase B the selection registers (candidate, its clamp flag,
+                                  eligible and under-minimum found), the group compare, clamp, pop
+                                  position and same-priority registers and the push register equal
+                                  what phase A derives from the unchanged array and the push
+                                  sampled in phase A, and that push was legal when sampled,
+                                  including its window against the array (lemma).
+ap_le_prefix               le     In phase B with a push, the compare results against the push key
+                                  form a prefix (lemma).
+ap_source_sorted           source In phase B the raised and clamped entries are sorted as in
+                                  ap_sorted (lemma).
+ap_source_recent           source In phase B every raised and clamped time value meets the bound of
+                                  ap_entry_recent for the next cycle (lemma).
+ap_push_placed             place  In phase B the push key as written (clamped, or with the popped
+                                  value when it takes its place) is at or behind every raised and
+                                  clamped entry whose compare result is set, and at or ahead of
+                                  every other (lemma).
+ap_push_recent             place  In phase B a time-valued push key as written meets the bound of
+                                  ap_entry_recent for the next cycle (lemma).
+ap_next_sorted             next   In phase B the array written at the end of the cycle is sorted
+                                  as in ap_sorted (lemma).
+ap_next_recent             next   In phase B the array written at the end of the cycle meets the
+                                  bound of ap_entry_recent for the next cycle (lemma).
+========================== ====== ==================================================================
 
-The cover statements below show that the properties are not vacuous. Each
-was reached from reset at the step given.
+The cover statements below show that the properties are not vacuous. The
+cover task assumes every group in the same cycle, so each cover is also
+reached with every lemma that the proofs assume. Each was reached from reset
+at the step given.
 
 ================ ======================================================= =====
 Cover            Scenario                                                Step
@@ -186,6 +195,98 @@ cp_under_min     under-minimum entry popped ahead of the first eligible  6
 cp_clamp         array entry clamped to the age threshold                8
 cp_full          all eight entries valid                                 17
 ================ ======================================================= =====
+
+Proof structure
+---------------
+
+Every ``prove`` task is 1-induction with smtbmc and bitwuzla. The induction
+step over all properties at once was stopped after 4 minutes without an
+answer with yices and with bitwuzla, and the step over the shape and order
+groups together after 9 minutes with yices. The properties are therefore
+split into the groups of Section 2.2, and each group is proved by its own
+task. A task asserts its own group and assumes groups proved by other tasks,
+either in the same cycle or one cycle late, which means that the group held
+in the previous cycle or reset was asserted then. The tasks are listed below.
+
+====================== ============================= ===================== ==============
+Task                   Asserts                       Assumes, same cycle   Assumes, late
+====================== ============================= ===================== ==============
+``prove_pipe``         pipe                          none                  none
+``prove_shape``        shape                         pipe                  order, le
+``prove_order``        order                         pipe                  shape, next
+``prove_le``           le                            pipe, shape, order    none
+``prove_source``       source                        pipe, shape, order,   none
+                                                     le
+``prove_place``        place                         pipe, shape, order,   none
+                                                     le
+``prove_next_hold``    next, slot without pop or     pipe, shape, order,   none
+                       insert                        le, source, place
+``prove_next_push``    next, insert without pop      as above              none
+``prove_next_pop``     next, pop without insert      as above              none
+``prove_next_replace`` next, pop and insert behind   as above              none
+                       the popped entry
+``prove_next_ahead``   next, pop and insert ahead    as above              none
+                       of it, other priority
+``prove_next_subst``   next, push takes the popped   as above              none
+                       entry's place
+``prove_output``       output                        pipe, shape, order,   none
+                                                     le
+====================== ============================= ===================== ==============
+
+The split is sound because no group rests on another group's claim for the
+same cycle in a circle. Within one cycle the groups depend on each other in
+the order pipe, shape, order, le, source, place, next, output, and every
+dependence against that order is one cycle late. By induction over the cycles
+of any trace from reset, with the groups taken in that order within a cycle,
+every group holds in every cycle. The six ``next`` tasks together cover every
+replace of phase B, because the case (``next_case`` in the wrapper) is a
+function of the pop and push decisions with a value for every combination.
+The late assumptions are the registers ``*_prior_r`` of the wrapper.
+
+The ``order`` group takes the next array from the ``next`` group, and the
+``next`` group takes the sorted raised and clamped entries and the place of
+the push key from the ``source`` and ``place`` groups, so that only these two
+tasks reason about the clamp arithmetic. No value width is reduced. With
+``abc pdr`` in place of smtbmc, ``prove_pipe`` and ``prove_order`` did not
+finish in 4 minutes, so every task uses smtbmc.
+
+Class table changes
+-------------------
+
+The interface specification lets a class change its program at any time and
+refuses a CLASS_CFG write only if enabled classes would then share a priority
+with different programs, or share one with tag programs. It says nothing of
+entries that wait in the PIFO. The unit keeps the priority of every entry as
+pushed and clamps an entry by the program its class has now, so a change of
+priority or program of a class with waiting entries can mix values of two
+programs in one priority. The task ``class_change`` shows this. It is a
+bounded check to depth 12 of ap_sorted in which only a valid push holds a
+class still, the rule covers enabled classes, busy classes and separate tag
+priorities, and program codes are 0 to 4. It fails at step 7 with the trace
+below.
+
+====== ==================================================================
+Step   Event
+====== ==================================================================
+1, 2   Class 3 (priority 6, CONSTANT) pushes A (class 3, tier 1, value
+       ``0xC300_0040``) at ``now = 0x4000_01F5``.
+3, 4   Class 2 (priority 6, CONSTANT) pushes B (class 2, tier 1, value
+       ``0x4400_0240``), placed ahead of A. In step 4 class 3 is moved to
+       priority 2 with ARRIVAL, the program of class 0 there, which is a
+       legal write.
+5, 6   The slot samples ARRIVAL for class 3, so A counts as a time value
+       older than ``now - 2^30 = 0x0000_01F8`` and is clamped to it.
+7      The array holds B (``0x4400_0240``) ahead of A (``0x0000_01F8``) at
+       priority 6, out of order.
+====== ==================================================================
+
+From the specification, A keeps its key: it is a constant value, not a time
+value, so the clamp does not apply and B stays ahead of A. The unit clamps A
+and leaves it behind B, so the next pop at that priority can be of the wrong
+list, and a later push is placed by a broken order. The proofs of Section 2.3
+assume instead that a busy class keeps its priority and program
+(am_class_steady), which is the assumption under which they hold. The task is
+not in ``make formal`` and is listed as a known issue in Section 5.
 
 Free list at 16 cells
 =====================
@@ -280,19 +381,24 @@ average near 20, and the whole target took 4 minutes 57 seconds.
 =============================== ============================================ ====== ======
 Job                             Content                                      Time   Result
 =============================== ============================================ ====== ======
-agt_pifo ``prove``              all PIFO properties and lemmas, window       60 s   pass
-                                environment, 1-induction, smtbmc yices
-agt_pifo ``bmc``                all PIFO properties but the two induction    271 s  pass
-                                lemmas, full values, depth 8, smtbmc
-                                bitwuzla
-agt_pifo ``cover``              11 covers, depth 18                          297 s  pass
+agt_pifo ``cover``              11 covers, depth 18, every group assumed     225 s  pass
+agt_pifo ``bmc``                pipe, shape, order, le and output groups,    194 s  pass
+                                depth 8
+agt_pifo ``prove_source``       source group, 1-induction                    66 s   pass
+agt_pifo ``prove_place``        place group, 1-induction                     56 s   pass
+agt_pifo ``prove_next_*``       next group, six replace cases, 1-induction,  59 s   pass
+                                longest of the six tasks
+agt_pifo ``prove_order``        order group, 1-induction                     51 s   pass
+agt_pifo ``prove_pipe``,        pipe, shape, le and output groups,           16 s   pass
+``prove_shape``, ``prove_le``,  1-induction, longest of the four tasks
+``prove_output``
 agt_cellbuf_freelist ``prove``  all free list properties, 4 cells and a      30 s   pass
                                 2-entry prefetch, 1-induction, smtbmc yices
 agt_cellbuf_freelist ``bmc``    all free list properties, 16 cells, depth    195 s  pass
                                 22, smtbmc yices
 agt_cellbuf_freelist ``cover``  6 covers, depth 21                           25 s   pass
-``tb_pifo_fv``                  concurrent form, seeds 1, 7, 42,             143 s  pass
-                                100,000 cycles each
+``tb_pifo_fv``                  concurrent form, seeds 1, 7, 42,             51 s   pass
+                                100,000 cycles each, class table changes
 ``tb_cellbuf_freelist_fv``      concurrent form, seeds 1, 7, 42,             98 s   pass
                                 100,000 cycles each
 =============================== ============================================ ====== ======
@@ -301,25 +407,27 @@ The times include the build. A bounded depth counts cycles from the reset
 cycle, so depth 8 reaches the end of the fourth slot and depth 22 reaches
 five cycles past the end of the sweep.
 
+The agt_pifo and ``tb_pifo_fv`` rows are from a later run of ``make formal``
+with ``FORMAL_PARALLEL=2`` at a load average near 17, which took 9 minutes in
+all. The fifteen agt_pifo jobs took 846 seconds together, and the longest
+took 225 seconds.
+
 Results and limits
 ==================
 
-No property failed in any run, so there is no known failure.
+No property of ``make formal`` failed. The PIFO task ``class_change``, which
+``make formal`` does not run, fails as given in Section 2.4.
 
-The PIFO ``prove`` task holds at every depth in the window environment. It
-covers every push, pop, bypass, fused replace, raise and substitution from
-any reachable array, including a full array and values of one priority on
-both sides of the 2^32 wrap, and every flag setting in every slot. It does
-not cover the clamp of aged time values, because no value reaches the
-threshold, nor values more than 31 apart, nor class tables other than the
-one fixed. The ``bmc`` task covers those with full 32-bit values, any class
-table within the class rule and the clamp, but only to depth 8, which cannot
-fill the array. Full values were not proved at any depth beyond 8. With the
-lemmas of Section 2.2 the induction step over full values ran 15 minutes
-with yices, 22 minutes with bitwuzla and 25 minutes with ``abc pdr`` without
-an answer, the window environment with a free class table ran 17 minutes
-with yices without an answer, and ``abc bmc3`` over full or window values
-needed over a minute per step by depth 8.
+The PIFO ``prove_*`` tasks together hold at every depth for full 32-bit
+values, any start value of ``i_now``, the clamp of aged time values, and a
+class table that changes within the rules of Section 2.1. They cover every
+push, pop, bypass, fused replace, raise, substitution and clamp from any
+reachable array, including a full array, values of one priority on both
+sides of the 2^32 wrap and time values at the clamp threshold, and every flag
+setting in every slot. The ``bmc`` task checks every group but the split
+lemmas (source, place, next) from reset to depth 8, and it is kept as a check
+of the lemmas that does not depend on the split of Section 2.3. No value
+width is reduced, so no width argument is needed.
 
 The free list ``prove`` task holds at every depth for 4 cells and a 2-entry
 prefetch. The list there fills, empties and turns every cell any number of
@@ -334,10 +442,9 @@ behavior at 16 cells (reuse of a freed cell, the list running empty, all
 cells allocated) is reached only by the random runs, which make 100,000
 cycles on each of seeds 1, 7 and 42 with a reset at cycle 40,000.
 
-The lemmas ``ap_group_regs`` and ``ap_window_values`` are checked only by
-the PIFO ``prove`` task and the random run, because they slowed the bounded
-run past the time budget. They name the phase A results that agt_pifo holds
-for phase B, so a change of that pipeline needs a new lemma.
+The PIFO lemmas name the phase A results that agt_pifo holds for phase B and
+the sources of its phase B shift (``src`` of agt_pifo_group), so a change of
+that pipeline needs new lemmas.
 
 The following points limit what the proofs say.
 
@@ -350,8 +457,11 @@ The following points limit what the proofs say.
   programs are reset to zero. A time value more than 2^30 old pushed in that
   slot would be stored unclamped and compared raw in the next slot. This
   cannot happen in the instance, because ``now`` restarts at zero with reset,
-  and the environment encodes it.
-* Class priorities and programs are held constant. A program change of a
-  class with entries in the PIFO is not covered.
+  and the environment encodes it by allowing time values at most 8 cycles
+  old in the first two slots.
+* A class changes its priority or program only while it is not busy
+  (am_class_steady). The specification allows the change at any time, and
+  then the order breaks (Section 2.4). This is a known issue of the
+  specification and the unit together, not fixed here.
 * The free list is checked without ECC errors, and ``agt_cellbuf`` around it
   (data banks, links, walker) is not part of the proof.
