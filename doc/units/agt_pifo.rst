@@ -203,5 +203,5 @@ Run                                      Seeds        Result
                                          1234
 ======================================== ============ ========
 
-The bounded proofs at 8 entries are described in Agouti-TM Formal
-Verification, section 1.
+The proofs at 8 entries are described in Agouti-TM Formal Verification,
+section 2 (PIFO at 8 entries).
