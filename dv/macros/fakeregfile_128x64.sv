@@ -4,8 +4,9 @@
 
 // The platform gives this macro a LEF and a Liberty view only. The model
 // follows the Liberty pins: one read and one masked write port on one clock,
-// rdata_out kept until the next read, and the old word returned when a read
-// meets a write of its address.
+// and rdata_out kept until the next read. The views do not say what a read
+// returns when a write of the same word is in the same edge, so the model
+// fails an assertion there and returns an unknown word.
 module fakeregfile_128x64 (
     input  logic        rclk,
     input  logic        wclk,
@@ -18,7 +19,10 @@ module fakeregfile_128x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem[128];
+  logic [63:0] mem     [128];
+  logic        collide;
+
+  assign collide = ren_in && wen_in && (raddr_in == waddr_in);
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin
@@ -28,7 +32,19 @@ module fakeregfile_128x64 (
 
   always_ff @(posedge rclk) begin
     if (ren_in) begin
-      rdata_out <= mem[raddr_in];
+      rdata_out <= collide ? 'x : mem[raddr_in];
+    end
+  end
+
+  // The first edge is not checked, because the wrapper registers that drive
+  // the pins start random.
+  logic armed = 1'b0;
+
+  always @(posedge rclk) begin
+    armed <= 1'b1;
+    if (armed) begin
+      assert (!collide)
+      else $error("fakeregfile_128x64 %m: read and write of word %0d in one edge", raddr_in);
     end
   end
 
