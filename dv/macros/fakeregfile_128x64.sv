@@ -38,7 +38,9 @@ module fakeregfile_128x64 (
 
   // The first edge is not checked, because the wrapper registers that drive
   // the pins start random.
-  logic armed = 1'b0;
+  logic armed;
+
+  initial armed = 1'b0;
 
   always @(posedge rclk) begin
     armed <= 1'b1;

@@ -116,39 +116,31 @@ module agt_ram_1r1w_macro #(
   // A group writes the held entry when the schedule picks it, and otherwise
   // its own registers. The held entry comes from flops in the wrapper, and
   // only its group select depends on the read of the cycle.
-  logic [ WGRPS-1:0]              use_held;
-  logic [ WGRPS-1:0][MACRO_A-1:0] grp_addr;
-  logic [ WGRPS-1:0][ LINE_W-1:0] grp_line;
-  logic [ WGRPS-1:0][ LINE_W-1:0] grp_mask;
-  logic [LINE_W-1:0]              held_line;
-  logic [LINE_W-1:0]              held_mask;
-
-  always_comb begin
-    held_line = LINE_W'(i_held_line);
-    held_mask = '0;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      held_mask[lane*WIDTH+:WIDTH] = {WIDTH{i_held_mask[lane]}};
-    end
-  end
+  logic [WGRPS-1:0]              use_held;
+  logic [WGRPS-1:0][MACRO_A-1:0] grp_addr;
+  logic [WGRPS-1:0][ LINE_W-1:0] grp_line;
+  logic [WGRPS-1:0][ LINE_W-1:0] grp_mask;
 
   for (genvar grp = 0; grp < WGRPS; grp++) begin : g_wsel
+    logic [ LANES-1:0] lane;
     logic [LINE_W-1:0] own_line;
-    logic [LINE_W-1:0] own_mask;
-
-    // Packed words are written into their lane under the mask
-    always_comb begin
-      own_line = '0;
-      own_mask = '0;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        own_line[lane*WIDTH+:WIDTH] = wgrp_data_r[grp];
-        own_mask[lane*WIDTH+:WIDTH] = (LANES > 1) ? {WIDTH{wgrp_lane_r[grp][lane]}} : '1;
-      end
-    end
 
     assign use_held[grp] = i_held_write && ((32'(hrow) >> WGRP_SH) == grp);
     assign grp_addr[grp] = use_held[grp] ? hword[MACRO_A-1:0] : wgrp_addr_r[grp];
-    assign grp_line[grp] = use_held[grp] ? held_line : own_line;
-    assign grp_mask[grp] = use_held[grp] ? held_mask : own_mask;
+    assign lane          = use_held[grp] ? i_held_mask : wgrp_lane_r[grp];
+
+    // Packed words are written into their lane under the mask, which is
+    // selected as lane bits before it is spread over the data bits.
+    always_comb begin
+      own_line      = '0;
+      grp_mask[grp] = '0;
+      for (int unsigned idx = 0; idx < LANES; idx++) begin
+        own_line[idx*WIDTH+:WIDTH]      = wgrp_data_r[grp];
+        grp_mask[grp][idx*WIDTH+:WIDTH] = (LANES > 1) ? {WIDTH{lane[idx]}} : '1;
+      end
+    end
+
+    assign grp_line[grp] = use_held[grp] ? LINE_W'(i_held_line) : own_line;
   end
 
   // ---------------------------------------------------------------------------
