@@ -234,6 +234,28 @@ on the read of the cycle, so at read latency 1 the path from the user's
 read address now ends at the write pins as well as at the read pins. The
 macro count is unchanged.
 
+In ``make synth UNIT=agt_flowq`` this path is the worst as mapped. It runs
+from the flow record read data through the packet-next read address and the
+held-entry select to a packet-next write mask pin, whose select output drives
+19 pins unbuffered. The table below compares the run of this revision with a
+run of the previous wrappers on the same flow. In both runs OpenROAD stopped
+with a segmentation fault in the limit check of ``syn/report.tcl``
+(``sta::max_fanout_violation_count``) after the path reports were written,
+so ``summary.txt`` is missing and the target failed. The figures were read
+from ``synth_stat.txt`` and ``setup_paths_*.rpt``.
+
+========================== ================ ================
+Figure                     Previous         This revision
+========================== ================ ================
+standard cells             24,840           30,326
+macros                     224              224
+setup slack WC, as mapped  +625.2 ps        +75.8 ps
+setup slack WC, buffered   +1,058.3 ps      +636.6 ps
+========================== ================ ================
+
+Of the 5,486 added cells, 2,751 are in the packet-next tiling, mostly the
+two-way write select of its 32 row groups.
+
 Three arrays use a read latency of 2: the four cell data banks, the flowq
 flow record and the csr flow byte counters, 512 of the 1,426 macros at full
 size. The flow record and flow byte reads are made one cycle earlier than
