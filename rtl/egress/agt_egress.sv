@@ -20,8 +20,9 @@ module agt_egress
     input  refund_t               i_refund,
     input  logic                  i_pop_ev_valid,
     input  pop_ev_t               i_pop_ev,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // The budget no longer depends on the MTU. The port stays for agt_top.
     input  logic      [LEN_W-1:0] i_mtu,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                  o_budget_ok,
     output logic                  o_budget_near,
 
@@ -224,7 +225,6 @@ module agt_egress
       .i_refund_charged_len(i_refund.charged_len),
       .i_refund_actual_len (i_refund.actual_len),
       .i_beat_sent         (beat_sent),
-      .i_mtu               (i_mtu),
       .o_budget_ok         (o_budget_ok),
       .o_budget_near       (o_budget_near)
   );

@@ -13,16 +13,17 @@ module agt_egress_budget
     input  logic [LEN_W-1:0] i_refund_charged_len,
     input  logic [LEN_W-1:0] i_refund_actual_len,
     input  logic             i_beat_sent,
-    input  logic [LEN_W-1:0] i_mtu,
     output logic             o_budget_ok,
     output logic             o_budget_near
 );
+
+  // Largest charge of one pop event, in beats
+  localparam int unsigned POP_MAX_BEATS = (2 ** LEN_W + BEAT_BYTES - 2) / BEAT_BYTES;
 
   typedef logic signed [BUDGET_W-1:0] count_t;
 
   count_t unsent_r;
   count_t credit_r;
-  count_t limit_r;
   count_t charge;
   count_t credit_nxt;
   count_t unsent_nxt;
@@ -54,29 +55,35 @@ module agt_egress_budget
     if (!i_rst_n) begin
       unsent_r <= '0;
       credit_r <= '0;
-      limit_r  <= count_t'(BUDGET_BEATS);
     end else begin
       unsent_r <= unsent_nxt;
       credit_r <= credit_nxt;
-      limit_r  <= count_t'(len_beats(i_mtu)) + count_t'(BUDGET_BEATS);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Flags
   // ---------------------------------------------------------------------------
-  // Near means one packet of MTU size could use up the budget, so a pop in the
-  // sampling cycle holds the next slot.
-  assign o_budget_ok   = unsent_nxt < limit_r;
-  assign o_budget_near = unsent_nxt >= count_t'(BUDGET_BEATS);
+  // The pop of the sampling cycle is not yet counted. Near holds the next slot
+  // after it, so that pop is taken as one beat, its least length.
+  assign o_budget_ok   = unsent_nxt < count_t'(BUDGET_LEAD);
+  assign o_budget_near = unsent_nxt >= count_t'(BUDGET_LEAD - 1);
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  initial begin
+    if (BUDGET_LEAD < 1 || BUDGET_LEAD + 2 * POP_MAX_BEATS >= 2 ** (BUDGET_W - 1)) begin
+      $error("agt_egress_budget: BUDGET_LEAD out of range for BUDGET_W");
+    end
+  end
+
+  // Two pops can follow a count just under the lead: the one the flags have
+  // not seen and the one they allow.
   ap_unsent_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (unsent_r >= count_t'(0)) && (unsent_r < limit_r + count_t'(2 ** PKT_BEATS_W)));
+    (unsent_r >= count_t'(0)) && (unsent_r < count_t'(BUDGET_LEAD - 1 + 2 * POP_MAX_BEATS)));
   ap_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (BUDGET_W + 2)'(unsent_nxt) == (BUDGET_W + 2)'(unsent_r) + (BUDGET_W + 2)'(charge)

@@ -111,9 +111,11 @@ package agt_pkg;
   localparam int unsigned ECC_SYND_W = 7;
   localparam int unsigned ECC_ADDR_W = 14;
 
-  // Egress beat budget for decided but unsent work beyond one packet of MTU
-  // size, in beats.
-  localparam int unsigned BUDGET_BEATS = 32;
+  // Egress lead in beats: a pop is allowed while fewer decided beats are
+  // unsent. It covers the 17 cycles from the count falling below it to the
+  // chosen packet's first MAC beat, while 65-byte frames drain the MAC port
+  // at 0.735 beats per cycle.
+  localparam int unsigned BUDGET_LEAD = 13;
   localparam int unsigned BUDGET_W = 11;
 
   // ---------------------------------------------------------------------------

@@ -190,6 +190,7 @@ module tb_egress;
   int                        desc_gap;
   int                        pop_gap;
   bit                        sched_slots;
+  bit                        budget_off;
   int                        empty_pct;
   int                        stale_pct;
   bit                        mac_hold;
@@ -223,7 +224,6 @@ module tb_egress;
   // Budget and scheduler
   int                        unsent_model;
   int                        credit_prev;
-  int                        limit_model;
   bit                        sched_allow;
   bit                        sched_phase;
   int                        near_holds;
@@ -281,7 +281,6 @@ module tb_egress;
     pop_wait        = 0;
     unsent_model    = 0;
     credit_prev     = 0;
-    limit_model     = BUDGET_BEATS;
     sched_allow     = 0;
     sched_phase     = 0;
     pop_due.delete();
@@ -626,15 +625,15 @@ module tb_egress;
       bit decide;
       charge        = pop_ev_valid ? beats_of(int'(pop_ev.len)) : 0;
       expect_unsent = unsent_model + charge - credit_prev;
-      if (budget_ok !== (expect_unsent < limit_model)) begin
+      if (budget_ok !== (expect_unsent < int'(BUDGET_LEAD))) begin
         fail($sformatf("budget ok %0b, model %0d unsent of %0d", budget_ok, expect_unsent,
-                       limit_model));
+                       BUDGET_LEAD));
       end
-      if (budget_near !== (expect_unsent >= BUDGET_BEATS)) begin
+      if (budget_near !== (expect_unsent >= int'(BUDGET_LEAD) - 1)) begin
         fail($sformatf("budget near %0b, model %0d unsent", budget_near, expect_unsent));
       end
-      if (sched_slots && expect_unsent >= limit_model + beats_of(16383)) begin
-        fail($sformatf("%0d beats unsent, more than one packet over the budget", expect_unsent));
+      if (sched_slots && expect_unsent > int'(BUDGET_LEAD) - 2 + 2 * beats_of(16383)) begin
+        fail($sformatf("%0d beats unsent, more than two pops past the lead", expect_unsent));
       end
       if (budget_ok) budget_high_cycles++;
       else budget_low_cycles++;
@@ -645,10 +644,9 @@ module tb_egress;
       end
       unsent_model = expect_unsent;
       credit_prev  = credit;
-      limit_model  = beats_of(int'(mtu)) + BUDGET_BEATS;
 
       if (!sched_slots) begin
-        sched_allow = budget_ok;
+        sched_allow = budget_ok || budget_off;
       end else begin
         sched_phase = !sched_phase;
         if (sched_phase) begin
@@ -719,6 +717,7 @@ module tb_egress;
     desc_gap = 0;
     pop_gap = 0;
     sched_slots = 0;
+    budget_off = 0;
     empty_pct = 0;
     stale_pct = 0;
     mac_hold = 0;
@@ -816,12 +815,11 @@ module tb_egress;
     rel_ready_pct = 100;
     wait_idle();
 
-    // Beat budget around zero, with empty pops, while packets flow, at the
-    // scheduler's slot timing and a 3,000-byte MTU
+    // Beat budget around the lead, with empty pops, while packets flow, at
+    // the scheduler's slot timing
     knobs_default();
     budget_low_cycles = 0;
     near_holds = 0;
-    mtu = LEN_W'(3000);
     empty_pct = 15;
     stale_pct = 10;
     sched_slots = 1;
@@ -836,7 +834,6 @@ module tb_egress;
     if (budget_low_cycles < 100 || empty_pops == 0 || near_holds == 0) fail("budget never spent");
     $display("tb_egress: budget done, %0d pops, %0d empty, %0d cycles spent, %0d near holds",
              pops, empty_pops, budget_low_cycles, near_holds);
-    mtu = LEN_W'(9216);
 
     // Reset with packets in flight
     knobs_default();
@@ -864,9 +861,11 @@ module tb_egress;
     do_reset();
     wait_idle();
 
-    // Uncorrectable links mid-packet and in the head cell
+    // Uncorrectable links mid-packet and in the head cell. The scheduler
+    // ignores the budget so that the packets behind are handed over.
     for (int round = 0; round < 3; round++) begin
       knobs_default();
+      budget_off = 1;
       mac_ready_pct = (round == 2) ? 40 : 100;
       make_pkt(1000, -1);
       make_pkt(1500 + int'(urange(4000)), (round == 0) ? 0 : 1 + int'(urange(4)));
