@@ -113,9 +113,9 @@ package agt_pkg;
 
   // Egress lead in beats: a pop is allowed while fewer decided beats are
   // unsent. It covers the 17 cycles from the count falling below it to the
-  // chosen packet's first MAC beat, while 65-byte frames drain the MAC port
-  // at 0.735 beats per cycle.
-  localparam int unsigned BUDGET_LEAD = 13;
+  // chosen packet's first MAC beat at one beat per cycle, the bus rate that
+  // two-beat packets need for one decision every two cycles.
+  localparam int unsigned BUDGET_LEAD = 16;
   localparam int unsigned BUDGET_W = 11;
 
   // ---------------------------------------------------------------------------
