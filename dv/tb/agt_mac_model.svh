@@ -37,6 +37,7 @@ class agt_mac_model;
   logic [7:0]        pause_r;
   int                paused_beats   [NUM_CLASS];
   int                paused_max_pkt [NUM_CLASS];
+  int                paused_next_pkt[NUM_CLASS];
   int                paused_worst   [NUM_CLASS];
   bit                inflight_exempt;
   int                pause_violations;
@@ -69,12 +70,19 @@ class agt_mac_model;
       if (mask[c] && !pause_r[c]) begin
         paused_beats[c]   = 0;
         paused_max_pkt[c] = 0;
+        paused_next_pkt[c] = 0;
       end
     // The frame on the wire when the pause rises is exempt
     if (data_q.size() > 0 && (mask & ~pause_r & (8'd1 << tuser_first[2:0])) != 0)
       inflight_exempt = 1;
     pause_r   = mask;
     vif.pause <= mask;
+  endfunction
+
+  // Beats of chosen work that a paused class may still start, beyond the
+  // packet in flight and two more packets
+  static function int pause_lead_beats();
+    return agt_pkg::BUDGET_LEAD;
   endfunction
 
   function void frame_done(longint t1);
@@ -89,16 +97,21 @@ class agt_mac_model;
     frames++;
     class_wire_bytes[cls] += (n - 1) * BEAT_BYTES + $countones(keep_q[n-1]) + 20;
 
-    // Pause budget: beats after the pause, less one whole packet
+    // Pause bound: beats after the pause, less the two largest packets
     if (pause_r[cls] && !inflight_exempt) begin
+      int over;
       paused_beats[cls] += n;
-      if (n > paused_max_pkt[cls]) paused_max_pkt[cls] = n;
-      if (paused_beats[cls] - paused_max_pkt[cls] > paused_worst[cls])
-        paused_worst[cls] = paused_beats[cls] - paused_max_pkt[cls];
-      if (paused_beats[cls] - paused_max_pkt[cls] > sb.cfg.budget_beats()) begin
+      if (n > paused_max_pkt[cls]) begin
+        paused_next_pkt[cls] = paused_max_pkt[cls];
+        paused_max_pkt[cls]  = n;
+      end else if (n > paused_next_pkt[cls]) paused_next_pkt[cls] = n;
+      over = paused_beats[cls] - paused_max_pkt[cls] - paused_next_pkt[cls];
+      if (over > paused_worst[cls]) paused_worst[cls] = over;
+      if (over > pause_lead_beats()) begin
         pause_violations++;
-        tb_error($sformatf("MAC: class %0d sent %0d beats after its pause, largest packet %0d, budget %0d",
-                           cls, paused_beats[cls], paused_max_pkt[cls], sb.cfg.budget_beats()));
+        tb_error($sformatf("MAC: class %0d sent %0d beats after its pause, largest packets %0d and %0d, lead %0d",
+                           cls, paused_beats[cls], paused_max_pkt[cls], paused_next_pkt[cls],
+                           pause_lead_beats()));
       end
     end
     inflight_exempt = 0;

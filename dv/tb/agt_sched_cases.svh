@@ -413,8 +413,7 @@ endclass
 // H (class 2, PRIO 6) and M (class 1, PRIO 2, minimum 50 Gb/s) are both
 // backlogged with 64-byte packets. M must get its minimum over the window,
 // less the bucket burst, one frame and the decided work that has not reached
-// the MAC by the window end (one beat budget of 64-byte frames, 176 at the
-// reset MTU).
+// the MAC by the window end (the lead and two more 64-byte frames).
 class agt_case_min_rate extends agt_sched_case;
   int  warmup   = 4000;
   int  measure  = 40000;
@@ -472,7 +471,7 @@ class agt_case_min_rate extends agt_sched_case;
         else h_bytes += record_q[i].length + agt_sched_pkg::FRAME_OVERHEAD;
       end
     rate_bytes = real'(min_rate) / 4096.0 * real'(measure);
-    allowed    = agt_tb_sched_env::MIN_BURST_BYTES + 84 + agt_sched_pkg::BUDGET_BEATS * 84;
+    allowed    = agt_tb_sched_env::MIN_BURST_BYTES + 84 + (agt_sched_pkg::BUDGET_BEATS + 2) * 84;
     share      = real'(m_bytes) / (agt_sched_pkg::LINE_BYTES * real'(measure));
     $display("[sched] %-28s M %0d bytes (%0.2f%% of the line, %0.2f Gb/s), H %0d bytes, minimum %0.0f less %0d allowed: %s",
              name, m_bytes, 100.0 * share, real'(m_bytes) * 3.2 / real'(measure), h_bytes, rate_bytes, allowed,

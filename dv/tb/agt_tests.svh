@@ -883,9 +883,9 @@ class agt_test_pause extends agt_test;
     env.mac.set_pause(8'h00);
     env.end_of_test();
     for (int c = 0; c < 4; c++)
-      tb_info($sformatf("class %0d: at most %0d beats after a pause, less the largest packet, budget %0d", c,
-                        env.mac.paused_worst[c], env.cfg.budget_beats()));
-    tb_check(env.mac.pause_violations == 0, "pause budget exceeded");
+      tb_info($sformatf("class %0d: at most %0d beats after a pause, less the two largest packets, lead %0d", c,
+                        env.mac.paused_worst[c], agt_mac_model::pause_lead_beats()));
+    tb_check(env.mac.pause_violations == 0, "pause bound exceeded");
   endtask
 endclass
 

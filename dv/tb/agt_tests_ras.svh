@@ -52,15 +52,16 @@ class agt_test_ras extends agt_test;
   endtask
 
   // Packets of a DISCARD flush: the packet on the wire is sent, and the work
-  // sent after it, less its largest packet, fits in the beat budget. With
+  // sent after it, less its two largest packets, fits in the lead. With
   // held set no decision could follow the flush, so those sent must also be
   // a head of the queue.
   function void check_discard(agt_pkt queued [$], int on_wire, string what, bit held = 1);
     int  beats   = 0;
     int  largest = 0;
+    int  next    = 0;
     bit  gap     = 0;
     int  sent    = 0;
-    int  budget  = env.cfg.budget_beats();
+    int  lead    = agt_mac_model::pause_lead_beats();
     foreach (queued[i]) begin
       if (queued[i].fate == FATE_SENT) begin
         sent++;
@@ -69,16 +70,19 @@ class agt_test_ras extends agt_test;
         if (i > on_wire) begin
           int b = beats_of(queued[i].len);
           beats += b;
-          if (b > largest) largest = b;
+          if (b > largest) begin
+            next    = largest;
+            largest = b;
+          end else if (b > next) next = b;
         end
       end else
         gap = 1;
     end
     tb_info($sformatf("%s: %0d of %0d queued packets sent, %0d beats after the one on the wire",
                       what, sent, queued.size(), beats));
-    tb_check(beats - largest <= budget,
-             $sformatf("%s: %0d beats sent after the packet on the wire, less %0d, exceed the %0d-beat budget",
-                       what, beats, largest, budget));
+    tb_check(beats - largest - next <= lead,
+             $sformatf("%s: %0d beats sent after the packet on the wire, less %0d and %0d, exceed the %0d-beat lead",
+                       what, beats, largest, next, lead));
     if (on_wire >= 0)
       tb_check(queued[on_wire].fate == FATE_SENT,
                $sformatf("%s: packet on the MAC port when the flush came was not sent: %s", what,
@@ -180,11 +184,11 @@ endclass
 // -----------------------------------------------------------------------------
 // flush_in_fetch: a flush while the flow's head packet is decided but not sent
 // -----------------------------------------------------------------------------
-// A jumbo packet of a higher class is held on the MAC after 20 beats. Its
-// 124 undelivered beats leave room in the beat budget (176 beats at the
-// reset MTU) for one more jumbo decision, which goes to the flow's head
-// packet, and the budget is then spent, so the head waits in the egress fetch
-// with the rest of its flow queued behind it when the flush comes.
+// A jumbo packet of a higher class is held on the MAC four beats before its
+// end. Those four beats leave the lead open for one more jumbo decision,
+// which goes to the flow's head packet, and the lead is then spent, so the
+// head waits in the egress fetch with the rest of its flow queued behind it
+// when the flush comes.
 class agt_test_flush_in_fetch extends agt_test_ras;
   localparam int FLOW  = 400;
   localparam int AHEAD = 401;
@@ -199,11 +203,11 @@ class agt_test_flush_in_fetch extends agt_test_ras;
     string  what = $sformatf("%s with the head in the egress fetch", mode.name());
 
     ahead = env.send(2, AHEAD, 1, JUMBO, 0);
-    hold_on_mac(ahead, 20);
+    hold_on_mac(ahead, beats_of(JUMBO) - 4);
     for (int i = 0; i < 6; i++) queued.push_back(env.send(0, FLOW, 0, JUMBO - 64 * i, 0));
     foreach (queued[i]) wait_accepted(queued[i]);
     env.wait_cycles(600);
-    tb_check(beats_on_mac() == 20, $sformatf("stimulus: %s, MAC took beats while held", what));
+    tb_check(beats_on_mac() == beats_of(JUMBO) - 4, $sformatf("stimulus: %s, MAC took beats while held", what));
     env.regs.agt_flush(.inst(1), .flow(FLOW), .mode(mode), .wait_done(0));
     env.wait_cycles(1000);
     release_mac();
@@ -247,11 +251,11 @@ endclass
 // pause_budget: the chosen work at its largest when a pause rises
 // -----------------------------------------------------------------------------
 // The MAC is held four beats before the end of a jumbo head packet while a
-// backlog of the flow waits, so the scheduler chooses ahead until the budget
+// backlog of the flow waits, so the scheduler chooses ahead until the lead
 // is spent. The class is then paused and the MAC released. Everything sent
-// after the head, less its largest packet, must fit in the budget. One-beat
-// packets fill the budget beat for beat, and jumbo packets test the one
-// packet allowed beyond it.
+// after the head, less its two largest packets, must fit in the lead.
+// One-beat packets fill the lead beat for beat, and jumbo packets test the
+// packets allowed beyond it.
 class agt_test_pause_budget extends agt_test_ras;
   localparam int FLOW = 700;
 
@@ -265,7 +269,8 @@ class agt_test_pause_budget extends agt_test_ras;
     longint paused_at;
     int     beats   = 0;
     int     largest = 0;
-    int     budget  = env.cfg.budget_beats();
+    int     next    = 0;
+    int     lead    = agt_mac_model::pause_lead_beats();
     string  what    = $sformatf("pause with %0d-byte packets chosen", len);
 
     head = env.send(0, FLOW, 0, JUMBO, 0);
@@ -286,14 +291,17 @@ class agt_test_pause_budget extends agt_test_ras;
       if (queued[i].t_out_first > paused_at) begin
         int b = beats_of(queued[i].len);
         beats += b;
-        if (b > largest) largest = b;
+        if (b > largest) begin
+          next    = largest;
+          largest = b;
+        end else if (b > next) next = b;
       end
-    tb_info($sformatf("%s: %0d beats sent after the pause behind the head, largest packet %0d, budget %0d",
-                      what, beats, largest, budget));
+    tb_info($sformatf("%s: %0d beats sent after the pause behind the head, largest packets %0d and %0d, lead %0d",
+                      what, beats, largest, next, lead));
     tb_check(head.fate == FATE_SENT, $sformatf("%s: head packet on the MAC port not sent: %s", what, head.image()));
-    tb_check(beats - largest <= budget,
-             $sformatf("%s: %0d beats sent after the pause, less %0d, exceed the %0d-beat budget", what, beats,
-                       largest, budget));
+    tb_check(beats - largest - next <= lead,
+             $sformatf("%s: %0d beats sent after the pause, less %0d and %0d, exceed the %0d-beat lead", what,
+                       beats, largest, next, lead));
     tb_check(beats > 0, $sformatf("stimulus: %s, no work was chosen ahead of the pause", what));
 
     env.mac.set_pause(8'h00);
@@ -311,7 +319,7 @@ class agt_test_pause_budget extends agt_test_ras;
     round(64, 300);
     round(JUMBO, 20);
     round(1518, 60);
-    tb_check(env.mac.pause_violations == 0, "pause budget exceeded");
+    tb_check(env.mac.pause_violations == 0, "pause bound exceeded");
     env.end_of_test();
   endtask
 endclass

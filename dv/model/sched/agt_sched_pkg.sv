@@ -10,8 +10,8 @@ package agt_sched_pkg;
   localparam int  TIERS              = 32;
   localparam int  LISTS              = CLASSES * TIERS;
   localparam int  MTU_RESET          = 9216;
-  localparam int  BUDGET_MARGIN      = 32;
-  localparam int  BUDGET_BEATS       = (MTU_RESET + 63) / 64 + BUDGET_MARGIN;
+  localparam int  MTU_BEATS          = (MTU_RESET + 63) / 64;
+  localparam int  BUDGET_BEATS       = 16;  // lead, BUDGET_LEAD of agt_pkg
   localparam int  FRAME_OVERHEAD     = 20;
   localparam int  TICKS_PER_CYCLE    = 125;
   localparam int  TICKS_PER_BYTE     = 4;

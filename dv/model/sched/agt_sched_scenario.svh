@@ -440,7 +440,7 @@ class agt_sched_fairness_test extends agt_sched_scenario;
   // The tiered discipline on the block's arrivals
   // ---------------------------------------------------------------------------
   // The model is run twice, deciding when the wire is free and deciding
-  // ahead within the beat budget, and both figures are printed beside the
+  // ahead within the lead, and both figures are printed beside the
   // block's. The block's departure order is then compared with the budget
   // run, and the packets that cost the model its figure are listed.
   protected function void compare_tiered(agt_sched_packet_t record_q[$], longint released);
@@ -451,9 +451,9 @@ class agt_sched_fairness_test extends agt_sched_scenario;
     string              labels[2]  = '{"model, no lead", "model, budget"};
     int                 first;
 
-    // smaller budgets on request, to show the cost of deciding ahead
+    // other leads on request, to show the cost of deciding ahead
     if ($test$plusargs("sched_lead_sweep"))
-      for (int beats = 16; beats < BUDGET_BEATS; beats *= 2) begin
+      for (int beats = 8; beats <= 8 * MTU_BEATS; beats *= 2) begin
         run              = new(model);
         run.budget_beats = beats;
         void'(run.run(record_q));
@@ -833,8 +833,8 @@ class agt_sched_pause_test extends agt_sched_scenario;
       if (record_q[i].last_beat >= 0) meter.add(record_q[i].length, record_q[i].last_beat);
     end
     $display("[sched] %-28s %0d beats of the paused class after the pause, %0d allowed", name,
-             beats_after, BUDGET_BEATS + (largest + 63) / 64);
-    check(beats_after <= BUDGET_BEATS + (largest + 63) / 64, "paused class stops within the beat budget");
+             beats_after, BUDGET_BEATS + 2 * ((largest + 63) / 64));
+    check(beats_after <= BUDGET_BEATS + 2 * ((largest + 63) / 64), "paused class stops within the lead");
     check(meter.report(name, pause_at + 2000, release_at), "other class fills the line during the pause");
     check(resumed >= 0 && resumed - release_at <= 1200,
           $sformatf("paused class resumes %0d cycles after release", resumed - release_at));

@@ -50,7 +50,7 @@ class agt_sched_tier;
   int act_max      = 256;    // and most
   int cont_max     = 64;     // decision to continuation append
   int lead_min     = 8;      // decision to first beat at the MAC, least
-  int lead_max     = 608;    // and most
+  int lead_max     = ((BUDGET_BEATS + MTU_BEATS) * 84 * 4 + 124) / 125 + 135;  // and most
   int merge_max    = 48;     // last beat accepted to arrival time stamp
   int wheel_early  = RELEASE_EARLY;
   int wheel_late   = 512;

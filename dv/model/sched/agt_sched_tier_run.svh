@@ -14,7 +14,8 @@ class agt_sched_tier_run;
   // ---------------------------------------------------------------------------
   // With budget_beats at zero a decision is made in the cycle the wire can
   // take a first beat, with no lead. Otherwise decisions come every two
-  // cycles while fewer than budget_beats decided beats have not left.
+  // cycles while fewer than budget_beats decided beats have not left, where
+  // the decision two cycles before counts as one beat, as in the block.
   int budget_beats = BUDGET_BEATS;
   int act_latency  = 0;
   int cont_latency = 0;
@@ -136,7 +137,8 @@ class agt_sched_tier_run;
     longint key_q[$];
     int     sorted[$], waiting[$];
     int     next, index, flow, list, cls, beats, beat, unstarted, sent, total;
-    int     credit;
+    int     credit, unseen;
+    bit     decide;
     longint cycle, quiet;
 
     result.delete();
@@ -171,6 +173,7 @@ class agt_sched_tier_run;
     cycle     = result[sorted[0]].arrival;
     next      = 0;
     unstarted = 0;
+    unseen    = 0;
     sent      = 0;
     credit    = 0;
     beat      = 0;
@@ -194,8 +197,11 @@ class agt_sched_tier_run;
       end
 
       // decision
-      if (budget_beats == 0 ? (waiting.size() == 0 && beat == 0 && credit > 0)
-                            : (cycle % 2 == 0 && unstarted < budget_beats)) begin
+      decide = (budget_beats == 0) ? (waiting.size() == 0 && beat == 0 && credit > 0)
+                                   : (cycle % 2 == 0 &&
+                                      unstarted - unseen + ((unseen > 0) ? 1 : 0) < budget_beats);
+      if (cycle % 2 == 0) unseen = 0;
+      if (decide) begin
         list = choose(cycle);
         if (list >= 0) begin
           if (order.size() + 1 == trace_at) trace(cycle);
@@ -209,6 +215,7 @@ class agt_sched_tier_run;
           decided_at[result[index].id] = cycle;
           waiting.push_back(index);
           unstarted += (result[index].length + 63) / 64;
+          unseen = (result[index].length + 63) / 64;
           if (queue[flow].size() == 0) busy[flow] = 0;
           else if (cont_latency == 0) append(flow, cycle);
           else begin
