@@ -172,10 +172,11 @@ falls by one for every beat sent on the MAC port, and is corrected at every
 refund by ``ceil(charged_len/64) - ceil(actual_len/64)``, which is zero for a
 normal dequeue and the whole charge for an empty pop. A pop event counts in
 the flags of its own cycle. ``o_budget_ok`` is high while the count is below
-``ceil(MTU/64) + BUDGET_BEATS`` and ``o_budget_near`` while it is at least
-``BUDGET_BEATS``, so that one more packet of MTU size could use up the budget.
-The PIFO holds the slot after a pop made while the near flag is high, so the
-count passes the budget by at most one packet.
+the lead, ``BUDGET_LEAD``, and ``o_budget_near`` while it is at least
+``BUDGET_LEAD - 1``. The PIFO holds the slot after a pop made while the near
+flag is high, so a pop whose charge has not yet reached the flags is taken as
+one beat. The lead covers the path from a decision to its first MAC beat, not
+a packet of MTU size, and the count passes it by at most two packets.
 
 Scheduling path
 ===============

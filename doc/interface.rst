@@ -129,12 +129,19 @@ incomplete and the MAC must spoil the frame. This happens only on an
 uncorrectable memory error (Section 8.3).
 
 ``i_mac_pause[c]`` high stops the scheduler from choosing packets of class
-``c``. It acts at packet boundaries. Work already chosen is still sent. The
-beat budget bounds that work: a packet is chosen only while fewer than
-``ceil(MTU/64) + 32`` beats of chosen packets are still to be sent on the MAC
-port. After the pause is asserted a class can therefore send at most the
-packet in flight, plus ``ceil(MTU/64) + 32`` beats, plus one packet (176 beats
-and two packets at an MTU of 9,216).
+``c``. It acts at packet boundaries. Work already chosen is still sent.
+
+The scheduler decides only as far ahead as the MAC port needs. A packet is
+chosen only while fewer than 16 beats of chosen packets (the lead) are still
+to be sent on the MAC port, where the packet chosen in the previous decision
+slot counts as one beat, because its length is counted only after the next
+decision. The lead covers the time from a decision to its packet's first beat
+on the MAC port, during which the port must not run dry, and it does not
+depend on the MTU. One chosen packet of MTU size can still take the chosen
+work to the lead plus ``ceil(MTU/64)`` beats. After the pause is asserted a
+class can therefore send at most the packet in flight, plus 16 beats, plus
+two packets. With 64-byte packets that is 18 frames after the one in flight,
+and at an MTU of 9,216 at most 304 beats.
 
 Packet path
 ===========
@@ -328,7 +335,7 @@ A list is eligible when its class is not paused (``i_mac_pause``) and not over
 its maximum rate. The choice is the eligible entry with the earliest key. If
 any eligible entry belongs to a class that is under its minimum rate, the
 earliest such entry is chosen instead. No choice is made while the port is over
-its maximum rate or while the beat budget (Section 4) is spent.
+its maximum rate or while the chosen work is at the lead (Section 4).
 
 The PIFO takes in one list per decision slot. A list enters when it becomes
 non-empty, and the list just chosen enters again with the rank of its next

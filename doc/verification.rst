@@ -178,14 +178,13 @@ CE mark clear                      exact    checked only in tests that run the a
 admission, pools, XOFF             exact    in ``admission`` and the first part of ``headroom``, where
                                             the class is paused and packets arrive one at a time
 XOFF only on lossless classes      exact    every cycle after initialization
-pause budget                       rule     after a pause rises, the frames of the class that start later,
-                                            less the largest one, are at most ``ceil(MTU/64) + 32`` beats
-                                            (176 at the reset MTU)
+pause bound                        rule     after a pause rises, the frames of the class that start later,
+                                            less the two largest, are at most the lead of 16 beats
 DISCARD flush, paused class        exact    no packet queued before the flush is sent
 DISCARD flush, running class       rule     any queued packet may be sent or discarded, in order
 DISCARD flush, MAC held            exact    the frame on the MAC port is sent whole, the packets sent are
                                             a head of the flow's queue, and their beats after that frame,
-                                            less the largest packet, are within the pause budget
+                                            less the two largest packets, are within the lead
 no-drop premise                    rule     in ``flush`` and the flush and memory error tests, no lossy
                                             packet's class bound reaches the drop condition below
 aborted frame                      rule     allowed only after an uncorrectable cell link was armed, once
@@ -323,7 +322,7 @@ admission        default  reserve, threshold, drops and CE marks predicted exact
 apb              default  reset values, read-only and unmapped addresses, partial strobes,
                           unused bits, refused CLASS_CFG writes, TIME, FLUSH_CTRL while busy
 pause            default  random pauses of four classes under load, two of them sharing a
-                          priority with the ARRIVAL program, pause budget
+                          priority with the ARRIVAL program, pause bound
 shaper           default  class maximum rates of 30 and 20 Gb/s and a port maximum of
                           60 Gb/s under overload, measured within 1%
 pace             default  two paced flows at 2,000 and 500 Mb/s, no departure earlier than
@@ -338,16 +337,16 @@ flush_on_mac     default  DRAIN and DISCARD of a flow while its 9,216-byte head 
                           at a random point of a jumbo head packet with the MAC running
                           under 20% backpressure and other flows on two sources. The frame
                           on the port is sent whole, DRAIN sends every packet, DISCARD sends
-                          a head of the queue within the pause budget, FLUSH_DONE and its
+                          a head of the queue within the pause bound, FLUSH_DONE and its
                           interrupt, the pools back to idle after each flush
 pause_budget     default  the MAC held 4 beats before the end of a 9,216-byte head packet
                           while 64-, 9,216- and 1,518-byte packets of the flow wait, so the
-                          chosen work reaches the budget, then the class paused and the MAC
-                          released. The packets sent after the pause, less the largest,
-                          fit in the pause budget, and the rest is sent after it
+                          chosen work reaches the lead, then the class paused and the MAC
+                          released. The packets sent after the pause, less the two largest,
+                          fit in the lead, and the rest is sent after it
 flush_in_fetch   default  DISCARD, DRAIN and DISCARD of a flow whose 9,216-byte head packet
                           was chosen behind a jumbo packet of a higher class held on the MAC
-                          after 20 beats, with five more packets of the flow queued. The
+                          4 beats before its end, with five more packets of the flow queued. The
                           chosen head packet is sent, DISCARD frees the other five
 ecc_regs         both     reset values of the error and audit registers, refused arming
                           writes for every memory at the build's code widths, a refused
@@ -414,7 +413,7 @@ refused CLASS_CFG                                        apb
 flow id at FLOW_COUNT and at FLOWS                       flow_range
 MTU change between packets                               errors
 pause of the class at the PIFO head                      pause
-pause with the chosen work at the beat budget            pause_budget
+pause with the chosen work at the lead                   pause_budget
 blocked class sharing a priority with a time program     pause
 reset during a flush                                     reset
 FLOW_CFG write with packets queued                       reconfig
@@ -463,8 +462,8 @@ flush mid-dequeue      flush_on_mac,     A DRAIN and a DISCARD flush while the f
                        flush_in_fetch    is on the MAC port, held there and running, and while the
                                          head packet is chosen but not yet on the port. The chosen
                                          packets must be sent whole and in order, a DISCARD with
-                                         the MAC held must send a head of the queue within the beat
-                                         budget and free the rest, a DRAIN must send every packet,
+                                         the MAC held must send a head of the queue within the pause
+                                         bound and free the rest, a DRAIN must send every packet,
                                          STATUS.FLUSH_DONE, IRQ_STATUS.FLUSH_DONE and ``o_irq`` must
                                          be set, and FREE_CELLS, SHARED_USED and every OCC_CELLS and
                                          HDRM_USED must return to their idle values after each
@@ -482,11 +481,10 @@ exactly full                             from source 0 until the model's headroo
 In ``flush_on_mac`` and ``flush_in_fetch`` the MAC holds ``i_mac_tready`` low
 for 600 cycles before the flush and 1,000 cycles after it, so the chosen work
 is fixed when the flush arrives and no decision can follow it. In
-``flush_in_fetch`` the held packet has 124 beats left, which is below the
-beat budget of Section 4 of the Interface Specification (``ceil(MTU/64) +
-32``, 176 beats at an MTU of 9,216). One more jumbo decision is therefore
-made, and it spends the budget. The test expects that decision to be the
-flow's head packet and to see it sent.
+``flush_in_fetch`` the held packet has 4 beats left, which is below the lead
+of Section 4 of the Interface Specification (16 beats). One more jumbo
+decision is therefore made, and it spends the lead. The test expects that
+decision to be the flow's head packet and to see it sent.
 
 Memory errors
 -------------
@@ -698,23 +696,25 @@ also took in ``pause``, ``reset``, ``errors``, ``lossless`` and ``flush``
 (seeds 1 and 2) and ``apb``, ``headroom`` and ``smoke`` (seed 1), 47 runs in
 all, and every run passed. The reduced-size runs took in ``smoke`` and, on
 seed 1, the memory error tests that have no reduced line (memories 0, 1 and
-4, and ``ecc_link_abort``), 23 runs in all, and every run passed. The results
-are listed below.
+4, and ``ecc_link_abort``), 23 runs in all, and every run passed. The rows
+of ``pause``, ``pause_budget``, ``flush_on_mac`` and ``flush_in_fetch`` were
+measured again after the lead replaced the MTU-based budget, with ``make
+top`` on a list of those tests and their seeds, and the other rows were not
+rerun. The results are listed below.
 
 =================== ===== ======= ==================================================
 Test                Runs  Passed  Observed
 =================== ===== ======= ==================================================
 flush               2     2       no drop, smallest class 0 margin to a congestion
                                   drop 5,933 cells
-pause               2     2       no class sent more than one packet after a pause
-                                  rose, so the budget was never approached
+pause               2     2       no class sent more than two packets after a pause
+                                  rose, so the lead was never approached
 pause_budget        2     2       sent after the pause: 12 beats of 64-byte
-                                  packets, 288 of 9,216-byte and 192 of 1,518-byte
-                                  packets, the last two the most the budget allows
-flush_on_mac        2     2       with the MAC held, DISCARD sent 3 of 8 packets,
-                                  120 beats after the frame on the port, which is
-                                  the most the 176-beat budget allows
-flush_in_fetch      2     2       the chosen head packet sent, 3 cycles after the
+                                  packets, 144 of 9,216-byte and 24 of 1,518-byte
+                                  packets, one packet each for the two long sizes
+flush_on_mac        2     2       with the MAC held, DISCARD sent 1 of 8 packets,
+                                  the one on the port
+flush_in_fetch      2     2       the chosen head packet sent, 2 cycles after the
                                   held frame ended, the other 5 discarded
 ecc_regs            2     2
 ecc_corr_0 to _5    12    12      reported about 80,000 cycles after arming for

@@ -69,7 +69,7 @@ act_min        4       last beat accepted at the source to list append, least
 act_max        256     the same, most
 cont_max       64      decision to the continuation's list append, most
 lead_min       8       decision to first beat at the MAC, least
-lead_max       608     decision to first beat at the MAC, most
+lead_max       566     decision to first beat at the MAC, most
 merge_max      48      last beat accepted to the block's arrival time stamp
 wheel_early    280     append ahead of the due cycle, most
 wheel_late     512     append after the due cycle, most
@@ -78,8 +78,8 @@ pause_lag      16      i_mac_pause change to its effect on decisions
 wait_span      64      decisions looked back to bound the waiting lists
 ============== ======= ===========================================================
 
-``lead_max`` covers the beat budget at the reset MTU (``ceil(9216/64) + 32 =
-176`` beats, which as 64-byte frames take 473 cycles at line rate) with a
+``lead_max`` covers the lead and one packet of MTU size (``16 + ceil(9216/64)
+= 160`` beats, which as 64-byte frames take 431 cycles at line rate) with a
 margin of 135 cycles for the path from the decision to the MAC port. ``wheel_early`` is the bound of the
 interface specification (Section 6.4). A flow's append window is the
 later of its arrival window and the window of its previous decision, pushed
@@ -167,9 +167,10 @@ Timing           Decisions
 ================ ===============================================================
 no lead          one in each cycle in which the wire can take a first beat,
                  which is the discipline with nothing decided ahead
-budget           one every two cycles while fewer than 176 decided beats have
-                 not left (``ceil(MTU/64) + 32`` at the reset MTU), each
-                 reaching the wire no sooner than 8 cycles after its decision
+budget           one every two cycles while fewer than 16 decided beats (the
+                 lead) have not left, with the decision two cycles before
+                 counted as one beat, each reaching the wire no sooner than 8
+                 cycles after its decision
 ================ ===============================================================
 
 The fairness scenario runs both on the block's arrivals and prints their
@@ -354,7 +355,7 @@ Scenario                                  Checks
                                           moment taken from the ideal order, and must restart at V with at
                                           most three packets going ahead of it.
 ``agt_sched_pause_test``                  Class 1 (PRIO 6) preloaded, class 0 (PRIO 2) at line rate, class 1
-                                          paused for 8,000 cycles. Class 1 starts at most 176 beats plus one
+                                          paused for 8,000 cycles. Class 1 starts at most 16 beats plus two
                                           of its packets after the pause, class 0 fills the line during it, class 1
                                           resumes within 1,200 cycles (the decided class 0 work takes about
                                           600) and then holds the line.
@@ -440,11 +441,11 @@ specification with a short fixed latency. They are listed below for seed 1.
 Run on the stand-in                     Figure
 ======================================= ===========================================
 rate, 64 B one list and 65 B two lists  0.5000 decisions per cycle
-throughput, 1,518 B and IMIX            99.997% and 100.003%
+throughput, 1,518 B and IMIX            99.997% and 99.991%
 fairness, uniform, backlogged           100% (worst 144 cycles late)
-fairness, bimodal, on and off           93.29% (MISSED, worst 1,548 late), tiered
-                                        model with no lead 94.66%
-pause                                   176 beats after the pause, 100%
+fairness, bimodal, on and off           95.79% (MISSED, worst 1,280 late), tiered
+                                        model with no lead 94.92%
+pause                                   16 beats after the pause (48 allowed), 100%
 pacing                                  100% (worst 90 cycles early)
 late flow                               place 6, WFQ place 4
 ======================================= ===========================================
@@ -461,9 +462,7 @@ Results at the top level
 
 The scenarios run on the full-size top-level testbench through ``make top``
 with ``TOP_LIST`` naming the scheduling lines of ``dv/tb/tests.list``, each on
-every seed listed there. The budget sweep below was run with
-``+sched_lead_sweep`` added to the run arguments. The figures below are
-for seed 1, and every other seed gave the same verdict. The rule check
+every seed listed there. The figures below are for seed 1, and every other seed gave the same verdict. The rule check
 raised no error in any of the runs below and passed over no list under
 either allowance, so every decision of a class with no minimum rate was
 judged.
@@ -543,7 +542,7 @@ Test                            Block     Model, no lead Model, budget Ties in a
 =============================== ========= ============== ============= ================= =============
 sched_fairness_decreasing_64    100%      100%           100%          100%              met, 15,876
                                                                                          judged
-sched_fairness_bimodal_onoff_64 99.502%   100%           90.378%       99.508%           met, 15,454
+sched_fairness_bimodal_onoff_64 99.541%   100%           99.761%       99.560%           met, 15,454
                                                                                          judged
 =============================== ========= ============== ============= ================= =============
 
@@ -552,55 +551,45 @@ at departure 7, among the first packets after the release. The model appends
 each of the 1,024 preloaded packets at its arrival with no latency, so its
 first choices need not be the block's. Both score 100%.
 
-In ``sched_fairness_bimodal_onoff_64`` 77 of 15,454 packets miss, all of
-them early (worst 897 cycles), and no packet is late beyond the window
-(worst 466). The account below, down to the budget sweep, was taken on the
-previous revision, where the block scored 99.372% with 97 early misses (worst
-956 cycles) and the budget run 90.656%; the ingress staging has changed
-the arrival timing since. The first three in departure order are packet 7,477 of flow 23
-(list 3, 1/349), 593 cycles before its WFQ departure, and packets 4,717 and
-4,899 of flows 189 and 238 (list 0, 1/752), 601 cycles early. Each belongs to
-a low-weight flow and had been queued for 3,300 to 11,400 cycles. The packets
-that the block sends after packet 7,477 and WFQ sends before it belong to
-lists 3, 7, 12, 22, 28 and 31 and arrived 800 to 4,600 cycles before they
-left.
+In ``sched_fairness_bimodal_onoff_64`` 71 of 15,454 packets miss, all of
+them early (worst 865 cycles), and no packet is late beyond the window (worst
+466). With the earlier budget of ``ceil(MTU/64) + 32`` beats (176 at the reset
+MTU) the block scored 99.502% with 77 early misses (worst 897 cycles) and the
+budget run of the model 90.378%. The misses belong to low-weight flows that
+had been queued for thousands of cycles. A flow that empties restarts at
+``V``, the start tag of the last packet chosen, so ``V`` runs ahead of the
+wire by the packets decided ahead, and returning flows are ranked behind the
+queued low-weight packets. The run with no lead scores 100%, and the budget
+run with the 16-beat lead 99.761%. With ``BUDGET_LEAD`` at 13, the least that
+the 100 GbE throughput sweeps need, the block scored 99.715% (44 early
+misses) and the budget run 99.929%, but the decision-rate tests missed their
+target.
 
-The budget run sends the same three packets earlier still, 1,490, 2,990 and
-2,974 cycles ahead of WFQ. Its tags show why. Packet 7,477 is ranked 26,112
-above its WFQ finish tag, and the packets it overtakes 41,171 to 64,268
-above theirs, so the model serves it first where WFQ does not. A flow that
-empties restarts at ``V``, the start tag of the last packet chosen, and with
-64-byte packets up to 176 chosen packets (about 470 cycles of line time) are
-not yet on the wire, so ``V`` runs ahead of the wire by the packets decided
-ahead. The run with no lead scores 100%, so the misses are a cost of
-deciding ahead within the beat budget.
+The block's order leaves the budget run's at departure 2,875. The model
+appends with no latency and reaches the wire 8 cycles after a decision, where
+the block's decision path is about 17 cycles, so its ``V`` and tags at a
+decision are not the block's, and the block's own values are not visible at
+the ports. The rule check judged all 15,454 decisions of the block against
+the specification's windows and found no error. The remaining gap between
+the block and the budget run was not traced, and the test stays a known
+failure.
 
 The scenario's ``+sched_lead_sweep`` option repeats the budget run with
-smaller budgets. Its figures for this test are listed below, and every
-budget from 16 beats up misses the target.
+leads of 8 to 1,024 beats. Its figures for this test are listed below. They
+were taken on the block's arrivals in a copy of the design whose lead was
+set to 16 beats at run time.
 
 ================ ===========================
-Model budget     Within 588 cycles of WFQ
+Model lead       Within 588 cycles of WFQ
 ================ ===========================
 none (no lead)   100%
-16 beats         99.793%
-32 beats         99.101%
-64 beats         97.360%
-128 beats        95.030%
-176 beats        90.656%
+8 beats          100%
+16 beats         99.761%
+32 beats         99.139%
+64 beats         97.438%
+128 beats        95.037%
+256 beats        80.322%
 ================ ===========================
-
-The block's 99.502% lies between the 16-beat and 32-beat figures.
-
-The block's order leaves the budget run's at departure 1,909, where the
-block sends packet 2,588 of list 30 and the model packet 2,176 of list 21
-(model values 61,696 and 61,248). The model appends with no latency and
-decides whenever the budget allows, so its ``V`` and tags at a decision are
-not the block's, and the block's own values are not visible at the ports.
-The rule check judged all 15,454 decisions of the block against the
-specification's windows and found no error. Nothing found in this trace
-goes against the specification, so no case has been raised against the
-block.
 
 Pacing and corner cases
 -----------------------
@@ -616,14 +605,14 @@ sched_pacing           100% of 2,277 packets within 256 cycles of the due   99%
 sched_pacing_mixed     100% of 434 packets, none early (worst 196 late),    99%
                        ideal wire 100% (worst 97 late)
 sched_pacing_overload  none of 415 packets more than 256 cycles early,      none early
-                       93.98% within 256 cycles (25 late, worst 353), ideal
-                       wire 100% (worst 73 late)
+                       100% within 256 cycles (worst 158 late), ideal
+                       wire 100% (worst 75 late)
 sched_horizon          6 of 6 within 256 cycles (none early, worst 124      100%
                        late)
 sched_rate_*           0.5000 decisions per cycle, 64 and 65 bytes, one     0.5
                        list and two
-sched_pause            176 beats of the paused class after the pause, 192   pass
-                       allowed (176 plus one 1,024-byte packet)
+sched_pause            32 beats of the paused class after the pause, 48     pass
+                       allowed (16 plus two 1,024-byte packets)
 case_4                 class 1 at 50.00 Gb/s against its 50 Gb/s minimum    pass
 sched_wrap             backlog across 2^32 in the ideal order, flow 7       pass
                        restarts at V
@@ -634,5 +623,6 @@ case_3                 1,020 light packets between X's two packets, Y       pass
 No paced packet leaves before its due cycle in any of the four pacing runs.
 In ``sched_pacing_overload`` the port is
 saturated by class 0, which the 99% target does not cover. The paced
-packets then leave up to 353 cycles late, which fits class 0 work decided
-ahead of them within the beat budget. This was not traced further.
+packets then leave up to 158 cycles late behind class 0 work decided ahead
+of them within the lead. With the earlier budget of 176 beats they left up
+to 353 cycles late.

@@ -11,7 +11,8 @@ Design
 the MAC at one beat per cycle. A packet's first beat is read in the cycle
 after the previous packet's last beat, so back-to-back packets of any length
 leave with no idle cycle while the MAC is ready and descriptors are queued.
-The unit also keeps the beat budget that bounds decided but unsent work.
+The unit also keeps the beat budget that bounds decided but unsent work to
+the lead that the MAC port needs.
 
 The unit is built from three modules and a package.
 
@@ -117,8 +118,9 @@ Beat budget
 ===========
 
 The budget counts the beats that have been decided but not yet sent, and it
-allows ``BUDGET_BEATS`` (32) beats more than one packet of MTU size. The
-count is zero after reset and changes as below.
+lets the scheduler decide while the count is below the lead,
+``BUDGET_LEAD`` (16) beats. The count is zero after reset and changes as
+below.
 
 ================================ ============================================
 Event                            Change
@@ -137,25 +139,51 @@ current cycle.
 ================= =====================================================
 Flag              Condition
 ================= =====================================================
-``o_budget_ok``   ``unsent < ceil(MTU/64) + BUDGET_BEATS``
-``o_budget_near`` ``unsent >= BUDGET_BEATS``
+``o_budget_ok``   ``unsent < BUDGET_LEAD``
+``o_budget_near`` ``unsent >= BUDGET_LEAD - 1``
 ================= =====================================================
 
 The pop event of a PIFO decision arrives two cycles after it, in the next
 sampling cycle, so the flags include every decision but the one made in the
-sampling cycle. The PIFO covers that one with the near flag: a decision in a
-cycle where ``o_budget_near`` is high holds the next slot. Every pop is
-therefore made with fewer than ``ceil(MTU/64) + BUDGET_BEATS`` beats unsent,
-and the count stays below twice the MTU in beats plus ``BUDGET_BEATS`` while
-packets are no longer than the MTU.
+sampling cycle. The PIFO holds the next slot after a decision made while
+``o_budget_near`` is high, so that decision is taken as one beat, its least
+length. Taking it at the MTU instead would hold every second slot while fewer
+than ``ceil(MTU/64)`` beats are unsent, and one decision every four cycles is
+below the rate that 64-byte packets need. Every pop is therefore made with
+fewer than ``BUDGET_LEAD`` beats unsent when the decision of the previous
+slot is taken as one beat. The count stays below ``BUDGET_LEAD - 1`` plus two
+of the largest charges (``2 x 256`` beats at ``LEN_W`` = 14), and an assertion
+checks that range.
 
-``BUDGET_BEATS`` is what line rate needs beyond the near margin. At 100 GbE
-a beat leaves every 2.0 to 2.7 cycles, and a decision reaches the MAC about
-25 cycles after it is made, so about 12 beats are in flight at line rate. 32
-beats keep the wire full with margin. A paced packet then waits behind at
-most ``ceil(MTU/64) + 32`` beats of decided work (11.3 KB, 0.9 us at an MTU of
-9,216, and 2.0 KB at 1,518). The count is an 11-bit signed value, and
-assertions check that it never wraps and stays within that range.
+The lead must keep the MAC port busy from the cycle the count falls below it
+to the first beat of the packet chosen then. That path is about 17 cycles: one
+cycle for a sent beat to reach the count, up to one cycle to the PIFO's
+sampling cycle, two cycles to the decision of the next slot, and about 13
+cycles from the decision to the packet's first beat (two to the pop event,
+five through the dequeue in ``agt_flowq``, two through the decision queue and
+the fetch, and four from the read to the MAC port). A 100 GbE MAC port drains
+the most beats per cycle with 65-byte frames, two beats for 85 bytes on the
+wire or 0.735 beats per cycle, where 64-byte frames drain 0.372 and frames of
+9,216 bytes 0.487. The path therefore takes 13 beats at 100 GbE. Two-beat
+packets decided every two cycles need one beat per cycle, the bus rate, and
+there the path takes 16 beats, the decision of the previous slot making up for
+the last one.
+
+The lead is the smallest value that meets both figures of the top-level
+suite (``make top``). Every throughput sweep (64 to 9,216 bytes and the mixed
+profile, 2,000 backlogged flows, 200 Gb/s offered) stays at or above 99.9% of
+line rate from a lead of 13 beats, and at 12 ``throughput_65`` gives 95.19%.
+The decision-rate tests, whose MAC takes a beat in every cycle, reach one
+decision every two cycles from 16 beats, and at 15 and 13 beats
+``sched_rate_65_one`` gives 0.4445 and 0.3889 decisions per cycle. The runs
+at 13 beats used a build with ``BUDGET_LEAD`` at 13, and those at 12, 14 and
+15 beats a copy of the design whose lead was set at run time. The lead has no
+margin against a longer decision path.
+
+After a pause, a class can start at most ``BUDGET_LEAD`` beats and two packets
+beyond the packet in flight (304 beats at an MTU of 9,216, and 18 frames of 64
+bytes). A paced packet waits behind at most the same work. The count is an
+11-bit signed value, and assertions check that it never wraps.
 
 Errors and the fatal state
 ==========================
@@ -212,7 +240,7 @@ differs from the packet length. The checks are listed below.
   cycle, with pop events counted in their own cycle, and the count returns
   to zero when all work is done.
 * With the scheduler at the PIFO's slot timing and the near hold, the count
-  never passes the budget by more than one packet.
+  never passes ``BUDGET_LEAD - 2`` plus two of the largest charges.
 
 The sequence covers a descriptor in the first cycle after reset;
 back-to-back 64, 65, 129, 256, 1,518 and 9,216-byte packets with the MAC
@@ -220,11 +248,13 @@ always ready, where every cycle from the third to the third-last packet must
 carry a beat; 65-byte packets at one decision every two cycles, which must
 also leave no idle cycle; 300 packets of random length under random MAC and
 release backpressure; a held release port that fills the release FIFO; 400
-packets with the budget held near its limit at a 3,000-byte MTU, with the
-scheduler deciding at the PIFO's slot timing, so that the near hold acts; reset with packets in flight; the
-fatal state during jumbo packets; and uncorrectable links in the head cell and
-in later cells, with and without MAC backpressure. All measured sweeps run at
-one beat per cycle.
+packets of up to 3,000 bytes with the budget held near the lead, with the
+scheduler deciding at the PIFO's slot timing, so that the near hold acts;
+reset with packets in flight; the fatal state during jumbo packets; and
+uncorrectable links in the head cell and in later cells, with and without MAC
+backpressure, where the scheduler model ignores the budget so that the
+packets behind the bad one are handed over. All measured sweeps run at one
+beat per cycle.
 
 The result of ``make unit-egress`` on the four seeds in
 ``dv/unit/egress/seeds`` is four passes, under one second each.

@@ -101,9 +101,9 @@ Replace rules
 A pop is allowed in a slot when ``i_pop_ready`` and ``i_budget_ok`` were high,
 ``i_port_over_max`` and ``i_port_max_short`` were low, and
 ``i_port_max_near`` and ``i_budget_near`` were low or there was no pop in
-the sampling cycle. ``i_budget_near`` marks a beat budget within one packet of
-zero and works as the port near flag does; ``agt_top`` ties it low until the
-egress budget drives it. The selection applied to a sequence of keys
+the sampling cycle. ``i_budget_near`` marks a beat budget one beat short of
+the lead, so the hold takes the pop of the sampling cycle as one beat. It
+works as the port near flag does. The selection applied to a sequence of keys
 takes the first eligible entry of an under-minimum class if there is one, and
 otherwise the first eligible entry.
 
