@@ -111,9 +111,11 @@ package agt_pkg;
   localparam int unsigned ECC_SYND_W = 7;
   localparam int unsigned ECC_ADDR_W = 14;
 
-  // Egress beat budget for decided but unsent work beyond one packet of MTU
-  // size, in beats.
-  localparam int unsigned BUDGET_BEATS = 32;
+  // Egress lead in beats: a pop is allowed while fewer decided beats are
+  // unsent. It covers the 17 cycles from the count falling below it to the
+  // chosen packet's first MAC beat at one beat per cycle, the bus rate that
+  // two-beat packets need for one decision every two cycles.
+  localparam int unsigned BUDGET_LEAD = 16;
   localparam int unsigned BUDGET_W = 11;
 
   // ---------------------------------------------------------------------------
