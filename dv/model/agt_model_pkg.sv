@@ -450,12 +450,6 @@ package agt_model_pkg;
       return -1;
     endfunction
 
-    // Beats of chosen work that may still be sent after a pause, beyond the
-    // packet in flight and one more packet
-    function int budget_beats();
-      return (mtu + BEAT_BYTES - 1) / BEAT_BYTES + 32;
-    endfunction
-
     function int shared_formula();
       int total = cells;
       for (int c = 0; c < NUM_CLASS; c++) total -= min_cells[c] + hdrm_cells[c];

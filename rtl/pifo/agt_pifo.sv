@@ -323,9 +323,9 @@ module agt_pifo
   // Charge hold
   // ---------------------------------------------------------------------------
   // The shaper and budget flags of this cycle include every earlier pop but
-  // not this one. A class, the port or the budget within one packet of its
-  // limit is held for the next slot, by when this pop's charge has reached
-  // the flags.
+  // not this one. A class or the port within one packet of its limit, or the
+  // budget one beat short of its lead, is held for the next slot, by when
+  // this pop's charge has reached the flags.
   logic [NUM_CLASS-1:0] pop_class;
   logic [NUM_CLASS-1:0] class_hold;
   logic                 port_hold;
