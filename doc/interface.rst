@@ -228,30 +228,53 @@ either, because a source's packets in its window before the last take at
 most 41 cells, so the headroom keeps room for an MTU packet after every
 pending packet.
 
-The source hold is decided before admission. A first beat is admitted two
-cycles after it is merged, behind up to three earlier first beats that are
-not yet decided, and the block does not see a staged packet's length. The
-hold therefore asks for room for a packet of MTU size once those pending
-packets are charged. A first beat of lossless class ``c`` is merged in cycle
-``m`` only while one of the values below is at least ``ceil(MTU/256)``:
+The source hold keeps a lossless first beat at the head of its source's
+staging until one pool of its class is sure to have room for it. It is
+decided before admission, because a first beat is admitted two cycles after
+it is merged, behind up to three earlier first beats that are not yet
+decided. The hold of source ``s`` follows the first beat at the head of that
+source's staging. Let the beat have class ``c`` and length ``L``, and let
+``n = ceil(L/256)``. If ``c`` is lossless and ``L`` is 1 to the MTU register,
+the beat is merged in cycle ``m`` only while one of the values below is at
+least ``n``:
 
 * ``MIN_CELLS[c]`` minus the class's reserve occupancy,
 * ``HDRM_CELLS[c]`` minus the class's headroom occupancy (HDRM_USED),
 * ``SHARED_CELLS`` minus the shared cells in use (SHARED_USED),
 
 each less the cells of every packet whose first beat was merged in cycles
-``m-3`` to ``m-1`` and that may be charged to that pool. A packet of class
-``c`` counts against all three values, and a packet of another class against
-the shared pool only. The occupancies are those at the start of cycle
-``m-1``. A pending packet counts with all its cells whether or not it is
-admitted, except one that fails a descriptor check in cycle ``m-1``. While
-none of the three values is large enough, the first beat waits at the head
-of the source's staging, the source's later beats queue behind it whatever
-their class, and TREADY goes low once the 8 staging places are full. The
-hold is the same for every source and ends when releases open a pool.
-Because the hold must allow for an MTU packet, a lossless class whose three
-pools each have fewer than ``ceil(MTU/256)`` cells is held even when they are
-empty, although a shorter packet would fit.
+``m-3`` to ``m-1`` and that may be charged to that pool. A pending packet of
+class ``c`` counts against all three values, and a pending packet of another
+class against the shared pool only. The occupancies are those at the start
+of cycle ``m-1``, so a release applied in cycle ``m-1`` or later is not yet
+seen. A pending packet counts with ``ceil(length/256)`` cells whatever its
+checks find, except the packet merged in cycle ``m-3``, which is left out if
+it fails a descriptor check, because that check is made in cycle ``m-1``.
+The limits and the MTU register are read in cycle ``m-1``, and SHARED_CELLS
+in cycle ``m-2``.
+
+A first beat of a lossy class is never held for room. Neither is a lossless
+first beat whose length is 0 or above the MTU register. It is merged as soon
+as its turn comes and dropped with error 6 (or an earlier error), so it takes
+no cell. The hold of cycle ``m`` is prepared in cycle ``m-1`` from the beats
+then in the staging, so a lossless first beat that the source transferred in
+cycle ``m-1`` is held in cycle ``m`` whatever its length and the pools. The
+earliest merge of a lossless first beat is therefore two cycles after its
+transfer, one cycle later than for a lossy first beat. While a flow table
+access from the registers waits for its table cycle (three cycles at most),
+every first beat of every class is held.
+
+While the first beat is held, it waits at the head of the source's staging,
+the source's later beats queue behind it whatever their class, and TREADY
+goes low once the 8 staging places are full. Other sources are merged
+meanwhile, each under its own hold. The hold ends when the pending packets
+are decided or releases open a pool. A packet whose ``n`` exceeds
+``MIN_CELLS[c]``, ``HDRM_CELLS[c]`` and ``SHARED_CELLS`` alike cannot be
+merged even into empty pools, and its source stays held until the firmware
+raises one of these limits to ``n`` or more, or lowers the MTU register
+below ``L`` so that the packet becomes a length error. A lossless class that
+receives packets of MTU size therefore needs one pool of at least
+``ceil(MTU/256)`` cells (36 cells at an MTU of 9,216).
 
 A lossy ECN-capable packet that is admitted while the class occupancy (all
 pools) is at or above ``ECN_CELLS[c]`` is CE-marked: ``o_mac_tuser[3]`` is set
