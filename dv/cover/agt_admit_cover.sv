@@ -17,13 +17,17 @@ module agt_admit_cover
     input adm_req_t                                   i_adm_req,
     input logic                                       o_adm_rsp_valid,
     input adm_rsp_t                                   o_adm_rsp,
-    input logic       [  NUM_SRC-1:0][NUM_CLASS-1:0]  o_adm_hold,
+    input logic       [   NUM_SRC-1:0][NUM_CLASS-1:0] o_adm_hold,
+    input logic       [   NUM_SRC-1:0]                i_stage_valid,
+    input logic       [   NUM_SRC-1:0][  CLASS_W-1:0] i_stage_cls,
+    input logic       [   NUM_SRC-1:0]                i_stage_next_valid,
+    input logic       [   NUM_SRC-1:0]                i_stage_pop,
     input logic                                       i_cfg_hold,
-    input logic       [  NUM_SRC-1:0][NUM_CLASS-1:0]  o_src_xoff,
-    input logic       [  NUM_SRC-1:0][NUM_CLASS-1:0]  o_xoff_ev,
-    input class_cfg_t [NUM_CLASS-1:0]                 i_class_cfg,
-    input logic       [    LEN_W-1:0]                 i_mtu,
-    input logic       [     FLOW_W:0]                 i_flow_count,
+    input logic       [   NUM_SRC-1:0][NUM_CLASS-1:0] o_src_xoff,
+    input logic       [   NUM_SRC-1:0][NUM_CLASS-1:0] o_xoff_ev,
+    input class_cfg_t [ NUM_CLASS-1:0]                i_class_cfg,
+    input logic       [     LEN_W-1:0]                i_mtu,
+    input logic       [      FLOW_W:0]                i_flow_count,
     input logic       [CELL_CNT_W-1:0]                i_shared_cells,
     input adm_occ_t                                   o_occ
 );
@@ -34,13 +38,14 @@ module agt_admit_cover
   // ---------------------------------------------------------------------------
   // Terms
   // ---------------------------------------------------------------------------
-  logic                  running_r;
-  logic [NUM_SRC-1:0]    xon;
+  logic                              running_r;
+  logic [NUM_SRC-1:0]                xon;
   logic [NUM_SRC-1:0][NUM_CLASS-1:0] xoff_r;
-  logic                  jumbo_hdrm_full;
-  logic [CLASS_W-1:0]    req_cls;
-  logic                  cfg_hold_r;
-  logic                  pool_hold;
+  logic                              jumbo_hdrm_full;
+  logic [CLASS_W-1:0]                req_cls;
+  logic                              cfg_hold_r;
+  logic                              pool_hold;
+  logic [NUM_SRC-1:0]                staged_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -50,6 +55,9 @@ module agt_admit_cover
     end
     xoff_r     <= o_src_xoff;
     cfg_hold_r <= i_cfg_hold;
+    for (int unsigned src = 0; src < NUM_SRC; src++) begin
+      staged_r[src] <= i_stage_pop[src] ? i_stage_next_valid[src] : i_stage_valid[src];
+    end
   end
 
   always_comb begin
@@ -58,14 +66,14 @@ module agt_admit_cover
     end
   end
 
-  // A table access holds every source for a cycle. Only the pool hold of a
-  // lossless class counts, so a cycle after such an access is left out.
+  // A table access holds every source for a cycle, and a first beat staged in
+  // the last cycle is held for one. Only the pool hold of a lossless first beat
+  // staged before counts.
   always_comb begin
     pool_hold = 1'b0;
     for (int unsigned src = 0; src < NUM_SRC; src++) begin
-      for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
-        pool_hold = pool_hold || (o_adm_hold[src][cls] && i_class_cfg[cls].lossless);
-      end
+      pool_hold = pool_hold || (i_stage_valid[src] && staged_r[src] &&
+          o_adm_hold[src][i_stage_cls[src]] && i_class_cfg[i_stage_cls[src]].lossless);
     end
     pool_hold = pool_hold && !cfg_hold_r;
   end
@@ -128,21 +136,25 @@ endmodule
 bind agt_admit agt_admit_cover #(
     .FLOWS(FLOWS)
 ) u_cover (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_init_done    (i_init_done),
-    .i_fatal        (i_fatal),
-    .i_adm_req_valid(i_adm_req_valid),
-    .i_adm_req      (i_adm_req),
-    .o_adm_rsp_valid(o_adm_rsp_valid),
-    .o_adm_rsp      (o_adm_rsp),
-    .o_adm_hold     (o_adm_hold),
-    .i_cfg_hold     (cfg_state_nxt == CFG_ST_SLOT),
-    .o_src_xoff     (o_src_xoff),
-    .o_xoff_ev      (o_xoff_ev),
-    .i_class_cfg    (i_class_cfg),
-    .i_mtu          (i_mtu),
-    .i_flow_count   (i_flow_count),
-    .i_shared_cells (i_shared_cells),
-    .o_occ          (o_occ)
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_init_done       (i_init_done),
+    .i_fatal           (i_fatal),
+    .i_adm_req_valid   (i_adm_req_valid),
+    .i_adm_req         (i_adm_req),
+    .o_adm_rsp_valid   (o_adm_rsp_valid),
+    .o_adm_rsp         (o_adm_rsp),
+    .o_adm_hold        (o_adm_hold),
+    .i_stage_valid     (i_stage_valid),
+    .i_stage_cls       (i_stage_cls),
+    .i_stage_next_valid(i_stage_next_valid),
+    .i_stage_pop       (i_stage_pop),
+    .i_cfg_hold        (cfg_state_nxt == CFG_ST_SLOT),
+    .o_src_xoff        (o_src_xoff),
+    .o_xoff_ev         (o_xoff_ev),
+    .i_class_cfg       (i_class_cfg),
+    .i_mtu             (i_mtu),
+    .i_flow_count      (i_flow_count),
+    .i_shared_cells    (i_shared_cells),
+    .o_occ             (o_occ)
 );

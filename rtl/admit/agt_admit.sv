@@ -21,6 +21,15 @@ module agt_admit
     output adm_rsp_t                              o_adm_rsp,
     output logic     [NUM_SRC-1:0][NUM_CLASS-1:0] o_adm_hold,
 
+    // Staged beats of each source, at the head and behind it
+    input logic [NUM_SRC-1:0]              i_stage_valid,
+    input logic [NUM_SRC-1:0][CLASS_W-1:0] i_stage_cls,
+    input logic [NUM_SRC-1:0][  LEN_W-1:0] i_stage_len,
+    input logic [NUM_SRC-1:0]              i_stage_next_valid,
+    input logic [NUM_SRC-1:0][CLASS_W-1:0] i_stage_next_cls,
+    input logic [NUM_SRC-1:0][  LEN_W-1:0] i_stage_next_len,
+    input logic [NUM_SRC-1:0]              i_stage_pop,
+
     // Flow control
     output logic [NUM_SRC-1:0][NUM_CLASS-1:0] o_src_xoff,
 
@@ -242,30 +251,37 @@ module agt_admit
   end
 
   agt_admit_acct u_acct (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_req_valid   (i_adm_req_valid),
-      .i_req_cls     (i_adm_req.desc.cls),
-      .i_req_cells   (len_cells(i_adm_req.desc.len)),
-      .i_dec_valid   (req_valid_r && (err == ERR_NONE)),
-      .i_dec_src     (req_r.src),
-      .i_dec_cls     (desc.cls),
-      .i_dec_cells   (cells),
-      .i_dec_ecn     (desc.ecn),
-      .o_dec_accept  (dec_accept),
-      .o_dec_pool    (dec_pool),
-      .o_dec_ce      (dec_ce),
-      .i_rel_valid   (i_rel_valid),
-      .i_rel         (i_rel),
-      .o_rel_ready   (o_rel_ready),
-      .i_class_cfg   (i_class_cfg),
-      .i_mtu         (i_mtu),
-      .i_shared_cells(i_shared_cells),
-      .i_hold_all    (cfg_state_nxt == CFG_ST_SLOT),
-      .o_xoff        (xoff),
-      .o_xoff_ev     (o_xoff_ev),
-      .o_hold        (o_adm_hold),
-      .o_occ         (o_occ)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_req_valid       (i_adm_req_valid),
+      .i_req_cls         (i_adm_req.desc.cls),
+      .i_req_len         (i_adm_req.desc.len),
+      .i_stage_valid     (i_stage_valid),
+      .i_stage_cls       (i_stage_cls),
+      .i_stage_len       (i_stage_len),
+      .i_stage_next_valid(i_stage_next_valid),
+      .i_stage_next_cls  (i_stage_next_cls),
+      .i_stage_next_len  (i_stage_next_len),
+      .i_stage_pop       (i_stage_pop),
+      .i_dec_valid       (req_valid_r && (err == ERR_NONE)),
+      .i_dec_src         (req_r.src),
+      .i_dec_cls         (desc.cls),
+      .i_dec_cells       (cells),
+      .i_dec_ecn         (desc.ecn),
+      .o_dec_accept      (dec_accept),
+      .o_dec_pool        (dec_pool),
+      .o_dec_ce          (dec_ce),
+      .i_rel_valid       (i_rel_valid),
+      .i_rel             (i_rel),
+      .o_rel_ready       (o_rel_ready),
+      .i_class_cfg       (i_class_cfg),
+      .i_mtu             (i_mtu),
+      .i_shared_cells    (i_shared_cells),
+      .i_hold_all        (cfg_state_nxt == CFG_ST_SLOT),
+      .o_xoff            (xoff),
+      .o_xoff_ev         (o_xoff_ev),
+      .o_hold            (o_adm_hold),
+      .o_occ             (o_occ)
   );
 
   // ---------------------------------------------------------------------------

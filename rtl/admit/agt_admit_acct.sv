@@ -9,9 +9,18 @@ module agt_admit_acct
     input logic i_rst_n,
 
     // Request entering the table read, decided in the next cycle
-    input logic                   i_req_valid,
-    input logic [    CLASS_W-1:0] i_req_cls,
-    input logic [PKT_CELLS_W-1:0] i_req_cells,
+    input logic               i_req_valid,
+    input logic [CLASS_W-1:0] i_req_cls,
+    input logic [  LEN_W-1:0] i_req_len,
+
+    // Staged beats of each source, at the head and behind it
+    input logic [NUM_SRC-1:0]              i_stage_valid,
+    input logic [NUM_SRC-1:0][CLASS_W-1:0] i_stage_cls,
+    input logic [NUM_SRC-1:0][  LEN_W-1:0] i_stage_len,
+    input logic [NUM_SRC-1:0]              i_stage_next_valid,
+    input logic [NUM_SRC-1:0][CLASS_W-1:0] i_stage_next_cls,
+    input logic [NUM_SRC-1:0][  LEN_W-1:0] i_stage_next_len,
+    input logic [NUM_SRC-1:0]              i_stage_pop,
 
     // Decision request (error-free first beat)
     input  logic                    i_dec_valid,
@@ -65,7 +74,7 @@ module agt_admit_acct
 
   logic        [  NUM_SRC-1:0][NUM_CLASS-1:0] xoff_r;
   logic        [  NUM_SRC-1:0][NUM_CLASS-1:0] xoff_ev_r;
-  logic        [NUM_CLASS-1:0]                hold;
+  logic        [  NUM_SRC-1:0][NUM_CLASS-1:0] hold;
   logic        [NUM_CLASS-1:0]                xon_ok_r;
 
   // ---------------------------------------------------------------------------
@@ -310,20 +319,42 @@ module agt_admit_acct
   // Hold
   // ---------------------------------------------------------------------------
   // A first beat merged in cycle m is decided in m+2, behind the decisions of
-  // m-1, m and m+1. The room of each pool is registered in m-1 from the
-  // counters less the decision and the request of that cycle, and the request
-  // of cycle m is taken off combinationally. Each pending packet is taken off
-  // every pool it could be charged to. A source stays unheld while one pool of
-  // the class keeps room for a packet of MTU size after all of them.
+  // m-1, m and m+1. In m-1 the room each pool keeps for a source's staged
+  // packet is registered, from the counters less the decision and the request
+  // of m-1 and less the packet's own cells. Both the head and the beat behind
+  // it are worked out, and the pop of m-1 picks the one that is the head in m.
+  // The request of m is then compared as a length against the registered
+  // room, so no cell count is formed on that path.
+  localparam int unsigned CELL_SHIFT = $clog2(CELL_BYTES);
+  localparam int unsigned ROOM_W = LEN_W - CELL_SHIFT;
+  localparam int unsigned NUM_POOLS = 3;
+  localparam int unsigned RES = 0;
+  localparam int unsigned HDRM = 1;
+  localparam int unsigned FREE = 2;
+
   typedef logic signed [FREE_W-1:0] slack_t;
   typedef logic [PKT_CELLS_W-1:0] cells_t;
-  typedef logic [PKT_CELLS_W:0] pend_t;
+  // Room of a pool for a staged packet in whole cells: none, 64 or more, or
+  // the count
+  typedef struct packed {
+    logic              neg;
+    logic              big;
+    logic [ROOM_W-1:0] cells;
+  } room_t;
 
-  cells_t                 mtu_cells_r;
-  logic                   hold_all_r;
-  slack_t [NUM_CLASS-1:0] res_slack_r;
-  slack_t [NUM_CLASS-1:0] hdrm_slack_r;
-  slack_t                 free_slack_r;
+  logic                               hold_all_r;
+  logic  [NUM_SRC-1:0]                known_r;
+  logic  [NUM_SRC-1:0]                exempt_r;
+  logic  [NUM_SRC-1:0][  CLASS_W-1:0] cls_r;
+  room_t [NUM_SRC-1:0][NUM_POOLS-1:0] room_r;
+
+  function automatic room_t room_of(input slack_t slack);
+    room_t room;
+    room.neg   = (slack < 0);
+    room.big   = (slack >= slack_t'(2 ** ROOM_W));
+    room.cells = slack[ROOM_W-1:0];
+    return room;
+  endfunction
 
   function automatic cells_t pend_cells(input logic valid, input logic [CLASS_W-1:0] cls,
                                         input cells_t cells, input logic any_class,
@@ -331,50 +362,109 @@ module agt_admit_acct
     return (valid && (any_class || (cls == c))) ? cells : '0;
   endfunction
 
-  pend_t  [NUM_CLASS-1:0] pend_cls;
-  pend_t                  pend_any;
-  cells_t [NUM_CLASS-1:0] need_cls;
-  cells_t                 need_any;
-  logic   [NUM_CLASS-1:0] room;
+  // Room of n cells holds a packet of len bytes when ceil(len/256) <= n
+  function automatic logic len_fits(input logic [LEN_W-1:0] len, input logic counts,
+                                    input room_t room);
+    logic [ROOM_W-1:0] whole;
+    logic              part;
+    whole = len[LEN_W-1:CELL_SHIFT];
+    part  = (len[CELL_SHIFT-1:0] != '0);
+    return !room.neg && (!counts || room.big || (whole < room.cells) ||
+                         ((whole == room.cells) && !part));
+  endfunction
 
-  // Pending cells: the decision and the request of this cycle for the
-  // registered slack, the request alone against it
+  // Pool slack after the request of this cycle
+  slack_t [NUM_CLASS-1:0] res_base;
+  slack_t [NUM_CLASS-1:0] hdrm_base;
+  slack_t                 free_base;
+  cells_t                 req_cells;
+
   always_comb begin
-    pend_any = pend_t'(pend_cells(i_dec_valid, i_dec_cls, i_dec_cells, 1'b1, '0)) +
-        pend_t'(pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b1, '0));
-    need_any = pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b1, '0);
+    req_cells = len_cells(i_req_len);
     for (int c = 0; c < NUM_CLASS; c++) begin
-      pend_cls[c] = pend_t'(pend_cells(i_dec_valid, i_dec_cls, i_dec_cells, 1'b0, CLASS_W'(c))) +
-          pend_t'(pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b0, CLASS_W'(c)));
-      need_cls[c] = pend_cells(i_req_valid, i_req_cls, i_req_cells, 1'b0, CLASS_W'(c));
-      room[c] = (res_slack_r[c] >= slack_t'(need_cls[c])) ||
-          (hdrm_slack_r[c] >= slack_t'(need_cls[c])) || (free_slack_r >= slack_t'(need_any));
+      slack_t req_c;
+      req_c = slack_t'(pend_cells(i_req_valid, i_req_cls, req_cells, 1'b0, CLASS_W'(c)));
+      res_base[c] = slack_t'(i_class_cfg[c].min_cells) - slack_t'(res_occ_r[c]) - req_c;
+      hdrm_base[c] = slack_t'(i_class_cfg[c].hdrm_cells) - slack_t'(hdrm_occ_r[c]) - req_c;
+    end
+    free_base = free_r - slack_t'(pend_cells(i_req_valid, i_req_cls, req_cells, 1'b1, '0));
+  end
+
+  // Room left for each staged packet, head and behind it. The decision of
+  // this cycle is taken off in a second copy, and its valid, which comes late
+  // from the checks, picks one of the two.
+  logic  [NUM_SRC-1:0][1:0]                cand_valid;
+  logic  [NUM_SRC-1:0][1:0][  CLASS_W-1:0] cand_cls;
+  logic  [NUM_SRC-1:0][1:0]                cand_exempt;
+  room_t [NUM_SRC-1:0][1:0][NUM_POOLS-1:0] cand_room;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      logic [1:0][LEN_W-1:0] len;
+      cand_valid[s] = {i_stage_next_valid[s], i_stage_valid[s]};
+      cand_cls[s]   = {i_stage_next_cls[s], i_stage_cls[s]};
+      len           = {i_stage_next_len[s], i_stage_len[s]};
+      for (int k = 0; k < 2; k++) begin
+        slack_t [NUM_POOLS-1:0] no_dec;
+        slack_t [NUM_POOLS-1:0] with_dec;
+        slack_t                 cells;
+        slack_t                 dec_c;
+        cells = slack_t'(len_cells(len[k]));
+        dec_c = slack_t'(pend_cells(1'b1, i_dec_cls, i_dec_cells, 1'b0, cand_cls[s][k]));
+        cand_exempt[s][k] = (len[k] == '0) || (len[k] > i_mtu);
+        no_dec[RES] = res_base[cand_cls[s][k]] - cells;
+        no_dec[HDRM] = hdrm_base[cand_cls[s][k]] - cells;
+        no_dec[FREE] = free_base - cells;
+        with_dec[RES] = no_dec[RES] - dec_c;
+        with_dec[HDRM] = no_dec[HDRM] - dec_c;
+        with_dec[FREE] = no_dec[FREE] - slack_t'(i_dec_cells);
+        for (int p = 0; p < NUM_POOLS; p++) begin
+          cand_room[s][k][p] = i_dec_valid ? room_of(with_dec[p]) : room_of(no_dec[p]);
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mtu_cells_r  <= '0;
-      hold_all_r   <= 1'b1;
-      res_slack_r  <= '0;
-      hdrm_slack_r <= '0;
-      free_slack_r <= '0;
+      hold_all_r <= 1'b1;
+      known_r    <= '0;
+      exempt_r   <= '0;
+      cls_r      <= '0;
+      room_r     <= '0;
     end else begin
-      mtu_cells_r <= len_cells(i_mtu);
-      hold_all_r  <= i_hold_all;
-      for (int c = 0; c < NUM_CLASS; c++) begin
-        res_slack_r[c] <= slack_t'(i_class_cfg[c].min_cells) - slack_t'(res_occ_r[c]) -
-            slack_t'(pend_cls[c]) - slack_t'(mtu_cells_r);
-        hdrm_slack_r[c] <= slack_t'(i_class_cfg[c].hdrm_cells) - slack_t'(hdrm_occ_r[c]) -
-            slack_t'(pend_cls[c]) - slack_t'(mtu_cells_r);
+      hold_all_r <= i_hold_all;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        int unsigned k;
+        k = i_stage_pop[s] ? 1 : 0;
+        known_r[s]  <= cand_valid[s][k];
+        exempt_r[s] <= cand_exempt[s][k];
+        cls_r[s]    <= cand_cls[s][k];
+        room_r[s]   <= cand_room[s][k];
       end
-      free_slack_r <= free_r - slack_t'(pend_any) - slack_t'(mtu_cells_r);
+    end
+  end
+
+  // Request of this cycle against the registered room
+  logic [NUM_SRC-1:0][NUM_POOLS-1:0] pool_fits;
+  logic [NUM_SRC-1:0]                room;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      logic same_cls;
+      same_cls = i_req_valid && (i_req_cls == cls_r[s]);
+      for (int p = 0; p < NUM_POOLS; p++) begin
+        pool_fits[s][p] = len_fits(i_req_len, (p == FREE) ? i_req_valid : same_cls, room_r[s][p]);
+      end
+      room[s] = exempt_r[s] || (pool_fits[s] != '0);
     end
   end
 
   always_comb begin
-    for (int c = 0; c < NUM_CLASS; c++) begin
-      hold[c] = hold_all_r || (i_class_cfg[c].lossless && !room[c]);
+    for (int s = 0; s < NUM_SRC; s++) begin
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        hold[s][c] = hold_all_r || (i_class_cfg[c].lossless && !(known_r[s] && room[s]));
+      end
     end
   end
 
@@ -383,7 +473,7 @@ module agt_admit_acct
   // ---------------------------------------------------------------------------
   assign o_xoff             = xoff_r;
   assign o_xoff_ev          = xoff_ev_r;
-  assign o_hold             = {NUM_SRC{hold}};
+  assign o_hold             = hold;
   assign o_occ.class_cells  = cls_occ_r;
   assign o_occ.hdrm_cells   = hdrm_occ_r;
   assign o_occ.shared_cells = shared_used_r;
@@ -470,6 +560,10 @@ module agt_admit_acct
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &hdrm_sum_ok);
   ap_rel_one_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rel_grant));
+  ap_stage_pop_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_stage_pop));
+  ap_stage_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_stage_pop & ~i_stage_valid) == '0);
   ap_xoff_lossless :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dec_valid && !dec_lossless |-> !xoff_touch);

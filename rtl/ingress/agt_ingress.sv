@@ -29,6 +29,15 @@ module agt_ingress
     input  adm_rsp_t                              i_adm_rsp,
     input  logic     [NUM_SRC-1:0][NUM_CLASS-1:0] i_adm_hold,
 
+    // Staged beats for the admission hold
+    output logic [NUM_SRC-1:0]              o_stage_valid,
+    output logic [NUM_SRC-1:0][CLASS_W-1:0] o_stage_cls,
+    output logic [NUM_SRC-1:0][  LEN_W-1:0] o_stage_len,
+    output logic [NUM_SRC-1:0]              o_stage_next_valid,
+    output logic [NUM_SRC-1:0][CLASS_W-1:0] o_stage_next_cls,
+    output logic [NUM_SRC-1:0][  LEN_W-1:0] o_stage_next_len,
+    output logic [NUM_SRC-1:0]              o_stage_pop,
+
     // Cell allocation
     input  logic              i_alloc_valid,
     input  logic [CELL_W-1:0] i_alloc_cell,
@@ -74,6 +83,8 @@ module agt_ingress
   stage_beat_t [     NUM_SRC-1:0]             stage_head;
   logic        [     NUM_SRC-1:0][SLOT_W-1:0] stage_slot;
   logic        [     NUM_SRC-1:0]             stage_pop;
+  logic        [     NUM_SRC-1:0]             stage_next_valid;
+  src_desc_t   [     NUM_SRC-1:0]             stage_next;
   logic                                       data_re;
   logic        [STAGE_ADDR_W-1:0]             data_raddr;
   logic        [      DATA_W-1:0]             data;
@@ -94,10 +105,26 @@ module agt_ingress
       .o_head      (stage_head),
       .o_head_slot (stage_slot),
       .i_head_pop  (stage_pop),
+      .o_next_valid(stage_next_valid),
+      .o_next_desc (stage_next),
       .i_data_re   (data_re),
       .i_data_raddr(data_raddr),
       .o_data      (data)
   );
+
+  // Staged descriptors for the hold
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      o_stage_cls[s]      = stage_head[s].desc.cls;
+      o_stage_len[s]      = stage_head[s].desc.len;
+      o_stage_next_cls[s] = stage_next[s].cls;
+      o_stage_next_len[s] = stage_next[s].len;
+    end
+  end
+
+  assign o_stage_valid      = stage_valid;
+  assign o_stage_next_valid = stage_next_valid;
+  assign o_stage_pop        = stage_pop;
 
   // ---------------------------------------------------------------------------
   // Merge

@@ -24,6 +24,10 @@ module agt_ingress_stage
     output logic        [NUM_SRC-1:0][SLOT_W-1:0] o_head_slot,
     input  logic        [NUM_SRC-1:0]             i_head_pop,
 
+    // Staged beat behind the head
+    output logic      [NUM_SRC-1:0] o_next_valid,
+    output src_desc_t [NUM_SRC-1:0] o_next_desc,
+
     // Data read
     input  logic                    i_data_re,
     input  logic [STAGE_ADDR_W-1:0] i_data_raddr,
@@ -66,26 +70,54 @@ module agt_ingress_stage
   assign in_beat.keep = keep_encode(i_src_tkeep[wr_src]);
   assign in_beat.desc = src_desc_t'(i_src_tuser[wr_src]);
 
-  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
-    // Fill level is not needed, ready covers it
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [$clog2(STAGE_BEATS+1)-1:0] fill;
-    /* verilator lint_on UNUSEDSIGNAL */
+  // The control store is read at the head and at the place behind it, so the
+  // admission hold can be prepared for whichever beat is the head next cycle.
+  localparam int unsigned PTR_W = $clog2(STAGE_BEATS);
+  localparam int unsigned CNT_W = $clog2(STAGE_BEATS + 1);
 
-    agt_fifo #(
-        .T    (stage_beat_t),
-        .DEPTH(STAGE_BEATS)
-    ) u_ctrl (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_wr_valid(wr_grant[s]),
-        .o_wr_ready(room[s]),
-        .i_wr_data (in_beat),
-        .o_rd_valid(o_head_valid[s]),
-        .i_rd_ready(i_head_pop[s]),
-        .o_rd_data (o_head[s]),
-        .o_count   (fill)
-    );
+  function automatic logic [PTR_W-1:0] ptr_inc(input logic [PTR_W-1:0] ptr);
+    return (32'(ptr) == STAGE_BEATS - 1) ? '0 : ptr + PTR_W'(1);
+  endfunction
+
+  stage_beat_t [NUM_SRC-1:0][STAGE_BEATS-1:0] ctrl_r;
+  logic        [NUM_SRC-1:0][      PTR_W-1:0] ctrl_wr_r;
+  logic        [NUM_SRC-1:0][      PTR_W-1:0] ctrl_rd_r;
+  logic        [NUM_SRC-1:0][      CNT_W-1:0] ctrl_count_r;
+  logic        [NUM_SRC-1:0]                  ctrl_pop;
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+    assign room[s]         = (ctrl_count_r[s] != CNT_W'(STAGE_BEATS));
+    assign o_head_valid[s] = (ctrl_count_r[s] != '0);
+    assign o_next_valid[s] = (ctrl_count_r[s] > CNT_W'(1));
+    assign o_head[s]       = ctrl_r[s][ctrl_rd_r[s]];
+    assign o_next_desc[s]  = ctrl_r[s][ptr_inc(ctrl_rd_r[s])].desc;
+    assign ctrl_pop[s]     = o_head_valid[s] && i_head_pop[s];
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (wr_grant[s]) begin
+        ctrl_r[s][ctrl_wr_r[s]] <= in_beat;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_wr_r    <= '0;
+      ctrl_rd_r    <= '0;
+      ctrl_count_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (wr_grant[s]) begin
+          ctrl_wr_r[s] <= ptr_inc(ctrl_wr_r[s]);
+        end
+        if (ctrl_pop[s]) begin
+          ctrl_rd_r[s] <= ptr_inc(ctrl_rd_r[s]);
+        end
+        ctrl_count_r[s] <= ctrl_count_r[s] + CNT_W'(wr_grant[s]) - CNT_W'(ctrl_pop[s]);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -103,7 +135,7 @@ module agt_ingress_stage
         if (wr_grant[s]) begin
           wr_slot_r[s] <= wr_slot_r[s] + SLOT_W'(1);
         end
-        if (o_head_valid[s] && i_head_pop[s]) begin
+        if (ctrl_pop[s]) begin
           rd_slot_r[s] <= rd_slot_r[s] + SLOT_W'(1);
         end
       end
@@ -138,6 +170,10 @@ module agt_ingress_stage
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_src_tready & ~room) == '0);
   ap_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_head_pop & ~o_head_valid) == '0);
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_ctrl_check
+    ap_count_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(ctrl_count_r[s]) <= STAGE_BEATS);
+  end
 `endif
 
 endmodule

@@ -85,6 +85,13 @@ module agt_top
   logic                                          adm_rsp_valid;
   adm_rsp_t                                      adm_rsp;
   logic        [     NUM_SRC-1:0][NUM_CLASS-1:0] adm_hold;
+  logic        [     NUM_SRC-1:0]                stage_valid;
+  logic        [     NUM_SRC-1:0][  CLASS_W-1:0] stage_cls;
+  logic        [     NUM_SRC-1:0][    LEN_W-1:0] stage_len;
+  logic        [     NUM_SRC-1:0]                stage_next_valid;
+  logic        [     NUM_SRC-1:0][  CLASS_W-1:0] stage_next_cls;
+  logic        [     NUM_SRC-1:0][    LEN_W-1:0] stage_next_len;
+  logic        [     NUM_SRC-1:0]                stage_pop;
   logic        [     NUM_REL-1:0]                rel_valid;
   adm_charge_t [     NUM_REL-1:0]                rel;
   logic        [     NUM_REL-1:0]                rel_ready;
@@ -197,6 +204,13 @@ module agt_top
       .i_adm_rsp_valid   (adm_rsp_valid),
       .i_adm_rsp         (adm_rsp),
       .i_adm_hold        (adm_hold),
+      .o_stage_valid     (stage_valid),
+      .o_stage_cls       (stage_cls),
+      .o_stage_len       (stage_len),
+      .o_stage_next_valid(stage_next_valid),
+      .o_stage_next_cls  (stage_next_cls),
+      .o_stage_next_len  (stage_next_len),
+      .o_stage_pop       (stage_pop),
       .i_alloc_valid     (alloc_valid),
       .i_alloc_cell      (alloc_cell),
       .o_alloc_take      (alloc_take),
@@ -228,30 +242,37 @@ module agt_top
       .FLOWS(FLOWS),
       .CELLS(CELLS)
   ) u_admit (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_init_done    (init_done),
-      .i_fatal        (fatal),
-      .o_init_done    (unit_init_done[INIT_ADMIT]),
-      .i_adm_req_valid(adm_req_valid),
-      .i_adm_req      (adm_req),
-      .o_adm_rsp_valid(adm_rsp_valid),
-      .o_adm_rsp      (adm_rsp),
-      .o_adm_hold     (adm_hold),
-      .o_src_xoff     (o_src_xoff),
-      .i_rel_valid    (rel_valid),
-      .i_rel          (rel),
-      .o_rel_ready    (rel_ready),
-      .i_class_cfg    (class_cfg),
-      .i_mtu          (mtu),
-      .i_flow_count   (flow_count),
-      .i_shared_cells (shared_cells),
-      .i_cfg_valid    (cfg_valid),
-      .i_cfg          (cfg),
-      .o_cfg_ack      (cfg_ack[CFG_ADMIT]),
-      .o_cfg_rdata    (cfg_rdata[CFG_ADMIT]),
-      .o_occ          (occ),
-      .o_xoff_ev      (xoff_ev)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_init_done       (init_done),
+      .i_fatal           (fatal),
+      .o_init_done       (unit_init_done[INIT_ADMIT]),
+      .i_adm_req_valid   (adm_req_valid),
+      .i_adm_req         (adm_req),
+      .o_adm_rsp_valid   (adm_rsp_valid),
+      .o_adm_rsp         (adm_rsp),
+      .o_adm_hold        (adm_hold),
+      .i_stage_valid     (stage_valid),
+      .i_stage_cls       (stage_cls),
+      .i_stage_len       (stage_len),
+      .i_stage_next_valid(stage_next_valid),
+      .i_stage_next_cls  (stage_next_cls),
+      .i_stage_next_len  (stage_next_len),
+      .i_stage_pop       (stage_pop),
+      .o_src_xoff        (o_src_xoff),
+      .i_rel_valid       (rel_valid),
+      .i_rel             (rel),
+      .o_rel_ready       (rel_ready),
+      .i_class_cfg       (class_cfg),
+      .i_mtu             (mtu),
+      .i_flow_count      (flow_count),
+      .i_shared_cells    (shared_cells),
+      .i_cfg_valid       (cfg_valid),
+      .i_cfg             (cfg),
+      .o_cfg_ack         (cfg_ack[CFG_ADMIT]),
+      .o_cfg_rdata       (cfg_rdata[CFG_ADMIT]),
+      .o_occ             (occ),
+      .o_xoff_ev         (xoff_ev)
   );
 
   // ---------------------------------------------------------------------------

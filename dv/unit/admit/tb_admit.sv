@@ -41,35 +41,50 @@ module tb_admit;
   flow_cfg_t                                   cfg_rdata;
   adm_occ_t                                    occ;
   logic        [   NUM_SRC-1:0][NUM_CLASS-1:0] xoff_ev;
+  logic        [   NUM_SRC-1:0]                stage_valid;
+  logic        [   NUM_SRC-1:0][  CLASS_W-1:0] stage_cls;
+  logic        [   NUM_SRC-1:0][    LEN_W-1:0] stage_len;
+  logic        [   NUM_SRC-1:0]                stage_next_valid;
+  logic        [   NUM_SRC-1:0][  CLASS_W-1:0] stage_next_cls;
+  logic        [   NUM_SRC-1:0][    LEN_W-1:0] stage_next_len;
+  logic        [   NUM_SRC-1:0]                stage_pop;
+  logic        [   NUM_SRC-1:0]                stage_fresh;
 
   agt_admit #(
       .FLOWS(FLOWS),
       .CELLS(CELLS)
   ) u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_init_done    (init_done_in),
-      .i_fatal        (fatal),
-      .o_init_done    (init_done),
-      .i_adm_req_valid(req_valid),
-      .i_adm_req      (req),
-      .o_adm_rsp_valid(rsp_valid),
-      .o_adm_rsp      (rsp),
-      .o_adm_hold     (hold),
-      .o_src_xoff     (xoff),
-      .i_rel_valid    (rel_valid),
-      .i_rel          (rel),
-      .o_rel_ready    (rel_ready),
-      .i_class_cfg    (class_cfg),
-      .i_mtu          (mtu),
-      .i_flow_count   (flow_count),
-      .i_shared_cells (shared_cells),
-      .i_cfg_valid    (cfg_valid),
-      .i_cfg          (cfg),
-      .o_cfg_ack      (cfg_ack),
-      .o_cfg_rdata    (cfg_rdata),
-      .o_occ          (occ),
-      .o_xoff_ev      (xoff_ev)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_init_done       (init_done_in),
+      .i_fatal           (fatal),
+      .o_init_done       (init_done),
+      .i_adm_req_valid   (req_valid),
+      .i_adm_req         (req),
+      .o_adm_rsp_valid   (rsp_valid),
+      .o_adm_rsp         (rsp),
+      .o_adm_hold        (hold),
+      .i_stage_valid     (stage_valid),
+      .i_stage_cls       (stage_cls),
+      .i_stage_len       (stage_len),
+      .i_stage_next_valid(stage_next_valid),
+      .i_stage_next_cls  (stage_next_cls),
+      .i_stage_next_len  (stage_next_len),
+      .i_stage_pop       (stage_pop),
+      .o_src_xoff        (xoff),
+      .i_rel_valid       (rel_valid),
+      .i_rel             (rel),
+      .o_rel_ready       (rel_ready),
+      .i_class_cfg       (class_cfg),
+      .i_mtu             (mtu),
+      .i_flow_count      (flow_count),
+      .i_shared_cells    (shared_cells),
+      .i_cfg_valid       (cfg_valid),
+      .i_cfg             (cfg),
+      .o_cfg_ack         (cfg_ack),
+      .o_cfg_rdata       (cfg_rdata),
+      .o_occ             (occ),
+      .o_xoff_ev         (xoff_ev)
   );
 
   initial clk = 1'b0;
@@ -145,11 +160,19 @@ module tb_admit;
   bit          overdraw_ok;
   int          flush_flow;
 
-  // Room of each pool beyond one MTU packet, less the packets still to be
-  // decided, as registered for the hold of the next cycle
-  int          res_slack_m      [NUM_CLASS];
-  int          hdrm_slack_m     [NUM_CLASS];
-  int          free_slack_m;
+  // Room of each pool at the start of the last cycle, less the packets
+  // merged in the three cycles before this one, and the MTU of that cycle
+  int          res_base_m       [NUM_CLASS];
+  int          hdrm_base_m      [NUM_CLASS];
+  int          free_base_m;
+  int          mtu_base_m;
+  int unsigned rel_cycle_m;
+  int unsigned cov_fresh;
+  int unsigned cov_exempt;
+  int unsigned cov_next_pop;
+  int unsigned cov_short_pass;
+  int unsigned cov_mtu_held;
+  int unsigned cov_window;
 
   // State at the start of the next cycle, for rules that use registered state
   bit          stage1_touch;
@@ -259,29 +282,43 @@ module tb_admit;
     return cells_of(int'(r.desc.len));
   endfunction
 
-  // Hold of this cycle: the request now in the table read is taken off too
-  function automatic bit hold_exp(input int c);
-    bit room;
-    room = (res_slack_m[c] >= pend_of(req_valid, req, 0, c)) ||
-        (hdrm_slack_m[c] >= pend_of(req_valid, req, 0, c)) ||
-        (free_slack_m >= pend_of(req_valid, req, 1, c));
-    return class_cfg[c].lossless && !room;
+  // Pool room in cells for the first beat at the head of source s in this
+  // cycle, after the packets merged in the three cycles before it
+  function automatic bit pool_room(input int s);
+    int c;
+    int n;
+    int rc;
+    int ra;
+    c  = stage_cls[s];
+    n  = cells_of(int'(stage_len[s]));
+    rc = pend_of(req_valid, req, 0, c);
+    ra = pend_of(req_valid, req, 1, c);
+    return (res_base_m[c] - rc >= n) || (hdrm_base_m[c] - rc >= n) || (free_base_m - ra >= n);
   endfunction
 
-  // Pool room at the start of this cycle less the request decided in it,
-  // when free of errors, and the request read in it
-  function automatic void slack_update();
+  // Hold of the staged first beat of source s in this cycle
+  function automatic bit hold_exp(input int s);
+    int c;
+    c = stage_cls[s];
+    if (!class_cfg[c].lossless) return 0;
+    if (stage_fresh[s]) return 1;
+    if (stage_len[s] == 0 || int'(stage_len[s]) > mtu_base_m) return 0;
+    return !pool_room(s);
+  endfunction
+
+  // Limits less occupancy at the start of this cycle, less the request decided
+  // in it when free of errors and the request read in it
+  function automatic void base_update();
     bit dec_ok;
-    int mc;
     dec_ok = stage1_valid && (err_of(stage1_req) == ERR_NONE);
-    mc = cells_of(int'(mtu));
     for (int c = 0; c < NUM_CLASS; c++) begin
       int pend;
       pend = pend_of(dec_ok, stage1_req, 0, c) + pend_of(req_valid, req, 0, c);
-      res_slack_m[c]  = int'(class_cfg[c].min_cells) - res_m[c] - pend - mc;
-      hdrm_slack_m[c] = int'(class_cfg[c].hdrm_cells) - hdrm_m[c] - pend - mc;
+      res_base_m[c] = int'(class_cfg[c].min_cells) - res_m[c] - pend;
+      hdrm_base_m[c] = int'(class_cfg[c].hdrm_cells) - hdrm_m[c] - pend;
     end
-    free_slack_m = free_m() - pend_of(dec_ok, stage1_req, 1, 0) - pend_of(req_valid, req, 1, 0) - mc;
+    free_base_m = free_m() - pend_of(dec_ok, stage1_req, 1, 0) - pend_of(req_valid, req, 1, 0);
+    mtu_base_m  = int'(mtu);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -305,11 +342,47 @@ module tb_admit;
         for (int s = 0; s < NUM_SRC; s++) begin
           if (xoff[s][c] != xoff_m[s][c])
             fail($sformatf("xoff[%0d][%0d] %0b model %0b", s, c, xoff[s][c], xoff_m[s][c]));
-          if (check_hold && (hold[s][c] != hold_exp(c)))
-            fail($sformatf("hold[%0d][%0d] %0b model %0b", s, c, hold[s][c], hold_exp(c)));
-          if (hold[s][c] && class_cfg[c].lossless) cov_hold++;
+          if (check_hold && !class_cfg[c].lossless && hold[s][c])
+            fail($sformatf("hold[%0d][%0d] set for a lossy class", s, c));
           if (xoff_ev[s][c] != xoff_ev_exp[s][c]) fail($sformatf("xoff event [%0d][%0d]", s, c));
         end
+      end
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (stage_valid[s]) begin
+          bit h;
+          int c;
+          c = stage_cls[s];
+          h = hold[s][c];
+          if (check_hold && (h != hold_exp(s)))
+            fail($sformatf(
+                 "hold[%0d][%0d] %0b model %0b (len %0d fresh %0b)",
+                 s,
+                 c,
+                 h,
+                 hold_exp(
+                     s
+                 ),
+                 stage_len[s],
+                 stage_fresh[s]
+                 ));
+          if (class_cfg[c].lossless) begin
+            if (h && !stage_fresh[s]) cov_hold++;
+            if (h && stage_fresh[s]) cov_fresh++;
+            if (!h && !stage_fresh[s] && !pool_room(s)) cov_exempt++;
+            if (!h && !stage_fresh[s] && pool_room(
+                    s
+                ) && cells_of(
+                    int'(stage_len[s])
+                ) < cells_of(
+                    int'(mtu)
+                ))
+              for (int t = 0; t < NUM_SRC; t++)
+              if (stage_valid[t] && t != s && stage_cls[t] == c && !stage_fresh[t] &&
+                  hold[t][c] && stage_len[t] == mtu)
+                cov_short_pass++;
+          end
+        end
+        if (stage_pop[s] && stage_next_valid[s]) cov_next_pop++;
       end
       if (int'(occ.shared_cells) != used_m)
         fail($sformatf("shared cells %0d model %0d", occ.shared_cells, used_m));
@@ -324,7 +397,7 @@ module tb_admit;
       end
 
       // Decision of the request merged two cycles ago
-      slack_update();
+      base_update();
       exp_valid = stage1_valid;
       if (stage1_valid) begin
         bit touch;
@@ -368,7 +441,8 @@ module tb_admit;
         end
         if (pick >= 0) begin
           apply(relq_m[pick].pop_front(), -1);
-          rr_last_m = pick;
+          rr_last_m   = pick;
+          rel_cycle_m = cycle;
           if (stage1_valid) cov_rel_with_dec++;
         end
       end
@@ -427,8 +501,8 @@ module tb_admit;
 
   function automatic void snapshot();
     for (int c = 0; c < NUM_CLASS; c++) begin
-      shr_prev[c]  = shr_m[c];
-      thr_prev[c]  = thr_m(c);
+      shr_prev[c] = shr_m[c];
+      thr_prev[c] = thr_m(c);
       for (int s = 0; s < NUM_SRC; s++) hsrc_prev[s][c] = hsrc_m[s][c];
     end
   endfunction
@@ -445,47 +519,127 @@ module tb_admit;
   int          src_only;
   int          cls_only;
   int          len_fixed;
+  int          len_max;
+  int          src_skip;
 
   function automatic int rnd(input int lo, input int hi);
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
-  // Request generator: merged in cycle m with the hold of cycle m, driven in m+1
+  // Staging of each source, as ingress keeps it. A first beat is transferred
+  // into its source's staging, merged from the head when its hold is clear,
+  // and requested in the cycle after its merge.
+  typedef struct {
+    adm_req_t req;
+    bit       fresh;
+  } staged_t;
+
+  staged_t     stq        [NUM_SRC] [$];
+  adm_req_t    directed_q [      $];
+  int          merge_rate;
+  int          rr_merge;
+  bit          merge_go;
+  int          merge_pick;
+  int unsigned last_merge [NUM_SRC];
+
+  function automatic int staged_count();
+    int n;
+    n = 0;
+    for (int s = 0; s < NUM_SRC; s++) n += stq[s].size();
+    return n;
+  endfunction
+
+  // Merge: one first beat per cycle, round robin over sources not held
+  always_comb begin
+    merge_pick = -1;
+    stage_pop  = '0;
+    if (merge_go) begin
+      for (int step = 1; step <= NUM_SRC; step++) begin
+        int s;
+        s = (rr_merge + step) % NUM_SRC;
+        if (merge_pick < 0 && stage_valid[s] && !hold[s][stage_cls[s]]) merge_pick = s;
+      end
+    end
+    if (merge_pick >= 0) stage_pop[merge_pick] = 1'b1;
+  end
+
+  function automatic adm_req_t random_req();
+    adm_req_t r;
+    r = '0;
+    r.src = SRC_W'(src_only >= 0 ? src_only : rnd(0, NUM_SRC - 1));
+    if (src_only < 0 && src_skip >= 0) r.src = SRC_W'((src_skip + rnd(1, NUM_SRC - 1)) % NUM_SRC);
+    case (rnd(
+        0, 19
+    ))
+      0: r.desc.flow = FLOW_W'(rnd(FLOW_COUNT, 16383));
+      1: r.desc.flow = FLOW_W'(rnd(CFG_FLOWS, FLOW_COUNT - 1));
+      default: r.desc.flow = FLOW_W'(rnd(0, CFG_FLOWS - 1));
+    endcase
+    if (flush_flow >= 0 && rnd(0, 1) == 0) r.desc.flow = FLOW_W'(flush_flow);
+    if (cls_only >= 0) r.desc.flow = FLOW_W'(cls_only);
+    r.desc.cls = table_m[r.desc.flow%FLOWS].cls;
+    if (cls_only < 0 && rnd(0, 29) == 0) r.desc.cls = CLASS_W'(rnd(0, NUM_CLASS - 1));
+    case (cls_only >= 0 ? 2 : rnd(
+        0, 39
+    ))
+      0: r.desc.len = '0;
+      1: r.desc.len = LEN_W'(int'(mtu) + rnd(1, 100));
+      default: begin
+        if (rnd(0, 99) < jumbo_rate) r.desc.len = mtu;
+        else r.desc.len = LEN_W'(rnd(1, len_max > 0 ? len_max : int'(mtu)));
+      end
+    endcase
+    if (len_fixed > 0) r.desc.len = LEN_W'(len_fixed);
+    r.desc.ecn = 1'(rnd(0, 1));
+    return r;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n || !init_done_in) begin
-      req_valid <= 1'b0;
+      req_valid        <= 1'b0;
+      merge_go         <= 1'b0;
+      stage_valid      <= '0;
+      stage_next_valid <= '0;
+      stage_fresh      <= '0;
+      rr_merge = NUM_SRC - 1;
     end else begin
       adm_req_t r;
-      bit go;
-      go = traffic_on && (rnd(0, 99) < req_rate);
-      r = '0;
-      r.src = SRC_W'(src_only >= 0 ? src_only : rnd(0, NUM_SRC - 1));
-      case (rnd(
-          0, 19
-      ))
-        0: r.desc.flow = FLOW_W'(rnd(FLOW_COUNT, 16383));
-        1: r.desc.flow = FLOW_W'(rnd(CFG_FLOWS, FLOW_COUNT - 1));
-        default: r.desc.flow = FLOW_W'(rnd(0, CFG_FLOWS - 1));
-      endcase
-      if (flush_flow >= 0 && rnd(0, 1) == 0) r.desc.flow = FLOW_W'(flush_flow);
-      if (cls_only >= 0) r.desc.flow = FLOW_W'(cls_only);
-      r.desc.cls = table_m[r.desc.flow%FLOWS].cls;
-      if (cls_only < 0 && rnd(0, 29) == 0) r.desc.cls = CLASS_W'(rnd(0, NUM_CLASS - 1));
-      case (cls_only >= 0 ? 2 : rnd(
-          0, 39
-      ))
-        0: r.desc.len = '0;
-        1: r.desc.len = LEN_W'(int'(mtu) + rnd(1, 100));
-        default: begin
-          if (rnd(0, 99) < jumbo_rate) r.desc.len = mtu;
-          else r.desc.len = LEN_W'(rnd(1, int'(mtu)));
+      bit push;
+      // Merge of this cycle, requested in the next
+      req_valid <= (merge_pick >= 0);
+      if (merge_pick >= 0) begin
+        req <= stq[merge_pick][0].req;
+        void'(stq[merge_pick].pop_front());
+        rr_merge = merge_pick;
+        last_merge[merge_pick] = cycle;
+      end
+      for (int s = 0; s < NUM_SRC; s++) foreach (stq[s][i]) stq[s][i].fresh = 0;
+
+      // One transfer per cycle, directed packets first
+      push = 0;
+      if (directed_q.size() > 0) begin
+        r = directed_q[0];
+        if (stq[r.src].size() < STAGE_BEATS) begin
+          void'(directed_q.pop_front());
+          push = 1;
         end
-      endcase
-      if (len_fixed > 0) r.desc.len = LEN_W'(len_fixed);
-      r.desc.ecn = 1'(rnd(0, 1));
-      if (hold[r.src][r.desc.cls]) go = 0;
-      req_valid <= go;
-      req       <= r;
+      end else if (traffic_on && (rnd(0, 99) < req_rate)) begin
+        r = random_req();
+        push = (stq[r.src].size() < STAGE_BEATS);
+      end
+      if (push) stq[r.src].push_back('{req: r, fresh: 1});
+
+      // Staging outputs for the next cycle
+      for (int s = 0; s < NUM_SRC; s++) begin
+        stage_valid[s]      <= (stq[s].size() > 0);
+        stage_next_valid[s] <= (stq[s].size() > 1);
+        stage_cls[s]        <= (stq[s].size() > 0) ? stq[s][0].req.desc.cls : CLASS_W'(rnd(0, 7));
+        stage_len[s]        <= (stq[s].size() > 0) ? stq[s][0].req.desc.len : LEN_W'($urandom);
+        stage_fresh[s]      <= (stq[s].size() > 0) ? stq[s][0].fresh : 1'b0;
+        stage_next_cls[s]   <= (stq[s].size() > 1) ? stq[s][1].req.desc.cls : CLASS_W'(rnd(0, 7));
+        stage_next_len[s]   <= (stq[s].size() > 1) ? stq[s][1].req.desc.len : LEN_W'($urandom);
+      end
+      merge_go <= (rnd(0, 99) < merge_rate);
     end
   end
 
@@ -567,12 +721,47 @@ module tb_admit;
   endtask
 
   task automatic drain();
+    int guard;
     traffic_on = 0;
     idle(10);
     rel_on   = 1;
     rel_rate = 60;
-    while (held_q.size() > 0 || rel_valid != '0) idle(1);
+    guard    = 0;
+    while ((held_q.size() > 0 || rel_valid != '0 || staged_count() > 0 || directed_q.size() > 0 ||
+            req_valid || stage1_valid || exp_valid) && guard < 20000) begin
+      idle(1);
+      guard++;
+    end
+    if (guard == 20000) fail($sformatf("not drained, %0d first beats staged", staged_count()));
     idle(10);
+  endtask
+
+  function automatic adm_req_t lossless_req(input int src, input int flow, input int cls,
+                                            input int len);
+    adm_req_t r;
+    r           = '0;
+    r.src       = SRC_W'(src);
+    r.desc.flow = FLOW_W'(flow);
+    r.desc.cls  = CLASS_W'(cls);
+    r.desc.len  = LEN_W'(len);
+    return r;
+  endfunction
+
+  // One lossless class with the given pools, every other class lossy with
+  // no pool
+  task automatic set_pools(input int lc, input int min, input int hdrm, input int shared);
+    check_hold = 0;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      class_cfg[c]           = '0;
+      class_cfg[c].enable    = 1'b1;
+      class_cfg[c].ecn_cells = 14'h3fff;
+    end
+    class_cfg[lc].lossless   = 1'b1;
+    class_cfg[lc].min_cells  = CELL_CNT_W'(min);
+    class_cfg[lc].hdrm_cells = CELL_CNT_W'(hdrm);
+    shared_cells             = CELL_CNT_W'(shared);
+    idle(4);
+    check_hold = 1;
   endtask
 
   task automatic check_empty(input string where);
@@ -652,13 +841,14 @@ module tb_admit;
   endtask
 
   // Lossless class lc alone on its pools, with lossy classes beside it that
-  // share the free pool. Pools of one MTU packet or more must not hold an
-  // empty class; below that the class stays held.
+  // share the free pool. Packets no larger than the largest pool must flow.
+  // With every pool under one MTU packet, an MTU packet is held with the pools
+  // empty until a limit is raised to its size or the MTU is lowered under its
+  // length, while the other sources go on.
   typedef struct {
     int min;
     int hdrm;
     int shared;
-    bit held;
   } pool_case_t;
 
   task automatic small_pools_phase();
@@ -667,20 +857,26 @@ module tb_admit;
     int mc;
     lc = 3;
     mc = cells_of(9216);
-    // Each pool under four MTU packets, together and alone
-    cases.push_back('{100, 100, 100, 0});
-    cases.push_back('{4 * mc - 1, 0, 0, 0});
-    cases.push_back('{0, 4 * mc - 1, 0, 0});
-    cases.push_back('{0, 0, 4 * mc - 1, 0});
-    cases.push_back('{4 * mc, 4 * mc, 4 * mc, 0});
-    // One MTU packet exactly, and one cell less
-    cases.push_back('{mc, 0, 0, 0});
-    cases.push_back('{0, mc, 0, 0});
-    cases.push_back('{0, 0, mc, 0});
-    cases.push_back('{mc - 1, mc - 1, mc - 1, 1});
+    cases.push_back('{100, 100, 100});
+    cases.push_back('{4 * mc - 1, 0, 0});
+    cases.push_back('{0, 4 * mc - 1, 0});
+    cases.push_back('{0, 0, 4 * mc - 1});
+    cases.push_back('{4 * mc, 4 * mc, 4 * mc});
+    cases.push_back('{mc, 0, 0});
+    cases.push_back('{0, mc, 0});
+    cases.push_back('{0, 0, mc});
+    cases.push_back('{mc - 1, mc - 1, mc - 1});
+    cases.push_back('{8, 8, 8});
+    cases.push_back('{3, 0, 0});
+    cases.push_back('{0, 3, 0});
+    cases.push_back('{0, 0, 3});
     foreach (cases[i]) begin
       int accepted_before;
+      int largest;
       $display("cycle %0d: pools %0d/%0d/%0d", cycle, cases[i].min, cases[i].hdrm, cases[i].shared);
+      largest    = cases[i].min;
+      largest    = (cases[i].hdrm > largest) ? cases[i].hdrm : largest;
+      largest    = (cases[i].shared > largest) ? cases[i].shared : largest;
       check_hold = 0;
       mtu        = 9216;
       for (int c = 0; c < NUM_CLASS; c++) begin
@@ -693,41 +889,24 @@ module tb_admit;
       class_cfg[lc].lossless   = 1'b1;
       class_cfg[lc].min_cells  = CELL_CNT_W'(cases[i].min);
       class_cfg[lc].hdrm_cells = CELL_CNT_W'(cases[i].hdrm);
-      // XON needs the offset under the threshold, which is zero with no
-      // shared pool
-      class_cfg[lc].xon_offset = CELL_CNT_W'(cases[i].shared > 0 ? rnd(0, 4) : 0);
+      // XON needs the offset under the threshold, which is the free shared
+      // pool at alpha 0
+      class_cfg[lc].xon_offset = CELL_CNT_W'(rnd(0, cases[i].shared < 4 ? cases[i].shared : 4));
       shared_cells             = CELL_CNT_W'(cases[i].shared);
       idle(4);
-      check_hold = 1;
-      idle(2);
-      for (int s = 0; s < NUM_SRC; s++)
-      if (hold[s][lc] != cases[i].held)
-        fail($sformatf(
-             "pools %0d/%0d/%0d empty: hold[%0d] %0b, expected %0b",
-             cases[i].min,
-             cases[i].hdrm,
-             cases[i].shared,
-             s,
-             hold[s][lc],
-             cases[i].held
-             ));
+      check_hold      = 1;
 
-      // Lossless traffic alone, jumbos and random lengths, from every source
+      // Lossless traffic alone, up to the largest pool, from every source
       accepted_before = cov_lossless_acc;
-      cls_only   = lc;
-      jumbo_rate = 40;
-      req_rate   = 60;
-      rel_rate   = rnd(3, 30);
-      rel_on     = 1;
-      traffic_on = 1;
+      cls_only        = lc;
+      len_max         = (largest < mc) ? largest * 256 : 0;
+      jumbo_rate      = (largest < mc) ? 0 : 40;
+      req_rate        = 60;
+      rel_rate        = rnd(10, 30);
+      rel_on          = 1;
+      traffic_on      = 1;
       idle(300);
-      traffic_on = 0;
-      idle(6);
-      cls_only = -1;
-      if (cases[i].held && cov_lossless_acc != accepted_before)
-        fail($sformatf("pools %0d/%0d/%0d: a lossless packet merged while held", cases[i].min,
-                       cases[i].hdrm, cases[i].shared));
-      if (!cases[i].held && cov_lossless_acc - accepted_before < 3)
+      if (cov_lossless_acc - accepted_before < 10)
         fail($sformatf(
              "pools %0d/%0d/%0d: %0d lossless packets admitted",
              cases[i].min,
@@ -736,22 +915,159 @@ module tb_admit;
              cov_lossless_acc - accepted_before
              ));
 
+      // An MTU packet on source 0 while the other sources go on
+      if (largest < mc) begin
+        int          flowed;
+        int unsigned staged_at;
+        traffic_on = 0;
+        drain();
+        traffic_on = 1;
+        src_skip   = 0;
+        directed_q.push_back(lossless_req(0, lc, lc, 9216));
+        idle(2);
+        staged_at = cycle;
+        flowed    = cov_lossless_acc;
+        idle(200);
+        if (last_merge[0] >= staged_at || stq[0].size() == 0)
+          fail($sformatf(
+               "pools %0d/%0d/%0d: MTU packet merged", cases[i].min, cases[i].hdrm, cases[i].shared
+               ));
+        if (!hold[0][lc]) fail("MTU packet not held with pools under its size");
+        if (cov_lossless_acc - flowed < 10) fail("other sources stopped behind the MTU packet");
+        traffic_on = 0;
+        begin
+          int guard;
+          guard = 0;
+          while ((held_q.size() > 0 || rel_valid != '0 || staged_count() > 1 || req_valid ||
+                  stage1_valid || exp_valid) && guard < 20000) begin
+            idle(1);
+            guard++;
+          end
+          if (guard == 20000) fail("other sources not drained beside the MTU packet");
+        end
+        idle(10);
+        if (!hold[0][lc]) fail("MTU packet not held with the pools empty");
+        if (i % 2 == 0) begin
+          int acc;
+          // A reserve of one MTU packet lets it through
+          acc = cov_lossless_acc;
+          class_cfg[lc].min_cells = CELL_CNT_W'(mc);
+          idle(8);
+          if (stq[0].size() != 0 || cov_lossless_acc == acc)
+            fail("MTU packet not admitted after the reserve was raised");
+        end else begin
+          int errs;
+          // An MTU under its length makes it a length error
+          errs = cov_err[ERR_LENGTH];
+          mtu  = 9215;
+          idle(8);
+          if (stq[0].size() != 0 || cov_err[ERR_LENGTH] == errs)
+            fail("MTU packet not dropped for its length after the MTU was lowered");
+          mtu = 9216;
+        end
+        src_skip = -1;
+        cov_mtu_held++;
+      end
+
       // Then beside lossy traffic that takes the free pool as well
+      cls_only   = -1;
       req_rate   = 90;
       traffic_on = 1;
       idle(400);
       drain();
       idle(20);
       check_empty($sformatf("pools %0d/%0d/%0d", cases[i].min, cases[i].hdrm, cases[i].shared));
+      len_max = 0;
     end
     jumbo_rate = 5;
+  endtask
+
+  // A short packet passes the hold where an MTU packet waits: reserve of 40
+  // cells with 30 taken leaves room for 10
+  task automatic short_pass_phase();
+    int lc;
+    int unsigned staged_at;
+    lc  = 3;
+    mtu = 9216;
+    set_pools(lc, 40, 0, 0);
+    rel_on = 0;
+    directed_q.push_back(lossless_req(2, lc, lc, 30 * 256));
+    idle(10);
+    if (res_m[lc] != 30) fail($sformatf("reserve %0d, 30 expected", res_m[lc]));
+    directed_q.push_back(lossless_req(0, lc, lc, 9216));
+    directed_q.push_back(lossless_req(1, lc, lc, 2 * 256));
+    idle(3);
+    staged_at = cycle;
+    idle(40);
+    if (last_merge[1] < staged_at - 3 || stq[1].size() != 0)
+      fail("short packet not merged beside a held MTU packet");
+    if (last_merge[0] >= staged_at - 3 || stq[0].size() == 0 || !hold[0][lc])
+      fail("MTU packet merged without room");
+    if (res_m[lc] != 32) fail($sformatf("reserve %0d, 32 expected", res_m[lc]));
+    drain();
+    check_empty("short packet beside an MTU packet");
+  endtask
+
+  // Pending packets at the edges of the window: a packet merged in m-3 that
+  // fails its checks leaves the count in m, and a release applied in t opens
+  // the pool for a merge in t+2
+  task automatic window_phase();
+    int lc;
+    lc  = 3;
+    mtu = 2048;
+    set_pools(lc, 8, 0, 0);
+    for (int k = 0; k < 3; k++) begin
+      int x_len;
+      int x_flow;
+      x_len  = (k == 1) ? 2100 : 2048;
+      x_flow = (k == 0) ? CFG_FLOWS + 5 : lc;
+      rel_on = 0;
+      directed_q.push_back(lossless_req(0, x_flow, lc, x_len));
+      directed_q.push_back(lossless_req(1, lc, lc, 100));
+      idle(40);
+      if (k < 2) begin
+        // Flow invalid, then length above the MTU
+        if (stq[1].size() != 0) fail($sformatf("window case %0d: second packet not merged", k));
+        else if (last_merge[1] != last_merge[0] + 3)
+          fail($sformatf(
+               "window case %0d: merged %0d cycles after the failing packet, 3 expected",
+               k,
+               last_merge[1] - last_merge[0]
+               ));
+        else cov_window++;
+      end else begin
+        // Charged to the reserve: held until its release
+        int unsigned rel_seen;
+        int guard;
+        if (stq[1].size() != 1) fail("window case 2: second packet merged with the reserve full");
+        rel_seen = rel_cycle_m;
+        rel_on   = 1;
+        rel_rate = 100;
+        guard    = 0;
+        while (rel_cycle_m == rel_seen && guard < 40) begin
+          idle(1);
+          guard++;
+        end
+        rel_seen = rel_cycle_m;
+        idle(20);
+        if (stq[1].size() != 0) fail("window case 2: second packet not merged after the release");
+        else if (last_merge[1] != rel_seen + 2)
+          fail($sformatf(
+               "window case 2: merged %0d cycles after the release was applied, 2 expected",
+               last_merge[1] - rel_seen
+               ));
+        else cov_window++;
+      end
+      drain();
+      check_empty($sformatf("window case %0d", k));
+    end
   endtask
 
   // Limits lowered under traffic: requests already past the hold find no
   // room, are charged beyond the threshold and are not dropped
   task automatic lower_limits_phase();
     int lc;
-    lc = 3;
+    lc         = 3;
     check_hold = 0;
     mtu        = 9216;
     for (int c = 0; c < NUM_CLASS; c++) begin
@@ -788,15 +1104,18 @@ module tb_admit;
       idle(8);
       check_hold = 1;
       idle(100);
-      traffic_on = 0;
-      drain();
-      idle(10);
-      check_hold  = 0;
-      overdraw_ok = 0;
-      check_empty($sformatf("lowered limits round %0d", round));
+      traffic_on               = 0;
+      // Staged jumbos wait for limits that can take them. The shared pool is
+      // given back only once empty, because the model's XON lags the block's
+      // by a cycle when SHARED_CELLS is raised with XOFF set.
+      check_hold               = 0;
       class_cfg[lc].min_cells  = 200;
       class_cfg[lc].hdrm_cells = 200;
-      shared_cells             = 2000;
+      drain();
+      idle(10);
+      overdraw_ok = 0;
+      check_empty($sformatf("lowered limits round %0d", round));
+      shared_cells = 2000;
       idle(4);
       check_hold = 1;
       rel_on     = 0;
@@ -822,6 +1141,9 @@ module tb_admit;
     cls_only     = -1;
     flush_flow   = -1;
     len_fixed    = 0;
+    len_max      = 0;
+    src_skip     = -1;
+    merge_rate   = 100;
     jumbo_rate   = 5;
     check_hold   = 0;
     overdraw_ok  = 0;
@@ -856,10 +1178,15 @@ module tb_admit;
       check_hold = 0;
       set_classes(variant);
       shared_cells = CELL_CNT_W'(rnd(150, 900));
-      mtu          = LEN_W'(variant == 4 ? 9216 : 2048);
+      // An offset above the empty threshold would keep XOFF set for good
+      for (int c = 0; c < NUM_CLASS; c++)
+      if (int'(class_cfg[c].xon_offset) > (int'(shared_cells) >> class_cfg[c].alpha_shift))
+        class_cfg[c].xon_offset = CELL_CNT_W'(int'(shared_cells) >> class_cfg[c].alpha_shift);
+      mtu = LEN_W'(variant == 4 ? 9216 : 2048);
       idle(4);
       check_hold = 1;
       req_rate   = rnd(40, 100);
+      merge_rate = rnd(50, 100);
       rel_rate   = rnd(5, 40);
       rel_on     = 1;
       traffic_on = 1;
@@ -880,6 +1207,7 @@ module tb_admit;
         check_hold = 1;
       end
       drain();
+      merge_rate = 100;
       idle(60);
       check_empty($sformatf("variant %0d", variant));
     end
@@ -892,6 +1220,10 @@ module tb_admit;
 
     $display("cycle %0d: small pools", cycle);
     small_pools_phase();
+    $display("cycle %0d: short packet beside an MTU packet", cycle);
+    short_pass_phase();
+    $display("cycle %0d: pending window", cycle);
+    window_phase();
     $display("cycle %0d: limits lowered under traffic", cycle);
     lower_limits_phase();
 
@@ -905,11 +1237,19 @@ module tb_admit;
     if (cov_cong == 0) fail("no congestion drop");
     if (cov_xoff_ev == 0 || cov_xon == 0) fail("no XOFF/XON cycle");
     if (cov_hold == 0) fail("hold never asserted");
+    if (cov_fresh == 0) fail("no hold of a newly staged first beat");
+    if (cov_exempt == 0) fail("no unheld first beat of a length outside 1 to the MTU");
+    if (cov_next_pop == 0) fail("no pop with a beat behind the head");
+    if (cov_short_pass == 0) fail("no short packet passed beside a held MTU packet");
+    if (cov_mtu_held == 0) fail("no MTU packet held by pools under its size");
+    if (cov_window != 3) fail($sformatf("%0d of 3 window cases passed", cov_window));
     if (cov_rel_with_dec == 0) fail("no release in a decision cycle");
     if (cov_jumbo_beyond == 0) fail("no jumbo beyond the threshold");
-    $display("coverage: err %p pool %p ce %0d cong %0d xoff %0d xon %0d hold %0d rel %p overdraw %0d",
-             cov_err, cov_pool, cov_ce, cov_cong, cov_xoff_ev, cov_xon, cov_hold, cov_rel,
-             cov_overdraw);
+    $display(
+        "coverage: err %p pool %p ce %0d cong %0d xoff %0d xon %0d hold %0d rel %p overdraw %0d",
+        cov_err, cov_pool, cov_ce, cov_cong, cov_xoff_ev, cov_xon, cov_hold, cov_rel, cov_overdraw);
+    $display("coverage: fresh %0d exempt %0d next pop %0d short pass %0d mtu held %0d", cov_fresh,
+             cov_exempt, cov_next_pop, cov_short_pass, cov_mtu_held);
     if (errors == 0) begin
       $display("PASS tb_admit seed %0d cycles %0d", seed, cycle);
       $finish;

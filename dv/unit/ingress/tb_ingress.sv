@@ -35,6 +35,13 @@ module tb_ingress;
   logic                                       adm_rsp_valid;
   adm_rsp_t                                   adm_rsp;
   logic        [ NUM_SRC-1:0][ NUM_CLASS-1:0] adm_hold;
+  logic        [ NUM_SRC-1:0]                 stage_valid;
+  logic        [ NUM_SRC-1:0][   CLASS_W-1:0] stage_cls;
+  logic        [ NUM_SRC-1:0][     LEN_W-1:0] stage_len;
+  logic        [ NUM_SRC-1:0]                 stage_next_valid;
+  logic        [ NUM_SRC-1:0][   CLASS_W-1:0] stage_next_cls;
+  logic        [ NUM_SRC-1:0][     LEN_W-1:0] stage_next_len;
+  logic        [ NUM_SRC-1:0]                 stage_pop;
   logic                                       alloc_valid;
   logic        [  CELL_W-1:0]                 alloc_cell;
   logic                                       alloc_take;
@@ -78,6 +85,13 @@ module tb_ingress;
       .i_adm_rsp_valid   (adm_rsp_valid),
       .i_adm_rsp         (adm_rsp),
       .i_adm_hold        (adm_hold),
+      .o_stage_valid     (stage_valid),
+      .o_stage_cls       (stage_cls),
+      .o_stage_len       (stage_len),
+      .o_stage_next_valid(stage_next_valid),
+      .o_stage_next_cls  (stage_next_cls),
+      .o_stage_next_len  (stage_next_len),
+      .o_stage_pop       (stage_pop),
       .i_alloc_valid     (alloc_valid),
       .i_alloc_cell      (alloc_cell),
       .o_alloc_take      (alloc_take),
@@ -329,6 +343,83 @@ module tb_ingress;
           end else begin
             src_tvalid[s] <= 1'b0;
           end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Staging seen by the admission hold
+  // ---------------------------------------------------------------------------
+  // Every transferred beat enters its source's staging with its TUSER as a
+  // descriptor, and leaves at a pop. The head and the beat behind it must be
+  // shown, and a pop of a first beat must be requested in the next cycle.
+  typedef struct {
+    src_desc_t desc;
+    bit        first;
+    bit        last;
+  } staged_beat_t;
+
+  staged_beat_t stage_m        [NUM_SRC] [$];
+  bit           stage_first_m  [NUM_SRC];
+  int           pop_req_src;
+  src_desc_t    pop_req_desc;
+  int unsigned  cov_stage_next;
+  int unsigned  cov_stage_full;
+  int unsigned  cov_stage_pops;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        stage_m[s].delete();
+        stage_first_m[s] = 1;
+      end
+      pop_req_src = -1;
+    end else begin
+      // Request of the first beat popped last cycle
+      if (pop_req_src >= 0) begin
+        if (!adm_req_valid || int'(adm_req.src) != pop_req_src || adm_req.desc != pop_req_desc)
+          fail($sformatf("first beat of source %0d popped but not requested", pop_req_src));
+      end else if (adm_req_valid) begin
+        fail("admission request without a first beat popped");
+      end
+      pop_req_src = -1;
+      if (!$onehot0(stage_pop)) fail("more than one staging pop");
+      for (int s = 0; s < NUM_SRC; s++) begin
+        int n;
+        n = stage_m[s].size();
+        if (stage_valid[s] != (n > 0)) fail($sformatf("staging %0d valid %0b", s, stage_valid[s]));
+        if (stage_next_valid[s] != (n > 1))
+          fail($sformatf("staging %0d next valid %0b", s, stage_next_valid[s]));
+        if (n > 0 && (stage_cls[s] != stage_m[s][0].desc.cls || stage_len[s] != stage_m[s][0].desc.len))
+          fail($sformatf("staging %0d head class %0d length %0d", s, stage_cls[s], stage_len[s]));
+        if (n > 1 && (stage_next_cls[s] != stage_m[s][1].desc.cls ||
+                      stage_next_len[s] != stage_m[s][1].desc.len))
+          fail($sformatf(
+               "staging %0d next class %0d length %0d", s, stage_next_cls[s], stage_next_len[s]));
+        if (stage_pop[s]) begin
+          if (n == 0) begin
+            fail($sformatf("staging %0d popped empty", s));
+          end else begin
+            staged_beat_t b;
+            b = stage_m[s].pop_front();
+            if (b.first) begin
+              pop_req_src  = s;
+              pop_req_desc = b.desc;
+              if (adm_hold[s][b.desc.cls]) fail($sformatf("held first beat of %0d popped", s));
+            end
+            if (n > 1) cov_stage_next++;
+            cov_stage_pops++;
+          end
+        end
+        if (n == STAGE_BEATS) cov_stage_full++;
+        if (src_tvalid[s] && src_tready[s]) begin
+          staged_beat_t b;
+          b.desc  = src_desc_t'(src_tuser[s]);
+          b.first = stage_first_m[s];
+          b.last  = src_tlast[s];
+          stage_m[s].push_back(b);
+          stage_first_m[s] = src_tlast[s];
         end
       end
     end
@@ -794,8 +885,14 @@ module tb_ingress;
       if (flow_enq_order[ORDER_FLOW].size() < 40) fail("ordering flow too short");
       for (int k = 0; k < 6; k++)
       if (kind_count[k] == 0) fail($sformatf("packet kind %0d unused", k));
+      if (cov_stage_next == 0 || cov_stage_full == 0)
+        fail($sformatf(
+             "staging: %0d pops with a beat behind, %0d full cycles", cov_stage_next, cov_stage_full
+             ));
       $display("packets %0d enqueued %0d kinds %p allocs %0d writes %0d", pkts.size(),
                enq_order.size(), kind_count, allocs, wr_seq);
+      $display("staging pops %0d with a beat behind %0d full cycles %0d", cov_stage_pops,
+               cov_stage_next, cov_stage_full);
     end
     if (errors == 0) begin
       $display("PASS tb_ingress seed %0d cycles %0d", seed, cycle);
