@@ -157,55 +157,89 @@ and then to the hold.
 Hold
 ====
 
+The hold of source ``s`` follows the first beat at the head of its staging
+in ``agt_ingress``. The unit receives the class and length of the beat at
+the head of each source's staging and of the beat behind it, and the merge
+pop of each source, on the ports below.
+
+======================= ===== ============ ==========================================
+Port                    Dir   Width        Meaning
+======================= ===== ============ ==========================================
+``i_stage_valid``       in    4            a beat is at the head of the staging
+``i_stage_cls``         in    4 × 3        class field of the head beat
+``i_stage_len``         in    4 × 14       length field of the head beat
+``i_stage_next_valid``  in    4            a beat is behind the head
+``i_stage_next_cls``    in    4 × 3        class field of the beat behind the head
+``i_stage_next_len``    in    4 × 14       length field of the beat behind the head
+``i_stage_pop``         in    4            the head leaves the staging this cycle
+``o_adm_hold``          out   4 × 8        bit ``[s][c]``: a first beat of class ``c``
+                                           at the head of source ``s`` must wait
+======================= ===== ============ ==========================================
+
 A first beat merged in cycle ``m`` is requested in ``m+1`` and decided in
 ``m+2``, behind the decisions of cycles ``m-1``, ``m`` and ``m+1``. The hold
 for cycle ``m`` must therefore leave a pool for the packet after those three
-requests, whose pools are not known in advance. Each pool's room beyond one
-MTU packet is kept in a register, written at the end of cycle ``m-1`` as
-listed below, with ``M = ceil(MTU/256)`` taken from ``i_mtu`` of the cycle
-before.
+requests, whose pools are not known in advance. In cycle ``m-1`` the room of
+each pool is worked out for both staged beats of every source, and the pop of
+that cycle keeps the one that is at the head in cycle ``m``. For a staged beat
+of class ``c`` and ``n = ceil(len/256)`` cells, the rooms registered at the
+end of cycle ``m-1`` are listed below.
 
 =============== ==============================================================
-Register        Value written in cycle ``m-1``
+Room            Value written in cycle ``m-1``
 =============== ==============================================================
-reserve slack   ``min_cells`` - reserve cells - P(c) - M, per class
-headroom slack  ``hdrm_cells`` - headroom cells - P(c) - M, per class
-free slack      free shared cells - P(all) - M
+reserve         ``min_cells`` - reserve cells - P(c) - n, class ``c``
+headroom        ``hdrm_cells`` - headroom cells - P(c) - n, class ``c``
+free            free shared cells - P(all) - n
 =============== ==============================================================
 
 P(c) is the sum of the cells of the error-free decision of cycle ``m-1`` and
 of the request valid in cycle ``m-1``, each counted if it is of class ``c``.
-P(all) counts both whatever their class. In cycle ``m`` the request then
-valid on ``i_adm_req`` (merged in ``m-1``) is taken off combinationally. Let
-``n`` be its cells, or 0 with no request, and ``n(c)`` the same but 0 for a
-request of another class. ``o_adm_hold[s][c]`` is set for a lossless class
-``c`` unless one of these holds:
+P(all) counts both whatever their class. Each room is stored as a negative
+flag, a flag for 64 cells or more, and the low six bits. With it are stored
+the class of the beat, whether the beat was in the staging in cycle ``m-1``
+(known), and whether its length is 0 or above ``i_mtu`` of cycle ``m-1``
+(exempt).
 
-* reserve slack of ``c`` ``>=`` ``n(c)``;
-* headroom slack of ``c`` ``>=`` ``n(c)``;
-* free slack ``>=`` ``n``.
+In cycle ``m`` the request then valid on ``i_adm_req`` (merged in ``m-1``)
+is compared as a length against the registered rooms. A room of ``r`` cells
+keeps a request of ``L`` bytes when ``L <= 256 × r``. The reserve and
+headroom rooms count the request only when its class equals the stored class,
+and the free room counts any request. ``o_adm_hold[s][c]`` is set for a
+lossless class ``c`` unless the staged beat is known and either exempt or
+kept by one of the three rooms. A beat that reached the staging in cycle
+``m-1`` is not known, so a lossless first beat is held in the cycle after its
+transfer. ``agt_ingress`` reads only the bit of the head beat's class. The
+other bits of a source carry the same test. Bits of lossy classes are clear.
+All bits of ``o_adm_hold`` are also set while a configuration access waits
+for a table read cycle (see Configuration access).
 
 A pending request is taken off every pool it could be charged to, so at most
-one pool loses its cells in fact, and a request that fails its checks in
-cycle ``m`` or ``m+1`` is counted as if it were charged. Releases applied
-from cycle ``m-1`` on are not counted. All bits of ``o_adm_hold`` are also
-set while a configuration access waits for a table read cycle (see
-Configuration access). The hold is the same for every source.
+one pool loses its cells in fact. A pending request counts with
+``ceil(len/256)`` cells even when it fails its checks in cycle ``m`` or
+``m+1``, and up to 64 cells for a length above ``i_mtu``. Releases applied
+from cycle ``m-1`` on are not counted. An exempt beat is never held for room,
+because check 6 (or an earlier check) drops it and it takes no cell. A beat
+whose cells exceed ``min_cells``, ``hdrm_cells`` and ``i_shared_cells`` of
+its class alike is held with every pool empty, and its source stays held
+until one of these limits is raised to its cells or ``i_mtu`` is lowered
+under its length.
 
 The path from ``i_adm_req_valid`` and ``i_adm_req`` to ``o_adm_hold`` is
-combinational: the request's cell count, and per class one class compare,
-three comparisons with 16-bit registers and an OR. The request merged in
-``m-1`` reaches the unit only in cycle ``m``, so a registered hold would have
-to allow for an MTU packet in its place, and a class whose pools each hold
-fewer than two MTU packets would be held with every pool empty.
+combinational: per source one class compare, three 6-bit compares on the
+high length bits with a zero test of the low eight, and an OR. No cell count
+is formed on it. Every path from the staged beat ports and ``i_stage_pop``
+ends in a register. The decision valid, which comes late from the checks,
+selects between two copies of each room, one with the decision taken off and
+one without, so that it passes only two multiplexers before the register.
 
 The guarantee assumes that ``agt_ingress`` requests a first beat in the cycle
-after its merge and never merges a first beat whose bit is set, and that no
-limit is lowered, nor the MTU raised, while lossless requests are in flight.
-After such a change a lossless request can find no pool and is charged to
-``POOL_BEYOND`` (Pool choice). The assertion ``ap_lossless_room`` checks that
-every lossless decision finds a pool unless such a change came within the
-four cycles before it.
+after its merge, never merges a first beat whose bit is set and presents its
+staging and pops as above, and that no limit is lowered, nor the MTU raised,
+while lossless requests are in flight. After such a change a lossless request
+can find no pool and is charged to ``POOL_BEYOND`` (Pool choice). The
+assertion ``ap_lossless_room`` checks that every lossless decision finds a
+pool unless such a change came within the four cycles before it.
 
 Flow admission table
 ====================
@@ -268,6 +302,7 @@ request to response                                  2
 decision to counters, ``o_occ`` and ``o_src_xoff``   1
 decision to ``o_xoff_ev``                            1
 counters and decision to ``o_adm_hold``              1
+staged beats and pop to ``o_adm_hold``               1
 request to ``o_adm_hold``                            0
 release accepted to counters                         2 or more
 configuration operation to ack, no traffic           3
@@ -278,38 +313,58 @@ reset to ``o_init_done``                             ``FLOWS`` + 1
 Verification
 ============
 
-The unit testbench (``dv/unit/admit``) drives requests as ingress would, at
-most one per cycle and never for a held source and class, with scripted flow
-table contents, random lengths and errors, and releases from all three
-requesters with random rates. Its model is written from the rules above and
-checks every response, ``o_occ``, ``o_src_xoff``, ``o_xoff_ev`` and
-``o_adm_hold`` in every cycle, and fails any lossless request that finds no
-pool with room. It runs five class configurations with alpha values 0 to 4,
-flush set, read and clear under traffic, a jumbo packet from every source
-with lossless headroom exactly full, and jumbo traffic into the hold. The
-small-pool phase runs a lossless class at an MTU of 9,216 bytes (36 cells)
-with the pool sizes below, first alone and then beside lossy classes that
-take the free shared pool.
+The unit testbench (``dv/unit/admit``) keeps the staging of each source as
+ingress would: first beats are transferred into a source's staging, at most
+one per cycle, merged round-robin from the heads whose hold is clear, and
+requested in the next cycle. It drives the staged beat ports and the pop from
+that staging, with scripted flow table contents, random lengths and errors,
+and releases from all three requesters with random rates. Its model is
+written from the rules of the specification and checks every response,
+``o_occ``, ``o_src_xoff``, ``o_xoff_ev`` and, in every cycle, the hold bit of
+each staged head and of every lossy class. It fails any lossless request that
+finds no pool with room. It runs five class configurations with alpha values
+0 to 4, flush set, read and clear under traffic, a jumbo packet from every
+source with lossless headroom exactly full, and jumbo traffic into the hold.
+
+The small-pool phase runs a lossless class at an MTU of 9,216 bytes (36 cells)
+with the pool sizes below, first alone with packets no longer than the
+largest pool, which must be admitted (10 or more in 300 cycles), and then
+beside lossy classes that take the free shared pool.
 
 ===================== ================================ ======================
-Reserve, headroom,    Case                             Expected with every
-shared (cells)                                         pool empty
+Reserve, headroom,    Case                             MTU packet on source 0
+shared (cells)
 ===================== ================================ ======================
-100, 100, 100         each under four MTU packets      not held, admitted
-143, 0, 0 (and the    one pool, one cell under four    not held, admitted
+100, 100, 100         each under four MTU packets      not tested
+143, 0, 0 (and the    one pool, one cell under four    not tested
 two rotations)        MTU packets
-144, 144, 144         four MTU packets each            not held, admitted
-36, 0, 0 (and the     one pool of exactly one MTU      not held, admitted
+144, 144, 144         four MTU packets each            not tested
+36, 0, 0 (and the     one pool of exactly one MTU      not tested
 two rotations)        packet
-35, 35, 35            every pool one cell short        held, none admitted
+35, 35, 35            every pool one cell short        held, then admitted
+8, 8, 8               every pool of 8 cells            held, then dropped
+3, 0, 0 (and the      one pool of 3 cells              held, then admitted
+two rotations)                                         or dropped in turn
 ===================== ================================ ======================
 
-A last phase lowers the reserve, headroom and shared pool under lossless
-jumbo traffic in a cycle with two requests in flight, and expects those
-requests to be charged beyond the threshold and none to be dropped. Every
-counter and XOFF bit must be back to zero after each phase and case, and
-every error code, pool, CE mark, congestion drop, XOFF/XON cycle, hold,
-charge after a lowered limit and same-cycle release must have occurred. With
-the hold's combinational request term removed in a copy of
-``agt_admit_acct``, the model flags the hold on all three seeds, and with the
-hold check of the testbench off, ``ap_lossless_room`` fails on all three.
+Where every pool is under one MTU packet, an MTU packet staged on source 0
+with the pools empty must stay held for 200 cycles while the other sources
+keep being admitted. Then either the reserve is raised to 36 cells and the
+packet must be admitted, or the MTU is lowered to 9,215 bytes and the packet
+must be merged and dropped with ``ERR_LENGTH``.
+
+Three directed phases follow. With a reserve of 40 cells of which 30 are
+taken, an MTU packet on source 0 must stay held while a 2-cell packet on
+source 1 is merged. With a reserve of 8 cells, a packet of 8 cells with an
+invalid flow, and then one of 2,100 bytes against an MTU of 2,048, is merged
+ahead of a 1-cell packet, which must be merged exactly three cycles later.
+When the 8-cell packet is valid instead, the 1-cell packet must be merged
+exactly two cycles after the release of the first is applied. A last phase
+lowers the reserve, headroom and shared pool under lossless jumbo traffic in
+a cycle with two requests in flight, and expects those requests to be charged
+beyond the threshold and none to be dropped. Every counter and XOFF bit must
+be back to zero after each phase and case, and every error code, pool, CE
+mark, congestion drop, XOFF/XON cycle, hold, hold of a newly staged beat,
+exempt beat, pop with a beat behind the head, short packet passed beside a
+held MTU packet, charge after a lowered limit and same-cycle release must
+have occurred.

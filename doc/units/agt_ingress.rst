@@ -16,7 +16,7 @@ their last beats at the merge. It is built from the five modules below.
 Module                Contents
 ===================== ============================================================
 ``agt_ingress``       merge, admission request, merged beat queue
-``agt_ingress_stage`` source write arbiter, staging control FIFOs, staging RAM
+``agt_ingress_stage`` source write arbiter, staging control stores, staging RAM
 ``agt_ingress_pend``  requests waiting for their verdict and write
 ``agt_ingress_wr``    per-source write contexts, beat checks, cell and link writes
 ``agt_ingress_cq``    completion queue, enqueue, error-drop free and release
@@ -27,11 +27,12 @@ Beat path
 
 Each source has 8 beats (two cells) of staging. A staged beat is split in
 two. Its control part (TLAST, the TKEEP code below and the descriptor) sits in
-a per-source FIFO of flops, and its 512 data bits sit in one staging RAM
-shared by the four sources. The RAM has one write port, so the staging takes
+a per-source store of 8 flop entries used as a FIFO, and its 512 data bits
+sit in one staging RAM shared by the four sources. The control store is read
+at its head and at the entry behind it. The RAM has one write port, so the staging takes
 at most one beat per cycle over all sources, which is the rate of the merge.
 A write arbiter picks one source per cycle round-robin among those with
-``i_src_tvalid`` high and room in their control FIFO, while ``i_init_done``
+``i_src_tvalid`` high and room in their control store, while ``i_init_done``
 is high and ``i_fatal`` is low, and ``o_src_tready`` is high for that source
 only. ``o_src_tready`` therefore depends on ``i_src_tvalid`` in the same
 cycle, which AXI4-Stream allows.
@@ -48,9 +49,28 @@ the write output register), so a slot is never written while its previous
 beat still needs it. An assertion checks this.
 
 The merge picks one source per cycle round-robin among those whose control
-FIFO holds a beat, while the merged beat queue (6 entries) has room. A source
+store holds a beat, while the merged beat queue (6 entries) has room. A source
 whose next beat is a first beat of class ``c`` is skipped while
 ``i_adm_hold[s][c]`` is set. The merged beat is stamped with ``i_now``.
+
+``agt_admit`` sets the hold of a source from the beat at the head of its
+staging, so the unit passes it the fields below in every cycle. They are
+taken from the control store as it stands at the start of the cycle, whether
+or not the head is a first beat, because ``agt_admit`` prepares the hold of
+the next cycle for whichever of the two beats is then at the head. A beat
+that is not a first beat carries whatever TUSER held at its transfer.
+
+======================= ===== ============ ==========================================
+Port                    Dir   Width        Meaning
+======================= ===== ============ ==========================================
+``o_stage_valid``       out   4            a beat is at the head of the staging
+``o_stage_cls``         out   4 × 3        class field of the head beat
+``o_stage_len``         out   4 × 14       length field of the head beat
+``o_stage_next_valid``  out   4            a beat is behind the head
+``o_stage_next_cls``    out   4 × 3        class field of the beat behind the head
+``o_stage_next_len``    out   4 × 14       length field of the beat behind the head
+``o_stage_pop``         out   4            the merge takes the head this cycle
+======================= ===== ============ ==========================================
 
 On a first beat the merge registers an admission request, so
 ``o_adm_req_valid`` rises in the next cycle, and it adds an entry (with the
@@ -165,7 +185,7 @@ Resources and shared points
 
 The staging data is held in one RAM of 64 x 512 bits, which synthesis maps
 to eight ``fakeregfile_128x64`` macros. The rest of the storage is in flops:
-four staging control FIFOs (8 × 41 bits each), the merged beat queue (6 × 80
+four staging control stores (8 × 41 bits each), the merged beat queue (6 × 80
 bits), the pending table (6 entries) and the completion queue (8 entries).
 The points where two requests meet are listed below.
 
@@ -191,6 +211,8 @@ The latencies of the unit with no backpressure are listed below.
 Path                                                       Cycles
 ========================================================== ========
 source beat accepted to merge                              1
+lossless first beat accepted to merge (``agt_admit`` hold) 2
+source beat accepted to ``o_stage_*``                      1
 merge to ``o_adm_req_valid``                               1
 merge of a first beat to its write, verdict in time        4
 merge of a non-first beat to its write                     1
@@ -213,4 +235,9 @@ of all enqueues, the free and release of each error drop, the cell count of
 each packet (dropped packets take none), one statistics event per packet,
 ``o_flush_busy``, and TREADY low before init done and in the fatal state. One
 phase sends one flow from two sources with one bank 24 cycles slower than the
-others.
+others. A staging model fed by the source handshakes checks in every cycle
+the staged beat ports against the head and the next beat of each source, that
+at most one pop is made and only from a staging that holds a beat, that a
+popped first beat was not held and is requested in the next cycle, and that
+no request is made otherwise. It must have seen pops with a beat behind the
+head and cycles with a staging full.
