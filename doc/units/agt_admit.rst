@@ -368,3 +368,7 @@ mark, congestion drop, XOFF/XON cycle, hold, hold of a newly staged beat,
 exempt beat, pop with a beat behind the head, short packet passed beside a
 held MTU packet, charge after a lowered limit and same-cycle release must
 have occurred.
+
+Three faults were put by hand into copies of ``agt_admit_acct``: the request
+of the cycle left out of the room test, the known flag ignored, and the
+exempt flag ignored. The model flags the hold on all three seeds for each.
