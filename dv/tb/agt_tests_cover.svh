@@ -12,8 +12,9 @@ class agt_test_hold_no_shared extends agt_test;
   localparam int LOSSY_SOURCE = 3;
   localparam int HELD_CYCLES  = 2000;
 
-  int lossy_classes [$] = '{1, 3, 4, 5, 6};
-  int lossy_flows   [$] = '{80, 81, 82, 83, 84};
+  int             lossy_classes [$] = '{1, 3, 4, 5, 6};
+  int             lossy_flows   [$] = '{80, 81, 82, 83, 84};
+  agt_model_admit pools;
 
   function new(agt_env env);
     super.new(env);
@@ -23,6 +24,13 @@ class agt_test_hold_no_shared extends agt_test;
     logic [31:0] data;
     env.regs.read(addr, data);
     cells = int'(data & 'h3FFF);
+  endtask
+
+  // Nothing of the lossless class admitted while its sources are held
+  task check_class_empty(string when);
+    int unsigned base = CLASS_BASE + BLOCK_STRIDE * LOSSLESS;
+    env.regs.check_reg(base + CLS_OCC_CELLS, 'h3FFF, 0, {"class 2 OCC_CELLS ", when});
+    env.regs.check_reg(base + CLS_HDRM_USED, 'h3FFF, 0, {"class 2 HDRM_USED ", when});
   endtask
 
   // Every lossless source shows a first beat with TREADY low for a while
@@ -84,6 +92,7 @@ class agt_test_hold_no_shared extends agt_test;
     int     used;
     int     filled;
     int     reserve;
+    int     room;
 
     env.power_on();
     mtu_cells = (env.cfg.mtu + 255) / 256;
@@ -117,11 +126,26 @@ class agt_test_hold_no_shared extends agt_test;
     tb_check(SHARED - used > 0 && SHARED - used < mtu_cells,
              $sformatf("stimulus: %0d free shared cells, expected 1 to %0d", SHARED - used, mtu_cells - 1));
 
-    // Lossless sources held while shared cells are still free
+    // Lossless sources held while shared cells are still free. The hold
+    // follows each packet's own cells, so every packet is longer than the
+    // free cells of each pool of its class.
+    pools = new(env.cfg);
+    pools.shared_used = used;
+    check_class_empty("before the lossless packets");
+    room = SHARED - used;
+    if (env.cfg.min_cells[LOSSLESS] > room) room = env.cfg.min_cells[LOSSLESS];
+    if (env.cfg.hdrm_cells[LOSSLESS] > room) room = env.cfg.hdrm_cells[LOSSLESS];
     for (int k = 0; k < 30; k++)
-      for (int s = 0; s < LOSSY_SOURCE; s++) lossless.push_back(env.send(s, 70 + s, LOSSLESS, 1518, 0));
+      for (int s = 0; s < LOSSY_SOURCE; s++) begin
+        int len = env.rng.range(256 * room + 1, env.cfg.mtu);
+        tb_check(pools.held(LOSSLESS, len) && !pools.never_fits(LOSSLESS, len),
+                 $sformatf("model: a %0d-byte packet of class %0d not held with %0d shared cells free", len,
+                           LOSSLESS, SHARED - used));
+        lossless.push_back(env.send(s, 70 + s, LOSSLESS, len, 0));
+      end
     env.wait_cycles(HELD_CYCLES);
     check_held(200, "with shared cells free");
+    check_class_empty("with shared cells free");
     read_cells(REG_SHARED_USED, used);
     tb_info($sformatf("lossless sources held at %0d of %0d shared cells", used, SHARED));
     tb_check(used < SHARED, $sformatf("stimulus: shared pool used up (%0d cells) before the hold", used));
@@ -133,7 +157,12 @@ class agt_test_hold_no_shared extends agt_test;
     tb_check(used == SHARED, $sformatf("stimulus: shared pool at %0d of %0d cells", used, SHARED));
 
     // Held with no shared cell free, and a lossy packet is now dropped
+    pools.shared_used = used;
+    foreach (lossless[i])
+      tb_check(pools.held(LOSSLESS, lossless[i].len),
+               $sformatf("model: %s not held with no shared cell free", lossless[i].image()));
     check_held(200, "with no shared cell free");
+    check_class_empty("with no shared cell free");
     late = env.send(LOSSY_SOURCE, lossy_flows[0], lossy_classes[0], 64, 0);
     wait_accepted(late);
     env.wait_cycles(200);

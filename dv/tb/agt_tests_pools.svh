@@ -12,8 +12,8 @@
 //
 // The first phase pauses class 2 at the MAC, so nothing of it is released,
 // and sends MTU packets one step at a time against the admission model until
-// the source hold stops one. A held packet is not admitted, so it changes
-// no pool and no XOFF bit. Every step is checked against the model, the
+// the source hold stops one. The hold follows each packet's own cells. A held
+// packet is not admitted, so it changes no pool and no XOFF bit. Every step is checked against the model, the
 // hold is kept for HOLD_CYCLES, and the pause is then lifted so that the
 // releases resume the held source and clear XOFF. The second phase starts
 // from reset and runs random traffic of both classes.
@@ -109,23 +109,16 @@ class agt_test_small_pools extends agt_test;
     return probe;
   endfunction
 
-  // Source hold: a lossless first beat waits while no pool has room for a
-  // packet of MTU size, whatever its own length. No packet is pending in
-  // these steps, because each is decided before the next is merged.
-  function bit held();
-    int room = mtu_cells();
-    return env.cfg.min_cells[LOSSLESS] - pools.reserve_occ[LOSSLESS] < room &&
-           env.cfg.hdrm_cells[LOSSLESS] - pools.hdrm_used[LOSSLESS] < room &&
-           env.cfg.shared_cells - pools.shared_used < room;
-  endfunction
-
   // Pool the specification gives packet p now, the model left unchanged.
-  // A packet that is not held always finds a pool, so the model's own hold
-  // outcome cannot occur here.
+  // No packet is pending at the source hold, because each step is decided
+  // before the next first beat is merged. A packet that is not held always
+  // finds a pool, so the model's own hold outcome cannot occur here.
   function agt_pool_e predict(agt_pkt p);
     agt_model_admit probe;
     agt_pool_e      pool;
-    if (held()) return POOL_HOLD;
+    if (pools.never_fits(p.cls, p.len))
+      tb_error($sformatf("stimulus: %s exceeds every pool limit of its class", p.image()));
+    if (pools.held(p.cls, p.len)) return POOL_HOLD;
     probe = copy_model();
     pool  = probe.admit(p);
     p.exp_pool = POOL_NONE;
@@ -212,10 +205,11 @@ class agt_test_small_pools extends agt_test;
   // ---------------------------------------------------------------------------
   // Phase 1: one step at a time with class 2 paused
   // ---------------------------------------------------------------------------
-  // One packet of MTU size, or, where it would set XOFF, a shorter packet
-  // and then the MTU packet back to back. The second starts fewer than 32
-  // beats after the first beat of the first, so the source may start it
-  // after XOFF is asserted.
+  // One packet of MTU size, or, where it would set XOFF or be held, a
+  // shorter packet and then the MTU packet back to back. The second starts
+  // fewer than 32 beats after the first beat of the first, so the source may
+  // start it after XOFF is asserted. A shorter packet passes the hold where
+  // a pool has room for its own cells.
   task step(int index, int s);
     agt_pkt    probe_pkt;
     agt_pkt    pkts [$];
@@ -512,7 +506,8 @@ endclass
 // -----------------------------------------------------------------------------
 // Four MTU packets are 144 cells at 9,216 bytes and 24 cells at 1,518 bytes.
 // In pools_one_mtu_jumbo only the reserve holds one MTU packet, so the
-// second packet is held with 35 headroom and 35 shared cells free. In
+// second MTU packet is held with 35 headroom cells free, after the 1,024-byte
+// packet ahead of it has taken 4 of the 35 shared cells. In
 // pools_headroom_jumbo the headroom holds more than four MTU packets past
 // the point where every source has XOFF, so no hold is expected.
 task automatic run_pool_test(string name, agt_env env, output bit found);
