@@ -350,8 +350,9 @@ regs                   default  every register of the map addressed through ``sw
 regs_mtu_max           default  MTU written at its field maximum (16,383 bytes, 64 cells) and
                                 read back, then a lossy packet of that length sent
 regs_shared_max        default  SHARED_CELLS written above CELLS (all ones, CELLS + 1 and
-                                0x2AAA) and read back on an idle block, then CELLS again and
-                                random traffic of two classes
+                                0x2AAA), each after a value below CELLS, and read back as CELLS
+                                through the ``sw/agt_regs.h`` fields on an idle block, then CELLS
+                                again and random traffic of two classes
 errors                 default  codes 1 to 9 on every source among running traffic, code 5 with
                                 a busy flush, ERR_COUNT and ERR_DROPS, no cell leaked
 flow_range             reduced  flow ids against the default and a reduced FLOW_COUNT, a
@@ -428,8 +429,15 @@ pools_*                default  a lossless class whose reserve, headroom and sha
                                 of 9,216 and 1,518 bytes, with two more cases at 9,216 bytes
                                 (only the reserve at one MTU packet, a large headroom):
                                 admission step by step against the model with the class paused,
-                                the hold, the resume and XON, then random traffic from reset
-                                with no lossless loss and no stall
+                                the hold on each packet's own cells, the resume and XON, then
+                                random traffic from reset with no lossless loss and no stall
+hold_no_shared         default  lossless class 2 with a reserve and a headroom of 16 cells and a
+                                shared pool of 200, the MAC stopped. Lossy packets leave 1 to 35
+                                shared cells free, then sources 0 to 2 send 30 class 2 packets
+                                each, every one longer than the free cells of each pool. All
+                                three held with TREADY low and nothing of class 2 admitted, again
+                                once a lossy class takes the last shared cell, a further lossy
+                                packet dropped, and every class 2 packet sent once the MAC runs
 hold_tiny_pools_short  default  lossless class 2 with a reserve of 20, a headroom of 24 and a
                                 shared pool of 30 cells, each under the 36 cells of an MTU
                                 packet, and 1,200 packets of 1 to 1,518 bytes (80% class 2, the
@@ -661,7 +669,9 @@ pools_headroom_jumbo  9,216  100     400      100    0     8
 ===================== ====== ======= ======== ====== ===== ==========
 
 In ``pools_one_mtu_jumbo`` only the reserve has room for one MTU packet, so
-the second packet is held while 35 headroom and 35 shared cells are free. In
+the second MTU packet is held while 35 headroom cells are free. The
+1,024-byte packet sent ahead of it in the same step needs 4 cells and is
+charged to the shared pool, which leaves 31 shared cells free. In
 ``pools_headroom_jumbo`` the headroom is larger than the cells that the four
 sources can charge to it before each has XOFF, so the model holds no packet
 and the test expects no hold. It checks the same steps, the XON of every
@@ -670,16 +680,18 @@ source after the release and the second phase.
 In the first phase class 2 is paused at the MAC, so none of its charges are
 released, and MTU packets of class 2 are sent one step at a time from the
 sources in turn, each from a source whose XOFF is clear. Where the model
-says the packet would set XOFF, the step sends a shorter packet (the MTU at
-1,518 bytes, 1,024 bytes at 9,216) and the MTU packet back to back, so the
-second starts fewer than 32 beats after XOFF can rise. The source hold of
-Section 5.3 of the Interface Specification keeps a lossless first beat in
-the staging while none of the reserve, the headroom and the shared pool has
-room for a packet of MTU size, whatever the packet's own length. Each step is
-decided before the next first beat is merged, so no packet is pending when
-the hold is taken. A packet that is not held is charged as
-``agt_model_admit`` gives, which follows the same section, and the steps go
-on until the hold stops one. A packet the model admits must be taken within
+says the MTU packet would set XOFF or be held, the step sends a shorter
+packet (the MTU at 1,518 bytes, 1,024 bytes at 9,216) and the MTU packet back
+to back, so the second starts fewer than 32 beats after XOFF can rise. The
+source hold of Section 5.3 of the Interface Specification keeps a lossless
+first beat in the staging while none of the reserve, the headroom and the
+shared pool has room for the packet's own cells, so at 9,216 bytes the
+shorter packet can pass where the MTU packet behind it is held. The test
+takes the hold from ``held()`` of ``agt_model_admit`` with the packet's
+length. Each step is decided before the next first beat is merged, so no
+packet is pending when the hold is taken. A packet that is not held is
+charged as ``agt_model_admit`` gives, which follows the same section, and
+the steps go on until the hold stops one. A packet the model admits must be taken within
 2,000 cycles. Taken means that its ninth beat is accepted, which needs its
 first beat to have left the 8-beat staging. After each step OCC_CELLS and
 HDRM_USED of class 2, SHARED_USED and the XOFF bit of every source must
@@ -694,8 +706,8 @@ TVALID high and TREADY low for 200 cycles, the registers must still match the
 model, and six 1,518-byte packets of class 0 from the next source must be
 sent while it waits. The pause is then lifted. The model returns each
 charge at the packet's last MAC beat, and the hold ends in the model when a
-pool has room for an MTU packet again. The packet must be taken no earlier
-than 32 cycles before that, which covers the beats that egress holds after
+pool has room for the held packet's cells again. The packet must be taken no
+earlier than 32 cycles before that, which covers the beats that egress holds after
 it has read a packet's last cell, and no later than 150 cycles after it. A
 packet queued behind it on the same source is then held in turn if no pool
 has room when it is merged. An XOFF bit may fall from 32 cycles before the
@@ -804,20 +816,6 @@ are listed below.
 ==================== ===== ======= ===================================================
 Test                 Runs  Passed  Observed
 ==================== ===== ======= ===================================================
-pools_small_jumbo    2     2       held at the 1,024-byte packet of step 7 with 16
-                                   reserve, 28 headroom and 28 shared cells free,
-                                   taken 6 cycles before the model found room, the
-                                   MTU packet behind it 9 cycles after
-pools_small_1518     2     2       the second packet of source 1 held with XOFF
-                                   set, then taken 7 cycles before the model found
-                                   it room in the reserve, which it charges
-pools_boundary_jumbo 2     2       four MTU packets in the reserve, held at step 9
-pools_boundary_1518  2     2       headroom exactly full at 24 cells, held at step 7
-pools_one_mtu_jumbo  2     2       held at step 2 with 35 headroom and 35 shared
-                                   cells free, taken 6 cycles before the model found
-                                   room
-pools_headroom_jumbo 2     2       seven steps and eleven packets as the model gives,
-                                   no hold
 ecc_after_fatal      1     1       ECC_FATAL_COUNT 2 a wheel turn into the fatal
                                    state with the first capture kept, ECC_CORR_COUNT
                                    1 and the capture clear after its W1C
@@ -829,24 +827,49 @@ ecc_fatal_*_reduced  7     7       memories 2, 3, 5 and 6 at the reduced size
 headroom             1     1
 admission            1     1
 lossless             1     1
-hold_no_shared       2     2       as changed with the hold
 ==================== ===== ======= ===================================================
 
-Every held packet was taken between 7 cycles before and 9 cycles after the
-model found it room. Before the specification gave the pool order of a
-packet whose source and class have XOFF set (headroom, then reserve, shared
-and beyond), both seeds of ``pools_small_1518`` failed, because the model
-charged such a packet to the headroom and then beyond the threshold only and
-found no pool for it. The six pool tests were then run again on seeds 1 and 2
-with ``make top TOP_LIST=<list>``, and all 12 runs passed with the held
-packets taken at the cycles given above. The random phase saw 15 to 80 XOFF rises of class 2
-per run in every pool test but ``pools_one_mtu_jumbo``, which saw none.
-Before the hold was changed, every pool test but ``pools_headroom_jumbo``
-failed at a packet held with room in its pool, at the first packet with
-every pool empty in ``pools_small_jumbo`` and ``pools_small_1518``. Before
-the mask, a corrected error was counted and captured in the fatal state on
-seed 1 of ``ecc_fatal_2``, ``ecc_fatal_3``, ``ecc_fatal_5`` and
+Before the mask, a corrected error was counted and captured in the fatal
+state on seed 1 of ``ecc_fatal_2``, ``ecc_fatal_3``, ``ecc_fatal_5`` and
 ``ecc_after_fatal``.
+
+Once the source hold followed the staged packet's own cells, the pool tests,
+``hold_no_shared``, the ``hold_tiny_pools`` tests and their neighbours were
+run with ``make top TOP_LIST=<list>`` on the seeds of ``dv/tb/tests.list``,
+on the default-size binary of a tree with that change merged. All 22 runs
+passed, and the results are listed below.
+
+===================== ===== ======= ==================================================
+Test                  Runs  Passed  Observed
+===================== ===== ======= ==================================================
+pools_small_jumbo     2     2       the 1,024-byte packet of step 7 charged, the MTU
+                                    packet behind it held with 12 reserve, 28
+                                    headroom and 28 shared cells free
+pools_small_1518      2     2       the second packet of step 6 held with 4 reserve,
+                                    4 headroom and 2 shared cells free
+pools_boundary_jumbo  2     2       four MTU packets in the reserve, the MTU packet of
+                                    step 9 held
+pools_boundary_1518   2     2       headroom exactly full at 24 cells, held at step 7
+pools_one_mtu_jumbo   2     2       the 1,024-byte packet of step 2 charged to the
+                                    shared pool, the MTU packet behind it held with 35
+                                    headroom and 31 shared cells free
+pools_headroom_jumbo  2     2       every source with XOFF after step 7, no hold
+hold_no_shared        2     2       20 shared cells free, class 2 packets of 21 to 36
+                                    cells held, then held with none free
+hold_tiny_pools_short 2     2
+hold_tiny_pools_mtu   1     1
+lossless              2     2
+headroom              1     1
+admission             1     1
+smoke                 1     1
+===================== ===== ======= ==================================================
+
+Every held packet of the pool tests was taken 6 or 7 cycles before the model
+found it room. The random phase saw 17 to 82 XOFF rises of class 2 per run.
+``pools_one_mtu_jumbo`` saw 51 and 62, where it saw none while the hold asked
+for room for an MTU packet. With that older hold, the 1,024-byte packet of
+``pools_one_mtu_jumbo`` was held as well, and ``hold_no_shared`` held
+1,518-byte packets with 20 shared cells and the whole reserve free.
 
 Before the change to ``flush``, its seed 1 dropped 46 packets of class 0. The
 no-drop premise check found 92 packets of class 0 whose drop the admission
