@@ -471,6 +471,7 @@ class agt_test_regs extends agt_test;
   function logic [31:0] stored(agt_reg_spec r, logic [31:0] old, logic [31:0] data);
     logic [31:0] value = r.after_write(old, data);
     if (r.name == "FLOW_COUNT" && value > env.cfg.flows) value = env.cfg.flows;
+    if (r.name == "SHARED_CELLS" && value > env.cfg.cells) value = env.cfg.cells;
     return value;
   endfunction
 
@@ -829,8 +830,9 @@ endclass
 // -----------------------------------------------------------------------------
 // regs_shared_max: SHARED_CELLS above CELLS, up to its field maximum
 // -----------------------------------------------------------------------------
-// SHARED_CELLS is a 14-bit read-write field, so any value is stored. The
-// block is idle while it holds them, and traffic runs once CELLS is back.
+// A SHARED_CELLS value above CELLS is stored as CELLS. Each such write
+// follows a value below CELLS, so that a refused write would read back the
+// older value. The block is idle meanwhile, and traffic runs afterwards.
 class agt_test_regs_shared_max extends agt_test_regs;
   function new(agt_env env);
     super.new(env);
@@ -843,10 +845,13 @@ class agt_test_regs_shared_max extends agt_test_regs;
     build_map();
     check_header();
     shared = get("SHARED_CELLS");
+    write_rw(shared, 32'(env.cfg.cells - 1), "after writing CELLS - 1");
     write_rw(shared, 32'hFFFF_FFFF, "after writing all ones");
     env.wait_cycles(100);
+    write_rw(shared, 32'(env.cfg.cells / 3), "after writing CELLS / 3");
     write_rw(shared, 32'(env.cfg.cells + 1), "after writing CELLS + 1");
     env.wait_cycles(100);
+    write_rw(shared, 32'h0000_0001, "after writing 1");
     write_rw(shared, 32'hAAAA_AAAA, "after writing 0xAAAAAAAA");
     env.wait_cycles(100);
     write_rw(shared, 32'(env.cfg.cells), "after writing CELLS back");
