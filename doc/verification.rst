@@ -869,7 +869,18 @@ found it room. The random phase saw 17 to 82 XOFF rises of class 2 per run.
 ``pools_one_mtu_jumbo`` saw 51 and 62, where it saw none while the hold asked
 for room for an MTU packet. With that older hold, the 1,024-byte packet of
 ``pools_one_mtu_jumbo`` was held as well, and ``hold_no_shared`` held
-1,518-byte packets with 20 shared cells and the whole reserve free.
+1,518-byte packets with 20 shared cells and the whole reserve free. On a
+tree without the change, seed 1 of ``pools_small_jumbo`` and
+``pools_one_mtu_jumbo`` failed, each at its 1,024-byte packet held for 2,000
+cycles with 16 reserve cells or 35 shared cells free, and seed 1 of
+``hold_no_shared`` passed.
+
+Once a SHARED_CELLS value above CELLS was stored as CELLS, ``regs_shared_max``,
+``regs``, ``regs_mtu_max`` and ``smoke`` (seed 1) and ``reset_first_cycle``
+(seeds 1 and 2) were run the same way on a tree with that change merged, and
+all 6 runs passed. ``regs_shared_max`` read back 8,192 after each of its
+three writes above CELLS, and CELLS - 1, CELLS / 3 and 1 after the writes
+before them.
 
 Before the change to ``flush``, its seed 1 dropped 46 packets of class 0. The
 no-drop premise check found 92 packets of class 0 whose drop the admission
