@@ -12,10 +12,11 @@
 //
 // The first phase pauses class 2 at the MAC, so nothing of it is released,
 // and sends MTU packets one step at a time against the admission model until
-// the source hold stops one. The hold follows each packet's own cells. A held
-// packet is not admitted, so it changes no pool and no XOFF bit. Every step is checked against the model, the
-// hold is kept for HOLD_CYCLES, and the pause is then lifted so that the
-// releases resume the held source and clear XOFF. The second phase starts
+// the source hold stops one. The hold follows each packet's own cells. A
+// held packet is not admitted, so it changes no pool and no XOFF bit. Every
+// step is checked against the model, the hold is kept for HOLD_CYCLES, and
+// the pause is then lifted so that the releases resume the held source and
+// clear XOFF. The second phase starts
 // from reset and runs random traffic of both classes.
 class agt_test_small_pools extends agt_test;
   localparam int LOSSLESS      = 2;
