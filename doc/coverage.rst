@@ -251,8 +251,8 @@ Cover point                                     Condition                       
 Lossless hold with no free shared cell
 --------------------------------------
 
-A lossless class is held once none of the pools it may draw on (its reserve,
-its headroom and the free shared cells) keeps room for a packet of MTU size
+A lossless first beat is held once none of the pools it may draw on (its
+reserve, its headroom and the free shared cells) keeps room for its own packet
 after the requests still to be decided, so the hold is set while shared cells
 are still free. The pool can still run out while the hold is on, because a
 lossy class is admitted to the shared pool while its own shared occupancy
@@ -265,10 +265,9 @@ shared pool of 200 cells, a lossless class with a reserve and a headroom of
 16 cells each, and stops the MAC port, so that no charge is released. The
 fourth source first sends lossy packets of five classes, each sized from
 SHARED_USED and the class occupancy, until fewer free shared cells are left
-than an MTU packet needs (20, against 36 at an MTU of 9,216, on seeds 1 and
-2). Three sources then
-send 1,518-byte packets of the lossless class, which are held at once,
-because no pool of the class has room for an MTU packet. The fourth source
+than the lossless packets will need (20 on seeds 1 and 2). Three sources
+then send packets of the lossless class of 21 to 36 cells, more than any pool
+of the class has free, which are held at once. The fourth source
 then takes the cells left, until SHARED_USED equals SHARED_CELLS. The test
 checks that the three sources keep TREADY low on a first beat before and
 after the pool runs out, that a further lossy packet is dropped, and that
