@@ -281,12 +281,15 @@ gate: syn-check
 # where agt_top passes it the parameters the netlist was made with. Its
 # netlist has no parameters left, so PINNOTFOUND is made a warning, and the
 # build fails on any such warning but a parameter override. Verilation is
-# never skipped, so that the warnings are always in the log.
+# never skipped, so that the warnings are always in the log. TEST_SIZE runs
+# a test in the other build, as for smoke, which the test selection knows at
+# the default size only, with a reduced netlist.
 TEST       ?= smoke
 SEED       ?= 1
+TEST_SIZE  ?=
 GATE_NAME  ?= $(UNIT)
 GATE_JOB    = $(shell awk '$$1 == "$(TEST)" { print $$2, $$3; exit }' dv/tb/tests.list)
-GATE_SIZE   = $(word 1,$(GATE_JOB))
+GATE_SIZE   = $(or $(TEST_SIZE),$(word 1,$(GATE_JOB)))
 GATE_LIMIT  = $(word 2,$(GATE_JOB))
 GATE_DIR    = $(BUILD)/gate/top-$(GATE_NAME)
 GATE_MODS   = $(shell sed -n 's/^module \([A-Za-z_][A-Za-z0-9_]*\)[^A-Za-z0-9_].*/\1/p' $(GATE_NET) 2>/dev/null)
@@ -302,7 +305,9 @@ gate-top: $(GATE_DIR)/$(GATE_SIZE)/sim
 # The list is rewritten only when it changes, so a new netlist rebuilds. Runs
 # of one build may share it.
 $(GATE_DIR)/tb.f: FORCE
-	@test -n "$(GATE_SIZE)" || { echo "FAIL gate-top: no test $(TEST) in dv/tb/tests.list"; exit 1; }
+	@test -n "$(GATE_JOB)" || { echo "FAIL gate-top: no test $(TEST) in dv/tb/tests.list"; exit 1; }
+	@test "$(GATE_SIZE)" = full -o "$(GATE_SIZE)" = reduced || \
+	  { echo "FAIL gate-top: TEST_SIZE $(GATE_SIZE) is neither full nor reduced"; exit 1; }
 	@test -f $(GATE_NET) || { echo "FAIL gate-top: no netlist $(GATE_NET)"; exit 1; }
 	@test -z "$(PNR_$(UNIT))" -o "$(GATE_SIZE)" = reduced || \
 	  { echo "FAIL gate-top: $(TEST) runs at $(GATE_SIZE) size, the $(UNIT) netlist is reduced"; exit 1; }

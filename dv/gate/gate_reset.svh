@@ -12,6 +12,27 @@
 
 localparam int RESET_CYCLES = 16;
 
+// Wide buses are reported by count and lowest bit, narrow ones in full
+task automatic report_unknown(input integer cycle);
+  integer bit_index;
+  integer bits;
+  integer lowest;
+  bits   = 0;
+  lowest = -1;
+  for (bit_index = 0; bit_index < CONTROLS; bit_index = bit_index + 1) begin
+    if (control[bit_index] !== 1'b0 && control[bit_index] !== 1'b1) begin
+      bits = bits + 1;
+      if (lowest < 0) lowest = bit_index;
+    end
+  end
+  if (CONTROLS <= 64) begin
+    $display("FAIL %s: cycle %0d control %b", NAME, cycle, control);
+  end else begin
+    $display("FAIL %s: cycle %0d, %0d control bits unknown, the lowest bit %0d", NAME, cycle,
+             bits, lowest);
+  end
+endtask
+
 initial begin
   clk = 1'b0;
   forever #5 clk = ~clk;
@@ -32,7 +53,7 @@ initial begin
     @(negedge clk);
     if (^control === 1'bx) begin
       unknown = unknown + 1;
-      if (unknown < 5) $display("FAIL %s: cycle %0d control %b", NAME, cycle, control);
+      if (unknown < 5) report_unknown(cycle);
     end
     if (done_cycle < 0 && init_done === 1'b1) done_cycle = cycle;
   end
