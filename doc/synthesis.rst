@@ -479,8 +479,8 @@ Two targets simulate the netlist of a unit as synthesized
 points them to another netlist.
 
 * ``make gate UNIT=<unit>`` runs the unit alone in Icarus with the platform
-  cell models, so every flop and macro word starts at X. Every input is held
-  at zero, with reset asserted for 16 cycles, and the testbench
+  cell models, so every flop and macro word starts at X. Reset is asserted
+  for 16 cycles with every input at zero, and the testbench
   (``dv/gate/tb_gate_<unit>.sv``) then checks that each of its control
   outputs is 0 or 1 in every cycle of a window after reset. A unit with an
   initialization sweep must also raise ``o_init_done`` within the window.
@@ -489,7 +489,10 @@ points them to another netlist.
   size and cycle limit and with all of its checks. The RTL of the modules the
   netlist defines and the unit's bound cover points are left out. A unit with
   ``make pnr`` parameters runs only in the reduced build, and the build
-  fails if a netlist port is missing.
+  fails if a netlist port is missing. ``TEST_SIZE=reduced`` runs a test of
+  the default build in the reduced one. The test selection of the top-level
+  testbench has no reduced smoke test, so smoke is run this way on a reduced
+  netlist.
 
 The platform flop models are tables of user-defined primitives. Verilator
 5.052 compiles them but writes the flop state with blocking assignments.
@@ -498,112 +501,143 @@ that never left, and a build of the egress unit testbench with the netlist in
 place of the RTL, made by hand, failed at cycle 14. Verilator builds
 therefore use ``dv/gate/asap7_seq_cells.sv``, which models
 ``DFFHQx4_ASAP7_75t_R``, the only sequential cell in the netlists of
-section 8.1, as its Liberty view states it (``next_state`` D on the rising
+section 8.2, as its Liberty view states it (``next_state`` D on the rising
 edge of CLK, Q equal to the state). With it the same hand-made unit build
-passed its four seeds. Icarus keeps the platform models, because the reset check
-relies on their X behaviour.
+passed its four seeds. Icarus keeps the platform models, because the reset
+check relies on their X behaviour.
 
 Reset from X
 ------------
 
-The unit netlists and the outputs checked are listed below. Each netlist is
-at its ``make pnr`` parameters (section 2). The rank, admit, flowq and
-cellbuf netlists come from ``make synth UNIT=<unit> SYN_PARAMS="..."`` and the
-egress netlist from ``make synth UNIT=agt_egress``, all of this revision. The
-PIFO netlist is the synthesis step of ``make pnr-agt_pifo`` on the same RTL.
+The outputs that each testbench checks are listed below. Ready inputs are
+held high. The inputs named in the last column change after reset, and every
+other input stays at zero.
 
-============== ======== ======== ===================================================== ==========
-Unit           Cells    Window   Control outputs checked                               Result
-============== ======== ======== ===================================================== ==========
-agt_egress     21,515   64       every valid and ready, ``o_budget_ok``,               pass
-                                 ``o_budget_near``, ``o_mac_tlast``
-agt_pifo       29,578   256      ``o_push_ready``, ``o_pop_valid``, ``o_slot_end``,    pass
-                                 ``o_count``
-agt_rank       28,177   2,048    ``o_init_done``, ``o_req_ready``, ``o_app_valid``,    pass, init
-                                 ``o_cfg_ack``                                         done 1,023
-agt_admit      17,983   2,048    ``o_init_done``, ``o_adm_rsp_valid``, ``o_adm_hold``, pass, init
-                                 ``o_src_xoff``, ``o_xoff_ev``, ``o_rel_ready``,       done 1,023
-                                 ``o_cfg_ack``, ``o_occ``
-agt_flowq      12,247   2,048    ``o_init_done``, every valid and ready,               pass, init
-                                 ``o_flush_done``, ``o_flush_query_flow``, the error   done 1,023
-                                 and injection flags, the flags of both captures
-agt_cellbuf    95,605   2,048    ``o_init_done``, every valid and ready,               pass, init
-                                 ``o_link_rd_uncorr``, the error and injection flags,  done 1,023
-                                 the flags of both captures and of the audit,
-                                 ``o_wr_done_seq``, ``o_free_count``, the audit counts
-============== ======== ======== ===================================================== ==========
+============== ======== ===================================================== ============================
+Unit           Window   Control outputs checked                               Inputs driven after reset
+============== ======== ===================================================== ============================
+agt_egress     64       every valid and ready, ``o_budget_ok``,               none
+                        ``o_budget_near``, ``o_mac_tlast``
+agt_admit      2,048    ``o_init_done``, ``o_adm_rsp_valid``, ``o_adm_hold``, ``i_init_done`` at cycle 64
+                        ``o_src_xoff``, ``o_xoff_ev``, ``o_rel_ready``,
+                        ``o_cfg_ack``, ``o_occ``
+agt_rank       2,048    ``o_init_done``, ``o_req_ready``, ``o_app_valid``,    none
+                        ``o_cfg_ack``
+agt_tiers      2,048    ``o_init_done``, every valid and ready, the error     none
+                        and injection flags, the flags of the capture
+agt_pifo       256      ``o_push_ready``, ``o_pop_valid``, ``o_slot_end``,    none
+                        ``o_count``
+agt_flowq      2,048    ``o_init_done``, every valid and ready,               none
+                        ``o_flush_done``, ``o_flush_query_flow``, the error
+                        and injection flags, the flags of both captures
+agt_cellbuf    2,048    ``o_init_done``, every valid and ready,               none
+                        ``o_link_rd_uncorr``, the error and injection flags,
+                        the flags of both captures and of the audit,
+                        ``o_wr_done_seq``, ``o_free_count``, the audit counts
+agt_pace       8,192    ``o_init_done``, every valid and ready,               none
+                        ``o_cfg_ack``, the bucket flags of every class and
+                        of the port, the error and injection flags, the
+                        flags of both captures
+agt_csr        2,048    ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``,       ``i_init_done`` (all six) at
+                        ``o_init_done``, ``o_fatal``, ``o_cfg_valid``,        cycle 64
+                        ``o_flush_valid``, ``o_ecc_inject``, the tables
+                        (``o_class_cfg``, ``o_inv_weight``, ``o_mtu``,
+                        ``o_flow_count``, ``o_shared_cells``,
+                        ``o_port_cfg``), ``o_now``
+agt_ingress    256      ``o_src_tready``, every valid, ``o_alloc_take``,      ``i_src_tvalid`` of every
+                        ``o_flush_busy``                                      source at cycle 16,
+                                                                              ``i_init_done`` at cycle 64
+============== ======== ===================================================== ============================
 
-The window counts cycles after reset, and init done gives the cycle of the
-window in which ``o_init_done`` rose. In agt_admit, ``i_init_done`` rises 64
-cycles after reset, so both states of the XOFF override are seen.
+The window counts cycles after reset and covers the longest initialization
+sweep at the ``make pnr`` size (``WHEEL_SLOTS`` in agt_pace, ``FLOWS`` or
+``CELLS`` elsewhere). In agt_admit the late ``i_init_done`` shows both states
+of the XOFF override. In agt_ingress ``o_src_tready`` is formed from
+``i_src_tvalid`` in the same cycle, so the four sources offer beats of zeros
+from cycle 16. TREADY is then seen low before ``i_init_done`` and granting
+after it, until the staging is full and the write stage waits for a verdict
+that never comes.
 
 An earlier agt_cellbuf netlist failed on ``o_link_rd_uncorr`` alone, which
 stayed unknown while ``o_link_rd_valid`` was low, because the flag register
-had no reset. It is now reset, and the row above is from a netlist of that
-revision. The agt_tiers, agt_pace, agt_csr and agt_ingress
-netlists have no reset check.
+had no reset. The register is now reset.
 
-Top-level tests on a netlist
-----------------------------
+Netlist runs
+------------
 
-The runs below replace agt_egress by its netlist in the full-size top-level
-testbench, and each passed with all of its checks. Each figure was measured
-with ``make gate-top UNIT=agt_egress TEST=<test>``.
+The netlist runs of this revision are listed below, one row per unit. Every
+netlist is at the unit's ``make pnr`` parameters and was synthesized from
+commit c16ba7b. The cell count is that of Yosys, macros included. Each unit
+ran ``make gate UNIT=<unit>``, then ``make gate-top UNIT=<unit> TEST=smoke
+TEST_SIZE=reduced`` and ``make gate-top UNIT=<unit> TEST=random_reduced
+SEED=5``, except agt_egress, whose netlist is of the default size and ran
+``make gate-top UNIT=agt_egress TEST=smoke`` and ``TEST=throughput_mixed``.
+The netlist column gives the target that wrote the netlist. ``GATE_NET``
+named the netlists of the ``make pnr`` runs.
 
-==================== ============ ========= =================================================
-Test                 Cycles       Checks    Result
-==================== ============ ========= =================================================
-smoke                19,356       7,302     pass
-throughput_mixed     214,441      309,915   pass, 100.002% of line rate over 40,047 cycles
-throughput_64        211,368      403,604   pass, 100.000% of line rate
-throughput_9216      192,601      288,532   pass, 100.000% of line rate
-random (seed 1)      156,860      295,938   pass
-reset                266,434      243,460   pass
-pause                264,577      282,539   pass
-pause_budget         102,465      45,143    pass
-errors               176,443      226,935   pass
-ecc_link_abort       87,295       60,045    pass
-flush_in_fetch       37,397       29,885    pass
-flush_on_mac         73,628       87,945    pass
-latency              28,814       6,906     pass
-==================== ============ ========= =================================================
+============= ========================== ======= ====================== =============== ====================== ======================
+Unit          Parameters                 Cells   Netlist                make gate       smoke                  traffic test
+============= ========================== ======= ====================== =============== ====================== ======================
+agt_egress    none                       21,515  ``make synth``         pass            not run                ``throughput_mixed``:
+                                                                                                               not run
+agt_admit     ``FLOWS=1024 CELLS=1024``  20,941  synthesis step of      pass,           pass                   pass
+                                                 ``make pnr-agt_admit`` init done 1,023
+agt_rank      ``FLOWS=1024 TIERS=4``     28,237  synthesis step of      pass,           not run                not run
+                                                 ``make pnr-agt_rank``  init done 1,023
+agt_tiers     ``FLOWS=1024 TIERS=4``     51,104  ``make synth``         pass,           pass                   pass
+                                                                        init done 1,023
+agt_pifo      ``ENTRIES=32``             29,578  synthesis step of      pass            not run                not run
+                                                 ``make pnr-agt_pifo``
+agt_flowq     ``FLOWS=1024 CELLS=1024``  12,037  synthesis step of      pass,           not run                not run
+                                                 ``make pnr-agt_flowq`` init done 1,023
+agt_cellbuf   ``CELLS=1024``             95,645  ``make synth``         pass,           pass                   pass
+                                                                        init done 1,023
+agt_pace      ``FLOWS=1024``             56,709  ``make synth``         pass,           pass                   pass
+                                                                        init done 4,095
+agt_csr       ``FLOWS=1024 CELLS=1024``  56,138  ``make synth``         pass,           pass                   pass
+              ``TIERS=4``                                               init done 1,024
+agt_ingress   ``FLOWS=1024 CELLS=1024``  28,424  ``make synth``         pass            pass                   pass
+============= ========================== ======= ====================== =============== ====================== ======================
 
-The runs below replace one unit at a time by its netlist in the
-reduced-size testbench, agt_pifo at 32 entries and the others at their
-``make pnr`` parameters, and each passed with all of its checks. Each figure
-was measured with ``make gate-top UNIT=<unit> TEST=<test> SEED=<seed>``
-(with ``GATE_NET`` for the PIFO netlist). The figures are the same for every
-unit, as expected of netlists that follow their RTL cycle for cycle.
+Every run marked pass reached the end of its test with no scoreboard or
+assertion error. On every reduced netlist ``smoke`` ended at cycle 7,068
+with 3,206 checks and ``random_reduced`` (seed 5) at cycle 98,542 with
+228,040 checks, the same figures for every unit, as expected of netlists
+that follow their RTL cycle for cycle.
 
-========================== ========== ========= ===========================
-Test                       Cycles     Checks    Units replaced
-========================== ========== ========= ===========================
-flow_range                 6,331      2,111     agt_pifo, agt_rank,
-                                                agt_admit, agt_flowq
-random_reduced (seed 5)    116,386    222,140   agt_pifo, agt_rank,
-                                                agt_admit, agt_flowq
-lossless_all_reduced       171,509    383,762   agt_pifo, agt_rank,
-(seed 2)                                        agt_admit, agt_flowq
-random_reduced (seed 6)    108,038    205,155   agt_pifo
-many_flows_reduced         247,354    411,606   agt_pifo
-(seed 2)
-========================== ========== ========= ===========================
+The runs marked not run were not made on this revision. The agt_rank
+netlist came from a ``make pnr-agt_rank`` run that was restarted, and its
+netlist overwritten, before the top-level build. The agt_egress runs need a
+build of the default size, and no build time was left for them after the
+reduced units.
 
-The first build of the full-size testbench with the netlist took 13 minutes
-on the shared machine, and a reduced-size build with a new netlist 8 to 17
-minutes. A rebuild of the same netlist took 1 to 2 minutes, because ccache
-kept the objects, and every run above took less than 3 minutes.
+Every ``make synth`` run above wrote its netlist and then stopped in the
+timing report (``syn/report.tcl``), where OpenROAD ended on signal 11 in its
+maximum fanout check, so ``make synth`` failed and no timing summary exists
+for these runs.
 
-The tests can fail on the netlist. Two copies of the agt_egress netlist, each
-with one cell changed, failed smoke (``make gate-top UNIT=agt_egress
-TEST=smoke GATE_NET=<copy> GATE_NAME=<name>``). In the first, the AO21 gate
-that drives ``o_mac_tdata[2]`` was replaced by an OA21 gate, and the
-scoreboard reported a data mismatch in beat 1 of a 65-byte packet before the
-cycle watchdog ended the run. In the second, the AND2 gate that forms
-``o_mac_tlast`` from the output FIFO's valid flag was replaced by an OR2
-gate, and a 65-byte packet ended after 64 bytes. A copy of the PIFO netlist
-whose ``o_slot_end`` flop lost its reset gate (one AND2 replaced by a buffer)
-failed ``make gate UNIT=agt_pifo``, with ``o_slot_end`` and ``o_pop_valid``
-unknown from the first cycle after reset and ``o_count`` from the second.
-All three copies are deliberate test bugs, made in the build folder and not
-committed.
+A reduced-size build with a new netlist took 12 to 23 minutes with one
+compile job and 7 to 15 minutes with two on the shared machine, and every
+run took less than 25 seconds.
+
+Earlier revisions also ran eleven further full-size tests on the agt_egress
+netlist and ``flow_range``, ``random_reduced`` (seed 6),
+``lossless_all_reduced`` and
+``many_flows_reduced`` on reduced netlists. These were not run on this
+revision.
+
+The checks can fail on a netlist. A copy of the agt_csr netlist whose
+``o_fatal`` flop lost its reset gate (an OA21 gate replaced by an OR2 gate)
+failed ``make gate UNIT=agt_csr``, with ``o_fatal`` unknown in every cycle of
+the window. On earlier netlists, two copies of agt_egress, each with one cell
+changed, failed smoke (``make gate-top UNIT=agt_egress TEST=smoke
+GATE_NET=<copy> GATE_NAME=<name>``). In the first, the AO21 gate that drives
+``o_mac_tdata[2]`` was replaced by an OA21 gate, and the scoreboard reported
+a data mismatch in beat 1 of a 65-byte packet before the cycle watchdog ended
+the run. In the second, the AND2 gate that forms ``o_mac_tlast`` from the
+output FIFO's valid flag was replaced by an OR2 gate, and a 65-byte packet
+ended after 64 bytes. A copy of the PIFO netlist whose ``o_slot_end`` flop
+lost its reset gate (one AND2 replaced by a buffer) failed ``make gate
+UNIT=agt_pifo``, with ``o_slot_end`` and ``o_pop_valid`` unknown from the
+first cycle after reset and ``o_count`` from the second. Every copy is a
+deliberate test bug, made in the build folder and not committed.
