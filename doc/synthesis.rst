@@ -586,9 +586,9 @@ agt_rank      ``FLOWS=1024 TIERS=4``     28,237  synthesis step of      pass,   
                                                  ``make pnr-agt_rank``  init done 1,023
 agt_tiers     ``FLOWS=1024 TIERS=4``     51,104  ``make synth``         pass,           pass                   pass
                                                                         init done 1,023
-agt_pifo      ``ENTRIES=32``             29,578  synthesis step of      pass            not run                not run
+agt_pifo      ``ENTRIES=32``             29,578  synthesis step of      pass            pass                   pass
                                                  ``make pnr-agt_pifo``
-agt_flowq     ``FLOWS=1024 CELLS=1024``  12,037  synthesis step of      pass,           not run                not run
+agt_flowq     ``FLOWS=1024 CELLS=1024``  12,037  synthesis step of      pass,           pass                   pass
                                                  ``make pnr-agt_flowq`` init done 1,023
 agt_cellbuf   ``CELLS=1024``             95,645  ``make synth``         pass,           pass                   pass
                                                                         init done 1,023
@@ -617,7 +617,7 @@ maximum fanout check, so ``make synth`` failed and no timing summary exists
 for these runs.
 
 A reduced-size build with a new netlist took 12 to 23 minutes with one
-compile job and 7 to 15 minutes with two on the shared machine, and every
+compile job and 5 to 15 minutes with two on the shared machine, and every
 run took less than 25 seconds.
 
 Earlier revisions also ran eleven further full-size tests on the agt_egress
