@@ -578,8 +578,8 @@ named the netlists of the ``make pnr`` runs.
 ============= ========================== ======= ====================== =============== ====================== ======================
 Unit          Parameters                 Cells   Netlist                make gate       smoke                  traffic test
 ============= ========================== ======= ====================== =============== ====================== ======================
-agt_egress    none                       21,515  ``make synth``         pass            not run                ``throughput_mixed``:
-                                                                                                               not run
+agt_egress    none                       21,515  ``make synth``         pass            pass                   ``throughput_mixed``:
+                                                                                                               pass
 agt_admit     ``FLOWS=1024 CELLS=1024``  20,941  synthesis step of      pass,           pass                   pass
                                                  ``make pnr-agt_admit`` init done 1,023
 agt_rank      ``FLOWS=1024 TIERS=4``     28,237  synthesis step of      pass,           not run                not run
@@ -603,13 +603,13 @@ Every run marked pass reached the end of its test with no scoreboard or
 assertion error. On every reduced netlist ``smoke`` ended at cycle 7,068
 with 3,206 checks and ``random_reduced`` (seed 5) at cycle 98,542 with
 228,040 checks, the same figures for every unit, as expected of netlists
-that follow their RTL cycle for cycle.
+that follow their RTL cycle for cycle. On the agt_egress netlist ``smoke``
+ended at cycle 19,356 with 7,302 checks, and ``throughput_mixed`` at cycle
+216,324 with 314,755 checks and 99.999% of line rate over 40,143 cycles.
 
-The runs marked not run were not made on this revision. The agt_rank
-netlist came from a ``make pnr-agt_rank`` run that was restarted, and its
-netlist overwritten, before the top-level build. The agt_egress runs need a
-build of the default size, and no build time was left for them after the
-reduced units.
+The agt_rank runs were not made on this revision. Its netlist came from a
+``make pnr-agt_rank`` run that was restarted, and the netlist overwritten,
+before the top-level build.
 
 Every ``make synth`` run above wrote its netlist and then stopped in the
 timing report (``syn/report.tcl``), where OpenROAD ended on signal 11 in its
