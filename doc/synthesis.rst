@@ -618,13 +618,14 @@ for these runs.
 
 A reduced-size build with a new netlist took 12 to 23 minutes with one
 compile job and 5 to 15 minutes with two on the shared machine, and every
-run took less than 25 seconds.
+run of a reduced build took less than 25 seconds. The default-size build of
+the agt_egress netlist took 7 minutes, and its ``throughput_mixed`` run 78
+seconds.
 
 Earlier revisions also ran eleven further full-size tests on the agt_egress
 netlist and ``flow_range``, ``random_reduced`` (seed 6),
-``lossless_all_reduced`` and
-``many_flows_reduced`` on reduced netlists. These were not run on this
-revision.
+``lossless_all_reduced`` and ``many_flows_reduced`` on reduced netlists.
+These were not run on this revision.
 
 The checks can fail on a netlist. A copy of the agt_csr netlist whose
 ``o_fatal`` flop lost its reset gate (an OA21 gate replaced by an OR2 gate)
