@@ -156,7 +156,7 @@ Egress
 ``agt_egress`` takes descriptors into its decision queue (valid/ready; when it
 is full the dequeue path stops). It reads beat ``b`` of cell ``c`` with
 ``o_rd`` and gets the data exactly ``CB_RD_LAT`` cycles later. It reads the
-link of a cell with ``o_link_rd`` and gets the corrected next cell and an
+link of a cell with ``o_link_rd_cell`` and gets the corrected next cell and an
 uncorrectable flag exactly ``CB_LINK_LAT`` cycles later. Reads are always
 accepted. It frees a cell (``o_free_cell``) in the cycle of, or after, the read
 of the cell's last beat; the cell buffer does not reuse the cell until that

@@ -60,7 +60,7 @@ Links
 -----
 
 The link of a cell that is not the packet's last is read together with the
-cell's beat 0 (``o_link_rd`` in the same cycle as that ``o_rd``). The result
+cell's beat 0 (``o_link_rd_cell`` in the same cycle as that ``o_rd``). The result
 arrives ``CB_LINK_LAT`` (2) cycles later, in the cycle in which beat 3 can
 first be issued, and is used directly from ``i_link_rd_next`` or from a
 register. Following links therefore never stalls the fetch.
@@ -83,8 +83,8 @@ The table below follows one beat issued in cycle ``t``.
 Cycle  Action
 ====== ========================================================================
 t      issue decided, fetch state advanced
-t+1    ``o_rd`` (and ``o_link_rd`` for beat 0, ``o_free`` for a cell's last
-       beat)
+t+1    ``o_rd`` (and ``o_link_rd_cell`` for beat 0, ``o_free_cell`` for a
+       cell's last beat)
 t+3    ``i_rd_data`` written into the output FIFO with its control
 t+4    first cycle the beat can be sent on the MAC port
 ====== ========================================================================
