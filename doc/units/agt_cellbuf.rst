@@ -281,7 +281,7 @@ Each pulse is accompanied by ``o_ecc_capt_list`` or ``o_ecc_capt_link`` in the
 same cycle, holding the kind, the address (list slot or cell) and the Hamming
 syndrome of the word read. ``i_ecc_inject`` selects at most one of the two
 memories. Its flips are XORed into the codeword of the next write of that
-memory after the sweep, and ``o_ecc_inject_done`` pulses in the cycle after
+memory after the sweep, and ``o_injected`` pulses in the cycle after
 that write. A second write in the cycle of the pulse is left clean.
 
 Verification

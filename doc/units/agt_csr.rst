@@ -236,7 +236,7 @@ numbers, and turns them into a 72-bit flip mask in a register, so the units
 receive ``o_ecc_inject`` (armed, memory, mask) from flops. Every SECDED
 memory has an ``agt_secded_inject`` between its encoder and its RAM write
 port. It XORs the mask into the codeword when the injection is armed for its
-memory and the port writes, and pulses its unit's ``i_ecc_inject_done`` in
+memory and the port writes, and pulses its unit's bit of ``i_injected`` in
 the next cycle. ARM is cleared on that pulse, and the hook itself ignores the
 armed flag in the pulse cycle, so exactly one write is changed. The armed
 flag is gated with ``o_init_done``, so no sweep write can be hit. The code
