@@ -767,7 +767,7 @@ window. A figure slightly above 100% comes from the MAC credit of up to 128
 bytes held at the start of the window.
 
 The flush and memory error tests were run with ``dv/tb/run_top.sh``, the
-runner of ``make top``, on the two binaries that ``make -f dv/tb/top.mk``
+runner of ``make top``, on the two binaries that ``make top-build``
 builds, each test on the seeds of ``dv/tb/tests.list``. The default-size runs
 also took in ``pause``, ``reset``, ``errors``, ``lossless`` and ``flush``
 (seeds 1 and 2) and ``apb``, ``headroom`` and ``smoke`` (seed 1), 47 runs in
