@@ -394,8 +394,8 @@ Self-test
 
 ``make unit-sched_model`` builds ``tb_sched_model`` from
 ``dv/unit/sched_model/tb.f`` and runs it on the seeds in
-``dv/unit/sched_model/seeds`` (1, 7 and 42). The run prints PASS only when every check passed, and exits with an error
-otherwise. Every expected value is worked by hand, found by brute force or
+``dv/unit/sched_model/seeds`` (1, 7 and 42). The run prints PASS only when
+every check passed, and exits with an error otherwise. Every expected value is worked by hand, found by brute force or
 taken from an independent implementation. The checks are listed below.
 
 =================== ========================================================================
