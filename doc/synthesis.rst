@@ -518,7 +518,7 @@ about 35,000 cells. That figure is an estimate, because the full-size unit
 was not synthesized again. The ``i_pop`` figure after the change comes from
 ``report_checks`` from the ``i_pop`` ports on the same netlist.
 
-The 57,713 cells of the layout run (section 2) came from the
+The 57,713 cells of the layout run (section 7) came from the
 binary-multiplexer register files. Of the 51,095 cells before this change,
 the register files hold 31,777 with their 5,184 flops, and they keep this
 structure at both sizes. The overflow queue held 7,408 cells for 1,376 bits,
