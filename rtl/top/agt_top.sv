@@ -165,6 +165,9 @@ module agt_top
   logic                                          budget_ok;
   logic                                          budget_near;
 
+  // Outputs
+  logic        [     NUM_SRC-1:0]                src_tready;
+
   // Statistics
   logic                                          in_stat_valid;
   in_stat_t                                      in_stat;
@@ -172,7 +175,10 @@ module agt_top
   out_stat_t                                     out_stat;
   mac_user_t                                     mac_user;
 
-  assign o_mac_tuser = mac_user;
+  // Ready is combinational from valid, so it is held low here while i_rst_n
+  // is low. The registers are reset only at the next edge.
+  assign o_src_tready = src_tready & {NUM_SRC{i_rst_n}};
+  assign o_mac_tuser  = mac_user;
 
   // ---------------------------------------------------------------------------
   // Ingress
@@ -187,7 +193,7 @@ module agt_top
       .i_fatal           (fatal),
       .i_now             (now),
       .i_src_tvalid      (i_src_tvalid),
-      .o_src_tready      (o_src_tready),
+      .o_src_tready      (src_tready),
       .i_src_tlast       (i_src_tlast),
       .i_src_tdata       (i_src_tdata),
       .i_src_tkeep       (i_src_tkeep),
@@ -573,5 +579,14 @@ module agt_top
       .o_ecc_inject    (ecc_inject),
       .i_audit         (audit)
   );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  ap_quiet_in_reset :
+  assert property (@(posedge i_clk)
+    !i_rst_n |-> o_src_tready == '0 && !o_mac_tvalid && !o_apb_pready && !o_irq);
+`endif
 
 endmodule
