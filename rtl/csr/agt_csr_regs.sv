@@ -154,7 +154,12 @@ module agt_csr_regs
           mtu_r <= wdata[LEN_W-1:0];
         end
         G_SHARED_CELLS: begin
-          shared_cells_r <= wdata[CELL_CNT_W-1:0];
+          // Values above CELLS are held at CELLS.
+          if (32'(wdata[CELL_CNT_W-1:0]) > CELLS) begin
+            shared_cells_r <= CELL_CNT_W'(CELLS);
+          end else begin
+            shared_cells_r <= wdata[CELL_CNT_W-1:0];
+          end
         end
         G_PORT_RATE: begin
           port_r.max_rate <= wdata[RATE_W-1:0];
@@ -452,6 +457,8 @@ module agt_csr_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_done |-> i_flush_busy);
   ap_flow_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(flow_count_r) <= FLOWS);
+  ap_shared_cells_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(shared_cells_r) <= CELLS);
   ap_tier_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid && i_req.region == RGN_TIER |-> 32'(tier) < TIERS);

@@ -431,7 +431,7 @@ module tb_csr;
         6: begin
           rd = 32'(m_shared);
           if (wr) begin
-            m_shared = wd[13:0];
+            m_shared = (32'(wd[13:0]) > CELLS) ? 14'(CELLS) : wd[13:0];
           end
         end
         7: begin
@@ -1266,6 +1266,17 @@ module tb_csr;
     read(A_FLOW_COUNT);
     write(A_FLOW_COUNT, 32'(rnd(FLOWS + 1)));
     read(A_FLOW_COUNT);
+    // SHARED_CELLS limit
+    write(A_SHARED_CELLS, 32'(CELLS));
+    read(A_SHARED_CELLS);
+    write(A_SHARED_CELLS, 32'(CELLS + 1));
+    read(A_SHARED_CELLS);
+    write(A_SHARED_CELLS, 32'h3FFF);
+    read(A_SHARED_CELLS);
+    write(A_SHARED_CELLS, 32'(CELLS + 1 + rnd(16383 - CELLS)));
+    read(A_SHARED_CELLS);
+    write(A_SHARED_CELLS, 32'(rnd(CELLS + 1)));
+    read(A_SHARED_CELLS);
     write(A_IRQ_ENABLE, 32'h0);
     read_all_regs();
   endtask
