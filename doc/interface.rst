@@ -258,7 +258,18 @@ pools) is at or above ``ECN_CELLS[c]`` is CE-marked: ``o_mac_tuser[3]`` is set
 on its beats and it counts in the class's CE_MARKS counter.
 
 The firmware computes ``SHARED_CELLS`` as ``CELLS - sum(MIN_CELLS) -
-sum(HDRM_CELLS)`` and writes it.
+sum(HDRM_CELLS)`` and writes it. It must keep ``sum(MIN_CELLS) +
+sum(HDRM_CELLS) + SHARED_CELLS`` at or below CELLS, because admission
+charges the pools and does not look at the free cells. When the pools
+promise more than CELLS, a packet can be admitted while no cell is free. Its
+beat that needs a new cell then waits to be written until a sent, flushed or
+dropped packet frees one, and the beats of every source and class wait behind
+it, so TREADY goes low once the staging places are full. No packet is
+dropped or overwritten because of the wait. The packets still being received
+hold at most ``4 x ceil(MTU/256)`` cells, so the wait ends once enough stored
+packets have left. It lasts as long as they are held, for example by a MAC
+pause of their class, and the reserve and headroom of every class are not
+guaranteed meanwhile.
 
 Output
 ------
@@ -466,7 +477,7 @@ Address   Name              Type Fields
 0x0000C   IRQ_ENABLE        RW   same bits as IRQ_STATUS, reset 0
 0x00010   FLOW_COUNT        RW   [14:0] flows in use, reset FLOWS; a larger value is stored as FLOWS
 0x00014   MTU               RW   [13:0] bytes, reset 9216
-0x00018   SHARED_CELLS      RW   [13:0] shared pool size, reset CELLS
+0x00018   SHARED_CELLS      RW   [13:0] shared pool size, reset CELLS; a larger value is stored as CELLS
 0x0001C   PORT_MAX_RATE     RW   [19:0] bytes per cycle, 8.12, reset 0 (no limit)
 0x00020   PORT_MAX_BURST    RW   [19:0] bytes, reset 0
 0x00024   FLUSH_CTRL        WO   [13:0] flow, [16] mode (0 discard, 1 drain); starts a flush
@@ -738,7 +749,9 @@ Reset
 every queue, list, counter, table and register returns to its reset state,
 and every stored packet is lost. While ``i_rst_n`` is low, ``o_src_tready``,
 ``o_mac_tvalid``, ``o_apb_pready`` and ``o_irq`` are low, and no transfer is
-accepted.
+accepted. This holds from the first cycle in which ``i_rst_n`` is low, before
+the clock edge that resets the registers, because each of these outputs is
+gated with ``i_rst_n``.
 
 Initialization
 --------------

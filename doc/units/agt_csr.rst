@@ -91,7 +91,8 @@ number above 6, bit out of the code)
 ==================================================== ================================
 
 A read of FLUSH_CTRL returns zero without an error. A write to FLOW_COUNT
-above FLOWS stores FLOWS.
+above FLOWS stores FLOWS, and a write to SHARED_CELLS above CELLS stores
+CELLS.
 
 Tables
 ======
@@ -329,7 +330,8 @@ reset                          PREADY and ``o_irq`` low in reset, an ID read in 
 init                           a flow table read waits until ``o_init_done``, which rises only
                                after every unit input and the sweep
 read and write                 every writable register with random data, FLOW_COUNT limit,
-                               table outputs
+                               SHARED_CELLS at CELLS, CELLS + 1, 0x3FFF, a random value above
+                               CELLS and one at or below it, table outputs
 errors                         read-only writes, map holes, unaligned addresses, bad strobes,
                                tier and flow ranges, FLOW_CFG tier range (no bus operation
                                issued), FLUSH_CTRL flow range, 300 random addresses
