@@ -192,6 +192,9 @@
 #define AGT_CLASS_CFG_RANK_MASK          0x000000E0u
 #define AGT_CLASS_CFG_ALPHA_SHIFT_SHIFT  8
 #define AGT_CLASS_CFG_ALPHA_SHIFT_MASK   0x00000F00u
+/* Read-only: the class has a list in the scheduler or a flow on its way to one */
+#define AGT_CLASS_CFG_BUSY_SHIFT         16
+#define AGT_CLASS_CFG_BUSY_MASK          0x00010000u
 
 #define AGT_RANK_START_TAG      0u
 #define AGT_RANK_FINISH_TAG     1u

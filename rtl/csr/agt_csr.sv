@@ -34,6 +34,7 @@ module agt_csr
 
     // Tables
     output class_cfg_t [ NUM_CLASS-1:0]               o_class_cfg,
+    input  logic       [ NUM_CLASS-1:0]               i_class_busy,
     output logic       [ MAX_LISTS-1:0][WEIGHT_W-1:0] o_inv_weight,
     output logic       [     LEN_W-1:0]               o_mtu,
     output logic       [      FLOW_W:0]               o_flow_count,
@@ -218,6 +219,7 @@ module agt_csr
       .o_flush_start    (flush_start),
       .o_flush_start_req(flush_start_req),
       .o_class_cfg      (o_class_cfg),
+      .i_class_busy     (i_class_busy),
       .o_inv_weight     (o_inv_weight),
       .o_mtu            (o_mtu),
       .o_flow_count     (o_flow_count),

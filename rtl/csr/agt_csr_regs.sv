@@ -39,6 +39,7 @@ module agt_csr_regs
 
     // Tables
     output class_cfg_t [ NUM_CLASS-1:0]               o_class_cfg,
+    input  logic       [ NUM_CLASS-1:0]               i_class_busy,
     output logic       [ MAX_LISTS-1:0][WEIGHT_W-1:0] o_inv_weight,
     output logic       [     LEN_W-1:0]               o_mtu,
     output logic       [      FLOW_W:0]               o_flow_count,
@@ -48,6 +49,9 @@ module agt_csr_regs
 );
 
   localparam int unsigned ECC_INC_W = $clog2(NUM_ECC + 1);
+  localparam int unsigned CFG_BUSY_BIT = 16;
+  localparam int unsigned CELL_SHIFT = $clog2(CELL_BYTES);
+  localparam int unsigned NEED_W = LEN_W - CELL_SHIFT + 1;
 
   // ---------------------------------------------------------------------------
   // State
@@ -75,6 +79,7 @@ module agt_csr_regs
   logic       [APB_DATA_W-1:0]                          wdata;
   logic                                                 class_refused;
   logic                                                 flush_refused;
+  logic                                                 fit_refused;
   logic                                                 wr_ok;
 
   assign wr        = i_req_valid && i_req.write;
@@ -89,25 +94,92 @@ module agt_csr_regs
   // ---------------------------------------------------------------------------
   // Class configuration check
   // ---------------------------------------------------------------------------
-  // Refuse a program above CONSTANT, or an enabled class that would share its
-  // priority with another enabled class of a different program, or with any
-  // enabled class when the program is a tag program.
+  // Refuse a program above CONSTANT, a new priority or program while the
+  // class is busy, or a class in use that would share its priority with
+  // another class in use of a different program, or with any class in use
+  // when the program is a tag program. A class is in use while it is enabled
+  // or busy.
   always_comb begin
     logic              new_enable;
     logic [PRIO_W-1:0] new_prio;
     logic [       2:0] new_prog;
     logic              new_tag;
+    logic              new_used;
+    logic              changed;
 
     new_enable    = wdata[0];
     new_prio      = wdata[3:1];
     new_prog      = wdata[7:5];
     new_tag       = (new_prog == RANK_START_TAG) || (new_prog == RANK_FINISH_TAG);
+    new_used      = new_enable || i_class_busy[cls];
+    changed       = (new_prio != class_r[cls].prio) || (new_prog != 3'(class_r[cls].prog));
     class_refused = (new_prog > RANK_CONSTANT);
+    if (i_class_busy[cls] && changed) begin
+      class_refused = 1'b1;
+    end
     for (int unsigned c = 0; c < NUM_CLASS; c++) begin
-      if (CLASS_W'(c) != cls && new_enable && class_r[c].enable &&
+      if (CLASS_W'(c) != cls && new_used && (class_r[c].enable || i_class_busy[c]) &&
           class_r[c].prio == new_prio &&
           (class_r[c].prog != rank_prog_e'(new_prog) || new_tag)) begin
         class_refused = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lossless fit check
+  // ---------------------------------------------------------------------------
+  // Refuse a write after which an enabled lossless class would have its
+  // reserve, its headroom and the shared pool all below one packet of MTU
+  // size. The shared pool is taken as it will be stored, at most CELLS.
+  always_comb begin
+    logic                                  cfg_wr;
+    logic                                  min_wr;
+    logic                                  hdrm_wr;
+    logic                                  mtu_wr;
+    logic                                  shared_wr;
+    logic [     LEN_W-1:0]                 mtu;
+    logic [    NEED_W-1:0]                 need;
+    logic [CELL_CNT_W-1:0]                 shared;
+    logic [ NUM_CLASS-1:0]                 lossless_on;
+    logic [ NUM_CLASS-1:0][CELL_CNT_W-1:0] min_cells;
+    logic [ NUM_CLASS-1:0][CELL_CNT_W-1:0] hdrm_cells;
+
+    cfg_wr    = (i_req.region == RGN_CLASS) && (word == C_CFG);
+    min_wr    = (i_req.region == RGN_CLASS) && (word == C_MIN_CELLS);
+    hdrm_wr   = (i_req.region == RGN_CLASS) && (word == C_HDRM_CELLS);
+    mtu_wr    = rd_global && (word == G_MTU);
+    shared_wr = rd_global && (word == G_SHARED_CELLS);
+
+    // Values after the write
+    mtu       = mtu_wr ? wdata[LEN_W-1:0] : mtu_r;
+    need      = NEED_W'(mtu >> CELL_SHIFT) + NEED_W'(mtu[CELL_SHIFT-1:0] != '0);
+    shared    = shared_cells_r;
+    if (shared_wr) begin
+      shared = (32'(wdata[CELL_CNT_W-1:0]) > CELLS) ? CELL_CNT_W'(CELLS) : wdata[CELL_CNT_W-1:0];
+    end
+    for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+      lossless_on[c] = class_r[c].enable && class_r[c].lossless;
+      min_cells[c]   = class_r[c].min_cells;
+      hdrm_cells[c]  = class_r[c].hdrm_cells;
+    end
+    if (cfg_wr) begin
+      lossless_on[cls] = wdata[0] && wdata[4];
+    end
+    if (min_wr) begin
+      min_cells[cls] = wdata[CELL_CNT_W-1:0];
+    end
+    if (hdrm_wr) begin
+      hdrm_cells[cls] = wdata[CELL_CNT_W-1:0];
+    end
+
+    fit_refused = 1'b0;
+    if (cfg_wr || min_wr || hdrm_wr || mtu_wr || shared_wr) begin
+      for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+        if (lossless_on[c] && (min_cells[c] < CELL_CNT_W'(need))
+            && (hdrm_cells[c] < CELL_CNT_W'(need)) && (shared < CELL_CNT_W'(need))) begin
+          fit_refused = 1'b1;
+        end
       end
     end
   end
@@ -121,6 +193,9 @@ module agt_csr_regs
         o_err = class_refused;
       end else if (rd_global && word == G_FLUSH_CTRL) begin
         o_err = flush_refused;
+      end
+      if (fit_refused) begin
+        o_err = 1'b1;
       end
     end
   end
@@ -376,6 +451,7 @@ module agt_csr_regs
             o_rdata[4]    = class_r[cls].lossless;
             o_rdata[7:5]  = class_r[cls].prog;
             o_rdata[11:8] = class_r[cls].alpha_shift;
+            o_rdata[CFG_BUSY_BIT] = i_class_busy[cls];
           end
           C_MIN_CELLS: begin
             o_rdata[CELL_CNT_W-1:0] = class_r[cls].min_cells;
@@ -445,6 +521,26 @@ module agt_csr_regs
           class_r[c].prog == class_r[d].prog &&
           class_r[c].prog != RANK_START_TAG && class_r[c].prog != RANK_FINISH_TAG);
     end
+  end
+  for (genvar c = 0; c < NUM_CLASS; c++) begin : g_busy_check
+    ap_busy_keeps_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_class_busy[c] |=> $stable(
+        class_r[c].prio
+    ) && $stable(
+        class_r[c].prog
+    ));
+  end
+  // Every enabled lossless class fits a packet of MTU size somewhere
+  logic [NEED_W-1:0] mtu_need;
+
+  assign mtu_need = NEED_W'(mtu_r >> CELL_SHIFT) + NEED_W'(mtu_r[CELL_SHIFT-1:0] != '0);
+
+  for (genvar c = 0; c < NUM_CLASS; c++) begin : g_fit_check
+    ap_lossless_fits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      class_r[c].enable && class_r[c].lossless |->
+        class_r[c].min_cells >= CELL_CNT_W'(mtu_need) || class_r[c].hdrm_cells >= CELL_CNT_W'(mtu_need)
+        || shared_cells_r >= CELL_CNT_W'(mtu_need));
   end
   ap_flush_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush_start |-> !i_flush_busy);

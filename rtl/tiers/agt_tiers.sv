@@ -36,7 +36,8 @@ module agt_tiers
     output pop_ev_t  o_pop_ev,
 
     // Configuration
-    input class_cfg_t [NUM_CLASS-1:0] i_class_cfg,
+    input  class_cfg_t [NUM_CLASS-1:0] i_class_cfg,
+    output logic       [NUM_CLASS-1:0] o_class_busy,
 
     // Status
     output logic o_ecc_corr,
@@ -91,6 +92,9 @@ module agt_tiers
   // Pop event
   logic                        pop_ev_valid_r;
   pop_ev_t                     pop_ev_r;
+
+  // Classes with a list held or an append waiting
+  logic        [NUM_CLASS-1:0] class_busy_r;
 
   // ---------------------------------------------------------------------------
   // Node memory
@@ -588,6 +592,34 @@ module agt_tiers
   end
 
   // ---------------------------------------------------------------------------
+  // Class busy
+  // ---------------------------------------------------------------------------
+  // An append waiting at the input counts, so that an activation is covered
+  // from the cycle after it is first offered, one cycle before its queued flag
+  // would show it.
+  logic [NUM_CLASS-1:0] class_busy_nxt;
+
+  always_comb begin
+    class_busy_nxt = '0;
+    for (int unsigned idx = 0; idx < LISTS; idx++) begin
+      if (ctl_r[idx].queued) begin
+        class_busy_nxt[idx>>TIER_IDX_W] = 1'b1;
+      end
+    end
+    if (i_app_valid) begin
+      class_busy_nxt[i_app.list[LIST_W-1-:CLASS_W]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_busy_r <= '0;
+    end else begin
+      class_busy_r <= class_busy_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
   // A pop is let through only with room for it and for one already decided
@@ -596,6 +628,7 @@ module agt_tiers
   assign o_init_done    = init_done;
   assign o_pop_ev_valid = pop_ev_valid_r;
   assign o_pop_ev       = pop_ev_r;
+  assign o_class_busy   = class_busy_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -665,6 +698,12 @@ module agt_tiers
     o_push_valid && !i_push_ready |=> o_push_valid && $stable(
       o_push
   ));
+  // A class stays busy while a list of it is held
+  for (genvar idx = 0; idx < LISTS; idx++) begin : g_busy_check
+    ap_busy_covers_list :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctl_r[idx].queued |=> class_busy_r[idx>>TIER_IDX_W]);
+  end
   ap_app_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_app_valid && !o_app_ready |=> i_app_valid && $stable(

@@ -69,6 +69,7 @@ module agt_top
 
   // Configuration
   class_cfg_t  [   NUM_CLASS-1:0]                class_cfg;
+  logic        [   NUM_CLASS-1:0]                class_busy;
   logic        [   MAX_LISTS-1:0][ WEIGHT_W-1:0] inv_weight;
   logic        [       LEN_W-1:0]                mtu;
   logic        [        FLOW_W:0]                flow_count;
@@ -439,6 +440,7 @@ module agt_top
       .o_pop_ev_valid(pop_ev_valid),
       .o_pop_ev      (pop_ev),
       .i_class_cfg   (class_cfg),
+      .o_class_busy  (class_busy),
       .o_ecc_corr    (ecc_corr[ECC_TIERS]),
       .o_ecc_fatal   (ecc_fatal[ECC_TIERS]),
       .i_ecc_inject  (ecc_inject),
@@ -546,6 +548,7 @@ module agt_top
       .o_init_done     (init_done),
       .o_fatal         (fatal),
       .o_class_cfg     (class_cfg),
+      .i_class_busy    (class_busy),
       .o_inv_weight    (inv_weight),
       .o_mtu           (mtu),
       .o_flow_count    (flow_count),

@@ -118,6 +118,7 @@ module tb_csr;
   logic                                       in_valid;
   in_stat_t                                   in_stat;
   logic                                       out_valid;
+  logic       [ NUM_CLASS-1:0]                class_busy;
   out_stat_t                                  out_stat;
   logic       [   NUM_SRC-1:0][NUM_CLASS-1:0] xoff_ev;
   adm_occ_t                                   occ;
@@ -152,6 +153,7 @@ module tb_csr;
       .o_init_done     (init_done),
       .o_fatal         (fatal),
       .o_class_cfg     (class_cfg),
+      .i_class_busy    (class_busy),
       .o_inv_weight    (inv_weight),
       .o_mtu           (mtu),
       .o_flow_count    (flow_count),
@@ -349,9 +351,10 @@ module tb_csr;
     return sum;
   endfunction
 
-  // A class configuration is accepted when no two enabled classes share a
-  // priority with different programs or with a tag program, and the program
-  // is at most 4.
+  // A class configuration is accepted when its program is at most 4, it keeps
+  // the priority and program of a busy class, and no class in use (enabled
+  // or busy) shares its priority with the written class in use with another
+  // program or with a tag program.
   function automatic bit class_cfg_ok(input int cls, input logic [31:0] wd);
     logic [31:0] cfgs[NUM_CLASS];
     for (int c = 0; c < NUM_CLASS; c++) begin
@@ -361,16 +364,51 @@ module tb_csr;
     if (wd[7:5] > 3'd4) begin
       return 1'b0;
     end
-    for (int a = 0; a < NUM_CLASS; a++) begin
-      for (int b = a + 1; b < NUM_CLASS; b++) begin
-        if (cfgs[a][0] && cfgs[b][0] && cfgs[a][3:1] == cfgs[b][3:1]) begin
-          if (cfgs[a][7:5] != cfgs[b][7:5]) begin
-            return 1'b0;
-          end
-          if (cfgs[a][7:5] <= 3'd1) begin
-            return 1'b0;
-          end
+    if (class_busy[cls] && (wd[7:1] & 7'h77) != (m_class[cls][0][7:1] & 7'h77)) begin
+      return 1'b0;
+    end
+    for (int b = 0; b < NUM_CLASS; b++) begin
+      if (b != cls && (cfgs[cls][0] || class_busy[cls]) && (cfgs[b][0] || class_busy[b])
+          && cfgs[cls][3:1] == cfgs[b][3:1]) begin
+        if (cfgs[cls][7:5] != cfgs[b][7:5]) begin
+          return 1'b0;
         end
+        if (cfgs[cls][7:5] <= 3'd1) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // After a write of word w (class word for a class block, or global MTU or
+  // SHARED_CELLS), every enabled lossless class must still hold a packet of
+  // MTU size in its reserve, its headroom or the shared pool.
+  function automatic bit lossless_fit_ok(input bit global, input int cls, input int w,
+                                         input logic [31:0] wd);
+    logic [31:0] cfgs  [NUM_CLASS][3];
+    int unsigned mtu_bytes;
+    int unsigned shared;
+    int unsigned need;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      for (int k = 0; k < 3; k++) begin
+        cfgs[c][k] = m_class[c][k];
+      end
+    end
+    mtu_bytes = m_mtu;
+    shared    = m_shared;
+    if (global && w == 5) begin
+      mtu_bytes = wd[13:0];
+    end else if (global && w == 6) begin
+      shared = (wd[13:0] > CELLS) ? CELLS : wd[13:0];
+    end else if (!global && w < 3) begin
+      cfgs[cls][w] = wd & CLASS_MASK[w];
+    end
+    need = (mtu_bytes + 255) / 256;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      if (cfgs[c][0][0] && cfgs[c][0][4] && cfgs[c][1] < need && cfgs[c][2] < need
+          && shared < need) begin
+        return 1'b0;
       end
     end
     return 1'b1;
@@ -424,13 +462,17 @@ module tb_csr;
         end
         5: begin
           rd = 32'(m_mtu);
-          if (wr) begin
+          if (wr && !lossless_fit_ok(1'b1, 0, 5, wd)) begin
+            err = 1'b1;
+          end else if (wr) begin
             m_mtu = wd[13:0];
           end
         end
         6: begin
           rd = 32'(m_shared);
-          if (wr) begin
+          if (wr && !lossless_fit_ok(1'b1, 0, 6, wd)) begin
+            err = 1'b1;
+          end else if (wr) begin
             m_shared = wd[13:0];
           end
         end
@@ -563,8 +605,13 @@ module tb_csr;
         rd  = (word == 10) ? 32'(occ.class_cells[idx]) : 32'(occ.hdrm_cells[idx]);
       end else begin
         rd = m_class[idx][word];
+        if (word == 0) begin
+          rd[16] = class_busy[idx];
+        end
         if (wr) begin
           if (word == 0 && !class_cfg_ok(idx, wd)) begin
+            err = 1'b1;
+          end else if (!lossless_fit_ok(1'b0, idx, word, wd)) begin
             err = 1'b1;
           end else begin
             m_class[idx][word] = wd & CLASS_MASK[word];
@@ -1437,6 +1484,126 @@ module tb_csr;
     end
   endtask
 
+  // Busy classes keep their priority and program and count in the sharing
+  // rule. Busy changes only between accesses, at a falling edge.
+  task automatic test_class_busy();
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      class_case(c, class_word(0, 0, 0), 1'b1);
+    end
+    class_case(2, class_word(1, 3, RANK_ARRIVAL), 1'b1);
+    class_busy = 8'b0000_0100;
+    read(class_addr(2, 0));
+    class_case(2, class_word(1, 4, RANK_ARRIVAL), 1'b0);
+    class_case(2, class_word(1, 3, RANK_CONSTANT), 1'b0);
+    class_case(2, class_word(0, 2, RANK_ARRIVAL), 1'b0);
+    // Enable, lossless and alpha may change, and the class may be disabled
+    class_case(2, (class_word(1, 3, RANK_ARRIVAL) & ~32'h0000_0F10) | 32'h0000_0A10, 1'b1);
+    class_case(2, class_word(0, 3, RANK_ARRIVAL), 1'b1);
+    // A disabled busy class still holds its priority against others
+    class_case(5, class_word(1, 3, RANK_START_TAG), 1'b0);
+    class_case(5, class_word(1, 3, RANK_PACING), 1'b0);
+    class_case(5, class_word(1, 3, RANK_ARRIVAL), 1'b1);
+    class_case(5, class_word(0, 3, RANK_START_TAG), 1'b1);
+    // Two tag classes: one disabled and busy, one enabled
+    class_case(6, class_word(1, 6, RANK_START_TAG), 1'b1);
+    class_case(6, class_word(0, 6, RANK_START_TAG), 1'b1);
+    class_busy = 8'b0100_0100;
+    class_case(7, class_word(1, 6, RANK_FINISH_TAG), 1'b0);
+    class_case(7, class_word(1, 6, RANK_START_TAG), 1'b0);
+    // Once idle, the class may move
+    class_busy = '0;
+    read(class_addr(2, 0));
+    class_case(2, class_word(1, 4, RANK_CONSTANT), 1'b1);
+    class_case(7, class_word(1, 6, RANK_FINISH_TAG), 1'b1);
+    class_case(2, class_word(0, 4, RANK_CONSTANT), 1'b1);
+    class_case(7, class_word(0, 6, RANK_FINISH_TAG), 1'b1);
+    // Random configurations with random busy classes
+    for (int k = 0; k < 400; k++) begin
+      logic [31:0] wd;
+      if (rnd(8) == 0) begin
+        class_busy = 8'($urandom) & 8'($urandom);
+      end
+      wd = class_word(rnd(3) != 0, rnd(3), rnd(5));
+      access (1'b1, class_addr(rnd(NUM_CLASS), 0), wd);
+      if (rnd(4) == 0) begin
+        read(class_addr(rnd(NUM_CLASS), 0));
+      end
+    end
+    class_busy = '0;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      read(class_addr(c, 0));
+    end
+  endtask
+
+  // Lossless classes must hold a packet of MTU size in the reserve, the
+  // headroom or the shared pool
+  task automatic fit_case(input bit global, input int cls, input int w, input logic [31:0] wd,
+                          input bit ok);
+    if (lossless_fit_ok(global, cls, w, wd) != ok) begin
+      fail($sformatf("lossless fit model disagrees on word %0d data %08h", w, wd));
+    end
+    access (1'b1, global ? 20'(w * 4) : class_addr(cls, w), wd);
+  endtask
+
+  task automatic test_lossless_fit();
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      class_case(c, class_word(0, 0, 0), 1'b1);
+      fit_case(1'b0, c, 1, 0, 1'b1);
+      fit_case(1'b0, c, 2, 0, 1'b1);
+    end
+    // 9216 bytes take 36 cells
+    fit_case(1'b1, 0, 5, 9216, 1'b1);
+    fit_case(1'b1, 0, 6, 35, 1'b1);
+    fit_case(1'b0, 3, 0, 32'h11, 1'b0);
+    fit_case(1'b0, 3, 0, 32'h10, 1'b1);
+    fit_case(1'b0, 3, 0, 32'h01, 1'b1);
+    fit_case(1'b0, 3, 2, 36, 1'b1);
+    fit_case(1'b0, 3, 0, 32'h11, 1'b1);
+    fit_case(1'b0, 3, 2, 35, 1'b0);
+    fit_case(1'b0, 3, 1, 36, 1'b1);
+    fit_case(1'b0, 3, 2, 0, 1'b1);
+    fit_case(1'b0, 3, 1, 35, 1'b0);
+    // A larger MTU, then the shared pool alone once the reserve is gone
+    fit_case(1'b1, 0, 5, 9217, 1'b0);
+    fit_case(1'b1, 0, 5, 9215, 1'b1);
+    fit_case(1'b1, 0, 6, 34, 1'b1);
+    fit_case(1'b1, 0, 6, 36, 1'b1);
+    fit_case(1'b0, 3, 1, 0, 1'b1);
+    fit_case(1'b1, 0, 6, 35, 1'b0);
+    fit_case(1'b1, 0, 6, 32'h3FFF, 1'b1);
+    fit_case(1'b1, 0, 5, 16383, 1'b1);
+    fit_case(1'b1, 0, 6, 63, 1'b0);
+    fit_case(1'b1, 0, 6, 64, 1'b1);
+    // Disabled or lossy classes are not checked
+    fit_case(1'b0, 3, 0, 32'h01, 1'b1);
+    fit_case(1'b1, 0, 6, 0, 1'b1);
+    fit_case(1'b0, 4, 0, 32'h10, 1'b1);
+    fit_case(1'b0, 3, 0, 32'h11, 1'b0);
+    fit_case(1'b1, 0, 5, 0, 1'b1);
+    fit_case(1'b0, 3, 0, 32'h11, 1'b1);
+    fit_case(1'b1, 0, 5, 1, 1'b0);
+    fit_case(1'b0, 3, 0, 32'h00, 1'b1);
+    // Random limits with some lossless classes enabled
+    for (int k = 0; k < 400; k++) begin
+      int w;
+      w = rnd(3);
+      if (rnd(6) == 0) begin
+        access (1'b1, (rnd(2) == 0) ? A_MTU : A_SHARED_CELLS, rnd(80 * 256));
+      end else if (w == 0) begin
+        access (1'b1, class_addr(rnd(NUM_CLASS), 0), class_word(rnd(2), 1, RANK_ARRIVAL) | 32'h10);
+      end else begin
+        access (1'b1, class_addr(rnd(NUM_CLASS), w), rnd(80));
+      end
+    end
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      access (1'b1, class_addr(c, 0), class_word(0, 0, 0));
+      read(class_addr(c, 1));
+      read(class_addr(c, 2));
+    end
+    write(A_MTU, 9216);
+    write(A_SHARED_CELLS, CELLS);
+  endtask
+
   // Flow table through the three copies
   task automatic check_copies(input int f);
     checks++;
@@ -1988,6 +2155,7 @@ module tb_csr;
     end
     occ.shared_cells = 14'($urandom);
     free_count = 14'($urandom);
+    class_busy = '0;
     ecc_capt = '0;
     inject_done = '0;
     audit = '0;
@@ -2027,6 +2195,8 @@ module tb_csr;
     test_read_write();
     test_errors();
     test_class_rule();
+    test_class_busy();
+    test_lossless_fit();
     test_flow_table(150);
 
     // Pace holding register survives a FLOW_CFG write and applies to the next

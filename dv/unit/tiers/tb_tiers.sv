@@ -26,6 +26,7 @@ module tb_tiers;
   logic                        app_valid;
   tier_app_t                   app;
   logic                        app_ready;
+  logic        [NUM_CLASS-1:0] class_busy;
   logic                        push_valid;
   pifo_entry_t                 push;
   logic                        push_ready;
@@ -68,6 +69,7 @@ module tb_tiers;
       .o_pop_ev_valid(pop_ev_valid),
       .o_pop_ev      (pop_ev),
       .i_class_cfg   (class_cfg),
+      .o_class_busy  (class_busy),
       .o_ecc_corr    (ecc_corr),
       .o_ecc_fatal   (ecc_fatal),
       .i_ecc_inject  ('0)
@@ -194,10 +196,21 @@ module tb_tiers;
     end
   end
 
+  // Class busy expected in the next cycle: a list of the class not empty in
+  // the model, or an append of the class offered
+  logic        [NUM_CLASS-1:0] busy_expect;
+  int unsigned                 busy_checks;
+  int unsigned                 busy_cycles;
+
   // Transfers at the rising edge
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
+      busy_checks++;
+      if (class_busy != busy_expect) begin
+        fail($sformatf("class busy %b, expected %b", class_busy, busy_expect));
+      end
+      if (class_busy != '0) busy_cycles++;
       app_taken = app_valid && app_ready;
       if (app_valid && app_ready) begin
         int unsigned slot;
@@ -273,6 +286,14 @@ module tb_tiers;
       end
 
       if (ecc_corr || ecc_fatal) fail("ECC error reported");
+
+      busy_expect = '0;
+      for (int unsigned slot = 0; slot < LISTS; slot++) begin
+        if (model_list[slot].size() != 0) busy_expect[slot/TIERS] = 1'b1;
+      end
+      if (app_valid) busy_expect[app.list[LIST_W-1-:CLASS_W]] = 1'b1;
+    end else begin
+      busy_expect = '0;
     end
   end
 
@@ -534,6 +555,8 @@ module tb_tiers;
     value_floor         = '0;
     value_floor_on      = 1'b0;
     app_taken           = 1'b0;
+    busy_checks         = 0;
+    busy_cycles         = 0;
     hold_check          = 1'b0;
     held_last           = 1'b0;
     taken_run           = 0;
@@ -679,6 +702,9 @@ module tb_tiers;
 
     $display("tb_tiers: %0d appends, %0d pops, %0d dequeues, %0d append stall cycles", appends,
              pops, deqs, app_stalls);
+    $display("tb_tiers: class busy checked in %0d cycles, %0d of them with a busy class",
+             busy_checks, busy_cycles);
+    if (busy_cycles == 0 || busy_cycles == busy_checks) fail("class busy never changed");
     if (errors != 0) begin
       $display("FAIL tb_tiers: %0d errors", errors);
       $fatal(1);
