@@ -260,6 +260,13 @@ on its beats and it counts in the class's CE_MARKS counter.
 The firmware computes ``SHARED_CELLS`` as ``CELLS - sum(MIN_CELLS) -
 sum(HDRM_CELLS)`` and writes it.
 
+A write to CLASS_CFG, MIN_CELLS, HDRM_CELLS, SHARED_CELLS or MTU is refused
+(PSLVERR, no change) if after it an enabled lossless class would have
+MIN_CELLS[c], HDRM_CELLS[c] and SHARED_CELLS all below ``ceil(MTU/256)``
+cells, because the source hold could then never merge a packet of MTU size of
+that class. SHARED_CELLS is compared as it is stored. To lower such a class
+below one packet in every pool, clear its LOSSLESS or ENABLE bit first.
+
 Output
 ------
 
@@ -360,10 +367,31 @@ PACING or CONSTANT) and one of them is blocked, the chosen entry's value is
 copied to the blocked entries of that priority ahead of it, so that they keep
 their place.
 
-A class's configuration must keep values comparable. A CLASS_CFG write is
-refused (PSLVERR, no change) if after it two enabled classes would share a
-priority with different programs, or two enabled classes with a tag program
-(START_TAG or FINISH_TAG) would share a priority.
+A class's configuration must keep values comparable. A class is in use while
+it is enabled or busy. A CLASS_CFG write is refused (PSLVERR, no change) if
+after it two classes in use would share a priority with different programs,
+or two classes in use with a tag program (START_TAG or FINISH_TAG) would share
+a priority. A CLASS_CFG write that changes PRIO or RANK of a busy class is
+refused too, because the entries of its lists keep the priority they were
+pushed with and would be compared under the new program.
+
+A class is busy while one of its lists is not empty or a flow of the class
+waits to be appended to one of them. Counted in cycles, it is busy from the
+cycle after a flow of the class is first offered for append, and it stays
+busy until two cycles after the decision that takes the last flow of its last
+non-empty list (clear from cycle ``d+3`` for a decision in cycle ``d``).
+CLASS_CFG.BUSY shows the state. A write is checked against the state in the
+cycle in which it is executed, and an accepted write takes effect in the next
+cycle.
+
+A flow whose rank is being computed when the write is executed is not yet
+counted, so a change of PRIO or RANK is made as follows:
+
+#. Clear ENABLE of the class, leaving PRIO and RANK as they are. New packets
+   of the class are then dropped with error 3.
+#. Wait until OCC_CELLS of the class and CLASS_CFG.BUSY both read zero.
+#. Write CLASS_CFG with the new PRIO and RANK and ENABLE set. If the write
+   ends in PSLVERR, read CLASS_CFG and repeat from step 2.
 
 Time values (arrival and eligible times) that are more than 2^30 cycles old
 are treated as 2^30 cycles old, so that ranks stay ordered however long a
@@ -444,6 +472,8 @@ An access ends with PSLVERR, and a write then changes nothing, when:
 * a table index is out of range (a flow at or above FLOWS, a tier at or above
   TIERS);
 * a CLASS_CFG write is refused (Section 6.3) or names a program above 4;
+* a CLASS_CFG, MIN_CELLS, HDRM_CELLS, SHARED_CELLS or MTU write would leave a
+  lossless class without a pool for a packet of MTU size (Section 5.3);
 * a FLOW_CFG write names a tier at or above TIERS;
 * FLUSH_CTRL is written while a flush is busy;
 * an ECC_INJECT write is refused (Section 7.9).
@@ -512,7 +542,8 @@ Every class is disabled after reset.
 ====== ============ ==== ======================================================================
 Offset Name         Type Fields
 ====== ============ ==== ======================================================================
-0x00   CLASS_CFG    RW   [0] ENABLE, [3:1] PRIO, [4] LOSSLESS, [7:5] RANK, [11:8] ALPHA_SHIFT
+0x00   CLASS_CFG    RW   [0] ENABLE, [3:1] PRIO, [4] LOSSLESS, [7:5] RANK, [11:8] ALPHA_SHIFT,
+                         [16] BUSY (read-only, Section 6.3)
 0x04   MIN_CELLS    RW   [13:0] reserve, cells
 0x08   HDRM_CELLS   RW   [13:0] headroom, cells
 0x0C   ECN_CELLS    RW   [13:0] CE-mark threshold, cells, reset 0x3FFF

@@ -85,6 +85,8 @@ flow at or above FLOWS                               flow table, flow counters,
                                                      FLUSH_CTRL write
 FLOW_CFG write with TIER at or above TIERS           flow table
 CLASS_CFG write refused (Section 4.1)                class table
+write that leaves an enabled lossless class without  CLASS_CFG, MIN_CELLS, HDRM_CELLS,
+a pool for a packet of MTU size (Section 4.1)        SHARED_CELLS, MTU
 FLUSH_CTRL write while STATUS.FLUSH_BUSY is set      FLUSH_CTRL
 arming ECC_INJECT write refused (armed, memory       ECC_INJECT
 number above 6, bit out of the code)
@@ -109,6 +111,24 @@ class has the same priority and either a different program or a tag program
 (START_TAG or FINISH_TAG). The written class is not compared with its own old
 setting, and disabling a class is always accepted. Because every accepted
 write keeps the rule, the table always satisfies it.
+
+``i_class_busy`` comes from a register in ``agt_tiers`` and is used in the
+execute cycle without a further register, so the check sees the lists as of
+the cycle before. A class is in use while it is enabled or busy. A CLASS_CFG
+write that changes PRIO or RANK of a busy class is refused, and the sharing
+rule above compares classes in use instead of enabled classes. The same rule
+with busy in place of enabled is therefore not an invariant of the table: a
+disabled class can become busy again while a packet of it is still queued.
+Disabling a busy class is accepted. CLASS_CFG bit 16 reads ``i_class_busy`` of
+the class and is ignored on a write.
+
+A write to CLASS_CFG, MIN_CELLS, HDRM_CELLS, SHARED_CELLS or MTU is refused
+when after it an enabled lossless class would have MIN_CELLS, HDRM_CELLS and
+SHARED_CELLS all below ``ceil(MTU/256)`` cells. The check forms the values the
+write would leave (SHARED_CELLS held at CELLS, as stored) and compares every
+class, eight 14-bit compares against a 7-bit cell count in each of three
+pools. The limit on SHARED_CELLS is applied in the check apart from the
+write, and the two must be kept equal.
 
 Tier weights
 ------------
@@ -336,6 +356,15 @@ errors                         read-only writes, map holes, unaligned addresses,
 class rule                     tag classes on one priority, different programs on one
                                priority, programs above 4, several ARRIVAL classes on one
                                priority accepted, 300 random CLASS_CFG writes
+class busy                     PRIO and RANK of a busy class refused, enable, lossless and
+                               alpha accepted, a disabled busy class against enabled
+                               classes and tag programs, BUSY read back, changes accepted
+                               once idle, 400 random CLASS_CFG writes under random busy
+                               vectors
+lossless fit                   each of CLASS_CFG, MIN_CELLS, HDRM_CELLS, SHARED_CELLS and MTU
+                               refused and accepted at the 36-cell boundary of an MTU of
+                               9,216 bytes, MTU 0, 1 and 16,383, disabled and lossy classes
+                               unchecked, 400 random writes of limits near the boundary
 flow table                     170 random FLOW_CFG and PACE_INTERVAL writes with read-back,
                                each copy's stored entry, the holding register kept across
                                FLOW_CFG writes
@@ -376,7 +405,7 @@ reset in operation             reset during a flush with stats running and a flo
 The register map model covers every word of the global region, so the 300
 random accesses of the errors case also reach the memory error and audit
 registers. Each of the four seeds in ``dv/unit/csr/seeds`` passes with about
-11,300 checks. Injected faults in the forwarding path, the class rule, the
+12,550 checks. Injected faults in the forwarding path, the class rule, the
 high-word latch, the ack collection and the ECC pulse count were each caught
 by the test or by the unit's assertions. Three faults planted in a copy of
 ``agt_csr_errors`` (capture priority reversed, no capture in the cycle of a

@@ -134,6 +134,40 @@ through the record mux of the next value into the push register is one
 cycle. ``i_slot_end`` comes from ``o_slot_end`` of the PIFO. ``agt_pifo`` must
 have at least ``LISTS`` entries.
 
+Class busy
+==========
+
+``o_class_busy`` has one bit per class for the class table, which refuses a
+change of priority or program of a busy class. Bit ``c`` is a register set in
+cycle ``t+1`` when, in cycle ``t``, a list of class ``c`` has its PIFO entry
+flag or an append of class ``c`` is offered on ``i_app_valid``, whether or not
+it is taken. The OR over the flags of a class and the class decode of the
+append are taken from registers (``ctl_r``, the append port), so the path
+ends in the busy register and the bits leave the unit from flops.
+
+The table below gives the cycles of the bit around an activation in cycle
+``a`` and a pop without a push-back decided in cycle ``d``.
+
+====================================== ===========================================
+Event                                  ``o_class_busy[c]``
+====================================== ===========================================
+append of class ``c`` first offered    high from ``a+1``, one cycle before the
+in cycle ``a``                         entry flag would show it
+pop decided in cycle ``d`` empties the high until ``d+2``, low from ``d+3`` if
+last non-empty list of class ``c``     no other list of the class holds a flag and
+                                       no append of the class is offered in
+                                       ``d+2``
+====================================== ===========================================
+
+A CLASS_CFG write executed in cycle ``w`` reaches ``i_class_cfg`` in cycle
+``w+1``. Every activation that read the old priority in cycle ``w-1`` or
+earlier is then counted in the bit the table checks in cycle ``w``. An
+append first offered in cycle ``w`` itself, or later, is not counted, and
+its value was computed by ``agt_rank`` with the program of the cycle of its
+lookup. The firmware procedure of the interface specification (Eligibility
+and order of choice) covers both cases, because the class is disabled and
+holds no cell when it is changed.
+
 Memories
 ========
 
@@ -262,7 +296,8 @@ Assertions
 ==========
 
 Every list that is not empty has its PIFO entry flag set and no other list
-has it. The number of lists with the flag equals the entries held in the PIFO
+has it. A list with the flag makes the busy bit of its class high in the next
+cycle. The number of lists with the flag equals the entries held in the PIFO
 array (pushes taken less pops), the push register, the waiting set, the
 overflow queue and the staging FIFO. A popped list is not empty, a pop comes only at a slot end, a
 refill is answered in the next cycle, the push register is taken at every
@@ -285,6 +320,10 @@ and after a dequeue the flow is appended again while it has packets, as the
 flow queue would. Every cycle the number of lists with a PIFO entry flag is
 compared with the entries in the PIFO, the push register, the waiting set, the
 overflow queue and the staging FIFO.
+
+In every cycle ``o_class_busy`` is compared with the value expected from
+the model: a class whose lists were not all empty in the model, or whose
+append was offered, in the cycle before.
 
 The runs cover one list at peak (32 flows), two lists of one class, every list
 with appends in every cycle, dequeue back-pressure with append gaps and random
@@ -315,6 +354,9 @@ lists passed over while more than four   same         4,016 to 4,489, longest
 wait                                                  run 26 to 30 decisions
 lists passed over behind the push of a   same         4 to 44
 paused class
+class busy equal to the model            same         46,284 to 46,656 cycles,
+                                                      38,953 to 39,834 of them
+                                                      with a busy class
 ``tb_tiers`` overall                     same         pass
 ======================================== ============ ======================
 
