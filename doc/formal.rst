@@ -38,7 +38,8 @@ The files are listed below.
 File                                                Contents
 =================================================== =========================================
 ``dv/formal/pifo/agt_pifo_fv.sv``                   PIFO wrapper, properties in both forms
-``dv/formal/pifo/agt_pifo.sby``                     PIFO tasks ``prove_*``, ``bmc``, ``cover``
+``dv/formal/pifo/agt_pifo.sby``                     PIFO tasks ``prove_*``, ``bmc``, ``cover``,
+                                                    ``class_change``, ``class_free``
 ``dv/formal/freelist/agt_cellbuf_freelist_fv.sv``   free list wrapper, properties in both forms
 ``dv/formal/freelist/agt_cellbuf_freelist.sby``     free list tasks ``prove``, ``refill``,
                                                     ``bmc``, ``cover``
@@ -83,8 +84,8 @@ am_push_legal      Any other value keeps the values of its priority Agouti-TM In
                    first and after the last entry of its priority).
 am_class_rule      Classes that are enabled or busy and share a     Agouti-TM Interface Specification,
                    priority share a program.                        Eligibility and order of choice
-am_class_steady    The priority and program of a class change only  formal scope, Section 2.4
-                   between two cycles in which it is not busy.
+am_class_steady    The priority and program of a class change only  Agouti-TM Interface Specification,
+                   between two cycles in which it is not busy.      Eligibility and order of choice
 am_time_base       ``i_now`` advances by one every cycle.           Agouti-TM Microarchitecture, Time base
 ================== ================================================ ===========================================
 
@@ -254,17 +255,39 @@ finish in 4 minutes, so every task uses smtbmc.
 Class table changes
 -------------------
 
-The interface specification lets a class change its program at any time and
-refuses a CLASS_CFG write only if enabled classes would then share a priority
-with different programs, or share one with tag programs. It says nothing of
-entries that wait in the PIFO. The unit keeps the priority of every entry as
-pushed and clamps an entry by the program its class has now, so a change of
-priority or program of a class with waiting entries can mix values of two
-programs in one priority. The task ``class_change`` shows this. It is a
-bounded check to depth 12 of ap_sorted in which only a valid push holds a
-class still, the rule covers enabled classes, busy classes and separate tag
-priorities, and program codes are 0 to 4. It fails at step 7 with the trace
-below.
+The unit keeps the priority of every entry as pushed and clamps an entry by
+the program its class has now, so a change of priority or program of a class
+with waiting entries can mix values of two programs in one priority. The
+class table therefore refuses a CLASS_CFG write that changes PRIO or RANK of a
+busy class, and it applies the sharing rule to classes that are enabled or
+busy. am_class_steady and am_class_rule are these two rules.
+
+The class table sees the tier lists one cycle late, but the rule still holds
+at the PIFO. A write accepted in cycle ``w`` takes effect in ``w+1`` and
+needs the agt_tiers busy bit low in ``w``. The bit is low only if no list of
+the class held its PIFO entry flag and no append of the class was offered in
+``w-1``. A list enters the PIFO at least two cycles after its flag is set, and
+its flag stays set until the cycle after the pop decision, so the class
+holds no entry and no push in cycles ``w`` and ``w+1``, which is what
+am_class_steady asks.
+
+Two bounded tasks at depth 12 check this with the class table free within
+the rules, program codes 0 to 4 and tag programs on separate priorities.
+They differ only in when a class is held still, as the table below gives.
+Neither is in ``make formal``.
+
+================ ================================================ ====================
+Task             Class held still                                 Result
+================ ================================================ ====================
+``class_change`` while busy in the cycle or the one before, as    pass to depth 12
+                 the class table refuses (``FV_CLASS_RULE``),
+                 shape group asserted with ap_sorted
+``class_free``   only while its push is valid (``FV_CLASS_FREE``) fails at step 7
+================ ================================================ ====================
+
+``class_change`` took 1,034 seconds with smtbmc bitwuzla, alongside a
+top-level build, most of it in step 12. ``class_free`` shows what the refusal
+prevents. Its trace is below.
 
 ====== ==================================================================
 Step   Event
@@ -273,21 +296,13 @@ Step   Event
        ``0xC300_0040``) at ``now = 0x4000_01F5``.
 3, 4   Class 2 (priority 6, CONSTANT) pushes B (class 2, tier 1, value
        ``0x4400_0240``), placed ahead of A. In step 4 class 3 is moved to
-       priority 2 with ARRIVAL, the program of class 0 there, which is a
-       legal write.
+       priority 2 with ARRIVAL, the program of class 0 there, a write
+       that the class table now refuses.
 5, 6   The slot samples ARRIVAL for class 3, so A counts as a time value
        older than ``now - 2^30 = 0x0000_01F8`` and is clamped to it.
 7      The array holds B (``0x4400_0240``) ahead of A (``0x0000_01F8``) at
        priority 6, out of order.
 ====== ==================================================================
-
-From the specification, A keeps its key: it is a constant value, not a time
-value, so the clamp does not apply and B stays ahead of A. The unit clamps A
-and leaves it behind B, so the next pop at that priority can be of the wrong
-list, and a later push is placed by a broken order. The proofs of Section 2.3
-assume instead that a busy class keeps its priority and program
-(am_class_steady), which is the assumption under which they hold. The task is
-not in ``make formal`` and is listed as a known issue in Section 5.
 
 Free list at 16 cells
 =====================
@@ -466,8 +481,9 @@ took 225 seconds.
 Results and limits
 ==================
 
-No property of ``make formal`` failed. The PIFO task ``class_change``, which
-``make formal`` does not run, fails as given in Section 2.4.
+No property of ``make formal`` failed. Of the two PIFO tasks of Section 2.4,
+which ``make formal`` does not run, ``class_change`` passes to depth 12 and
+``class_free`` fails as given there.
 
 The PIFO ``prove_*`` tasks together hold at every depth for full 32-bit
 values, any start value of ``i_now``, the clamp of aged time values, and a
@@ -523,8 +539,9 @@ The following points limit what the proofs say.
   and the environment encodes it by allowing time values at most 8 cycles
   old in the first two slots.
 * A class changes its priority or program only while it is not busy
-  (am_class_steady). The specification allows the change at any time, and
-  then the order breaks (Section 2.4). This is a known issue of the
-  specification and the unit together, not fixed here.
+  (am_class_steady), which the class table enforces from the agt_tiers busy
+  bit. That bit does not see a flow whose rank agt_rank computes while the
+  write is executed, so the firmware procedure of the interface
+  specification is needed as well. ``class_change`` is bounded at depth 12.
 * The free list is checked without ECC errors, and ``agt_cellbuf`` around it
   (data banks, links, walker) is not part of the proof.

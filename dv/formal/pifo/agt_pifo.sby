@@ -19,6 +19,7 @@ prove_output
 bmc
 cover
 class_change
+class_free
 
 [options]
 prove_pipe: mode prove
@@ -53,6 +54,8 @@ cover: mode cover
 cover: depth 18
 class_change: mode bmc
 class_change: depth 12
+class_free: mode bmc
+class_free: depth 12
 
 [engines]
 smtbmc bitwuzla
@@ -74,7 +77,8 @@ prove_next_subst: read_slang -D FORMAL -D FV_PIPE=assume -D FV_SHAPE=assume -D F
 prove_output: read_slang -D FORMAL -D FV_PIPE=assume -D FV_SHAPE=assume -D FV_ORDER=assume -D FV_LE=assume -D FV_OUTPUT=assert agt_pkg.sv agt_pifo_pkg.sv agt_find_first.sv agt_pifo_group.sv agt_pifo.sv agt_pifo_fv.sv --top agt_pifo_fv
 bmc: read_slang -D FORMAL -D FV_PIPE=assert -D FV_SHAPE=assert -D FV_ORDER=assert -D FV_LE=assert -D FV_OUTPUT=assert agt_pkg.sv agt_pifo_pkg.sv agt_find_first.sv agt_pifo_group.sv agt_pifo.sv agt_pifo_fv.sv --top agt_pifo_fv
 cover: read_slang -D FORMAL -D FV_PIPE=assume -D FV_SHAPE=assume -D FV_ORDER=assume -D FV_LE=assume -D FV_SOURCE=assume -D FV_PLACE=assume -D FV_NEXT=assume -D FV_CASES=63 -D FV_OUTPUT=assume agt_pkg.sv agt_pifo_pkg.sv agt_find_first.sv agt_pifo_group.sv agt_pifo.sv agt_pifo_fv.sv --top agt_pifo_fv
-class_change: read_slang -D FORMAL -D FV_CLASS_FREE agt_pkg.sv agt_pifo_pkg.sv agt_find_first.sv agt_pifo_group.sv agt_pifo.sv agt_pifo_fv.sv --top agt_pifo_fv
+class_change: read_slang -D FORMAL -D FV_CLASS_RULE -D FV_SHAPE=assert agt_pkg.sv agt_pifo_pkg.sv agt_find_first.sv agt_pifo_group.sv agt_pifo.sv agt_pifo_fv.sv --top agt_pifo_fv
+class_free: read_slang -D FORMAL -D FV_CLASS_FREE agt_pkg.sv agt_pifo_pkg.sv agt_find_first.sv agt_pifo_group.sv agt_pifo.sv agt_pifo_fv.sv --top agt_pifo_fv
 prep -top agt_pifo_fv
 
 [files]

@@ -2,6 +2,15 @@
 // agt_pifo_fv.sv : agt_pifo properties at eight entries
 // =============================================================================
 
+// Class table checks: FV_CLASS_RULE holds a busy class still, as the class
+// table does, and FV_CLASS_FREE lets it change while its entries wait
+`ifdef FV_CLASS_FREE
+`define FV_CLASS_ENV
+`endif
+`ifdef FV_CLASS_RULE
+`define FV_CLASS_ENV
+`endif
+
 module agt_pifo_fv
   import agt_pkg::*;
 #(
@@ -661,7 +670,7 @@ module agt_pifo_fv
             && i_class_cfg[cls].prog != i_class_cfg[other].prog) begin
           class_rule = 1'b0;
         end
-`ifdef FV_CLASS_FREE
+`ifdef FV_CLASS_ENV
         // The interface rule also keeps tag programs on separate priorities
         if ((i_class_cfg[cls].enable || class_busy[cls])
             && (i_class_cfg[other].enable || class_busy[other])
@@ -854,7 +863,7 @@ module agt_pifo_fv
     if (live_r) begin
       am_class_steady : assume (class_steady);
     end
-`ifdef FV_CLASS_FREE
+`ifdef FV_CLASS_ENV
     am_class_prog : assume (class_progs_known);
 `endif
     if (live_r) begin
@@ -910,7 +919,7 @@ module agt_pifo_fv
       ap_next_sorted : `FV_NEXT (!phase_b_r || !NEXT_CASES[next_case] || next_sorted);
       ap_next_recent : `FV_NEXT (!phase_b_r || !NEXT_CASES[next_case] || next_recent);
 `endif
-`ifdef FV_CLASS_FREE
+`ifdef FV_CLASS_ENV
       // Order under class table changes of classes with waiting entries
       ap_sorted : assert (sorted);
 `endif
