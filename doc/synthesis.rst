@@ -12,7 +12,24 @@ ASAP7 platform, at 400 MHz on the one clock ``i_clk``. One configuration
 (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``) serve
 every unit and every layout. The Makefile passes the design name, its
 parameters and the source list (``rtl/agt.f`` plus the two macro tiling
-modules) to the flow, so no per-unit copy exists.
+modules) to the flow, so no per-unit copy exists. The floorplan settings of
+three units differ from the common ones inside the same file, each with its
+reason, as listed below.
+
+============== ======================================= =========================================
+Unit           Setting                                 Reason
+============== ======================================= =========================================
+agt_pifo       ``CORE_UTILIZATION`` 25,                the entry array is one dense block of
+               ``PLACE_DENSITY`` 0.35                  shift and compare logic
+agt_ingress    ``PLACE_DENSITY`` 0.45,                 detailed placement after clock tree
+               ``MACRO_PLACE_HALO`` 5 5                synthesis found no site for a buffer
+                                                       beside a staging macro (DPL-0036)
+agt_rank       ``CORE_UTILIZATION`` 25                 its 5,890 port bits exceed the pin sites
+                                                       on the edge of a core at 40% (PPL-0024)
+others         ``CORE_UTILIZATION`` 40,                common settings
+               ``PLACE_DENSITY`` 0.55,
+               ``MACRO_PLACE_HALO`` 2 2
+============== ======================================= =========================================
 
 Synthesis reads the RTL through slang with ``SYNTHESIS`` and
 ``AGT_ASAP7_MACROS`` defined. Yosys runs with ``-noabc`` in its generic
@@ -71,9 +88,11 @@ agt_ingress    ``FLOWS=1024 CELLS=1024``          ``make pnr-agt_ingress``
 After the flow, ``syn/report.tcl`` times the routed design with extracted
 parasitics and a propagated clock at both corners, and ``syn/check_pnr.py``
 reads the summary and the router metrics. A unit passes when every net is
-routed, the router reports no DRC violation, and the worst setup and hold
-slack at the WC and BC corners are zero or more. The check fails when a
-figure is missing or does not parse.
+routed, the router reports no DRC violation, the worst setup and hold slack
+at the WC and BC corners are zero or more, and no net breaks a maximum slew,
+capacitance or fanout limit at either corner. Neither the libraries nor the
+constraints set a fanout limit, and the summary then says so in place of a
+count. The check fails when a figure is missing or does not parse.
 
 Macro mapping
 =============
