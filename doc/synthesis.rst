@@ -13,7 +13,7 @@ ASAP7 platform, at 400 MHz on the one clock ``i_clk``. One configuration
 every unit and every layout. The Makefile passes the design name, its
 parameters and the source list (``rtl/agt.f`` plus the two macro tiling
 modules) to the flow, so no per-unit copy exists. The floorplan settings of
-three units differ from the common ones inside the same file, each with its
+four units differ from the common ones inside the same file, each with its
 reason, as listed below.
 
 ============== ======================================= =========================================
@@ -25,6 +25,8 @@ agt_ingress    ``PLACE_DENSITY`` 0.45,                 detailed placement after 
                ``MACRO_PLACE_HALO`` 5 5                synthesis found no site for a buffer
                                                        beside a staging macro (DPL-0036)
 agt_rank       ``CORE_UTILIZATION`` 25                 its 5,890 port bits exceed the pin sites
+                                                       on the edge of a core at 40% (PPL-0024)
+agt_csr        ``CORE_UTILIZATION`` 30                 its 6,589 port bits exceed the pin sites
                                                        on the edge of a core at 40% (PPL-0024)
 others         ``CORE_UTILIZATION`` 40,                common settings
                ``PLACE_DENSITY`` 0.55,

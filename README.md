@@ -1,5 +1,7 @@
 # Agouti-TM
 
+Release 1.0.
+
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
 a 2 MiB shared cell buffer, queues them per flow (16,384 flows), and sends
@@ -26,10 +28,11 @@ classes with XOFF. It runs on one 400 MHz clock.
  APB4 ──► agt_csr : tables, counters, flush control, status, interrupt
 ```
 
-The specification is `doc/interface.rst`. The microarchitecture and the
-contracts between units are in `doc/design.rst` and `doc/units/`. The test
-plan is `doc/verification.rst`, and the design review table is
-`doc/design_review.rst`.
+The specification is the Agouti-TM Interface Specification
+(`doc/interface.rst`). The microarchitecture and the contracts between units
+are in the Agouti-TM Microarchitecture (`doc/design.rst`) and the unit
+datasheets (`doc/units/`). The test plan is `doc/verification.rst`, and the
+design review table is `doc/design_review.rst`.
 
 ## Repository
 
@@ -105,8 +108,8 @@ Everything below runs in the full top-level testbench (`make top`).
   descriptor checks (error codes 1 to 6) and beat checks (7 to 9).
 - Whole-packet admission with class reserves, a shared pool under dynamic
   thresholds, drops and CE marks, lossless classes with per-source headroom,
-  XOFF/XON and a source hold, and one release port for every way a packet
-  leaves.
+  XOFF/XON and a source hold sized to each source's staged packet, and one
+  release port for every way a packet leaves.
 - 8,192-cell buffer in four single-port banks with a rotated stripe and
   write skid FIFOs, a free list with 16-cell prefetch, SECDED cell links and
   a packet-free walker.
@@ -122,12 +125,18 @@ Everything below runs in the full top-level testbench (`make top`).
 - Per-flow pacing on a 4,096-slot wheel with a parking list and a release
   hold that times each release to the cycle, class minimum and maximum
   shapers and a port shaper.
-- Egress with next-packet prefetch, a beat budget of one MTU packet plus 32
-  beats that counts each decision in the cycle it arrives, MAC pause handling
-  through the scheduler, and the abort bit on an uncorrectable link.
+- Egress with next-packet prefetch, a lead of 16 beats (a packet is chosen
+  while fewer chosen beats are unsent) that counts each decision in the cycle
+  it arrives, MAC pause handling through the scheduler, and the abort bit on
+  an uncorrectable link.
 - APB4 registers, class and tier tables, a flow table with three copies,
   class, source, error and per-flow byte counters, interrupt, and the C
-  header `sw/agt_regs.h`.
+  header `sw/agt_regs.h`. Configurations that would break the scheduler or
+  stop a lossless source are refused with PSLVERR: a priority or program
+  change of a busy class, and a lossless class left without a pool of one
+  MTU packet. A SHARED_CELLS value above CELLS is stored as CELLS.
+- One synchronous reset, with every source TREADY, MAC TVALID, APB PREADY
+  and the interrupt low in every cycle of it, the first included.
 - SECDED on seven memories (free list, cell links, flow records, packet
   links, tier nodes, wheel nodes and slots), a one-shot injection of one or
   two bit flips into the next write of any of them, capture of the first
