@@ -109,10 +109,13 @@ class agt_test_regs extends agt_test;
 
   agt_pkt      flushed;
 
-  // Class table as written, for the CLASS_CFG refusal rule
+  // Class table as written, for the CLASS_CFG refusal rule. BUSY follows
+  // the scheduler lists, which the ports do not show, so it is read before
+  // every CLASS_CFG write.
   bit          cls_enable [NUM_CLASS];
   int          cls_prio   [NUM_CLASS];
   int          cls_rank   [NUM_CLASS];
+  bit          cls_busy   [NUM_CLASS];
 
   function new(agt_env env);
     super.new(env);
@@ -438,10 +441,13 @@ class agt_test_regs extends agt_test;
   // ---------------------------------------------------------------------------
   // Read-write registers
   // ---------------------------------------------------------------------------
-  // A write the specification refuses: a CLASS_CFG program above 4 or a
-  // clash of priorities, a FLOW_CFG tier at or above TIERS, an ECC_INJECT
-  // arming with fields out of range
+  // A write the specification refuses: a CLASS_CFG program above 4, a clash
+  // of priorities or a new PRIO or RANK on a busy class, a pool or MTU write
+  // that leaves a lossless class without a pool for an MTU packet, a
+  // FLOW_CFG tier at or above TIERS, an ECC_INJECT arming with fields out of
+  // range
   function bit refused(agt_reg_spec r, logic [31:0] data);
+    if (lossless_unfit(r, data)) return 1;
     if (r.name == "CLASS_CFG") return class_refused(r.index, data[0], data[3:1], data[7:5]);
     if (r.name == "FLOW_CFG") return data[8:4] >= env.cfg.tiers;
     if (r.name == "ECC_INJECT") return inject_refused(data, 0);
@@ -450,13 +456,49 @@ class agt_test_regs extends agt_test;
 
   function bit class_refused(int cls, bit enable, int prio, int rank);
     if (rank > 4) return 1;
-    if (!enable) return 0;
+    if (cls_busy[cls] && (cls_prio[cls] != prio || cls_rank[cls] != rank)) return 1;
+    if (!enable && !cls_busy[cls]) return 0;
     for (int c = 0; c < NUM_CLASS; c++) begin
-      if (c == cls || !cls_enable[c] || cls_prio[c] != prio) continue;
+      if (c == cls || !(cls_enable[c] || cls_busy[c]) || cls_prio[c] != prio) continue;
       if (cls_rank[c] != rank || rank <= 1) return 1;
     end
     return 0;
   endfunction
+
+  // Register value after the write, or as it is when the write goes elsewhere
+  function int value_after(agt_reg_spec r, logic [31:0] data, string key);
+    agt_reg_spec other = get(key);
+    if (other == r) return int'(stored(r, r.value, data));
+    return int'(other.value);
+  endfunction
+
+  // An enabled lossless class with MIN_CELLS, HDRM_CELLS and SHARED_CELLS
+  // all below ceil(MTU/256) after the write
+  function bit lossless_unfit(agt_reg_spec r, logic [31:0] data);
+    int n;
+    int shared;
+    if (r.name != "CLASS_CFG" && r.name != "MIN_CELLS" && r.name != "HDRM_CELLS" &&
+        r.name != "SHARED_CELLS" && r.name != "MTU")
+      return 0;
+    n      = cells_of(value_after(r, data, "MTU") & 'h3FFF);
+    shared = value_after(r, data, "SHARED_CELLS") & 'h3FFF;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      logic [31:0] word = 32'(value_after(r, data, $sformatf("CLASS_CFG[%0d]", c)));
+      if (!word[0] || !word[4]) continue;
+      if ((value_after(r, data, $sformatf("MIN_CELLS[%0d]", c)) & 'h3FFF) < n &&
+          (value_after(r, data, $sformatf("HDRM_CELLS[%0d]", c)) & 'h3FFF) < n && shared < n)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  task read_busy();
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      logic [31:0] data;
+      read_reg(get($sformatf("CLASS_CFG[%0d]", c)), data);
+      cls_busy[c] = data[16];
+    end
+  endtask
 
   function bit inject_refused(logic [31:0] data, bit armed);
     int width;
@@ -476,7 +518,9 @@ class agt_test_regs extends agt_test;
   endfunction
 
   task write_rw(agt_reg_spec r, logic [31:0] data, string when);
-    bit refuse = refused(r, data);
+    bit refuse;
+    if (r.name == "CLASS_CFG") read_busy();
+    refuse = refused(r, data);
     env.regs.write(r.addr, data, refuse);
     if (!refuse) begin
       r.value = stored(r, r.value, data);
