@@ -5,38 +5,42 @@
 // -----------------------------------------------------------------------------
 // hold_tiny_pools_<case>: every pool of a lossless class under one MTU packet
 // -----------------------------------------------------------------------------
-// Class 2 is lossless with a reserve, headroom and shared pool each below
-// ceil(MTU/256) cells. Class 0 is lossy and its reserve takes every other
-// cell, so SHARED_CELLS comes out at the shared pool of the case. Flow 60 + s
-// carries class 2 from source s, flow 70 + s class 0.
+// Class 2 is lossless with a reserve, headroom and shared pool each below the
+// 36 cells of a 9,216-byte packet. Class 0 is lossy. Flow 60 + s carries
+// class 2 from source s, flow 70 + s class 0.
 //
-// short: packets of 1 to 1,518 bytes of both classes on all four sources
-// under MAC backpressure and lazy XOFF. The hold follows each packet's own
-// cells, so every packet must be sent and no source may stall.
+// short: the MTU register is lowered to 7,680 bytes (30 cells) before the
+// pools are set, so that the shared pool is one MTU packet. Packets of 1 to
+// 1,518 bytes of both classes run on all four sources under MAC
+// backpressure and lazy XOFF. The hold follows each packet's own cells, so
+// every packet must be sent and no source may stall.
 //
-// mtu: a 9,216-byte packet of class 2, then a lossy one, on every source. No
-// pool limit reaches the 36 cells of the packet, so every source is held
-// with the pools empty. Raising MIN_CELLS to 36 lets the four packets through
-// one at a time. Four more are held again, and lowering the MTU register
-// below their length turns them into length errors.
+// mtu: at an MTU of 9,216 bytes, every write of CLASS_CFG, MIN_CELLS,
+// HDRM_CELLS, SHARED_CELLS and MTU that would leave class 2 enabled and
+// lossless with no pool of 36 cells is refused, and the same writes are
+// taken once another pool holds the packet. MTU packets of class 2 then run
+// through the one pool that fits them, first with class 2 paused at the MAC,
+// where a new PRIO is refused while the class is busy.
 class agt_test_hold_tiny_pools extends agt_test;
   localparam int LOSSLESS      = 2;
   localparam int LOSSY         = 0;
   localparam int LOSSLESS_FLOW = 60;
+  localparam int LOSSLESS_PRIO = 5;
   localparam int LOSSY_FLOW    = 70;
   localparam int RESERVE       = 20;
   localparam int HEADROOM      = 24;
   localparam int SHARED        = 30;
+  localparam int SHORT_MTU     = 7680;
+  localparam int LOSSY_SPARE   = 256;
   localparam int XON_OFFSET    = 2;
-  localparam int STAGED_BEATS  = 8;
   localparam int STALL_CYCLES  = 20000;
-  localparam int HOLD_CYCLES   = 5000;
+  localparam int BUSY_CYCLES   = 20000;
   localparam int SHORT_PKTS    = 1200;
+  localparam int MTU_ROUNDS    = 3;
 
   bit             mtu_case;
   agt_model_admit pools;
   bit             stall_stop;
-  longint         frames_before;
 
   function new(agt_env env, bit mtu_case);
     super.new(env);
@@ -46,34 +50,61 @@ class agt_test_hold_tiny_pools extends agt_test;
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
-  task configure();
+  // The MTU goes down first. At 9,216 bytes the SHARED_CELLS write of the
+  // lossy class would be refused, because class 2 is already enabled.
+  task configure_short();
     int lossy_reserve = env.cfg.cells - RESERVE - HEADROOM - SHARED;
-    env.regs.agt_class(.inst(1), .cls(LOSSLESS), .prio(5), .lossless(1), .rank(START_TAG), .min_cells(RESERVE),
-                       .hdrm_cells(HEADROOM), .alpha_shift(0), .xon_offset(XON_OFFSET), .update_shared(0));
+    env.regs.set_mtu(SHORT_MTU);
+    tb_check(cells_of(env.cfg.mtu) <= SHARED,
+             $sformatf("stimulus: MTU %0d bytes needs %0d cells", env.cfg.mtu, cells_of(env.cfg.mtu)));
+    env.regs.agt_class(.inst(1), .cls(LOSSLESS), .prio(LOSSLESS_PRIO), .lossless(1), .rank(START_TAG),
+                       .min_cells(RESERVE), .hdrm_cells(HEADROOM), .alpha_shift(0), .xon_offset(XON_OFFSET),
+                       .update_shared(0));
     env.regs.agt_class(.inst(1), .cls(LOSSY), .prio(2), .rank(FINISH_TAG), .min_cells(lossy_reserve));
     tb_check(env.cfg.shared_cells == SHARED,
              $sformatf("stimulus: SHARED_CELLS %0d, expected %0d", env.cfg.shared_cells, SHARED));
+    check_pool_regs("after the configuration");
+    add_flows();
+    tb_info($sformatf("MTU %0d bytes (%0d cells): reserve %0d, headroom %0d, shared %0d cells", env.cfg.mtu,
+                      cells_of(env.cfg.mtu), RESERVE, HEADROOM, SHARED));
+  endtask
+
+  // Class 2 is written disabled, so that its pools and SHARED_CELLS can be
+  // set below one MTU packet
+  task configure_mtu();
+    env.regs.agt_class(.inst(1), .cls(LOSSLESS), .prio(LOSSLESS_PRIO), .lossless(1), .rank(START_TAG),
+                       .min_cells(RESERVE), .hdrm_cells(HEADROOM), .alpha_shift(0), .xon_offset(XON_OFFSET),
+                       .enable(0), .update_shared(0));
+    env.regs.agt_class(.inst(1), .cls(LOSSY), .prio(2), .rank(FINISH_TAG),
+                       .min_cells(env.cfg.cells - LOSSY_SPARE), .update_shared(0));
+    add_flows();
+    set_shared(SHARED, 0, "with class 2 disabled");
+    check_pool_regs("after the configuration");
+  endtask
+
+  task add_flows();
     for (int s = 0; s < NUM_SRC; s++) begin
       env.regs.agt_flow(.inst(1), .flow(LOSSLESS_FLOW + s), .cls(LOSSLESS), .tier(s));
       env.regs.agt_flow(.inst(1), .flow(LOSSY_FLOW + s), .cls(LOSSY), .tier(s));
     end
     pools = new(env.cfg);
     env.sb.no_drop = 1;
-    tb_info($sformatf("MTU %0d bytes (%0d cells): reserve %0d, headroom %0d, shared %0d cells", env.cfg.mtu,
-                      cells_of(env.cfg.mtu), RESERVE, HEADROOM, SHARED));
+  endtask
+
+  // Pool registers of class 2 and the MTU against the configuration model
+  task check_pool_regs(string when);
+    int unsigned base = CLASS_BASE + BLOCK_STRIDE * LOSSLESS;
+    env.regs.check_reg(base + CLS_CFG, 'hFFF, class_word(env.cfg.cls_enable[LOSSLESS], env.cfg.lossless[LOSSLESS],
+                                                         env.cfg.prio[LOSSLESS]), {"class 2 CLASS_CFG ", when});
+    env.regs.check_reg(base + CLS_MIN_CELLS, 'h3FFF, env.cfg.min_cells[LOSSLESS], {"class 2 MIN_CELLS ", when});
+    env.regs.check_reg(base + CLS_HDRM_CELLS, 'h3FFF, env.cfg.hdrm_cells[LOSSLESS], {"class 2 HDRM_CELLS ", when});
+    env.regs.check_reg(REG_SHARED_CELLS, 'h3FFF, env.cfg.shared_cells, {"SHARED_CELLS ", when});
+    env.regs.check_reg(REG_MTU, 'h3FFF, env.cfg.mtu, {"MTU ", when});
   endtask
 
   // ---------------------------------------------------------------------------
   // Port observation
   // ---------------------------------------------------------------------------
-  // The ninth beat of a packet is taken only once its first beat has left
-  // the staging
-  function bit merged(agt_pkt p);
-    if (p.t_last >= 0) return 1;
-    if (p.t_first < 0) return 0;
-    return env.src[p.src].accepted_beats >= p.src_beat_first + STAGED_BEATS;
-  endfunction
-
   // A source with packets to send must take a beat within STALL_CYCLES. A
   // stall ends the test, because nothing in it would release the source.
   task watch_stalls();
@@ -178,42 +209,112 @@ class agt_test_hold_tiny_pools extends agt_test;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // mtu: packets larger than every pool limit
+  // mtu: refused pool writes
   // ---------------------------------------------------------------------------
-  // One MTU packet of class 2 and one lossy packet behind it on every source
-  task send_round(ref agt_pkt held [$], ref agt_pkt behind [$]);
-    held.delete();
-    behind.delete();
-    for (int s = 0; s < NUM_SRC; s++) begin
-      held.push_back(env.send(s, LOSSLESS_FLOW + s, LOSSLESS, env.cfg.mtu, 0));
-      behind.push_back(env.send(s, LOSSY_FLOW + s, LOSSY, 64, 0));
-    end
+  function logic [31:0] class_word(bit enable, bit lossless, int prio);
+    return {20'h0, 4'h0, 3'(START_TAG), lossless, 3'(prio), enable};
+  endfunction
+
+  // One write with the PSLVERR it must end with, and the register read back
+  // unchanged after a refusal or with the new value
+  task try_write(int unsigned addr, logic [31:0] data, logic [31:0] mask, bit refuse, string name,
+                 string when);
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    env.regs.read(addr, old_value);
+    env.regs.write(addr, data, refuse);
+    env.regs.read(addr, new_value);
+    tb_check((new_value & mask) == ((refuse ? old_value : data) & mask),
+             $sformatf("%s = 0x%0h %s %s: reads 0x%0h", name, data & mask, refuse ? "refused" : "accepted", when,
+                       new_value & mask));
+    if (env.cfg.cls_enable[LOSSLESS] && env.cfg.lossless[LOSSLESS])
+      tb_check(!pools.never_fits(LOSSLESS, env.cfg.mtu),
+               $sformatf("model: an MTU packet of %0d bytes fits no pool after %s %s", env.cfg.mtu, name, when));
   endtask
 
-  // Every source shows its first beat and fills its staging, and no beat
-  // past the staging is taken while the pools stay empty
-  task check_held(agt_pkt held [$], agt_pkt behind [$], string when);
-    int low [NUM_SRC];
-    foreach (held[i])
-      tb_check(pools.never_fits(LOSSLESS, held[i].len),
-               $sformatf("model: %s fits a pool %s", held[i].image(), when));
-    env.wait_cycles(HOLD_CYCLES);
-    for (int s = 0; s < NUM_SRC; s++) low[s] = 0;
-    repeat (500) begin
-      @(posedge env.sys.clk);
-      for (int s = 0; s < NUM_SRC; s++)
-        if (env.src_vif[s].tvalid === 1'b1 && env.src_vif[s].tready === 1'b0) low[s]++;
+  task set_class(bit enable, bit lossless, int prio, bit refuse, string when);
+    try_write(CLASS_BASE + BLOCK_STRIDE * LOSSLESS + CLS_CFG, class_word(enable, lossless, prio), 'hFFF, refuse,
+              "class 2 CLASS_CFG", when);
+    if (refuse) return;
+    env.cfg.cls_enable[LOSSLESS] = enable;
+    env.cfg.lossless[LOSSLESS]   = lossless;
+    env.cfg.prio[LOSSLESS]       = prio;
+  endtask
+
+  task set_min(int cells, bit refuse, string when);
+    try_write(CLASS_BASE + BLOCK_STRIDE * LOSSLESS + CLS_MIN_CELLS, cells, 'h3FFF, refuse, "class 2 MIN_CELLS",
+              when);
+    if (!refuse) env.cfg.min_cells[LOSSLESS] = cells;
+  endtask
+
+  task set_hdrm(int cells, bit refuse, string when);
+    try_write(CLASS_BASE + BLOCK_STRIDE * LOSSLESS + CLS_HDRM_CELLS, cells, 'h3FFF, refuse, "class 2 HDRM_CELLS",
+              when);
+    if (!refuse) env.cfg.hdrm_cells[LOSSLESS] = cells;
+  endtask
+
+  task set_shared(int cells, bit refuse, string when);
+    try_write(REG_SHARED_CELLS, cells, 'h3FFF, refuse, "SHARED_CELLS", when);
+    if (!refuse) env.cfg.shared_cells = cells;
+  endtask
+
+  task set_mtu(int bytes, bit refuse, string when);
+    try_write(REG_MTU, bytes, 'h3FFF, refuse, "MTU", when);
+    if (!refuse) env.cfg.mtu = bytes;
+  endtask
+
+  // Each of the five registers refused while its write leaves class 2
+  // enabled and lossless without a pool of ceil(MTU/256) cells, and accepted
+  // once another pool fits the packet
+  task check_refusals();
+    int n = cells_of(env.cfg.mtu);
+    tb_check(n == 36 && RESERVE < n && HEADROOM < n && SHARED < n,
+             $sformatf("stimulus: MTU %0d bytes (%0d cells) against pools %0d, %0d, %0d", env.cfg.mtu, n,
+                       RESERVE, HEADROOM, SHARED));
+
+    // Enabling
+    set_class(1, 1, LOSSLESS_PRIO, 1, "enabling a lossless class with no pool of 36 cells");
+    set_class(1, 0, LOSSLESS_PRIO, 0, "enabling the class lossy");
+    set_class(1, 1, LOSSLESS_PRIO, 1, "setting LOSSLESS with no pool of 36 cells");
+    set_min(n, 0, "raising the reserve to 36 cells");
+    set_class(1, 1, LOSSLESS_PRIO, 0, "setting LOSSLESS with a reserve of 36 cells");
+
+    // Lowering the pool that fits
+    set_min(n - 1, 1, "lowering the only pool of 36 cells");
+    set_hdrm(n, 0, "raising the headroom to 36 cells");
+    set_min(RESERVE, 0, "lowering the reserve with a headroom of 36 cells");
+    set_hdrm(n - 1, 1, "lowering the only pool of 36 cells");
+    set_shared(n, 0, "raising the shared pool to 36 cells");
+    set_hdrm(HEADROOM, 0, "lowering the headroom with a shared pool of 36 cells");
+    set_shared(n - 1, 1, "lowering the only pool of 36 cells");
+
+    // Raising the MTU
+    set_mtu(env.cfg.mtu + 1, 1, "raising the MTU to 37 cells");
+    set_mtu(SHORT_MTU, 0, "lowering the MTU to 30 cells");
+    set_shared(SHARED, 0, "lowering the shared pool to the 30 cells of the MTU");
+    set_mtu(SHORT_MTU + 1, 1, "raising the MTU to 31 cells");
+    set_mtu(MTU_RESET, 1, "raising the MTU to 36 cells");
+    set_shared(n, 0, "raising the shared pool to 36 cells");
+    set_mtu(MTU_RESET, 0, "raising the MTU to 36 cells with a shared pool of 36 cells");
+
+    // Lowering behind a cleared ENABLE
+    set_class(0, 1, LOSSLESS_PRIO, 0, "clearing ENABLE");
+    set_shared(SHARED, 0, "lowering the shared pool of a disabled class");
+    set_class(1, 1, LOSSLESS_PRIO, 1, "enabling a lossless class with no pool of 36 cells");
+    set_shared(n, 0, "raising the shared pool to 36 cells");
+    set_class(1, 1, LOSSLESS_PRIO, 0, "enabling a lossless class with a shared pool of 36 cells");
+    check_pool_regs("after the refusals");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // mtu: MTU packets through the shared pool
+  // ---------------------------------------------------------------------------
+  // One MTU packet of class 2 and one lossy packet behind it on every source
+  task send_round(ref agt_pkt pkts [$]);
+    for (int s = 0; s < NUM_SRC; s++) begin
+      pkts.push_back(env.send(s, LOSSLESS_FLOW + s, LOSSLESS, env.cfg.mtu, 0));
+      pkts.push_back(env.send(s, LOSSY_FLOW + s, LOSSY, 64, 0));
     end
-    foreach (held[i]) begin
-      tb_check(held[i].t_first >= 0 && !merged(held[i]),
-               $sformatf("%s %s: first beat %0s, %0d beats taken", held[i].image(), when,
-                         (held[i].t_first >= 0) ? "taken" : "not shown",
-                         env.src[i].accepted_beats - held[i].src_beat_first + 1));
-      tb_check(low[i] == 500, $sformatf("source %0d not held %s: TREADY low in %0d of 500 cycles", i, when, low[i]));
-      tb_check(behind[i].t_first < 0, $sformatf("%s taken behind a held packet %s", behind[i].image(), when));
-    end
-    tb_check(env.mac.frames == frames_before, $sformatf("MAC sent %0d frames %s", env.mac.frames - frames_before, when));
-    check_idle_pools(when);
   endtask
 
   task wait_done(agt_pkt pkts [$], string when);
@@ -228,59 +329,67 @@ class agt_test_hold_tiny_pools extends agt_test;
       end
   endtask
 
-  task mtu_case_body();
-    agt_pkt      held [$];
-    agt_pkt      behind [$];
+  task read_busy(output bit busy);
     logic [31:0] data;
-    int unsigned min_cells = CLASS_BASE + BLOCK_STRIDE * LOSSLESS + CLS_MIN_CELLS;
-    int          n = cells_of(env.cfg.mtu);
+    env.regs.read(CLASS_BASE + BLOCK_STRIDE * LOSSLESS + CLS_CFG, data);
+    busy = data[16];
+  endtask
 
-    // Held with the pools empty
-    frames_before = env.mac.frames;
-    send_round(held, behind);
-    check_held(held, behind, "with every pool limit under the packet");
+  // Polls BUSY of class 2 until it reads want
+  task wait_busy(bit want, string when);
+    bit     busy;
+    longint start = env.sys.cycle;
+    do begin
+      read_busy(busy);
+      if (busy != want && env.sys.cycle - start > BUSY_CYCLES) begin
+        tb_error($sformatf("class 2 BUSY not %0b %s within %0d cycles", want, when, BUSY_CYCLES));
+        return;
+      end
+    end while (busy != want);
+  endtask
 
-    // MIN_CELLS raised to the packet's cells: the four go through one at a
-    // time, each waiting for the release of the one before
-    env.regs.write(min_cells, n);
-    env.cfg.min_cells[LOSSLESS] = n;
-    tb_check(!pools.never_fits(LOSSLESS, env.cfg.mtu) && !pools.held(LOSSLESS, env.cfg.mtu),
-             "model: an MTU packet still held with MIN_CELLS at its cells");
-    wait_done(held, "after MIN_CELLS was raised");
-    wait_done(behind, "after MIN_CELLS was raised");
-    foreach (held[i])
-      tb_check(held[i].fate == FATE_SENT, $sformatf("%s not sent after MIN_CELLS was raised", held[i].image()));
-    env.wait_cycles(500);
-    check_idle_pools("after the held packets were sent");
+  // The first round waits with class 2 paused at the MAC, so that its list
+  // stays full and a new PRIO is refused. Only one MTU packet fits the
+  // shared pool, so the others are held at their sources until it leaves.
+  task mtu_traffic();
+    agt_pkt pkts [$];
+    longint paused_bytes = env.mac.class_wire_bytes[LOSSLESS];
+    env.mac.set_pause(8'(1 << LOSSLESS));
+    send_round(pkts);
+    wait_busy(1, "with MTU packets queued and the class paused");
+    set_class(1, 1, LOSSLESS_PRIO + 1, 1, "changing PRIO of a busy class");
+    env.wait_cycles(2000);
+    tb_check(env.mac.class_wire_bytes[LOSSLESS] == paused_bytes,
+             $sformatf("class 2 sent %0d bytes on the wire while paused",
+                       env.mac.class_wire_bytes[LOSSLESS] - paused_bytes));
+    env.mac.set_pause(8'h00);
+    wait_done(pkts, "after the pause");
+    wait_busy(0, "after every packet was sent");
+    set_class(1, 1, LOSSLESS_PRIO + 1, 0, "changing PRIO of an idle class");
 
-    // Held again, then the MTU register lowered below their length. Each
-    // held beat is merged under the new MTU and dropped with code 6.
-    env.regs.write(min_cells, RESERVE);
-    env.cfg.min_cells[LOSSLESS] = RESERVE;
-    frames_before = env.mac.frames;
-    send_round(held, behind);
-    check_held(held, behind, "with the limits lowered again");
-    env.regs.set_mtu(env.cfg.mtu - 256);
-    foreach (held[i]) held[i].exp_err = env.cfg.check_descriptor(held[i].flow, held[i].cls, held[i].len);
-    foreach (held[i])
-      tb_check(held[i].exp_err == ERR_LENGTH, $sformatf("model: %s not a length error under MTU %0d",
-                                                         held[i].image(), env.cfg.mtu));
-    wait_done(behind, "after the MTU was lowered");
-    foreach (held[i])
-      tb_check(held[i].t_last >= 0 && held[i].fate == FATE_ERROR,
-               $sformatf("%s not dropped with code 6 after the MTU was lowered: fate %s", held[i].image(),
-                         held[i].fate.name()));
-    env.regs.set_mtu(MTU_RESET);
+    pkts.delete();
+    env.mac.backpressure_pct = 30;
+    repeat (MTU_ROUNDS) send_round(pkts);
+    wait_done(pkts, "under MAC backpressure");
+    env.mac.backpressure_pct = 0;
     env.end_of_test();
-    env.regs.read(REG_ERR_COUNT + 4 * ERR_LENGTH, data);
-    tb_check(data == NUM_SRC, $sformatf("ERR_COUNT[6] %0d, expected %0d", data, NUM_SRC));
+    check_all_sent();
+    check_idle_pools("after the MTU packets were sent");
+  endtask
+
+  task mtu_case_body();
+    configure_mtu();
+    check_refusals();
+    mtu_traffic();
   endtask
 
   task body();
     env.power_on();
-    configure();
     if (mtu_case) mtu_case_body();
-    else short_case();
+    else begin
+      configure_short();
+      short_case();
+    end
   endtask
 endclass
 
