@@ -438,17 +438,24 @@ hold_no_shared         default  lossless class 2 with a reserve and a headroom o
                                 once a lossy class takes the last shared cell, a further lossy
                                 packet dropped, and every class 2 packet sent once the MAC runs
 hold_tiny_pools_short  default  lossless class 2 with a reserve of 20, a headroom of 24 and a
-                                shared pool of 30 cells, each under the 36 cells of an MTU
-                                packet, and 1,200 packets of 1 to 1,518 bytes (80% class 2, the
-                                rest lossy) on all four sources at 70% load, lazy XOFF on two
-                                and 30% MAC backpressure. Every packet sent, none dropped, no
-                                source without a beat for 20,000 cycles while it has packets
-hold_tiny_pools_mtu    default  the same pools with a 9,216-byte class 2 packet and a lossy one
-                                behind it on every source: all four held with the pools empty
-                                (staging full, TREADY low, nothing merged or sent, no XOFF), then
-                                sent one at a time once MIN_CELLS is raised to 36, then held
-                                again and dropped with code 6 once the MTU register is lowered
-                                below their length
+                                shared pool of 30 cells, each under the 36 cells of a 9,216-byte
+                                packet. MTU is lowered to 7,680 bytes (30 cells) before the pools
+                                are written, so that no write is refused. Then 1,200 packets of 1
+                                to 1,518 bytes (80% class 2, the rest lossy) on all four sources
+                                at 70% load, lazy XOFF on two and 30% MAC backpressure. Every
+                                packet sent, none dropped, no source without a beat for 20,000
+                                cycles while it has packets
+hold_tiny_pools_mtu    default  the same pools at an MTU of 9,216 bytes. Writes of CLASS_CFG
+                                (ENABLE and LOSSLESS), MIN_CELLS, HDRM_CELLS, SHARED_CELLS
+                                (lowering) and MTU (raising) that leave class 2 enabled and
+                                lossless with no pool of ceil(MTU/256) cells end in PSLVERR and
+                                read back unchanged. The same writes are accepted once another
+                                pool holds the packet or ENABLE is clear, and each register is
+                                read back. Then MTU packets of class 2 with a lossy one behind
+                                each, on all four sources, through the 36-cell shared pool. In
+                                the first round class 2 is paused at the MAC, BUSY reads 1, and
+                                a CLASS_CFG write with a new PRIO is refused, then accepted once
+                                BUSY reads 0. Every packet sent, none dropped
 ====================== ======== ===================================================================
 
 The cover points of the tests are listed below. Each is reached by the named
@@ -468,8 +475,9 @@ headroom exactly full, jumbo from another source         headroom
 lossless packet beyond the threshold                     headroom
 lossless source held with no free shared cell            hold_no_shared
 lossless pools under four MTU packets, held and resumed  pools_*
-lossless pools each under one MTU packet                 hold_tiny_pools_short,
-                                                         hold_tiny_pools_mtu
+lossless pools each under one MTU packet                 hold_tiny_pools_short
+pool or MTU write refused for a lossless class           hold_tiny_pools_mtu
+new PRIO refused while the class is busy                 hold_tiny_pools_mtu
 every error code 1 to 9 on every source                  errors
 reset in mid-frame on source and MAC ports               reset, reset_first_cycle
 transfer requested on every port in every reset cycle    reset, reset_first_cycle
