@@ -77,12 +77,10 @@ Verilator writes one C++ file per split, compiled through ccache in
 seeds run one at a time and the first failure ends them. The C++ of the
 model is compiled at -O1, except the PIFO and CSR unit testbenches at -O0.
 
-A whole `.ci/run` (`make ci`) on a clean clone of 50d36fc, with an empty
-HOME, took 74 minutes on the 8-core, 24 GiB build machine while up to nine
-layout runs and a full-size synthesis shared it. On earlier revisions, with
-one or two layout runs beside it, it took 21 to 25 minutes. It runs 14 unit
-testbenches on 48 seeds, 157 top-level runs on two builds, 21 formal jobs
-and 30 mutants.
+A whole `.ci/run` (`make ci`) on a clean clone of cc33bc7, with an empty
+HOME, passed in 28 minutes on the 8-core, 24 GiB build machine. It runs 14
+unit testbenches on 48 seeds, 157 top-level runs on two builds, 21 formal
+jobs and 30 mutants, then merges coverage.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
@@ -257,7 +255,7 @@ top-level runs.
 | Check | Make target | Result |
 |---|---|---|
 | Unit testbenches (ten units, the cell audit, the RAM macro tilings and the scheduling models) | `make unit` | 48 of 48 runs pass (14 testbenches) |
-| Top-level suite (default and reduced size), with the register header test through `sw/agt_regs.h` and the reset tests | `make top` | 145 runs pass; the six fairness tests, `many_flows_reduced` and `ecc_corr_4` fail and are listed below |
+| Top-level suite (default and reduced size), with the register header test through `sw/agt_regs.h` and the reset tests | `make top` | 148 runs pass; the six fairness tests, `many_flows_reduced` and `ecc_corr_4` fail and are listed below |
 | Block and branch coverage, and the cover properties bound into the units and the top (`dv/cover`) | `make coverage` | 119 of 119 cover points reached; every unit at or above 96.0% of lines, blocks and branches |
 | agt_pifo at 8 entries, full 32-bit values, aging and a class table that changes while a class is not busy: every property proved by 1-induction in 13 tasks, bmc to depth 8, 11 covers. The free list at 16 cells with its 16-entry prefetch and at 8 cells with a 4-entry prefetch: proved by 1-induction, bmc to depth 22, 6 covers. The same properties as SVA in Verilator | `make formal` | 21 of 21 jobs pass |
 | 30 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 27 killed by their unit tests, 3 proved equivalent by eqy, none waived |
@@ -440,13 +438,13 @@ was measured on. Release 1.0 is commit the commit tagged `v1.0`.
 
 | Check | Make target | Result | Measured on |
 |---|---|---|---|
-| lint | `make lint` | pass | 50d36fc |
-| elab | `make elab` | pass | 50d36fc |
-| test | `make test` | unit 48 of 48; top 145 pass, `many_flows_reduced` and `ecc_corr_4` fail (listed since), the known failures as listed | 50d36fc |
-| coverage | `make coverage` | failed on two exclusion lines that named the wrapper file the sizing functions had left; with the exclusions moved (next commit), `make coverage` on the same run files passes: 119 of 119 covers, every unit at or above 96.0% | 50d36fc |
-| formal | `make formal` | 21 of 21 pass | 50d36fc |
-| mutants | `make mutants` | 30 rows: 27 killed, 3 proved equivalent, none waived | 50d36fc |
-| whole `.ci/run`, empty HOME | `make ci` | failed on the coverage exclusions and the two tests above, 74 minutes on 8 cores shared with the layout runs | 50d36fc |
+| lint | `make lint` | pass | cc33bc7 |
+| elab | `make elab` | pass | cc33bc7 |
+| test | `make test` | unit 48 of 48 runs; top 148 runs pass, and the 9 runs of the six fairness tests, `many_flows_reduced` and `ecc_corr_4` fail as listed | cc33bc7 |
+| coverage | `make coverage` | pass: 119 of 119 covers, every unit at or above 96.0% of lines, blocks and branches | cc33bc7 |
+| formal | `make formal` | 21 of 21 pass | cc33bc7 |
+| mutants | `make mutants` | 30 rows: 27 killed, 3 proved equivalent, none waived | cc33bc7 |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed in 28 minutes on 8 cores | cc33bc7 |
 | full-size synthesis and timing | `make synth` | 963,170 cells, 1,438 macros, +300 ps setup as mapped at WC, no failing endpoint; a run of this release stopped in ABC after two hours | 1910c19 |
 | agt_egress layout | `make pnr-agt_egress` | pass (slew and capacitance not checked then) | ac1207d |
 | agt_admit layout | `make pnr-agt_admit` | miss: stopped in detailed routing, 4,409 violations | 2eb6f8a |
