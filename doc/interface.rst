@@ -332,10 +332,14 @@ with the rank of the list's head flow, which is held in the PIFO or waits to
 enter it (Section 6.3). Each decision sends the head packet of the head flow of
 the list with the earliest eligible rank.
 
-A rank is the key ``{7 - PRIO[c], value}``. Keys compare first by the
+A rank is the key ``{7 - PRIO[c], value, tie}``. Keys compare first by the
 priority part (a larger PRIO is served first), then by the 32-bit value as a
 serial number: ``a`` precedes ``b`` when ``a - b`` taken as a signed 32-bit
-number is negative. Equal keys are served in the order they entered the PIFO.
+number is negative, then by ``tie``. For the tag programs (START_TAG and
+FINISH_TAG) ``tie`` is the list id ``{class, tier}``, so lists with equal tags
+are served in list order, the lower tier first. For the other programs ``tie``
+is zero. Equal keys are served in the order they entered the PIFO, so lists
+with one CONSTANT value take turns and are not served in list order.
 
 The value comes from the class's rank program (CLASS_CFG.RANK), for the head
 packet of length ``L`` of a flow in tier ``t``:
@@ -359,11 +363,22 @@ Virtual time
 ------------
 
 Each class keeps its own virtual time ``V[c]``, a 32-bit value that is zero
-after reset. When a packet of class ``c`` is chosen, ``V[c]`` moves to its
-start tag (for FINISH_TAG, the chosen value minus ``L x INV_WEIGHT``) if that
-is later in serial order, and otherwise stays: ``V[c]`` never moves backwards.
-A start tag that precedes ``V[c]`` is taken as ``V[c]``. A class that sends
-nothing keeps its ``V``.
+after reset. ``V[c]`` is the start tag of the packet of class ``c`` last sent.
+It moves when a packet starts on the MAC port, that is when its first beat is
+transferred, and not when the packet is chosen, because chosen packets run
+ahead of the wire by up to the lead (Section 4). The packet's start tag is the
+value it was chosen with for START_TAG, and that value minus ``L x
+INV_WEIGHT[c][t]``, with the weight in force at the decision, for FINISH_TAG.
+Only packets chosen while the class had a tag program move ``V[c]``. ``V[c]``
+takes the start tag if it is later in serial order and otherwise stays, so
+``V[c]`` never moves backwards. A start tag that precedes ``V[c]`` is taken as
+``V[c]``. A class that sends nothing keeps its ``V``.
+
+A decision that never reaches the wire does not move ``V[c]``. This is the
+empty decision of a flushed flow (Section 7.7), which sends nothing. In the
+fatal state (Section 8.5) no packet starts, so every ``V`` stands still until
+reset. A packet that ends with the abort bit has started and has moved
+``V[c]``.
 
 A flow idle long enough for ``V[c]`` to pass its ``F_prev`` by 2^30 or more
 restarts at ``S = V[c]``. The block tracks this with a lap count, so tags
