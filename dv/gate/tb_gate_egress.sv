@@ -2,13 +2,14 @@
 // tb_gate_egress.sv : reset of the agt_egress netlist from X
 // =============================================================================
 
-// Control outputs: every valid and ready, the budget flags and TLAST.
+// Control outputs: every valid and ready, the budget flags, packet start
+// and TLAST.
 module tb_gate_egress;
 
   localparam string NAME = "tb_gate_egress";
   localparam int CHECK_CYCLES = 64;
   localparam int HAS_INIT = 0;
-  localparam int CONTROLS = 10;
+  localparam int CONTROLS = 11;
   localparam int WIDE = 1024;
 
   reg             clk;
@@ -37,9 +38,9 @@ module tb_gate_egress;
       .i_refund        (zeros),
       .i_pop_ev_valid  (1'b0),
       .i_pop_ev        (zeros),
-      .i_mtu           (zeros),
       .o_budget_ok     (control[1]),
       .o_budget_near   (control[9]),
+      .o_pkt_start     (control[10]),
       .o_rd_valid      (control[2]),
       .o_rd            (unused_rd),
       .i_rd_valid      (1'b0),

@@ -11,20 +11,19 @@ module agt_egress
     input logic i_fatal,
 
     // Decisions
-    input  logic                  i_egr_valid,
-    input  egr_desc_t             i_egr,
-    output logic                  o_egr_ready,
-    input  logic                  i_refund_valid,
+    input  logic      i_egr_valid,
+    input  egr_desc_t i_egr,
+    output logic      o_egr_ready,
+    input  logic      i_refund_valid,
     // The budget takes only the lengths of refunds and pop events.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  refund_t               i_refund,
-    input  logic                  i_pop_ev_valid,
-    input  pop_ev_t               i_pop_ev,
-    // The budget no longer depends on the MTU. The port stays for agt_top.
-    input  logic      [LEN_W-1:0] i_mtu,
+    input  refund_t   i_refund,
+    input  logic      i_pop_ev_valid,
+    input  pop_ev_t   i_pop_ev,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                  o_budget_ok,
-    output logic                  o_budget_near,
+    output logic      o_budget_ok,
+    output logic      o_budget_near,
+    output logic      o_pkt_start,
 
     // Cell buffer reads
     output logic                o_rd_valid,
@@ -82,6 +81,9 @@ module agt_egress
   logic        [ REL_CNT_W-1:0] rel_count;
   logic                         halted;
   logic                         rel_valid;
+
+  logic                         in_packet_r;
+  logic                         pkt_start_r;
 
   logic                         stat_valid_r;
   out_stat_t                    stat_r;
@@ -169,6 +171,25 @@ module agt_egress
   assign o_mac_tuser.aborted = out_head.meta.aborted;
   assign o_mac_tuser.ce      = out_head.meta.ce;
   assign o_mac_tuser.cls     = out_head.meta.cls;
+
+  // ---------------------------------------------------------------------------
+  // Packet start
+  // ---------------------------------------------------------------------------
+  // The first beat of every packet, aborted ones included, is reported in the
+  // cycle after its transfer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_packet_r <= 1'b0;
+      pkt_start_r <= 1'b0;
+    end else begin
+      pkt_start_r <= beat_sent && !in_packet_r;
+      if (beat_sent) begin
+        in_packet_r <= !out_head.meta.last;
+      end
+    end
+  end
+
+  assign o_pkt_start = pkt_start_r;
 
   // ---------------------------------------------------------------------------
   // Statistics

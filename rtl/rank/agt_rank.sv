@@ -28,9 +28,12 @@ module agt_rank
     output tier_app_t o_app,
     input  logic      i_app_ready,
 
-    // Pops, for virtual time
+    // Decisions, dequeue results and packet starts, for virtual time
     input logic    i_pop_ev_valid,
     input pop_ev_t i_pop_ev,
+    input logic    i_refund_valid,
+    input logic    i_refund_empty,
+    input logic    i_pkt_start,
 
     // Configuration
     input  class_cfg_t [NUM_CLASS-1:0]               i_class_cfg,
@@ -279,6 +282,9 @@ module agt_rank
       .i_rst_n       (i_rst_n),
       .i_pop_ev_valid(i_pop_ev_valid),
       .i_pop_ev      (i_pop_ev),
+      .i_refund_valid(i_refund_valid),
+      .i_refund_empty(i_refund_empty),
+      .i_pkt_start   (i_pkt_start),
       .i_class_cfg   (i_class_cfg),
       .i_inv_weight  (i_inv_weight),
       .o_vtime       (vtime),

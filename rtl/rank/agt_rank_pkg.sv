@@ -18,6 +18,15 @@ package agt_rank_pkg;
     logic               valid;
   } tag_rec_t;
 
+  // Start tag of a decision, held until its packet starts on the MAC port
+  localparam int unsigned START_DEPTH = BUDGET_LEAD;
+
+  typedef struct packed {
+    logic               has_tag;
+    logic [CLASS_W-1:0] cls;
+    logic [VALUE_W-1:0] start;
+  } start_rec_t;
+
   // Rank copy of the flow table
   typedef struct packed {
     logic [CLASS_W-1:0] cls;

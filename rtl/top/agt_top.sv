@@ -172,6 +172,7 @@ module agt_top
   logic                                          port_over_max;
   logic                                          budget_ok;
   logic                                          budget_near;
+  logic                                          pkt_start;
 
   // Outputs
   logic        [     NUM_SRC-1:0]                src_tready;
@@ -432,6 +433,9 @@ module agt_top
       .i_app_ready   (app_ready),
       .i_pop_ev_valid(pop_ev_valid),
       .i_pop_ev      (pop_ev),
+      .i_refund_valid(refund_valid),
+      .i_refund_empty(refund.empty),
+      .i_pkt_start   (pkt_start),
       .i_class_cfg   (class_cfg),
       .i_inv_weight  (inv_weight),
       .i_cfg_valid   (cfg_valid),
@@ -522,9 +526,9 @@ module agt_top
       .i_refund        (refund),
       .i_pop_ev_valid  (pop_ev_valid),
       .i_pop_ev        (pop_ev),
-      .i_mtu           (mtu),
       .o_budget_ok     (budget_ok),
       .o_budget_near   (budget_near),
+      .o_pkt_start     (pkt_start),
       .o_rd_valid      (cb_rd_valid),
       .o_rd            (cb_rd),
       .i_rd_valid      (cb_rd_data_valid),

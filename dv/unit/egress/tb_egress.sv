@@ -67,7 +67,7 @@ module tb_egress;
   pop_ev_t                  pop_ev;
   logic                     budget_ok;
   logic                     budget_near;
-  logic        [ LEN_W-1:0] mtu;
+  logic                     pkt_start;
   logic                     rd_valid;
   cb_rd_t                   rd;
   logic                     rd_data_valid;
@@ -104,9 +104,9 @@ module tb_egress;
       .i_refund        (refund),
       .i_pop_ev_valid  (pop_ev_valid),
       .i_pop_ev        (pop_ev),
-      .i_mtu           (mtu),
       .o_budget_ok     (budget_ok),
       .o_budget_near   (budget_near),
+      .o_pkt_start     (pkt_start),
       .o_rd_valid      (rd_valid),
       .o_rd            (rd),
       .i_rd_valid      (rd_data_valid),
@@ -251,6 +251,9 @@ module tb_egress;
   int                        pkts_sent;
   int                        frees_seen;
   int                        aborted_pkts;
+  int                        pkt_starts;
+  int                        aborted_starts;
+  bit                        start_expected;
   longint                    first_cycle_of     [int];
   longint                    last_cycle_of      [int];
   int                        pop_wait;
@@ -290,6 +293,7 @@ module tb_egress;
     fatal_cycle     = -1;
     halted_expected = 0;
     egr_fired       = 0;
+    start_expected  = 0;
   endtask
 
   // Build a packet in free cells and queue its descriptor
@@ -501,6 +505,13 @@ module tb_egress;
       frees_seen++;
     end
 
+    // Packet start, in the cycle after a first beat leaves
+    if (pkt_start !== start_expected) begin
+      fail($sformatf("packet start %b, expected %b", pkt_start, start_expected));
+    end
+    if (pkt_start) pkt_starts++;
+    start_expected = 0;
+
     // MAC beats
     mac_fire = mac_tvalid && mac_tready;
     if (mac_stall_prev) begin
@@ -522,7 +533,11 @@ module tb_egress;
       id   = mac_q[0];
       cid  = pkts[id].cells[mac_beat/CELL_BEATS];
       beat = mac_beat % CELL_BEATS;
-      if (mac_beat == 0) first_cycle_of[id] = cycle;
+      if (mac_beat == 0) begin
+        first_cycle_of[id] = cycle;
+        start_expected = 1;
+        if (pkts[id].bad_cell >= 0) aborted_starts++;
+      end
       if (mac_tdata !== cell_data[cid*CELL_BEATS+beat])
         fail($sformatf("MAC data, beat %0d", mac_beat));
       if (mac_tuser.ce !== pkts[id].ce || mac_tuser.cls !== pkts[id].charge.cls) fail("MAC TUSER");
@@ -772,12 +787,13 @@ module tb_egress;
     pkts_sent = 0;
     frees_seen = 0;
     aborted_pkts = 0;
+    pkt_starts = 0;
+    aborted_starts = 0;
     budget_low_cycles = 0;
     budget_high_cycles = 0;
     pops = 0;
     empty_pops = 0;
     fatal = 0;
-    mtu = LEN_W'(9216);
     rst_n = 0;
     cycles(4);
     rst_n = 1;
@@ -882,8 +898,10 @@ module tb_egress;
     end
     $display("tb_egress: uncorrectable links done");
 
+    if (aborted_starts < 3) fail("no packet start checked for an aborted packet");
     if (errors == 0) begin
-      $display("tb_egress: %0d packets, %0d beats, %0d frees", pkts_sent, mac_beats, frees_seen);
+      $display("tb_egress: %0d packets, %0d beats, %0d frees, %0d starts, %0d of aborted packets",
+               pkts_sent, mac_beats, frees_seen, pkt_starts, aborted_starts);
       $display("PASS tb_egress seed %0d", seed);
     end
     $finish;

@@ -31,6 +31,14 @@ module tb_rank;
     int unsigned       len;
   } entry_t;
 
+  // A decision's start tag, from its pop event to its packet start
+  typedef struct {
+    bit          has_tag;
+    int unsigned cls;
+    longint      start;
+    longint      cycle;
+  } start_t;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and device under test
   // ---------------------------------------------------------------------------
@@ -45,6 +53,9 @@ module tb_rank;
   logic                                     app_ready;
   logic                                     pop_valid;
   pop_ev_t                                  pop;
+  logic                                     refund_valid;
+  logic                                     refund_empty;
+  logic                                     pkt_start;
   class_cfg_t [NUM_CLASS-1:0]               class_cfg;
   logic       [MAX_LISTS-1:0][WEIGHT_W-1:0] inv_weight;
   logic                                     cfg_valid;
@@ -74,6 +85,9 @@ module tb_rank;
       .i_app_ready   (app_ready),
       .i_pop_ev_valid(pop_valid),
       .i_pop_ev      (pop),
+      .i_refund_valid(refund_valid),
+      .i_refund_empty(refund_empty),
+      .i_pkt_start   (pkt_start),
       .i_class_cfg   (class_cfg),
       .i_inv_weight  (inv_weight),
       .i_cfg_valid   (cfg_valid),
@@ -111,6 +125,8 @@ module tb_rank;
   tier_app_t   expq        [        $];
   longint      exp_ext_q   [        $];
   longint      last_start;
+  start_t      decided_q   [        $];
+  start_t      sent_q      [        $];
   int unsigned wraps_seen;
   int unsigned checks;
   int unsigned stalls_seen;
@@ -159,18 +175,34 @@ module tb_rank;
     end
   endfunction
 
-  // One pop: V = max(V, candidate)
+  // One pop: the start tag waits for the dequeue result and the packet start
   function automatic void model_pop(input entry_t e);
-    int unsigned cls;
-    longint      cand;
-    cls = e.list / MAX_TIERS;
-    if (class_cfg[cls].prog == RANK_START_TAG) begin
-      cand      = e.value;
-      vext[cls] = lmax(vext[cls], cand);
-    end else if (class_cfg[cls].prog == RANK_FINISH_TAG) begin
-      cand      = e.value - longint'(e.len) * longint'(inv_weight[e.list]);
-      vext[cls] = lmax(vext[cls], cand);
+    start_t d;
+    d.cls     = e.list / MAX_TIERS;
+    d.has_tag = tag_prog(d.cls);
+    d.start   = e.value;
+    if (class_cfg[d.cls].prog == RANK_FINISH_TAG) begin
+      d.start = e.value - longint'(e.len) * longint'(inv_weight[e.list]);
     end
+    d.cycle = cycle;
+    decided_q.push_back(d);
+  endfunction
+
+  // One dequeue result: an empty dequeue drops its decision
+  function automatic void model_refund(input bit empty);
+    start_t d;
+    if (decided_q.size() == 0) $fatal(1, "FAIL: testbench refund without a decision");
+    d = decided_q.pop_front();
+    d.cycle = cycle;
+    if (!empty) sent_q.push_back(d);
+  endfunction
+
+  // One packet start: V = max(V, start tag)
+  function automatic void model_start();
+    start_t d;
+    if (sent_q.size() == 0) $fatal(1, "FAIL: testbench start without a packet");
+    d = sent_q.pop_front();
+    if (d.has_tag) vext[d.cls] = lmax(vext[d.cls], d.start);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -217,6 +249,19 @@ module tb_rank;
     end
   end
 
+  // V and its lap count follow the model in every cycle, so V moves only at
+  // a packet start, in the cycle after it is signalled
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+        if ((dut.vtime[c] !== vext[c][31:0]) || (dut.lap[c] !== 16'(vext[c] / LAP))) begin
+          $fatal(1, "FAIL: class %0d V %h lap %0d, expected %h lap %0d", c, dut.vtime[c],
+                 dut.lap[c], vext[c][31:0], 16'(vext[c] / LAP));
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Drivers
   // ---------------------------------------------------------------------------
@@ -257,15 +302,40 @@ module tb_rank;
     end
   endtask
 
-  task automatic send_pop(input entry_t e);
+  task automatic drive_pop(input entry_t e);
     pop_valid = 1'b1;
     pop.list  = LIST_W'(e.list);
     pop.flow  = FLOW_W'(e.flow);
     pop.value = e.value[31:0];
     pop.len   = LEN_W'(e.len);
     model_pop(e);
+  endtask
+
+  task automatic send_refund(input bit empty);
+    refund_valid = 1'b1;
+    refund_empty = empty;
+    @(negedge clk);
+    refund_valid = 1'b0;
+    refund_empty = 1'b0;
+    model_refund(empty);
+  endtask
+
+  task automatic send_start();
+    pkt_start = 1'b1;
+    @(negedge clk);
+    pkt_start = 1'b0;
+    model_start();
+  endtask
+
+  // A pop whose packet is dequeued and starts as early as the unit allows:
+  // the dequeue result four cycles after the pop, the start one cycle later
+  task automatic send_pop(input entry_t e);
+    drive_pop(e);
     @(negedge clk);
     pop_valid = 1'b0;
+    idle(3);
+    send_refund(1'b0);
+    send_start();
   endtask
 
   // Pop the earliest entry of a class, as the PIFO would
@@ -607,6 +677,174 @@ module tb_rank;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Virtual time at packet start
+  // ---------------------------------------------------------------------------
+  // Pops, dequeue results and packet starts at random, each in order, with up
+  // to START_DEPTH decisions waiting. Start tags fall behind V and ahead of
+  // it, dequeues come back empty, and a class changes program and weights
+  // change while decisions wait. The cycle check above compares V with the
+  // model throughout.
+  localparam int unsigned QUEUE_CYCLES = 20000;
+  localparam int unsigned QUEUE_CLASSES[6] = '{0, 1, 2, 5, 6, 7};
+
+  int unsigned queue_pops;
+  int unsigned queue_empties;
+  int unsigned queue_starts;
+  int unsigned queue_moves;
+  int unsigned queue_behind;
+  int unsigned queue_full;
+  int unsigned queue_untagged;
+
+  function automatic entry_t queue_entry();
+    entry_t      e;
+    int unsigned cls;
+    longint      offset;
+    cls     = QUEUE_CLASSES[rnd(6)];
+    e.flow  = rnd(FLOWS);
+    e.list  = cls * MAX_TIERS + rnd(TIERS);
+    e.len   = 1 + rnd(16383);
+    offset  = longint'(rnd(1 << 24)) - longint'(1 << 20);
+    e.value = lmax(vext[cls] + offset, 0);
+    if (class_cfg[cls].prog == RANK_FINISH_TAG) begin
+      e.value += longint'(e.len) * longint'(inv_weight[e.list]);
+    end
+    return e;
+  endfunction
+
+  task automatic test_vtime_queue();
+    bit          hold;
+    bit          do_pop;
+    bit          do_refund;
+    bit          do_start;
+    bit          empty;
+    longint      v_before[NUM_CLASS];
+    entry_t      e;
+    int unsigned pending;
+    rank_prog_e  class5_prog;
+
+    class5_prog    = class_cfg[5].prog;
+    queue_pops     = 0;
+    queue_empties  = 0;
+    queue_starts   = 0;
+    queue_moves    = 0;
+    queue_behind   = 0;
+    queue_full     = 0;
+    queue_untagged = 0;
+    hold           = 1'b0;
+    for (int unsigned step = 0; step < QUEUE_CYCLES; step++) begin
+      // Phases that hold results and starts back fill both queues
+      if (rnd(400) == 0) hold = !hold;
+
+      // Program and weight changes while decisions wait
+      if (rnd(50) == 0) begin
+        class_cfg[5].prog = (class_cfg[5].prog == RANK_ARRIVAL) ? RANK_START_TAG : RANK_ARRIVAL;
+      end
+      if (rnd(20) == 0) begin
+        inv_weight[QUEUE_CLASSES[rnd(6)]*MAX_TIERS+rnd(TIERS)] = WEIGHT_W'(rand_weight());
+      end
+
+      pending   = decided_q.size() + sent_q.size();
+      do_pop    = (pending < agt_rank_pkg::START_DEPTH) && (rnd(3) == 0);
+      do_refund = !hold && (decided_q.size() != 0) && (decided_q[0].cycle + 4 <= cycle)
+                  && (rnd(2) == 0);
+      do_start  = !hold && (sent_q.size() != 0) && (sent_q[0].cycle + 1 <= cycle) && (rnd(2) == 0);
+      empty     = (rnd(5) == 0);
+
+      // The last pop has left the pipeline four cycles after it
+      if ((pending == agt_rank_pkg::START_DEPTH)
+          && ((decided_q.size() == 0) || (decided_q[$].cycle + 4 <= cycle))) begin
+        if (32'(dut.u_vtime.decided_count) + 32'(dut.u_vtime.sent_count) != pending) begin
+          $fatal(1, "FAIL: queues hold %0d + %0d, expected %0d", dut.u_vtime.decided_count,
+                 dut.u_vtime.sent_count, pending);
+        end
+        queue_full++;
+      end
+
+      if (do_pop) begin
+        e = queue_entry();
+        drive_pop(e);
+        queue_pops++;
+      end
+      refund_valid = do_refund;
+      refund_empty = do_refund && empty;
+      pkt_start    = do_start;
+      foreach (vext[c]) v_before[c] = vext[c];
+      if (do_start) begin
+        if (!sent_q[0].has_tag) begin
+          queue_untagged++;
+        end else if (sent_q[0].start < vext[sent_q[0].cls]) begin
+          queue_behind++;
+        end
+      end
+      @(negedge clk);
+      pop_valid    = 1'b0;
+      refund_valid = 1'b0;
+      refund_empty = 1'b0;
+      pkt_start    = 1'b0;
+      if (do_refund) begin
+        model_refund(empty);
+        if (empty) queue_empties++;
+      end
+      if (do_start) begin
+        model_start();
+        queue_starts++;
+        foreach (vext[c]) if (vext[c] != v_before[c]) queue_moves++;
+      end
+    end
+
+    // Drain in order
+    idle(4);
+    while (decided_q.size() != 0) send_refund(1'b0);
+    while (sent_q.size() != 0) send_start();
+    idle(2);
+    class_cfg[5].prog = class5_prog;
+    $display("vtime queue: %0d pops, %0d empty, %0d starts, %0d moves, %0d behind V, %0d untagged, %0d cycles full",
+             queue_pops, queue_empties, queue_starts, queue_moves, queue_behind, queue_untagged,
+             queue_full);
+    if ((queue_empties < 100) || (queue_moves < 100) || (queue_behind < 20) || (queue_full < 10)
+        || (queue_untagged < 100)) begin
+      $fatal(1, "FAIL: virtual time queue cases not reached");
+    end
+    checks += queue_starts;
+  endtask
+
+  // Reset with decisions waiting: the queues empty and V restarts at zero
+  task automatic test_vtime_reset();
+    entry_t e;
+    for (int unsigned i = 0; i < 10; i++) begin
+      e = queue_entry();
+      e.list = 7 * MAX_TIERS + 2;
+      drive_pop(e);
+      @(negedge clk);
+      pop_valid = 1'b0;
+    end
+    idle(4);
+    send_refund(1'b0);
+    send_refund(1'b0);
+    rst_n = 1'b0;
+    idle(2);
+    decided_q.delete();
+    sent_q.delete();
+    foreach (vext[c]) vext[c] = 0;
+    rst_n = 1'b1;
+    idle(1);
+    if ((dut.u_vtime.decided_count != 0) || (dut.u_vtime.sent_count != 0)) begin
+      $fatal(1, "FAIL: start tag queues not empty after reset");
+    end
+    while (!init_done) @(negedge clk);
+
+    // The first start after reset takes the tag of the first pop after it
+    e.list  = 7 * MAX_TIERS + 2;
+    e.flow  = FLOW_PUSHER;
+    e.len   = 0;
+    e.value = 1234567;
+    send_pop(e);
+    idle(2);
+    if (vext[7] != 1234567) $fatal(1, "FAIL: model V %0d after reset", vext[7]);
+    checks++;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -626,6 +864,9 @@ module tb_rank;
     req         = '0;
     pop_valid   = 1'b0;
     pop         = '0;
+    refund_valid = 1'b0;
+    refund_empty = 1'b0;
+    pkt_start   = 1'b0;
     cfg_valid   = 1'b0;
     cfg         = '0;
     app_ready   = 1'b1;
@@ -674,6 +915,8 @@ module tb_rank;
     test_random();
     test_throughput();
     test_scrub_alias();
+    test_vtime_queue();
+    test_vtime_reset();
 
     if (wraps_seen == 0) $fatal(1, "FAIL: no tag value crossed 2^32");
     $display("tb_rank: %0d checks, %0d wrapped tags, %0d hazard stalls, %0d cycles", checks,
