@@ -55,6 +55,11 @@ The findings on ordinary operation are listed below.
      - medium
      - Completion queue in merge order; its head retires only when every beat is in the SRAM.
      - unit-ingress (one flow on two sources, one bank 24 cycles slow), top two_source
+   * - R23
+     - V moves at each PIFO pop, up to the lead and the decisions ahead of the wire before the packet is sent. A flow that returns from idle restarts at a V ahead of the wire and is served early (``sched_fairness_bimodal_onoff_64``, 99.54% within 1.47 us of exact WFQ against 99.9%).
+     - medium
+     - Start tags wait in decision order in two queues of 16 in ``agt_rank_vtime``, the first paired with the dequeue refunds, which drop empty decisions, the second with the packet start pulse from ``agt_egress``. V moves only at a packet's first beat on the MAC port.
+     - unit-rank (start tag queues, V checked in every cycle), unit-egress (packet start after every first beat, aborted packets included), top sched_fairness_*
 
 Limits, errors and mode changes
 -------------------------------

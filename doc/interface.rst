@@ -375,10 +375,31 @@ takes the start tag if it is later in serial order and otherwise stays, so
 ``V[c]``. A class that sends nothing keeps its ``V``.
 
 A decision that never reaches the wire does not move ``V[c]``. This is the
-empty decision of a flushed flow (Section 7.7), which sends nothing. In the
-fatal state (Section 8.5) no packet starts, so every ``V`` stands still until
-reset. A packet that ends with the abort bit has started and has moved
-``V[c]``.
+empty decision of a flushed flow (Section 7.7), which sends nothing. A packet
+that ends with the abort bit has started and has moved ``V[c]``. In the fatal
+state (Section 8.5) only a packet whose cell fetch had begun can still start,
+and it moves ``V[c]`` like any other. After it every ``V`` stands still until
+reset.
+
+A flow is ranked when its start tag is computed, two cycles or more before it
+is first offered for append to its list. For a first beat transferred in
+cycle ``s``, flows ranked from cycle ``s + 2`` on start from the new
+``V[c]``, and flows ranked in cycle ``s + 1`` or earlier from the previous
+one.
+
+The start tag of every decision is held, in decision order, until its packet
+starts or its dequeue finds the flow empty. The block holds 16 start tags,
+one per beat of the lead. A decision is made only while fewer than 16 beats
+of chosen packets are still to be sent, with the packet of the previous slot
+counted as one beat (Section 4). Every chosen packet that has not started has
+at least one beat still to be sent, and an empty decision counts with its
+charged length until its dequeue ends, so at most 16 decisions wait for their
+first beat. A start tag is taken in five cycles or more after its decision
+and released no later than the cycle in which the lead stops counting its
+decision, so the held tags never outnumber the waiting decisions and the 16
+entries cannot overflow. An assertion checks this bound. Reset sets every
+``V`` to zero and clears the held start tags. In the fatal state the start
+tags of decisions that will not start stay held until reset.
 
 A flow idle long enough for ``V[c]`` to pass its ``F_prev`` by 2^30 or more
 restarts at ``S = V[c]``. The block tracks this with a lap count, so tags

@@ -111,6 +111,13 @@ Signal          Value
 ``o_stat`` (flow, class, length, aborted) is valid for one cycle, in the
 cycle after each packet's last beat leaves.
 
+``o_pkt_start`` is high for one cycle, in the cycle after each packet's first
+beat leaves, for aborted packets too. A register set by every beat that is
+not a packet's last marks the beats that follow a first beat. ``agt_rank``
+moves the class virtual time with it. Packets leave in the order of their
+descriptors, so the pulses come in the order of the dequeues that found a
+packet.
+
 While ``i_rst_n`` is low, ``o_egr_ready``, ``o_mac_tvalid`` and
 ``o_rel_valid`` are low.
 
@@ -236,6 +243,8 @@ differs from the packet length. The checks are listed below.
 * Releases come in decision order with the stored charge, after the packet's
   last free.
 * ``o_stat`` comes one cycle after each last beat with its fields.
+* ``o_pkt_start`` is high exactly in the cycle after each first beat,
+  including the first beats of the aborted packets.
 * ``o_budget_ok`` and ``o_budget_near`` equal the model's flags in every
   cycle, with pop events counted in their own cycle, and the count returns
   to zero when all work is done.

@@ -53,7 +53,10 @@ Port           Dir   Use
 ============== ===== ====================================================
 i_req_*        in    rank requests, valid/ready
 o_app_*        out   tier-list appends, valid/ready
-i_pop_ev_*     in    pops, valid only, move the class virtual time
+i_pop_ev_*     in    pops, valid only, give the start tag of each decision
+i_refund_valid in    one dequeue result per pop, in pop order
+i_refund_empty in    the dequeue found the flow empty
+i_pkt_start    in    a packet's first beat left, in the previous cycle
 i_class_cfg    in    ``prog`` and ``const_value`` per class
 i_inv_weight   in    inverse weight per list ``{class, tier}``
 i_cfg_*        in    flow table operations, ``i_cfg_valid`` is one cycle
@@ -78,9 +81,11 @@ finish tag, writes the tag record and pushes the append into the output
 queue. The append is valid at ``o_app_valid`` in cycle ``t+3`` when the queue
 is empty.
 
-A pop event in cycle ``p`` moves ``V`` in four steps: capture and weight
-lookup, the span multiply, the candidate subtraction (FINISH_TAG only) and
-the serial compare. The new ``V`` is used by lookups from cycle ``p+4`` on.
+A pop event in cycle ``p`` yields its start tag in three steps: capture and
+weight lookup, the span multiply and the subtraction (FINISH_TAG only). The
+tag enters the decided queue at the end of cycle ``p+3``. A packet start
+signalled in cycle ``s`` moves ``V`` at the end of that cycle, and lookups
+use the new ``V`` from cycle ``s+1`` on.
 
 The latencies of configuration operations, from the cycle where
 ``i_cfg_valid`` is high, are below, without waits for the read slot.
@@ -99,13 +104,48 @@ Virtual time
 
 Each class ``c`` keeps ``V[c]`` (32 bits) and a 16-bit lap count, the number
 of times ``V[c]`` has crossed a multiple of 2^30. Both are zero after reset.
-For a pop of a START_TAG class the candidate is the popped value, and for a
-FINISH_TAG class it is the popped value minus ``L x INV_WEIGHT[list]``.
-``V[c]`` takes the candidate only if the candidate follows it in serial
-order, so ``V`` never moves backwards and a start tag that precedes ``V`` is
-taken as ``V``. Pops of other programs leave ``V`` unchanged. The lap count
-grows by the number of 2^30 boundaries crossed (two top bits of the
-difference), so its two low bits always equal bits 31 and 30 of ``V``.
+``V[c]`` is the start tag of the packet of the class that last started on the
+MAC port.
+
+Every pop yields a start tag record of its class, a flag that the class had a
+tag program at the pop, and the start tag. For a START_TAG class the tag is
+the popped value, and for a FINISH_TAG class it is the popped value minus
+``L x INV_WEIGHT[list]``, with the weight read at the pop. The record passes
+through two queues in order, both ``agt_fifo`` of ``START_DEPTH`` (16)
+entries, as below.
+
+============= ============================= ====================================
+Queue         Written                       Read
+============= ============================= ====================================
+decided       every pop, three cycles later every ``i_refund_valid``
+sent          a refund that is not empty,   every ``i_pkt_start``
+              with the decided queue head
+============= ============================= ====================================
+
+``agt_flowq`` answers every dequeue with one refund, in dequeue order, so the
+decided queue pairs each refund with its own pop. An empty dequeue drops its
+record there. Packets start in the order of the dequeues that found one, so
+each record of the sent queue is met by exactly the start of its own packet.
+``agt_egress`` reports the start of every packet, aborted ones included. No
+record of an empty decision can block a later start, because it never
+reaches the sent queue. The refund of a pop arrives five cycles or more after
+its pop event through ``agt_flowq``, and the unit needs four. A packet start
+follows its refund by several cycles through the egress decision queue and
+fetch, and the unit needs one.
+
+At a packet start the head record of the sent queue is taken. If its flag is
+set, ``V[c]`` takes the tag when the tag follows it in serial order, so ``V``
+never moves backwards and a start tag that precedes ``V`` is taken as ``V``.
+Records of other programs leave ``V`` unchanged. The lap count grows by the
+number of 2^30 boundaries crossed (two top bits of the difference), so its
+two low bits always equal bits 31 and 30 of ``V``.
+
+Both queues are cleared by reset. In the fatal state the records of decisions
+whose packets never start stay queued until reset. The interface
+specification (Scheduling, Virtual time) shows that at most 16 decisions wait
+for their first beat, and assertions check that the two queues together hold
+no more, that neither is written full, and that every refund and every
+packet start finds a record.
 
 Tag records
 ===========
@@ -218,7 +258,8 @@ configuration write and request, one flow    requests read before the write use 
                                              old class and tier, later ones the new
 CFG_WRITE that changes the class             tag record cleared, next start is ``V``
 CFG_WRITE that keeps the class               tag record kept
-pop and request of one class                 request sees ``V`` as of its lookup
+packet start and request of one class        request sees ``V`` as of its lookup
+pop, refund and packet start in one cycle    all three applied, in their queues
 flush operations                             acked, nothing changes
 ============================================ ========================================
 
@@ -236,7 +277,10 @@ Verification
 
 ``tb_rank`` runs at FLOWS = 64 and SCRUB_W = 10 on four seeds. Its model
 keeps ``V`` and every tag as exact 64-bit numbers and checks every append
-against them.
+against them. It also compares ``V`` and the lap count of every class with the
+model in every cycle, so ``V`` may change only in the cycle after a packet
+start. Outside the start tag test each pop is answered by its refund four
+cycles later and by its packet start one cycle after that.
 
 ==================================== ====================================================
 Test                                 Checks
@@ -255,8 +299,17 @@ scrubber                             after one period every record with ``d >= 2
                                      at ``V``
 throughput                           48 distinct requests within the scrubber bound
 configuration                        read-back of every write, flush ack in one cycle
+start tag queues                     20,000 cycles of pops, refunds and packet starts at
+                                     random, each in order, with refunds four cycles
+                                     and starts one cycle after at the earliest; one
+                                     refund in five empty; start tags behind and ahead
+                                     of ``V``; a class switched between START_TAG and
+                                     ARRIVAL and weights changed while records wait;
+                                     both queues filled to 16 records together
+reset with records queued            queues empty after reset, and the first start
+                                     takes the tag of the first pop after it
 ==================================== ====================================================
 
 Timing was not checked by synthesis. The longest paths are the 256-way
-weight select followed by the 14 x 16 multiply, and the serial compare of the
-candidate against ``V``.
+weight select followed by the 14 x 16 multiply, and the 16-way sent queue
+head select followed by the class select of ``V`` and the serial compare.
