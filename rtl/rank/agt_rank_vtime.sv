@@ -111,8 +111,8 @@ module agt_rank_vtime
   // ---------------------------------------------------------------------------
   // Dequeue results come in decision order, one per decision, and packets
   // start in the order of the decisions that found one. A decision waits in
-  // the first queue for its result; an empty one is dropped there, so every
-  // entry of the second queue is met by exactly its own packet start.
+  // the first queue for its result, and an empty one is dropped there. Every
+  // entry of the second queue is then met by exactly its own packet start.
   localparam int unsigned START_CNT_W = $clog2(START_DEPTH + 1);
 
   logic                         decided_room;
