@@ -142,10 +142,10 @@ two low bits always equal bits 31 and 30 of ``V``.
 
 Both queues are cleared by reset. In the fatal state the records of decisions
 whose packets never start stay queued until reset. The interface
-specification (Scheduling, Virtual time) shows that at most 16 decisions wait
-for their first beat, and assertions check that the two queues together hold
-no more, that neither is written full, and that every refund and every
-packet start finds a record.
+specification, Section "Virtual time", shows that at most 16 decisions wait
+for their first beat. Assertions check that the two queues together hold no
+more, that neither is written full, and that every refund and every packet
+start finds a record.
 
 Tag records
 ===========
