@@ -7,6 +7,7 @@ rtl/pifo/agt_pifo_pkg.sv
 rtl/tiers/agt_tiers_pkg.sv
 rtl/egress/agt_egress_pkg.sv
 rtl/flowq/agt_flowq_pkg.sv
+rtl/prim/agt_ram_pkg.sv
 rtl/prim/agt_ram_1p.sv
 rtl/prim/agt_ram_1r1w.sv
 rtl/prim/agt_fifo.sv

@@ -3,10 +3,11 @@
 // =============================================================================
 
 // The platform gives this macro a LEF and a Liberty view only. The model
-// follows the Liberty pins: one read and one masked write port on one clock,
-// and rdata_out kept until the next read. The views do not say what a read
-// returns when a write of the same word is in the same edge, so the model
-// fails an assertion there and returns an unknown word.
+// follows the Liberty pins: one read port on rclk, one masked write port on
+// wclk, and rdata_out kept until the next read. The views do not say what a
+// read returns when a write of the same word is in the same edge, so the
+// model fails an assertion there and returns an unknown word. Edges of the
+// two clocks at one time step count as one edge, whichever runs first.
 module fakeregfile_128x64 (
     input  logic        rclk,
     input  logic        wclk,
@@ -19,34 +20,40 @@ module fakeregfile_128x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem     [128];
-  logic        collide;
+  logic [63:0] mem           [128];
 
-  assign collide = ren_in && wen_in && (raddr_in == waddr_in);
+  // Last read and write edge, stamped when the edge runs
+  time         read_time = 0;
+  logic        read_on = 1'b0;
+  logic [ 6:0] read_word = '0;
+  time         write_time = 0;
+  logic        write_on = 1'b0;
+  logic [ 6:0] write_word = '0;
 
-  always_ff @(posedge wclk) begin
+  always @(posedge wclk) begin
+    write_time = $time;
+    write_on   = wen_in;
+    write_word = waddr_in;
     if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+      if (read_on && read_time == $time && read_word == waddr_in) begin
+        rdata_out <= 'x;
+        $error("fakeregfile_128x64 %m: read and write of word %0d in one edge", waddr_in);
+      end
     end
   end
-
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= collide ? 'x : mem[raddr_in];
-    end
-  end
-
-  // The first edge is not checked, because the wrapper registers that drive
-  // the pins start random.
-  logic armed;
-
-  initial armed = 1'b0;
 
   always @(posedge rclk) begin
-    armed <= 1'b1;
-    if (armed) begin
-      assert (!collide)
-      else $error("fakeregfile_128x64 %m: read and write of word %0d in one edge", raddr_in);
+    read_time = $time;
+    read_on   = ren_in;
+    read_word = raddr_in;
+    if (ren_in) begin
+      if (write_on && write_time == $time && write_word == raddr_in) begin
+        rdata_out <= 'x;
+        $error("fakeregfile_128x64 %m: read and write of word %0d in one edge", raddr_in);
+      end else begin
+        rdata_out <= mem[raddr_in];
+      end
     end
   end
 

@@ -89,6 +89,7 @@ module agt_admit
       .WIDTH(ENTRY_W)
   ) u_table (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (ram_re),
       .i_raddr(ram_raddr),
       .o_rdata(ram_rdata),

@@ -168,6 +168,7 @@ module agt_cellbuf_audit
         .WIDTH(WORD_BITS)
     ) u_ram (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (ram_re[copy]),
         .i_raddr(ram_raddr[copy]),
         .o_rdata(ram_rdata[copy]),

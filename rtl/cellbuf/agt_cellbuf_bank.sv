@@ -72,6 +72,7 @@ module agt_cellbuf_bank
       .READ_LATENCY(2)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_req  (ram_req),
       .i_we   (ram_we),
       .i_addr (ram_addr),

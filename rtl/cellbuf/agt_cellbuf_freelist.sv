@@ -178,6 +178,7 @@ module agt_cellbuf_freelist
       .WIDTH(CODE_W)
   ) u_list_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (list_re),
       .i_raddr(rd_ptr_r),
       .o_rdata(list_rcode),

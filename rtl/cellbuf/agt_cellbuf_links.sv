@@ -92,6 +92,7 @@ module agt_cellbuf_links
       .WIDTH(CODE_W)
   ) u_link_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (ram_re),
       .i_raddr(ram_raddr),
       .o_rdata(ram_rcode),

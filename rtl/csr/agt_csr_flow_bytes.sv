@@ -168,6 +168,7 @@ module agt_csr_flow_bytes
       .READ_LATENCY(2)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (ram_re),
       .i_raddr(take_flow),
       .o_rdata(ram_rdata),

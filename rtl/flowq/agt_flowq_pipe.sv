@@ -225,6 +225,7 @@ module agt_flowq_pipe
       .READ_LATENCY(2)
   ) u_rec_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (rec_re),
       .i_raddr(rec_raddr),
       .o_rdata(rec_rcode),
@@ -260,6 +261,7 @@ module agt_flowq_pipe
       .WIDTH(NEXT_CODE_W)
   ) u_next_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (next_re),
       .i_raddr(next_raddr),
       .o_rdata(next_rcode),
@@ -273,6 +275,7 @@ module agt_flowq_pipe
       .WIDTH(INFO_W)
   ) u_info_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (info_re),
       .i_raddr(info_raddr),
       .o_rdata(info_rdata),

@@ -152,6 +152,7 @@ module agt_ingress_stage
       .WIDTH(DATA_W)
   ) u_data (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (i_data_re),
       .i_raddr(i_data_raddr),
       .o_rdata(o_data),

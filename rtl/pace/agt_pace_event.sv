@@ -216,6 +216,7 @@ module agt_pace_event
       .WIDTH(PACE_W)
   ) u_interval_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (rd_en),
       .i_raddr(rd_flow),
       .o_rdata(interval_rdata),
@@ -229,6 +230,7 @@ module agt_pace_event
       .WIDTH(REC_W)
   ) u_time_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (rd_en),
       .i_raddr(rd_flow),
       .o_rdata(rec_rdata_raw),

@@ -289,6 +289,7 @@ module agt_pace_wheel
       .WIDTH(SLOT_CODE_W)
   ) u_slot_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   ((op == OP_LOAD) || (op == OP_FILE)),
       .i_raddr(op_idx),
       .o_rdata(slot_rcode),
@@ -406,6 +407,7 @@ module agt_pace_wheel
       .WIDTH(NODE_CODE_W)
   ) u_node_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (node_re),
       .i_raddr(node_raddr),
       .o_rdata(node_rcode),
@@ -431,6 +433,7 @@ module agt_pace_wheel
       .WIDTH(HEAD_W)
   ) u_head_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (node_re),
       .i_raddr(node_raddr),
       .o_rdata(head_rdata_raw),

@@ -13,6 +13,7 @@ module agt_ram_1p #(
     localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_req,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
@@ -40,6 +41,7 @@ module agt_ram_1p #(
         .READ_LATENCY(READ_LATENCY)
     ) u_macro (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_req  (i_req),
         .i_we   (i_we),
         .i_addr (i_addr),
@@ -64,7 +66,14 @@ module agt_ram_1p #(
       logic [WIDTH-1:0] rdata_late_r;
 
       always_ff @(posedge i_clk) begin
-        read_r <= i_req && !i_we;
+        if (!i_rst_n) begin
+          read_r <= 1'b0;
+        end else begin
+          read_r <= i_req && !i_we;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
         if (read_r) begin
           rdata_late_r <= rdata_r;
         end

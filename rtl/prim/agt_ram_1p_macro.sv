@@ -2,13 +2,16 @@
 // agt_ram_1p_macro.sv : single-port RAM tiled from ASAP7 macros
 // =============================================================================
 
-module agt_ram_1p_macro #(
+module agt_ram_1p_macro
+  import agt_ram_pkg::*;
+#(
     parameter  int unsigned DEPTH        = 8192,
     parameter  int unsigned WIDTH        = 512,
     parameter  int unsigned READ_LATENCY = 1,
     localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_req,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
@@ -29,26 +32,9 @@ module agt_ram_1p_macro #(
   localparam int unsigned COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int unsigned LINE_W = COLS * MACRO_W;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned FANOUT = 16;
-
-  // Largest power of two at or below the given count, at least one
-  function automatic int unsigned pow2_floor(input int unsigned count);
-    int unsigned result;
-    result = 1;
-    while (2 * result <= count) begin
-      result = 2 * result;
-    end
-    return result;
-  endfunction
 
   // Rows per group, so that a gated address or data net drives about FANOUT pins
-  localparam int unsigned GRP_ROWS = (ROWS < pow2_floor(
-      FANOUT / COLS
-  )) ? pow2_floor(
-      ROWS
-  ) : pow2_floor(
-      FANOUT / COLS
-  );
+  localparam int unsigned GRP_ROWS = group_rows(ROWS, COLS);
   localparam int unsigned GRPS = (ROWS + GRP_ROWS - 1) / GRP_ROWS;
   localparam int unsigned GRP_SH = $clog2(GRP_ROWS);
 
@@ -106,7 +92,14 @@ module agt_ram_1p_macro #(
         if (grp_en[grp]) begin
           addr_r  <= i_addr[MACRO_A-1:0];
           wdata_r <= wdata_wide;
-          we_r    <= i_we;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          we_r <= 1'b0;
+        end else if (grp_en[grp]) begin
+          we_r <= i_we;
         end
       end
 
@@ -116,8 +109,13 @@ module agt_ram_1p_macro #(
     end
 
     always_ff @(posedge i_clk) begin
-      ce_row_r <= ce_row;
-      read_r   <= i_req && !i_we;
+      if (!i_rst_n) begin
+        ce_row_r <= '0;
+        read_r   <= 1'b0;
+      end else begin
+        ce_row_r <= ce_row;
+        read_r   <= i_req && !i_we;
+      end
     end
 
     assign macro_ce   = ce_row_r;

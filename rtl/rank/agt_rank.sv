@@ -194,6 +194,7 @@ module agt_rank
       .WIDTH(SCHED_W)
   ) u_sched_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (rd_en),
       .i_raddr(rd_flow),
       .o_rdata(sched_rdata_raw),
@@ -207,6 +208,7 @@ module agt_rank
       .WIDTH(REC_W)
   ) u_tag_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (rd_en),
       .i_raddr(rd_flow),
       .o_rdata(tag_rdata_raw),

@@ -124,6 +124,7 @@ module agt_tiers_node
       .WIDTH(CODE_W)
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (ram_re),
       .i_raddr(ram_raddr),
       .o_rdata(ram_rdata),

@@ -56,6 +56,7 @@ module agt_tiers_pushq
       .WIDTH($bits(pifo_entry_t))
   ) u_ram (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_re   (rd_ram),
       .i_raddr(rd_ptr_r),
       .o_rdata(ram_rdata),

@@ -1,6 +1,7 @@
 rtl/pkg/agt_pkg.sv
 rtl/prim/agt_secded_pkg.sv
 rtl/tiers/agt_tiers_pkg.sv
+rtl/prim/agt_ram_pkg.sv
 rtl/prim/agt_ram_1r1w.sv
 rtl/csr/agt_csr_pkg.sv
 rtl/csr/agt_csr_cnt_bank.sv

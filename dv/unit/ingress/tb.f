@@ -2,6 +2,7 @@ rtl/pkg/agt_pkg.sv
 rtl/prim/agt_secded_pkg.sv
 rtl/prim/agt_fifo.sv
 rtl/prim/agt_rr_arb.sv
+rtl/prim/agt_ram_pkg.sv
 rtl/prim/agt_ram_1r1w.sv
 rtl/ingress/agt_ingress_pkg.sv
 rtl/ingress/agt_ingress_stage.sv

@@ -1,4 +1,5 @@
 +define+AGT_ASAP7_MACROS
+rtl/prim/agt_ram_pkg.sv
 rtl/prim/agt_ram_1p.sv
 rtl/prim/agt_ram_1r1w.sv
 rtl/prim/agt_ram_1p_macro.sv

@@ -18,6 +18,7 @@ module tb_ram;
   localparam bit SHAPE_ONE_PORT[SHAPES] = '{0, 0, 0, 0, 0, 0, 1, 1};
 
   logic                    clk;
+  logic                    rst_n;
   int unsigned             seed;
   logic        [PAIRS-1:0] done;
   int unsigned             errors   [PAIRS];
@@ -31,6 +32,7 @@ module tb_ram;
           .READ_LATENCY(latency)
       ) u_pair (
           .i_clk   (clk),
+          .i_rst_n (rst_n),
           .i_seed  (seed),
           .o_done  (done[2*shape+latency-1]),
           .o_errors(errors[2*shape+latency-1])
@@ -56,7 +58,9 @@ module tb_ram;
     $display("tb_ram: behavioral models, seed %0d", seed);
 `endif
     cycles = 0;
-    @(posedge clk);
+    rst_n  = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
     while (done !== '1) begin
       @(posedge clk);
       cycles++;

@@ -10,6 +10,7 @@ module tb_ram_pair #(
     parameter int unsigned CYCLES       = 20000
 ) (
     input  logic        i_clk,
+    input  logic        i_rst_n,
     input  int unsigned i_seed,
     output logic        o_done,
     output int unsigned o_errors
@@ -64,6 +65,7 @@ module tb_ram_pair #(
         .READ_LATENCY(READ_LATENCY)
     ) u_dut (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_req  (re || we),
         .i_we   (we),
         .i_addr (we ? waddr : raddr),
@@ -71,33 +73,13 @@ module tb_ram_pair #(
         .o_rdata(dut_rdata)
     );
   end else begin : g_1r1w
-    // The schedule of each tiling: reads that meet the staged write of their
-    // macro word (the collision the wrappers avoid), reads that meet the held
-    // write, new writes joined to the held one, and held writes left waiting
-    // for a staged write of their group. The split shapes have two tilings.
-    localparam int unsigned PARTS = ((WIDTH > 64) && (WIDTH % 64 != 0) && (WIDTH % 64 <= 32)) ? 2 : 1;
-
-    for (genvar part = 0; part < PARTS; part++) begin : g_part
-      always @(posedge i_clk) begin
-        if (counting) begin
-          packed_part[part] = ($bits(u_dut.g_tiled.g_part[part].held_mask_r) > 1);
-          if (u_dut.g_tiled.g_part[part].cur_block) staged_meets[part]++;
-          if (u_dut.g_tiled.g_part[part].held_block) held_meets[part]++;
-          if (u_dut.g_tiled.g_part[part].merge) joins[part]++;
-          if (u_dut.g_tiled.g_part[part].held_valid_r && !u_dut.g_tiled.g_part[part].held_block
-              && !u_dut.g_tiled.g_part[part].held_write) begin
-            group_waits[part]++;
-          end
-        end
-      end
-    end
-
     agt_ram_1r1w #(
         .DEPTH       (DEPTH),
         .WIDTH       (WIDTH),
         .READ_LATENCY(READ_LATENCY)
     ) u_dut (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_re   (re),
         .i_raddr(raddr),
         .o_rdata(dut_rdata),
@@ -122,14 +104,21 @@ module tb_ram_pair #(
   // being a write in the same cycle
   int unsigned near[HISTORY];
 
-  // Schedule events per tiling, counted in the random phase
-  logic        counting;
-  int unsigned parts;
-  logic        packed_part [2];
-  int unsigned staged_meets[2];
-  int unsigned held_meets  [2];
-  int unsigned joins       [2];
-  int unsigned group_waits [2];
+  // Write timing events per tiling, counted in the random phase: reads of
+  // the macro word written one cycle before (the write lands half a cycle
+  // ahead of the read edge), those of another lane, reads of the word
+  // written in the same cycle, and writes to the word written one cycle
+  // before (another lane when packed). The split shapes have two tilings.
+  localparam int unsigned TAIL_W = WIDTH % 64;
+  localparam bit SPLIT = !ONE_PORT && (WIDTH > 64) && (TAIL_W != 0) && (TAIL_W <= 32);
+  localparam int unsigned PARTS = SPLIT ? 2 : 1;
+  localparam int unsigned PART_W[2] = '{SPLIT ? (WIDTH - TAIL_W) : WIDTH, (TAIL_W > 0) ? TAIL_W : 1};
+
+  int unsigned lane_sh    [2];
+  int unsigned word_meets [2];
+  int unsigned lane_meets [2];
+  int unsigned same_cycle [2];
+  int unsigned write_pairs[2];
 
   initial begin
     int unsigned       errors;
@@ -143,17 +132,15 @@ module tb_ram_pair #(
     logic [ADDR_W-1:0] hist_addr[HISTORY];
 
     void'($urandom(i_seed + DEPTH + WIDTH + READ_LATENCY));
-    counting   = 1'b0;
-    parts      = (!ONE_PORT && (WIDTH > 64) && (WIDTH % 64 != 0) && (WIDTH % 64 <= 32)) ? 2 : 1;
     burst      = 0;
     window     = 15;
     base       = '0;
     for (int unsigned part = 0; part < 2; part++) begin
-      packed_part[part]  = 1'b0;
-      staged_meets[part] = 0;
-      held_meets[part]   = 0;
-      joins[part]        = 0;
-      group_waits[part]  = 0;
+      lane_sh[part]     = $clog2(agt_ram_pkg::lanes_for(PART_W[part], DEPTH));
+      word_meets[part]  = 0;
+      lane_meets[part]  = 0;
+      same_cycle[part]  = 0;
+      write_pairs[part] = 0;
     end
     o_done     = 1'b0;
     o_errors   = 0;
@@ -171,7 +158,8 @@ module tb_ram_pair #(
       hist_addr[idx] = '0;
     end
 
-    // Every word written once
+    // Reset, then every word written once
+    @(posedge i_clk iff i_rst_n);
     for (int unsigned addr = 0; addr < DEPTH; addr++) begin
       @(negedge i_clk);
       we    = 1'b1;
@@ -185,9 +173,8 @@ module tb_ram_pair #(
     // write in the same cycle or one of the three before, and a sixth to
     // another address of the same macro word as the write one cycle before
     // (one to three low address bits changed). Bursts of 32 cycles read and
-    // write 4 or 16 neighbouring addresses, so that reads meet held writes,
-    // new writes join them and writes queue in one macro row.
-    counting = 1'b1;
+    // write 4 or 16 neighbouring addresses, so that reads and writes of one
+    // macro word come in consecutive cycles.
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge i_clk);
       if (reads > 0 && cycle >= first_read + READ_LATENCY && dut_rdata !== ref_rdata) begin
@@ -227,6 +214,19 @@ module tb_ram_pair #(
       end
       hist_we[0]   = we;
       hist_addr[0] = waddr;
+      for (int unsigned part = 0; part < PARTS && !ONE_PORT; part++) begin
+        if (re && hist_we[1] && (raddr >> lane_sh[part]) == (hist_addr[1] >> lane_sh[part])) begin
+          word_meets[part]++;
+          if (raddr != hist_addr[1]) lane_meets[part]++;
+        end
+        if (re && we && (raddr >> lane_sh[part]) == (waddr >> lane_sh[part])) begin
+          same_cycle[part]++;
+        end
+        if (we && hist_we[1] && (waddr >> lane_sh[part]) == (hist_addr[1] >> lane_sh[part])
+            && (lane_sh[part] == 0 || waddr != hist_addr[1])) begin
+          write_pairs[part]++;
+        end
+      end
       if (re) begin
         if (reads == 0) first_read = cycle;
         reads++;
@@ -236,7 +236,6 @@ module tb_ram_pair #(
       end
     end
     @(negedge i_clk);
-    counting = 1'b0;
     re = 1'b0;
     we = 1'b0;
     repeat (READ_LATENCY) @(negedge i_clk);
@@ -249,21 +248,18 @@ module tb_ram_pair #(
                  DEPTH, WIDTH, READ_LATENCY, near[idx], idx);
       end
     end
-    // Every tiling meets the collision, and a packed one also the held cases
-    for (int unsigned part = 0; part < parts && !ONE_PORT; part++) begin
-      if (staged_meets[part] < CYCLES / 100
-          || (packed_part[part] && (held_meets[part] < CYCLES / 1000
-          || joins[part] < CYCLES / 1000 || group_waits[part] < CYCLES / 1000))) begin
+    // Every tiling meets each event, and a packed one also reads of another lane
+    for (int unsigned part = 0; part < PARTS && !ONE_PORT; part++) begin
+      $display("tb_ram[%0d x %0d latency %0d] tiling %0d (%0d lanes): %0d/%0d/%0d/%0d reads behind a write of their word/of another lane, reads beside one, write pairs",
+               DEPTH, WIDTH, READ_LATENCY, part, 1 << lane_sh[part], word_meets[part],
+               lane_meets[part], same_cycle[part], write_pairs[part]);
+      if (word_meets[part] < CYCLES / 100 || same_cycle[part] < CYCLES / 1000
+          || write_pairs[part] < CYCLES / 1000
+          || (lane_sh[part] > 0 && lane_meets[part] < CYCLES / 1000)) begin
         errors++;
-        $display("FAIL tb_ram[%0d x %0d latency %0d] tiling %0d: %0d/%0d/%0d/%0d reads meeting staged/held writes, joins, group waits",
-                 DEPTH, WIDTH, READ_LATENCY, part, staged_meets[part], held_meets[part],
-                 joins[part], group_waits[part]);
+        $display("FAIL tb_ram[%0d x %0d latency %0d] tiling %0d: too few write timing events",
+                 DEPTH, WIDTH, READ_LATENCY, part);
       end
-    end
-    for (int unsigned part = 0; part < parts && !ONE_PORT; part++) begin
-      $display("tb_ram[%0d x %0d latency %0d] tiling %0d%s: %0d/%0d/%0d/%0d reads meeting staged/held writes, joins, group waits",
-               DEPTH, WIDTH, READ_LATENCY, part, packed_part[part] ? " (packed)" : "",
-               staged_meets[part], held_meets[part], joins[part], group_waits[part]);
     end
     $display("tb_ram[%0d x %0d%s latency %0d]: %0d reads, %0d/%0d/%0d/%0d at distance 0/1/2/3 from a write, %0d errors",
              DEPTH, WIDTH, ONE_PORT ? " 1p" : "", READ_LATENCY, reads, near[0], near[1], near[2],

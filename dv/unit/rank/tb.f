@@ -1,5 +1,6 @@
 rtl/pkg/agt_pkg.sv
 rtl/prim/agt_secded_pkg.sv
+rtl/prim/agt_ram_pkg.sv
 rtl/prim/agt_ram_1r1w.sv
 rtl/prim/agt_fifo.sv
 rtl/rank/agt_rank_pkg.sv
