@@ -78,8 +78,10 @@ lies in a region is removed before the figures are formed, and the report
 prints the number of points each region removed.
 
 Three kinds of region are excluded. The sizing functions of the RAM macro
-wrappers (``pow2_floor`` and ``lanes_for``) run only at elaboration, but
-Verilator places run-time counters in their bodies. Every ``ifndef SYNTHESIS`` block is
+tilings (``pow2_floor``, ``group_rows``, ``lanes_for``, ``rows_for``,
+``cols_for``, ``write_group_rows`` and ``read_group_rows``, all in the prim
+package ``agt_ram_pkg``) run only at elaboration, but Verilator places
+run-time counters in their bodies. Every ``ifndef SYNTHESIS`` block is
 simulation-only assertion code. Most hold only concurrent assertions, which
 carry no counter, but six also hold procedural helpers (shadow counts,
 ownership records and an elaboration check). The default arm of a case
@@ -304,7 +306,12 @@ functions that size the macro groups, and the arm of a conditional operator
 that is constant for every shape the testbench builds. The functions are now
 excluded by the ``function:<name>`` kind, and the row index of a one-row
 tiling is chosen by a generate branch, which carries no counter. The table
-below is from the run before that change.
+below is from the run before that change. The sizing functions have since
+moved from the wrapper files into ``agt_ram_pkg``, so the line numbers of
+the wrapper rows no longer apply. The coverage data of ``make unit-ram`` on
+the revision of that move leaves no point of ``agt_ram_1p_macro.sv`` or
+``agt_ram_1r1w_macro.sv`` uncovered. The full suite was not run for
+coverage on that revision.
 
 ========= ======= =========== ======= =========== ======== =========== =========
 Unit      Line %  Lines       Block % Blocks      Branch % Branches    Verdict

@@ -60,6 +60,31 @@ taken from it and compared as serial numbers (``a`` precedes ``b`` when
 ``a - b`` is negative as a signed 32-bit value, ``serial_lt`` in
 ``agt_pkg``).
 
+Memories
+--------
+
+Every array over 4,096 bits is an ``agt_ram_1r1w`` (one read and one write
+port) or an ``agt_ram_1p`` (one port). Both take a read latency of 1 or 2
+cycles. A read requested in cycle ``t`` returns its word in cycle
+``t + READ_LATENCY`` and holds it until the next read returns. It returns
+every write requested before cycle ``t`` and no write requested in cycle
+``t`` or later.
+
+In synthesis the 1R1W arrays are tiled from ``fakeregfile_128x64`` register
+files, and narrow words are packed several to a 64-bit macro word under the
+write mask. The view of the macro does not define a read and a write of one
+word in the same edge. The macros are therefore written on the falling edge
+of ``i_clk``, from write registers loaded on the rising edge before it, and
+read on the rising edge. A write lands half a cycle ahead of the next read
+edge, so no read meets a write in one edge and no read address reaches a
+write pin. At read latency 2 the write is registered once more, so that the
+write of the read's own cycle lands after the read. The one-port arrays are
+tiled from ``fakeram7`` SRAM macros on the rising edge only.
+
+The write enables and read valid bits of the wrappers are reset by
+``i_rst_n``. The data registers and the arrays are not, and each unit's
+sweep writes every word that it reads before the first read.
+
 Initialization
 --------------
 

@@ -190,21 +190,15 @@ Port                  Latency   Method
 ===================== ========= ======================================================================
 1R1W write            1         Address, data, lane and row enable are registered once per group of
                                 rows, each copy loaded only by writes to its group. The macros are
-                                written one cycle after the request, unless the write is held.
+                                written on the falling edge half a cycle after the registers load.
 1R1W write            2         The write is first registered once (the pending write) and then per
-                                group of rows, so the macros are written two cycles after the
-                                request, unless the write is held.
-1R1W held write       both      The held entry of a packed tiling is kept in flops and reaches each
-                                group of rows through a two-way select with the group's own write
-                                registers.
+                                group of rows, so the macros are written one and a half cycles after
+                                the request.
 1R1W read             1         The row address reaches each group through its own AND gate with
                                 the group select, and each row enable comes from a two-level decode.
 1R1W read             2         The row address is registered once per group of rows, loaded only by
                                 reads of the group, and the row enable once per row. The macros are
                                 read one cycle after the request.
-1R1W forwarding       both      A read takes the staged or the held write of its address when one is
-                                waiting in the edge where the read reaches the macros, the staged
-                                write being the newer.
 1P (all)              1         Address, write data and write enable reach each group through an AND
                                 gate with the group select.
 1P (all)              2         Address, write data, write enable and row enable are registered per
@@ -223,67 +217,32 @@ group registers, and the macro pins are driven from flops.
 Read and write of one macro word
 --------------------------------
 
-At either latency the write port reaches the macros one cycle later than
-the read port, counted from the request, so a read requested one cycle after
-a write meets that write at the macros in the same edge. In a packed array
-the read can be of another lane of the written word. The platform views of
-``fakeregfile_128x64`` give no result for a read of a word that is written
-in the same edge, so the 1R1W wrapper never presents a read and a write of
-one macro word in one edge. The write due at the macros in an edge (the
-staged write) is compared with the read of that edge by macro word, and a
-match is handled as given in the table below.
+The platform views of ``fakeregfile_128x64`` give no result for a read of a
+word that is written in the same edge, and in a packed array the read can be
+of another lane of the written word, whose data no register holds. The 1R1W
+macros are therefore read on the rising edge of ``i_clk`` and written on its
+falling edge. The register file has its own write clock pin (``wclk``),
+which the tiling drives through one inverter from ``i_clk``, so a read and a
+write never share an edge.
 
-=============== =================================================================================
-Tiling          Action when the read of the edge is of the staged write's macro word
-=============== =================================================================================
-Unpacked        The word holds one address, so the read is of the written address. The macro
-                read is dropped and the read returns the forwarded write. The write is made.
-Packed          The write is not made and moves to the held entry, which keeps the word, one
-                data field per lane and a lane mask. A later write of the held word is merged
-                into the entry under its lane.
-=============== =================================================================================
+A write requested in cycle ``t`` is in the write registers from the rising
+edge that ends ``t`` and reaches the macros at the falling edge in the middle
+of ``t + 1``. A read requested in ``t + 1`` at read latency 1 reaches the
+macros at the rising edge that ends ``t + 1``, half a cycle later, and sees
+the write. A read requested in ``t`` reaches them at the end of ``t``,
+before the write. At read latency 2 both the read and the write reach the
+macros one cycle later, so the same order holds. No read is dropped or
+forwarded, no write waits, and every macro write pin (enable, address, data
+and mask) is driven from a register, so no path runs from a read address to
+a write pin.
 
-Each group of rows makes at most one write per edge. The staged write has
-priority, and the held entry is written in the same edge when the read is
-of another word and the staged write is in another group. The read meets at
-most one of the two words, and merging keeps the two words apart, so at
-least one of them is written in every edge. One held entry is therefore
-enough at one read and one write per cycle. A held write can wait while
-reads keep meeting its word or staged writes keep taking its group, and
-every read of its lanes takes its data until it is written. The read
-latency, the rate and the read-during-write rule are unchanged.
-
-The schedule is computed in ``agt_ram_1r1w`` from the same lane count and
-row groups that it passes to ``agt_ram_1r1w_macro``. A packed tiling gains
-the held entry (valid bit, word index, one data field per lane, lane mask).
-At read latency 2 every tiling also keeps registered copies of the staged
-write and of the read address, because the schedule compares them in the
-macro edge. Only the select of the held entry and the write enable depend
-on the read of the cycle, so at read latency 1 the path from the user's
-read address now ends at the write pins as well as at the read pins. The
-macro count is unchanged.
-
-In ``make synth UNIT=agt_flowq`` this path is the worst as mapped. It runs
-from the flow record read data through the packet-next read address and the
-held-entry select to a packet-next write mask pin, whose select output drives
-19 pins unbuffered. The table below compares the run of this revision with a
-run of the previous wrappers on the same flow. In both runs OpenROAD stopped
-with a segmentation fault in the limit check of ``syn/report.tcl``
-(``sta::max_fanout_violation_count``) after the path reports were written,
-so ``summary.txt`` is missing and the target failed. The figures were read
-from ``synth_stat.txt`` and ``setup_paths_*.rpt``.
-
-========================== ================ ================
-Figure                     Previous         This revision
-========================== ================ ================
-standard cells             24,840           30,326
-macros                     224              224
-setup slack WC, as mapped  +625.2 ps        +75.8 ps
-setup slack WC, buffered   +1,058.3 ps      +636.6 ps
-========================== ================ ================
-
-Of the 5,486 added cells, 2,751 are in the packet-next tiling, mostly the
-two-way write select of its 32 row groups.
+The write pins are timed against the falling edge, with half a period
+(1,250 ps) from the write registers. Each register drives one group of about
+16 pins and passes no logic but the spreading of a packed word over its
+lanes, so the half period is ample. The constraint file holds no exception
+for these paths. The register file view gives no timing between its two
+clock pins, and the half period separates the write from the next read of
+the same word.
 
 Three arrays use a read latency of 2: the four cell data banks, the flowq
 flow record and the csr flow byte counters, 512 of the 1,426 macros at full
@@ -315,44 +274,47 @@ flowq packet info and next  Read from the record resolved in the same cycle, and
                             next cycle.
 =========================== ==============================================================================
 
-The registers in the wrappers have no reset, because the wrappers have no
-reset port. At the first clock edges after power-up they may write random
-words into the macros, which is no different from the random contents of
-the array, and every user writes a word before it reads it. The valid bit of
-the held entry stays set only while a read or a staged write meets the
-entry, so an unknown value clears in the first cycle without either.
+Each wrapper and tiling has an ``i_rst_n`` port. The write enables per
+row, the pending write of read latency 2, the registered row enables of a
+read and the read valid bits are reset synchronously. Address, data, lane
+and read select registers are not, because they are only used under a valid
+bit. The arrays start with unknown contents, and every user writes a word
+before it reads it.
 
 ``dv/unit/ram`` (``make unit-ram``) builds both wrappers with
 ``AGT_ASAP7_MACROS`` and simulation models of the five macros
-(``dv/macros``), at eight shapes of the design and both read latencies, and
-compares the read data in every cycle with a reference array that states
-the rule above. A third of the reads fall on the address of a write in the
-same cycle or in one of the three cycles before, and the test fails if any
-of these four distances is reached by fewer than 250 reads. A further part
-of the reads go to another address of the macro word written one cycle
-before, and bursts of 32 cycles read and write 4 or 16 neighbouring
-addresses. The test counts, per tiling, the reads that meet the staged
-write of their word, and fails below 200. For a packed tiling it also fails
-below 20 reads that meet the held write, 20 merges or 20 held writes left
-waiting for a staged write of their group.
+(``dv/macros``), at eight shapes of the design and both read latencies. The
+test resets the wrappers, writes every word, and then compares the read data
+in every cycle with a reference array that states the rule above. A third
+of the reads fall on the address of a write in the same cycle or in one of
+the three cycles before, and the test fails if any of these four distances
+is reached by fewer than 250 reads. A further part of the reads go to
+another address of the macro word written one cycle before, and bursts of
+32 cycles read and write 4 or 16 neighbouring addresses. Per tiling the test
+counts the events below and fails on fewer than the number given.
+
+=========================================================== ========
+Event, per tiling                                           Minimum
+=========================================================== ========
+read of the macro word written one cycle before             200
+read of another lane of that word (packed tilings)          20
+read of the macro word written in the same cycle            20
+write of the macro word written one cycle before            20
+(another lane in a packed tiling)
+=========================================================== ========
 
 The model of ``fakeregfile_128x64`` fails an assertion, and returns an
-unknown word, when a read and a write of one word are in the same edge.
-The first edge after power-up is not checked. The unit and top-level tests
-build the behavioral model, so for every array that would be tiled the
-wrapper also runs the schedule in simulation (not in synthesis or the
-formal proofs) and asserts, from the fourth edge on, that:
-
-* no read meets a write of its macro word in the same edge,
-* at most one write is left held,
-* no group makes two writes in one edge,
-* the staged and held writes are never of one word,
-* a forwarded word equals the word the behavioral model returns.
+unknown word, when a read and a write of one word come at the same time
+step, on one clock or on two. Two copies of the tiling were run through
+``make unit-ram`` as probes and both failed: one with the write clock tied
+to ``i_clk``, where the model's assertion fired, and one at read latency 2
+without the pending write, where reads returned the write of their own
+cycle.
 
 ``dv/unit/ram_model`` (``make unit-ram_model``) runs the same shapes,
 stimulus and reference without ``AGT_ASAP7_MACROS``, so it checks the
-behavioral model and the schedule that every other simulation uses. The
-macro pins are checked only by ``make unit-ram``.
+behavioral model that every other simulation uses. The tiling and the macro
+pins are checked only by ``make unit-ram``.
 
 Constraints
 ===========
