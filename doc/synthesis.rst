@@ -560,6 +560,29 @@ agt_ingress run from ``i_fatal`` through the staging write arbiter to
 ``o_src_tready``, because the arbiter grants a source in the cycle its beat is
 offered.
 
+The units that instantiate a 1R1W or 1P wrapper were synthesized again
+after the 1R1W macros moved to falling-edge writes and the wrappers gained
+their reset (section 4). The table below gives these runs, each with the
+commit of its RTL. The main table above keeps the earlier figures.
+
+=========== ============ ======= ====== =========== =========== ====================================== ==========
+Unit        Parameters   Cells   Macros As mapped   Buffered    Worst path as mapped (start, end)      RTL
+                                                    (estimate)
+=========== ============ ======= ====== =========== =========== ====================================== ==========
+agt_flowq   defaults     23,868  224    +590.2      +956.5      flow record read data to the           a22dbd8
+                                                                packet-next read address
+agt_pace    FLOWS=1024   54,562  40     +329.5      +392.3      ``i_now`` to the wheel operation       a22dbd8
+                                                                index ``op2_idx_r``
+=========== ============ ======= ====== =========== =========== ====================================== ==========
+
+Each row was measured by ``make synth UNIT=<unit>`` with the parameters
+given. No endpoint fails in either column. Against the wrapper with the held
+entry, agt_flowq went from +75.8 ps to +590.2 ps as mapped and from 30,326
+to 23,868 cells, and agt_pace at the layout size from -1,065 ps to +329.5 ps.
+In the agt_flowq netlist the worst path to a write pin of a register file
+(a packet-next write mask) has +943.7 ps against the falling edge, read with
+a ``report_checks`` to the write pins of the same netlist.
+
 The runs below did not give figures in this revision, and the cause is given
 for each.
 
