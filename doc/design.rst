@@ -82,8 +82,8 @@ write of the read's own cycle lands after the read. The one-port arrays are
 tiled from ``fakeram7`` SRAM macros on the rising edge only.
 
 The write enables and read valid bits of the wrappers are reset by
-``i_rst_n``. The data registers and the arrays are not, and each unit's
-sweep writes every word that it reads before the first read.
+``i_rst_n``. The data registers and the arrays are not, and every user
+writes a word before it reads it.
 
 Initialization
 --------------
