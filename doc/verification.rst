@@ -404,7 +404,8 @@ ecc_regs               both     reset values of the error and audit registers, r
                                 with AUDIT_DONE, ``o_irq`` and the W1C of CHECK_DONE, audits
                                 under traffic with backpressure
 ecc_corr_<m>           both     a single-bit error in memory ``m`` (0 to 6) on a known word, then
-                                a second one under traffic. Data and order of every packet,
+                                a second one under traffic, and for memory 4 a third on a node
+                                that the refill reads. Data and order of every packet,
                                 ECC_CORR_COUNT, ECC_CORR_CAPT with the flipped bit as syndrome
                                 and an address the trigger allows, IRQ_STATUS.ECC_CORR, ``o_irq``.
                                 The reduced size runs memories 2, 3, 5 and 6
@@ -590,10 +591,11 @@ MEM Memory       Trigger                                          Expected captu
                  later (1,048,576 cycles)
 === ============ ================================================ =====================
 
-A single-bit test injects twice. The first injection is armed on the quiet
-block as above and reported under traffic on 16 flows (300 packets, or
-``CELLS`` + 512 cells for the free list, and for the wheel slot traffic that
-includes the paced flows again when the slot is read a turn later). The test
+A single-bit test injects twice, and the tier-node test three times. The
+first injection is armed on the quiet block as above and reported under
+traffic on 16 flows (300 packets, or ``CELLS`` + 512 cells for the free
+list, and for the wheel slot traffic that includes the paced flows again when
+the slot is read a turn later). The test
 checks the data and order of every packet, ECC_CORR_COUNT (1, or 1 or 2 for
 the tier node, which the scrubber may also read), ECC_CORR_CAPT with the
 syndrome equal to the flipped bit, IRQ_STATUS.ECC_CORR and ``o_irq``, and the
@@ -604,10 +606,45 @@ capture address must be one of the flows in use for the flow record and tier
 node, and one of the paced flows for the wheel node. A flow record read
 within four operations of its write, and a packet link read in the cycle it
 is written, take the written value forwarded and report nothing, which the
-specification allows, so a missing second report in memories 2 and 3 is only
-logged. In seed 1 of ``ecc_corr_3_reduced`` a dequeue took its link from the
-write register in the cycle the injection was applied, and no read of the
-memory reported the error within 100,000 cycles. The test then ends as every test does.
+specification allows. A tier node can be written again by the next append
+behind its flow before the refill or the scrubber reads it, and the new
+codeword replaces the flipped one, which the specification also allows.
+A missing second report in memories 2, 3 and 4 is therefore only logged. The
+wait is 100,000 cycles, past the scrubber bound of ``4 x FLOWS`` cycles
+(65,536 at the default size), so a tier node still in error has been read by
+then. The test then checks that the count has not moved, that neither capture
+is valid, that no ECC interrupt is pending and that the block is not in the
+fatal state. In seed 1 of ``ecc_corr_3_reduced`` a dequeue took its link
+from the write register in the cycle the injection was applied, and no read
+of the memory reported the error within 100,000 cycles.
+
+The first tier node is read only by the scrubber, because flow 601 is held
+in the list record. The third injection of the tier-node test lands on a node
+that the refill reads. Flows 600 to 603 of the trigger tier are appended in
+turn with class 0 paused, and the injection is armed before the fourth
+append, which writes the node of flow 602. The list record holds flows 600 to
+602, so the refill reads that node when flow 600 is popped. The count must
+rise by one or two, because the refill does not write the corrected node back
+and the scrubber can read it again, and the capture address must be 602. The
+test then ends as every test does.
+
+The second tier-node injection was once expected to be reported within
+100,000 cycles. With the 16-beat lead it was not, on seeds 1 and 2, and a
+trace of the node memory (displays in a scratch copy, not kept) gave the
+cases below. Cycles count from the end of reset. The scrubber read one word
+every two cycles and started a pass every 32,768 cycles, and the refill read
+neither word, so no write-to-read forward was involved. In both seeds the
+append overwrote the flipped word before any read, as Section 8.3 of the
+Interface Specification allows.
+
+====== ============================ ============================ ===============
+Seed   Injected write               Next write                   Next read
+====== ============================ ============================ ===============
+1      node of flow 510, append of  append of flow 514 behind    scrubber, cycle
+       flow 514, cycle 64,371       510, cycle 64,966            82,943, clean
+2      node of flow 515, append of  append of flow 511 behind    scrubber, cycle
+       flow 507, cycle 54,787       515, cycle 67,341            82,952, clean
+====== ============================ ============================ ===============
 
 After a double-bit error the MAC is always ready, and the test checks that
 STATUS.FATAL is set, that every source holds TREADY low and XOFF all ones for

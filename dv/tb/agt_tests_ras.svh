@@ -388,10 +388,10 @@ class agt_test_ecc extends agt_test_ras;
     check_clean("before the injection");
   endtask
 
-  // No error counted or captured and no interrupt
-  task check_clean(string when);
+  // No error counted or captured beyond `corrected` and no interrupt
+  task check_clean(string when, int corrected = 0);
     agt_ecc_capture_t capture;
-    env.regs.check_reg(REG_ECC_CORR_COUNT, '1, 0, {"ECC_CORR_COUNT ", when});
+    env.regs.check_reg(REG_ECC_CORR_COUNT, '1, corrected, {"ECC_CORR_COUNT ", when});
     env.regs.check_reg(REG_ECC_FATAL_COUNT, '1, 0, {"ECC_FATAL_COUNT ", when});
     env.regs.ecc_capture_read(0, capture);
     tb_check(!capture.valid, {"ECC_CORR_CAPT.VALID set ", when});
@@ -646,8 +646,37 @@ class agt_test_ecc_corr extends agt_test_ecc;
     tb_info($sformatf("%s: ECC_INJECT.ARM read 0 %0d cycles after arming", what, env.sys.cycle - trigger_start));
   endtask
 
+  // Four flows of the trigger tier's list appended in turn with class 0
+  // paused. The head and two next flows are held in the list record, so the
+  // fourth is linked only in the node of the third, and the refill reads that
+  // node when the first flow is popped.
+  task trigger_refill(string what);
+    agt_pkt      pkts [4];
+    logic [31:0] data;
+    want_addr.delete();
+    want_addr.push_back(TRIGGER + 2);
+    pick_bits();
+    for (int k = 2; k < 4; k++) env.regs.agt_flow(.inst(1), .flow(TRIGGER + k), .cls(0), .tier(trigger_tier()));
+    env.mac.set_pause(8'h01);
+    env.wait_cycles(50);
+    for (int k = 0; k < 4; k++) begin
+      if (k == 3) begin
+        trigger_start = env.sys.cycle;
+        env.regs.ecc_inject(mem, bit1, bit2);
+      end
+      pkts[k] = env.send(k, TRIGGER + k, 0, 300, 0);
+      wait_accepted(pkts[k]);
+      env.wait_cycles(100);
+    end
+    env.regs.read(REG_ECC_INJECT, data);
+    tb_check(data[31] == 0, $sformatf("%s: ECC_INJECT.ARM still set after the fourth append", what));
+    env.mac.set_pause(8'h00);
+  endtask
+
   task body();
     logic [31:0] count;
+    logic [31:0] count_after;
+    bit          optional;
     string       what = $sformatf("single-bit error in memory %0d", mem);
     setup();
 
@@ -666,14 +695,29 @@ class agt_test_ecc_corr extends agt_test_ecc;
       trigger_under_traffic(what);
 
       // A flow record read soon after its write, and a link read in the cycle
-      // of its write, take the written value forwarded, and the error is not
-      // reported
-      wait_report(REG_ECC_CORR_COUNT, what, count, mem inside {MEM_FLOW_RECORD, MEM_PACKET_NEXT},
-                  100000);
+      // of its write, take the written value forwarded, and a tier node can
+      // be written again by the next append behind its flow before the
+      // scrubber comes by. The error is then not reported. The wait is past
+      // the scrubber bound of 4 x FLOWS cycles, so a node still in error has
+      // been read by then.
+      optional = mem inside {MEM_FLOW_RECORD, MEM_PACKET_NEXT, MEM_TIER_NODE};
+      wait_report(REG_ECC_CORR_COUNT, what, count, optional, 100000);
       env.drain(3000);
+      env.regs.read(REG_ECC_CORR_COUNT, count_after);
+      if (!optional || count_after > count)
+        check_report(count + 1, count + ((mem == MEM_TIER_NODE) ? 2 : 1), what);
+      else
+        check_clean({what, " with the error overwritten"}, count);
+    end
+
+    // A tier node that the refill reads
+    if (mem == MEM_TIER_NODE) begin
+      what = $sformatf("single-bit error in memory %0d, refill", mem);
       env.regs.read(REG_ECC_CORR_COUNT, count);
-      if (!(mem inside {MEM_FLOW_RECORD, MEM_PACKET_NEXT}) || count > 1)
-        check_report(2, (mem == MEM_TIER_NODE) ? 4 : 2, what);
+      trigger_refill(what);
+      wait_report(REG_ECC_CORR_COUNT, what, count);
+      env.drain(3000);
+      check_report(count + 1, count + 2, what);
     end
 
     env.random_traffic(200, flows, 'hF, LEN_MIXED, 0);
