@@ -620,7 +620,10 @@ of the memory reported the error within 100,000 cycles.
 
 The first tier node is read only by the scrubber, because flow 601 is held
 in the list record. The third injection of the tier-node test lands on a node
-that the refill reads. Flows 600 to 603 of the trigger tier are appended in
+that the refill reads. The refill does not write a corrected node back, so
+the node of the second injection can still be reported by the scrubber. The
+test therefore first waits ``4 x FLOWS`` cycles and clears ECC_CORR_CAPT and
+IRQ_STATUS.ECC_CORR. Flows 600 to 603 of the trigger tier are appended in
 turn with class 0 paused, and the injection is armed before the fourth
 append, which writes the node of flow 602. The list record holds flows 600 to
 602, so the refill reads that node when flow 600 is popped. The count must

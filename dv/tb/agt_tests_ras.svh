@@ -710,9 +710,15 @@ class agt_test_ecc_corr extends agt_test_ecc;
         check_clean({what, " with the error overwritten"}, count);
     end
 
-    // A tier node that the refill reads
+    // A tier node that the refill reads. The refill does not write the node
+    // back, so the node of the second injection can still be read by the
+    // scrubber. The scrubber bound is waited out first and a late report of
+    // it cleared, so that it is not taken for this one.
     if (mem == MEM_TIER_NODE) begin
       what = $sformatf("single-bit error in memory %0d, refill", mem);
+      env.wait_cycles(4 * env.cfg.flows);
+      env.regs.ecc_capture_clear(0);
+      env.regs.write(REG_IRQ_STATUS, 1 << IRQ_ECC_CORR);
       env.regs.read(REG_ECC_CORR_COUNT, count);
       trigger_refill(what);
       wait_report(REG_ECC_CORR_COUNT, what, count);
