@@ -72,6 +72,7 @@ package agt_tb_pkg;
   `include "agt_mac_model.svh"
   `include "agt_apb_agent.svh"
   `include "agt_env.svh"
+  `include "agt_window.svh"
   `include "agt_sched_adapter.svh"
   `include "agt_tests.svh"
   `include "agt_tests_ras.svh"
@@ -79,5 +80,6 @@ package agt_tb_pkg;
   `include "agt_tests_pools.svh"
   `include "agt_tests_regs.svh"
   `include "agt_tests_hold.svh"
+  `include "agt_tests_classchg.svh"
 
 endpackage

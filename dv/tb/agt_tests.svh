@@ -219,11 +219,13 @@ class agt_test_many_flows extends agt_test;
     agt_rank_e programs [8] = '{START_TAG, FINISH_TAG, ARRIVAL, CONSTANT, START_TAG, FINISH_TAG,
                                 ARRIVAL, CONSTANT};
     int        tiers = (env.cfg.tiers < 8) ? env.cfg.tiers : 8;
+    int        min_cells = (env.cfg.cells < 8192) ? 16 : 64;
+    agt_window window = new(env);
     env.power_on();
     env.sb.no_drop = 1;
     for (int c = 0; c < NUM_CLASS; c++)
       env.regs.agt_class(.inst(1), .cls(c), .prio(c), .lossless(c >= 6), .rank(programs[c]),
-                         .min_cells(64), .hdrm_cells((c >= 6) ? 188 : 0), .alpha_shift(0),
+                         .min_cells(min_cells), .hdrm_cells((c >= 6) ? 188 : 0), .alpha_shift(0),
                          .const_value(c * 1000), .xon_offset(8));
     for (int c = 0; c < NUM_CLASS; c++)
       for (int t = 0; t < tiers; t++)
@@ -233,7 +235,15 @@ class agt_test_many_flows extends agt_test;
       env.src[s].load_pct     = 10;
       env.src[s].beat_gap_pct = 5;
     end
-    env.random_traffic(4000, flows, 'hF, LEN_MIXED, 0);
+
+    // No lossy packet may be dropped, so the cells in the block are kept
+    // within the window that the threshold always admits
+    window.total_cells = window.threshold_window(env.cfg);
+    tb_info($sformatf("window %0d cells (SHARED_CELLS %0d, MIN_CELLS %0d)", window.total_cells,
+                      env.cfg.shared_cells, min_cells));
+    window.run(4000, flows, 'hF, LEN_MIXED, 0);
+    tb_info($sformatf("window: peak %0d cells, %0d source cycles waited for it", window.peak_total,
+                      window.window_waits));
     env.end_of_test();
   endtask
 endclass
@@ -1310,6 +1320,7 @@ task automatic run_test(string name, agt_env env);
       if (!found) run_pool_test(name, env, found);
       if (!found) run_regs_test(name, env, found);
       if (!found) run_hold_test(name, env, found);
+      if (!found) run_classchg_test(name, env, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
       return;
     end
