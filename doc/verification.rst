@@ -21,28 +21,31 @@ sees new values from the next edge on. Time is counted in cycles by
 
 The components are listed below.
 
-=================== ============================== ===============================================
-Component           File                           Role
-=================== ============================== ===============================================
-``tb_top``          ``dv/tb/tb_top.sv``            clock, DUT, interfaces, watchdog, assertions
-interfaces          ``dv/tb/agt_tb_if.sv``         system, source, MAC and APB interfaces
-``agt_src_driver``  ``dv/tb/agt_src_driver.svh``   AXI4-Stream source with XOFF and faults
-``agt_mac_model``   ``dv/tb/agt_mac_model.svh``    100 GbE sink, protocol and pause checks
-``agt_apb_agent``   ``dv/tb/agt_apb_agent.svh``    APB4 master
-``agt_regs``        ``dv/tb/agt_apb_agent.svh``    register tasks of the firmware interface
-``agt_scoreboard``  ``dv/tb/agt_scoreboard.svh``   matching, order, rule checks, counters
-``agt_env``         ``dv/tb/agt_env.svh``          construction, reset, drain, end-of-test checks
-tests               ``dv/tb/agt_tests.svh``        one class per test
-flush and ECC tests ``dv/tb/agt_tests_ras.svh``    flush mid-dequeue, memory errors, audit
-small pool tests    ``dv/tb/agt_tests_pools.svh``  lossless classes with pools under four MTU
-                                                   packets
-hold tests          ``dv/tb/agt_tests_hold.svh``   lossless classes with every pool under one
-                                                   MTU packet
-register map test   ``dv/tb/agt_tests_regs.svh``   the register map through the C header
-header lookups      ``dv/tb/agt_regs_dpi.c``       offsets, shifts, masks and constants of
-                                                   ``sw/agt_regs.h``, imported through DPI-C
-reference model     ``dv/model/agt_model_pkg.sv``  packet record, register mirror, admission
-=================== ============================== ===============================================
+=================== ================================== ===============================================
+Component           File                               Role
+=================== ================================== ===============================================
+``tb_top``          ``dv/tb/tb_top.sv``                clock, DUT, interfaces, watchdog, assertions
+interfaces          ``dv/tb/agt_tb_if.sv``             system, source, MAC and APB interfaces
+``agt_src_driver``  ``dv/tb/agt_src_driver.svh``       AXI4-Stream source with XOFF and faults
+``agt_mac_model``   ``dv/tb/agt_mac_model.svh``        100 GbE sink, protocol and pause checks
+``agt_apb_agent``   ``dv/tb/agt_apb_agent.svh``        APB4 master
+``agt_regs``        ``dv/tb/agt_apb_agent.svh``        register tasks of the firmware interface
+``agt_scoreboard``  ``dv/tb/agt_scoreboard.svh``       matching, order, rule checks, counters
+``agt_env``         ``dv/tb/agt_env.svh``              construction, reset, drain, end-of-test checks
+tests               ``dv/tb/agt_tests.svh``            one class per test
+flush and ECC tests ``dv/tb/agt_tests_ras.svh``        flush mid-dequeue, memory errors, audit
+small pool tests    ``dv/tb/agt_tests_pools.svh``      lossless classes with pools under four MTU
+                                                       packets
+hold tests          ``dv/tb/agt_tests_hold.svh``       lossless classes with every pool under one
+                                                       MTU packet
+class table writes  ``dv/tb/agt_tests_classchg.svh``   CLASS_CFG writes under traffic
+cell window         ``dv/tb/agt_window.svh``           random traffic that keeps the charged cells
+                                                       within a window
+register map test   ``dv/tb/agt_tests_regs.svh``       the register map through the C header
+header lookups      ``dv/tb/agt_regs_dpi.c``           offsets, shifts, masks and constants of
+                                                       ``sw/agt_regs.h``, imported through DPI-C
+reference model     ``dv/model/agt_model_pkg.sv``      packet record, register mirror, admission
+=================== ================================== ===============================================
 
 The default build uses the default parameters. The reduced build sets
 ``FLOWS=1024``, ``CELLS=1024`` and ``TIERS=4`` on ``tb_top`` with ``-G``, and
@@ -89,6 +92,31 @@ TLAST before the last beat (8) and a wrong TKEEP on a chosen beat (9), with
 a bit flipped, the enables inverted or none set. The
 first beat after a missing TLAST carries a valid descriptor, as the next
 packet's first beat would, and must not start a packet.
+
+Cell window
+-----------
+
+A test that allows no drop bounds the cells in the block with a cell window
+(``agt_window``). It draws packets as ``random_traffic`` does, but hands a
+packet to its source only when the source is about to start it, and only
+while the cells of the packets handed out and not yet sent, its own
+included, fit the window of its class and the total window. A packet counts
+until 32 cycles after its last MAC beat. The admission charge of a packet is
+taken after its first beat and released when it leaves the buffer, before
+its last MAC beat, so the window bounds the cells charged to every pool at
+every admission. The sources keep their load and gaps, and the window
+delays a packet only while the block holds that many cells.
+
+Two windows follow from the admission rule of Section 5.3 of the Interface
+Specification. A class window of at most ``MIN_CELLS[c]`` keeps every packet
+of class ``c`` within its reserve. With ``ALPHA_SHIFT`` 0 a total window
+``W`` of at most ``(MIN_CELLS[c] + SHARED_CELLS) / 2`` admits every packet of
+a lossy class ``c`` to its reserve or the shared pool. A drop of a packet of
+``n`` cells needs ``reserve_occ + n > MIN_CELLS[c]`` and ``shared_occ + n >
+SHARED_CELLS - SHARED_USED``. The occupancies on the left add up to at most
+twice the ``W - n`` cells charged before the packet, which would need ``2W >=
+MIN_CELLS[c] + SHARED_CELLS + 2``. The cells that lossless classes take in the
+headroom or beyond the threshold are charged, so they count in the window.
 
 MAC
 ---
@@ -218,6 +246,13 @@ for which it holds is reported as a stimulus error, because the admission rule
 would then allow its drop. The smallest margin per class (the cells needed
 less ``U_c``) is logged.
 
+The other way to meet the premise is the cell window described under
+Stimulus, which bounds the charged cells by construction, so that the
+admission rule admits every packet whatever the timing. ``many_flows`` and
+``class_cfg_traffic`` use it and do not run the premise check, whose bound
+counts the packets of ``admit_slack`` cycles ahead and is looser than the
+window.
+
 Admission model
 ---------------
 
@@ -316,7 +351,8 @@ random                 both     a configuration drawn from the seed: 3 to 8 clas
                                 up to 50% MAC backpressure with long stalls, drops and CE marks by
                                 rule, PKTS_OUT read under traffic
 many_flows             both     2,000 flows (1,000 at the reduced size) over eight classes and
-                                eight tiers, four rank programs, 80% load, no loss allowed
+                                eight tiers, four rank programs, up to 80% load under the cell
+                                window that the threshold always admits, no loss allowed
 two_source             default  one flow alternating between two sources back to back under
                                 backpressure, order kept
 reset                  default  three resets at random points of the traffic. The second and third
@@ -456,6 +492,12 @@ hold_tiny_pools_mtu    default  the same pools at an MTU of 9,216 bytes. Writes 
                                 the first round class 2 is paused at the MAC, BUSY reads 1, and
                                 a CLASS_CFG write with a new PRIO is refused, then accepted once
                                 BUSY reads 0. Every packet sent, none dropped
+class_cfg_traffic      default  CLASS_CFG of every class written at random cycles under traffic on
+                                five classes with tag and time-based programs, with new PRIO,
+                                RANK and ALPHA_SHIFT, clashes of priority, programs above 4,
+                                pauses and the firmware sequence for a new PRIO. PSLVERR against
+                                the outcome the ports predict and against the read-back, BUSY,
+                                no loss under the cell window, the PIFO order assertion
 ====================== ======== ===================================================================
 
 The cover points of the tests are listed below. Each is reached by the named
@@ -477,7 +519,9 @@ lossless source held with no free shared cell            hold_no_shared
 lossless pools under four MTU packets, held and resumed  pools_*
 lossless pools each under one MTU packet                 hold_tiny_pools_short
 pool or MTU write refused for a lossless class           hold_tiny_pools_mtu
-new PRIO refused while the class is busy                 hold_tiny_pools_mtu
+new PRIO refused while the class is busy                 hold_tiny_pools_mtu, class_cfg_traffic
+CLASS_CFG write under traffic, any cycle                 class_cfg_traffic
+priority clash with a class in use, under traffic        class_cfg_traffic
 every error code 1 to 9 on every source                  errors
 reset in mid-frame on source and MAC ports               reset, reset_first_cycle
 transfer requested on every port in every reset cycle    reset, reset_first_cycle
@@ -731,6 +775,70 @@ backpressure. No packet may be lost, and a stretch of 40,000 cycles in
 which class 2 has packets waiting and sends none is an error, after which
 the reserve is raised as above. This phase checks no hold against the
 model, because releases under backpressure are not timed exactly.
+
+Class table writes under traffic
+--------------------------------
+
+``class_cfg_traffic`` writes CLASS_CFG at random cycles, 10 to 400 cycles
+apart, while 6,000 packets of the mixed profile flow. Classes 0 to 4 carry
+traffic on 14, 9, 6, 4 and 3 flows, so that the lighter classes are often
+idle between packets. Class 5 is enabled without traffic, and classes 6 and
+7 start disabled without traffic. Priorities and programs are drawn from the
+seed within the sharing rules, and every flow is unpaced. Each class with
+traffic has a reserve of ``CELLS / 8`` cells and a class window of the same
+size, so no packet may be dropped. The sources run at 8 to 16% load each,
+with up to 25% MAC backpressure.
+
+A write keeps ENABLE and LOSSLESS of a class with traffic, because a cleared
+ENABLE drops packets with error 3 at a merge cycle that the ports do not
+show. Its PRIO and RANK are kept, moved onto the priority of another enabled
+class with another program, set to a program above 4, moved to a priority
+that no class in use holds, or drawn at random. ALPHA_SHIFT is drawn from 0
+to 15. A write to a class without traffic also draws ENABLE and LOSSLESS.
+The steps below are mixed in.
+
+* **Pause.** A class with traffic is paused for 1,500 to 4,000 cycles and
+  written one to three times before the pause is lifted.
+* **Firmware sequence.** A class is taken out of the traffic, and once its
+  last packet is accepted at its source, ENABLE is cleared. OCC_CELLS and
+  BUSY are polled, with random writes to every class in between, until both
+  read zero. The class then takes a priority and program that no class in
+  use clashes with, with ENABLE set, and its traffic resumes.
+
+The outcome of each write is predicted from what the ports show. A class is
+known to be idle when it has had no traffic since reset, or since OCC_CELLS
+and BUSY read zero with its traffic stopped. A class is known to be busy
+when it is paused and holds a packet whose first beat came 1,000 cycles or
+more after the pause and whose last beat was accepted 200 cycles or more
+before. The pause acts at packet boundaries, and the margin covers the
+packet in flight, the lead and two packets (Section 4 of the Interface
+Specification), so that packet cannot have been chosen and its flow is in a
+list. A
+class is in use when it is enabled, is not in use when it is known to be
+idle and disabled, and may be in use otherwise. The predictions are listed
+below.
+
+========= ========================================================================
+Outcome   Write
+========= ========================================================================
+refused   a program above 4
+refused   a priority shared against the rules with a class in use, where the
+          written class is enabled or known to be busy
+refused   a new PRIO or RANK of a class known to be busy
+either    the same, where the other class may be in use or the written class may
+          be busy
+accepted  every other write
+========= ========================================================================
+
+Every write is followed by a read of CLASS_CFG, which must show the written
+fields when the write was accepted and the old ones when it ended in
+PSLVERR. Unused bits must read zero, BUSY must read 1 on a class known to be
+busy and 0 on a class known to be idle. Once the traffic has drained, 64
+more writes are made with every outcome predicted. The run must see writes
+of both outcomes where busy decides, a refusal of a known busy class and an
+accepted PRIO or RANK change of a class with traffic. The scoreboard checks
+data, order and loss as in every test, and the PIFO order assertion of the
+design runs throughout.
 
 Running
 =======

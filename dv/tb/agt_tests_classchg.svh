@@ -7,17 +7,18 @@
 // written at random cycles while the packets flow. Each write is predicted as
 // refused, accepted or either, from what the ports show: a class is known to
 // be idle when it has had no traffic since reset or since it drained, and
-// known to be busy when it is paused and holds a packet that arrived after the
-// pause. Every lossy class is kept within its reserve by the cell window, so
+// known to be busy when it is paused and holds a packet that arrived well after
+// the pause. Every lossy class is kept within its reserve by the cell window, so
 // no packet may be lost.
 class agt_test_class_cfg_traffic extends agt_test;
   localparam int TRAFFIC_CLASSES = 5;
   localparam int FLOWS_PER_CLASS [TRAFFIC_CLASSES] = '{14, 9, 6, 4, 3};
   localparam int FIRST_FLOW      = 200;
-  localparam int PAUSE_MARGIN    = 64;
+  localparam int PAUSE_MARGIN    = 1000;
   localparam int QUEUED_CYCLES   = 200;
   localparam int DRAIN_CYCLES    = 400000;
   localparam int QUIET_WRITES    = 64;
+  localparam int ARRIVAL_CYCLES  = 20000;
 
   typedef enum int {
     LEVEL_NO,
@@ -40,6 +41,7 @@ class agt_test_class_cfg_traffic extends agt_test;
   int        either_accepted;
   int        busy_refusals;
   int        moves_accepted;
+  int        arrival_writes;
 
   function new(agt_env env, int packets);
     super.new(env);
@@ -65,8 +67,9 @@ class agt_test_class_cfg_traffic extends agt_test;
     return all_quiet || !window.had_traffic[c] || drained[c];
   endfunction
 
-  // A paused class holds a packet that arrived after the pause took effect,
-  // so the packet cannot have been chosen and its flow is in a list
+  // A paused class holds a packet that arrived after the chosen work of the
+  // class was sent, so the packet cannot have been chosen and its flow is in
+  // a list
   function bit sure_busy(int c);
     if (!pause_mask[c]) return 0;
     foreach (window.out[i]) begin
@@ -295,6 +298,46 @@ class agt_test_class_cfg_traffic extends agt_test;
     return options[env.rng.range(0, options.size() - 1)];
   endfunction
 
+  // The last beat of the only packet of class c in the block has just been
+  // accepted
+  function bit lone_arrival(int c);
+    bit     arrived = 0;
+    foreach (window.out[i]) begin
+      agt_pkt p = window.out[i];
+      if (p.cls != c || p.t_first < 0 || p.fate != FATE_PENDING) continue;
+      if (p.t_last >= env.sys.cycle - 1) arrived = 1;
+      else return 0;
+    end
+    return arrived;
+  endfunction
+
+  // A new PRIO or RANK for a class a few cycles after a packet arrives at it
+  // while it is idle, when the flow is being ranked and appended
+  task arrival_step();
+    int     c = pick_active();
+    longint start = env.sys.cycle;
+    int     prio;
+    int     rank;
+    bit     accepted;
+    if (c < 0) return;
+    while (!lone_arrival(c)) begin
+      @(posedge env.sys.clk);
+      if (env.sys.cycle - start > ARRIVAL_CYCLES || window.done || !window.active[c]) return;
+    end
+    env.wait_cycles(env.rng.range(0, 60));
+    prio = free_prio(c);
+    rank = env.rng.range(START_TAG, CONSTANT);
+    class_write(c, env.cfg.cls_enable[c], prio, rank, env.cfg.lossless[c], env.cfg.alpha[c], accepted);
+    arrival_writes++;
+    if (accepted && env.rng.chance(50)) begin
+      env.wait_cycles(env.rng.range(0, 30));
+      prio = free_prio(c);
+      rank = env.rng.range(START_TAG, CONSTANT);
+      class_write(c, env.cfg.cls_enable[c], prio, rank, env.cfg.lossless[c], env.cfg.alpha[c], accepted);
+      arrival_writes++;
+    end
+  endtask
+
   // Pause a class, write it while packets queue behind the pause, release it
   task pause_step();
     int c = pick_active();
@@ -302,7 +345,7 @@ class agt_test_class_cfg_traffic extends agt_test;
     pause_mask[c]  = 1;
     pause_start[c] = env.sys.cycle;
     env.mac.set_pause(pause_mask);
-    env.wait_cycles(env.rng.range(400, 3000));
+    env.wait_cycles(env.rng.range(1500, 4000));
     repeat (env.rng.range(1, 3)) begin
       random_write(c);
       env.wait_cycles(env.rng.range(5, 100));
@@ -414,6 +457,7 @@ class agt_test_class_cfg_traffic extends agt_test;
       env.wait_cycles(env.rng.range(10, 400));
       if (r < 8) pause_step();
       else if (r < 10) move_step();
+      else if (r < 40) arrival_step();
       else random_write();
     end
 
@@ -429,8 +473,8 @@ class agt_test_class_cfg_traffic extends agt_test;
 
     tb_info($sformatf("CLASS_CFG writes %0d: %0d refused and %0d accepted as predicted, %0d refused and %0d accepted where busy decides",
                       writes, sure_refused, sure_accepted, either_refused, either_accepted));
-    tb_info($sformatf("PRIO or RANK changes of a class with traffic accepted %0d, refused while known busy %0d",
-                      moves_accepted, busy_refusals));
+    tb_info($sformatf("PRIO or RANK changes of a class with traffic accepted %0d, refused while known busy %0d, %0d written just after an arrival",
+                      moves_accepted, busy_refusals, arrival_writes));
     tb_check(either_accepted > 0 && either_refused > 0 && busy_refusals > 0 && moves_accepted > 0,
              "stimulus: a kind of CLASS_CFG outcome was never reached");
     env.end_of_test();
