@@ -779,7 +779,7 @@ model, because releases under backpressure are not timed exactly.
 Class table writes under traffic
 --------------------------------
 
-``class_cfg_traffic`` writes CLASS_CFG at random cycles, 10 to 400 cycles
+``class_cfg_traffic`` writes CLASS_CFG at random cycles, 10 to 200 cycles
 apart, while 6,000 packets of the mixed profile flow. Classes 0 to 4 carry
 traffic on 14, 9, 6, 4 and 3 flows, so that the lighter classes are often
 idle between packets. Class 5 is enabled without traffic, and classes 6 and
@@ -795,8 +795,15 @@ show. Its PRIO and RANK are kept, moved onto the priority of another enabled
 class with another program, set to a program above 4, moved to a priority
 that no class in use holds, or drawn at random. ALPHA_SHIFT is drawn from 0
 to 15. A write to a class without traffic also draws ENABLE and LOSSLESS.
-The steps below are mixed in.
+Of the steps, 60% are such writes, and the others are the steps below (30%
+arrival, 8% pause, 2% firmware sequence).
 
+* **Arrival.** The classes with traffic are watched until the last beat of
+  a packet is accepted while no other packet of its class is in the block.
+  Within 60 cycles that class takes a random priority and program that keep
+  the sharing rules with every class that is or may be in use, and half of
+  the accepted writes are followed by another within 30 cycles. These writes
+  meet the flow while it is ranked and appended to its list.
 * **Pause.** A class with traffic is paused for 1,500 to 4,000 cycles and
   written one to three times before the pause is lifted.
 * **Firmware sequence.** A class is taken out of the traffic, and once its

@@ -298,41 +298,44 @@ class agt_test_class_cfg_traffic extends agt_test;
     return options[env.rng.range(0, options.size() - 1)];
   endfunction
 
-  // The last beat of the only packet of class c in the block has just been
-  // accepted
-  function bit lone_arrival(int c);
-    bit     arrived = 0;
+  // A class whose only packet in the block has just been accepted whole at
+  // its source, or -1
+  function int lone_arrival();
+    int arrived [NUM_CLASS];
+    int options [$];
+    for (int c = 0; c < NUM_CLASS; c++) arrived[c] = 0;
     foreach (window.out[i]) begin
       agt_pkt p = window.out[i];
-      if (p.cls != c || p.t_first < 0 || p.fate != FATE_PENDING) continue;
-      if (p.t_last >= env.sys.cycle - 1) arrived = 1;
-      else return 0;
+      if (p.t_first < 0 || p.fate != FATE_PENDING) continue;
+      if (p.t_last >= env.sys.cycle - 1 && arrived[p.cls] == 0) arrived[p.cls] = 1;
+      else arrived[p.cls] = -1;
     end
-    return arrived;
+    for (int c = 0; c < TRAFFIC_CLASSES; c++)
+      if (arrived[c] == 1 && window.active[c] && !pause_mask[c]) options.push_back(c);
+    if (options.size() == 0) return -1;
+    return options[env.rng.range(0, options.size() - 1)];
   endfunction
 
   // A new PRIO or RANK for a class a few cycles after a packet arrives at it
   // while it is idle, when the flow is being ranked and appended
   task arrival_step();
-    int     c = pick_active();
     longint start = env.sys.cycle;
+    int     c;
     int     prio;
     int     rank;
     bit     accepted;
-    if (c < 0) return;
-    while (!lone_arrival(c)) begin
+    do begin
       @(posedge env.sys.clk);
-      if (env.sys.cycle - start > ARRIVAL_CYCLES || window.done || !window.active[c]) return;
-    end
+      if (env.sys.cycle - start > ARRIVAL_CYCLES || window.done) return;
+      c = lone_arrival();
+    end while (c < 0);
     env.wait_cycles(env.rng.range(0, 60));
-    prio = free_prio(c);
-    rank = env.rng.range(START_TAG, CONSTANT);
+    pick_move(c, prio, rank);
     class_write(c, env.cfg.cls_enable[c], prio, rank, env.cfg.lossless[c], env.cfg.alpha[c], accepted);
     arrival_writes++;
     if (accepted && env.rng.chance(50)) begin
       env.wait_cycles(env.rng.range(0, 30));
-      prio = free_prio(c);
-      rank = env.rng.range(START_TAG, CONSTANT);
+      pick_move(c, prio, rank);
       class_write(c, env.cfg.cls_enable[c], prio, rank, env.cfg.lossless[c], env.cfg.alpha[c], accepted);
       arrival_writes++;
     end
@@ -454,7 +457,7 @@ class agt_test_class_cfg_traffic extends agt_test;
 
     while (!window.done) begin
       int r = env.rng.range(0, 99);
-      env.wait_cycles(env.rng.range(10, 400));
+      env.wait_cycles(env.rng.range(10, 200));
       if (r < 8) pause_step();
       else if (r < 10) move_step();
       else if (r < 40) arrival_step();
