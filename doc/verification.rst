@@ -1005,6 +1005,18 @@ all 6 runs passed. ``regs_shared_max`` read back 8,192 after each of its
 three writes above CELLS, and CELLS - 1, CELLS / 3 and 1 after the writes
 before them.
 
+Before the cell window, seed 2 of ``many_flows_reduced`` dropped one
+9,216-byte lossy packet of class 0 for congestion, and the drop-rule check
+passed it. The reduced build then gave every class a reserve of 64 cells and
+classes 6 and 7 a headroom of 188, which left SHARED_CELLS at 136. With
+ALPHA_SHIFT 0 a 36-cell packet of class 0 may be dropped once its reserve
+holds more than 28 cells and SHARED_USED plus the class's shared cells
+exceed 100, so about 130 cells in the block (33 KB, under 3 us of the line)
+allow the drop. The test now runs under the total window, and the reduced
+build gives every class a reserve of 16 cells, so SHARED_CELLS is 520 and
+the window 268 cells. The default build keeps its reserves of 64 cells, with
+a window of 3,684 cells.
+
 Before the change to ``flush``, its seed 1 dropped 46 packets of class 0. The
 no-drop premise check found 92 packets of class 0 whose drop the admission
 rule allowed. The largest class 0 bound was 3,718 cells against the 3,577

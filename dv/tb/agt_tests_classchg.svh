@@ -2,14 +2,9 @@
 // agt_tests_classchg.svh : CLASS_CFG writes under traffic
 // =============================================================================
 
-// Classes 0 to 4 carry traffic, class 5 is enabled without traffic, and
-// classes 6 and 7 start disabled without traffic. CLASS_CFG of every class is
-// written at random cycles while the packets flow. Each write is predicted as
-// refused, accepted or either, from what the ports show: a class is known to
-// be idle when it has had no traffic since reset or since it drained, and
-// known to be busy when it is paused and holds a packet that arrived well after
-// the pause. Every lossy class is kept within its reserve by the cell window, so
-// no packet may be lost.
+// Classes 0 to 4 carry traffic, class 5 is enabled without it, and classes 6
+// and 7 start disabled without it. Each CLASS_CFG write is predicted from what
+// the ports show as refused, accepted or either.
 class agt_test_class_cfg_traffic extends agt_test;
   localparam int TRAFFIC_CLASSES = 5;
   localparam int FLOWS_PER_CLASS [TRAFFIC_CLASSES] = '{14, 9, 6, 4, 3};
