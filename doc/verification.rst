@@ -820,10 +820,11 @@ more after the pause and whose last beat was accepted 200 cycles or more
 before. The pause acts at packet boundaries, and the margin covers the
 packet in flight, the lead and two packets (Section 4 of the Interface
 Specification), so that packet cannot have been chosen and its flow is in a
-list. A
-class is in use when it is enabled, is not in use when it is known to be
-idle and disabled, and may be in use otherwise. The predictions are listed
-below.
+list. A class is in use when it is enabled, is not in use when it is known
+to be idle and disabled, and may be in use otherwise. The predictions are
+listed below. The pool rule for lossless classes (Section 5.3 of the
+Interface Specification) is not reached, because SHARED_CELLS always holds
+an MTU packet.
 
 ========= ========================================================================
 Outcome   Write
