@@ -10,10 +10,14 @@ Design
 ``agt_pifo`` keeps one entry for every list that holds a PIFO entry, sorted
 earliest key first in a register array of ``ENTRIES`` entries (256 at full
 size, 32 at the reduced size, 8 for formal). An entry is a ``pifo_entry_t``,
-``{prio_inv, value, list}``, and the class of an entry is ``list[7:5]``. Keys
-compare by ``prio_inv`` first, smaller first, and then by ``value`` as a
-32-bit serial number (``serial_lt``), so values may wrap. Among equal keys the
-entry pushed first stays ahead.
+``{prio_inv, value, list}``, and the class of an entry is ``list[7:5]``. The
+full key of an entry is ``{prio_inv, value, tie}`` (``pifo_key_t``), where
+``tie`` is the entry's ``list`` when its class is on a tag program (START_TAG
+or FINISH_TAG) and zero otherwise. Keys compare by ``prio_inv`` first,
+smaller first, then by ``value`` as a 32-bit serial number (``serial_lt``),
+so values may wrap, and then by ``tie``, smaller first. Among equal full keys
+the entry pushed first stays ahead, so equal tags leave in list order and
+equal values of the other programs in the order they entered.
 
 The unit works in two-cycle slots and makes one fused replace in every slot:
 an optional pop and an optional push. Phase A is the first cycle after reset
@@ -32,7 +36,7 @@ the same array. The table below gives the work of each phase.
 ======= =====================================================================
 Phase   Action
 ======= =====================================================================
-A       Serial compare of the push key against every entry, age check of
+A       Full-key compare of the push key against every entry, age check of
         every entry and of the push key, per-entry eligibility from the class
         flags, first-level find-first in every group of ``G`` entries for the
         first eligible entry and the first eligible entry of an
@@ -51,7 +55,8 @@ at full size, 4 groups of 8 at 32 entries and 2 groups of 4 at 8 entries.
 The selection over the array does not depend on the push key, so both levels
 of it are made in phase A, and phase B starts from registered pop positions.
 The longest phase A paths are the 32-bit serial subtract of the push key
-against an entry, and the two-level find-first followed by the 256-way
+against an entry, beside which the value equality and the 8-bit tie compare
+settle earlier, and the two-level find-first followed by the 256-way
 candidate mux and the priority compare that marks the entries to raise. The
 longest phase B path is the 256-input AND-OR that gives the compare result of
 the candidate, the bypass decision and the 4-way shift mux of each entry, with
@@ -85,7 +90,8 @@ apply to the next slot. An entry of class ``c`` is eligible when
 ``i_class_paused[c]``, ``i_class_over_max[c]`` and ``i_class_max_short[c]``
 are low, and ``i_class_max_near[c]`` is low or the pop of the sampling cycle
 was not of class ``c``. A class uses time values when its program is
-``RANK_ARRIVAL`` or ``RANK_PACING``.
+``RANK_ARRIVAL`` or ``RANK_PACING``, and breaks ties by list when it is
+``RANK_START_TAG`` or ``RANK_FINISH_TAG``.
 
 The short and near flags from ``agt_pace`` include the charge of every pop
 but the one made in the cycle they are sampled. That pop is covered by the
@@ -107,23 +113,32 @@ works as the port near flag does. The selection applied to a sequence of keys
 takes the first eligible entry of an under-minimum class if there is one, and
 otherwise the first eligible entry.
 
-1. The push key is placed behind every entry whose key is at or ahead of it.
+1. The push key is placed behind every entry whose full key is at or ahead of
+   it.
    The selection is applied to the array and the push key together. If it
    picks the push key, the slot pops the push key (bypass) and the array
    stays as it is.
 2. Otherwise, if the selection picks an array entry ``p``, that entry is
-   popped. Every entry ahead of ``p`` with the priority of ``p`` is raised to
-   the value of ``p``. The push key, if any, is then inserted by key, except
-   that a push key of the priority of ``p`` that would land ahead of ``p``
-   takes the value of ``p`` and its place.
+   popped. Every entry ahead of ``p`` with the priority of ``p`` whose class
+   is not on a tag program is raised to the value of ``p``. The push key, if
+   any, is then inserted by key, except that a push key of the priority of
+   ``p`` whose class is not on a tag program and that would land ahead of
+   ``p`` takes the value of ``p`` and its place.
 3. Otherwise the push key, if any, is inserted by key, unless the array is
    full, in which case ``o_push_ready`` stays low and the push waits.
 
 The raise keeps the array sorted because the raised entries form the tail of
-the run of their priority ahead of ``p``. It only changes values when classes
-that share a priority use time values and one of them is blocked, or when a
-class under its minimum is served ahead of an eligible class of its priority.
-A bypass does not raise.
+the run of their priority ahead of ``p``, and their ``tie`` is zero, as is
+that of ``p``, since classes in use that share a priority share a program. It
+only changes values when classes that share a priority use time values or
+CONSTANT and one of them is blocked, or when a class under its minimum is
+served ahead of an eligible class of its priority. Entries of a tag program
+are never raised. A raised entry keeps its own list as ``tie``, so it could
+land behind an entry that follows ``p`` with the same value and a lower list.
+A tag program has its priority to itself when the class table rules are met,
+so entries ahead of ``p`` of its priority are of its own class and as
+eligible as ``p``. Without the raise, a push key that lands ahead of ``p``
+is simply inserted ahead of it. A bypass does not raise.
 
 Age clamp
 =========
@@ -189,7 +204,13 @@ eligible, the bypass with one list pushed back in every slot, an
 under-minimum class against a high-priority list pushed back in every slot,
 the push, pop and raise in one slot (array X(class 1, 100, over maximum),
 Y(class 2, 300) at one priority with arrival values, push Z(200) in the slot
-that pops Y, result [X(300), Z(300)]), the decision rate, the charge hold (a
+that pops Y, result [X(300), Z(300)]), equal keys (four lists of a
+FINISH_TAG class pushed with one tag in the order of tiers 7, 3, 0, 5 leave
+as 0, 3, 5, 7, a list pushed back with an equal tag goes ahead of a higher
+list, and three lists of one CONSTANT value pushed back in every slot leave
+in turn, 5, 1, 3, 5, 1, 3), random traffic with tags within three values, at
+one priority shared by four START_TAG classes and another shared by four
+FINISH_TAG classes, the decision rate, the charge hold (a
 near class re-pushed every slot is never popped in two slots running while
 another class fills the slots between, and a near port pops at most every
 other slot, as does a near budget), random short and near flags in the

@@ -82,9 +82,10 @@ Move                Condition                         Cycle
 =================== ================================= =========================
 contest             a push-back or a set entry. The   phase B
                     earlier of the push-back and the
-                    earliest set entry is loaded into
-                    the push register, the set entry
-                    on equal keys. A push-back that
+                    earliest set entry by full key is
+                    loaded into the push register,
+                    the set entry on equal full keys.
+                    A push-back that
                     loses takes the place of the
                     entry that won.
 fill                a free place in the set. The      any cycle
@@ -116,7 +117,12 @@ cycle the earliest set entry is compared with the first next value of every
 list (with the priority of the list's class) and with the value of the
 append. The popped list picks its result through a one-bit ``LISTS``-way mux,
 like its next-flow valid bit, and only that select and the load mux follow
-``i_pop``. The compares cost one 35-bit comparator per list.
+``i_pop``. Every compare is over the full key of the PIFO datasheet
+(``{prio_inv, value, tie}``, with the list as ``tie`` for a class on a tag
+program), and the list of each comparator is a constant, so the compares cost
+one 35-bit comparator and one 8-bit compare per list. The order of the set and
+the rotation compare use the same full key. The tag flag of each class is
+registered from ``i_class_cfg``, as is the time flag.
 
 Every list has at most one entry in the PIFO, the push register, the set, the
 queue or the staging FIFO, so the queue never holds more than ``LISTS``
@@ -162,11 +168,10 @@ last non-empty list of class ``c``     no other list of the class holds a flag a
 A CLASS_CFG write executed in cycle ``w`` reaches ``i_class_cfg`` in cycle
 ``w+1``. Every activation that read the old priority in cycle ``w-1`` or
 earlier is then counted in the bit the table checks in cycle ``w``. An
-append first offered in cycle ``w`` itself, or later, is not counted, and
-its value was computed by ``agt_rank`` with the program of the cycle of its
-lookup. The firmware procedure of the interface specification (Eligibility
-and order of choice) covers both cases, because the class is disabled and
-holds no cell when it is changed.
+append first offered in cycle ``w`` or later is counted by the busy vector of
+``agt_rank`` (agt_rank unit description, Class busy), which ``agt_top`` ORs
+with this one, and that vector also covers the cycle in which ``agt_rank``
+read the program for the append's value.
 
 Memories
 ========

@@ -64,6 +64,7 @@ module agt_pifo
   logic        [NUM_CLASS-1:0] class_eligible_r;
   logic        [NUM_CLASS-1:0] class_under_min_r;
   logic        [NUM_CLASS-1:0] class_time_r;
+  logic        [NUM_CLASS-1:0] class_tag_r;
   logic                        pop_ok_r;
   logic        [  VALUE_W-1:0] threshold_r;
 
@@ -72,16 +73,19 @@ module agt_pifo
   pifo_entry_t                 push_r;
   logic                        push_eligible_r;
   logic                        push_under_min_r;
+  logic                        push_tag_r;
 
   // ---------------------------------------------------------------------------
   // Phase A: push key
   // ---------------------------------------------------------------------------
   logic        [  CLASS_W-1:0] push_class;
   logic                        push_stale;
+  pifo_key_t                   push_key;
   pifo_entry_t                 push_clamped;
 
   assign push_class = i_push.list[LIST_W-1-:CLASS_W];
   assign push_stale = class_time_r[push_class] && !serial_lt(threshold_r, i_push.rank.value);
+  assign push_key   = key_of(i_push, class_tag_r[push_class]);
 
   always_comb begin
     push_clamped = i_push;
@@ -145,12 +149,13 @@ module agt_pifo
         .i_entry          (entry_r[grp*GRP_SIZE+:GRP_SIZE]),
         .i_valid          (valid_r[grp*GRP_SIZE+:GRP_SIZE]),
         .i_push_valid     (i_push_valid),
-        .i_push_rank      (i_push.rank),
+        .i_push_key       (push_key),
         .i_push_stale     (push_stale),
         .i_threshold      (threshold_r),
         .i_class_eligible (class_eligible_r),
         .i_class_under_min(class_under_min_r),
         .i_class_time     (class_time_r),
+        .i_class_tag      (class_tag_r),
         .o_el_found       (grp_el_found[grp]),
         .o_el_entry       (grp_el_entry[grp]),
         .o_el_stale       (grp_el_stale[grp]),
@@ -198,6 +203,7 @@ module agt_pifo
       push_r           <= push_clamped;
       push_eligible_r  <= class_eligible_r[push_class];
       push_under_min_r <= class_eligible_r[push_class] && class_under_min_r[push_class];
+      push_tag_r       <= class_tag_r[push_class];
     end
   end
 
@@ -308,8 +314,10 @@ module agt_pifo
   assign push_ahead = !cand_le;
 
   // A push of the popped priority that lands ahead of the popped entry takes
-  // its value and its place, because the entries ahead of it are raised.
-  assign subst = pop_do && push_do
+  // its value and its place, because the entries ahead of it are raised. Tag
+  // programs are never raised, because a raised entry would keep its own
+  // list as the tie and could pass an entry behind the popped one.
+  assign subst = pop_do && push_do && !push_tag_r
                  && (push_r.rank.prio_inv == cand_entry_r.rank.prio_inv) && push_ahead;
 
   always_comb begin
@@ -349,6 +357,7 @@ module agt_pifo
       class_eligible_r  <= '0;
       class_under_min_r <= '0;
       class_time_r      <= '0;
+      class_tag_r       <= '0;
       pop_ok_r          <= 1'b0;
       threshold_r       <= '0;
     end else begin
@@ -363,6 +372,7 @@ module agt_pifo
         for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
           class_time_r[cls] <= (i_class_cfg[cls].prog == RANK_ARRIVAL)
                                || (i_class_cfg[cls].prog == RANK_PACING);
+          class_tag_r[cls] <= is_tag_prog(i_class_cfg[cls].prog);
         end
       end
     end
@@ -409,7 +419,13 @@ module agt_pifo
   always_comb begin
     sorted_ok = '1;
     for (int unsigned idx = 0; idx + 1 < ENTRIES; idx++) begin
-      sorted_ok[idx] = !valid_r[idx+1] || key_le(entry_r[idx].rank, entry_r[idx+1].rank);
+      sorted_ok[idx] = !valid_r[idx+1] || key_le(
+        key_of(
+          entry_r[idx], class_tag_r[entry_r[idx].list[LIST_W-1-:CLASS_W]]
+        ),
+        key_of(
+          entry_r[idx+1], class_tag_r[entry_r[idx+1].list[LIST_W-1-:CLASS_W]])
+      );
     end
   end
 

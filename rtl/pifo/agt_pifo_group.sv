@@ -17,13 +17,14 @@ module agt_pifo_group
     input logic        [SIZE-1:0] i_valid,
 
     // Push key and class state of the slot
-    input logic                  i_push_valid,
-    input rank_t                 i_push_rank,
-    input logic                  i_push_stale,
-    input logic  [  VALUE_W-1:0] i_threshold,
-    input logic  [NUM_CLASS-1:0] i_class_eligible,
-    input logic  [NUM_CLASS-1:0] i_class_under_min,
-    input logic  [NUM_CLASS-1:0] i_class_time,
+    input logic                      i_push_valid,
+    input pifo_key_t                 i_push_key,
+    input logic                      i_push_stale,
+    input logic      [  VALUE_W-1:0] i_threshold,
+    input logic      [NUM_CLASS-1:0] i_class_eligible,
+    input logic      [NUM_CLASS-1:0] i_class_under_min,
+    input logic      [NUM_CLASS-1:0] i_class_time,
+    input logic      [NUM_CLASS-1:0] i_class_tag,
 
     // First eligible and first under-minimum eligible entry of the group
     output logic        o_el_found,
@@ -77,7 +78,7 @@ module agt_pifo_group
   logic [SIZE-1:0] loc_onehot;
   logic [SIZE-1:0] pop_onehot;
   logic [SIZE-1:0] pop_before;
-  logic [SIZE-1:0] same_prio;
+  logic [SIZE-1:0] raise_ok;
 
   // ---------------------------------------------------------------------------
   // Phase A: per-entry compare, age and eligibility
@@ -89,20 +90,22 @@ module agt_pifo_group
       logic [CLASS_W-1:0] cls;
       logic               push_prio;
       cls = i_entry[idx].list[LIST_W-1-:CLASS_W];
-      push_prio = (i_entry[idx].rank.prio_inv == i_push_rank.prio_inv);
+      push_prio = (i_entry[idx].rank.prio_inv == i_push_key.rank.prio_inv);
       stale[idx] = i_valid[idx] && i_class_time[cls] &&
           !serial_lt(i_threshold, i_entry[idx].rank.value);
-      le[idx] = i_valid[idx] &&
-          (key_le(i_entry[idx].rank, i_push_rank) || (i_push_stale && stale[idx] && push_prio));
+      le[idx] = i_valid[idx] && (key_le(key_of(i_entry[idx], i_class_tag[cls]), i_push_key) ||
+                                 (i_push_stale && stale[idx] && push_prio));
       eligible[idx] = i_valid[idx] && i_class_eligible[cls];
       under_min[idx] = eligible[idx] && i_class_under_min[cls];
     end
   end
 
-  // Entries of the priority of the chosen candidate, for the raise
+  // Entries of the priority of the chosen candidate that a raise may move.
+  // Entries of a tag program keep their value.
   always_comb begin
     for (int unsigned idx = 0; idx < SIZE; idx++) begin
-      same_prio[idx] = (i_entry[idx].rank.prio_inv == i_cand_prio);
+      raise_ok[idx] = (i_entry[idx].rank.prio_inv == i_cand_prio)
+          && !i_class_tag[i_entry[idx].list[LIST_W-1-:CLASS_W]];
     end
   end
 
@@ -153,7 +156,7 @@ module agt_pifo_group
   // ---------------------------------------------------------------------------
   logic [SIZE-1:0] stale_r;
   logic [SIZE-1:0] pop_onehot_r;
-  logic [SIZE-1:0] same_prio_r;
+  logic [SIZE-1:0] raise_ok_r;
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
@@ -161,7 +164,7 @@ module agt_pifo_group
       o_pop_before <= pop_before;
       stale_r      <= stale;
       pop_onehot_r <= pop_onehot;
-      same_prio_r  <= same_prio;
+      raise_ok_r   <= raise_ok;
     end
   end
 
@@ -175,7 +178,7 @@ module agt_pifo_group
   always_comb begin
     for (int unsigned idx = 0; idx < SIZE; idx++) begin
       src[idx] = i_entry[idx];
-      if (i_pop_do && o_pop_before[idx] && same_prio_r[idx]) begin
+      if (i_pop_do && o_pop_before[idx] && raise_ok_r[idx]) begin
         src[idx].rank.value = i_pop_value;
       end else if (stale_r[idx]) begin
         src[idx].rank.value = i_threshold;

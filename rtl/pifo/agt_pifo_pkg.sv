@@ -15,16 +15,33 @@ package agt_pifo_pkg;
   // Age past which time values are clamped
   localparam int unsigned AGE_LIMIT_LOG2 = 30;
 
+  // Full key: rank, then the list id for classes on a tag program
+  typedef struct packed {
+    rank_t             rank;
+    logic [LIST_W-1:0] tie;
+  } pifo_key_t;
+
+  function automatic logic is_tag_prog(input rank_prog_e prog);
+    return (prog == RANK_START_TAG) || (prog == RANK_FINISH_TAG);
+  endfunction
+
+  function automatic pifo_key_t key_of(input pifo_entry_t entry, input logic tag);
+    return '{rank: entry.rank, tie: tag ? entry.list : '0};
+  endfunction
+
   // a sorts strictly ahead of b
-  function automatic logic key_lt(input rank_t a, input rank_t b);
-    if (a.prio_inv != b.prio_inv) begin
-      return a.prio_inv < b.prio_inv;
+  function automatic logic key_lt(input pifo_key_t a, input pifo_key_t b);
+    if (a.rank.prio_inv != b.rank.prio_inv) begin
+      return a.rank.prio_inv < b.rank.prio_inv;
     end
-    return serial_lt(a.value, b.value);
+    if (a.rank.value != b.rank.value) begin
+      return serial_lt(a.rank.value, b.rank.value);
+    end
+    return a.tie < b.tie;
   endfunction
 
   // a sorts ahead of b or ties with it
-  function automatic logic key_le(input rank_t a, input rank_t b);
+  function automatic logic key_le(input pifo_key_t a, input pifo_key_t b);
     return !key_lt(b, a);
   endfunction
 

@@ -75,6 +75,7 @@ module agt_tiers
   // ---------------------------------------------------------------------------
   list_ctl_t                   ctl_r           [LISTS];
   logic        [NUM_CLASS-1:0] class_time_r;
+  logic        [NUM_CLASS-1:0] class_tag_r;
   logic        [  VALUE_W-1:0] threshold_r;
   logic        [   LIDX_W-1:0] scrub_idx_r;
 
@@ -162,22 +163,32 @@ module agt_tiers
 
   // The first waiting entry is compared with the first next value of every
   // list from flops, and the popped list only selects its result. This keeps
-  // the 35-bit compare off the path from i_pop into the push register.
-  rank_t                          first_rank;
-  logic  [LISTS-1:0][VALUE_W-1:0] next1_values;
-  logic  [LISTS-1:0]              list_first_ahead;
-  logic                           app_first_ahead;
-  logic                           first_ahead;
+  // the 43-bit compare off the path from i_pop into the push register.
+  agt_pifo_pkg::pifo_key_t                          first_key;
+  logic                    [LISTS-1:0][VALUE_W-1:0] next1_values;
+  logic                    [LISTS-1:0]              list_first_ahead;
+  logic                                             app_first_ahead;
+  logic                                             first_ahead;
 
   always_comb begin
     for (int unsigned idx = 0; idx < LISTS; idx++) begin
-      list_first_ahead[idx] = agt_pifo_pkg::key_le(
-          first_rank, '{prio_inv: ~i_class_cfg[idx>>TIER_IDX_W].prio, value: next1_values[idx]});
+      agt_pifo_pkg::pifo_key_t list_key;
+      list_key.rank.prio_inv = ~i_class_cfg[idx>>TIER_IDX_W].prio;
+      list_key.rank.value = next1_values[idx];
+      list_key.tie = '0;
+      if (class_tag_r[idx>>TIER_IDX_W]) begin
+        list_key.tie = {CLASS_W'(idx >> TIER_IDX_W), TIER_W'(idx % TIERS)};
+      end
+      list_first_ahead[idx] = agt_pifo_pkg::key_le(first_key, list_key);
     end
   end
 
   assign app_first_ahead = agt_pifo_pkg::key_le(
-      first_rank, '{prio_inv: repush.rank.prio_inv, value: i_app.value}
+      first_key,
+      '{
+          rank: '{prio_inv: repush.rank.prio_inv, value: i_app.value},
+          tie: class_tag_r[i_pop.list[LIST_W-1-:CLASS_W]] ? i_pop.list : '0
+      }
   );
   assign first_ahead = ctl_r[dec_idx].next1_valid ? list_first_ahead[dec_idx] : app_first_ahead;
 
@@ -221,7 +232,7 @@ module agt_tiers
       .i_contest      (contest),
       .i_repush_valid (repush_valid),
       .i_repush       (repush),
-      .o_first_rank   (first_rank),
+      .o_first_key    (first_key),
       .i_first_ahead  (first_ahead),
       .o_load_valid   (load_valid),
       .o_load         (load),
@@ -236,6 +247,7 @@ module agt_tiers
       .o_queue_wr_data(rotate_data),
       .i_threshold    (threshold_r),
       .i_class_time   (class_time_r),
+      .i_class_tag    (class_tag_r),
       .o_count        (wait_count)
   );
 
@@ -568,6 +580,7 @@ module agt_tiers
       refill_r       <= 1'b0;
       pop_ev_valid_r <= 1'b0;
       class_time_r   <= '0;
+      class_tag_r    <= '0;
       scrub_idx_r    <= '0;
     end else begin
       pop_r          <= i_pop_valid;
@@ -577,6 +590,7 @@ module agt_tiers
       scrub_idx_r    <= scrub_idx_r + LIDX_W'(1);
       for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
         class_time_r[cls] <= is_time_prog(i_class_cfg[cls].prog);
+        class_tag_r[cls]  <= agt_pifo_pkg::is_tag_prog(i_class_cfg[cls].prog);
       end
     end
   end

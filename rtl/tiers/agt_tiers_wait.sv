@@ -4,6 +4,7 @@
 
 module agt_tiers_wait
   import agt_pkg::*;
+  import agt_pifo_pkg::*;
   import agt_tiers_pkg::*;
 #(
     parameter int unsigned DEPTH = 4
@@ -16,7 +17,7 @@ module agt_tiers_wait
     input  logic        i_contest,
     input  logic        i_repush_valid,
     input  pifo_entry_t i_repush,
-    output rank_t       o_first_rank,
+    output pifo_key_t   o_first_key,
     input  logic        i_first_ahead,
     output logic        o_load_valid,
     output pifo_entry_t o_load,
@@ -38,31 +39,45 @@ module agt_tiers_wait
     input logic [  VALUE_W-1:0] i_threshold,
     input logic [NUM_CLASS-1:0] i_class_time,
 
+    // Classes whose keys break ties by list
+    input logic [NUM_CLASS-1:0] i_class_tag,
+
     output logic [$clog2(DEPTH+1)-1:0] o_count
 );
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
 
-  logic        [DEPTH-1:0]            valid_r;
-  pifo_entry_t [DEPTH-1:0]            entry_r;
+  logic        [DEPTH-1:0] valid_r;
+  pifo_entry_t [DEPTH-1:0] entry_r;
+  pifo_key_t   [DEPTH-1:0] key;
+
+  function automatic pifo_key_t full_key(input pifo_entry_t entry);
+    return key_of(entry, i_class_tag[entry.list[LIST_W-1-:CLASS_W]]);
+  endfunction
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      key[i] = full_key(entry_r[i]);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Order of the waiting entries
   // ---------------------------------------------------------------------------
   // Entry i goes before entry j when its key is earlier, or equal with i < j
-  logic        [DEPTH-1:0][DEPTH-1:0] precedes;
-  logic        [DEPTH-1:0]            first_onehot;
-  logic        [DEPTH-1:0]            last_onehot;
-  logic                               any_valid;
-  logic                               full;
+  logic [DEPTH-1:0][DEPTH-1:0] precedes;
+  logic [DEPTH-1:0]            first_onehot;
+  logic [DEPTH-1:0]            last_onehot;
+  logic                        any_valid;
+  logic                        full;
 
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       for (int unsigned j = 0; j < DEPTH; j++) begin
         if (i < j) begin
-          precedes[i][j] = agt_pifo_pkg::key_le(entry_r[i].rank, entry_r[j].rank);
+          precedes[i][j] = key_le(key[i], key[j]);
         end else if (i > j) begin
-          precedes[i][j] = agt_pifo_pkg::key_lt(entry_r[i].rank, entry_r[j].rank);
+          precedes[i][j] = key_lt(key[i], key[j]);
         end else begin
           precedes[i][j] = 1'b0;
         end
@@ -107,7 +122,7 @@ module agt_tiers_wait
   logic take_first;
   logic displace;
 
-  assign o_first_rank = first_entry.rank;
+  assign o_first_key  = full_key(first_entry);
   assign take_first   = i_contest && any_valid && (!i_repush_valid || i_first_ahead);
   assign displace     = take_first && i_repush_valid;
   assign o_load_valid = i_contest && (any_valid || i_repush_valid);
@@ -155,7 +170,7 @@ module agt_tiers_wait
   // With the set full, the queue head is compared with the last entry once a
   // slot, away from the contest. The later one goes to the end of the queue.
   assign rotate          = full && !i_slot_end && i_queue_valid;
-  assign rotate_in       = rotate && agt_pifo_pkg::key_lt(queue_head.rank, last_entry.rank);
+  assign rotate_in       = rotate && key_lt(full_key(queue_head), full_key(last_entry));
   assign o_queue_take    = fill_queue || rotate;
   assign o_queue_wr      = rotate;
   assign o_queue_wr_data = rotate_in ? last_entry : queue_head;
@@ -224,9 +239,9 @@ module agt_tiers_wait
       // The pushed key is at or ahead of every entry left waiting
       load_late = load_late
                   | (o_load_valid && valid_r[i] && !(take_first && first_onehot[i])
-                     && agt_pifo_pkg::key_lt(entry_r[i].rank, o_load.rank));
+                     && key_lt(key[i], full_key(o_load)));
     end
-    load_late = load_late | (displace && agt_pifo_pkg::key_lt(i_repush.rank, o_load.rank));
+    load_late = load_late | (displace && key_lt(full_key(i_repush), full_key(o_load)));
   end
 
   ap_one_entry_per_list :
@@ -250,8 +265,8 @@ module agt_tiers_wait
   ap_first_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_repush_valid && any_valid
-    |-> (i_first_ahead == agt_pifo_pkg::key_le(
-      first_entry.rank, i_repush.rank
+    |-> (i_first_ahead == key_le(
+      o_first_key, full_key(i_repush)
   )));
 `endif
 

@@ -82,11 +82,20 @@ module agt_pifo_fv
     return (b - a) < HALF_RANGE;
   endfunction
 
-  function automatic logic rank_le(input rank_t a, input rank_t b);
-    if (a.prio_inv != b.prio_inv) begin
-      return a.prio_inv < b.prio_inv;
+  // Full key order: priority, serial value, then the list for a tag program
+  function automatic logic key_le(input pifo_entry_t a, input pifo_entry_t b,
+                                  input logic [NUM_CLASS-1:0] tag);
+    logic [LIST_W-1:0] tie_a;
+    logic [LIST_W-1:0] tie_b;
+    tie_a = tag[class_of(a.list)] ? a.list : '0;
+    tie_b = tag[class_of(b.list)] ? b.list : '0;
+    if (a.rank.prio_inv != b.rank.prio_inv) begin
+      return a.rank.prio_inv < b.rank.prio_inv;
     end
-    return value_le(a.value, b.value);
+    if (a.rank.value != b.rank.value) begin
+      return value_le(a.rank.value, b.rank.value);
+    end
+    return tie_a <= tie_b;
   endfunction
 
   // A value of a priority with entries lies after the first of them or
@@ -113,6 +122,10 @@ module agt_pifo_fv
 
   function automatic logic is_time_prog(input rank_prog_e prog);
     return (prog == RANK_ARRIVAL) || (prog == RANK_PACING);
+  endfunction
+
+  function automatic logic is_tag_prog(input rank_prog_e prog);
+    return (prog == RANK_START_TAG) || (prog == RANK_FINISH_TAG);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -157,11 +170,13 @@ module agt_pifo_fv
   // Class table
   // ---------------------------------------------------------------------------
   logic [NUM_CLASS-1:0]             class_time;
+  logic [NUM_CLASS-1:0]             class_tag;
   logic [NUM_CLASS-1:0][PRIO_W-1:0] class_prio_inv;
 
   always_comb begin
     for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
       class_time[cls]     = is_time_prog(i_class_cfg[cls].prog);
+      class_tag[cls]      = is_tag_prog(i_class_cfg[cls].prog);
       class_prio_inv[cls] = ~i_class_cfg[cls].prio;
     end
   end
@@ -185,6 +200,7 @@ module agt_pifo_fv
   logic        [NUM_CLASS-1:0] slot_eligible_r;
   logic        [NUM_CLASS-1:0] slot_under_min_r;
   logic        [NUM_CLASS-1:0] slot_time_r;
+  logic        [NUM_CLASS-1:0] slot_tag_r;
   logic                        slot_pop_ok_r;
   logic        [  VALUE_W-1:0] slot_threshold_r;
   logic                        push_sampled_r;
@@ -198,6 +214,7 @@ module agt_pifo_fv
       slot_eligible_r  <= '0;
       slot_under_min_r <= '0;
       slot_time_r      <= '0;
+      slot_tag_r       <= '0;
       slot_pop_ok_r    <= 1'b0;
       slot_threshold_r <= '0;
       push_sampled_r   <= 1'b0;
@@ -210,6 +227,7 @@ module agt_pifo_fv
                             & ~(i_class_max_near & popped_class);
         slot_under_min_r <= i_class_under_min;
         slot_time_r <= class_time;
+        slot_tag_r <= class_tag;
         slot_pop_ok_r    <= i_pop_ready && i_budget_ok && !i_port_over_max
                             && !i_port_max_short && !((i_port_max_near || i_budget_near) && o_pop_valid);
         slot_threshold_r <= i_now - AGE_LIMIT;
@@ -384,7 +402,7 @@ module agt_pifo_fv
         prefix = 1'b0;
       end
       for (int unsigned later = idx + 1; later < ENTRIES; later++) begin
-        if (valid[later] && !rank_le(entry[idx].rank, entry[later].rank)) begin
+        if (valid[later] && !key_le(entry[idx], entry[later], class_tag)) begin
           sorted = 1'b0;
         end
       end
@@ -441,12 +459,12 @@ module agt_pifo_fv
       if (eligible && !el_found) begin
         el_found      = 1'b1;
         el_first[idx] = 1'b1;
-        el_ahead      = rank_le(clamped[idx].rank, push_clamped.rank);
+        el_ahead      = key_le(clamped[idx], push_clamped, slot_tag_r);
       end
       if (eligible && slot_under_min_r[cls] && !um_found) begin
         um_found      = 1'b1;
         um_first[idx] = 1'b1;
-        um_ahead      = rank_le(clamped[idx].rank, push_clamped.rank);
+        um_ahead      = key_le(clamped[idx], push_clamped, slot_tag_r);
       end
     end
 
@@ -489,6 +507,7 @@ module agt_pifo_fv
   assign slot_inputs_match = (u_pifo.class_eligible_r == slot_eligible_r)
                              && (u_pifo.class_under_min_r == slot_under_min_r)
                              && (u_pifo.class_time_r == slot_time_r)
+                             && (u_pifo.class_tag_r == slot_tag_r)
                              && (u_pifo.pop_ok_r == slot_pop_ok_r)
                              && (u_pifo.threshold_r == slot_threshold_r)
                              && (!phase_b_r || (u_pifo.push_valid_r == push_sampled_r));
@@ -499,7 +518,8 @@ module agt_pifo_fv
 
   assign first_slots = (slot_seen_r || (valid == '0 && count == '0)) && (!slot_seen_r || live_r)
                        && (clamp_seen_r || count <= CNT_W'(1)) && (!clamp_seen_r || slot_seen_r)
-                       && (slot_seen_r || (slot_time_r == '0 && slot_threshold_r == '0
+                       && (slot_seen_r || (slot_time_r == '0 && slot_tag_r == '0
+                                           && slot_threshold_r == '0
                                            && slot_eligible_r == '0 && !slot_pop_ok_r));
   assign threshold_match = !slot_seen_r
                            || slot_threshold_r == i_now - AGE_LIMIT
@@ -509,18 +529,23 @@ module agt_pifo_fv
   // In phase A the programs were sampled in the last cycle. A busy class has
   // kept its program since then, which is what the clamp relies on.
   logic [NUM_CLASS-1:0] last_time;
+  logic [NUM_CLASS-1:0] last_tag;
   logic                 slot_table_match;
 
   always_comb begin
     for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
       last_time[cls] = is_time_prog(cfg_r[cls].prog);
+      last_tag[cls]  = is_tag_prog(cfg_r[cls].prog);
     end
     slot_table_match = !slot_seen_r
-        || ((phase_b_r || slot_time_r == last_time)
+        || ((phase_b_r || (slot_time_r == last_time && slot_tag_r == last_tag))
             && ((slot_time_r ^ class_time) & class_held) == '0
+            && ((slot_tag_r ^ class_tag) & class_held) == '0
             && (!(phase_b_r && push_sampled_r)
-                || slot_time_r[class_of(push_sampled_entry_r.list)]
-                   == class_time[class_of(push_sampled_entry_r.list)]));
+                || (slot_time_r[class_of(push_sampled_entry_r.list)]
+                    == class_time[class_of(push_sampled_entry_r.list)]
+                    && slot_tag_r[class_of(push_sampled_entry_r.list)]
+                       == class_tag[class_of(push_sampled_entry_r.list)])));
   end
 
   // Phase A results held for phase B
@@ -535,7 +560,7 @@ module agt_pifo_fv
   logic        [ENTRIES-1:0] held_stale;
   logic        [ENTRIES-1:0] held_sel;
   logic        [ENTRIES-1:0] held_before;
-  logic        [ENTRIES-1:0] held_same_prio;
+  logic        [ENTRIES-1:0] held_raise;
   logic                      held_any_el;
   logic                      held_any_um;
   pifo_entry_t               held_cand;
@@ -547,12 +572,12 @@ module agt_pifo_fv
   // Group stage registers, by group
   logic        [NUM_GRP-1:0][GRP_SIZE-1:0] group_stale_r;
   logic        [NUM_GRP-1:0][GRP_SIZE-1:0] group_pop_onehot_r;
-  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] group_same_prio_r;
+  logic        [NUM_GRP-1:0][GRP_SIZE-1:0] group_raise_r;
 
   for (genvar grp = 0; grp < NUM_GRP; grp++) begin : g_group_regs
     assign group_stale_r[grp]      = u_pifo.g_grp[grp].u_group.stale_r;
     assign group_pop_onehot_r[grp] = u_pifo.g_grp[grp].u_group.pop_onehot_r;
-    assign group_same_prio_r[grp]  = u_pifo.g_grp[grp].u_group.same_prio_r;
+    assign group_raise_r[grp]      = u_pifo.g_grp[grp].u_group.raise_ok_r;
   end
 
   always_comb begin
@@ -579,7 +604,7 @@ module agt_pifo_fv
       held_stale[idx] = valid[idx] && slot_time_r[cls]
                         && !serial_lt(slot_threshold_r, entry[idx].rank.value);
       held_le[idx] = valid[idx]
-          && (agt_pifo_pkg::key_le(entry[idx].rank, push_sampled_entry_r.rank)
+          && (key_le(entry[idx], push_sampled_entry_r, slot_tag_r)
               || (held_push_stale && held_stale[idx]
                   && entry[idx].rank.prio_inv == push_sampled_entry_r.rank.prio_inv));
       eligible = valid[idx] && slot_eligible_r[cls];
@@ -606,13 +631,14 @@ module agt_pifo_fv
       held_before[idx] = !reached;
     end
     for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
-      held_same_prio[idx] = (entry[idx].rank.prio_inv == held_cand.rank.prio_inv);
+      held_raise[idx] = (entry[idx].rank.prio_inv == held_cand.rank.prio_inv)
+                        && !slot_tag_r[class_of(entry[idx].list)];
     end
 
     group_regs_match = !phase_b_r
         || ((u_pifo.grp_le == held_le) && (group_stale_r == held_stale)
             && (group_pop_onehot_r == held_sel) && (u_pifo.grp_pop_before == held_before)
-            && (group_same_prio_r == held_same_prio)
+            && (group_raise_r == held_raise)
             && (u_pifo.any_el_r == held_any_el) && (u_pifo.any_um_r == held_any_um)
             && (u_pifo.cand_entry_r == held_cand) && (u_pifo.cand_stale_r == held_cand_stale)
             && (!push_sampled_r || (list_known(held_push.list)
@@ -746,13 +772,13 @@ module agt_pifo_fv
         source_recent = 1'b0;
       end
       for (int unsigned later = idx + 1; later < ENTRIES; later++) begin
-        if (valid[later] && !rank_le(source[idx].rank, source[later].rank)) begin
+        if (valid[later] && !key_le(source[idx], source[later], class_tag)) begin
           source_sorted = 1'b0;
         end
       end
       if (valid[idx] && push_sampled_r) begin
-        if (le_flat[idx] ? !rank_le(source[idx].rank, u_pifo.push_new.rank)
-                         : !rank_le(u_pifo.push_new.rank, source[idx].rank)) begin
+        if (le_flat[idx] ? !key_le(source[idx], u_pifo.push_new, class_tag)
+                         : !key_le(u_pifo.push_new, source[idx], class_tag)) begin
           push_placed = 1'b0;
         end
       end
@@ -778,7 +804,7 @@ module agt_pifo_fv
         next_recent = 1'b0;
       end
       for (int unsigned later = idx + 1; later < ENTRIES; later++) begin
-        if (next_valid[later] && !rank_le(next_entry[idx].rank, next_entry[later].rank)) begin
+        if (next_valid[later] && !key_le(next_entry[idx], next_entry[later], class_tag)) begin
           next_sorted = 1'b0;
         end
       end

@@ -94,6 +94,7 @@ module tb_pifo_env
   // ---------------------------------------------------------------------------
   pifo_entry_t                 model_q       [$];
   logic        [NUM_CLASS-1:0] model_time;
+  logic        [NUM_CLASS-1:0] model_tag;
   slot_in_t                    cur_in;
   int unsigned                 errors;
   bit                          verbose;
@@ -115,11 +116,17 @@ module tb_pifo_env
     return diff[31];
   endfunction
 
-  // Strict key order: priority, then serial value
+  // List id as the last part of the key, for tag programs only
+  function automatic logic [LIST_W-1:0] tie_of(input pifo_entry_t entry);
+    return model_tag[cls_of(entry)] ? entry.list : '0;
+  endfunction
+
+  // Strict key order: priority, then serial value, then tie
   function automatic bit key_before(input pifo_entry_t a, input pifo_entry_t b);
     if (a.rank.prio_inv < b.rank.prio_inv) return 1'b1;
     if (a.rank.prio_inv > b.rank.prio_inv) return 1'b0;
-    return serial_before(a.rank.value, b.rank.value);
+    if (a.rank.value != b.rank.value) return serial_before(a.rank.value, b.rank.value);
+    return tie_of(a) < tie_of(b);
   endfunction
 
   function automatic bit eligible(input pifo_entry_t entry, input slot_in_t in);
@@ -205,7 +212,7 @@ module tb_pifo_env
       exp_pop_v = 1'b1;
       exp_pop   = popped;
       for (int idx = 0; idx < at; idx++) begin
-        if (model_q[idx].rank.prio_inv == popped.rank.prio_inv) begin
+        if (model_q[idx].rank.prio_inv == popped.rank.prio_inv && !model_tag[cls_of(model_q[idx])]) begin
           if (model_q[idx].rank.value != popped.rank.value) raises++;
           model_q[idx].rank.value = popped.rank.value;
         end
@@ -213,7 +220,7 @@ module tb_pifo_env
       model_q.delete(at);
       if (push_v) begin
         exp_taken = 1'b1;
-        if (ins <= at && key.rank.prio_inv == popped.rank.prio_inv) begin
+        if (ins <= at && key.rank.prio_inv == popped.rank.prio_inv && !model_tag[cls_of(key)]) begin
           key.rank.value = popped.rank.value;
           model_q.insert(at, key);
         end else begin
@@ -271,6 +278,8 @@ module tb_pifo_env
   // ---------------------------------------------------------------------------
   logic        [31:0] tag_base   [NUM_CLASS];
   logic        [31:0] const_val  [NUM_CLASS];
+  int unsigned        tag_step;
+  int unsigned        tag_span;
   bit                 push_hold;
   bit                 last_pop_v;
   pifo_entry_t        last_pop;
@@ -295,8 +304,8 @@ module tb_pifo_env
       RANK_ARRIVAL, RANK_PACING: return now - 32'($urandom_range(0, 6000));
       RANK_CONSTANT:             return const_val[cls];
       default: begin
-        tag_base[cls] = tag_base[cls] + 32'($urandom_range(0, 40));
-        return tag_base[cls] + 32'($urandom_range(0, 3000));
+        tag_base[cls] = tag_base[cls] + 32'($urandom_range(0, tag_step));
+        return tag_base[cls] + 32'($urandom_range(0, tag_span));
       end
     endcase
   endfunction
@@ -438,6 +447,7 @@ module tb_pifo_env
     if (slot_pop_v) next_in.held[cls_of(slot_pop)] = next_in.max_near[cls_of(slot_pop)];
     for (int cls = 0; cls < NUM_CLASS; cls++) begin
       model_time[cls] = is_time(class_cfg[cls].prog);
+      model_tag[cls]  = class_cfg[cls].prog inside {RANK_START_TAG, RANK_FINISH_TAG};
     end
     cur_in = next_in;
     @(negedge i_clk);
@@ -623,6 +633,90 @@ module tb_pifo_env
     in.over_max = 8'b0000_0010;
     run_slot(1'b1, make_key(8'h41, 32'd500), in);
     run_slot(1'b0, '0, in);
+    drain();
+  endtask
+
+  // Equal tags leave in list order, equal CONSTANT values in entry order
+  task automatic case_tie_order();
+    slot_in_t                 in;
+    logic        [TIER_W-1:0] tag_tiers [4];
+    logic        [TIER_W-1:0] const_tiers [3];
+    logic        [TIER_W-1:0] sorted_tiers [4];
+    logic        [LIST_W-1:0] list;
+    drain();
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      class_cfg[cls].prio = 3'd0;
+      class_cfg[cls].prog = RANK_ARRIVAL;
+    end
+    class_cfg[2].prio = 3'd5;
+    class_cfg[2].prog = RANK_FINISH_TAG;
+    class_cfg[4].prio = 3'd3;
+    class_cfg[4].prog = RANK_CONSTANT;
+    tag_tiers    = '{5'd7, 5'd3, 5'd0, 5'd5};
+    sorted_tiers = '{5'd0, 5'd3, 5'd5, 5'd7};
+    const_tiers  = '{5'd5, 5'd1, 5'd3};
+
+    // Pushes in reverse of list order, with one tag
+    in           = quiet_in();
+    in.pop_ready = 1'b0;
+    run_slot(1'b0, '0, in);
+    foreach (tag_tiers[idx]) begin
+      in.now = now + 32'd2;
+      run_slot(1'b1, make_key({3'd2, tag_tiers[idx]}, 32'hFFFF_FFF0), in);
+    end
+    in.pop_ready = 1'b1;
+    in.now       = now + 32'd2;
+    run_slot(1'b0, '0, in);
+    foreach (sorted_tiers[idx]) begin
+      in.now = now + 32'd2;
+      run_slot(1'b0, '0, in);
+      if (!(last_pop_v && last_pop.list == {3'd2, sorted_tiers[idx]})) begin
+        fail($sformatf("equal tags: pop %0d is list %h, expected %h", idx, last_pop.list,
+                       {3'd2, sorted_tiers[idx]}));
+      end
+    end
+
+    // A list re-pushed with an equal tag goes ahead of a higher list
+    in.pop_ready = 1'b0;
+    in.now       = now + 32'd2;
+    run_slot(1'b1, make_key({3'd2, 5'd6}, 32'd40), in);
+    in.now = now + 32'd2;
+    run_slot(1'b1, make_key({3'd2, 5'd2}, 32'd40), in);
+    in.pop_ready = 1'b1;
+    in.now       = now + 32'd2;
+    run_slot(1'b0, '0, in);
+    in.now = now + 32'd2;
+    run_slot(1'b0, '0, in);
+    if (!(last_pop_v && last_pop.list == {3'd2, 5'd2})) fail("equal tags: tier 2 not first");
+    in.now = now + 32'd2;
+    run_slot(1'b1, make_key({3'd2, 5'd2}, 32'd40), in);
+    if (!(last_pop_v && last_pop.list == {3'd2, 5'd2})) fail("equal tags: re-pushed tier 2 not first");
+    drain();
+
+    // Equal CONSTANT values take turns, each re-pushed list behind the others
+    in           = quiet_in();
+    in.pop_ready = 1'b0;
+    run_slot(1'b0, '0, in);
+    foreach (const_tiers[idx]) begin
+      in.now = now + 32'd2;
+      run_slot(1'b1, make_key({3'd4, const_tiers[idx]}, 32'd77), in);
+    end
+    in.pop_ready = 1'b1;
+    in.now       = now + 32'd2;
+    run_slot(1'b0, '0, in);
+    for (int turn = 0; turn < 9; turn++) begin
+      in.now = now + 32'd2;
+      list   = last_pop.list;
+      if (turn == 0) begin
+        run_slot(1'b0, '0, in);
+      end else begin
+        run_slot(1'b1, make_key(list, 32'd77), in);
+      end
+      if (!(last_pop_v && last_pop.list == {3'd4, const_tiers[turn%3]})) begin
+        fail($sformatf("equal constants: turn %0d is list %h, expected %h", turn, last_pop.list,
+                       {3'd4, const_tiers[turn%3]}));
+      end
+    end
     drain();
   endtask
 
@@ -824,8 +918,11 @@ module tb_pifo_env
     push_hold       = 1'b0;
     last_pop_v      = 1'b0;
     last_pop        = '0;
+    tag_step        = 40;
+    tag_span        = 3000;
     random_config(1'b1);
     model_time = '0;
+    model_tag  = '0;
     repeat (4) @(negedge i_clk);
     rst_n = 1'b1;
 
@@ -853,9 +950,24 @@ module tb_pifo_env
     random_slots(4 * RUN, 70, 40, 60);
     drain();
 
+    // Tag ties: three values at most, START_TAG classes sharing one priority
+    // and FINISH_TAG classes another
+    tag_step = 0;
+    tag_span = 2;
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      class_cfg[cls].prio = (cls < 4) ? 3'd6 : 3'd2;
+      class_cfg[cls].prog = (cls < 4) ? RANK_START_TAG : RANK_FINISH_TAG;
+      tag_base[cls]       = 32'h7FFF_FFFF;
+    end
+    random_slots(4 * RUN, 70, 50, 60);
+    drain();
+    tag_step = 40;
+    tag_span = 3000;
+
     case_bypass();
     case_min_rate();
     case_raise_push();
+    case_tie_order();
     case_paused_head();
     case_rate();
     case_charge_hold();

@@ -145,6 +145,7 @@ module tb_tiers;
   endfunction
 
   bit one_list_mode;
+  bit tie_mode;
 
   // A flow becomes head of line: queue its append
   function automatic void schedule_flow(input int unsigned flow);
@@ -158,6 +159,8 @@ module tb_tiers;
     entry.len  = LEN_W'($urandom_range(64, 9216));
     if (class_cfg[cls].prog == RANK_ARRIVAL) begin
       entry.value = now - 32'($urandom_range(0, 100));
+    end else if (tie_mode) begin
+      entry.value = 32'h7FFF_FFFF + 32'($urandom_range(0, 2));
     end else begin
       list_value[slot] = list_value[slot] + 32'($urandom_range(0, 400));
       entry.value      = list_value[slot];
@@ -350,6 +353,7 @@ module tb_tiers;
   int unsigned                 crowded_until;
   int unsigned                 outside_max;
   int unsigned                 order_checked;
+  int unsigned                 order_ties;
   int unsigned                 order_errors;
   int unsigned                 order_exempt;
   int unsigned                 order_behind_paused;
@@ -357,10 +361,15 @@ module tb_tiers;
   logic        [NUM_CLASS-1:0] paused_prev;
   logic        [NUM_CLASS-1:0] paused_last;
 
-  function automatic rank_t list_key(input int unsigned slot, input logic [31:0] value);
-    rank_t key;
-    key.prio_inv = ~class_cfg[slot/TIERS].prio;
-    key.value    = value;
+  // Full key: the list breaks ties for a tag program
+  function automatic pifo_key_t list_key(input int unsigned slot, input logic [31:0] value);
+    pifo_key_t key;
+    key.rank.prio_inv = ~class_cfg[slot/TIERS].prio;
+    key.rank.value    = value;
+    key.tie           = '0;
+    if (is_tag_prog(class_cfg[slot/TIERS].prog)) begin
+      key.tie = {CLASS_W'(slot / TIERS), TIER_W'(slot % TIERS)};
+    end
     return key;
   endfunction
 
@@ -371,7 +380,7 @@ module tb_tiers;
       // Decision: no listed, eligible list may hold an earlier key
       if (pop_valid && check_order) begin
         int unsigned chosen;
-        rank_t       chosen_key;
+        pifo_key_t   chosen_key;
         bit          push_ineligible;
         chosen = list_slot(pop.list);
         push_ineligible = |((class_paused | paused_last | paused_prev)
@@ -385,6 +394,10 @@ module tb_tiers;
             if (slot == chosen || order_value[slot].size() == 0) continue;
             if (class_paused[cls] || paused_last[cls] || paused_prev[cls]) continue;
             if (cycle - active_since[slot] < ENTRY_LAG) continue;
+            if (list_key(slot, order_value[slot][0]).rank == chosen_key.rank
+                && chosen_key.tie != '0) begin
+              order_ties++;
+            end
             if (!key_lt(list_key(slot, order_value[slot][0]), chosen_key)) continue;
             passed_run[slot]++;
             if (passed_run[slot] > passed_run_max) passed_run_max = passed_run[slot];
@@ -401,7 +414,7 @@ module tb_tiers;
               fail($sformatf(
                    "list slot %0d chosen with value %h while slot %0d holds %h (%s)",
                    chosen,
-                   chosen_key.value,
+                   chosen_key.rank.value,
                    slot,
                    order_value[slot][0],
                    in_pifo[slot] ? "in the PIFO" : "outside the PIFO"
@@ -562,10 +575,12 @@ module tb_tiers;
     taken_run           = 0;
     holds               = 0;
     one_list_mode       = 1'b0;
+    tie_mode            = 1'b0;
     check_order         = 1'b1;
     crowded_until       = 0;
     outside_max         = 0;
     order_checked       = 0;
+    order_ties          = 0;
     order_errors        = 0;
     order_exempt        = 0;
     order_behind_paused = 0;
@@ -622,11 +637,27 @@ module tb_tiers;
     class_paused = '0;
     wait_idle(80000);
 
+    // Values of three kinds only: equal tags leave in list order through the
+    // push contest and the PIFO, equal CONSTANT values in turn
+    tie_mode           = 1'b1;
+    class_cfg[1].prog  = RANK_FINISH_TAG;
+    class_cfg[6].prog  = RANK_CONSTANT;
+    repeat (20) @(posedge clk);
+    load(0, FLOWS, 1, 1, 6);
+    repeat (3000) @(posedge clk);
+    load($urandom_range(0, FLOWS - 1), FLOWS / 4, 3, 2, 4);
+    wait_idle(60000);
+    tie_mode          = 1'b0;
+    class_cfg[1].prog = RANK_START_TAG;
+    class_cfg[6].prog = RANK_START_TAG;
+
     $display("tb_tiers: order of choice: %0d decisions, %0d errors, at most %0d lists outside",
              order_checked, order_errors, outside_max);
     $display("tb_tiers: passed over: %0d while crowded, %0d behind a paused push, longest run %0d",
              order_exempt, order_behind_paused, passed_run_max);
+    $display("tb_tiers: %0d decisions with an equal tag in another list", order_ties);
     if (order_checked == 0) fail("no decision checked for order");
+    if (order_ties == 0) fail("no decision between equal tags");
     check_order       = 1'b0;
 
     // Arrival values of a blocked class are clamped on the way
