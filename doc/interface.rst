@@ -431,17 +431,26 @@ a priority. A CLASS_CFG write that changes PRIO or RANK of a busy class is
 refused too, because the entries of its lists keep the priority they were
 pushed with and would be compared under the new program.
 
-A class is busy while one of its lists is not empty or a flow of the class
-waits to be appended to one of them. Counted in cycles, it is busy from the
-cycle after a flow of the class is first offered for append, and it stays
-busy until two cycles after the decision that takes the last flow of its last
-non-empty list (clear from cycle ``d+3`` for a decision in cycle ``d``).
-CLASS_CFG.BUSY shows the state. A write is checked against the state in the
-cycle in which it is executed, and an accepted write takes effect in the next
-cycle.
+A class is busy while one of its lists is not empty, or a flow of the class
+is being ranked or waits to be appended to one of them. A flow is ranked in
+three steps. Its class is read from the flow table in cycle ``r`` (a
+same-flow hazard repeats the read once, in ``r+1``), the program and
+CONST_VALUE of that class are read in the cycle after the last read of the
+class, and the append is offered from the cycle after that. A flow in the
+pacing wheel or waiting for its rank has not had its class read and is not
+counted. Counted in cycles, the class is busy from cycle ``r+1``, and it
+stays busy until two cycles after the decision that takes the last flow of
+its last non-empty list (clear from cycle ``d+3`` for a decision in cycle
+``d``). CLASS_CFG.BUSY shows the state.
 
-A flow whose rank is being computed when the write is executed is not yet
-counted, so a change of PRIO or RANK is made as follows:
+A write is checked against the state in the cycle in which it is executed,
+and an accepted write takes effect in the next cycle. A write that changes
+PRIO or RANK is therefore accepted only if every flow ranked under the old
+program has been chosen, and every flow whose program is read after it is
+ranked under the new one.
+
+A class with traffic is busy most of the time, so a change of PRIO or RANK is
+made as follows:
 
 #. Clear ENABLE of the class, leaving PRIO and RANK as they are. New packets
    of the class are then dropped with error 3.

@@ -73,9 +73,9 @@ Pipeline and latency
 
 A request accepted in cycle ``t`` reads both memories in cycle ``t``. In
 cycle ``t+1`` the lookup stage compares ``F_prev`` with ``V`` and multiplies
-``L x INV_WEIGHT`` (14 x 16 bits). In cycle ``t+2`` the tag stage adds the
-finish tag, writes the tag record and pushes the append into the output
-queue. The append is valid at ``o_app_valid`` in cycle ``t+3`` when the queue
+``L x INV_WEIGHT`` (14 x 16 bits). In cycle ``t+2`` the tag stage reads the
+program and ``const_value`` of the flow's class, adds the finish tag, writes
+the tag record and pushes the append into the output queue. The append is valid at ``o_app_valid`` in cycle ``t+3`` when the queue
 is empty.
 
 A pop event in cycle ``p`` moves ``V`` in four steps: capture and weight
@@ -221,6 +221,33 @@ CFG_WRITE that keeps the class               tag record kept
 pop and request of one class                 request sees ``V`` as of its lookup
 flush operations                             acked, nothing changes
 ============================================ ========================================
+
+Class busy
+==========
+
+``o_class_busy`` (``agt_rank_busy``) has one bit per class and is ORed in
+``agt_top`` with the busy vector of ``agt_tiers`` for the class table. Bit
+``c`` is a register set in cycle ``x+1`` when, in cycle ``x``, the lookup
+stage holds a flow whose class read from the flow schedule is ``c``, the tag
+stage holds a flow of class ``c``, or the output queue holds an append of
+class ``c``. A per-class count of the appends in the output queue gives the
+last term. The table below gives the cycles of the bit for a request
+accepted in cycle ``t`` without a stall, whose append is taken in cycle
+``a``.
+
+================================ =========================================
+Cycle                            ``o_class_busy[c]``
+================================ =========================================
+``t+1``, class read              low, unless another flow counts
+``t+2``, program read            high
+``t+3`` to ``a+1``               high, from the tag stage and the queue
+================================ =========================================
+
+``agt_tiers`` counts the append from ``a+1``, so the OR has no gap. A write
+of CLASS_CFG checked in cycle ``w`` takes effect in ``w+1``. A flow whose
+program is read in ``w`` or earlier is counted in ``w``, and a flow whose
+program is read later uses the new program. A flow that has not been
+accepted, or is in the pacing wheel, is not counted.
 
 Initialization and errors
 =========================

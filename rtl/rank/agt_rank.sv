@@ -38,7 +38,10 @@ module agt_rank
     input  logic                                     i_cfg_valid,
     input  cfg_req_t                                 i_cfg,
     output logic                                     o_cfg_ack,
-    output flow_cfg_t                                o_cfg_rdata
+    output flow_cfg_t                                o_cfg_rdata,
+
+    // Classes with a flow being ranked
+    output logic [NUM_CLASS-1:0] o_class_busy
 );
 
   localparam int unsigned FIDX_W = $clog2(FLOWS);
@@ -124,8 +127,8 @@ module agt_rank
   logic        [   TIME_W-1:0]              tag_arrival_r;
   logic        [   TIME_W-1:0]              tag_eligible_r;
   logic        [   LIST_W-1:0]              tag_list_r;
-  rank_prog_e                               tag_prog_r;
-  logic        [  VALUE_W-1:0]              tag_const_r;
+  rank_prog_e                               tag_prog;
+  logic        [  VALUE_W-1:0]              tag_const;
   logic        [  VALUE_W-1:0]              tag_start_r;
   logic        [    LAP_W-1:0]              tag_start_lap_r;
   logic        [   SPAN_W-1:0]              tag_span_r;
@@ -362,8 +365,6 @@ module agt_rank
     tag_arrival_r   <= look_req_r.arrival;
     tag_eligible_r  <= look_req_r.eligible;
     tag_list_r      <= look_list;
-    tag_prog_r      <= i_class_cfg[sched_rdata.cls].prog;
-    tag_const_r     <= i_class_cfg[sched_rdata.cls].const_value;
     tag_start_r     <= look_use_prev ? look_rec.finish : look_vtime;
     tag_start_lap_r <= look_use_prev ? look_rec.lap : look_lap;
     tag_span_r      <= SPAN_W'(look_req_r.len) * SPAN_W'(i_inv_weight[look_list]);
@@ -372,6 +373,12 @@ module agt_rank
   // ---------------------------------------------------------------------------
   // Tag stage: finish tag and rank value
   // ---------------------------------------------------------------------------
+  // The program is read one cycle after the class, when the class busy vector
+  // already counts the flow, so that a class table write that finds the class
+  // idle takes effect before the read.
+  assign tag_prog = i_class_cfg[tag_list_r[LIST_W-1-:CLASS_W]].prog;
+  assign tag_const = i_class_cfg[tag_list_r[LIST_W-1-:CLASS_W]].const_value;
+
   assign tag_finish = tag_start_r + VALUE_W'(tag_span_r);
   assign tag_finish_lap = tag_start_lap_r + lap_step(
       tag_start_r[VALUE_W-1-:QUARTER_W], tag_finish[VALUE_W-1-:QUARTER_W]
@@ -381,12 +388,12 @@ module agt_rank
     tag_app.list = tag_list_r;
     tag_app.flow = FLOW_W'(tag_flow_r);
     tag_app.len  = tag_len_r;
-    unique case (tag_prog_r)
+    unique case (tag_prog)
       RANK_START_TAG:  tag_app.value = tag_start_r;
       RANK_FINISH_TAG: tag_app.value = tag_finish;
       RANK_ARRIVAL:    tag_app.value = tag_arrival_r;
       RANK_PACING:     tag_app.value = tag_eligible_r;
-      default:         tag_app.value = tag_const_r;
+      default:         tag_app.value = tag_const;
     endcase
   end
 
@@ -403,6 +410,21 @@ module agt_rank
       .i_rd_ready(i_app_ready),
       .o_rd_data (o_app),
       .o_count   (out_count)
+  );
+
+  // Classes in flight from the lookup to the tier lists
+  agt_rank_busy #(
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_busy (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_look_valid(look_valid_r),
+      .i_look_class(sched_rdata.cls),
+      .i_tag_valid (tag_valid_r),
+      .i_tag_class (tag_list_r[LIST_W-1-:CLASS_W]),
+      .i_out_take  (o_app_valid && i_app_ready),
+      .i_out_class (o_app.list[LIST_W-1-:CLASS_W]),
+      .o_class_busy(o_class_busy)
   );
 
   // ---------------------------------------------------------------------------

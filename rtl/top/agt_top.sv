@@ -70,6 +70,8 @@ module agt_top
   // Configuration
   class_cfg_t  [   NUM_CLASS-1:0]                class_cfg;
   logic        [   NUM_CLASS-1:0]                class_busy;
+  logic        [   NUM_CLASS-1:0]                rank_class_busy;
+  logic        [   NUM_CLASS-1:0]                tiers_class_busy;
   logic        [   MAX_LISTS-1:0][ WEIGHT_W-1:0] inv_weight;
   logic        [       LEN_W-1:0]                mtu;
   logic        [        FLOW_W:0]                flow_count;
@@ -437,7 +439,8 @@ module agt_top
       .i_cfg_valid   (cfg_valid),
       .i_cfg         (cfg),
       .o_cfg_ack     (cfg_ack[CFG_RANK]),
-      .o_cfg_rdata   (cfg_rdata[CFG_RANK])
+      .o_cfg_rdata   (cfg_rdata[CFG_RANK]),
+      .o_class_busy  (rank_class_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -467,13 +470,17 @@ module agt_top
       .o_pop_ev_valid(pop_ev_valid),
       .o_pop_ev      (pop_ev),
       .i_class_cfg   (class_cfg),
-      .o_class_busy  (class_busy),
+      .o_class_busy  (tiers_class_busy),
       .o_ecc_corr    (ecc_corr[ECC_TIERS]),
       .o_ecc_fatal   (ecc_fatal[ECC_TIERS]),
       .i_ecc_inject  (ecc_inject),
       .o_injected    (ecc_inject_done[ECC_TIERS]),
       .o_ecc_capt    (ecc_capt[MEM_TIER_NODE])
   );
+
+  // A class is busy from the lookup of its flow in the rank pipeline to the
+  // decision that empties its last list
+  assign class_busy = rank_class_busy | tiers_class_busy;
 
   // ---------------------------------------------------------------------------
   // PIFO
