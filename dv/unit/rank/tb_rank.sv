@@ -51,6 +51,7 @@ module tb_rank;
   cfg_req_t                                 cfg;
   logic                                     cfg_ack;
   flow_cfg_t                                cfg_rdata;
+  logic       [NUM_CLASS-1:0]               class_busy;
 
   initial begin
     clk = 1'b0;
@@ -79,7 +80,8 @@ module tb_rank;
       .i_cfg_valid   (cfg_valid),
       .i_cfg         (cfg),
       .o_cfg_ack     (cfg_ack),
-      .o_cfg_rdata   (cfg_rdata)
+      .o_cfg_rdata   (cfg_rdata),
+      .o_class_busy  (class_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -109,6 +111,7 @@ module tb_rank;
   bit          busy        [    FLOWS];
   entry_t      inflight    [        $];
   tier_app_t   expq        [        $];
+  time         exp_time_q  [        $];
   longint      exp_ext_q   [        $];
   longint      last_start;
   int unsigned wraps_seen;
@@ -153,6 +156,7 @@ module tb_rank;
     exp_app.value = value[31:0];
     exp_app.len   = r.len;
     expq.push_back(exp_app);
+    exp_time_q.push_back($time);
     exp_ext_q.push_back(value);
     if (tag_prog(cls) && (value >= (64'd1 << 32))) begin
       wraps_seen++;
@@ -179,9 +183,29 @@ module tb_rank;
   bit     bp_enable;
   longint cycle;
 
+  // Class busy, checked at the falling edges: a flow counts from two cycles
+  // after its request is taken, when its program is read, through the cycle
+  // after its append is taken, and no class counts without a flow
+  logic [NUM_CLASS-1:0] taken_class;
+  int unsigned          busy_cycles;
+
+  function automatic void check_busy();
+    logic [NUM_CLASS-1:0] expect_busy;
+    expect_busy = taken_class;
+    foreach (expq[idx]) begin
+      if ($time >= exp_time_q[idx] + 4) expect_busy[expq[idx].list[LIST_W-1-:CLASS_W]] = 1'b1;
+    end
+    if (class_busy != expect_busy) begin
+      $fatal(1, "FAIL: class busy %b, expected %b", class_busy, expect_busy);
+    end
+    if (class_busy != '0) busy_cycles++;
+  endfunction
+
   // Ready is set first, then the transfer it allows at the next edge is checked
   always @(negedge clk) begin
-    app_ready = bp_enable ? (rnd(10) < 7) : 1'b1;
+    if (rst_n && init_done) check_busy();
+    app_ready   = bp_enable ? (rnd(10) < 7) : 1'b1;
+    taken_class = '0;
     if (rst_n && app_valid && app_ready) begin
       tier_app_t exp_app;
       longint    exp_ext;
@@ -191,6 +215,8 @@ module tb_rank;
       end
       exp_app = expq.pop_front();
       exp_ext = exp_ext_q.pop_front();
+      void'(exp_time_q.pop_front());
+      taken_class[exp_app.list[LIST_W-1-:CLASS_W]] = 1'b1;
       if (app !== exp_app) begin
         $fatal(
             1,
@@ -618,6 +644,8 @@ module tb_rank;
 
     cycle       = 0;
     checks      = 0;
+    busy_cycles = 0;
+    taken_class = '0;
     wraps_seen  = 0;
     stalls_seen = 0;
     bp_enable   = 1'b0;
@@ -676,8 +704,11 @@ module tb_rank;
     test_scrub_alias();
 
     if (wraps_seen == 0) $fatal(1, "FAIL: no tag value crossed 2^32");
+    if (busy_cycles == 0) $fatal(1, "FAIL: no class busy");
     $display("tb_rank: %0d checks, %0d wrapped tags, %0d hazard stalls, %0d cycles", checks,
              wraps_seen, stalls_seen, cycle);
+    $display("tb_rank: class busy checked in every cycle, %0d cycles with a busy class",
+             busy_cycles);
     $display("PASS");
     $finish;
   end
