@@ -351,11 +351,13 @@ coverage:
 # -----------------------------------------------------------------------------
 # Formal
 # -----------------------------------------------------------------------------
-# Proofs and covers of agt_pifo (8 entries) and the cell buffer free list
-# (16 cells, and 8 cells with a 4-entry prefetch for the refill limit), and a
-# random run of the same properties in Verilator. Jobs run four at a time.
+# Proofs and covers of agt_pifo (8 entries), a bounded check of its order
+# under class table changes, the cell buffer free list (16 cells, and 8 cells
+# with a 4-entry prefetch for the refill limit), and a random run of the same
+# properties in Verilator. Jobs run four at a time, the longest first.
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_JOBS  := dv/formal/pifo/agt_pifo.sby:cover \
+FORMAL_JOBS  := dv/formal/pifo/agt_pifo.sby:class_change \
+                dv/formal/pifo/agt_pifo.sby:cover \
                 dv/formal/pifo/agt_pifo.sby:bmc \
                 dv/formal/pifo/agt_pifo.sby:prove_source \
                 dv/formal/pifo/agt_pifo.sby:prove_place \

@@ -185,3 +185,28 @@ The cases of the second review are listed below.
      - medium
      - The minimum-rate rule is applied to the array and the push key together; the bypass is taken only when the push key is that choice.
      - unit-pifo (H must not bypass an under-minimum M)
+
+Faults found in verification
+----------------------------
+
+Two faults found after the reviews are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R23
+     - Lists of one class with equal tags take turns in the PIFO, while exact WFQ serves equal tags in one fixed order. Five fairness runs missed the 99.9% target (sched_fairness_unimodal_onoff at 99.45%).
+     - medium
+     - The key is ``{7 - PRIO, value, tie}`` with the list id as ``tie`` for START_TAG and FINISH_TAG, in the PIFO array, its bypass and the push contest of agt_tiers. Entries of a tag program are not raised.
+     - unit-pifo (equal tags in list order, equal CONSTANT values in turn, random tag ties), unit-tiers (decisions between equal tags), formal agt_pifo (ap_sorted over the full key), top sched_fairness_*
+   * - R24
+     - A PRIO or RANK write is accepted while a flow of the class is in the rank pipeline. Its value is computed under the old program and its entry is compared under the new one, so one PIFO entry is out of order.
+     - medium
+     - agt_rank counts a flow from the cycle after its class is read and reads the program in that cycle. agt_top ORs this vector with the agt_tiers one.
+     - assertions ap_program_counted and ap_tag_counted (agt_rank_busy), ap_busy_covers_list (agt_tiers) and ap_busy_keeps_order (agt_csr) in every simulation, formal agt_pifo ``class_change`` (PIFO side)

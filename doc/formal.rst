@@ -97,6 +97,9 @@ every cycle. The window rule is checked against the array, which matches the
 real contract, in which values stay comparable for as long as they are held.
 Two tag programs are not kept on separate priorities and program codes 5 to 7
 are allowed, which makes the proof more general than the class table rule.
+Keys are full keys ``{prio_inv, value, tie}``, where ``tie`` is the list of
+an entry whose class has a tag program (START_TAG or FINISH_TAG) in the class
+table, and zero otherwise.
 
 Properties
 ----------
@@ -113,9 +116,10 @@ eligible entry. The properties are listed below by group.
 ========================== ====== ==================================================================
 Property                   Group  Statement
 ========================== ====== ==================================================================
-ap_sorted                  order  Every valid entry is at or behind every entry ahead of it: lower
-                                  ``prio_inv`` first, and within a priority ``b - a`` below 2^31 for
-                                  ``a`` ahead of ``b``. This holds for all pairs, not only
+ap_sorted                  order  Every valid entry is at or behind every entry ahead of it by full
+                                  key: lower ``prio_inv`` first, within a priority ``b - a`` below
+                                  2^31 for ``a`` ahead of ``b``, and on equal values the ``tie`` of
+                                  ``a`` at or below that of ``b``. This holds for all pairs, not only
                                   neighbours, so each priority lies in one window and the serial
                                   order is consistent.
 ap_prefix                  shape  Valid entries form a prefix and ``o_count`` counts them.
@@ -146,8 +150,9 @@ ap_entry_recent            order  Every time value in the array is at most 256 c
                                   slots at most 9 and 10 (lemma). This is the relation to
                                   ``i_now`` that the clamp relies on.
 ap_slot_inputs             pipe   The unit's slot registers equal the wrapper's copies (lemma).
-ap_slot_table              pipe   In phase A the sampled programs are those of the last cycle, and
-                                  for every busy class they equal the class table (lemma).
+ap_slot_table              pipe   In phase A the sampled time and tag flags are those of the last
+                                  cycle, and for every busy class they equal the class table
+                                  (lemma).
 ap_first_slots             pipe   The array is empty and the count zero in the first slot, the
                                   array holds at most one entry in the second, and the time base
                                   runs from the second cycle after reset (lemma).
@@ -155,7 +160,8 @@ ap_threshold               pipe   The sampled clamp threshold is ``now - 2^30`` 
                                   B (lemma).
 ap_group_regs              pipe   In phase B the selection registers (candidate, its clamp flag,
                                   eligible and under-minimum found), the group compare, clamp, pop
-                                  position and same-priority registers and the push register equal
+                                  position and raise registers (the candidate's priority and no tag
+                                  program) and the push register equal
                                   what phase A derives from the unchanged array and the push
                                   sampled in phase A, and that push was legal when sampled,
                                   including its window against the array (lemma).
@@ -193,6 +199,8 @@ cp_subst         push takes the popped entry's value and place           4
 cp_paused_head   pop while the head entry is not eligible                4
 cp_wrap          two entries of one priority across the 2^32 wrap        5
 cp_raise         entries ahead of the popped one raised to its value     6
+cp_tag_tie       pop with an entry of a tag program and the same rank    6
+                 left behind
 cp_under_min     under-minimum entry popped ahead of the first eligible  6
 cp_clamp         array entry clamped to the age threshold                8
 cp_full          all eight entries valid                                 17
@@ -255,53 +263,62 @@ finish in 4 minutes, so every task uses smtbmc.
 Class table changes
 -------------------
 
-The unit keeps the priority of every entry as pushed and clamps an entry by
-the program its class has now, so a change of priority or program of a class
-with waiting entries can mix values of two programs in one priority. The
+The unit keeps the priority of every entry as pushed, and clamps an entry
+and breaks its ties by the program its class has now, so a change of
+priority or program of a class with waiting entries can mix values of two
+programs in one priority. The
 class table therefore refuses a CLASS_CFG write that changes PRIO or RANK of a
 busy class, and it applies the sharing rule to classes that are enabled or
 busy. am_class_steady and am_class_rule are these two rules.
 
 The class table sees the tier lists one cycle late, but the rule still holds
 at the PIFO. A write accepted in cycle ``w`` takes effect in ``w+1`` and
-needs the agt_tiers busy bit low in ``w``. The bit is low only if no list of
-the class held its PIFO entry flag and no append of the class was offered in
-``w-1``. A list enters the PIFO at least two cycles after its flag is set, and
-its flag stays set until the cycle after the pop decision, so the class
-holds no entry and no push in cycles ``w`` and ``w+1``, which is what
-am_class_steady asks.
+needs the busy bit low in ``w``. The agt_tiers part of the bit is low only if
+no list of the class held its PIFO entry flag and no append of the class was
+offered in ``w-1``. A list enters the PIFO at least two cycles after its flag
+is set, and its flag stays set until the cycle after the pop decision, so the
+class holds no entry and no push in cycles ``w`` and ``w+1``, which is what
+am_class_steady asks. The agt_rank part covers a flow from the cycle in which
+agt_rank reads its program until the cycle after its append is taken, so no
+value computed under the old program reaches the tier lists after the write.
+That part lies outside the wrapper. It is checked by the assertions of
+``agt_rank_busy`` and by the busy check of the agt_rank unit testbench.
 
-Two bounded tasks at depth 12 check this with the class table free within
-the rules, program codes 0 to 4 and tag programs on separate priorities.
-They differ only in when a class is held still, as the table below gives.
-Neither is in ``make formal``.
+Two bounded tasks check this with the class table free within the rules,
+program codes 0 to 4 and tag programs on separate priorities. They differ
+only in when a class is held still, as the table below gives.
+``class_change`` runs in ``make formal`` at depth 10. ``class_free`` is
+run by hand (``sby -f dv/formal/pifo/agt_pifo.sby class_free``) and is
+expected to fail.
 
 ================ ================================================ ====================
 Task             Class held still                                 Result
 ================ ================================================ ====================
-``class_change`` while busy in the cycle or the one before, as    pass to depth 12
+``class_change`` while busy in the cycle or the one before, as    pass to depth 10
                  the class table refuses (``FV_CLASS_RULE``),
                  shape group asserted with ap_sorted
-``class_free``   only while its push is valid (``FV_CLASS_FREE``) fails at step 7
+``class_free``   only while its push is valid (``FV_CLASS_FREE``) fails at step 5
 ================ ================================================ ====================
 
-``class_change`` took 1,034 seconds with smtbmc bitwuzla, alongside a
-top-level build, most of it in step 12. ``class_free`` shows what the refusal
+``class_change`` took 458 seconds (188 seconds of process time) with smtbmc
+bitwuzla in the ``make formal`` run of Section 4, most of it in the last
+step. Depth 12 had taken 1,034 seconds before the key gained its tie, which
+is too long for ``make formal``, so the task stops at depth 10, five steps
+past the failure of ``class_free``. ``class_free`` shows what the refusal
 prevents. Its trace is below.
 
 ====== ==================================================================
 Step   Event
 ====== ==================================================================
-1, 2   Class 3 (priority 6, CONSTANT) pushes A (class 3, tier 1, value
-       ``0xC300_0040``) at ``now = 0x4000_01F5``.
-3, 4   Class 2 (priority 6, CONSTANT) pushes B (class 2, tier 1, value
-       ``0x4400_0240``), placed ahead of A. In step 4 class 3 is moved to
-       priority 2 with ARRIVAL, the program of class 0 there, a write
-       that the class table now refuses.
-5, 6   The slot samples ARRIVAL for class 3, so A counts as a time value
-       older than ``now - 2^30 = 0x0000_01F8`` and is clamped to it.
-7      The array holds B (``0x4400_0240``) ahead of A (``0x0000_01F8``) at
-       priority 6, out of order.
+1, 2   Class 3 (priority 2, CONSTANT) pushes A (class 3, tier 1, value
+       ``0xC000_0002``).
+3, 4   Class 1 (priority 2, CONSTANT) pushes B (class 1, tier 0, the same
+       value), placed behind A, the equal key that entered first. In step
+       4 class 3 is moved to priority 3 with START_TAG, a write that the
+       class table refuses.
+5      A now breaks ties by its list (``0x61``) and B by zero, so the
+       array holds A ahead of B with equal values at priority 2, out of
+       order.
 ====== ==================================================================
 
 Free list at 16 cells
@@ -539,9 +556,12 @@ The following points limit what the proofs say.
   and the environment encodes it by allowing time values at most 8 cycles
   old in the first two slots.
 * A class changes its priority or program only while it is not busy
-  (am_class_steady), which the class table enforces from the agt_tiers busy
-  bit. That bit does not see a flow whose rank agt_rank computes while the
-  write is executed, so the firmware procedure of the interface
-  specification is needed as well. ``class_change`` is bounded at depth 12.
+  (am_class_steady), which the class table enforces from the busy bits of
+  agt_tiers and agt_rank. The agt_rank part is checked by assertions and its
+  unit testbench, not by a proof. ``class_change`` is bounded at depth
+  10.
+* Tag programs are never raised, and the proof of order with two tag classes
+  on one priority rests on that. A class table that breaks the sharing rule
+  is outside every task.
 * The free list is checked without ECC errors, and ``agt_cellbuf`` around it
   (data banks, links, walker) is not part of the proof.

@@ -53,7 +53,7 @@ bmc: depth 8
 cover: mode cover
 cover: depth 18
 class_change: mode bmc
-class_change: depth 12
+class_change: depth 10
 class_free: mode bmc
 class_free: depth 12
 

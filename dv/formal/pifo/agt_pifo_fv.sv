@@ -723,6 +723,7 @@ module agt_pifo_fv
 
   // Cover terms
   logic cover_raise;
+  logic cover_tie;
 
   always_comb begin
     cover_raise = 1'b0;
@@ -731,6 +732,14 @@ module agt_pifo_fv
           && entry[idx].rank.prio_inv == o_pop.rank.prio_inv
           && entry[idx].rank.value != o_pop.rank.value) begin
         cover_raise = 1'b1;
+      end
+    end
+    // A pop that leaves an entry of a tag program with the same rank behind
+    cover_tie = 1'b0;
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      if (u_pifo.pop_do && valid[idx] && entry[idx].rank == o_pop.rank
+          && entry[idx].list != o_pop.list && slot_tag_r[class_of(entry[idx].list)]) begin
+        cover_tie = 1'b1;
       end
     end
   end
@@ -969,6 +978,7 @@ module agt_pifo_fv
       cp_replace : cover (u_pifo.pop_do && u_pifo.push_do);
       cp_raise : cover (cover_raise);
       cp_subst : cover (u_pifo.subst);
+      cp_tag_tie : cover (cover_tie);
       cp_clamp : cover (phase_b_r && any_stale);
       cp_full : cover (count == CNT_W'(ENTRIES));
       cp_under_min : cover (o_pop_valid && um_found && (um_first != el_first));
@@ -1067,6 +1077,8 @@ module agt_pifo_fv
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_raise);
   cp_subst :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) u_pifo.subst);
+  cp_tag_tie :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_tie);
   cp_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) count == CNT_W'(ENTRIES));
   cp_under_min :
