@@ -436,9 +436,9 @@ is being ranked or waits to be appended to one of them. A flow is ranked in
 three steps. Its class is read from the flow table in cycle ``r`` (a
 same-flow hazard repeats the read once, in ``r+1``), the program and
 CONST_VALUE of that class are read in the cycle after the last read of the
-class, and the append is offered from the cycle after that. A flow in the
-pacing wheel or waiting for its rank has not had its class read and is not
-counted. Counted in cycles, the class is busy from cycle ``r+1``, and it
+class, and the append is offered from the cycle after that at the
+earliest. A flow in the pacing wheel or waiting for its rank has not had its
+class read and is not counted. Counted in cycles, the class is busy from cycle ``r+1``, and it
 stays busy until two cycles after the decision that takes the last flow of
 its last non-empty list (clear from cycle ``d+3`` for a decision in cycle
 ``d``). CLASS_CFG.BUSY shows the state.

@@ -224,5 +224,8 @@ Run                                      Seeds        Result
                                          1234
 ======================================== ============ ========
 
+A copy of the unit with the tie left out of every key (``key_of`` returning
+a zero tie) fails every seed, first in the random traffic.
+
 The proofs at 8 entries are described in Agouti-TM Formal Verification,
 section 2 (PIFO at 8 entries).

@@ -282,6 +282,10 @@ scrubber                             after one period every record with ``d >= 2
                                      at ``V``
 throughput                           48 distinct requests within the scrubber bound
 configuration                        read-back of every write, flush ack in one cycle
+class busy                           in every cycle, equal to the classes of the
+                                     requests taken two or more cycles before and not
+                                     yet appended, and of the append taken in the cycle
+                                     before
 ==================================== ====================================================
 
 Timing was not checked by synthesis. The longest paths are the 256-way

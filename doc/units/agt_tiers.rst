@@ -332,12 +332,15 @@ append was offered, in the cycle before.
 
 The runs cover one list at peak (32 flows), two lists of one class, every list
 with appends in every cycle, dequeue back-pressure with append gaps and random
-pauses, and arrival values of a paused class through three jumps of the time
-base by more than ``2^30`` cycles.
+pauses, every list with values of three kinds only (``0x7FFF_FFFF`` to
+``0x8000_0001``) on START_TAG, FINISH_TAG and CONSTANT classes, so that equal
+tags meet in the push contest and the PIFO, and arrival values of a paused
+class through three jumps of the time base by more than ``2^30`` cycles.
 
-The order of choice is checked at every decision of the first four runs. A
+The order of choice is checked at every decision of the first five runs. A
 non-empty list of a class not paused in the last two slots, with an earlier
-key than the chosen list and non-empty for at least 6 cycles, is an error.
+full key than the chosen list and non-empty for at least 6 cycles, is an
+error.
 It is counted instead of failed in two cases, which the specification
 allows. The first is a list that did not take part in the last push contest
 while more than four lists wait outside the PIFO array and the push register
@@ -353,16 +356,23 @@ one list at peak                         1, 7, 42,    200 pops in 400 cycles
 two lists                                same         200 pops in 400 cycles
 all lists, appends every cycle           same         500 pops in 1,000
                                                       cycles
-order of choice, first four runs         same         0 errors in 6,987 to
-                                                      7,060 decisions
-lists passed over while more than four   same         4,016 to 4,489, longest
+order of choice, first five runs         same         0 errors in 11,321 to
+                                                      11,431 decisions
+decisions with an equal tag in another   same         1,427 to 1,552
+list
+lists passed over while more than four   same         6,826 to 7,204, longest
 wait                                                  run 26 to 30 decisions
-lists passed over behind the push of a   same         4 to 44
+lists passed over behind the push of a   same         13 to 43
 paused class
-class busy equal to the model            same         46,284 to 46,656 cycles,
-                                                      38,953 to 39,834 of them
+class busy equal to the model            same         53,732 to 56,698 cycles,
+                                                      48,154 to 48,669 of them
                                                       with a busy class
 ``tb_tiers`` overall                     same         pass
 ======================================== ============ ======================
+
+A copy of the unit with the list left out of the push contest compares (the
+push-back and the next value of every list with a zero tie) fails the order
+check of seed 1 at the first decision between equal tags, with assertions
+off, and fails ``ap_load_earliest`` with them on.
 
 SECDED errors are not injected by this testbench.
