@@ -209,4 +209,4 @@ Two faults found after the reviews are listed below.
      - A PRIO or RANK write is accepted while a flow of the class is in the rank pipeline. Its value is computed under the old program and its entry is compared under the new one, so one PIFO entry is out of order.
      - medium
      - agt_rank counts a flow from the cycle after its class is read and reads the program in that cycle. agt_top ORs this vector with the agt_tiers one.
-     - assertions ap_program_counted and ap_tag_counted (agt_rank_busy), ap_busy_covers_list (agt_tiers) and ap_busy_keeps_order (agt_csr) in every simulation, formal agt_pifo ``class_change`` (PIFO side)
+     - unit-rank (busy of every class checked in every cycle against the requests in flight), assertions ap_program_counted and ap_tag_counted (agt_rank_busy), ap_busy_covers_list (agt_tiers) and ap_busy_keeps_order (agt_csr) in every simulation, formal agt_pifo ``class_change`` (PIFO side)
