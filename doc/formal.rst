@@ -449,58 +449,61 @@ Running
 ``make formal`` runs the jobs below, four at a time (``FORMAL_PARALLEL``),
 prints one line per job and closes with ``N passed, N failed``. It fails if
 any proof fails or does not finish, any cover is unreached, or a simulation
-fails. Build output goes to ``build/formal``. The times below come from the
-two runs named after the table, on a machine of 8 cores shared with other
-work.
+fails. Build output goes to ``build/formal``. The agt_pifo times below come
+from one run of ``make formal`` with ``FORMAL_PARALLEL=3`` on a machine of 8
+cores shared with other work, at a load average between 17 and 34. That run
+was stopped for 25 minutes while a layout was in detailed routing, so its
+wall times are not a measure, and the table gives the process time of each
+job from its SBY log, which leaves out the build. The free list and
+simulation jobs ran after the stop, and their rows give wall times that
+include the build.
 
 =============================== ============================================ ====== ======
 Job                             Content                                      Time   Result
 =============================== ============================================ ====== ======
-agt_pifo ``cover``              11 covers, depth 18, every group assumed     225 s  pass
-agt_pifo ``bmc``                pipe, shape, order, le and output groups,    194 s  pass
+agt_pifo ``cover``              12 covers, depth 18, every group assumed     247 s  pass
+agt_pifo ``class_change``       shape group and ap_sorted under class table  188 s  pass
+                                changes, depth 10
+agt_pifo ``bmc``                pipe, shape, order, le and output groups,    180 s  pass
                                 depth 8
-agt_pifo ``prove_source``       source group, 1-induction                    66 s   pass
-agt_pifo ``prove_place``        place group, 1-induction                     56 s   pass
-agt_pifo ``prove_next_*``       next group, six replace cases, 1-induction,  59 s   pass
+agt_pifo ``prove_source``       source group, 1-induction                    172 s  pass
+agt_pifo ``prove_place``        place group, 1-induction                     334 s  pass
+agt_pifo ``prove_next_*``       next group, six replace cases, 1-induction,  248 s  pass
                                 longest of the six tasks
-agt_pifo ``prove_order``        order group, 1-induction                     51 s   pass
-agt_pifo ``prove_pipe``,        pipe, shape, le and output groups,           16 s   pass
+agt_pifo ``prove_order``        order group, 1-induction                     117 s  pass
+agt_pifo ``prove_pipe``,        pipe, shape, le and output groups,           49 s   pass
 ``prove_shape``, ``prove_le``,  1-induction, longest of the four tasks
 ``prove_output``
-agt_cellbuf_freelist ``prove``  all free list properties, 16 cells and a     174 s  pass
+agt_cellbuf_freelist ``prove``  all free list properties, 16 cells and a     189 s  pass
                                 16-entry prefetch, 1-induction, smtbmc
                                 bitwuzla
-agt_cellbuf_freelist ``refill`` all free list properties, 8 cells and a      19 s   pass
+agt_cellbuf_freelist ``refill`` all free list properties, 8 cells and a      24 s   pass
                                 4-entry prefetch, 1-induction, smtbmc
                                 bitwuzla
-agt_cellbuf_freelist ``bmc``    all free list properties, 16 cells, depth    129 s  pass
+agt_cellbuf_freelist ``bmc``    all free list properties, 16 cells, depth    153 s  pass
                                 22, smtbmc yices
-agt_cellbuf_freelist ``cover``  6 covers, depth 21                           19 s   pass
-``tb_pifo_fv``                  concurrent form, seeds 1, 7, 42,             51 s   pass
+agt_cellbuf_freelist ``cover``  6 covers, depth 21                           25 s   pass
+``tb_pifo_fv``                  concurrent form, seeds 1, 7, 42,             91 s   pass
                                 100,000 cycles each, class table changes
-``tb_cellbuf_freelist_fv``      concurrent form, seeds 1, 7, 42,             57 s   pass
+``tb_cellbuf_freelist_fv``      concurrent form, seeds 1, 7, 42,             37 s   pass
                                 100,000 cycles each
 =============================== ============================================ ====== ======
 
-The free list rows come from a later run of ``make formal`` with
-``FORMAL_PARALLEL=2`` at a load average near 20, which took 7 minutes 46
-seconds in all.
+All 22 jobs passed, in 3,619 seconds of wall time including the stop.
 
-The times include the build. A bounded depth counts cycles from the reset
-cycle, so depth 8 reaches the end of the fourth slot and depth 22 reaches
-five cycles past the end of the sweep.
+A bounded depth counts cycles from the reset cycle, so depth 8 reaches the
+end of the fourth slot and depth 22 reaches five cycles past the end of the
+sweep.
 
-The agt_pifo and ``tb_pifo_fv`` rows are from a later run of ``make formal``
-with ``FORMAL_PARALLEL=2`` at a load average near 17, which took 9 minutes in
-all. The fifteen agt_pifo jobs took 846 seconds together, and the longest
-took 225 seconds.
+The sixteen agt_pifo jobs took 2,103 seconds of process time together, and
+the longest took 334 seconds.
 
 Results and limits
 ==================
 
-No property of ``make formal`` failed. Of the two PIFO tasks of Section 2.4,
-which ``make formal`` does not run, ``class_change`` passes to depth 12 and
-``class_free`` fails as given there.
+No property of ``make formal`` failed, and ``class_change`` passes to depth
+10. ``class_free``, which ``make formal`` does not run, fails as given in
+Section 2.4.
 
 The PIFO ``prove_*`` tasks together hold at every depth for full 32-bit
 values, any start value of ``i_now``, the clamp of aged time values, and a
