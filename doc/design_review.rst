@@ -204,7 +204,7 @@ Two faults found after the reviews are listed below.
      - Lists of one class with equal tags take turns in the PIFO, while exact WFQ serves equal tags in one fixed order. Five fairness runs missed the 99.9% target (sched_fairness_unimodal_onoff at 99.45%).
      - medium
      - The key is ``{7 - PRIO, value, tie}`` with the list id as ``tie`` for START_TAG and FINISH_TAG, in the PIFO array, its bypass and the push contest of agt_tiers. Entries of a tag program are not raised.
-     - unit-pifo (equal tags in list order, equal CONSTANT values in turn, random tag ties), unit-tiers (decisions between equal tags), formal agt_pifo (ap_sorted over the full key), top sched_fairness_*
+     - unit-pifo (equal tags in list order, equal CONSTANT values in turn, random tag ties), unit-tiers (decisions between equal tags), formal agt_pifo (ap_sorted over the full key), top sched_fairness_*. The ideal tiered order of the top-level scheduling model still breaks equal tags by entry, so top sched_rate_64_two and sched_rate_65_two fail their departure-order check until it breaks them by list.
    * - R24
      - A PRIO or RANK write is accepted while a flow of the class is in the rank pipeline. Its value is computed under the old program and its entry is compared under the new one, so one PIFO entry is out of order.
      - medium
