@@ -55,11 +55,6 @@ The findings on ordinary operation are listed below.
      - medium
      - Completion queue in merge order; its head retires only when every beat is in the SRAM.
      - unit-ingress (one flow on two sources, one bank 24 cycles slow), top two_source
-   * - R23
-     - V moves at each PIFO pop, up to the lead and the decisions ahead of the wire before the packet is sent. A flow that returns from idle restarts at a V ahead of the wire and is served early (``sched_fairness_bimodal_onoff_64``, 99.54% within 1.47 us of exact WFQ against 99.9%).
-     - medium
-     - Start tags wait in decision order in two queues of 16 in ``agt_rank_vtime``, the first paired with the dequeue refunds, which drop empty decisions, the second with the packet start pulse from ``agt_egress``. V moves only at a packet's first beat on the MAC port.
-     - unit-rank (start tag queues, V checked in every cycle), unit-egress (packet start after every first beat, aborted packets included), top sched_fairness_*
 
 Limits, errors and mode changes
 -------------------------------
@@ -190,3 +185,33 @@ The cases of the second review are listed below.
      - medium
      - The minimum-rate rule is applied to the array and the push key together; the bypass is taken only when the push key is that choice.
      - unit-pifo (H must not bypass an under-minimum M)
+
+Faults found in verification
+----------------------------
+
+Three faults found after the reviews are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R23
+     - Lists of one class with equal tags take turns in the PIFO, while exact WFQ serves equal tags in one fixed order. Five fairness runs missed the 99.9% target (sched_fairness_unimodal_onoff at 99.45%).
+     - medium
+     - The key is ``{7 - PRIO, value, tie}`` with the list id as ``tie`` for START_TAG and FINISH_TAG, in the PIFO array, its bypass and the push contest of agt_tiers. Entries of a tag program are not raised.
+     - unit-pifo (equal tags in list order, equal CONSTANT values in turn, random tag ties), unit-tiers (decisions between equal tags), formal agt_pifo (ap_sorted over the full key), top sched_fairness_*. The ideal tiered order of the top-level scheduling model still breaks equal tags by entry, so top sched_rate_64_two and sched_rate_65_two fail their departure-order check until it breaks them by list.
+   * - R24
+     - A PRIO or RANK write is accepted while a flow of the class is in the rank pipeline. Its value is computed under the old program and its entry is compared under the new one, so one PIFO entry is out of order.
+     - medium
+     - agt_rank counts a flow from the cycle after its class is read and reads the program in that cycle. agt_top ORs this vector with the agt_tiers one.
+     - unit-rank (busy of every class checked in every cycle against the requests in flight), assertions ap_program_counted and ap_tag_counted (agt_rank_busy), ap_busy_covers_list (agt_tiers) and ap_busy_keeps_order (agt_csr) in every simulation, formal agt_pifo ``class_change`` (PIFO side)
+   * - R25
+     - V moves at each PIFO pop, up to the lead and the decisions ahead of the wire before the packet is sent. A flow that returns from idle restarts at a V ahead of the wire and is served early (``sched_fairness_bimodal_onoff_64``, 99.54% within 1.47 us of exact WFQ against 99.9%).
+     - medium
+     - Start tags wait in decision order in two queues of 16 in ``agt_rank_vtime``, the first paired with the dequeue refunds, which drop empty decisions, the second with the packet start pulse from ``agt_egress``. V moves only at a packet's first beat on the MAC port.
+     - unit-rank (start tag queues, V checked in every cycle), unit-egress (packet start after every first beat, aborted packets included), top sched_fairness_*
