@@ -21,9 +21,10 @@ Exact WFQ
 packets on one 100 GbE link. Each packet gets a start tag ``S = max(F_prev,
 V(a))`` and a finish tag ``F = S + W x INV_WEIGHT`` at its arrival ``a``, where
 ``V`` is the GPS virtual time (Tiered-Service Fair Queueing thesis, Section
-3.3). The link serves the smallest finish tag among the packets present, and
-ties go to the earlier arrival. A flow's weight is ``1 / INV_WEIGHT`` of its
-tier.
+3.3). The link serves the smallest finish tag among the packets present.
+Equal finish tags go to the lower list id ``{class, tier}``, the order in
+which the block's rank key breaks ties, and then to the earlier arrival. A
+flow's weight is ``1 / INV_WEIGHT`` of its tier.
 
 Time is kept in ticks of 1/125 cycle, so that one byte on the wire is exactly
 four ticks at 31.25 bytes per cycle and link times stay integral. The work
@@ -43,24 +44,38 @@ Tiered discipline
 ``agt_sched_tier`` holds the class, tier and flow tables and implements the
 discipline of the interface specification in two ways.
 
+Both follow the rank key ``{7 - PRIO, value, tie}``. The tie is the list id
+``{class, tier}`` for the tag programs (START_TAG and FINISH_TAG) and zero
+for the others, and equal keys go in the order they entered the PIFO. Lists
+of one tag class with equal tags are therefore served in list order, and
+lists of one CONSTANT value take turns. ``V[c]`` is the start tag of the
+last packet of a tag program to start on the wire. It never moves
+backwards, and a rank computed ``V_LATENCY`` cycles or more after a first
+beat sees the move. The interface specification does not yet give this
+latency, so ``V_LATENCY`` is set to 2 cycles.
+
 ``ideal_order()`` gives the exact decision order when every packet is queued
 before the first decision. Flows are activated in arrival order, each list
-is a FIFO of flows, a continuation is appended at its decision, the list of
-the earliest key ``{7 - PRIO, value}`` is served and equal keys go in the
-order they entered the PIFO. ``V[c]`` moves to the start tag of each packet
-sent and never backwards. Tags are kept unwrapped in 64 bits, so ordering
-them is what the block's 32-bit serial compare must reproduce. The order is
-exact for the block when every list holds at least two backlogged flows of
-one packet length, because the block's continuation latency is then hidden
-behind the other flows of the list. Flows must start with ``F_prev`` at or
-behind ``V``, as after reset.
+is a FIFO of flows, a continuation is appended at its decision and the list
+of the earliest key is served. Having no time, it moves ``V[c]`` at each
+decision rather than at the wire. The two give the same start tags while
+every continuation's ``F_prev`` is at or past ``V``, and ``ideal_v_binds``
+counts the ranks for which this was not so. The scenario that checks an
+ideal order prints that count. Tags are kept unwrapped in 64 bits, so
+ordering them is what the block's 32-bit serial compare must reproduce. The
+order is exact for the block when every list holds at least two backlogged
+flows of one packet length, because the block's continuation latency is then
+hidden behind the other flows of the list. Flows must start with ``F_prev``
+at or behind ``V``, as after reset.
 
 The rule check (``arrive()``, ``pause()``, ``depart()``) replays the observed
 traffic and decides, for each departure, whether the choice was legal at the
 moment it was made. The exact cycle of a decision and of a list append is
 not visible at the ports, so each is bounded by a window, and a choice is an
 error only when it is wrong for every timing inside the windows. The
-windows are set by the bounds below.
+windows are set by the bounds below. The first beat of every packet is
+visible, so ``V`` at any cycle is known up to the start tag ranges of the
+packets sent.
 
 ============== ======= ===========================================================
 Bound          Default Meaning
@@ -76,6 +91,7 @@ wheel_late     512     append after the due cycle, most
 entry_max      6       list append to its PIFO entry when no list waits, most
 pause_lag      16      i_mac_pause change to its effect on decisions
 wait_span      64      decisions looked back to bound the waiting lists
+v_latency      2       first beat at the MAC to the first rank that sees its V
 ============== ======= ===========================================================
 
 ``lead_max`` covers the lead and one packet of MTU size (``16 + ceil(9216/64)
@@ -88,7 +104,7 @@ paced. The due cycles come from the port events by the rule of the pacing
 measurement below, and the PACING program's value lies between the due
 cycle and ``merge_max`` cycles after it, because the block takes the merge
 cycle as the arrival. Start tags are carried as
-ranges, using ``V`` after the decisions surely and possibly before the
+ranges, using ``V`` after the first beats surely and possibly seen at the
 append. A continuation whose packet was queued before the decision keeps
 its exact place among the continuations of its list.
 
@@ -106,12 +122,16 @@ list order   another flow of the same list was surely appended first
 priority     a list of a higher PRIO was surely listed and surely eligible
 rank         every possible head of another list of the same PRIO had a
              smaller value than the chosen one
+tie          under a tag program, every possible head of a lower list of the
+             same PRIO had a value at most the chosen one
 ============ ================================================================
 
 A list constrains a decision only when its class is enabled, has no maximum
 rate and was not paused at any time in the window. When any enabled class
 has a minimum rate, the rank and priority comparisons are skipped and the
-decision is counted as not judged. The order of equal keys is not checked.
+decision is counted as not judged. Equal keys of the other programs go in
+PIFO entry order, which the check does not follow, so their order is not
+checked.
 
 The interface specification lets a decision pass over a list that waits to
 enter the PIFO in two cases (Section 6.3). A priority or rank error is
@@ -157,8 +177,10 @@ Timed run
 ``agt_sched_tier_run`` steps the same discipline cycle by cycle on a given
 set of arrivals and a MAC that drains at 100 GbE with the credit rule of the
 testbench's MAC model. A flow is appended to its list at its arrival or at
-its decision, with no latency, and equal keys go in PIFO entry order. A list
-enters the PIFO as soon as it becomes non-empty, so no list waits outside it
+its decision, with no latency, and ranked by the key above. ``V[c]`` moves at
+the packet's first beat in the run and is seen ``V_LATENCY`` cycles later,
+or one cycle later when ``V_LATENCY`` is 0, because the appends of a cycle
+are taken before its beat. A list enters the PIFO as soon as it becomes non-empty, so no list waits outside it
 and none is passed over. It has two timings, listed below. Shapers, minimum rates and the pacing wheel are
 not modelled, so it serves only classes that use none of them.
 
@@ -235,13 +257,9 @@ Class                           Figure                         Target
 =============================== ============================== ===========
 
 Fairness runs exact WFQ over the packets that left, with each flow at its
-tier weight. Packets that arrived while their class was held count as
-arriving at the release. A second figure is printed beside it, in which a
-run of packets that WFQ serves back to back with one finish tag, each of
-them present when the run starts, may leave in any order. Every such order
-is an exact WFQ schedule, and the packet counts as within the window when it
-lies within 588 cycles of the earliest or latest departure it can have in
-the run. The target is checked on the first figure only.
+tier weight and equal finish tags served by list and then by arrival.
+Packets that arrived while their class was held count as arriving at the
+release.
 
 Pacing computes each packet's due cycle from port events alone, as the
 interface specification states it (Section 6.4). Per flow, in per-flow
@@ -342,8 +360,8 @@ Scenario                                  Checks
                                           loaded while paused and kept four packets deep for 40,000 cycles.
                                           With the reactivate argument set, flows go on and off for 2,000 to
                                           8,000 cycles.
-                                          Fairness at least 99.9%, both figures reported, and the timed
-                                          runs of the tiered model beside them. The tests whose names end
+                                          Fairness at least 99.9%, and the timed runs of the tiered
+                                          model reported beside it. The tests whose names end
                                           in ``_64`` use 64-byte packets.
 ``agt_sched_late_flow_test``              The thesis's late-activating flow (Section 4.1.2). Three flows of one
                                           tier are backlogged, a fourth joins between the second and third
@@ -376,6 +394,12 @@ Scenario                                  Checks
                                           PRIO, programs 5 to 7, a disabled class, a class changing its own
                                           program. PSLVERR as the specification states and no change on a
                                           refused write.
+``agt_sched_tie_test``                    Four lists of one class (tiers 0 to 3, one weight) with two flows
+                                          each and eight 512-byte packets per flow, loaded while paused, the
+                                          lists made non-empty from tier 3 down. Under START_TAG or
+                                          FINISH_TAG every round of equal tags leaves in list order, tier 0
+                                          first. Under CONSTANT the first four departures visit tiers 3, 2,
+                                          1 and 0. Departure order equal to the ideal tiered order.
 ========================================= ===================================================================
 
 The fairness scenario ranks by finish tag, the order WFQ serves in. With
@@ -403,7 +427,8 @@ Group               Checks
 =================== ========================================================================
 WFQ by hand         equal weights, weights 1 and 1/2, a late-activating flow
                     (``V = 10 x 31.25 / 2``), V speeding up when a flow leaves GPS, unequal
-                    weights across an idle gap, an idle link
+                    weights across an idle gap, an idle link, equal finish tags served by
+                    list and then by arrival
 WFQ against GPS     20 random sets per seed of 2 to 6 flows and 150 packets. A direct GPS
                     fluid simulation with no virtual time must finish packets in finish tag
                     order, and each WFQ departure must lie within one largest frame of its
@@ -413,17 +438,27 @@ p-median            a six-point set worked by hand for p = 1, 2, 3 and 6, and 12
 Demand shapes       20,000 draws of each shape against the exact mean and one or two
                     interval probabilities
 Measurements        targets hit exactly and missed by one, window edges, pacing interval
-                    rounding, a packet due at its arrival
-Ideal order         START_TAG, FINISH_TAG, ARRIVAL and PRIO orders of three flows worked by
-                    hand, and an order and its start tags across 2^32
-Rule check          hand sequences for each error kind and their legal twins, a list passed
+                    rounding, a packet due at its arrival, a fairness figure with equal
+                    finish tags broken by list
+Ideal order         START_TAG, FINISH_TAG, ARRIVAL, CONSTANT and PRIO orders of three flows
+                    worked by hand, with equal tags in list order and equal constants in
+                    turn, and an order and its start tags across 2^32
+Timed run           a flow ranked between a decision and its first beat starts at the V
+                    before it, and one ranked after it at the new V. Equal tags of two
+                    lists in list order, equal constants in entry order
+Rule check          hand sequences for each error kind and their legal twins (equal tags
+                    out of list order and in it, equal constants in either order, a flow
+                    ranked before a first beat taken at the V before it), a list passed
                     over by the second decision after six lists became non-empty at once
                     (allowed) and after two (an error), and a list passed over while a
                     paused class of a higher PRIO holds a list (allowed)
 Scenarios           every scenario run on a cycle-stepped stand-in written from the
                     specification, which must pass, the wraparound and fairness scenarios
-                    on a stand-in that serves by arrival, and the wraparound scenario on
-                    one that compares tags with no lap count, which must all fail
+                    on a stand-in that serves by arrival, the wraparound scenario on one
+                    that compares tags with no lap count, the START_TAG tie scenario on
+                    one that serves equal tags in entry order (with a tie error from the
+                    rule check) and the CONSTANT tie scenario on one that orders equal
+                    constants by list, which must all fail
 =================== ========================================================================
 
 The results of the last run are below (Verilator 5.052).

@@ -197,6 +197,9 @@ task automatic run_sched_test(string name, agt_env env, output bit found);
     "sched_pacing_overload": begin agt_sched_pkg::agt_sched_pacing_mixed_test t = new(name, handle, 1, env.seed); scenario = t; end
     "sched_horizon":     begin agt_sched_pkg::agt_sched_horizon_test   t = new(name, handle, env.seed); scenario = t; end
     "sched_refusal":     begin agt_sched_pkg::agt_sched_refusal_test   t = new(name, handle, env.seed); scenario = t; end
+    "sched_tie_start":   begin agt_sched_pkg::agt_sched_tie_test t = new(name, handle, agt_sched_pkg::RANK_START_TAG, env.seed); scenario = t; end
+    "sched_tie_finish":  begin agt_sched_pkg::agt_sched_tie_test t = new(name, handle, agt_sched_pkg::RANK_FINISH_TAG, env.seed); scenario = t; end
+    "sched_tie_constant": begin agt_sched_pkg::agt_sched_tie_test t = new(name, handle, agt_sched_pkg::RANK_CONSTANT, env.seed); scenario = t; end
     "case_1":            begin agt_case_flush_budget   t = new(name, handle, env.seed); scenario = t; end
     "case_2":            begin agt_case_flush_reassign t = new(name, handle, env.seed); scenario = t; end
     "case_3":            begin agt_case_virtual_time   t = new(name, handle, env.seed); scenario = t; end

@@ -18,7 +18,6 @@ class agt_sched_fairness;
   int           hits;
   real          worst_early;
   real          worst_late;
-  int           tied_hits;
   agt_sched_wfq schedule;
 
   function new();
@@ -28,7 +27,6 @@ class agt_sched_fairness;
   function void clear();
     total       = 0;
     hits        = 0;
-    tied_hits   = 0;
     worst_early = 0.0;
     worst_late  = 0.0;
   endfunction
@@ -44,9 +42,10 @@ class agt_sched_fairness;
 
   // Runs exact WFQ over the packets that left, with each flow at its tier
   // weight, and compares each packet's last beat with its WFQ departure.
-  // Packets that arrived while their class was held count as arriving at
-  // the release cycle.
-  function void add_schedule(agt_sched_packet_t packets[$], int inv_weight[int],
+  // Equal finish tags go to the lower list of list_of, then by arrival, and
+  // a flow missing from list_of counts as list 0. Packets that arrived while
+  // their class was held count as arriving at the release cycle.
+  function void add_schedule(agt_sched_packet_t packets[$], int inv_weight[int], int list_of[int],
                              longint released = 0, int tag_overhead = FRAME_OVERHEAD);
     agt_sched_wfq wfq;
     wfq      = new();
@@ -55,16 +54,12 @@ class agt_sched_fairness;
     foreach (packets[i])
       if (packets[i].last_beat >= 0)
         wfq.add(packets[i].id, packets[i].flow, inv_weight[packets[i].flow], packets[i].length,
-                (packets[i].arrival > released) ? packets[i].arrival : released);
+                (packets[i].arrival > released) ? packets[i].arrival : released,
+                list_of.exists(packets[i].flow) ? list_of[packets[i].flow] : 0);
     if (wfq.count() == 0) return;
     wfq.run();
     foreach (packets[i])
-      if (packets[i].last_beat >= 0) begin
-        add(wfq.departure(packets[i].id), real'(packets[i].last_beat));
-        if (real'(packets[i].last_beat) >= wfq.tie_first(packets[i].id) - real'(window) &&
-            real'(packets[i].last_beat) <= wfq.tie_last(packets[i].id) + real'(window))
-          tied_hits++;
-      end
+      if (packets[i].last_beat >= 0) add(wfq.departure(packets[i].id), real'(packets[i].last_beat));
   endfunction
 
   function real fraction();
@@ -77,9 +72,6 @@ class agt_sched_fairness;
     $display("[sched] %-28s fairness %8.4f%% of %0d packets within %0d cycles of WFQ (worst %0.1f early, %0.1f late), target %.1f%%: %s",
              name, 100.0 * fraction(), total, window, worst_early, worst_late,
              100.0 * target, agt_sched_verdict(met));
-    if (schedule != null && total > 0)
-      $display("[sched] %-28s fairness %8.4f%% within %0d cycles of WFQ with equal finish tags in any order",
-               name, 100.0 * real'(tied_hits) / real'(total), window);
     return met;
   endfunction
 endclass

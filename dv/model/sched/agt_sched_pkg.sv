@@ -12,6 +12,7 @@ package agt_sched_pkg;
   localparam int  MTU_RESET          = 9216;
   localparam int  MTU_BEATS          = (MTU_RESET + 63) / 64;
   localparam int  BUDGET_BEATS       = 16;  // lead, BUDGET_LEAD of agt_pkg
+  localparam int  V_LATENCY          = 2;   // first beat to the first rank that sees its V
   localparam int  FRAME_OVERHEAD     = 20;
   localparam int  TICKS_PER_CYCLE    = 125;
   localparam int  TICKS_PER_BYTE     = 4;

@@ -46,6 +46,7 @@ virtual class agt_sched_scenario;
   int              drain_timeout = 400000;
   protected int    flow_cls[int];
   protected int    flow_inv[int];
+  protected int    flow_list[int];
 
   function new(string name, agt_sched_env env, longint unsigned seed = 1);
     this.name = name;
@@ -98,8 +99,9 @@ virtual class agt_sched_scenario;
   protected task configure_flow(int flow, int cls, int tier, int pace_interval = 0);
     env.set_flow(flow, cls, tier, pace_interval);
     model.set_flow(flow, cls, tier, pace_interval);
-    flow_cls[flow] = cls;
-    flow_inv[flow] = model.inv_weight[cls][tier];
+    flow_cls[flow]  = cls;
+    flow_inv[flow]  = model.inv_weight[cls][tier];
+    flow_list[flow] = model.list_of(flow);
   endtask
 
   protected task pause(bit [7:0] mask);
@@ -236,8 +238,8 @@ virtual class agt_sched_scenario;
         break;
       end
     check(sent.size() == ideal.size() && first_difference < 0,
-          $sformatf("departure order equals the ideal tiered order (%0d of %0d sent, first difference at %0d)",
-                    sent.size(), ideal.size(), first_difference));
+          $sformatf("departure order equals the ideal tiered order (%0d of %0d sent, first difference at %0d, V ahead of F_prev in %0d ranks)",
+                    sent.size(), ideal.size(), first_difference, model.ideal_v_binds));
   endfunction
 endclass
 
@@ -428,7 +430,7 @@ class agt_sched_fairness_test extends agt_sched_scenario;
     if ($test$plusargs("sched_dump"))
       for (int f = 0; f < flows; f++)
         $display("[sched] flow %0d list %0d inverse weight %0d", f, model.list_of(f), model.weight_of(f));
-    meter.add_schedule(record_q, flow_inv, released);
+    meter.add_schedule(record_q, flow_inv, flow_list, released);
     check(meter.report(name), "fairness");
     compare_tiered(record_q, released);
     block_misses(record_q);
@@ -458,7 +460,7 @@ class agt_sched_fairness_test extends agt_sched_scenario;
         run.budget_beats = beats;
         void'(run.run(record_q));
         figure = new();
-        figure.add_schedule(run.result, flow_inv, released);
+        figure.add_schedule(run.result, flow_inv, flow_list, released);
         void'(figure.report($sformatf("%s model, budget %0d", name, beats)));
       end
 
@@ -467,7 +469,7 @@ class agt_sched_fairness_test extends agt_sched_scenario;
       run.budget_beats = budgets[b];
       check(run.run(record_q), $sformatf("tiered %s runs to the end", labels[b]));
       figure = new();
-      figure.add_schedule(run.result, flow_inv, released);
+      figure.add_schedule(run.result, flow_inv, flow_list, released);
       void'(figure.report($sformatf("%s %s", name, labels[b])));
       if (b == 0) misses(run, figure, released);
     end
@@ -674,7 +676,8 @@ endclass
 // 11 packets. Flow 7 (0x7FFF) sends once at the start and again while V is
 // between 2^31 and 2^32 past its F_prev, modulo 2^32, where a plain serial
 // compare would take the stale F_prev for a future tag. The moment is taken
-// from the ideal order, six decisions into that range.
+// from the ideal order, with six more decisions inside that range, and flow 7
+// sends once that decision's packet has started, because V moves at the wire.
 class agt_sched_wrap_test extends agt_sched_scenario;
   int                backlog_ids[$];
 
@@ -729,10 +732,11 @@ class agt_sched_wrap_test extends agt_sched_scenario;
     if (rejoin < 0) rejoin = 40;
     pause(8'h00);
 
+    // once backlog packet rejoin has started, V is inside the range
     forever begin
       env.record(record_q);
       departures(record_q, sent);
-      if (sent.size() >= rejoin + 1) break;
+      if (sent.size() >= rejoin + 2) break;
       env.wait_cycles(64);
     end
     send(7, 9216, id);
@@ -1066,4 +1070,104 @@ class agt_sched_refusal_test extends agt_sched_scenario;
 
     for (int c = 0; c < CLASSES; c++) write_class(c, 0, 0, RANK_START_TAG, 0, $sformatf("class %0d released", c));
   endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Order of equal ranks
+// -----------------------------------------------------------------------------
+// Four lists of class 0 (tiers 0 to 3, one weight) hold two flows each and
+// are loaded while the class is paused. The lists become non-empty from tier
+// 3 down to tier 0, so their PIFO entry order is the reverse of list order.
+// Under a tag program every round of equal tags leaves in list order, tier 0
+// first. Under CONSTANT the lists take turns in entry order, tier 3 first.
+class agt_sched_tie_test extends agt_sched_scenario;
+  int rank;
+  int lists       = 4;
+  int per_list    = 2;
+  int packets     = 8;
+  int length      = 512;
+  int const_value = 32'h0001_2345;
+
+  function new(string name, agt_sched_env env, int rank, longint unsigned seed = 1);
+    super.new(name, env, seed);
+    this.rank = rank;
+  endfunction
+
+  protected function int flow_of(int tier, int member);
+    return 20 + per_list * tier + member;
+  endfunction
+
+  virtual task run();
+    agt_sched_packet_t record_q[$], sent[$];
+    int                id, round_size, tier, previous, wrong, first_tier;
+    bit                seen[int];
+
+    configure_class(0, 3, rank, 1, const_value);
+    for (int t = 0; t < lists; t++) begin
+      configure_tier(0, t, 64);
+      for (int m = 0; m < per_list; m++) configure_flow(flow_of(t, m), 0, t);
+    end
+    env.clear_record();
+    pause(8'h01);
+
+    // one list at a time, tier 3 first
+    for (int t = lists - 1; t >= 0; t--) begin
+      for (int m = 0; m < per_list; m++) send(flow_of(t, m), length, id);
+      wait_arrived(per_list * (lists - t));
+      env.wait_cycles(64);
+    end
+    for (int p = 1; p < packets; p++)
+      for (int t = lists - 1; t >= 0; t--)
+        for (int m = 0; m < per_list; m++) send(flow_of(t, m), length, id);
+    // the rule check knows a decision only to within the lead, so every
+    // list must be surely listed that long before the release
+    wait_arrived(lists * per_list * packets);
+    env.wait_cycles(1000);
+    pause(8'h00);
+    wait_drained();
+
+    env.record(record_q);
+    departures(record_q, sent);
+    check(sent.size() == lists * per_list * packets,
+          $sformatf("%0d of %0d packets sent", sent.size(), lists * per_list * packets));
+    round_size = lists * per_list;
+    wrong      = 0;
+    if (rank == RANK_START_TAG || rank == RANK_FINISH_TAG) begin
+      // each round of equal tags in list order
+      for (int r = 0; r * round_size < sent.size(); r++) begin
+        previous = -1;
+        for (int i = r * round_size; i < (r + 1) * round_size && i < sent.size(); i++) begin
+          tier = model.flow_tier[sent[i].flow];
+          if (tier < previous) wrong++;
+          previous = tier;
+        end
+      end
+      $display("[sched] %-28s first %0d departures from tiers%s, %0d out of list order within a round of equal tags",
+               name, lists, tiers_text(sent), wrong);
+      check(wrong == 0, $sformatf("equal tags served in list order (%0d departures out of order)", wrong));
+    end else begin
+      // the first decisions visit every list once, in entry order
+      first_tier = (sent.size() > 0) ? model.flow_tier[sent[0].flow] : -1;
+      for (int i = 0; i < lists && i < sent.size(); i++) begin
+        tier = model.flow_tier[sent[i].flow];
+        if (seen.exists(tier) || tier != lists - 1 - i) wrong++;
+        seen[tier] = 1;
+      end
+      $display("[sched] %-28s first %0d departures from tiers%s", name, lists, tiers_text(sent));
+      check(wrong == 0 && first_tier == lists - 1,
+            "lists of one CONSTANT value take turns in entry order, tier 3 first");
+    end
+    check_ideal(record_q);
+    replay(record_q);
+    check(model.report(name), "tier rules");
+    release_class(0);
+  endtask
+
+  protected function string tiers_text(agt_sched_packet_t sent[$]);
+    string text;
+    text = "";
+    for (int i = 0; i < lists && i < sent.size(); i++)
+      text = {text, $sformatf(" %0d", model.flow_tier[sent[i].flow])};
+    return text;
+  endfunction
 endclass

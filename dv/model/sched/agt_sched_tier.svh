@@ -17,7 +17,6 @@ class agt_sched_tier_flow;
   longint            append_lo;
   longint            append_hi;
   int                cont_decision = -1;
-  longint            v_floor;
   longint            fprev_lo;
   longint            fprev_hi;
   longint            raise_hi = -(64'sd1 <<< 62);
@@ -57,6 +56,7 @@ class agt_sched_tier;
   int entry_max    = 6;      // list append to PIFO entry, none waiting
   int pause_lag    = 16;
   int wait_span    = 64;     // decisions looked back for waiting lists
+  int v_latency    = V_LATENCY;
   int max_messages = 20;
 
   // ---------------------------------------------------------------------------
@@ -66,10 +66,12 @@ class agt_sched_tier;
   int judged;
   int crowded;
   int errors;
+  int ideal_v_binds;
   int errors_by_kind[string];
   int excused_by_kind[string];
 
-  // start tag of each decision of the last ideal order
+  // start tag of each decision of the last ideal order, and the number of
+  // its ranks in which V was ahead of the flow's F_prev
   longint ideal_start[$];
 
   // ---------------------------------------------------------------------------
@@ -80,8 +82,7 @@ class agt_sched_tier;
   protected int                 members[LISTS][$];
   protected longint             v_lo[CLASSES];
   protected longint             v_hi[CLASSES];
-  protected longint             history_dlo[CLASSES][$];
-  protected longint             history_dhi[CLASSES][$];
+  protected longint             history_beat[CLASSES][$];
   protected longint             history_vlo[CLASSES][$];
   protected longint             history_vhi[CLASSES][$];
   protected longint             pause_time[$];
@@ -146,6 +147,15 @@ class agt_sched_tier;
     return inv_weight[flow_class[flow]][flow_tier[flow]];
   endfunction
 
+  function bit tag_program(int cls);
+    return class_rank[cls] == RANK_START_TAG || class_rank[cls] == RANK_FINISH_TAG;
+  endfunction
+
+  // last part of the rank key: the list id under a tag program, else zero
+  function int tie_of(int list);
+    return tag_program(list / TIERS) ? list : 0;
+  endfunction
+
   protected function longint max2(longint a, longint b);
     return (a > b) ? a : b;
   endfunction
@@ -155,7 +165,10 @@ class agt_sched_tier;
   // ===========================================================================
   // Every packet is queued before the first decision, activations in arrival
   // order, and a continuation is appended at its decision. Every class is
-  // eligible. Flows start with F_prev at or behind V, as after reset.
+  // eligible. Flows start with F_prev at or behind V, as after reset. V moves
+  // at each decision here, where the block moves it when the packet reaches
+  // the wire. The two give the same ranks while every continuation's F_prev
+  // is at or past V, and ideal_v_binds counts the ranks where it was not.
   function void ideal_order(agt_sched_packet_t packets[$], ref int ids[$]);
     longint v[CLASSES];
     longint fprev[int];
@@ -172,6 +185,7 @@ class agt_sched_tier;
 
     ids.delete();
     ideal_start.delete();
+    ideal_v_binds = 0;
     foreach (v[c]) v[c] = 0;
     foreach (present[l]) present[l] = 0;
     entry_count = 0;
@@ -205,7 +219,7 @@ class agt_sched_tier;
       cls   = flow_class[flow];
       ids.push_back(packets[index].id);
       ideal_start.push_back(head_start[flow]);
-      v[cls] = max2(v[cls], head_start[flow]);
+      if (tag_program(cls)) v[cls] = max2(v[cls], head_start[flow]);
 
       if (lists[best].size() > 0) begin
         key_value[best] = head_value[lists[best][0]];
@@ -214,6 +228,7 @@ class agt_sched_tier;
         present[best] = 0;
       end
       if (queue[flow].size() > 0) begin
+        if (fprev[flow] < v[cls]) ideal_v_binds++;
         ideal_head(flow, packets[queue[flow][0]], v, fprev, head_start, head_value);
         lists[best].push_back(flow);
         if (!present[best]) begin
@@ -231,6 +246,7 @@ class agt_sched_tier;
     prio_b = 7 - class_prio[b / TIERS];
     if (prio_a != prio_b) return prio_a < prio_b;
     if (key_value[a] != key_value[b]) return key_value[a] < key_value[b];
+    if (tie_of(a) != tie_of(b)) return tie_of(a) < tie_of(b);
     return key_seq[a] < key_seq[b];
   endfunction
 
@@ -302,17 +318,18 @@ class agt_sched_tier;
     return 0;
   endfunction
 
-  // V after the last decision surely before a time, and after the last one
-  // possibly before it
+  // V seen by a rank in a given cycle: it moves at the first beat of each
+  // packet of a tag program and is seen v_latency cycles later. The least
+  // and most values come from the start tag ranges of the packets sent.
   protected function longint v_lo_at(int cls, longint cycle);
-    for (int i = history_dhi[cls].size() - 1; i >= 0; i--)
-      if (history_dhi[cls][i] < cycle) return history_vlo[cls][i];
+    for (int i = history_beat[cls].size() - 1; i >= 0; i--)
+      if (history_beat[cls][i] + v_latency <= cycle) return history_vlo[cls][i];
     return 0;
   endfunction
 
   protected function longint v_hi_at(int cls, longint cycle);
-    for (int i = history_dlo[cls].size() - 1; i >= 0; i--)
-      if (history_dlo[cls][i] < cycle) return history_vhi[cls][i];
+    for (int i = history_beat[cls].size() - 1; i >= 0; i--)
+      if (history_beat[cls][i] + v_latency <= cycle) return history_vhi[cls][i];
     return 0;
   endfunction
 
@@ -361,7 +378,6 @@ class agt_sched_tier;
     state.list        = list;
     state.append_lo   = lo;
     state.append_hi   = hi;
-    state.v_floor     = v_lo[flow_class[state.flow]];
     state.raise_hi    = -(64'sd1 <<< 62);
     at = members[list].size();
     while (at > 0 && flows[members[list][at-1]].append_lo > lo) at--;
@@ -375,7 +391,7 @@ class agt_sched_tier;
     longint work;
     cls      = flow_class[state.flow];
     work     = longint'(state.queue[0].length) * weight_of(state.flow);
-    start_lo = max2(state.fprev_lo, max2(state.v_floor, v_lo_at(cls, state.append_lo)));
+    start_lo = max2(state.fprev_lo, v_lo_at(cls, state.append_lo));
     start_hi = max2(state.fprev_hi, v_hi_at(cls, state.append_hi));
     case (class_rank[cls])
       RANK_START_TAG:  begin lo = start_lo;                 hi = start_hi; end
@@ -528,7 +544,7 @@ class agt_sched_tier;
     string reason;
     reason = "";
     if (waiting > 4) reason = "more than four lists waiting";
-    else if (ineligible_ahead(prio, value_hi, dlo, dhi)) reason = "ineligible list took the push";
+    else if (waiting > 0 && ineligible_ahead(prio, value_hi, dlo, dhi)) reason = "ineligible list took the push";
     if (reason == "") begin
       violation(kind, text);
       return;
@@ -615,8 +631,11 @@ class agt_sched_tier;
       for (int l = 0; l < LISTS; l++) begin
         if (l == list || members[l].size() == 0) continue;
         other_cls = l / TIERS;
-        if (!class_enable[other_cls] || class_max_rate[other_cls] != 0) continue;
-        if (paused_any(other_cls, dlo - pause_lag, dhi)) continue;
+        if (!class_enable[other_cls]) continue;
+
+        // the chosen class was eligible, and so were its other lists
+        if (other_cls != cls && class_max_rate[other_cls] != 0) continue;
+        if (other_cls != cls && paused_any(other_cls, dlo - pause_lag, dhi)) continue;
         if (class_prio[other_cls] < class_prio[cls]) continue;
         if (!surely_listed(l, dlo)) continue;
         if (class_prio[other_cls] > class_prio[cls]) begin
@@ -631,7 +650,8 @@ class agt_sched_tier;
           value_range(heads[i], unused_lo, unused_hi, start_lo, start_hi);
           if (unused_hi > head_hi) head_hi = unused_hi;
         end
-        if (heads.size() > 0 && head_hi < chosen_lo) begin
+        if (heads.size() > 0 &&
+            (head_hi < chosen_lo || (head_hi == chosen_lo && tie_of(l) < tie_of(list)))) begin
           string detail;
           detail = "";
           foreach (heads[i]) begin
@@ -639,8 +659,9 @@ class agt_sched_tier;
             detail = {detail, $sformatf(" (flow %0d appended %0d to %0d, value %0d to %0d)", heads[i].flow,
                                         heads[i].append_lo, heads[i].append_hi, unused_lo, unused_hi)};
           end
-          passed_over("rank", $sformatf("%s: flow %0d, value %0d to %0d, chosen while list %0d holds %0d:%s",
-                                        where, state.flow, chosen_lo, chosen_hi, l, head_hi, detail),
+          passed_over((head_hi < chosen_lo) ? "rank" : "tie",
+                      $sformatf("%s: flow %0d of list %0d, value %0d to %0d, chosen while list %0d holds %0d:%s",
+                                where, state.flow, list, chosen_lo, chosen_hi, l, head_hi, detail),
                       waiting, class_prio[other_cls], head_hi, dlo, dhi);
         end
       end
@@ -664,12 +685,13 @@ class agt_sched_tier;
     state.listed   = 0;
     state.fprev_lo = start_lo + work;
     state.fprev_hi = start_hi + work;
-    v_lo[cls]      = max2(v_lo[cls], start_lo);
-    v_hi[cls]      = max2(v_hi[cls], start_hi);
-    history_dlo[cls].push_back(dlo);
-    history_dhi[cls].push_back(dhi);
-    history_vlo[cls].push_back(v_lo[cls]);
-    history_vhi[cls].push_back(v_hi[cls]);
+    if (tag_program(cls)) begin
+      v_lo[cls] = max2(v_lo[cls], start_lo);
+      v_hi[cls] = max2(v_hi[cls], start_hi);
+      history_beat[cls].push_back(first_beat);
+      history_vlo[cls].push_back(v_lo[cls]);
+      history_vhi[cls].push_back(v_hi[cls]);
+    end
 
     // blocked entries of a shared priority keep their place
     if (class_rank[cls] >= RANK_ARRIVAL) begin

@@ -16,10 +16,14 @@ class agt_sched_tier_run;
   // take a first beat, with no lead. Otherwise decisions come every two
   // cycles while fewer than budget_beats decided beats have not left, where
   // the decision two cycles before counts as one beat, as in the block.
+  // V[c] moves to a packet's start tag at its first beat on the wire, and
+  // flows appended v_latency cycles or more after that beat see it. Appends
+  // are taken before the beat of their cycle, so a v_latency of 0 acts as 1.
   int budget_beats = BUDGET_BEATS;
   int act_latency  = 0;
   int cont_latency = 0;
   int lead         = 8;
+  int v_latency    = V_LATENCY;
   int trace_at     = -1;
 
   // ---------------------------------------------------------------------------
@@ -49,6 +53,9 @@ class agt_sched_tier_run;
   protected longint entry_count;
   protected longint cont_time[$];
   protected int     cont_flow[$];
+  protected longint move_time[$];
+  protected int     move_class[$];
+  protected longint move_start[$];
 
   function new(agt_sched_tier cfg);
     this.cfg = cfg;
@@ -95,6 +102,7 @@ class agt_sched_tier_run;
     prio_b = 7 - cfg.class_prio[b / TIERS];
     if (prio_a != prio_b) return prio_a < prio_b;
     if (key_value[a] != key_value[b]) return key_value[a] < key_value[b];
+    if (cfg.tie_of(a) != cfg.tie_of(b)) return cfg.tie_of(a) < cfg.tie_of(b);
     return key_seq[a] < key_seq[b];
   endfunction
 
@@ -153,6 +161,9 @@ class agt_sched_tier_run;
     fprev.delete();
     cont_time.delete();
     cont_flow.delete();
+    move_time.delete();
+    move_class.delete();
+    move_start.delete();
     foreach (v[c]) v[c] = 0;
     foreach (present[l]) begin
       present[l] = 0;
@@ -179,6 +190,14 @@ class agt_sched_tier_run;
     beat      = 0;
     quiet     = 0;
     while (sent < total) begin
+      // V from first beats
+      while (move_time.size() > 0 && move_time[0] <= cycle) begin
+        void'(move_time.pop_front());
+        cls = move_class.pop_front();
+        if (move_start[0] > v[cls]) v[cls] = move_start[0];
+        void'(move_start.pop_front());
+      end
+
       // activations
       while (next < total && result[sorted[next]].arrival + act_latency <= cycle) begin
         index = sorted[next++];
@@ -208,7 +227,6 @@ class agt_sched_tier_run;
           flow  = lists[list].pop_front();
           index = queue[flow].pop_front();
           cls   = cfg.flow_class[flow];
-          if (head_start[flow] > v[cls]) v[cls] = head_start[flow];
           present[list] = 0;
           if (lists[list].size() > 0) enter(list, lists[list][0]);
           order.push_back(result[index].id);
@@ -230,7 +248,14 @@ class agt_sched_tier_run;
           (beat > 0 || decided_at[result[waiting[0]].id] + ((budget_beats == 0) ? 0 : lead) <= cycle)) begin
         index = waiting[0];
         beats = (result[index].length + 63) / 64;
-        if (beat == 0) result[index].first_beat = cycle;
+        if (beat == 0) begin
+          result[index].first_beat = cycle;
+          if (cfg.tag_program(cfg.flow_class[result[index].flow])) begin
+            move_time.push_back(cycle + ((v_latency > 0) ? v_latency : 1));
+            move_class.push_back(cfg.flow_class[result[index].flow]);
+            move_start.push_back(start_of[result[index].id]);
+          end
+        end
         beat++;
         unstarted--;
         credit -= 4 * ((beat < beats) ? 64 : result[index].length - 64 * (beats - 1));

@@ -16,6 +16,7 @@ class agt_sched_wfq;
   protected int     inv_q[$];
   protected int     length_q[$];
   protected longint arrival_q[$];
+  protected int     list_q[$];
   protected int     index_of[int];
 
   // ---------------------------------------------------------------------------
@@ -26,8 +27,6 @@ class agt_sched_wfq;
   protected longint start_tick_q[$];
   protected longint depart_tick_q[$];
   protected int     order_q[$];
-  protected longint tie_first_q[$];
-  protected longint tie_last_q[$];
 
   // ---------------------------------------------------------------------------
   // GPS state
@@ -51,17 +50,21 @@ class agt_sched_wfq;
     inv_q.delete();
     length_q.delete();
     arrival_q.delete();
+    list_q.delete();
     index_of.delete();
     order_q.delete();
   endfunction
 
-  function void add(int id, int flow, int inv_weight, int length, longint arrival);
+  // Equal finish tags go to the lower list, {class, tier}, then to the
+  // earlier arrival.
+  function void add(int id, int flow, int inv_weight, int length, longint arrival, int list = 0);
     index_of[id] = id_q.size();
     id_q.push_back(id);
     flow_q.push_back(flow);
     inv_q.push_back(inv_weight);
     length_q.push_back(length);
     arrival_q.push_back(arrival);
+    list_q.push_back(list);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -161,7 +164,8 @@ class agt_sched_wfq;
       gps_heap.push(flow_last[flow], 0, flow);
     end
 
-    // packet by packet, smallest finish tag first, ties to the earlier arrival
+    // packet by packet, smallest finish tag first, ties to the lower list and
+    // then to the earlier arrival
     ready  = new();
     now    = 0;
     next   = 0;
@@ -172,7 +176,8 @@ class agt_sched_wfq;
         if (tick > now) now = tick;
       end
       while (next < sorted.size() && arrival_q[sorted[next]] * TICKS_PER_CYCLE <= now) begin
-        ready.push(finish_tag_q[sorted[next]], next, sorted[next]);
+        ready.push(finish_tag_q[sorted[next]], (longint'(list_q[sorted[next]]) <<< 32) + next,
+                   sorted[next]);
         next++;
       end
       index = ready.top_value();
@@ -182,37 +187,6 @@ class agt_sched_wfq;
       depart_tick_q[index] = now;
       order_q.push_back(id_q[index]);
       served++;
-    end
-    tie_windows();
-  endfunction
-
-  // A run of packets served back to back with one finish tag, each present
-  // when the run starts, may leave in any order and still be an exact WFQ
-  // schedule. Each packet gets the earliest and latest departure over those
-  // orders.
-  protected function void tie_windows();
-    int first, index;
-    tie_first_q.delete();
-    tie_last_q.delete();
-    foreach (id_q[i]) begin
-      tie_first_q.push_back(0);
-      tie_last_q.push_back(0);
-    end
-    first = 0;
-    for (int n = 0; n <= order_q.size(); n++) begin
-      if (n < order_q.size()) begin
-        index = index_of[order_q[n]];
-        if (finish_tag_q[index] == finish_tag_q[index_of[order_q[first]]] &&
-            arrival_q[index] * TICKS_PER_CYCLE <= start_tick_q[index_of[order_q[first]]])
-          continue;
-      end
-      for (int m = first; m < n; m++) begin
-        index = index_of[order_q[m]];
-        tie_first_q[index] = start_tick_q[index_of[order_q[first]]] +
-                             longint'(TICKS_PER_BYTE) * rate_divisor * (length_q[index] + FRAME_OVERHEAD);
-        tie_last_q[index]  = depart_tick_q[index_of[order_q[n - 1]]];
-      end
-      first = n;
     end
   endfunction
 
@@ -233,14 +207,6 @@ class agt_sched_wfq;
 
   function real departure(int id);
     return real'(depart_tick_q[index_of[id]]) / real'(TICKS_PER_CYCLE);
-  endfunction
-
-  function real tie_first(int id);
-    return real'(tie_first_q[index_of[id]]) / real'(TICKS_PER_CYCLE);
-  endfunction
-
-  function real tie_last(int id);
-    return real'(tie_last_q[index_of[id]]) / real'(TICKS_PER_CYCLE);
   endfunction
 
   function real start(int id);

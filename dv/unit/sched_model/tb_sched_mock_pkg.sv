@@ -8,7 +8,8 @@ package tb_sched_mock_pkg;
   // one-beat-a-cycle ingress, a 2 MiB buffer, a fixed pipeline and a MAC at
   // 100 GbE. Fault 1 serves the waiting head packet that arrived first and
   // ignores ranks. Fault 2 compares a stale F_prev with V as 32-bit serial
-  // numbers with no lap count.
+  // numbers with no lap count. Fault 3 serves equal tag keys in PIFO entry
+  // order, and fault 4 orders equal CONSTANT keys by list too.
   class tb_sched_mock_env extends agt_sched_env;
     int     fault;
     int     act_latency  = 12;
@@ -52,6 +53,10 @@ package tb_sched_mock_pkg;
     longint flow_fprev[int];
     longint flow_start[int];
     longint flow_value[int];
+    longint packet_start[int];
+    longint move_time[$];
+    int     move_class[$];
+    longint move_start[$];
     agt_sched_pacing pace_due = new();
     longint packet_due[int];
     longint class_v[CLASSES];
@@ -236,6 +241,12 @@ package tb_sched_mock_pkg;
 
     protected function void step_events();
       int index, flow;
+      while (move_time.size() > 0 && move_time[0] <= cycle) begin
+        void'(move_time.pop_front());
+        if (move_start[0] > class_v[move_class[0]]) class_v[move_class[0]] = move_start[0];
+        void'(move_class.pop_front());
+        void'(move_start.pop_front());
+      end
       while (enqueue_time.size() > 0 && enqueue_time[0] <= cycle) begin
         index = enqueue_index.pop_front();
         void'(enqueue_time.pop_front());
@@ -287,8 +298,9 @@ package tb_sched_mock_pkg;
       if (fault == 2 && flow_fprev[flow] < class_v[cls] && int'(flow_fprev[flow] - class_v[cls]) > 0)
         start = class_v[cls] + int'(flow_fprev[flow] - class_v[cls]);
       finish = start + longint'(packets[index].length) * inv_weight[cls][flow_tier[flow]];
-      flow_fprev[flow] = finish;
-      flow_start[flow] = start;
+      flow_fprev[flow]    = finish;
+      flow_start[flow]    = start;
+      packet_start[index] = start;
       case (class_rank[cls])
         RANK_START_TAG:  flow_value[flow] = start;
         RANK_FINISH_TAG: flow_value[flow] = finish;
@@ -300,13 +312,23 @@ package tb_sched_mock_pkg;
       if (lists[list].size() == 1) push(list, flow_value[flow]);
     endfunction
 
+    protected function int tie_of(int list);
+      if (fault == 3) return 0;
+      if (fault == 4 || class_rank[list / TIERS] <= RANK_FINISH_TAG) return list;
+      return 0;
+    endfunction
+
+    // after every entry of an earlier or equal key
     protected function void push(int list, longint value);
       int at, prio_part, other;
       prio_part = 7 - class_prio[list / TIERS];
       at = pifo_list.size();
       while (at > 0) begin
         other = 7 - class_prio[pifo_list[at-1] / TIERS];
-        if (other < prio_part || (other == prio_part && pifo_value[at-1] <= value)) break;
+        if (other < prio_part) break;
+        if (other == prio_part && (pifo_value[at-1] < value ||
+                                   (pifo_value[at-1] == value && tie_of(pifo_list[at-1]) <= tie_of(list))))
+          break;
         at--;
       end
       pifo_list.insert(at, list);
@@ -346,7 +368,6 @@ package tb_sched_mock_pkg;
       if (lists[list].size() > 0) push(list, flow_value[lists[list][0]]);
       index = flow_queue[flow].pop_front();
       cls   = flow_class[flow];
-      if (flow_start[flow] > class_v[cls]) class_v[cls] = flow_start[flow];
       if (class_max_rate[cls] != 0) max_bucket[cls] -= longint'(packets[index].length + FRAME_OVERHEAD) * 4096;
       decided.push_back(index);
       decided_time.push_back(cycle);
@@ -373,6 +394,11 @@ package tb_sched_mock_pkg;
       beats = (packets[index].length + 63) / 64;
       unstarted_beats -= beats;
       packets[index].first_beat = cycle;
+      if (class_rank[packets[index].cls] <= RANK_FINISH_TAG) begin
+        move_time.push_back(cycle + V_LATENCY);
+        move_class.push_back(packets[index].cls);
+        move_start.push_back(packet_start[index]);
+      end
       if (full_rate) begin
         packets[index].last_beat = cycle + beats - 1;
         mac_free_tick = (cycle + beats) * TICKS_PER_CYCLE;

@@ -102,6 +102,17 @@ module tb_sched_model;
     check(near(wfq.finish_tag(2), 375.0) && near(wfq.start_tag(12), 250.0),
           "wfq equal weights tags");
 
+    // equal finish tags go to the lower list, then to the earlier arrival
+    wfq = new();
+    for (int p = 0; p < 3; p++) wfq.add(p, 0, 1, 105, 0, 7);
+    for (int p = 0; p < 3; p++) wfq.add(10 + p, 1, 1, 105, 0, 3);
+    wfq.add(20, 2, 1, 105, 8, 7);
+    wfq.run();
+    check(wfq.order(0) == 10 && wfq.order(1) == 0 && wfq.order(2) == 11 && wfq.order(3) == 1 &&
+          near(wfq.departure(10), 4.0) && near(wfq.departure(0), 8.0), "wfq equal tags by list");
+    check(near(wfq.start_tag(20), 125.0) && near(wfq.finish_tag(20), 250.0) && wfq.order(4) == 20 &&
+          wfq.order(5) == 12, "wfq equal tags by list, then by arrival");
+
     // two flows, weights 1 and 1/2
     wfq = new();
     for (int p = 0; p < 4; p++) wfq.add(p, 0, 1, 105, 0);
@@ -337,6 +348,7 @@ module tb_sched_model;
     agt_sched_decision_rate rate;
     agt_sched_packet_t      packet_q[$];
     int                     inv[int];
+    int                     lists[int];
 
     // fairness: 999 of 1000 inside the window meets 99.9%
     fair = new();
@@ -355,9 +367,17 @@ module tb_sched_model;
     for (int p = 0; p < 3; p++)
       packet_q.push_back('{id: 10 + p, flow: 1, cls: 0, length: 105, arrival: 0, first_beat: 0, last_beat: 18 + 8 * p});
     packet_q.push_back('{id: 99, flow: 1, cls: 0, length: 105, arrival: 0, first_beat: -1, last_beat: -1});
-    fair.add_schedule(packet_q, inv);
+    fair.add_schedule(packet_q, inv, lists);
     check(fair.total == 6 && fair.hits == 6 && near(fair.worst_late, 10.0) && near(fair.worst_early, 0.0),
           "fairness from a schedule");
+
+    // the same with flow 1 on the lower list, so WFQ sends it first
+    fair = new();
+    lists[0] = 5;
+    lists[1] = 2;
+    fair.add_schedule(packet_q, inv, lists);
+    check(fair.total == 6 && near(fair.worst_late, 14.0) && near(fair.schedule.departure(10), 4.0) &&
+          near(fair.schedule.departure(0), 8.0), "fairness from a schedule, equal tags by list");
 
     // pacing: one cycle a byte, 100-byte packets due at 0, 100 and 200
     // whatever their departures
@@ -445,13 +465,19 @@ module tb_sched_model;
     model.set_flow(2, 0, 0);
     model.set_flow(3, 0, 1);
     model.ideal_order(packet_q, got);
-    expected = '{11, 31, 21, 12, 22, 32, 13, 23, 33};
+    expected = '{11, 21, 31, 12, 22, 13, 23, 32, 33};
     check(same_order(got, expected), {"ideal start tag order:", show(got)});
 
     model.set_class(0, 1, 0, RANK_FINISH_TAG);
     model.ideal_order(packet_q, got);
-    expected = '{11, 21, 31, 12, 22, 13, 23, 32, 33};
+    expected = '{11, 21, 12, 22, 31, 13, 23, 32, 33};
     check(same_order(got, expected), {"ideal finish tag order:", show(got)});
+
+    // one CONSTANT value: the two lists take turns in PIFO entry order
+    model.set_class(0, 1, 0, RANK_CONSTANT, 77);
+    model.ideal_order(packet_q, got);
+    expected = '{11, 31, 21, 32, 12, 33, 22, 13, 23};
+    check(same_order(got, expected), {"ideal constant order:", show(got)});
 
     // arrival program over two lists
     packet_q.delete();
@@ -489,7 +515,7 @@ module tb_sched_model;
     model.set_flow(5, 2, 1);
     model.set_flow(6, 2, 0);
     model.ideal_order(packet_q, got);
-    expected = '{100, 200, 101, 102, 201, 103, 104, 202, 105, 106, 203, 107, 108, 204, 109, 110, 205, 111};
+    expected = '{200, 100, 101, 102, 201, 103, 104, 202, 105, 106, 203, 107, 108, 204, 109, 110, 205, 111};
     check(same_order(got, expected), {"ideal order across 2^32:", show(got)});
     check(model.ideal_start.size() == 18 && model.ideal_start[2] == 64'd301980672 &&
           model.ideal_start[4] == 64'd603970560 && model.ideal_start[17] == 64'd3321787392,
@@ -647,6 +673,53 @@ module tb_sched_model;
     model.depart(601, 14);
     check(model.errors == 0 && model.excused_by_kind.size() == 1, "rule check ineligible list ahead");
 
+    // equal start tags: list 0 goes ahead of list 1 under a tag program, and
+    // either goes first under CONSTANT
+    for (int constant = 0; constant < 2; constant++)
+      for (int swapped = 0; swapped < 2; swapped++) begin
+        model = narrow_model();
+        model.set_tier(0, 1, 1);
+        if (constant == 1) model.set_class(0, 1, 1, RANK_CONSTANT, 5);
+        model.arrive(packet(11, 1, 100, 0));
+        model.arrive(packet(31, 3, 100, 0));
+        model.depart(swapped ? 31 : 11, 20);
+        model.depart(swapped ? 11 : 31, 30);
+        if (constant == 0 && swapped == 1)
+          check(model.errors == 1 && model.errors_by_kind.exists("tie"), "rule check equal tags out of list order");
+        else
+          check(model.errors == 0 && model.judged == 2,
+                $sformatf("rule check equal keys, %s, list %0d first", constant ? "constant" : "start tag", swapped));
+      end
+
+    // V moves at the first beat. Flow 8 (tier 3) is ranked after the
+    // decision of packet 32 and before its first beat, so it starts at 400,
+    // the start tag of packet 52, and goes ahead of flow 2 (tier 0), ranked
+    // after that beat at 800.
+    for (int swapped = 0; swapped < 2; swapped++) begin
+      model = narrow_model();
+      model.v_latency = 2;
+      model.set_tier(0, 2, 4);
+      model.set_tier(0, 3, 1);
+      model.set_flow(5, 0, 2);
+      model.set_flow(8, 0, 3);
+      model.arrive(packet(31, 3, 100, 0));
+      model.arrive(packet(32, 3, 100, 0));
+      model.arrive(packet(51, 5, 100, 0));
+      model.arrive(packet(52, 5, 100, 0));
+      model.depart(31, 20);
+      model.depart(51, 30);
+      model.depart(52, 40);
+      model.arrive(packet(81, 8, 100, 43));
+      model.depart(32, 50);
+      model.arrive(packet(21, 2, 100, 53));
+      model.depart(swapped ? 21 : 81, 80);
+      model.depart(swapped ? 81 : 21, 90);
+      if (swapped)
+        check(model.errors == 1 && model.errors_by_kind.exists("rank"), "rule check V at the first beat, error");
+      else
+        check(model.errors == 0 && model.judged == 6, "rule check V at the first beat, legal");
+    end
+
     // per-flow order and unknown packets
     model = narrow_model();
     model.arrive(packet(11, 1, 100, 0));
@@ -655,6 +728,56 @@ module tb_sched_model;
     model.depart(99, 30);
     check(model.errors == 2 && model.errors_by_kind.exists("flow order") &&
           model.errors_by_kind.exists("unknown") && !model.report("selftest broken"), "rule check flow order");
+  endtask
+
+  // ===========================================================================
+  // Tiered discipline, timed run
+  // ===========================================================================
+  // Packet 32 (start tag 800) is decided at cycle 2 and starts on the wire at
+  // cycle 10. Flow 1 activates at cycle 3, before that beat, so it starts at
+  // 0, and flow 2 activates at cycle 30 at 800.
+  task automatic test_tier_run();
+    agt_sched_tier     model;
+    agt_sched_tier_run run;
+    agt_sched_packet_t packet_q[$];
+    int                expected[$];
+
+    model = new();
+    model.set_class(0, 1, 0, RANK_START_TAG);
+    model.set_tier(0, 0, 1);
+    model.set_tier(0, 1, 8);
+    model.set_flow(1, 0, 0);
+    model.set_flow(2, 0, 0);
+    model.set_flow(3, 0, 1);
+    packet_q.push_back(packet(31, 3, 100, 0));
+    packet_q.push_back(packet(32, 3, 100, 0));
+    packet_q.push_back(packet(11, 1, 100, 3));
+    packet_q.push_back(packet(21, 2, 100, 30));
+    run = new(model);
+    run.v_latency = 2;
+    check(run.run(packet_q), "timed run ends");
+    expected = '{31, 32, 11, 21};
+    check(same_order(run.order, expected), {"timed run order:", show(run.order)});
+    check(run.decided_at[32] == 2 && run.result[1].first_beat == 10,
+          $sformatf("timed run packet 32 decided at %0d, first beat at %0d", run.decided_at[32],
+                    run.result[1].first_beat));
+    check(run.start_of[11] == 0 && run.start_of[21] == 800,
+          $sformatf("timed run V at the first beat: start tags %0d and %0d", run.start_of[11], run.start_of[21]));
+
+    // equal start tags in two lists: list 0 first although list 1 entered first
+    packet_q.delete();
+    packet_q.push_back(packet(31, 3, 100, 0));
+    packet_q.push_back(packet(11, 1, 100, 0));
+    model.set_tier(0, 1, 1);
+    run = new(model);
+    run.budget_beats = 0;
+    expected = '{11, 31};
+    check(run.run(packet_q) && same_order(run.order, expected), {"timed run equal tags:", show(run.order)});
+    model.set_class(0, 1, 0, RANK_CONSTANT, 9);
+    run = new(model);
+    run.budget_beats = 0;
+    expected = '{31, 11};
+    check(run.run(packet_q) && same_order(run.order, expected), {"timed run equal constants:", show(run.order)});
   endtask
 
   // ===========================================================================
@@ -745,6 +868,26 @@ module tb_sched_model;
       refusal = new("mock refusal", env, seed);
       run_scenario(refusal, 1);
 
+      // order of equal ranks, and stand-ins that break it
+      begin
+        agt_sched_tie_test tie;
+        int                programs[3] = '{RANK_START_TAG, RANK_FINISH_TAG, RANK_CONSTANT};
+        foreach (programs[p]) begin
+          env = new();
+          tie = new($sformatf("mock tie, program %0d", programs[p]), env, programs[p], seed);
+          run_scenario(tie, 1);
+        end
+        env       = new();
+        env.fault = 3;
+        tie       = new("tie in entry order", env, RANK_START_TAG, seed);
+        run_scenario(tie, 0);
+        check(tie.model.errors_by_kind.exists("tie"), "tie in entry order breaks the tie rule");
+        env       = new();
+        env.fault = 4;
+        tie       = new("constant in list order", env, RANK_CONSTANT, seed);
+        run_scenario(tie, 0);
+      end
+
       // ranks ignored
       env       = new();
       env.fault = 1;
@@ -780,6 +923,7 @@ module tb_sched_model;
     test_meters();
     test_tier_ideal();
     test_tier_check();
+    test_tier_run();
     test_scenarios(seed);
 
     if (failures == 0 && checks > 0) $display("[tb] PASS: %0d checks", checks);
