@@ -497,139 +497,66 @@ Results at the top level
 
 The scenarios run on the full-size top-level testbench through ``make top``
 with ``TOP_LIST`` naming the scheduling lines of ``dv/tb/tests.list``, each on
-every seed listed there. The figures below are for seed 1, and every other seed gave the same verdict. The rule check
-raised no error in any of the runs below and passed over no list under
-either allowance, so every decision of a class with no minimum rate was
-judged.
+every seed listed there. The figures below are for seed 1. They were taken
+on a block whose PIFO serves equal keys in entry order for every program,
+which the tie scenarios show, so the block follows the order of equal ranks
+of the interface specification (Section 6.1) for CONSTANT and not for the
+tag programs.
+
+Order of equal ranks
+--------------------
+
+The tie scenarios are listed below with their results on the block.
+
+==================== =========================================================== =======
+Test                 Figure                                                      Result
+==================== =========================================================== =======
+sched_tie_start      first departures from tiers 3, 2, 1 and 0, 48 of 64         fail
+                     departures out of list order within their round
+sched_tie_constant   first departures from tiers 3, 2, 1 and 0, the ideal order  pass
+==================== =========================================================== =======
+
+The block serves the lists in the order they entered the PIFO under both
+programs, so ``sched_tie_start`` fails and stays a known failure until the
+rank key carries the list id. ``sched_tie_finish`` was not run on this
+block.
 
 Fairness
 --------
 
 The fairness figures of the block and of the two timed runs of the tiered
-model on the block's arrivals are listed below. The block's figure is given
-twice: against exact WFQ with equal finish tags served by arrival, which is
-the figure checked against the 99.9% target, and with equal finish tags
-leaving in any order.
+model on the block's arrivals are listed below, each against exact WFQ with
+equal finish tags served by list and then by arrival.
 
-============ ========== ========= ============== ============= =================
-Demand set   Flows      Block     Model, no lead Model, budget Ties in any order
-============ ========== ========= ============== ============= =================
-uniform      backlogged 100%      100%           100%          100%
-triangle     backlogged 100%      100%           100%          100%
-increasing   backlogged 100%      100%           100%          100%
-decreasing   backlogged 100%      100%           100%          100%
-unimodal     backlogged 99.730%   99.730%        99.730%       100%
-bimodal      backlogged 99.820%   99.820%        99.820%       100%
-uniform      on and off 99.908%   99.908%        99.908%       100%
-triangle     on and off 99.908%   99.908%        99.908%       100%
-increasing   on and off 99.769%   99.769%        99.769%       100%
-decreasing   on and off 100%      100%           100%          100%
-unimodal     on and off 99.446%   99.446%        99.446%       100%
-bimodal      on and off 99.633%   99.633%        99.633%       100%
-============ ========== ========= ============== ============= =================
+=============== ========== ========= ============== =============
+Demand set      Flows      Block     Model, no lead Model, budget
+=============== ========== ========= ============== =============
+unimodal        backlogged 99.730%   100%           100%
+=============== ========== ========= ============== =============
 
-In all twelve runs the block's departure order equals the budget run of the
-tiered model packet for packet, so the five misses are misses of the
-discipline as specified. Each comes from packets of several tiers with
-exactly the same finish tag. The inverse weights chosen by the p-median
-program often share a multiple, all packets have 1,024 bytes and every flow
-starts at tag 0, so dozens of packets of different lists can finish at one
-tag. WFQ serves such a run by arrival. The PIFO serves equal keys in the
-order they entered it, and a list re-enters after each pop, so the tied
-lists take turns. A run of 25 packets spans about 830 cycles on the wire,
-more than the 588-cycle window.
+The other thirteen ``sched_fairness_*`` tests were not run on this branch
+with the current models. Their figures from the earlier models, which moved
+``V`` at the decision and served equal finish tags by arrival in WFQ and in
+PIFO entry order in the tiered model, no longer apply.
 
-The worst case of each missed set is listed below, from the no-lead run.
+In ``sched_fairness_unimodal`` the block misses the target and both timed
+runs of the tiered model reach 100%. The misses are packets of lists 11
+(1/126), 17 (1/105) and 29 (1/70) that finish at one tag, 645,120
+(1,024 x 630). Exact WFQ and the tiered model serve them list 11 first,
+while the block sends the packets of list 29 among those of lists 11 and
+17, in PIFO entry order. Flow 147 of list 29 leaves 757 cycles early. The
+block's departure order leaves the budget run's at departure 203.
 
-=============== ================================================================
-Demand set      Case
-=============== ================================================================
-unimodal        25 packets finish at 645,120 (1,024 x 630) in lists 11
-                (1/126), 17 (1/105) and 29 (1/70). WFQ sends list 11's first,
-                which arrived first. Flow 147 of list 29 leaves 775 cycles
-                early and flow 249 of list 11 leaves 428 cycles late. The
-                block's worst are 757 early and 446 late.
-bimodal         Packets finish at 774,144 (1,024 x 756) in lists 10 (1/189)
-                and 22 (1/84). Flow 9 of list 22 leaves 608 cycles early and
-                flow 202 of list 10 leaves 662 cycles late. The block's worst
-                are 590 early and 680 late.
-increasing,     Packets finish at 589,824 (1,024 x 576) in lists 15 (1/96)
-on and off      and 25 (1/72). Flow 97 leaves 708 cycles early and flow 252
-                leaves 595 cycles late (690 and 613 in the block).
-unimodal,       The same tie at 645,120 as the backlogged set, 775 cycles
-on and off      early and 662 cycles late. The block's worst are 757 early
-                and 680 late.
-bimodal,        The tie at 774,144 again. Flow 62 of list 22 leaves 975 cycles
-on and off      early and flow 202 662 cycles late. The block's worst are 957
-                early and 680 late.
-=============== ================================================================
-
-With equal finish tags in any order every set reaches 100%, so at this size
-returning flows cost less than the window. The target is still checked on
-the WFQ schedule that breaks ties by arrival, and the five sets stay known
-failures.
-
-With 64-byte packets the lists are served at one decision every two or three
-cycles. The two runs are listed below.
-
-=============================== ========= ============== ============= ================= =============
-Test                            Block     Model, no lead Model, budget Ties in any order Tier rules
-=============================== ========= ============== ============= ================= =============
-sched_fairness_decreasing_64    100%      100%           100%          100%              met, 15,876
-                                                                                         judged
-sched_fairness_bimodal_onoff_64 99.541%   100%           99.761%       99.560%           met, 15,454
-                                                                                         judged
-=============================== ========= ============== ============= ================= =============
-
-In ``sched_fairness_decreasing_64`` the block's order leaves the budget run's
-at departure 7, among the first packets after the release. The model appends
-each of the 1,024 preloaded packets at its arrival with no latency, so its
-first choices need not be the block's. Both score 100%.
-
-In ``sched_fairness_bimodal_onoff_64`` 71 of 15,454 packets miss, all of
-them early (worst 865 cycles), and no packet is late beyond the window (worst
-466). With the earlier budget of ``ceil(MTU/64) + 32`` beats (176 at the reset
-MTU) the block scored 99.502% with 77 early misses (worst 897 cycles) and the
-budget run of the model 90.378%. The misses belong to low-weight flows that
-had been queued for thousands of cycles. A flow that empties restarts at
-``V``, the start tag of the last packet chosen, so ``V`` runs ahead of the
-wire by the packets decided ahead, and returning flows are ranked behind the
-queued low-weight packets. The run with no lead scores 100%, and the budget
-run with the 16-beat lead 99.761%. With ``BUDGET_LEAD`` at 13, the least that
-the 100 GbE throughput sweeps need, the block scored 99.715% (44 early
-misses) and the budget run 99.929%, but the decision-rate tests missed their
-target.
-
-The block's order leaves the budget run's at departure 2,875. The model
-appends with no latency and reaches the wire 8 cycles after a decision, where
-the block's decision path is about 17 cycles, so its ``V`` and tags at a
-decision are not the block's, and the block's own values are not visible at
-the ports. The rule check judged all 15,454 decisions of the block against
-the specification's windows and found no error. The remaining gap between
-the block and the budget run was not traced, and the test stays a known
-failure.
-
-The scenario's ``+sched_lead_sweep`` option repeats the budget run with
-leads of 8 to 1,024 beats. Its figures for this test are listed below. They
-were taken on the block's arrivals in a copy of the design whose lead was
-set to 16 beats at run time.
-
-================ ===========================
-Model lead       Within 588 cycles of WFQ
-================ ===========================
-none (no lead)   100%
-8 beats          100%
-16 beats         99.761%
-32 beats         99.139%
-64 beats         97.438%
-128 beats        95.037%
-256 beats        80.322%
-================ ===========================
+The rule check passes over such a decision without an error in the
+fairness runs, because more than four lists may wait at almost every
+decision (2,145 of 2,219 in ``sched_fairness_unimodal``). The tie scenarios
+keep to four lists, so that their decisions are judged.
 
 Pacing and corner cases
 -----------------------
 
-The other scheduling figures are listed below.
+The other scheduling figures are listed below. They were measured with the
+earlier models and were not run again on this branch.
 
 ====================== ==================================================== =========
 Scenario               Figure                                               Target
