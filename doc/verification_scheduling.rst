@@ -466,7 +466,7 @@ The results of the last run are below (Verilator 5.052).
 ======================= ====== ======== ========
 Command                 Seeds  Checks   Result
 ======================= ====== ======== ========
-make unit-sched_model   3      133 each PASS
+make unit-sched_model   3      155 each PASS
 ======================= ====== ======== ========
 
 The stand-in runs print the figures of a block that follows the
@@ -476,10 +476,12 @@ specification with a short fixed latency. They are listed below for seed 1.
 Run on the stand-in                     Figure
 ======================================= ===========================================
 rate, 64 B one list and 65 B two lists  0.5000 decisions per cycle
-throughput, 1,518 B and IMIX            99.997% and 99.991%
-fairness, uniform, backlogged           100% (worst 144 cycles late)
-fairness, bimodal, on and off           95.79% (MISSED, worst 1,280 late), tiered
-                                        model with no lead 94.92%
+throughput, 1,518 B and IMIX            99.997% and 100.004%
+fairness, uniform, backlogged           100% (worst 11 cycles late)
+fairness, bimodal, on and off           93.80% (MISSED, worst 1,180 late), tiered
+                                        model with no lead 93.80%
+tie, START_TAG and FINISH_TAG           tiers 0, 0, 1, 1 first, none out of list order
+tie, CONSTANT                           tiers 3, 2, 1, 0 first
 pause                                   16 beats after the pause (48 allowed), 100%
 pacing                                  100% (worst 90 cycles early)
 late flow                               place 6, WFQ place 4
