@@ -530,24 +530,63 @@ The fairness figures of the block and of the two timed runs of the tiered
 model on the block's arrivals are listed below, each against exact WFQ with
 equal finish tags served by list and then by arrival.
 
-=============== ========== ========= ============== =============
-Demand set      Flows      Block     Model, no lead Model, budget
-=============== ========== ========= ============== =============
-unimodal        backlogged 99.730%   100%           100%
-=============== ========== ========= ============== =============
+=============================== ========= ============== =============
+Test                            Block     Model, no lead Model, budget
+=============================== ========= ============== =============
+sched_fairness_uniform          100%      100%           100%
+sched_fairness_triangle         100%      100%           100%
+sched_fairness_increasing       100%      100%           100%
+sched_fairness_decreasing       100%      100%           100%
+sched_fairness_unimodal         99.730%   100%           100%
+sched_fairness_bimodal          99.820%   100%           100%
+sched_fairness_uniform_onoff    99.908%   100%           100%
+sched_fairness_triangle_onoff   99.908%   100%           100%
+sched_fairness_increasing_onoff 99.815%   100%           100%
+sched_fairness_decreasing_onoff 100%      100%           100%
+sched_fairness_unimodal_onoff   99.446%   100%           100%
+sched_fairness_bimodal_onoff    99.633%   100%           100%
+sched_fairness_decreasing_64    100%      100%           100%
+sched_fairness_bimodal_onoff_64 99.534%   100%           100%
+=============================== ========= ============== =============
 
-The other thirteen ``sched_fairness_*`` tests were not run on this branch
-with the current models. Their figures from the earlier models, which moved
-``V`` at the decision and served equal finish tags by arrival in WFQ and in
-PIFO entry order in the tiered model, no longer apply.
+Both timed runs of the tiered model reach the target in every test, so the
+discipline as now specified meets it on these traffic sets. The block misses
+it in six tests, and its order leaves the budget run's within the first 481
+departures of every test.
 
-In ``sched_fairness_unimodal`` the block misses the target and both timed
-runs of the tiered model reach 100%. The misses are packets of lists 11
-(1/126), 17 (1/105) and 29 (1/70) that finish at one tag, 645,120
-(1,024 x 630). Exact WFQ and the tiered model serve them list 11 first,
-while the block sends the packets of list 29 among those of lists 11 and
-17, in PIFO entry order. Flow 147 of list 29 leaves 757 cycles early. The
-block's departure order leaves the budget run's at departure 203.
+In the 1,024-byte tests the misses are packets of several lists with exactly
+the same finish tag. The inverse weights chosen by the p-median program
+often share a multiple, all packets have one length and every flow starts
+at tag 0, so dozens of packets of different lists can finish at one tag.
+Exact WFQ and the tiered model serve such a run by list, and the block
+serves it in PIFO entry order, so the lists take turns. A run of 25 packets
+spans about 830 cycles on the wire, more than the 588-cycle window. The
+worst cases are listed below.
+
+=============== ================================================================
+Test            Case
+=============== ================================================================
+unimodal        Packets finish at 645,120 (1,024 x 630) in lists 11 (1/126),
+                17 (1/105) and 29 (1/70). The block sends list 29's among those
+                of lists 11 and 17, and flow 147 of list 29 leaves 757 cycles
+                early.
+bimodal         Packets finish at 774,144 (1,024 x 756) in lists 10 (1/189)
+                and 22 (1/84). Flow 9 of list 22 leaves 590 cycles early and
+                flow 182 of list 10 leaves 613 cycles late.
+=============== ================================================================
+
+The on-and-off sets miss in the same way, with worst cases of 657 cycles
+early (increasing), 757 (unimodal) and 957 (bimodal).
+
+In ``sched_fairness_bimodal_onoff_64`` 72 of 15,452 packets miss, and the
+worst is 886 cycles early. The first misses are packets of list 5 (1/293)
+that had been queued for about 4,000 cycles. The block sends them about
+600 cycles before their WFQ departure, and the budget run about 200 cycles
+later than the block, within the window. The budget run moves ``V`` at the
+wire, and with ``V`` at the decision the same run scored 99.761% with the
+earlier models. Early misses of queued low-weight flows are what ``V``
+running ahead of the wire gives, but the block's ``V`` is not visible at
+the ports, so this cause is not confirmed.
 
 The rule check passes over such a decision without an error in the
 fairness runs, because more than four lists may wait at almost every
