@@ -165,8 +165,7 @@ result. It is zero in every run with four lists or fewer (the rate, pause,
 wraparound, late-flow and corner cases, and ``sched_pacing``), 389 of 2,142
 in ``sched_pacing_mixed``, 2,825 of 3,420 in ``sched_pacing_overload`` and
 96% to 99.9% of the decisions of the fairness runs. In those runs a list
-passed over would therefore not be flagged, although none was, because no
-decision needed either allowance.
+passed over, or a tie served out of list order, is therefore not flagged.
 Blocked entries of a time-based program that keep their place behind a
 chosen value (interface specification, Section 6.3) are given that value as
 their upper bound.
@@ -503,25 +502,38 @@ every seed listed there. The figures below are for seed 1. They were taken
 on a block whose PIFO serves equal keys in entry order for every program,
 which the tie scenarios show, so the block follows the order of equal ranks
 of the interface specification (Section 6.1) for CONSTANT and not for the
-tag programs.
+tag programs. The rule check raised no error other than the tie errors
+listed below. In the fairness runs it passed over 67 to 761 decisions under
+the allowance for more than four waiting lists, and in the rate, tie and
+wraparound runs 1 to 31 under the allowance for an ineligible list.
 
 Order of equal ranks
 --------------------
 
-The tie scenarios are listed below with their results on the block.
+The tie scenarios and the other tests whose order turns on equal ranks are
+listed below with their results on the block.
 
 ==================== =========================================================== =======
 Test                 Figure                                                      Result
 ==================== =========================================================== =======
 sched_tie_start      first departures from tiers 3, 2, 1 and 0, 48 of 64         fail
-                     departures out of list order within their round
+                     departures out of list order within their round, three
+                     tie errors from the rule check at the first decision
+sched_tie_finish     the same as sched_tie_start                                 fail
 sched_tie_constant   first departures from tiers 3, 2, 1 and 0, the ideal order  pass
+sched_rate_64_two    order leaves the ideal order at departure 2, 0.5000         fail
+                     decisions per cycle
+sched_rate_65_two    the same as sched_rate_64_two                               fail
+sched_wrap           the backlog starts with list 65 instead of list 64, one     fail
+                     tie error, flow 7 restarts at V
 ==================== =========================================================== =======
 
-The block serves the lists in the order they entered the PIFO under both
-programs, so ``sched_tie_start`` fails and stays a known failure until the
-rank key carries the list id. ``sched_tie_finish`` was not run on this
-block.
+The block serves equal keys in the order they entered the PIFO under every
+program, so these tests fail and stay known failures until the rank key
+carries the list id. The rate scenarios raise no tie error, because at one
+decision every two cycles a continuation's append window spans hundreds of
+decisions, so no continuation is surely listed when the next decision is
+judged.
 
 Fairness
 --------
@@ -596,29 +608,26 @@ keep to four lists, so that their decisions are judged.
 Pacing and corner cases
 -----------------------
 
-The other scheduling figures are listed below. They were measured with the
-earlier models and were not run again on this branch.
+The other scheduling figures are listed below.
 
 ====================== ==================================================== =========
 Scenario               Figure                                               Target
 ====================== ==================================================== =========
 sched_pacing           100% of 2,277 packets within 256 cycles of the due   99%
-                       cycle, none early (worst 236 late), ideal wire 100%
-                       (worst 225 late)
-sched_pacing_mixed     100% of 434 packets, none early (worst 196 late),    99%
-                       ideal wire 100% (worst 97 late)
+                       cycle, none early (worst 237 late), ideal wire 100%
+                       (worst 238 late)
+sched_pacing_mixed     100% of 434 packets, none early (worst 148 late),    99%
+                       ideal wire 100% (worst 100 late)
 sched_pacing_overload  none of 415 packets more than 256 cycles early,      none early
                        100% within 256 cycles (worst 158 late), ideal
                        wire 100% (worst 75 late)
-sched_horizon          6 of 6 within 256 cycles (none early, worst 124      100%
+sched_horizon          6 of 6 within 256 cycles (none early, worst 104      100%
                        late)
 sched_rate_*           0.5000 decisions per cycle, 64 and 65 bytes, one     0.5
-                       list and two
+                       list and two (the order of two lists fails above)
 sched_pause            32 beats of the paused class after the pause, 48     pass
                        allowed (16 plus two 1,024-byte packets)
 case_4                 class 1 at 50.00 Gb/s against its 50 Gb/s minimum    pass
-sched_wrap             backlog across 2^32 in the ideal order, flow 7       pass
-                       restarts at V
 case_3                 1,020 light packets between X's two packets, Y       pass
                        right after X, longest run of W1 and W2 two packets
 ====================== ==================================================== =========
