@@ -21,9 +21,10 @@ Exact WFQ
 packets on one 100 GbE link. Each packet gets a start tag ``S = max(F_prev,
 V(a))`` and a finish tag ``F = S + W x INV_WEIGHT`` at its arrival ``a``, where
 ``V`` is the GPS virtual time (Tiered-Service Fair Queueing thesis, Section
-3.3). The link serves the smallest finish tag among the packets present, and
-ties go to the earlier arrival. A flow's weight is ``1 / INV_WEIGHT`` of its
-tier.
+3.3). The link serves the smallest finish tag among the packets present.
+Equal finish tags go to the lower list id ``{class, tier}``, the order in
+which the block's rank key breaks ties, and then to the earlier arrival. A
+flow's weight is ``1 / INV_WEIGHT`` of its tier.
 
 Time is kept in ticks of 1/125 cycle, so that one byte on the wire is exactly
 four ticks at 31.25 bytes per cycle and link times stay integral. The work
@@ -43,24 +44,38 @@ Tiered discipline
 ``agt_sched_tier`` holds the class, tier and flow tables and implements the
 discipline of the interface specification in two ways.
 
+Both follow the rank key ``{7 - PRIO, value, tie}``. The tie is the list id
+``{class, tier}`` for the tag programs (START_TAG and FINISH_TAG) and zero
+for the others, and equal keys go in the order they entered the PIFO. Lists
+of one tag class with equal tags are therefore served in list order, and
+lists of one CONSTANT value take turns. ``V[c]`` is the start tag of the
+last packet of a tag program to start on the wire. It never moves
+backwards, and a rank computed ``V_LATENCY`` cycles or more after a first
+beat sees the move. The interface specification does not yet give this
+latency, so ``V_LATENCY`` is set to 2 cycles.
+
 ``ideal_order()`` gives the exact decision order when every packet is queued
 before the first decision. Flows are activated in arrival order, each list
-is a FIFO of flows, a continuation is appended at its decision, the list of
-the earliest key ``{7 - PRIO, value}`` is served and equal keys go in the
-order they entered the PIFO. ``V[c]`` moves to the start tag of each packet
-sent and never backwards. Tags are kept unwrapped in 64 bits, so ordering
-them is what the block's 32-bit serial compare must reproduce. The order is
-exact for the block when every list holds at least two backlogged flows of
-one packet length, because the block's continuation latency is then hidden
-behind the other flows of the list. Flows must start with ``F_prev`` at or
-behind ``V``, as after reset.
+is a FIFO of flows, a continuation is appended at its decision and the list
+of the earliest key is served. Having no time, it moves ``V[c]`` at each
+decision rather than at the wire. The two give the same start tags while
+every continuation's ``F_prev`` is at or past ``V``, and ``ideal_v_binds``
+counts the ranks for which this was not so. The scenario that checks an
+ideal order prints that count. Tags are kept unwrapped in 64 bits, so
+ordering them is what the block's 32-bit serial compare must reproduce. The
+order is exact for the block when every list holds at least two backlogged
+flows of one packet length, because the block's continuation latency is then
+hidden behind the other flows of the list. Flows must start with ``F_prev``
+at or behind ``V``, as after reset.
 
 The rule check (``arrive()``, ``pause()``, ``depart()``) replays the observed
 traffic and decides, for each departure, whether the choice was legal at the
 moment it was made. The exact cycle of a decision and of a list append is
 not visible at the ports, so each is bounded by a window, and a choice is an
 error only when it is wrong for every timing inside the windows. The
-windows are set by the bounds below.
+windows are set by the bounds below. The first beat of every packet is
+visible, so ``V`` at any cycle is known up to the start tag ranges of the
+packets sent.
 
 ============== ======= ===========================================================
 Bound          Default Meaning
@@ -76,6 +91,7 @@ wheel_late     512     append after the due cycle, most
 entry_max      6       list append to its PIFO entry when no list waits, most
 pause_lag      16      i_mac_pause change to its effect on decisions
 wait_span      64      decisions looked back to bound the waiting lists
+v_latency      2       first beat at the MAC to the first rank that sees its V
 ============== ======= ===========================================================
 
 ``lead_max`` covers the lead and one packet of MTU size (``16 + ceil(9216/64)
@@ -88,7 +104,7 @@ paced. The due cycles come from the port events by the rule of the pacing
 measurement below, and the PACING program's value lies between the due
 cycle and ``merge_max`` cycles after it, because the block takes the merge
 cycle as the arrival. Start tags are carried as
-ranges, using ``V`` after the decisions surely and possibly before the
+ranges, using ``V`` after the first beats surely and possibly seen at the
 append. A continuation whose packet was queued before the decision keeps
 its exact place among the continuations of its list.
 
@@ -106,12 +122,16 @@ list order   another flow of the same list was surely appended first
 priority     a list of a higher PRIO was surely listed and surely eligible
 rank         every possible head of another list of the same PRIO had a
              smaller value than the chosen one
+tie          under a tag program, every possible head of a lower list of the
+             same PRIO had a value at most the chosen one
 ============ ================================================================
 
 A list constrains a decision only when its class is enabled, has no maximum
 rate and was not paused at any time in the window. When any enabled class
 has a minimum rate, the rank and priority comparisons are skipped and the
-decision is counted as not judged. The order of equal keys is not checked.
+decision is counted as not judged. Equal keys of the other programs go in
+PIFO entry order, which the check does not follow, so their order is not
+checked.
 
 The interface specification lets a decision pass over a list that waits to
 enter the PIFO in two cases (Section 6.3). A priority or rank error is
@@ -145,8 +165,7 @@ result. It is zero in every run with four lists or fewer (the rate, pause,
 wraparound, late-flow and corner cases, and ``sched_pacing``), 389 of 2,142
 in ``sched_pacing_mixed``, 2,825 of 3,420 in ``sched_pacing_overload`` and
 96% to 99.9% of the decisions of the fairness runs. In those runs a list
-passed over would therefore not be flagged, although none was, because no
-decision needed either allowance.
+passed over, or a tie served out of list order, is therefore not flagged.
 Blocked entries of a time-based program that keep their place behind a
 chosen value (interface specification, Section 6.3) are given that value as
 their upper bound.
@@ -157,8 +176,10 @@ Timed run
 ``agt_sched_tier_run`` steps the same discipline cycle by cycle on a given
 set of arrivals and a MAC that drains at 100 GbE with the credit rule of the
 testbench's MAC model. A flow is appended to its list at its arrival or at
-its decision, with no latency, and equal keys go in PIFO entry order. A list
-enters the PIFO as soon as it becomes non-empty, so no list waits outside it
+its decision, with no latency, and ranked by the key above. ``V[c]`` moves at
+the packet's first beat in the run and is seen ``V_LATENCY`` cycles later,
+or one cycle later when ``V_LATENCY`` is 0, because the appends of a cycle
+are taken before its beat. A list enters the PIFO as soon as it becomes non-empty, so no list waits outside it
 and none is passed over. It has two timings, listed below. Shapers, minimum rates and the pacing wheel are
 not modelled, so it serves only classes that use none of them.
 
@@ -235,13 +256,9 @@ Class                           Figure                         Target
 =============================== ============================== ===========
 
 Fairness runs exact WFQ over the packets that left, with each flow at its
-tier weight. Packets that arrived while their class was held count as
-arriving at the release. A second figure is printed beside it, in which a
-run of packets that WFQ serves back to back with one finish tag, each of
-them present when the run starts, may leave in any order. Every such order
-is an exact WFQ schedule, and the packet counts as within the window when it
-lies within 588 cycles of the earliest or latest departure it can have in
-the run. The target is checked on the first figure only.
+tier weight and equal finish tags served by list and then by arrival.
+Packets that arrived while their class was held count as arriving at the
+release.
 
 Pacing computes each packet's due cycle from port events alone, as the
 interface specification states it (Section 6.4). Per flow, in per-flow
@@ -342,8 +359,8 @@ Scenario                                  Checks
                                           loaded while paused and kept four packets deep for 40,000 cycles.
                                           With the reactivate argument set, flows go on and off for 2,000 to
                                           8,000 cycles.
-                                          Fairness at least 99.9%, both figures reported, and the timed
-                                          runs of the tiered model beside them. The tests whose names end
+                                          Fairness at least 99.9%, and the timed runs of the tiered
+                                          model reported beside it. The tests whose names end
                                           in ``_64`` use 64-byte packets.
 ``agt_sched_late_flow_test``              The thesis's late-activating flow (Section 4.1.2). Three flows of one
                                           tier are backlogged, a fourth joins between the second and third
@@ -376,6 +393,12 @@ Scenario                                  Checks
                                           PRIO, programs 5 to 7, a disabled class, a class changing its own
                                           program. PSLVERR as the specification states and no change on a
                                           refused write.
+``agt_sched_tie_test``                    Four lists of one class (tiers 0 to 3, one weight) with two flows
+                                          each and eight 512-byte packets per flow, loaded while paused, the
+                                          lists made non-empty from tier 3 down. Under START_TAG or
+                                          FINISH_TAG every round of equal tags leaves in list order, tier 0
+                                          first. Under CONSTANT the first four departures visit tiers 3, 2,
+                                          1 and 0. Departure order equal to the ideal tiered order.
 ========================================= ===================================================================
 
 The fairness scenario ranks by finish tag, the order WFQ serves in. With
@@ -403,7 +426,8 @@ Group               Checks
 =================== ========================================================================
 WFQ by hand         equal weights, weights 1 and 1/2, a late-activating flow
                     (``V = 10 x 31.25 / 2``), V speeding up when a flow leaves GPS, unequal
-                    weights across an idle gap, an idle link
+                    weights across an idle gap, an idle link, equal finish tags served by
+                    list and then by arrival
 WFQ against GPS     20 random sets per seed of 2 to 6 flows and 150 packets. A direct GPS
                     fluid simulation with no virtual time must finish packets in finish tag
                     order, and each WFQ departure must lie within one largest frame of its
@@ -413,17 +437,27 @@ p-median            a six-point set worked by hand for p = 1, 2, 3 and 6, and 12
 Demand shapes       20,000 draws of each shape against the exact mean and one or two
                     interval probabilities
 Measurements        targets hit exactly and missed by one, window edges, pacing interval
-                    rounding, a packet due at its arrival
-Ideal order         START_TAG, FINISH_TAG, ARRIVAL and PRIO orders of three flows worked by
-                    hand, and an order and its start tags across 2^32
-Rule check          hand sequences for each error kind and their legal twins, a list passed
+                    rounding, a packet due at its arrival, a fairness figure with equal
+                    finish tags broken by list
+Ideal order         START_TAG, FINISH_TAG, ARRIVAL, CONSTANT and PRIO orders of three flows
+                    worked by hand, with equal tags in list order and equal constants in
+                    turn, and an order and its start tags across 2^32
+Timed run           a flow ranked between a decision and its first beat starts at the V
+                    before it, and one ranked after it at the new V. Equal tags of two
+                    lists in list order, equal constants in entry order
+Rule check          hand sequences for each error kind and their legal twins (equal tags
+                    out of list order and in it, equal constants in either order, a flow
+                    ranked before a first beat taken at the V before it), a list passed
                     over by the second decision after six lists became non-empty at once
                     (allowed) and after two (an error), and a list passed over while a
                     paused class of a higher PRIO holds a list (allowed)
 Scenarios           every scenario run on a cycle-stepped stand-in written from the
                     specification, which must pass, the wraparound and fairness scenarios
-                    on a stand-in that serves by arrival, and the wraparound scenario on
-                    one that compares tags with no lap count, which must all fail
+                    on a stand-in that serves by arrival, the wraparound scenario on one
+                    that compares tags with no lap count, the START_TAG tie scenario on
+                    one that serves equal tags in entry order (with a tie error from the
+                    rule check) and the CONSTANT tie scenario on one that orders equal
+                    constants by list, which must all fail
 =================== ========================================================================
 
 The results of the last run are below (Verilator 5.052).
@@ -431,7 +465,7 @@ The results of the last run are below (Verilator 5.052).
 ======================= ====== ======== ========
 Command                 Seeds  Checks   Result
 ======================= ====== ======== ========
-make unit-sched_model   3      133 each PASS
+make unit-sched_model   3      155 each PASS
 ======================= ====== ======== ========
 
 The stand-in runs print the figures of a block that follows the
@@ -441,10 +475,12 @@ specification with a short fixed latency. They are listed below for seed 1.
 Run on the stand-in                     Figure
 ======================================= ===========================================
 rate, 64 B one list and 65 B two lists  0.5000 decisions per cycle
-throughput, 1,518 B and IMIX            99.997% and 99.991%
-fairness, uniform, backlogged           100% (worst 144 cycles late)
-fairness, bimodal, on and off           95.79% (MISSED, worst 1,280 late), tiered
-                                        model with no lead 94.92%
+throughput, 1,518 B and IMIX            99.997% and 100.004%
+fairness, uniform, backlogged           100% (worst 11 cycles late)
+fairness, bimodal, on and off           93.80% (MISSED, worst 1,180 late), tiered
+                                        model with no lead 93.80%
+tie, START_TAG and FINISH_TAG           tiers 0, 0, 1, 1 first, none out of list order
+tie, CONSTANT                           tiers 3, 2, 1, 0 first
 pause                                   16 beats after the pause (48 allowed), 100%
 pacing                                  100% (worst 90 cycles early)
 late flow                               place 6, WFQ place 4
@@ -462,134 +498,112 @@ Results at the top level
 
 The scenarios run on the full-size top-level testbench through ``make top``
 with ``TOP_LIST`` naming the scheduling lines of ``dv/tb/tests.list``, each on
-every seed listed there. The figures below are for seed 1, and every other seed gave the same verdict. The rule check
-raised no error in any of the runs below and passed over no list under
-either allowance, so every decision of a class with no minimum rate was
+every seed listed there. The figures below are for seed 1. They were taken
+on a block whose PIFO serves equal keys in entry order for every program,
+which the tie scenarios show, so the block follows the order of equal ranks
+of the interface specification (Section 6.1) for CONSTANT and not for the
+tag programs. The rule check raised no error other than the tie errors
+listed below. In the fairness runs it passed over 67 to 761 decisions under
+the allowance for more than four waiting lists, and in the rate, tie and
+wraparound runs 1 to 31 under the allowance for an ineligible list.
+
+Order of equal ranks
+--------------------
+
+The tie scenarios and the other tests whose order turns on equal ranks are
+listed below with their results on the block.
+
+==================== =========================================================== =======
+Test                 Figure                                                      Result
+==================== =========================================================== =======
+sched_tie_start      first departures from tiers 3, 2, 1 and 0, 48 of 64         fail
+                     departures out of list order within their round, three
+                     tie errors from the rule check at the first decision
+sched_tie_finish     the same as sched_tie_start                                 fail
+sched_tie_constant   first departures from tiers 3, 2, 1 and 0, the ideal order  pass
+sched_rate_64_two    order leaves the ideal order at departure 2, 0.5000         fail
+                     decisions per cycle
+sched_rate_65_two    the same as sched_rate_64_two                               fail
+sched_wrap           the backlog starts with list 65 instead of list 64, one     fail
+                     tie error, flow 7 restarts at V
+==================== =========================================================== =======
+
+The block serves equal keys in the order they entered the PIFO under every
+program, so these tests fail and stay known failures until the rank key
+carries the list id. The rate scenarios raise no tie error, because at one
+decision every two cycles a continuation's append window spans hundreds of
+decisions, so no continuation is surely listed when the next decision is
 judged.
 
 Fairness
 --------
 
 The fairness figures of the block and of the two timed runs of the tiered
-model on the block's arrivals are listed below. The block's figure is given
-twice: against exact WFQ with equal finish tags served by arrival, which is
-the figure checked against the 99.9% target, and with equal finish tags
-leaving in any order.
+model on the block's arrivals are listed below, each against exact WFQ with
+equal finish tags served by list and then by arrival.
 
-============ ========== ========= ============== ============= =================
-Demand set   Flows      Block     Model, no lead Model, budget Ties in any order
-============ ========== ========= ============== ============= =================
-uniform      backlogged 100%      100%           100%          100%
-triangle     backlogged 100%      100%           100%          100%
-increasing   backlogged 100%      100%           100%          100%
-decreasing   backlogged 100%      100%           100%          100%
-unimodal     backlogged 99.730%   99.730%        99.730%       100%
-bimodal      backlogged 99.820%   99.820%        99.820%       100%
-uniform      on and off 99.908%   99.908%        99.908%       100%
-triangle     on and off 99.908%   99.908%        99.908%       100%
-increasing   on and off 99.769%   99.769%        99.769%       100%
-decreasing   on and off 100%      100%           100%          100%
-unimodal     on and off 99.446%   99.446%        99.446%       100%
-bimodal      on and off 99.633%   99.633%        99.633%       100%
-============ ========== ========= ============== ============= =================
+=============================== ========= ============== =============
+Test                            Block     Model, no lead Model, budget
+=============================== ========= ============== =============
+sched_fairness_uniform          100%      100%           100%
+sched_fairness_triangle         100%      100%           100%
+sched_fairness_increasing       100%      100%           100%
+sched_fairness_decreasing       100%      100%           100%
+sched_fairness_unimodal         99.730%   100%           100%
+sched_fairness_bimodal          99.820%   100%           100%
+sched_fairness_uniform_onoff    99.908%   100%           100%
+sched_fairness_triangle_onoff   99.908%   100%           100%
+sched_fairness_increasing_onoff 99.815%   100%           100%
+sched_fairness_decreasing_onoff 100%      100%           100%
+sched_fairness_unimodal_onoff   99.446%   100%           100%
+sched_fairness_bimodal_onoff    99.633%   100%           100%
+sched_fairness_decreasing_64    100%      100%           100%
+sched_fairness_bimodal_onoff_64 99.534%   100%           100%
+=============================== ========= ============== =============
 
-In all twelve runs the block's departure order equals the budget run of the
-tiered model packet for packet, so the five misses are misses of the
-discipline as specified. Each comes from packets of several tiers with
-exactly the same finish tag. The inverse weights chosen by the p-median
-program often share a multiple, all packets have 1,024 bytes and every flow
-starts at tag 0, so dozens of packets of different lists can finish at one
-tag. WFQ serves such a run by arrival. The PIFO serves equal keys in the
-order they entered it, and a list re-enters after each pop, so the tied
-lists take turns. A run of 25 packets spans about 830 cycles on the wire,
-more than the 588-cycle window.
+Both timed runs of the tiered model reach the target in every test, so the
+discipline as now specified meets it on these traffic sets. The block misses
+it in six tests, and its order leaves the budget run's within the first 481
+departures of every test.
 
-The worst case of each missed set is listed below, from the no-lead run.
+In the 1,024-byte tests the misses are packets of several lists with exactly
+the same finish tag. The inverse weights chosen by the p-median program
+often share a multiple, all packets have one length and every flow starts
+at tag 0, so dozens of packets of different lists can finish at one tag.
+Exact WFQ and the tiered model serve such a run by list, and the block
+serves it in PIFO entry order, so the lists take turns. A run of 25 packets
+spans about 830 cycles on the wire, more than the 588-cycle window. The
+worst cases are listed below.
 
 =============== ================================================================
-Demand set      Case
+Test            Case
 =============== ================================================================
-unimodal        25 packets finish at 645,120 (1,024 x 630) in lists 11
-                (1/126), 17 (1/105) and 29 (1/70). WFQ sends list 11's first,
-                which arrived first. Flow 147 of list 29 leaves 775 cycles
-                early and flow 249 of list 11 leaves 428 cycles late. The
-                block's worst are 757 early and 446 late.
+unimodal        Packets finish at 645,120 (1,024 x 630) in lists 11 (1/126),
+                17 (1/105) and 29 (1/70). The block sends list 29's among those
+                of lists 11 and 17, and flow 147 of list 29 leaves 757 cycles
+                early.
 bimodal         Packets finish at 774,144 (1,024 x 756) in lists 10 (1/189)
-                and 22 (1/84). Flow 9 of list 22 leaves 608 cycles early and
-                flow 202 of list 10 leaves 662 cycles late. The block's worst
-                are 590 early and 680 late.
-increasing,     Packets finish at 589,824 (1,024 x 576) in lists 15 (1/96)
-on and off      and 25 (1/72). Flow 97 leaves 708 cycles early and flow 252
-                leaves 595 cycles late (690 and 613 in the block).
-unimodal,       The same tie at 645,120 as the backlogged set, 775 cycles
-on and off      early and 662 cycles late. The block's worst are 757 early
-                and 680 late.
-bimodal,        The tie at 774,144 again. Flow 62 of list 22 leaves 975 cycles
-on and off      early and flow 202 662 cycles late. The block's worst are 957
-                early and 680 late.
+                and 22 (1/84). Flow 9 of list 22 leaves 590 cycles early and
+                flow 182 of list 10 leaves 613 cycles late.
 =============== ================================================================
 
-With equal finish tags in any order every set reaches 100%, so at this size
-returning flows cost less than the window. The target is still checked on
-the WFQ schedule that breaks ties by arrival, and the five sets stay known
-failures.
+The on-and-off sets miss in the same way, with worst cases of 657 cycles
+early (increasing), 757 (unimodal) and 957 (bimodal).
 
-With 64-byte packets the lists are served at one decision every two or three
-cycles. The two runs are listed below.
+In ``sched_fairness_bimodal_onoff_64`` 72 of 15,452 packets miss, and the
+worst is 886 cycles early. The first misses are packets of list 5 (1/293)
+that had been queued for about 4,000 cycles. The block sends them about
+600 cycles before their WFQ departure, and the budget run about 200 cycles
+later than the block, within the window. The budget run moves ``V`` at the
+wire, and with ``V`` at the decision the same run scored 99.761% with the
+earlier models. Early misses of queued low-weight flows are what ``V``
+running ahead of the wire gives, but the block's ``V`` is not visible at
+the ports, so this cause is not confirmed.
 
-=============================== ========= ============== ============= ================= =============
-Test                            Block     Model, no lead Model, budget Ties in any order Tier rules
-=============================== ========= ============== ============= ================= =============
-sched_fairness_decreasing_64    100%      100%           100%          100%              met, 15,876
-                                                                                         judged
-sched_fairness_bimodal_onoff_64 99.541%   100%           99.761%       99.560%           met, 15,454
-                                                                                         judged
-=============================== ========= ============== ============= ================= =============
-
-In ``sched_fairness_decreasing_64`` the block's order leaves the budget run's
-at departure 7, among the first packets after the release. The model appends
-each of the 1,024 preloaded packets at its arrival with no latency, so its
-first choices need not be the block's. Both score 100%.
-
-In ``sched_fairness_bimodal_onoff_64`` 71 of 15,454 packets miss, all of
-them early (worst 865 cycles), and no packet is late beyond the window (worst
-466). With the earlier budget of ``ceil(MTU/64) + 32`` beats (176 at the reset
-MTU) the block scored 99.502% with 77 early misses (worst 897 cycles) and the
-budget run of the model 90.378%. The misses belong to low-weight flows that
-had been queued for thousands of cycles. A flow that empties restarts at
-``V``, the start tag of the last packet chosen, so ``V`` runs ahead of the
-wire by the packets decided ahead, and returning flows are ranked behind the
-queued low-weight packets. The run with no lead scores 100%, and the budget
-run with the 16-beat lead 99.761%. With ``BUDGET_LEAD`` at 13, the least that
-the 100 GbE throughput sweeps need, the block scored 99.715% (44 early
-misses) and the budget run 99.929%, but the decision-rate tests missed their
-target.
-
-The block's order leaves the budget run's at departure 2,875. The model
-appends with no latency and reaches the wire 8 cycles after a decision, where
-the block's decision path is about 17 cycles, so its ``V`` and tags at a
-decision are not the block's, and the block's own values are not visible at
-the ports. The rule check judged all 15,454 decisions of the block against
-the specification's windows and found no error. The remaining gap between
-the block and the budget run was not traced, and the test stays a known
-failure.
-
-The scenario's ``+sched_lead_sweep`` option repeats the budget run with
-leads of 8 to 1,024 beats. Its figures for this test are listed below. They
-were taken on the block's arrivals in a copy of the design whose lead was
-set to 16 beats at run time.
-
-================ ===========================
-Model lead       Within 588 cycles of WFQ
-================ ===========================
-none (no lead)   100%
-8 beats          100%
-16 beats         99.761%
-32 beats         99.139%
-64 beats         97.438%
-128 beats        95.037%
-256 beats        80.322%
-================ ===========================
+The rule check passes over such a decision without an error in the
+fairness runs, because more than four lists may wait at almost every
+decision (2,145 of 2,219 in ``sched_fairness_unimodal``). The tie scenarios
+keep to four lists, so that their decisions are judged.
 
 Pacing and corner cases
 -----------------------
@@ -600,22 +614,20 @@ The other scheduling figures are listed below.
 Scenario               Figure                                               Target
 ====================== ==================================================== =========
 sched_pacing           100% of 2,277 packets within 256 cycles of the due   99%
-                       cycle, none early (worst 236 late), ideal wire 100%
-                       (worst 225 late)
-sched_pacing_mixed     100% of 434 packets, none early (worst 196 late),    99%
-                       ideal wire 100% (worst 97 late)
+                       cycle, none early (worst 237 late), ideal wire 100%
+                       (worst 238 late)
+sched_pacing_mixed     100% of 434 packets, none early (worst 148 late),    99%
+                       ideal wire 100% (worst 100 late)
 sched_pacing_overload  none of 415 packets more than 256 cycles early,      none early
                        100% within 256 cycles (worst 158 late), ideal
                        wire 100% (worst 75 late)
-sched_horizon          6 of 6 within 256 cycles (none early, worst 124      100%
+sched_horizon          6 of 6 within 256 cycles (none early, worst 104      100%
                        late)
 sched_rate_*           0.5000 decisions per cycle, 64 and 65 bytes, one     0.5
-                       list and two
+                       list and two (the order of two lists fails above)
 sched_pause            32 beats of the paused class after the pause, 48     pass
                        allowed (16 plus two 1,024-byte packets)
 case_4                 class 1 at 50.00 Gb/s against its 50 Gb/s minimum    pass
-sched_wrap             backlog across 2^32 in the ideal order, flow 7       pass
-                       restarts at V
 case_3                 1,020 light packets between X's two packets, Y       pass
                        right after X, longest run of W1 and W2 two packets
 ====================== ==================================================== =========
