@@ -1006,6 +1006,31 @@ all 6 runs passed. ``regs_shared_max`` read back 8,192 after each of its
 three writes above CELLS, and CELLS - 1, CELLS / 3 and 1 after the writes
 before them.
 
+``class_cfg_traffic`` was run with ``make top TOP_LIST=<list>`` on seeds 1
+to 6 of the default-size binary, together with ``many_flows_reduced`` (seed
+2), ``many_flows``, ``smoke`` and ``random_reduced`` (seed 5) and
+``reconfig`` (seeds 1 and 2). Every run passed. The writes of each
+``class_cfg_traffic`` run are listed below. The PIFO order assertion of the
+design did not fire in any of them.
+
+===== ======= ========= ========= ========= ========= ========== ========
+Seed  Writes  Refused   Accepted  Either,   Either,   Arrival    Cycles
+              predicted predicted refused   accepted  writes
+===== ======= ========= ========= ========= ========= ========== ========
+1     904     237       311       192       164       255        318,779
+2     638     166       268       154       50        107        281,384
+3     657     169       239       164       85        130        288,020
+4     677     179       251       160       87        169        263,223
+5     541     167       226       115       33        33         270,982
+6     875     218       285       196       176       269        300,017
+===== ======= ========= ========= ========= ========= ========== ========
+
+An accepted write where busy decides is a new PRIO or RANK taken by a class
+with traffic. The refusals of a class known to be busy numbered 7 to 57 per
+run. A run took 2 to 3.5 minutes on the shared machine.
+``many_flows_reduced`` seed 2 peaked at 210 of its 268 window cells, so the
+window never delayed a packet.
+
 Before the cell window, seed 2 of ``many_flows_reduced`` dropped one
 9,216-byte lossy packet of class 0 for congestion, and the drop-rule check
 passed it. The reduced build then gave every class a reserve of 64 cells and
