@@ -1028,8 +1028,8 @@ Seed  Writes  Refused   Accepted  Either,   Either,   Arrival    Cycles
 An accepted write where busy decides is a new PRIO or RANK taken by a class
 with traffic. The refusals of a class known to be busy numbered 7 to 57 per
 run. A run took 2 to 3.5 minutes on the shared machine.
-``many_flows_reduced`` seed 2 peaked at 210 of its 268 window cells, so the
-window never delayed a packet.
+``many_flows_reduced`` seed 2 peaked at 210 of its 268 window cells and
+``many_flows`` seed 1 at 202 of 3,684, so the window never delayed a packet.
 
 Before the cell window, seed 2 of ``many_flows_reduced`` dropped one
 9,216-byte lossy packet of class 0 for congestion, and the drop-rule check
