@@ -1,9 +1,12 @@
-==============================agt_rank
-==============================
+=====================================
+agt_rank
+=====================================
+
 .. sectnum::
 
 Function
-=
+========
+
 ``agt_rank`` turns each rank request from ``agt_pace`` into a tier-list
 append for ``agt_tiers``. It looks up the flow's class and tier in its own
 copy of the flow table, computes the start and finish tags of the head packet
@@ -18,28 +21,37 @@ packet last sent in the class::
 ``F`` is stored as the flow's new ``F_prev`` at every append, whatever the
 class program. The value sent is chosen as follows.
 
-=========== ==============================Program     Value
-=========== ==============================START_TAG   ``S``
+=========== =====================================
+Program     Value
+=========== =====================================
+START_TAG   ``S``
 FINISH_TAG  ``F``
 ARRIVAL     request arrival time
 PACING      request eligible time
 CONSTANT    ``CONST_VALUE`` of the class
-=========== ==============================
+=========== =====================================
+
 The unit accepts one request per cycle and keeps requests in order.
 
 Parameters and ports
-=============
+====================
+
 The parameters are listed below.
 
-========= ======= ===================================================Parameter Default Meaning
-========= ======= ===================================================FLOWS     16384   flow table and tag record depth
+========= ======= ==========================================================
+Parameter Default Meaning
+========= ======= ==========================================================
+FLOWS     16384   flow table and tag record depth
 TIERS     32      tiers per class (assertion bound only)
 SCRUB_W   17      scrubber period is 2^SCRUB_W cycles
-========= ======= ===================================================
+========= ======= ==========================================================
+
 The ports are those of the unit contract. Their use is summarized below.
 
-============== ===== =============================================Port           Dir   Use
-============== ===== =============================================i_req_*        in    rank requests, valid/ready
+============== ===== ====================================================
+Port           Dir   Use
+============== ===== ====================================================
+i_req_*        in    rank requests, valid/ready
 o_app_*        out   tier-list appends, valid/ready
 i_pop_ev_*     in    pops, valid only, give the start tag of each decision
 i_refund_valid in    one dequeue result per pop, in pop order
@@ -52,14 +64,16 @@ o_cfg_ack      out   one-cycle pulse when an operation is done
 o_cfg_rdata    out   ``cls`` and ``tier`` after a read, other fields 0
 o_init_done    out   set once the table sweep is finished
 i_now          in    not used, time values arrive with each request
-============== ===== =============================================
+============== ===== ====================================================
+
 ``o_req_ready`` depends only on registered state. It is low during the
 initialization sweep, in the cycle after a same-flow hazard, in a cycle
 reserved for a configuration access or a forced scrubber visit, and when the
 output queue (4 entries) could not take every request in flight.
 
 Pipeline and latency
-=============
+====================
+
 A request accepted in cycle ``t`` reads both memories in cycle ``t``. In
 cycle ``t+1`` the lookup stage compares ``F_prev`` with ``V`` and multiplies
 ``L x INV_WEIGHT`` (14 x 16 bits). In cycle ``t+2`` the tag stage reads the
@@ -76,14 +90,18 @@ use the new ``V`` from cycle ``s+1`` on.
 The latencies of configuration operations, from the cycle where
 ``i_cfg_valid`` is high, are below, without waits for the read slot.
 
-================ =========================================Operation        Ack
-================ =========================================CFG_FLUSH_SET    cycle +1
+================ ================================================
+Operation        Ack
+================ ================================================
+CFG_FLUSH_SET    cycle +1
 CFG_FLUSH_CLR    cycle +1
 CFG_READ         cycle +4
 CFG_WRITE        cycle +4, or later when the class changes
-================ =========================================
+================ ================================================
+
 Virtual time
-=====
+============
+
 Each class ``c`` keeps ``V[c]`` (32 bits) and a 16-bit lap count, the number
 of times ``V[c]`` has crossed a multiple of 2^30. Both are zero after reset.
 ``V[c]`` is the start tag of the packet of the class that last started on the
@@ -96,11 +114,14 @@ the popped value, and for a FINISH_TAG class it is the popped value minus
 through two queues in order, both ``agt_fifo`` of ``START_DEPTH`` (16)
 entries, as below.
 
-============= ============================= =============================Queue         Written                       Read
-============= ============================= =============================decided       every pop, three cycles later every ``i_refund_valid``
+============= ============================= ====================================
+Queue         Written                       Read
+============= ============================= ====================================
+decided       every pop, three cycles later every ``i_refund_valid``
 sent          a refund that is not empty,   every ``i_pkt_start``
               with the decided queue head
-============= ============================= =============================
+============= ============================= ====================================
+
 ``agt_flowq`` answers every dequeue with one refund, in dequeue order, so the
 decided queue pairs each refund with its own pop. An empty dequeue drops its
 record there. Packets start in the order of the dequeues that found one, so
@@ -127,18 +148,22 @@ more, that neither is written full, and that every refund and every packet
 start finds a record.
 
 Tag records
-====
+===========
+
 The tag record of a flow holds ``F_prev``, the lap count of ``F_prev``
 itself (the lap count ``V`` will have when it reaches ``F_prev``) and a valid
 bit. The lookup stage takes ``d = lap(V) - lap(F_prev)`` as a signed 16-bit
 number and decides:
 
-============================= ==============================Condition                     Start tag
-============================= ==============================record invalid                ``V``
+============================= =====================================
+Condition                     Start tag
+============================= =====================================
+record invalid                ``V``
 ``d >= 2``                    ``V`` (``V`` has passed ``F_prev``)
 ``d < 0``                     ``F_prev`` (``F_prev`` is laps ahead)
 ``d`` is 0 or 1               serial maximum of ``F_prev`` and ``V``
-============================= ==============================
+============================= =====================================
+
 The serial compare is exact for ``d`` of 0 or 1 because the two values are
 then less than 2^31 apart. The lap count of ``F`` is the lap count of ``S``
 plus the boundaries crossed by the add.
@@ -151,10 +176,13 @@ order, as the PIFO does, and a flow has one value queued at a time, every
 value held for class ``c`` lies in the range below, with ``V`` the class
 virtual time at any moment the value is held.
 
-=========== =========================Program     Range
-=========== =========================START_TAG   ``[V - 2^30, V + 2^30)``
+=========== ================================
+Program     Range
+=========== ================================
+START_TAG   ``[V - 2^30, V + 2^30)``
 FINISH_TAG  ``[V - 2^30, V + 2^31)``
-=========== =========================
+=========== ================================
+
 The lower bound is reached by a flow appended behind a flow with a larger
 start tag in the same tier list. A stored ``F_prev`` lies in
 ``[V - 2^30, V + 2^31)`` while the flow is queued and below ``V + 2^30`` once
@@ -175,43 +203,55 @@ with pops limited by bytes sent it advances by far less than 2^15 laps in one
 scrubber period, and ``d`` never aliases.
 
 Memories
-=
+========
+
 Both memories are ``agt_ram_1r1w`` wrappers, read with one address per cycle.
 
-============== ============== ==============================Memory         Depth x width  Content
-============== ============== ==============================flow schedule  FLOWS x 8      class, tier
+============== ============== =====================================
+Memory         Depth x width  Content
+============== ============== =====================================
+flow schedule  FLOWS x 8      class, tier
 tag record     FLOWS x 49     ``F_prev``, lap count, valid
-============== ============== ==============================
+============== ============== =====================================
+
 Port use per cycle
 ------------------
 
 The two read ports share the address. One requester owns them per cycle, in
 the priority order below.
 
-======== ================================ =========================Priority Requester                        Cycle
-======== ================================ =========================1        hazard re-read of the lookup     cycle after a same-flow stall
+======== ================================ ================================
+Priority Requester                        Cycle
+======== ================================ ================================
+1        hazard re-read of the lookup     cycle after a same-flow stall
 2        configuration access             first cycle of a read or write
 3        rank request                     accept cycle
 4        scrubber                         idle or reserved slot
-======== ================================ =========================
+======== ================================ ================================
+
 The write ports are used as below. The flow schedule write port has only the
 sweep and the configuration write, which never meet.
 
-========== =============================== ======== ==================Memory     Writer                          Priority Cycle
-========== =============================== ======== ==================schedule   initialization sweep            1        FLOWS cycles after reset
+========== =============================== ======== =========================
+Memory     Writer                          Priority Cycle
+========== =============================== ======== =========================
+schedule   initialization sweep            1        FLOWS cycles after reset
 schedule   configuration write             2        cycle after the read
 tag        initialization sweep            1        FLOWS cycles after reset
 tag        append                          2        tag stage
 tag        configuration clear             3        next free cycle
 tag        scrubber stale mark             4        next free cycle
-========== =============================== ======== ==================
+========== =============================== ======== =========================
+
 Collisions
 ----------
 
 The outcome of each meeting on one address or resource is listed below.
 
-============================================ =================================Case                                         Outcome
-============================================ =================================read and write of one flow in one cycle      the write is forwarded to the lookup
+============================================ ========================================
+Case                                         Outcome
+============================================ ========================================
+read and write of one flow in one cycle      the write is forwarded to the lookup
 request one cycle after one of the same flow lookup stalls one cycle, then forwarded
 scrubber mark and append of the same flow    append wins, the mark is dropped
 configuration write and request, one flow    requests read before the write use the
@@ -221,9 +261,11 @@ CFG_WRITE that keeps the class               tag record kept
 packet start and request of one class        request sees ``V`` as of its lookup
 pop, refund and packet start in one cycle    all three applied, in their queues
 flush operations                             acked, nothing changes
-============================================ =================================
+============================================ ========================================
+
 Class busy
-===
+==========
+
 ``o_class_busy`` (``agt_rank_busy``) has one bit per class and is ORed in
 ``agt_top`` with the busy vector of ``agt_tiers`` for the class table. Bit
 ``c`` is a register set in cycle ``x+1`` when, in cycle ``x``, the lookup
@@ -234,11 +276,14 @@ last term. The table below gives the cycles of the bit for a request
 accepted in cycle ``t`` without a stall, whose append is taken in cycle
 ``a``.
 
-================================ ==================================Cycle                            ``o_class_busy[c]``
-================================ ==================================``t+1``, class read              low, unless another flow counts
+================================ =========================================
+Cycle                            ``o_class_busy[c]``
+================================ =========================================
+``t+1``, class read              low, unless another flow counts
 ``t+2``, program read            high
 ``t+3`` to ``a+1``               high, from the tag stage and the queue
-================================ ==================================
+================================ =========================================
+
 ``agt_tiers`` counts the append from ``a+1``, so the OR has no gap. A write
 of CLASS_CFG checked in cycle ``w`` takes effect in ``w+1``. A flow whose
 program is read in ``w`` or earlier is counted in ``w``, and a flow whose
@@ -246,7 +291,8 @@ program is read later uses the new program. A flow that has not been
 accepted, or is in the pacing wheel, is not counted.
 
 Initialization and errors
-==================
+=========================
+
 After reset the unit writes both memories, clearing every flow to class 0,
 tier 0 and an invalid tag record, in FLOWS cycles. ``o_init_done`` is then
 set, and requests and configuration accesses are taken. The memories carry
@@ -254,7 +300,8 @@ no ECC. Flow ids must be below FLOWS, which ``agt_admit`` ensures, and an
 assertion checks it.
 
 Verification
-=====
+============
+
 ``tb_rank`` runs at FLOWS = 64 and SCRUB_W = 10 on four seeds. Its model
 keeps ``V`` and every tag as exact 64-bit numbers and checks every append
 against them. It also compares ``V`` and the lap count of every class with the
@@ -262,8 +309,10 @@ model in every cycle, so ``V`` may change only in the cycle after a packet
 start. Outside the start tag test each pop is answered by its refund four
 cycles later and by its packet start one cycle after that.
 
-==================================== =============================================Test                                 Checks
-==================================== =============================================random traffic                       250 rounds, all five programs, weights up to 65,535,
+==================================== ====================================================
+Test                                 Checks
+==================================== ====================================================
+random traffic                       250 rounds, all five programs, weights up to 65,535,
                                      lengths to 16,383, output backpressure, pops in key
                                      order per class, values wrapping past 2^32
 virtual time never backwards         tiers of weight 32,768 and 64, 1,500-byte packets:
@@ -290,7 +339,8 @@ class busy                           in every cycle, equal to the classes of the
                                      requests taken two or more cycles before and not
                                      yet appended, and of the append taken in the cycle
                                      before
-==================================== =============================================
+==================================== ====================================================
+
 Timing was not checked by synthesis. The longest paths are the 256-way
 weight select followed by the 14 x 16 multiply, and the 16-way sent queue
 head select followed by the class select of ``V`` and the serial compare.
