@@ -38,6 +38,7 @@ rtl/egress/agt_egress_fetch.sv
 rtl/egress/agt_egress_budget.sv
 rtl/egress/agt_egress.sv
 rtl/rank/agt_rank_vtime.sv
+rtl/rank/agt_rank_weights.sv
 rtl/rank/agt_rank.sv
 rtl/pace/agt_pace_bucket.sv
 rtl/pace/agt_pace_shaper.sv

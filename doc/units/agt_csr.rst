@@ -7,9 +7,10 @@ agt_csr
 Design
 ======
 
-``agt_csr`` is the APB4 slave of the block. It holds the class table, tier
-weights and global registers in flops and drives them to the other units,
-fronts the three flow table copies over the configuration bus, runs the flush
+``agt_csr`` is the APB4 slave of the block. It holds the class table and
+global registers in flops and drives them to the other units, writes and
+reads the tier weight table held in ``agt_rank``, fronts the three flow table
+copies over the configuration bus, runs the flush
 sequence, keeps every statistics counter, and drives the time base, the
 init-done and fatal flags and the interrupt. The register map is the one of
 the interface specification, Section "Registers". The unit is built from the
@@ -22,7 +23,8 @@ Module                 Function
 ``agt_csr_apb``        APB4 protocol, address decode, access sequencing, counter
                        high-word latch, PACE_INTERVAL holding register
 ``agt_csr_regs``       global registers, class table and its refusal check, tier
-                       weights, IRQ_STATUS, ECC_CORR_COUNT, STATUS.FLUSH_DONE
+                       weight write port, IRQ_STATUS, ECC_CORR_COUNT,
+                       STATUS.FLUSH_DONE
 ``agt_csr_errors``     ECC_INJECT, the two error captures, ECC_FATAL_COUNT,
                        audit registers and the conservation check
 ``agt_csr_cfg``        configuration bus master, one operation at a time
@@ -134,9 +136,35 @@ write, and the two must be kept equal.
 Tier weights
 ------------
 
-``o_inv_weight`` has 256 entries indexed by ``{class, tier}``. Only tiers below
-TIERS are stored, in flops that reset to 1. The outputs for tiers at or above
-TIERS are the constant 1.
+The inverse weight table has 256 entries indexed by the list ``{class,
+tier}``. It is read only by the rank stage and the virtual time of
+``agt_rank``, so it is held there (``agt_rank_weights``) and reaches no other
+unit. Only tiers below TIERS are stored, in flops that reset to 1, and the
+entries for tiers at or above TIERS are the constant 1. ``agt_csr`` keeps no
+copy. It writes the table and reads it back through the narrow port below.
+
+=================== ===== ===== ========================================================
+Port                Dir   Bits  Function
+=================== ===== ===== ========================================================
+o_weight_wr_valid   out   1     write in the execute cycle of an accepted tier write
+o_weight_wr_list    out   8     list of the write, from the decoded access
+o_weight_wr_value   out   16    new inverse weight
+o_weight_rd_list    out   8     list of the access, from the captured address
+i_weight_rd_value   in    16    registered table entry of ``o_weight_rd_list``
+=================== ===== ===== ========================================================
+
+The write strobe is decoded from the registered access of the execute cycle
+and no check refuses a tier write, so the strobe does not pass through the
+refusal logic. ``agt_rank`` loads the entry at the end of the execute cycle,
+the same edge at which the register in ``agt_csr`` was loaded when the table
+sat here. A decision made in the cycle after the write uses the new weight,
+as the interface specification requires (Section "Table writes under
+traffic").
+
+A read uses no extra cycle. The list is taken from the address captured in
+the first access-phase cycle, and ``agt_rank`` registers the entry in the
+decode cycle, so ``i_weight_rd_value`` is valid in the execute cycle, where it
+is taken as the read data. A tier access has PREADY in cycle 4 as before.
 
 Flow table
 ==========
@@ -324,8 +352,9 @@ FLUSH_CTRL write and completion of a flush                cannot meet, a write w
 flush operation and APB operation both waiting for bus    flush operation first
 counter event and a read of that counter in one cycle     read returns the value before the
                                                           event
-CLASS_CFG, tier, shaper or pool write and traffic         new value on the outputs from the
-                                                          cycle after execution
+CLASS_CFG, tier, shaper or pool write and traffic         new value on the outputs, or in the
+                                                          weight table, from the cycle after
+                                                          execution
 ========================================================= ====================================
 
 Verification
@@ -339,6 +368,8 @@ delays of 0 to 5 cycles and keep their own fields, a flow queue responder for
 the flush port, and a register map model written from the interface
 specification. Every access is compared with the model for PSLVERR and read
 data, and the table outputs are compared with the model between accesses.
+The weight table is an instance of ``agt_rank_weights`` on the weight port,
+as in the top level, and its whole output is compared with the model.
 
 The test runs the cases below in order.
 

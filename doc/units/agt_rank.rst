@@ -42,7 +42,7 @@ The parameters are listed below.
 Parameter Default Meaning
 ========= ======= ==========================================================
 FLOWS     16384   flow table and tag record depth
-TIERS     32      tiers per class (assertion bound only)
+TIERS     32      tiers per class, stored weights per class
 SCRUB_W   17      scrubber period is 2^SCRUB_W cycles
 ========= ======= ==========================================================
 
@@ -55,13 +55,23 @@ i_req_*        in    rank requests, valid/ready
 o_app_*        out   tier-list appends, valid/ready
 i_pop_ev_*     in    pops, valid only, move the class virtual time
 i_class_cfg    in    ``prog`` and ``const_value`` per class
-i_inv_weight   in    inverse weight per list ``{class, tier}``
+i_weight_wr_*  in    write of one inverse weight, from ``agt_csr``
+i_weight_rd_*  in    list of a register read of the weight table
+o_weight_rd_*  out   that list's weight, registered, one cycle later
 i_cfg_*        in    flow table operations, ``i_cfg_valid`` is one cycle
 o_cfg_ack      out   one-cycle pulse when an operation is done
 o_cfg_rdata    out   ``cls`` and ``tier`` after a read, other fields 0
 o_init_done    out   set once the table sweep is finished
 i_now          in    not used, time values arrive with each request
 ============== ===== ====================================================
+
+The inverse weight table (``agt_rank_weights``) is held in the unit, because
+the rank stage and the virtual time are its only readers. Both read the 256
+entries ``{class, tier}`` directly. Only TIERS weights per class are stored,
+in flops that reset to 1, and the others are the constant 1. A write from
+``agt_csr`` is loaded at the end of its cycle and used by every decision from
+the next cycle on. The register read path is described in the ``agt_csr``
+datasheet (Section "Tier weights").
 
 ``o_req_ready`` depends only on registered state. It is low during the
 initialization sweep, in the cycle after a same-flow hazard, in a cycle

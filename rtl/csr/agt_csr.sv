@@ -33,13 +33,19 @@ module agt_csr
     output logic                o_fatal,
 
     // Tables
-    output class_cfg_t [ NUM_CLASS-1:0]               o_class_cfg,
-    input  logic       [ NUM_CLASS-1:0]               i_class_busy,
-    output logic       [ MAX_LISTS-1:0][WEIGHT_W-1:0] o_inv_weight,
-    output logic       [     LEN_W-1:0]               o_mtu,
-    output logic       [      FLOW_W:0]               o_flow_count,
-    output logic       [CELL_CNT_W-1:0]               o_shared_cells,
-    output port_cfg_t                                 o_port_cfg,
+    output class_cfg_t [ NUM_CLASS-1:0] o_class_cfg,
+    input  logic       [ NUM_CLASS-1:0] i_class_busy,
+    output logic       [     LEN_W-1:0] o_mtu,
+    output logic       [      FLOW_W:0] o_flow_count,
+    output logic       [CELL_CNT_W-1:0] o_shared_cells,
+    output port_cfg_t                   o_port_cfg,
+
+    // Inverse weight table, held by the rank unit
+    output logic                o_weight_wr_valid,
+    output logic [  LIST_W-1:0] o_weight_wr_list,
+    output logic [WEIGHT_W-1:0] o_weight_wr_value,
+    output logic [  LIST_W-1:0] o_weight_rd_list,
+    input  logic [WEIGHT_W-1:0] i_weight_rd_value,
 
     // Flow table copies
     output logic                    o_cfg_valid,
@@ -177,6 +183,7 @@ module agt_csr
       .i_reg_rdata       (reg_rdata),
       .i_reg_err         (reg_err),
       .i_cnt_value       (cnt_value),
+      .o_weight_rd_list  (o_weight_rd_list),
       .o_cfg_req_valid   (apb_cfg_valid),
       .o_cfg_req_op      (apb_cfg_op),
       .o_cfg_req_flow    (apb_cfg_flow),
@@ -220,12 +227,15 @@ module agt_csr
       .o_flush_start_req(flush_start_req),
       .o_class_cfg      (o_class_cfg),
       .i_class_busy     (i_class_busy),
-      .o_inv_weight     (o_inv_weight),
       .o_mtu            (o_mtu),
       .o_flow_count     (o_flow_count),
       .o_shared_cells   (o_shared_cells),
       .o_port_cfg       (o_port_cfg),
-      .o_irq            (o_irq)
+      .o_irq            (o_irq),
+      .o_weight_wr_valid(o_weight_wr_valid),
+      .o_weight_wr_list (o_weight_wr_list),
+      .o_weight_wr_value(o_weight_wr_value),
+      .i_weight_rd_value(i_weight_rd_value)
   );
 
   // ---------------------------------------------------------------------------

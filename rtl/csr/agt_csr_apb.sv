@@ -31,6 +31,7 @@ module agt_csr_apb
     input  logic     [APB_DATA_W-1:0] i_reg_rdata,
     input  logic                      i_reg_err,
     input  logic     [     CNT_W-1:0] i_cnt_value,
+    output logic     [    LIST_W-1:0] o_weight_rd_list,
 
     // Flow table operations
     output logic                   o_cfg_req_valid,
@@ -368,6 +369,10 @@ module agt_csr_apb
   assign o_apb_pslverr = (state_r == ST_RESP) && pslverr_r;
 
   assign o_req = req_r;
+
+  // The weight table sits in the rank unit and registers its read, so it is
+  // given the list from the captured address, a cycle before the execute step.
+  assign o_weight_rd_list = addr_r[LIST_W+1:2];
   assign o_reg_valid   = (state_r == ST_EXEC) && !dec_err_r &&
                          (req_r.region inside {RGN_GLOBAL, RGN_CLASS, RGN_TIER});
 

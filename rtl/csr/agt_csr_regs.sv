@@ -1,5 +1,5 @@
 // =============================================================================
-// agt_csr_regs.sv : global registers, class table and tier weights
+// agt_csr_regs.sv : global registers, class table and tier weight access
 // =============================================================================
 
 module agt_csr_regs
@@ -38,14 +38,19 @@ module agt_csr_regs
     output flush_req_t o_flush_start_req,
 
     // Tables
-    output class_cfg_t [ NUM_CLASS-1:0]               o_class_cfg,
-    input  logic       [ NUM_CLASS-1:0]               i_class_busy,
-    output logic       [ MAX_LISTS-1:0][WEIGHT_W-1:0] o_inv_weight,
-    output logic       [     LEN_W-1:0]               o_mtu,
-    output logic       [      FLOW_W:0]               o_flow_count,
-    output logic       [CELL_CNT_W-1:0]               o_shared_cells,
-    output port_cfg_t                                 o_port_cfg,
-    output logic                                      o_irq
+    output class_cfg_t [ NUM_CLASS-1:0] o_class_cfg,
+    input  logic       [ NUM_CLASS-1:0] i_class_busy,
+    output logic       [     LEN_W-1:0] o_mtu,
+    output logic       [      FLOW_W:0] o_flow_count,
+    output logic       [CELL_CNT_W-1:0] o_shared_cells,
+    output port_cfg_t                   o_port_cfg,
+    output logic                        o_irq,
+
+    // Inverse weight table, held by the rank unit
+    output logic                o_weight_wr_valid,
+    output logic [  LIST_W-1:0] o_weight_wr_list,
+    output logic [WEIGHT_W-1:0] o_weight_wr_value,
+    input  logic [WEIGHT_W-1:0] i_weight_rd_value
 );
 
   localparam int unsigned ECC_INC_W = $clog2(NUM_ECC + 1);
@@ -56,35 +61,32 @@ module agt_csr_regs
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  class_cfg_t [ NUM_CLASS-1:0]                          class_r;
-  logic       [ NUM_CLASS-1:0][TIERS-1:0][WEIGHT_W-1:0] weight_r;
-  logic       [     LEN_W-1:0]                          mtu_r;
-  logic       [      FLOW_W:0]                          flow_count_r;
-  logic       [CELL_CNT_W-1:0]                          shared_cells_r;
-  port_cfg_t                                            port_r;
-  logic       [     IRQ_W-1:0]                          irq_status_r;
-  logic       [     IRQ_W-1:0]                          irq_enable_r;
-  logic                                                 flush_done_r;
-  logic       [ ERR_CNT_W-1:0]                          ecc_count_r;
-  logic       [ ECC_INC_W-1:0]                          ecc_inc_r;
-  logic                                                 ecc_corr_r;
+  class_cfg_t [ NUM_CLASS-1:0] class_r;
+  logic       [     LEN_W-1:0] mtu_r;
+  logic       [      FLOW_W:0] flow_count_r;
+  logic       [CELL_CNT_W-1:0] shared_cells_r;
+  port_cfg_t                   port_r;
+  logic       [     IRQ_W-1:0] irq_status_r;
+  logic       [     IRQ_W-1:0] irq_enable_r;
+  logic                        flush_done_r;
+  logic       [ ERR_CNT_W-1:0] ecc_count_r;
+  logic       [ ECC_INC_W-1:0] ecc_inc_r;
+  logic                        ecc_corr_r;
 
   // Access decode
-  logic                                                 wr;
-  logic                                                 rd_global;
-  logic       [   CLASS_W-1:0]                          cls;
-  logic       [   CLASS_W-1:0]                          tier_cls;
-  logic       [    TIER_W-1:0]                          tier;
-  logic       [    WORD_W-1:0]                          word;
-  logic       [APB_DATA_W-1:0]                          wdata;
-  logic                                                 class_refused;
-  logic                                                 flush_refused;
-  logic                                                 fit_refused;
-  logic                                                 wr_ok;
+  logic                        wr;
+  logic                        rd_global;
+  logic       [   CLASS_W-1:0] cls;
+  logic       [    TIER_W-1:0] tier;
+  logic       [    WORD_W-1:0] word;
+  logic       [APB_DATA_W-1:0] wdata;
+  logic                        class_refused;
+  logic                        flush_refused;
+  logic                        fit_refused;
+  logic                        wr_ok;
 
   assign wr        = i_req_valid && i_req.write;
   assign cls       = i_req.index[CLASS_W-1:0];
-  assign tier_cls  = i_req.index[LIST_W-1:TIER_W];
   assign tier      = i_req.index[TIER_W-1:0];
   assign word      = i_req.word;
   assign wdata     = i_req.wdata;
@@ -364,30 +366,11 @@ module agt_csr_regs
   // ---------------------------------------------------------------------------
   // Tier weights
   // ---------------------------------------------------------------------------
-  // Only TIERS weights per class are stored, the rest read as the reset value.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int unsigned c = 0; c < NUM_CLASS; c++) begin
-        for (int unsigned t = 0; t < TIERS; t++) begin
-          weight_r[c][t] <= WEIGHT_W'(1);
-        end
-      end
-    end else if (wr_ok && i_req.region == RGN_TIER) begin
-      weight_r[tier_cls][tier] <= wdata[WEIGHT_W-1:0];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_CLASS; c++) begin
-      for (int unsigned t = 0; t < MAX_TIERS; t++) begin
-        if (t < TIERS) begin
-          o_inv_weight[c*MAX_TIERS+t] = weight_r[c][t];
-        end else begin
-          o_inv_weight[c*MAX_TIERS+t] = WEIGHT_W'(1);
-        end
-      end
-    end
-  end
+  // No check refuses a tier weight write, so the strobe is taken from the
+  // decoded access alone and not through the refusal logic.
+  assign o_weight_wr_valid = wr && (i_req.region == RGN_TIER);
+  assign o_weight_wr_list  = i_req.index[LIST_W-1:0];
+  assign o_weight_wr_value = wdata[WEIGHT_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -496,7 +479,7 @@ module agt_csr_regs
         endcase
       end
       RGN_TIER: begin
-        o_rdata[WEIGHT_W-1:0] = o_inv_weight[i_req.index[LIST_W-1:0]];
+        o_rdata[WEIGHT_W-1:0] = i_weight_rd_value;
       end
       default: begin
       end
@@ -555,6 +538,8 @@ module agt_csr_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(flow_count_r) <= FLOWS);
   ap_shared_cells_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(shared_cells_r) <= CELLS);
+  ap_weight_write_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_weight_wr_valid |-> !o_err);
   ap_tier_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid && i_req.region == RGN_TIER |-> 32'(tier) < TIERS);

@@ -33,12 +33,18 @@ module agt_rank
     input pop_ev_t i_pop_ev,
 
     // Configuration
-    input  class_cfg_t [NUM_CLASS-1:0]               i_class_cfg,
-    input  logic       [MAX_LISTS-1:0][WEIGHT_W-1:0] i_inv_weight,
-    input  logic                                     i_cfg_valid,
-    input  cfg_req_t                                 i_cfg,
-    output logic                                     o_cfg_ack,
-    output flow_cfg_t                                o_cfg_rdata
+    input  class_cfg_t [NUM_CLASS-1:0] i_class_cfg,
+    input  logic                       i_cfg_valid,
+    input  cfg_req_t                   i_cfg,
+    output logic                       o_cfg_ack,
+    output flow_cfg_t                  o_cfg_rdata,
+
+    // Inverse weight table access
+    input  logic                i_weight_wr_valid,
+    input  logic [  LIST_W-1:0] i_weight_wr_list,
+    input  logic [WEIGHT_W-1:0] i_weight_wr_value,
+    input  logic [  LIST_W-1:0] i_weight_rd_list,
+    output logic [WEIGHT_W-1:0] o_weight_rd_value
 );
 
   localparam int unsigned FIDX_W = $clog2(FLOWS);
@@ -272,6 +278,24 @@ module agt_rank
   end
 
   // ---------------------------------------------------------------------------
+  // Inverse weights
+  // ---------------------------------------------------------------------------
+  logic [MAX_LISTS-1:0][WEIGHT_W-1:0] inv_weight;
+
+  agt_rank_weights #(
+      .TIERS(TIERS)
+  ) u_weights (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_wr_valid  (i_weight_wr_valid),
+      .i_wr_list   (i_weight_wr_list),
+      .i_wr_value  (i_weight_wr_value),
+      .i_rd_list   (i_weight_rd_list),
+      .o_rd_value  (o_weight_rd_value),
+      .o_inv_weight(inv_weight)
+  );
+
+  // ---------------------------------------------------------------------------
   // Virtual time and scrubber
   // ---------------------------------------------------------------------------
   agt_rank_vtime u_vtime (
@@ -280,7 +304,7 @@ module agt_rank
       .i_pop_ev_valid(i_pop_ev_valid),
       .i_pop_ev      (i_pop_ev),
       .i_class_cfg   (i_class_cfg),
-      .i_inv_weight  (i_inv_weight),
+      .i_inv_weight  (inv_weight),
       .o_vtime       (vtime),
       .o_lap         (lap)
   );
@@ -366,7 +390,7 @@ module agt_rank
     tag_const_r     <= i_class_cfg[sched_rdata.cls].const_value;
     tag_start_r     <= look_use_prev ? look_rec.finish : look_vtime;
     tag_start_lap_r <= look_use_prev ? look_rec.lap : look_lap;
-    tag_span_r      <= SPAN_W'(look_req_r.len) * SPAN_W'(i_inv_weight[look_list]);
+    tag_span_r      <= SPAN_W'(look_req_r.len) * SPAN_W'(inv_weight[look_list]);
   end
 
   // ---------------------------------------------------------------------------

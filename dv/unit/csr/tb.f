@@ -12,5 +12,6 @@ rtl/csr/agt_csr_regs.sv
 rtl/csr/agt_csr_errors.sv
 rtl/csr/agt_csr_apb.sv
 rtl/csr/agt_csr.sv
+rtl/rank/agt_rank_weights.sv
 dv/unit/csr/tb_csr.sv
 dv/cover/agt_csr_cover.sv

@@ -103,6 +103,11 @@ module tb_csr;
   logic                                       fatal;
   class_cfg_t [ NUM_CLASS-1:0]                class_cfg;
   logic       [ MAX_LISTS-1:0][ WEIGHT_W-1:0] inv_weight;
+  logic                                       weight_wr_valid;
+  logic       [    LIST_W-1:0]                weight_wr_list;
+  logic       [  WEIGHT_W-1:0]                weight_wr_value;
+  logic       [    LIST_W-1:0]                weight_rd_list;
+  logic       [  WEIGHT_W-1:0]                weight_rd_value;
   logic       [     LEN_W-1:0]                mtu;
   logic       [      FLOW_W:0]                flow_count;
   logic       [CELL_CNT_W-1:0]                shared_cells;
@@ -154,7 +159,11 @@ module tb_csr;
       .o_fatal         (fatal),
       .o_class_cfg     (class_cfg),
       .i_class_busy    (class_busy),
-      .o_inv_weight    (inv_weight),
+      .o_weight_wr_valid(weight_wr_valid),
+      .o_weight_wr_list(weight_wr_list),
+      .o_weight_wr_value(weight_wr_value),
+      .o_weight_rd_list(weight_rd_list),
+      .i_weight_rd_value(weight_rd_value),
       .o_mtu           (mtu),
       .o_flow_count    (flow_count),
       .o_shared_cells  (shared_cells),
@@ -180,6 +189,21 @@ module tb_csr;
       .i_injected(inject_done),
       .o_ecc_inject    (ecc_inject),
       .i_audit         (audit)
+  );
+
+  // The inverse weight table sits in the rank unit, so its own module holds
+  // the table here and its whole output is checked against the model.
+  agt_rank_weights #(
+      .TIERS(TIERS)
+  ) u_weights (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_wr_valid  (weight_wr_valid),
+      .i_wr_list   (weight_wr_list),
+      .i_wr_value  (weight_wr_value),
+      .i_rd_list   (weight_rd_list),
+      .o_rd_value  (weight_rd_value),
+      .o_inv_weight(inv_weight)
   );
 
   // ---------------------------------------------------------------------------

@@ -4,6 +4,7 @@ rtl/prim/agt_ram_1r1w.sv
 rtl/prim/agt_fifo.sv
 rtl/rank/agt_rank_pkg.sv
 rtl/rank/agt_rank_vtime.sv
+rtl/rank/agt_rank_weights.sv
 rtl/prim/agt_scrub.sv
 rtl/rank/agt_rank.sv
 dv/unit/rank/tb_rank.sv

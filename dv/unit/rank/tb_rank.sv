@@ -47,6 +47,11 @@ module tb_rank;
   pop_ev_t                                  pop;
   class_cfg_t [NUM_CLASS-1:0]               class_cfg;
   logic       [MAX_LISTS-1:0][WEIGHT_W-1:0] inv_weight;
+  logic                                     weight_wr_valid;
+  logic       [   LIST_W-1:0]               weight_wr_list;
+  logic       [ WEIGHT_W-1:0]               weight_wr_value;
+  logic       [   LIST_W-1:0]               weight_rd_list;
+  logic       [ WEIGHT_W-1:0]               weight_rd_value;
   logic                                     cfg_valid;
   cfg_req_t                                 cfg;
   logic                                     cfg_ack;
@@ -62,24 +67,28 @@ module tb_rank;
       .TIERS  (TIERS),
       .SCRUB_W(SCRUB_W)
   ) dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_now         ('0),
-      .o_init_done   (init_done),
-      .i_req_valid   (req_valid),
-      .i_req         (req),
-      .o_req_ready   (req_ready),
-      .o_app_valid   (app_valid),
-      .o_app         (app),
-      .i_app_ready   (app_ready),
-      .i_pop_ev_valid(pop_valid),
-      .i_pop_ev      (pop),
-      .i_class_cfg   (class_cfg),
-      .i_inv_weight  (inv_weight),
-      .i_cfg_valid   (cfg_valid),
-      .i_cfg         (cfg),
-      .o_cfg_ack     (cfg_ack),
-      .o_cfg_rdata   (cfg_rdata)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_now            ('0),
+      .o_init_done      (init_done),
+      .i_req_valid      (req_valid),
+      .i_req            (req),
+      .o_req_ready      (req_ready),
+      .o_app_valid      (app_valid),
+      .o_app            (app),
+      .i_app_ready      (app_ready),
+      .i_pop_ev_valid   (pop_valid),
+      .i_pop_ev         (pop),
+      .i_class_cfg      (class_cfg),
+      .i_cfg_valid      (cfg_valid),
+      .i_cfg            (cfg),
+      .o_cfg_ack        (cfg_ack),
+      .o_cfg_rdata      (cfg_rdata),
+      .i_weight_wr_valid(weight_wr_valid),
+      .i_weight_wr_list (weight_wr_list),
+      .i_weight_wr_value(weight_wr_value),
+      .i_weight_rd_list (weight_rd_list),
+      .o_weight_rd_value(weight_rd_value)
   );
 
   // ---------------------------------------------------------------------------
@@ -222,6 +231,29 @@ module tb_rank;
   // ---------------------------------------------------------------------------
   task automatic idle(input int unsigned n);
     repeat (n) @(negedge clk);
+  endtask
+
+  // One table write; the model takes the value once the write cycle is over.
+  task automatic set_weight(input int unsigned list, input int unsigned value);
+    weight_wr_valid = 1'b1;
+    weight_wr_list  = LIST_W'(list);
+    weight_wr_value = WEIGHT_W'(value);
+    @(negedge clk);
+    weight_wr_valid  = 1'b0;
+    inv_weight[list] = WEIGHT_W'(value);
+  endtask
+
+  // Whole table through the register read port, one cycle per entry
+  task automatic check_weights();
+    for (int unsigned list = 0; list < MAX_LISTS; list++) begin
+      weight_rd_list = LIST_W'(list);
+      @(negedge clk);
+      if (weight_rd_value !== inv_weight[list]) begin
+        $fatal(1, "FAIL: weight %0d reads %0d, expected %0d", list, weight_rd_value,
+               inv_weight[list]);
+      end
+    end
+    checks++;
   endtask
 
   task automatic send_req(input rank_req_t r);
@@ -372,8 +404,8 @@ module tb_rank;
     set_flow(FLOW_X, 7, 3);
     set_flow(FLOW_Y, 7, 3);
     set_flow(FLOW_Z, 7, 4);
-    inv_weight[7*MAX_TIERS+3] = 16'd32768;
-    inv_weight[7*MAX_TIERS+4] = 16'd64;
+    set_weight(7 * MAX_TIERS + 3, 32768);
+    set_weight(7 * MAX_TIERS + 4, 64);
     idle(2);
 
     // X sent once and requeued behind its own finish tag
@@ -423,8 +455,8 @@ module tb_rank;
     int unsigned stalls_before;
     set_flow(FLOW_HAZ_A, 6, 1);
     set_flow(FLOW_HAZ_B, 6, 2);
-    inv_weight[6*MAX_TIERS+1] = 16'd1000;
-    inv_weight[6*MAX_TIERS+2] = 16'd3000;
+    set_weight(6 * MAX_TIERS + 1, 1000);
+    set_weight(6 * MAX_TIERS + 2, 3000);
     stalls_before = stalls_seen;
     foreach (seq[i]) begin
       send_req(make_req(seq[i], 64 + rnd(1400)));
@@ -442,7 +474,7 @@ module tb_rank;
     longint      target;
     int unsigned last;
     set_flow(FLOW_REACT, 7, 5);
-    inv_weight[7*MAX_TIERS+5] = 16'hFFFF;
+    set_weight(7 * MAX_TIERS + 5, 16'hFFFF);
     send_req(make_req(FLOW_REACT, 16000));
     drain_outputs();
     pop_all();
@@ -463,6 +495,41 @@ module tb_rank;
     end
     checks++;
     pop_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: a weight write is used from the next cycle on
+  // ---------------------------------------------------------------------------
+  // The write lands between a request and its pop, and the pop is driven in
+  // the cycle right after the write, so virtual time takes the new weight
+  // there. A flow new to the class then starts at that virtual time.
+  task automatic test_weight_write();
+    int unsigned list;
+    int unsigned last;
+    longint      v_old;
+    list = 6 * MAX_TIERS + 3;
+    set_flow(FLOW_X, 6, 3);
+    set_flow(FLOW_Z, 6, 3);
+    set_weight(list, 40000);
+    send_req(make_req(FLOW_X, 1500));
+    drain_outputs();
+    v_old = vext[6];
+    set_weight(list, 10);
+    busy[FLOW_X] = 1'b0;
+    send_pop(inflight[inflight.size()-1]);
+    inflight.delete(inflight.size() - 1);
+    if (vext[6] == v_old) $fatal(1, "FAIL: weight write case did not move virtual time");
+    idle(8);
+    send_req(make_req(FLOW_Z, 100));
+    drain_outputs();
+    last = inflight.size() - 1;
+    if (inflight[last].value != vext[6] + 100 * 10) begin
+      $fatal(1, "FAIL: finish tag %0d after a weight write, expected %0d", inflight[last].value,
+             vext[6] + 100 * 10);
+    end
+    checks++;
+    pop_all();
+    check_weights();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -612,24 +679,29 @@ module tb_rank;
   initial begin
     int unsigned seed;
     flow_cfg_t   rdata;
+    int unsigned weights[MAX_LISTS];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
     void'(rnd32());
 
-    cycle       = 0;
-    checks      = 0;
-    wraps_seen  = 0;
-    stalls_seen = 0;
-    bp_enable   = 1'b0;
-    rst_n       = 1'b0;
-    req_valid   = 1'b0;
-    req         = '0;
-    pop_valid   = 1'b0;
-    pop         = '0;
-    cfg_valid   = 1'b0;
-    cfg         = '0;
-    app_ready   = 1'b1;
-    class_cfg   = '0;
+    cycle           = 0;
+    checks          = 0;
+    wraps_seen      = 0;
+    stalls_seen     = 0;
+    bp_enable       = 1'b0;
+    rst_n           = 1'b0;
+    req_valid       = 1'b0;
+    req             = '0;
+    pop_valid       = 1'b0;
+    pop             = '0;
+    cfg_valid       = 1'b0;
+    cfg             = '0;
+    weight_wr_valid = 1'b0;
+    weight_wr_list  = '0;
+    weight_wr_value = '0;
+    weight_rd_list  = '0;
+    app_ready       = 1'b1;
+    class_cfg       = '0;
     foreach (vext[c]) vext[c] = 0;
     for (int unsigned f = 0; f < FLOWS; f++) begin
       fext[f]   = 0;
@@ -639,7 +711,8 @@ module tb_rank;
       m_tier[f] = 0;
     end
     for (int unsigned l = 0; l < MAX_LISTS; l++) begin
-      inv_weight[l] = WEIGHT_W'(rand_weight());
+      weights[l]    = rand_weight();
+      inv_weight[l] = WEIGHT_W'(1);
     end
     class_cfg[0].prog = RANK_START_TAG;
     class_cfg[1].prog = RANK_FINISH_TAG;
@@ -660,6 +733,13 @@ module tb_rank;
       @(negedge clk);
     end
 
+    // Reset values, then a random table written through the port
+    check_weights();
+    for (int unsigned l = 0; l < MAX_LISTS; l++) begin
+      set_weight(l, weights[l]);
+    end
+    check_weights();
+
     // Flush ops are acked at once
     cfg_op(CFG_FLUSH_SET, 3, 0, 0, rdata);
     cfg_op(CFG_FLUSH_CLR, 3, 0, 0, rdata);
@@ -671,6 +751,7 @@ module tb_rank;
     test_vtime_forward();
     test_hazard();
     test_reactivate();
+    test_weight_write();
     test_random();
     test_throughput();
     test_scrub_alias();
