@@ -23,6 +23,10 @@ set output_load      4
 # -----------------------------------------------------------------------------
 current_design $::env(DESIGN_NAME)
 
+if {[llength [get_ports -quiet i_clk]] != 1} {
+  error "constraint.sdc: $::env(DESIGN_NAME) has no i_clk port"
+}
+
 create_clock -name i_clk -period $clk_period [get_ports i_clk]
 
 # The neighbouring registers hang on the same balanced clock tree as the
@@ -31,6 +35,14 @@ create_clock -name i_clk -period $clk_period [get_ports i_clk]
 # see the same insertion delay. Referenced to the ideal edge instead, every
 # input to a flop fails hold by the whole insertion delay.
 set port_reference [lindex [all_registers -clock_pins] 0]
+
+# The same rule holds for a submodule laid out on its own, whose neighbours
+# are the other modules of its unit. Every port but the clock gets both
+# delays, so a design without a register to refer to is stopped here rather
+# than left with its ports untimed.
+if {$port_reference eq ""} {
+  error "constraint.sdc: $::env(DESIGN_NAME) has no register for the port delay reference"
+}
 
 # -----------------------------------------------------------------------------
 # Inputs
