@@ -220,20 +220,50 @@ synth: syn-check
 	@test -s $(BUILD)/syn/$(SYN_TAG)/summary.txt
 
 # Each unit at the parameters that agt_top gives it with FLOWS=1024,
-# CELLS=1024 and TIERS=4
-PNR_UNITS   ?= agt_egress agt_admit agt_rank agt_tiers agt_pifo agt_flowq agt_cellbuf \
-               agt_pace agt_csr agt_ingress
+# CELLS=1024 and TIERS=4. A unit past about 50,000 cells there is laid out by
+# its submodules, each at the parameters its parent gives it, because routing
+# 60,000 cells takes 18 GB. A submodule still past the limit is split again.
+PNR_UNITS   ?= agt_egress agt_admit agt_rank agt_tiers agt_pifo agt_flowq agt_ingress \
+               $(PNR_SPLIT_cellbuf) $(PNR_SPLIT_pace) $(PNR_SPLIT_csr)
 
 PNR_agt_ingress := FLOWS=1024 CELLS=1024
 PNR_agt_admit   := FLOWS=1024 CELLS=1024
-PNR_agt_cellbuf := CELLS=1024
 PNR_agt_flowq   := FLOWS=1024 CELLS=1024
 PNR_agt_egress  :=
 PNR_agt_rank    := FLOWS=1024 TIERS=4
-PNR_agt_pace    := FLOWS=1024
 PNR_agt_tiers   := FLOWS=1024 TIERS=4
 PNR_agt_pifo    := ENTRIES=32
+PNR_agt_cellbuf := CELLS=1024
+PNR_agt_pace    := FLOWS=1024
 PNR_agt_csr     := FLOWS=1024 CELLS=1024 TIERS=4
+
+# Split units. The four data banks of agt_cellbuf are one module, so one
+# layout serves them. The unit parameters above stay for make gate.
+PNR_SPLIT_cellbuf    := agt_cellbuf_bank agt_cellbuf_audit agt_cellbuf_freelist \
+                        agt_cellbuf_links agt_cellbuf_walker
+PNR_agt_cellbuf_bank     := CELLS=1024 SKID_DEPTH=4
+PNR_agt_cellbuf_audit    := CELLS=1024
+PNR_agt_cellbuf_freelist := CELLS=1024 PF_DEPTH=16
+PNR_agt_cellbuf_links    := CELLS=1024
+PNR_agt_cellbuf_walker   :=
+
+PNR_SPLIT_pace       := agt_pace_event agt_pace_wheel agt_pace_shaper
+PNR_agt_pace_event   := FLOWS=1024
+PNR_agt_pace_wheel   := FLOWS=1024
+PNR_agt_pace_shaper  :=
+
+PNR_SPLIT_csr        := agt_csr_stats agt_csr_regs agt_csr_errors agt_csr_flow_bytes \
+                        agt_csr_apb agt_csr_cfg agt_csr_flush
+PNR_agt_csr_stats      :=
+PNR_agt_csr_regs       := FLOWS=1024 CELLS=1024 TIERS=4
+PNR_agt_csr_errors     := FLOWS=1024 CELLS=1024
+PNR_agt_csr_flow_bytes := FLOWS=1024
+PNR_agt_csr_apb        := FLOWS=1024 TIERS=4
+PNR_agt_csr_cfg        :=
+PNR_agt_csr_flush      :=
+
+PNR_TARGETS := agt_ingress agt_admit agt_flowq agt_egress agt_rank agt_tiers agt_pifo \
+               $(PNR_SPLIT_cellbuf) $(PNR_SPLIT_pace) $(PNR_SPLIT_csr)
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
@@ -247,8 +277,7 @@ pnr-$(1): syn-check
 	  run RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=report)
 	python3 syn/check_pnr.py $(BUILD)/syn/$$(call syn_tag,$(1),$$(PNR_$(1)))
 endef
-$(foreach u,agt_ingress agt_admit agt_cellbuf agt_flowq agt_egress agt_rank agt_pace \
-  agt_tiers agt_pifo agt_csr,$(eval $(call PNR_RULE,$(u))))
+$(foreach u,$(PNR_TARGETS),$(eval $(call PNR_RULE,$(u))))
 
 # make gate UNIT=<unit> simulates the unit's synthesized netlist in Icarus,
 # from X, through reset (dv/gate/tb_gate_<unit>.sv). The netlist is that of

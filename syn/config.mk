@@ -74,17 +74,15 @@ export MACRO_PLACE_HALO    ?= 2 2
 # violations in it, so it is spread over a larger core. The ingress staging
 # macros are given a wider halo and a lower density, because detailed
 # placement after clock tree synthesis found no site for one inserted buffer
-# beside them. agt_rank and agt_csr have 5,890 and 6,589 port bits, more than
-# the pin sites on the edge of a core at the common utilization.
+# beside them. agt_csr_regs drives the class table to the other units, and
+# its 2,267 port bits against about 11,000 cells need a core edge longer than
+# the common utilization gives.
 ifeq ($(SYN_DESIGN),agt_pifo)
   export CORE_UTILIZATION   = 25
   export PLACE_DENSITY      = 0.35
 endif
-ifeq ($(SYN_DESIGN),agt_rank)
-  export CORE_UTILIZATION   = 25
-endif
-ifeq ($(SYN_DESIGN),agt_csr)
-  export CORE_UTILIZATION   = 30
+ifeq ($(SYN_DESIGN),agt_csr_regs)
+  export CORE_UTILIZATION   = 20
 endif
 ifeq ($(SYN_DESIGN),agt_ingress)
   export PLACE_DENSITY      = 0.45
