@@ -13,8 +13,8 @@ ASAP7 platform, at 400 MHz on the one clock ``i_clk``. One configuration
 every unit and every layout. The Makefile passes the design name, its
 parameters and the source list (``rtl/agt.f`` plus the two macro tiling
 modules) to the flow, so no per-unit copy exists. The floorplan settings of
-four units differ from the common ones inside the same file, each with its
-reason, as listed below.
+three layout targets differ from the common ones inside the same file, each
+with its reason, as listed below.
 
 ============== ======================================= =========================================
 Unit           Setting                                 Reason
@@ -24,10 +24,8 @@ agt_pifo       ``CORE_UTILIZATION`` 25,                the entry array is one de
 agt_ingress    ``PLACE_DENSITY`` 0.45,                 detailed placement after clock tree
                ``MACRO_PLACE_HALO`` 5 5                synthesis found no site for a buffer
                                                        beside a staging macro (DPL-0036)
-agt_rank       ``CORE_UTILIZATION`` 25                 its 5,890 port bits exceed the pin sites
-                                                       on the edge of a core at 40% (PPL-0024)
-agt_csr        ``CORE_UTILIZATION`` 30                 its 6,589 port bits exceed the pin sites
-                                                       on the edge of a core at 40% (PPL-0024)
+agt_csr_regs   ``CORE_UTILIZATION`` 20                 its 2,267 port bits need a longer core
+                                                       edge than about 11,000 cells give at 40%
 others         ``CORE_UTILIZATION`` 40,                common settings
                ``PLACE_DENSITY`` 0.55,
                ``MACRO_PLACE_HALO`` 2 2
@@ -68,9 +66,11 @@ The requirements allow a block past 40,000 cells to be laid out at reduced
 sizes or unit by unit. The reduced top (``FLOWS=1024 CELLS=1024 TIERS=4``) is
 past that limit, since ``agt_ingress`` and ``agt_egress`` alone have 49,975
 cells after synthesis and neither depends on the flow or cell count. About
-30,000 cells route in an hour on the build machines, and 60,000 take 18 GB.
-``make pnr`` therefore lays out the units one by one, each at the parameters
-that ``agt_top`` gives it at the reduced size. The table below gives them.
+30,000 cells route in an hour on the build machines, and 60,000 take 18 GB
+of the 24 GB of the machine, so no single layout run may be larger than about
+50,000 cells. ``make pnr`` therefore lays out the units one by one, each at
+the parameters that ``agt_top`` gives it at the reduced size. The units laid
+out whole are listed below.
 
 ============== ================================== ==================================
 Unit           Parameters                         ``make pnr`` target
@@ -81,11 +81,85 @@ agt_rank       ``FLOWS=1024 TIERS=4``             ``make pnr-agt_rank``
 agt_tiers      ``FLOWS=1024 TIERS=4``             ``make pnr-agt_tiers``
 agt_pifo       ``ENTRIES=32``                     ``make pnr-agt_pifo``
 agt_flowq      ``FLOWS=1024 CELLS=1024``          ``make pnr-agt_flowq``
-agt_cellbuf    ``CELLS=1024``                     ``make pnr-agt_cellbuf``
-agt_pace       ``FLOWS=1024``                     ``make pnr-agt_pace``
-agt_csr        ``FLOWS=1024 CELLS=1024 TIERS=4``  ``make pnr-agt_csr``
 agt_ingress    ``FLOWS=1024 CELLS=1024``          ``make pnr-agt_ingress``
 ============== ================================== ==================================
+
+Split units
+-----------
+
+A unit past the limit at the reduced size is laid out by its submodules, each
+a ``make pnr`` target of its own at the parameters that its parent gives it,
+from the same configuration and constraint file. A submodule still past the
+limit is split again. Three units are split. Their sizes after synthesis are
+given below (``make synth UNIT=<unit> SYN_PARAMS=...`` with the parameters
+shown, on commit 4196217 for agt_cellbuf and abe2b71 for the others).
+
+============== ================================== ======== ====== ====================================
+Unit           Parameters                         Cells    Macros Split
+============== ================================== ======== ====== ====================================
+agt_cellbuf    ``CELLS=1024``                     97,085   40     by submodule, and ``agt_cellbuf_data``
+                                                                  (66,650 cells) by bank
+agt_pace       ``FLOWS=1024``                     62,152   40     by submodule
+agt_csr        ``FLOWS=1024 CELLS=1024 TIERS=4``  49,832   8      by submodule
+============== ================================== ======== ====== ====================================
+
+agt_csr is just under the limit after synthesis, but a layout adds cells (the
+agt_admit run grew from 20,941 cells after synthesis to 25,119 after the
+floorplan), so it is split as well. The four data banks of agt_cellbuf are one
+module at one set of parameters, so one layout serves all four.
+
+The split targets are listed below. Each cell count and slack is from ``make
+synth UNIT=<submodule> SYN_PARAMS=...`` with the parameters of its target,
+as mapped at the WC corner (section 6). None of them has been laid out yet.
+
+========================== ========================== ======== ====== ========== ========================
+Target                     Parameters                 Cells    Macros As mapped  Source
+========================== ========================== ======== ====== ========== ========================
+``agt_cellbuf_bank``       ``CELLS=1024``             15,323   8      +1,361.2   ``make synth``, 0889398
+                           ``SKID_DEPTH=4``
+``agt_cellbuf_audit``      ``CELLS=1024``             24,811   0      +1,448.9   ``make synth``, 0889398
+``agt_cellbuf_freelist``   ``CELLS=1024``             3,533    4      +779.5     ``make synth``, 0889398
+                           ``PF_DEPTH=16``
+``agt_cellbuf_links``      ``CELLS=1024``             1,898    4      +372.5     ``make synth``, 0889398
+``agt_cellbuf_walker``     none                       306      0      +898.3     ``make synth``, 0889398
+``agt_pace_event``         ``FLOWS=1024``             13,166   12     +192.1     ``make synth``, 0889398
+``agt_pace_wheel``         ``FLOWS=1024``             26,930   28     -1,038.1   ``make synth``, 1d0e952
+``agt_pace_shaper``        none                       22,247   0      +404.7     ``make synth``, 0889398
+``agt_csr_stats``          none                       31,801   0      +588.1     ``make synth``, 1d0e952
+``agt_csr_regs``           ``FLOWS=1024 CELLS=1024``  10,562   0      +74.6      ``make synth``, 0889398
+                           ``TIERS=4``
+``agt_csr_errors``         ``FLOWS=1024 CELLS=1024``  3,317    0      +550.3     ``make synth``, 0889398
+``agt_csr_flow_bytes``     ``FLOWS=1024``             2,215    8      +814.8     ``make synth``, 0889398
+``agt_csr_apb``            ``FLOWS=1024 TIERS=4``     1,061    0      +1,372.2   ``make synth``, 0889398
+``agt_csr_cfg``            none                       356      0      +1,492.5   ``make synth``, 0889398
+``agt_csr_flush``          none                       104      0      +945.4     ``make synth``, 0889398
+========================== ========================== ======== ====== ========== ========================
+
+The logic that sits in a split unit itself, or in ``agt_cellbuf_data`` above
+the banks, is in no layout target. In the unit runs it comes to about 5,400
+cells for the bank select and write numbering of ``agt_cellbuf_data`` (its
+count less four banks synthesized alone), 563 cells for ``agt_pace`` with its
+output arbiter, and less than 613 and 670 cells for ``agt_cellbuf`` and
+``agt_csr``, whose counts also hold the links, walker, configuration bus and
+flush modules flattened into them.
+
+``agt_pace_wheel`` fails as mapped on the path from ``i_now`` to the write
+mask of the wheel slot RAM, the path on which agt_pace fails as a unit, and
+has +304.7 ps with its nets of 16 or more loads buffered. The thin margin of
+``agt_csr_regs`` is on a path through the unit from the decoded access to
+``o_flush_start``, which the port budget gives 1,000 ps.
+
+Every input but ``i_clk`` of a split target gets the same maximum and minimum
+input delay, and every output the same output delays, as the ports of a whole
+unit (section 5), referenced to a register clock pin of the target. The
+constraint file stops with an error on a design without an ``i_clk`` port or
+without a register, so that no target is left with untimed ports. The budget
+gives each side of a port 70% of the period, which covers a path between two
+targets when one side has a register at the port. A path with logic on both
+sides is timed as a whole only by ``make synth`` of its unit. An example is
+the register read data, decoded in ``agt_csr_regs`` from the access register
+of ``agt_csr_apb`` and selected there into the read data register. agt_csr
+has +989.2 ps on its worst path as mapped.
 
 After the flow, ``syn/report.tcl`` times the routed design with extracted
 parasitics and a propagated clock at both corners, and ``syn/check_pnr.py``
@@ -444,6 +518,11 @@ agt_top       963,170   1,438  +299.9      +300.6        PIFO group 1 ``o_le`` f
                                                          ``u_tiers.u_wait.entry_r``
 ============= ========= ====== =========== ============= ==================================== ================================
 
+The agt_rank and agt_csr rows were measured while the inverse weight table
+sat in agt_csr and reached agt_rank as a 4,096-bit port (``i_inv_weight``).
+The table now sits in agt_rank (``agt_rank_weights``), and neither row has
+been measured again at full size.
+
 The agt_flowq, agt_cellbuf and agt_csr rows were measured after their
 arrays moved to read latency 2 (section 4). Against the runs before, agt_cellbuf
 gained 17,008 cells, most of them the per-group request registers of the four
@@ -707,7 +786,7 @@ agt_admit      2,048    ``o_init_done``, ``o_adm_rsp_valid``, ``o_adm_hold``, ``
                         ``o_src_xoff``, ``o_xoff_ev``, ``o_rel_ready``,
                         ``o_cfg_ack``, ``o_occ``
 agt_rank       2,048    ``o_init_done``, ``o_req_ready``, ``o_app_valid``,    none
-                        ``o_cfg_ack``
+                        ``o_cfg_ack``, ``o_weight_rd_value`` (list 0)
 agt_tiers      2,048    ``o_init_done``, every valid and ready, the error     none
                         and injection flags, the flags of the capture
 agt_pifo       256      ``o_push_ready``, ``o_pop_valid``, ``o_slot_end``,    none
@@ -725,9 +804,9 @@ agt_pace       8,192    ``o_init_done``, every valid and ready,               no
                         flags of both captures
 agt_csr        2,048    ``o_apb_pready``, ``o_apb_pslverr``, ``o_irq``,       ``i_init_done`` (all six) at
                         ``o_init_done``, ``o_fatal``, ``o_cfg_valid``,        cycle 64
-                        ``o_flush_valid``, ``o_ecc_inject``, the tables
-                        (``o_class_cfg``, ``o_inv_weight``, ``o_mtu``,
-                        ``o_flow_count``, ``o_shared_cells``,
+                        ``o_flush_valid``, ``o_weight_wr_valid``,
+                        ``o_ecc_inject``, the tables (``o_class_cfg``,
+                        ``o_mtu``, ``o_flow_count``, ``o_shared_cells``,
                         ``o_port_cfg``), ``o_now``
 agt_ingress    256      ``o_src_tready``, every valid, ``o_alloc_take``,      ``i_src_tvalid`` of every
                         ``o_flush_busy``                                      source at cycle 16,
@@ -800,6 +879,13 @@ Every ``make synth`` run above wrote its netlist and then stopped in the
 timing report (``syn/report.tcl``), where OpenROAD ended on signal 11 in its
 maximum fanout check, so ``make synth`` failed and no timing summary exists
 for these runs.
+
+After the weight table moved into agt_rank, ``make gate UNIT=agt_csr`` and
+``make gate UNIT=agt_rank`` were run again on netlists from ``make synth`` at
+the ``make pnr`` parameters, of commits abe2b71 and 0889398. Both pass, with
+1,639 and 20 control bits known for 2,048 cycles and init done at cycles
+1,024 and 1,023. The two netlists have 49,832 and 36,769 cells. Their
+``gate-top`` runs were not repeated.
 
 A reduced-size build with a new netlist took 12 to 23 minutes with one
 compile job and 5 to 15 minutes with two on the shared machine, and every

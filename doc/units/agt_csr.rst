@@ -105,8 +105,10 @@ Class table
 -----------
 
 The class table is eight ``class_cfg_t`` entries in flops, driven on
-``o_class_cfg``. A write takes effect on the output in the cycle after the
-access is executed.
+``o_class_cfg`` (1,440 bits). A write takes effect on the output in the cycle
+after the access is executed. The table stays in this unit, because five
+units (agt_admit, agt_pace, agt_rank, agt_tiers and agt_pifo) read it and
+the refusal checks below compare all eight entries on every write.
 
 A CLASS_CFG write is refused when its program is above 4 (whether the class is
 enabled or not), or when the written class is enabled and some other enabled
