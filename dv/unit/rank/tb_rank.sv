@@ -58,6 +58,11 @@ module tb_rank;
   logic                                     pkt_start;
   class_cfg_t [NUM_CLASS-1:0]               class_cfg;
   logic       [MAX_LISTS-1:0][WEIGHT_W-1:0] inv_weight;
+  logic                                     weight_wr_valid;
+  logic       [   LIST_W-1:0]               weight_wr_list;
+  logic       [ WEIGHT_W-1:0]               weight_wr_value;
+  logic       [   LIST_W-1:0]               weight_rd_list;
+  logic       [ WEIGHT_W-1:0]               weight_rd_value;
   logic                                     cfg_valid;
   cfg_req_t                                 cfg;
   logic                                     cfg_ack;
@@ -90,12 +95,16 @@ module tb_rank;
       .i_refund_empty(refund_empty),
       .i_pkt_start   (pkt_start),
       .i_class_cfg   (class_cfg),
-      .i_inv_weight  (inv_weight),
       .i_cfg_valid   (cfg_valid),
       .i_cfg         (cfg),
       .o_cfg_ack     (cfg_ack),
       .o_cfg_rdata   (cfg_rdata),
-      .o_class_busy  (class_busy)
+      .o_class_busy  (class_busy),
+      .i_weight_wr_valid(weight_wr_valid),
+      .i_weight_wr_list (weight_wr_list),
+      .i_weight_wr_value(weight_wr_value),
+      .i_weight_rd_list (weight_rd_list),
+      .o_weight_rd_value(weight_rd_value)
   );
 
   // ---------------------------------------------------------------------------
@@ -295,6 +304,29 @@ module tb_rank;
     repeat (n) @(negedge clk);
   endtask
 
+  // One table write; the model takes the value once the write cycle is over.
+  task automatic set_weight(input int unsigned list, input int unsigned value);
+    weight_wr_valid = 1'b1;
+    weight_wr_list  = LIST_W'(list);
+    weight_wr_value = WEIGHT_W'(value);
+    @(negedge clk);
+    weight_wr_valid  = 1'b0;
+    inv_weight[list] = WEIGHT_W'(value);
+  endtask
+
+  // Whole table through the register read port, one cycle per entry
+  task automatic check_weights();
+    for (int unsigned list = 0; list < MAX_LISTS; list++) begin
+      weight_rd_list = LIST_W'(list);
+      @(negedge clk);
+      if (weight_rd_value !== inv_weight[list]) begin
+        $fatal(1, "FAIL: weight %0d reads %0d, expected %0d", list, weight_rd_value,
+               inv_weight[list]);
+      end
+    end
+    checks++;
+  endtask
+
   task automatic send_req(input rank_req_t r);
     req_valid = 1'b1;
     req       = r;
@@ -468,8 +500,8 @@ module tb_rank;
     set_flow(FLOW_X, 7, 3);
     set_flow(FLOW_Y, 7, 3);
     set_flow(FLOW_Z, 7, 4);
-    inv_weight[7*MAX_TIERS+3] = 16'd32768;
-    inv_weight[7*MAX_TIERS+4] = 16'd64;
+    set_weight(7 * MAX_TIERS + 3, 32768);
+    set_weight(7 * MAX_TIERS + 4, 64);
     idle(2);
 
     // X sent once and requeued behind its own finish tag
@@ -519,8 +551,8 @@ module tb_rank;
     int unsigned stalls_before;
     set_flow(FLOW_HAZ_A, 6, 1);
     set_flow(FLOW_HAZ_B, 6, 2);
-    inv_weight[6*MAX_TIERS+1] = 16'd1000;
-    inv_weight[6*MAX_TIERS+2] = 16'd3000;
+    set_weight(6 * MAX_TIERS + 1, 1000);
+    set_weight(6 * MAX_TIERS + 2, 3000);
     stalls_before = stalls_seen;
     foreach (seq[i]) begin
       send_req(make_req(seq[i], 64 + rnd(1400)));
@@ -538,7 +570,7 @@ module tb_rank;
     longint      target;
     int unsigned last;
     set_flow(FLOW_REACT, 7, 5);
-    inv_weight[7*MAX_TIERS+5] = 16'hFFFF;
+    set_weight(7 * MAX_TIERS + 5, 16'hFFFF);
     send_req(make_req(FLOW_REACT, 16000));
     drain_outputs();
     pop_all();
@@ -559,6 +591,41 @@ module tb_rank;
     end
     checks++;
     pop_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: a weight write is used from the next cycle on
+  // ---------------------------------------------------------------------------
+  // The write lands between a request and its pop, and the pop is driven in
+  // the cycle right after the write, so virtual time takes the new weight
+  // there. A flow new to the class then starts at that virtual time.
+  task automatic test_weight_write();
+    int unsigned list;
+    int unsigned last;
+    longint      v_old;
+    list = 6 * MAX_TIERS + 3;
+    set_flow(FLOW_X, 6, 3);
+    set_flow(FLOW_Z, 6, 3);
+    set_weight(list, 40000);
+    send_req(make_req(FLOW_X, 1500));
+    drain_outputs();
+    v_old = vext[6];
+    set_weight(list, 10);
+    busy[FLOW_X] = 1'b0;
+    send_pop(inflight[inflight.size()-1]);
+    inflight.delete(inflight.size() - 1);
+    if (vext[6] == v_old) $fatal(1, "FAIL: weight write case did not move virtual time");
+    idle(8);
+    send_req(make_req(FLOW_Z, 100));
+    drain_outputs();
+    last = inflight.size() - 1;
+    if (inflight[last].value != vext[6] + 100 * 10) begin
+      $fatal(1, "FAIL: finish tag %0d after a weight write, expected %0d", inflight[last].value,
+             vext[6] + 100 * 10);
+    end
+    checks++;
+    pop_all();
+    check_weights();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -743,6 +810,7 @@ module tb_rank;
     bit          do_refund;
     bit          do_start;
     bit          empty;
+    bit          weight_change;
     longint      v_before[NUM_CLASS];
     entry_t      e;
     int unsigned pending;
@@ -765,8 +833,11 @@ module tb_rank;
       if (rnd(50) == 0) begin
         class_cfg[5].prog = (class_cfg[5].prog == RANK_ARRIVAL) ? RANK_START_TAG : RANK_ARRIVAL;
       end
-      if (rnd(20) == 0) begin
-        inv_weight[QUEUE_CLASSES[rnd(6)]*MAX_TIERS+rnd(TIERS)] = WEIGHT_W'(rand_weight());
+      weight_change = (rnd(20) == 0);
+      if (weight_change) begin
+        weight_wr_valid = 1'b1;
+        weight_wr_list  = LIST_W'(QUEUE_CLASSES[rnd(6)] * MAX_TIERS + rnd(TIERS));
+        weight_wr_value = WEIGHT_W'(rand_weight());
       end
 
       pending   = decided_q.size() + sent_q.size();
@@ -807,6 +878,10 @@ module tb_rank;
       refund_valid = 1'b0;
       refund_empty = 1'b0;
       pkt_start    = 1'b0;
+      if (weight_change) begin
+        weight_wr_valid            = 1'b0;
+        inv_weight[weight_wr_list] = weight_wr_value;
+      end
       if (do_refund) begin
         model_refund(empty);
         if (empty) queue_empties++;
@@ -876,6 +951,7 @@ module tb_rank;
   initial begin
     int unsigned seed;
     flow_cfg_t   rdata;
+    int unsigned weights[MAX_LISTS];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
     void'(rnd32());
@@ -897,6 +973,10 @@ module tb_rank;
     pkt_start   = 1'b0;
     cfg_valid   = 1'b0;
     cfg         = '0;
+    weight_wr_valid = 1'b0;
+    weight_wr_list  = '0;
+    weight_wr_value = '0;
+    weight_rd_list  = '0;
     app_ready   = 1'b1;
     class_cfg   = '0;
     foreach (vext[c]) vext[c] = 0;
@@ -908,7 +988,8 @@ module tb_rank;
       m_tier[f] = 0;
     end
     for (int unsigned l = 0; l < MAX_LISTS; l++) begin
-      inv_weight[l] = WEIGHT_W'(rand_weight());
+      weights[l]    = rand_weight();
+      inv_weight[l] = WEIGHT_W'(1);
     end
     class_cfg[0].prog = RANK_START_TAG;
     class_cfg[1].prog = RANK_FINISH_TAG;
@@ -929,6 +1010,13 @@ module tb_rank;
       @(negedge clk);
     end
 
+    // Reset values, then a random table written through the port
+    check_weights();
+    for (int unsigned l = 0; l < MAX_LISTS; l++) begin
+      set_weight(l, weights[l]);
+    end
+    check_weights();
+
     // Flush ops are acked at once
     cfg_op(CFG_FLUSH_SET, 3, 0, 0, rdata);
     cfg_op(CFG_FLUSH_CLR, 3, 0, 0, rdata);
@@ -940,6 +1028,7 @@ module tb_rank;
     test_vtime_forward();
     test_hazard();
     test_reactivate();
+    test_weight_write();
     test_random();
     test_throughput();
     test_scrub_alias();
