@@ -573,13 +573,21 @@ agt_flowq   defaults     23,868  224    +590.2      +956.5      flow record read
                                                                 packet-next read address
 agt_pace    FLOWS=1024   54,562  40     +329.5      +392.3      ``i_now`` to the wheel operation       a22dbd8
                                                                 index ``op2_idx_r``
+agt_pace    defaults     91,174  448    +181.0      +398.4      ``i_now`` to the wheel slot memory     a22dbd8
+                                                                read address
+agt_admit   defaults     26,736  16     +294.3      +294.3      ``i_class_cfg`` to the occupancy       a22dbd8
+                                                                count ``o_occ``
+agt_ingress defaults     26,662  8      +507.2      +507.2      ``i_fatal`` to ``o_src_tready[3]``     a22dbd8
+                                                                (port to port)
 =========== ============ ======= ====== =========== =========== ====================================== ==========
 
 Each row was measured by ``make synth UNIT=<unit>`` with the parameters
 given. No endpoint fails in either column. Against the wrapper with the held
 entry, agt_flowq went from +75.8 ps to +590.2 ps as mapped and from 30,326
 to 23,868 cells, and agt_pace at the layout size from -1,065 ps to +329.5 ps.
-In the agt_flowq netlist the worst path to a write pin of a register file
+The agt_pace report at the default size was written by the report step of
+``make synth`` run on its own on the same netlist, because the first report
+step was stopped. In the agt_flowq netlist the worst path to a write pin of a register file
 (a packet-next write mask) has +943.7 ps against the falling edge, read with
 a ``report_checks`` to the write pins of the same netlist.
 
