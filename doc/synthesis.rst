@@ -587,9 +587,9 @@ entry, agt_flowq went from +75.8 ps to +590.2 ps as mapped and from 30,326
 to 23,868 cells, and agt_pace at the layout size from -1,065 ps to +329.5 ps.
 The agt_pace report at the default size was written by the report step of
 ``make synth`` run on its own on the same netlist, because the first report
-step was stopped. In the agt_flowq netlist the worst path to a write pin of a register file
-(a packet-next write mask) has +943.7 ps against the falling edge, read with
-a ``report_checks`` to the write pins of the same netlist.
+step was stopped. In the agt_flowq netlist the worst path to a write pin of
+a register file (a packet-next write mask) has +943.7 ps against the falling
+edge, read with a ``report_checks`` to the write pins of the same netlist.
 
 The runs below did not give figures in this revision, and the cause is given
 for each.
