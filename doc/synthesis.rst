@@ -579,10 +579,13 @@ agt_admit   defaults     26,736  16     +294.3      +294.3      ``i_class_cfg`` 
                                                                 count ``o_occ``
 agt_ingress defaults     26,662  8      +507.2      +507.2      ``i_fatal`` to ``o_src_tready[3]``     a22dbd8
                                                                 (port to port)
+agt_cellbuf defaults     143,711 324    +611.0      +612.7      bank 0 skid to ``o_wr_done_seq``       a22dbd8
+agt_rank    defaults     36,168  144    +408.6      +408.6      ``i_inv_weight`` to ``tag_span_r``     a22dbd8
 =========== ============ ======= ====== =========== =========== ====================================== ==========
 
 Each row was measured by ``make synth UNIT=<unit>`` with the parameters
-given. No endpoint fails in either column. Against the wrapper with the held
+given. No endpoint fails in either column. The agt_rank row is of its RTL
+before the changes to that unit that were in progress at the same time. Against the wrapper with the held
 entry, agt_flowq went from +75.8 ps to +590.2 ps as mapped and from 30,326
 to 23,868 cells, and agt_pace at the layout size from -1,065 ps to +329.5 ps.
 The agt_pace report at the default size was written by the report step of
