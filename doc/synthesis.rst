@@ -584,8 +584,7 @@ agt_rank    defaults     36,168  144    +408.6      +408.6      ``i_inv_weight``
 =========== ============ ======= ====== =========== =========== ====================================== ==========
 
 Each row was measured by ``make synth UNIT=<unit>`` with the parameters
-given. No endpoint fails in either column. The agt_rank row is of its RTL
-before the changes to that unit that were in progress at the same time. Against the wrapper with the held
+given. No endpoint fails in either column. Against the wrapper with the held
 entry, agt_flowq went from +75.8 ps to +590.2 ps as mapped and from 30,326
 to 23,868 cells, and agt_pace at the layout size from -1,065 ps to +329.5 ps.
 The agt_pace report at the default size was written by the report step of
