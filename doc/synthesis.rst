@@ -581,6 +581,9 @@ agt_ingress defaults     26,662  8      +507.2      +507.2      ``i_fatal`` to `
                                                                 (port to port)
 agt_cellbuf defaults     143,711 324    +611.0      +612.7      bank 0 skid to ``o_wr_done_seq``       a22dbd8
 agt_rank    defaults     36,168  144    +408.6      +408.6      ``i_inv_weight`` to ``tag_span_r``     a22dbd8
+agt_csr     defaults     82,630  128    +967.8      +1,082.8    flow byte write address register to    a22dbd8
+                                                                a register file ``waddr_in`` (falling
+                                                                edge)
 =========== ============ ======= ====== =========== =========== ====================================== ==========
 
 Each row was measured by ``make synth UNIT=<unit>`` with the parameters
@@ -592,6 +595,8 @@ The agt_pace report at the default size was written by the report step of
 step was stopped. In the agt_flowq netlist the worst path to a write pin of
 a register file (a packet-next write mask) has +943.7 ps against the falling
 edge, read with a ``report_checks`` to the write pins of the same netlist.
+In agt_csr a falling-edge write path is the worst as mapped, with +967.8 ps
+of the 1,250 ps. agt_tiers was not synthesized again.
 
 The runs below did not give figures in this revision, and the cause is given
 for each.
