@@ -633,21 +633,32 @@ test then ends as every test does.
 
 The second tier-node injection was once expected to be reported within
 100,000 cycles. With the 16-beat lead it was not, on seeds 1 and 2, and a
-trace of the node memory (displays in a scratch copy, not kept) gave the
-cases below. Cycles count from the end of reset. The scrubber read one word
-every two cycles and started a pass every 32,768 cycles, and the refill read
-neither word, so no write-to-read forward was involved. In both seeds the
-append overwrote the flipped word before any read, as Section 8.3 of the
-Interface Specification allows.
+trace of the node memory and of the appends (displays in a scratch copy, not
+kept) gave the cases below. Cycles count from the end of reset. In both
+seeds the appended flow also took a next slot of the list record, so the
+refill had no need of the node and never read it, and no word was written
+and read in one cycle. The scrubber read one word every two cycles and
+started a pass every 32,768 cycles. It had passed the word shortly before the
+injection, and the next append behind the same flow overwrote the flipped
+word before the scrubber came back, as Section 8.3 of the Interface
+Specification allows.
 
 ====== ============================ ============================ ===============
 Seed   Injected write               Next write                   Next read
 ====== ============================ ============================ ===============
 1      node of flow 510, append of  append of flow 514 behind    scrubber, cycle
-       flow 514, cycle 64,371       510, cycle 64,966            82,943, clean
+       flow 514 into the second     510, cycle 64,966            82,943, clean
+       next slot, cycle 64,371
 2      node of flow 515, append of  append of flow 511 behind    scrubber, cycle
-       flow 507, cycle 54,787       515, cycle 67,341            82,952, clean
+       flow 507 into the first      515, cycle 67,341            82,952, clean
+       next slot, cycle 54,787
 ====== ============================ ============================ ===============
+
+With the test as it stands the same two words are hit under traffic and
+logged as overwritten. The third injection then lands on the node of flow 602
+in both seeds, and the refill reads it 87 and 89 cycles after the write and
+reports it with the capture address 602. In seed 1 the scrubber read it again
+15,651 cycles later, reported it a second time and wrote it back.
 
 After a double-bit error the MAC is always ready, and the test checks that
 STATUS.FATAL is set, that every source holds TREADY low and XOFF all ones for
@@ -844,6 +855,7 @@ flush_in_fetch      2     2       the chosen head packet sent, 2 cycles after th
 ecc_regs            2     2
 ecc_corr_0 to _5    12    12      reported about 80,000 cycles after arming for
                                   the free list, 20,500 to 24,600 for the tier node
+                                  (before the 16-beat lead)
 ecc_corr_6          1     1       reported 1,050,652 cycles after arming
 ecc_fatal_0, _2     10    10
 to _5
