@@ -866,6 +866,28 @@ reduced size        23    23      code widths 28, 15, 15 and 27 for memories 2, 
                                   5 and 6
 =================== ===== ======= ==================================================
 
+The memory error tests were run again with the 16-beat lead, after the
+tier-node test gained its third injection, with ``make top TOP_LIST=<list>``
+and lists of their own on the seeds of ``dv/tb/tests.list``. The results are
+listed below.
+
+=================== ===== ======= ==================================================
+Test                Runs  Passed  Observed
+=================== ===== ======= ==================================================
+ecc_corr_4          2     2       second injection overwritten before any read on
+                                  both seeds and logged, third reported by the
+                                  refill at flow 602
+ecc_corr_0 to _3,   10    10
+_5
+ecc_fatal_0, _2     10    10
+to _5
+ecc_link_abort      2     2
+ecc_regs            2     2
+ecc_after_fatal     1     1
+reduced size        14    14      ecc_corr_2, _3, _5, ecc_fatal_2, _3, _5 and
+                                  ecc_regs
+=================== ===== ======= ==================================================
+
 The small pool tests, the fatal-state checks and their neighbours were run
 with ``make top TOP_LIST=<list>`` and lists of their own, on the seeds of
 ``dv/tb/tests.list``, after the source hold on the room for one MTU packet
