@@ -884,8 +884,10 @@ to _5
 ecc_link_abort      2     2
 ecc_regs            2     2
 ecc_after_fatal     1     1
-reduced size        14    14      ecc_corr_2, _3, _5, ecc_fatal_2, _3, _5 and
-                                  ecc_regs
+ecc_corr_6,         2     2
+ecc_fatal_6
+reduced size        16    16      ecc_corr_2, _3, _5, _6, ecc_fatal_2, _3, _5, _6
+                                  and ecc_regs
 =================== ===== ======= ==================================================
 
 The small pool tests, the fatal-state checks and their neighbours were run
