@@ -921,7 +921,9 @@ MEM Written by                                 Reported by
 4   an append of a flow to a tier list that    the refill as the list advances, and the
     holds another flow, at the flow ahead, and scrubber, which reads every word within
     a scrubber write-back                      ``4 x FLOWS`` cycles and writes a corrected
-                                               word back, so once or twice
+                                               word back, so once or twice; an append
+                                               that writes the word again before either
+                                               read clears the error without a report
 5   a paced flow filed in a wheel slot, or     the walk that releases or re-files the list,
     parked, behind another flow                once
 6   the clear of each slot as it is released,  the next filing into the slot, or its next
