@@ -73,7 +73,9 @@ the rank stage and the virtual time are its only readers. Both read the 256
 entries ``{class, tier}`` directly. Only TIERS weights per class are stored,
 in flops that reset to 1, and the others are the constant 1. A write from
 ``agt_csr`` is loaded at the end of its cycle and used by every decision from
-the next cycle on. The register read path is described in the ``agt_csr``
+the next cycle on. A pop event arrives two cycles after its decision, so the
+old values of the writes of the last two cycles are kept and given to the
+virtual time for a pop of their list. The register read path is described in the ``agt_csr``
 datasheet (Section "Tier weights").
 
 ``o_req_ready`` depends only on registered state. It is low during the
@@ -120,9 +122,9 @@ MAC port.
 Every pop yields a start tag record of its class, a flag that the class had a
 tag program at the pop, and the start tag. For a START_TAG class the tag is
 the popped value, and for a FINISH_TAG class it is the popped value minus
-``L x INV_WEIGHT[list]``, with the weight read at the pop. The record passes
-through two queues in order, both ``agt_fifo`` of ``START_DEPTH`` (16)
-entries, as below.
+``L x INV_WEIGHT[list]``, with the weight in force at the decision. The
+record passes through two queues in order, both ``agt_fifo`` of
+``START_DEPTH`` (16) entries, as below.
 
 ============= ============================= ====================================
 Queue         Written                       Read
@@ -336,6 +338,8 @@ scrubber                             after one period every record with ``d >= 2
                                      at ``V``
 throughput                           48 distinct requests within the scrubber bound
 configuration                        read-back of every write, flush ack in one cycle
+weight at the decision               pop events one, two and three cycles after a
+                                     weight write take the old, old and new weight
 start tag queues                     20,000 cycles of pops, refunds and packet starts at
                                      random, each in order, with refunds four cycles
                                      and starts one cycle after at the earliest; one

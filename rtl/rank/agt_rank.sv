@@ -289,6 +289,7 @@ module agt_rank
   // Inverse weights
   // ---------------------------------------------------------------------------
   logic [MAX_LISTS-1:0][WEIGHT_W-1:0] inv_weight;
+  logic [ WEIGHT_W-1:0]               pop_weight;
 
   agt_rank_weights #(
       .TIERS(TIERS)
@@ -300,6 +301,8 @@ module agt_rank
       .i_wr_value  (i_weight_wr_value),
       .i_rd_list   (i_weight_rd_list),
       .o_rd_value  (o_weight_rd_value),
+      .i_pop_list  (i_pop_ev.list),
+      .o_pop_value (pop_weight),
       .o_inv_weight(inv_weight)
   );
 
@@ -315,7 +318,7 @@ module agt_rank
       .i_refund_empty(i_refund_empty),
       .i_pkt_start   (i_pkt_start),
       .i_class_cfg   (i_class_cfg),
-      .i_inv_weight  (inv_weight),
+      .i_pop_weight  (pop_weight),
       .o_vtime       (vtime),
       .o_lap         (lap)
   );

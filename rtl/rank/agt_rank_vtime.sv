@@ -20,8 +20,8 @@ module agt_rank_vtime
     input logic    i_pkt_start,
 
     // Configuration
-    input class_cfg_t [NUM_CLASS-1:0]               i_class_cfg,
-    input logic       [MAX_LISTS-1:0][WEIGHT_W-1:0] i_inv_weight,
+    input class_cfg_t [NUM_CLASS-1:0] i_class_cfg,
+    input logic       [ WEIGHT_W-1:0] i_pop_weight,
 
     // Virtual time
     output logic [NUM_CLASS-1:0][VALUE_W-1:0] o_vtime,
@@ -59,7 +59,7 @@ module agt_rank_vtime
     capture_finish_r <= (pop_prog == RANK_FINISH_TAG);
     capture_value_r  <= i_pop_ev.value;
     capture_len_r    <= i_pop_ev.len;
-    capture_weight_r <= i_inv_weight[i_pop_ev.list];
+    capture_weight_r <= i_pop_weight;
   end
 
   // ---------------------------------------------------------------------------

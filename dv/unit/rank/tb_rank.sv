@@ -188,6 +188,39 @@ module tb_rank;
     end
   endfunction
 
+  // Weight writes, kept to find the weight in force at a decision. A write
+  // driven in cycle w is used by decisions from w + 1 on, and the pop event
+  // of a decision comes two cycles after it.
+  typedef struct {
+    longint      cycle;
+    int unsigned list;
+    int unsigned old_value;
+  } weight_wr_t;
+
+  weight_wr_t weight_wr_q[$];
+
+  function automatic void model_weight_write(input int unsigned list, input int unsigned value);
+    weight_wr_t w;
+    w.cycle     = cycle - 1;
+    w.list      = list;
+    w.old_value = inv_weight[list];
+    weight_wr_q.push_back(w);
+    if (weight_wr_q.size() > 4) void'(weight_wr_q.pop_front());
+    inv_weight[list] = WEIGHT_W'(value);
+  endfunction
+
+  // Weight of a list for a pop event driven in the current cycle
+  function automatic int unsigned decision_weight(input int unsigned list);
+    int unsigned value;
+    value = inv_weight[list];
+    for (int idx = weight_wr_q.size() - 1; idx >= 0; idx--) begin
+      if ((weight_wr_q[idx].list == list) && (weight_wr_q[idx].cycle + 2 >= cycle)) begin
+        value = weight_wr_q[idx].old_value;
+      end
+    end
+    return value;
+  endfunction
+
   // One pop: the start tag waits for the dequeue result and the packet start
   function automatic void model_pop(input entry_t e);
     start_t d;
@@ -195,7 +228,7 @@ module tb_rank;
     d.has_tag = tag_prog(d.cls);
     d.start   = e.value;
     if (class_cfg[d.cls].prog == RANK_FINISH_TAG) begin
-      d.start = e.value - longint'(e.len) * longint'(inv_weight[e.list]);
+      d.start = e.value - longint'(e.len) * longint'(decision_weight(e.list));
     end
     d.cycle = cycle;
     decided_q.push_back(d);
@@ -310,8 +343,8 @@ module tb_rank;
     weight_wr_list  = LIST_W'(list);
     weight_wr_value = WEIGHT_W'(value);
     @(negedge clk);
-    weight_wr_valid  = 1'b0;
-    inv_weight[list] = WEIGHT_W'(value);
+    weight_wr_valid = 1'b0;
+    model_weight_write(list, value);
   endtask
 
   // Whole table through the register read port, one cycle per entry
@@ -596,9 +629,10 @@ module tb_rank;
   // ---------------------------------------------------------------------------
   // Directed: a weight write is used from the next cycle on
   // ---------------------------------------------------------------------------
-  // The write lands between a request and its pop, and the pop is driven in
-  // the cycle right after the write, so virtual time takes the new weight
-  // there. A flow new to the class then starts at that virtual time.
+  // The write lands between a request and its pop, and the pop event comes
+  // three cycles after the write, so its decision follows the write and
+  // virtual time takes the new weight. A flow new to the class then starts
+  // at that virtual time.
   task automatic test_weight_write();
     int unsigned list;
     int unsigned last;
@@ -611,6 +645,7 @@ module tb_rank;
     drain_outputs();
     v_old = vext[6];
     set_weight(list, 10);
+    idle(2);
     busy[FLOW_X] = 1'b0;
     send_pop(inflight[inflight.size()-1]);
     inflight.delete(inflight.size() - 1);
@@ -626,6 +661,40 @@ module tb_rank;
     checks++;
     pop_all();
     check_weights();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: start tag with the weight in force at the decision
+  // ---------------------------------------------------------------------------
+  // A pop event driven one, two and three cycles after a weight write belongs
+  // to a decision made before, in and after the write cycle. The first two
+  // take the old weight, the third the new one.
+  task automatic test_weight_at_decision();
+    localparam int unsigned LIST = 6 * MAX_TIERS + 5;
+    localparam int unsigned LEN = 1000;
+    localparam int unsigned OLD_WEIGHT = 40000;
+    localparam int unsigned NEW_WEIGHT = 10;
+    entry_t e;
+    longint expect_v;
+    for (int unsigned lag = 1; lag <= 3; lag++) begin
+      set_weight(LIST, OLD_WEIGHT);
+      idle(4);
+      e.flow  = FLOW_PUSHER;
+      e.list  = LIST;
+      e.len   = LEN;
+      e.value = vext[6] + longint'(LEN) * longint'(OLD_WEIGHT) + 5000;
+      expect_v = vext[6] + 5000;
+      if (lag == 3) expect_v = e.value - longint'(LEN) * longint'(NEW_WEIGHT);
+      set_weight(LIST, NEW_WEIGHT);
+      idle(lag - 1);
+      send_pop(e);
+      idle(2);
+      if (vext[6] != expect_v) begin
+        $fatal(1, "FAIL: pop %0d cycles after a weight write: model V %0d, expected %0d", lag,
+               vext[6], expect_v);
+      end
+      checks++;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -879,8 +948,8 @@ module tb_rank;
       refund_empty = 1'b0;
       pkt_start    = 1'b0;
       if (weight_change) begin
-        weight_wr_valid            = 1'b0;
-        inv_weight[weight_wr_list] = weight_wr_value;
+        weight_wr_valid = 1'b0;
+        model_weight_write(weight_wr_list, weight_wr_value);
       end
       if (do_refund) begin
         model_refund(empty);
@@ -1029,6 +1098,7 @@ module tb_rank;
     test_hazard();
     test_reactivate();
     test_weight_write();
+    test_weight_at_decision();
     test_random();
     test_throughput();
     test_scrub_alias();
