@@ -203,6 +203,8 @@ module tb_csr;
       .i_wr_value  (weight_wr_value),
       .i_rd_list   (weight_rd_list),
       .o_rd_value  (weight_rd_value),
+      .i_pop_list  (weight_wr_list),
+      .o_pop_value (),
       .o_inv_weight(inv_weight)
   );
 
