@@ -207,4 +207,14 @@ module agt_ram_1p_macro
 
   assign o_rdata = WIDTH'(rline);
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  ap_one_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(macro_ce));
+  ap_read_one_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) macro_read |-> $onehot(macro_ce));
+`endif
+
 endmodule

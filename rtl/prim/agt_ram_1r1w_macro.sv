@@ -275,4 +275,16 @@ module agt_ram_1r1w_macro
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  ap_write_one_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wen_row_r));
+  ap_read_one_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(macro_ren));
+  ap_read_select_one_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) macro_read |-> $onehot(macro_ren));
+`endif
+
 endmodule
