@@ -204,7 +204,7 @@ Three faults found after the reviews are listed below.
      - Lists of one class with equal tags take turns in the PIFO, while exact WFQ serves equal tags in one fixed order. Five fairness runs missed the 99.9% target (sched_fairness_unimodal_onoff at 99.45%).
      - medium
      - The key is ``{7 - PRIO, value, tie}`` with the list id as ``tie`` for START_TAG and FINISH_TAG, in the PIFO array, its bypass and the push contest of agt_tiers. Entries of a tag program are not raised.
-     - unit-pifo (equal tags in list order, equal CONSTANT values in turn, random tag ties), unit-tiers (decisions between equal tags), formal agt_pifo (ap_sorted over the full key), top sched_fairness_*. The ideal tiered order of the top-level scheduling model still breaks equal tags by entry, so top sched_rate_64_two and sched_rate_65_two fail their departure-order check until it breaks them by list.
+     - unit-pifo (equal tags in list order, equal CONSTANT values in turn, random tag ties), unit-tiers (decisions between equal tags), formal agt_pifo (ap_sorted over the full key), top sched_fairness_*, sched_tie_start, sched_tie_finish and sched_tie_constant.
    * - R24
      - A PRIO or RANK write is accepted while a flow of the class is in the rank pipeline. Its value is computed under the old program and its entry is compared under the new one, so one PIFO entry is out of order.
      - medium
@@ -215,3 +215,8 @@ Three faults found after the reviews are listed below.
      - medium
      - Start tags wait in decision order in two queues of 16 in ``agt_rank_vtime``, the first paired with the dequeue refunds, which drop empty decisions, the second with the packet start pulse from ``agt_egress``. V moves only at a packet's first beat on the MAC port.
      - unit-rank (start tag queues, V checked in every cycle), unit-egress (packet start after every first beat, aborted packets included), top sched_fairness_*
+   * - R26
+     - A weight write to a list of a FINISH_TAG class lands in the cycle after a decision of that list and before its pop event reaches agt_rank_vtime two cycles later. The start tag is taken as the value minus ``L x`` the new weight instead of the weight in force at the decision, so ``V`` jumps by ``L`` times the change (class 6 at weight 40,000 written to 10 moved ``V`` by 39,995,000 instead of 5,000).
+     - medium
+     - agt_rank_weights keeps the old value of each weight write for two cycles and gives it for a pop event of the same list, so the pop sees the table of its decision cycle.
+     - unit-rank (pop events one, two and three cycles after a weight write), assertion ap_pop_at_decision (agt_rank_weights) in every simulation
