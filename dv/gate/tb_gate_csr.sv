@@ -64,6 +64,7 @@ module tb_gate_csr;
       .o_init_done      (control[3]),
       .o_fatal          (control[4]),
       .o_class_cfg      (control[CLASS_AT+:CLASS_CFG_W]),
+      .i_class_busy     (zeros),
       .o_mtu            (control[MTU_AT+:MTU_W]),
       .o_flow_count     (control[FLOW_COUNT_AT+:FLOW_COUNT_W]),
       .o_shared_cells   (control[SHARED_AT+:SHARED_W]),

@@ -2,12 +2,13 @@
 // tb_gate_ingress.sv : reset of the agt_ingress netlist from X
 // =============================================================================
 
-// Control outputs: TREADY of every source, every valid, the cell take and
-// the flush busy flag. The unit has no sweep of its own. TREADY is formed from
-// TVALID in the same cycle, so every source offers beats of zeros from
-// SOURCE_START cycles after reset. The init done input rises PEER_INIT cycles
-// after reset, so TREADY is seen gated, then granting until the staging is
-// full and the write stage waits for a verdict that never comes.
+// Control outputs: TREADY of every source, every valid, the staging head,
+// next and pop flags of every source, the cell take and the flush busy flag.
+// The unit has no sweep of its own. TREADY is formed from TVALID in the same
+// cycle, so every source offers beats of zeros from SOURCE_START cycles after
+// reset. The init done input rises PEER_INIT cycles after reset, so TREADY is
+// seen gated, then granting until the staging is full and the write stage
+// waits for a verdict that never comes.
 module tb_gate_ingress;
 
   localparam string NAME = "tb_gate_ingress";
@@ -16,7 +17,8 @@ module tb_gate_ingress;
   localparam int SOURCE_START = 16;
   localparam int PEER_INIT = 64;
   localparam int SOURCES = 4;
-  localparam int CONTROLS = SOURCES + 9;
+  localparam int STAGE_AT = SOURCES + 9;
+  localparam int CONTROLS = STAGE_AT + 3 * SOURCES;
   localparam int WIDE = 4096;
 
   reg                 clk;
@@ -25,6 +27,10 @@ module tb_gate_ingress;
   reg  [ SOURCES-1:0] src_valid;
   reg  [    WIDE-1:0] zeros;
   wire [    WIDE-1:0] unused_adm_req;
+  wire [    WIDE-1:0] unused_stage_cls;
+  wire [    WIDE-1:0] unused_stage_len;
+  wire [    WIDE-1:0] unused_stage_next_cls;
+  wire [    WIDE-1:0] unused_stage_next_len;
   wire [    WIDE-1:0] unused_cb_wr;
   wire [    WIDE-1:0] unused_cb_link_wr;
   wire [    WIDE-1:0] unused_free;
@@ -52,6 +58,13 @@ module tb_gate_ingress;
       .i_adm_rsp_valid   (1'b0),
       .i_adm_rsp         (zeros),
       .i_adm_hold        (zeros),
+      .o_stage_valid     (control[STAGE_AT+:SOURCES]),
+      .o_stage_cls       (unused_stage_cls),
+      .o_stage_len       (unused_stage_len),
+      .o_stage_next_valid(control[STAGE_AT+SOURCES+:SOURCES]),
+      .o_stage_next_cls  (unused_stage_next_cls),
+      .o_stage_next_len  (unused_stage_next_len),
+      .o_stage_pop       (control[STAGE_AT+2*SOURCES+:SOURCES]),
       .i_alloc_valid     (1'b0),
       .i_alloc_cell      (zeros),
       .o_alloc_take      (control[SOURCES+1]),

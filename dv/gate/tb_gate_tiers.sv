@@ -2,16 +2,17 @@
 // tb_gate_tiers.sv : reset of the agt_tiers netlist from X
 // =============================================================================
 
-// Control outputs: init done, every valid and ready, the error and injection
-// flags and the flags of the capture. The window covers the FLOWS-cycle node
-// sweep of the reduced size.
+// Control outputs: init done, every valid and ready, the class busy flags,
+// the error and injection flags and the flags of the capture. The window
+// covers the FLOWS-cycle node sweep of the reduced size.
 module tb_gate_tiers;
 
   localparam string NAME = "tb_gate_tiers";
   localparam int CHECK_CYCLES = 2048;
   localparam int HAS_INIT = 1;
   localparam int CAPT_W = 23;
-  localparam int CONTROLS = 9 + 2;
+  localparam int CLASSES = 8;
+  localparam int CONTROLS = 9 + 2 + CLASSES;
   localparam int WIDE = 4096;
 
   reg                 clk;
@@ -49,6 +50,7 @@ module tb_gate_tiers;
       .o_pop_ev_valid(control[5]),
       .o_pop_ev      (unused_pop_ev),
       .i_class_cfg   (zeros),
+      .o_class_busy  (control[11+:CLASSES]),
       .o_ecc_corr    (control[6]),
       .o_ecc_fatal   (control[7]),
       .i_ecc_inject  (zeros),
