@@ -301,8 +301,10 @@ gate: syn-check
 
 # make gate-top UNIT=agt_egress TEST=smoke runs one test of dv/tb/tests.list,
 # at its size, cycle limit and checks, in the top-level testbench with the
-# unit replaced by GATE_NET. The RTL files of modules the netlist defines and
-# the unit's bound cover points are left out of the file list. The platform
+# unit replaced by GATE_NET. The RTL files of modules the netlist defines are
+# left out of the file list, and so are the unit's cover points and every
+# cover file bound into a module the netlist defines (agt_pace_cover for a
+# split agt_pace_wheel layout), whose internal nets are gone. The platform
 # flop models are replaced by dv/gate/asap7_seq_cells.sv, whose header gives
 # the reason. GATE_NAME names the build folder, so that a changed copy of a
 # netlist can be built beside the original. A unit with make pnr parameters
@@ -324,6 +326,8 @@ GATE_DIR    = $(BUILD)/gate/top-$(GATE_NAME)
 GATE_MODS   = $(shell sed -n 's/^module \([A-Za-z_][A-Za-z0-9_]*\)[^A-Za-z0-9_].*/\1/p' $(GATE_NET) 2>/dev/null)
 GATE_RTL    = $(filter-out $(foreach m,$(GATE_MODS),%/$(m).sv),$(RTL_SRCS))
 GATE_VCELLS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) dv/gate/asap7_seq_cells.sv
+GATE_COVER  = dv/cover/$(UNIT)_cover.sv $(if $(strip $(GATE_MODS)),$(shell grep -l -E \
+              '^bind ($(subst $(syn_space),|,$(strip $(GATE_MODS))))[^A-Za-z0-9_]' dv/cover/*.sv))
 
 .PHONY: gate-top FORCE
 gate-top: $(GATE_DIR)/$(GATE_SIZE)/sim
@@ -343,7 +347,7 @@ $(GATE_DIR)/tb.f: FORCE
 	@test -n "$(filter $(UNIT),$(GATE_MODS))" || { echo "FAIL gate-top: $(GATE_NET) has no module $(UNIT)"; exit 1; }
 	@mkdir -p $(@D)
 	@{ printf '%s\n' $(GATE_RTL) $(abspath $(GATE_NET)) $(GATE_VCELLS) $(GATE_MACROS); \
-	   grep -v -e '^-f rtl/agt.f' -e '^dv/cover/$(UNIT)_cover.sv' dv/tb/tb.f; } > $@.$$$$ && \
+	   grep -v -x -F -e '-f rtl/agt.f' $(addprefix -e ,$(sort $(GATE_COVER))) dv/tb/tb.f; } > $@.$$$$ && \
 	{ cmp -s $@.$$$$ $@ && rm $@.$$$$ || mv $@.$$$$ $@; }
 
 FORCE:
