@@ -27,11 +27,12 @@ agt_cellbuf  four data banks with write skid FIFOs, free list with prefetch, cel
 agt_flowq    flow records, packet info and packet-next memories, ``scheduled`` flags,
              flush engine
 agt_pace     flow pace table, timing wheel, parking list, class and port token buckets
-agt_rank     virtual time per class, flow tag table, rank programs, scrubber
+agt_rank     virtual time per class, start tag queues, flow tag table, rank programs,
+             inverse weight table, class busy count, scrubber
 agt_tiers    tier-node memory, list records, PIFO push queue
 agt_pifo     sorted entry array, eligibility select, fused replace
-agt_egress   decision queue, beat budget, cell fetch, cell free, MAC master
-agt_csr      APB4 slave, class and tier tables, flow table front end, counters, time base,
+agt_egress   decision queue, beat budget, cell fetch, cell free, MAC master, packet start
+agt_csr      APB4 slave, class table, flow table front end, counters, time base,
              status and interrupt
 ============ ===========================================================================
 
@@ -48,8 +49,9 @@ Every path between units is one of two kinds.
   Ready may depend on valid only through registered state.
 * **valid only.** The receiver takes the payload in every cycle where valid is
   high and must never need to refuse it. These are the refund and pop event
-  buses, the cell link write, the egress cell free, the cell data and link
-  reads, and the statistics events.
+  buses, the packet start pulse, the weight table write, the cell link write,
+  the egress cell free, the cell data and link reads, and the statistics
+  events.
 
 Time base
 ---------
@@ -82,8 +84,16 @@ write of the read's own cycle lands after the read. The one-port arrays are
 tiled from ``fakeram7`` SRAM macros on the rising edge only.
 
 The write enables and read valid bits of the wrappers are reset by
-``i_rst_n``. The data registers and the arrays are not, and every user
-writes a word before it reads it.
+``i_rst_n``, which every instance connects. The data registers and the
+arrays are not, and every user writes a word before it reads it.
+
+The shapes of the tilings (words per macro word, rows, columns and the rows
+of each write and read group) are computed by the functions of
+``agt_ram_pkg``. ``make unit-ram`` builds both wrappers as tiled for
+synthesis, at the shapes of the design and both read latencies, and compares
+every read with a reference array. Many of its random reads are of an
+address written in the same cycle or up to three cycles before. ``make unit-ram_model`` runs the same test on the behavioral
+models.
 
 Initialization
 --------------
@@ -233,8 +243,13 @@ Pops
 ``i_port_over_max`` is low. ``agt_tiers`` takes the popped list's head flow,
 sends a dequeue request (flow, class, length from the list record) to
 ``agt_flowq``, and broadcasts a pop event (list, flow, value, length) to
-``agt_rank`` (virtual time), ``agt_pace`` (shaper charge) and ``agt_egress``
-(beat budget).
+``agt_rank`` (start tag of the decision), ``agt_pace`` (shaper charge) and
+``agt_egress`` (beat budget).
+
+The PIFO orders entries by the key ``{7 - PRIO, value, tie}``, where ``tie``
+is the list id for a class on START_TAG or FINISH_TAG and zero for the other
+programs. Entries with equal keys stay in the order they were pushed. The
+push contest of ``agt_tiers`` compares the same full key.
 
 The PIFO works in two-cycle slots and marks the last cycle of each with
 ``o_slot_end``. A push must be valid in the first cycle of a slot to be taken
@@ -242,6 +257,19 @@ in it. ``o_pop_valid`` is a one-cycle pulse in the second cycle of the slot,
 and ``agt_tiers`` takes every pop. ``i_pop_ready``, the class flags,
 ``i_budget_ok``, ``i_port_over_max`` and ``i_now`` are sampled in the last
 cycle of a slot and apply to the next one.
+
+Virtual time
+------------
+
+The virtual time of a class moves when a packet starts on the MAC port, not
+at the pop. ``agt_rank`` turns every pop event into a start tag record and
+keeps the records in decision order in two queues of 16 entries. The first
+is read by the refunds of ``agt_flowq``, one per dequeue in dequeue order,
+and drops the record of an empty dequeue. The second is read by
+``o_pkt_start`` of ``agt_egress``, a one-cycle pulse in the cycle after each
+packet's first beat leaves, and the record read moves ``V`` of its class
+forward. Packets start in the order of the dequeues that found one, so each
+record is met by the start of its own packet.
 
 Eligibility
 -----------
@@ -256,8 +284,19 @@ event and refunded at each refund by the difference between the charge and
 Configuration
 =============
 
-``agt_csr`` holds the class table, tier weights, MTU, flow count, shared pool
-size and port shaper as flops and drives them to the units. The flow table has
+``agt_csr`` holds the class table, MTU, flow count, shared pool size and
+port shaper as flops and drives them to the units. The inverse weight table
+is held in ``agt_rank``, its only reader, and ``agt_csr`` writes and reads it
+through a narrow port of one entry at a time.
+
+A class is busy from the cycle after ``agt_rank`` reads the class of one of
+its flows from its flow table copy until two cycles after the decision that
+empties its last list. ``agt_top`` ORs the busy vector of ``agt_rank``, which
+covers a flow until its append is taken, with that of ``agt_tiers``, which
+covers appends offered and non-empty lists. ``agt_csr`` refuses a change of
+PRIO or RANK of a busy class.
+
+The flow table has
 three copies: valid, class and flushing in ``agt_admit``; class and tier in
 ``agt_rank``; pace interval in ``agt_pace``. ``agt_csr`` sends each flow table
 operation (``cfg_req_t``) to all three on one bus and waits for every unit's
