@@ -117,9 +117,11 @@ class has the same priority and either a different program or a tag program
 setting, and disabling a class is always accepted. Because every accepted
 write keeps the rule, the table always satisfies it.
 
-``i_class_busy`` comes from a register in ``agt_tiers`` and is used in the
-execute cycle without a further register, so the check sees the lists as of
-the cycle before. A class is in use while it is enabled or busy. A CLASS_CFG
+``i_class_busy`` is the OR, in ``agt_top``, of the busy registers of
+``agt_rank`` (flows from the read of their class to their append) and
+``agt_tiers`` (appends offered and non-empty lists). It is used in the
+execute cycle without a further register, so the check sees both units as
+of the cycle before. A class is in use while it is enabled or busy. A CLASS_CFG
 write that changes PRIO or RANK of a busy class is refused, and the sharing
 rule above compares classes in use instead of enabled classes. The same rule
 with busy in place of enabled is therefore not an invariant of the table: a
