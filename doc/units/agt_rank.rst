@@ -65,6 +65,7 @@ i_cfg_*        in    flow table operations, ``i_cfg_valid`` is one cycle
 o_cfg_ack      out   one-cycle pulse when an operation is done
 o_cfg_rdata    out   ``cls`` and ``tier`` after a read, other fields 0
 o_init_done    out   set once the table sweep is finished
+o_class_busy   out   classes with a flow being ranked, one bit per class
 i_now          in    not used, time values arrive with each request
 ============== ===== ====================================================
 
@@ -355,6 +356,9 @@ class busy                           in every cycle, equal to the classes of the
                                      before
 ==================================== ====================================================
 
-Timing was not checked by synthesis. The longest paths are the 256-way
-weight select followed by the 14 x 16 multiply, and the 16-way sent queue
-head select followed by the class select of ``V`` and the serial compare.
+The synthesis figures of the unit were measured before the weight table
+moved into it and before the start tag queues were added, so the timing of
+this RTL was not checked by synthesis. The longest paths are expected to be
+the 256-way weight select followed by the 14 x 16 multiply, and the 16-way
+sent queue head select followed by the class select of ``V`` and the serial
+compare.
