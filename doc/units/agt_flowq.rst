@@ -68,6 +68,10 @@ o_rel                  out   adm_charge_t   stored charge, to the admission rele
 i_rel_ready            in    logic          charge release ready
 o_ecc_corr             out   logic          corrected SECDED error, one pulse per error
 o_ecc_fatal            out   logic          uncorrectable SECDED error, one pulse per error
+i_ecc_inject           in    ecc_inject_t   armed injection from the registers (memory, flip mask)
+o_injected             out   logic          one-cycle pulse when a record or link write took the flips
+o_ecc_capt_rec         out   ecc_capt_t     kind, flow and syndrome of a flow record error
+o_ecc_capt_next        out   ecc_capt_t     kind, cell and syndrome of a packet-next error
 ====================== ===== ============== ======================================================
 
 Operation
