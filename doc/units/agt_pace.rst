@@ -67,10 +67,17 @@ o_class_max_near    out   the same below MTU + 20 bytes
 o_port_max_short    out   port maximum bucket, less the charges not yet
                           applied, below zero
 o_port_max_near     out   the same below MTU + 20 bytes
+i_class_cfg         in    bucket rates and bursts of each class
+i_port_cfg          in    port maximum rate and burst
 i_mtu               in    MTU register, for the near flags (registered)
+i_now               in    cycle counter, for eligible times and the wheel
 i_cfg_*, o_cfg_*    in    pace table operations, as in ``agt_rank``
 o_ecc_corr          out   one-cycle pulse per corrected wheel memory read
 o_ecc_fatal         out   one-cycle pulse per uncorrectable wheel memory read
+i_ecc_inject        in    armed injection from the registers
+o_injected          out   one-cycle pulse when a wheel write took the flips
+o_ecc_capt_slot     out   kind, slot and syndrome of a wheel slot error
+o_ecc_capt_node     out   kind, flow and syndrome of a wheel node error
 o_init_done         out   set once all sweeps are finished
 =================== ===== ===================================================
 
@@ -321,25 +328,23 @@ Synthesis
 
 ``make synth UNIT=agt_pace`` at the default parameters gives the figures
 below, before placement and with the unit constraints (750 ps of input and
-output delay).
+output delay). They were measured on the RTL of commit a22dbd8, with the
+register files written on the falling clock edge, and the unit has not
+changed since.
 
 =============================== ==========================================
 Figure                          Value
 =============================== ==========================================
-standard cells                  92,458
+standard cells                  91,174
 macros                          448
-setup WNS, WC, as mapped        +146.3 ps
+setup WNS, WC, as mapped        +181.0 ps
 setup WNS, WC, buffered         +398.4 ps
-setup WNS, BC                   +716.9 ps
-hold WNS, WC                    +15.9 ps
-hold WNS, BC                    -3.1 ps (before clock tree synthesis)
 =============================== ==========================================
 
 The worst paths as mapped run from ``i_now`` through the pointer move to the
-read address of the wheel slot memory, where one gate drives 16 macro pins.
-The paths from ``i_pop_ev`` to the short and near flags follow, with +398.4 ps
-or more in the buffered estimate. The BC hold figure is a write mask register
-to its macro pin inside the RAM wrapper, which the layout repairs.
+read address of the wheel slot memory. The paths from ``i_pop_ev`` to the
+short and near flags have +398.4 ps or more in the buffered estimate. The BC
+setup and the hold figures of this run are not given here.
 
 Verification
 ============
