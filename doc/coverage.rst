@@ -83,8 +83,9 @@ tilings (``pow2_floor``, ``group_rows``, ``lanes_for``, ``rows_for``,
 package ``agt_ram_pkg``) run only at elaboration, but Verilator places
 run-time counters in their bodies. Every ``ifndef SYNTHESIS`` block is
 simulation-only assertion code. Most hold only concurrent assertions, which
-carry no counter, but six also hold procedural helpers (shadow counts,
-ownership records and an elaboration check). The default arm of a case
+carry no counter, but eight also hold procedural helpers (shadow counts, a
+copy of the weight table two cycles late, ownership records and two
+elaboration checks). The default arm of a case
 statement is excluded when it cannot be reached from reset, because the case
 names every value of its selector or because no assignment can give the state
 register an unnamed encoding. The defaults excluded are listed below.
