@@ -13,7 +13,7 @@ link from each cell of a packet to the next. It sustains one beat write and
 one beat read every cycle, one allocation and one free every cycle, and one
 link write and one link read every cycle.
 
-The unit is built from five modules.
+The unit is built from seven modules.
 
 ======================== ====================================================
 Module                   Contents
