@@ -575,8 +575,7 @@ tag wraparound         sched_wrap        Flows on tier weights 0x7FFF and 0xFFFF
                                          between 2^31 and 2^32 past its F_prev. The backlog must
                                          leave in the ideal order up to flow 7's return, at most
                                          three packets may start ahead of flow 7 once it has
-                                         arrived, and the tier rules must hold. The test is a known
-                                         failure.
+                                         arrived, and the tier rules must hold.
 pause of the class at  sched_pause       Class 1 (PRIO 6) holds 480 packets of 1,024 bytes and
 the PIFO head                            class 0 (PRIO 2) is offered the line rate. Class 1 is
                                          paused for 8,000 cycles. Its beats started during the
