@@ -51,8 +51,8 @@ of one tag class with equal tags are therefore served in list order, and
 lists of one CONSTANT value take turns. ``V[c]`` is the start tag of the
 last packet of a tag program to start on the wire. It never moves
 backwards, and a rank computed ``V_LATENCY`` cycles or more after a first
-beat sees the move. The interface specification does not yet give this
-latency, so ``V_LATENCY`` is set to 2 cycles.
+beat sees the move. ``V_LATENCY`` is 2 cycles, the latency that the
+interface specification gives (Section "Virtual time").
 
 ``ideal_order()`` gives the exact decision order when every packet is queued
 before the first decision. Flows are activated in arrival order, each list
