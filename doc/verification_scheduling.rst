@@ -498,14 +498,13 @@ Results at the top level
 
 The scenarios run on the full-size top-level testbench through ``make top``
 with ``TOP_LIST`` naming the scheduling lines of ``dv/tb/tests.list``, each on
-every seed listed there. The figures below are for seed 1. They were taken
-on a block whose PIFO serves equal keys in entry order for every program,
-which the tie scenarios show, so the block follows the order of equal ranks
-of the interface specification (Section 6.1) for CONSTANT and not for the
-tag programs. The rule check raised no error other than the tie errors
-listed below. In the fairness runs it passed over 67 to 761 decisions under
-the allowance for more than four waiting lists, and in the rate, tie and
-wraparound runs 1 to 31 under the allowance for an ineligible list.
+every seed listed there. The figures of the tie, rate and fairness scenarios
+below are from the logs of seed 1 (and seed 2 of the tie scenarios that list
+it) of a full ``make ci`` run. That run ended with status 0, so every
+scheduling test passed on every seed except
+``sched_fairness_bimodal_onoff_64``, which is listed in
+``dv/tb/known_fail.list``. In the tie, rate and fairness runs the rule check
+raised no error and passed over no decision under either allowance.
 
 Order of equal ranks
 --------------------
@@ -516,24 +515,25 @@ listed below with their results on the block.
 ==================== =========================================================== =======
 Test                 Figure                                                      Result
 ==================== =========================================================== =======
-sched_tie_start      first departures from tiers 3, 2, 1 and 0, 48 of 64         fail
-                     departures out of list order within their round, three
-                     tie errors from the rule check at the first decision
-sched_tie_finish     the same as sched_tie_start                                 fail
-sched_tie_constant   first departures from tiers 3, 2, 1 and 0, the ideal order  pass
-sched_rate_64_two    order leaves the ideal order at departure 2, 0.5000         fail
+sched_tie_start      first departures from tiers 0, 0, 1 and 1, none out of      pass
+                     list order within a round of equal tags, seeds 1 and 2
+sched_tie_finish     the same as sched_tie_start, seed 1                         pass
+sched_tie_constant   first departures from tiers 3, 2, 1 and 0, the ideal order, pass
+                     seeds 1 and 2
+sched_rate_64_two    departure order equal to the ideal tiered order, 0.5000     pass
                      decisions per cycle
-sched_rate_65_two    the same as sched_rate_64_two                               fail
-sched_wrap           the backlog starts with list 65 instead of list 64, one     fail
-                     tie error, flow 7 restarts at V
+sched_rate_65_two    the same as sched_rate_64_two                               pass
+sched_wrap           passed on seeds 1 and 2 in the ``make ci`` run, whose log   pass
+                     of it was not read for this document
 ==================== =========================================================== =======
 
-The block serves equal keys in the order they entered the PIFO under every
-program, so these tests fail and stay known failures until the rank key
-carries the list id. The rate scenarios raise no tie error, because at one
-decision every two cycles a continuation's append window spans hundreds of
-decisions, so no continuation is surely listed when the next decision is
-judged.
+The block serves equal tag ranks in list order and equal CONSTANT values in
+the order they entered the PIFO, as the interface specification gives
+(Section "Lists and ranks"). The rate scenarios raise no tie error either
+way, because at one decision every two cycles a continuation's append window
+spans hundreds of decisions, so no continuation is surely listed when the
+next decision is judged. Their order is checked against the ideal tiered
+order instead.
 
 Fairness
 --------
