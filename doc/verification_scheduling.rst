@@ -549,66 +549,59 @@ sched_fairness_uniform          100%      100%           100%
 sched_fairness_triangle         100%      100%           100%
 sched_fairness_increasing       100%      100%           100%
 sched_fairness_decreasing       100%      100%           100%
-sched_fairness_unimodal         99.730%   100%           100%
-sched_fairness_bimodal          99.820%   100%           100%
-sched_fairness_uniform_onoff    99.908%   100%           100%
-sched_fairness_triangle_onoff   99.908%   100%           100%
-sched_fairness_increasing_onoff 99.815%   100%           100%
+sched_fairness_unimodal         100%      100%           100%
+sched_fairness_bimodal          100%      100%           100%
+sched_fairness_uniform_onoff    100%      100%           100%
+sched_fairness_triangle_onoff   100%      100%           100%
+sched_fairness_increasing_onoff 100%      100%           100%
 sched_fairness_decreasing_onoff 100%      100%           100%
-sched_fairness_unimodal_onoff   99.446%   100%           100%
-sched_fairness_bimodal_onoff    99.633%   100%           100%
+sched_fairness_unimodal_onoff   100%      100%           100%
+sched_fairness_bimodal_onoff    100%      100%           100%
 sched_fairness_decreasing_64    100%      100%           100%
-sched_fairness_bimodal_onoff_64 99.534%   100%           100%
+sched_fairness_bimodal_onoff_64 99.7605%  100%           100%
 =============================== ========= ============== =============
 
-Both timed runs of the tiered model reach the target in every test, so the
-discipline as now specified meets it on these traffic sets. The block misses
-it in six tests, and its order leaves the budget run's within the first 481
-departures of every test.
+Both timed runs of the tiered model reach the target in every test, and the
+block reaches it in every test but ``sched_fairness_bimodal_onoff_64``. In
+the twelve tests with 1,024-byte packets the block's departure order equals
+that of the budget run over every packet. The worst packet of the
+backlogged sets leaves 22.2 cycles early and 45.6 cycles late against exact
+WFQ, and the worst of the on-and-off sets 456.5 cycles early
+(``sched_fairness_unimodal_onoff``) and 446.2 cycles late
+(``sched_fairness_bimodal_onoff``). In ``sched_fairness_decreasing_64`` the
+order first leaves the budget run's at departure 7 of 15,876, and every
+packet is still within the window.
 
-In the 1,024-byte tests the misses are packets of several lists with exactly
-the same finish tag. The inverse weights chosen by the p-median program
-often share a multiple, all packets have one length and every flow starts
-at tag 0, so dozens of packets of different lists can finish at one tag.
-Exact WFQ and the tiered model serve such a run by list, and the block
-serves it in PIFO entry order, so the lists take turns. A run of 25 packets
-spans about 830 cycles on the wire, more than the 588-cycle window. The
-worst cases are listed below.
+In ``sched_fairness_bimodal_onoff_64`` 37 of 15,451 packets miss the window,
+and the worst leaves 751 cycles early. The order first leaves the budget
+run's at departure 2,443, where the block sends list 16 (value 82,944) and
+the budget run list 30 (value 82,688), which the model appended two cycles
+before that decision. The first three misses are packets of list 5 (1/293)
+and list 3 (1/349) that waited 2,406 to 5,101 cycles from their arrival to
+their first beat. The block
+sends each of them 604 to 636 cycles before its WFQ departure and ahead of at
+least twelve packets that WFQ sends first and to which the budget run gives
+smaller values. The budget run sends the same packets about 200 cycles later
+than the block, within the window. The block's rank values are not visible
+at the ports, so the cause is not known. The block's figure equals the
+99.761% that the budget run gave in the earlier models when it moved ``V``
+at the decision, which was not investigated further. The test stays a known
+failure.
 
-=============== ================================================================
-Test            Case
-=============== ================================================================
-unimodal        Packets finish at 645,120 (1,024 x 630) in lists 11 (1/126),
-                17 (1/105) and 29 (1/70). The block sends list 29's among those
-                of lists 11 and 17, and flow 147 of list 29 leaves 757 cycles
-                early.
-bimodal         Packets finish at 774,144 (1,024 x 756) in lists 10 (1/189)
-                and 22 (1/84). Flow 9 of list 22 leaves 590 cycles early and
-                flow 182 of list 10 leaves 613 cycles late.
-=============== ================================================================
-
-The on-and-off sets miss in the same way, with worst cases of 657 cycles
-early (increasing), 757 (unimodal) and 957 (bimodal).
-
-In ``sched_fairness_bimodal_onoff_64`` 72 of 15,452 packets miss, and the
-worst is 886 cycles early. The first misses are packets of list 5 (1/293)
-that had been queued for about 4,000 cycles. The block sends them about
-600 cycles before their WFQ departure, and the budget run about 200 cycles
-later than the block, within the window. The budget run moves ``V`` at the
-wire, and with ``V`` at the decision the same run scored 99.761% with the
-earlier models. Early misses of queued low-weight flows are what ``V``
-running ahead of the wire gives, but the block's ``V`` is not visible at
-the ports, so this cause is not confirmed.
-
-The rule check passes over such a decision without an error in the
+The rule check passes over a decision of this kind without an error in the
 fairness runs, because more than four lists may wait at almost every
-decision (2,145 of 2,219 in ``sched_fairness_unimodal``). The tie scenarios
-keep to four lists, so that their decisions are judged.
+decision (2,145 of 2,219 in ``sched_fairness_unimodal`` and 15,433 of 15,451
+in ``sched_fairness_bimodal_onoff_64``). The tie scenarios keep to four
+lists, so that their decisions are judged.
 
 Pacing and corner cases
 -----------------------
 
-The other scheduling figures are listed below.
+The other scheduling figures are listed below. The rate figures are from the
+``make ci`` run above. The others were taken before virtual time moved to
+packet start and before equal tag ranks were served by list, and their logs
+of the ``make ci`` run were not read for this document, in which every one of
+these scenarios passed.
 
 ====================== ==================================================== =========
 Scenario               Figure                                               Target
@@ -624,7 +617,8 @@ sched_pacing_overload  none of 415 packets more than 256 cycles early,      none
 sched_horizon          6 of 6 within 256 cycles (none early, worst 104      100%
                        late)
 sched_rate_*           0.5000 decisions per cycle, 64 and 65 bytes, one     0.5
-                       list and two (the order of two lists fails above)
+                       list and two, departure order equal to the ideal
+                       tiered order
 sched_pause            32 beats of the paused class after the pause, 48     pass
                        allowed (16 plus two 1,024-byte packets)
 case_4                 class 1 at 50.00 Gb/s against its 50 Gb/s minimum    pass
