@@ -134,7 +134,7 @@ The findings on budgets are listed below.
      - With one FIFO per tier, a flow that activates after its tier-mates were served leaves late against exact WFQ.
      - high
      - None: one FIFO per tier is the customer's discipline. Both fairness profiles are measured and each figure reported.
-     - unit-sched_model (scenarios on the model); the top-level fairness runs are a known issue in the README until they run
+     - unit-sched_model (scenarios on the model), top sched_fairness_* (every set meets the target but sched_fairness_bimodal_onoff_64, a known failure at 99.76%)
    * - R16
      - The full-size PIFO does not place and route in the machine's memory.
      - high
@@ -214,7 +214,7 @@ Three faults found after the reviews are listed below.
      - V moves at each PIFO pop, up to the lead and the decisions ahead of the wire before the packet is sent. A flow that returns from idle restarts at a V ahead of the wire and is served early (``sched_fairness_bimodal_onoff_64``, 99.54% within 1.47 us of exact WFQ against 99.9%).
      - medium
      - Start tags wait in decision order in two queues of 16 in ``agt_rank_vtime``, the first paired with the dequeue refunds, which drop empty decisions, the second with the packet start pulse from ``agt_egress``. V moves only at a packet's first beat on the MAC port.
-     - unit-rank (start tag queues, V checked in every cycle), unit-egress (packet start after every first beat, aborted packets included), top sched_fairness_*
+     - unit-rank (start tag queues, V checked in every cycle), unit-egress (packet start after every first beat, aborted packets included), top sched_fairness_* (sched_fairness_bimodal_onoff_64 still misses, at 99.76%, and stays a known failure)
    * - R26
      - A weight write to a list of a FINISH_TAG class lands in the cycle after a decision of that list and before its pop event reaches agt_rank_vtime two cycles later. The start tag is taken as the value minus ``L x`` the new weight instead of the weight in force at the decision, so ``V`` jumps by ``L`` times the change (class 6 at weight 40,000 written to 10 moved ``V`` by 39,995,000 instead of 5,000).
      - medium
