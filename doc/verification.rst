@@ -916,8 +916,11 @@ The performance figures below were measured by ``make top`` with the 28
 tests that ``dv/tb/tests.list`` held before the scheduling scenarios and the
 flush and memory error tests were added: 46 runs, every run passed. The suite
 then took about seven minutes on eight cores, of which about three were spent
-building the two binaries. The suite has not been run whole since, and the
-tests that fail now are listed in ``dv/tb/known_fail.list``.
+building the two binaries. The tests that fail now are listed in
+``dv/tb/known_fail.list``. A later full ``make ci`` run, with every test of
+``dv/tb/tests.list``, ended with status 0, so every run passed but those of
+the listed tests. Only its scheduling logs were read for these documents, and
+the figures below are not from it.
 
 The performance figures measured by the tests are listed below.
 
