@@ -312,7 +312,10 @@ moved from the wrapper files into ``agt_ram_pkg``, so the line numbers of
 the wrapper rows no longer apply. The coverage data of ``make unit-ram`` on
 the revision of that move leaves no point of ``agt_ram_1p_macro.sv`` or
 ``agt_ram_1r1w_macro.sv`` uncovered. The full suite was not run for
-coverage on that revision.
+coverage on that revision. A later full ``make ci`` run, which ends with
+``make coverage``, ended with status 0, so every unit met the line and branch
+target and every cover point was reached. Its coverage report was not read
+for this document, and the figures below are not from it.
 
 ========= ======= =========== ======= =========== ======== =========== =========
 Unit      Line %  Lines       Block % Blocks      Branch % Branches    Verdict
