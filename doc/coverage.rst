@@ -83,8 +83,9 @@ tilings (``pow2_floor``, ``group_rows``, ``lanes_for``, ``rows_for``,
 package ``agt_ram_pkg``) run only at elaboration, but Verilator places
 run-time counters in their bodies. Every ``ifndef SYNTHESIS`` block is
 simulation-only assertion code. Most hold only concurrent assertions, which
-carry no counter, but six also hold procedural helpers (shadow counts,
-ownership records and an elaboration check). The default arm of a case
+carry no counter, but eight also hold procedural helpers (shadow counts, a
+copy of the weight table two cycles late, ownership records and two
+elaboration checks). The default arm of a case
 statement is excluded when it cannot be reached from reset, because the case
 names every value of its selector or because no assignment can give the state
 register an unnamed encoding. The defaults excluded are listed below.
@@ -311,7 +312,10 @@ moved from the wrapper files into ``agt_ram_pkg``, so the line numbers of
 the wrapper rows no longer apply. The coverage data of ``make unit-ram`` on
 the revision of that move leaves no point of ``agt_ram_1p_macro.sv`` or
 ``agt_ram_1r1w_macro.sv`` uncovered. The full suite was not run for
-coverage on that revision.
+coverage on that revision. A later full ``make ci`` run, which ends with
+``make coverage``, ended with status 0, so every unit met the line and branch
+target and every cover point was reached. Its coverage report was not read
+for this document, and the figures below are not from it.
 
 ========= ======= =========== ======= =========== ======== =========== =========
 Unit      Line %  Lines       Block % Blocks      Branch % Branches    Verdict

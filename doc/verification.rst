@@ -575,8 +575,7 @@ tag wraparound         sched_wrap        Flows on tier weights 0x7FFF and 0xFFFF
                                          between 2^31 and 2^32 past its F_prev. The backlog must
                                          leave in the ideal order up to flow 7's return, at most
                                          three packets may start ahead of flow 7 once it has
-                                         arrived, and the tier rules must hold. The test is a known
-                                         failure.
+                                         arrived, and the tier rules must hold.
 pause of the class at  sched_pause       Class 1 (PRIO 6) holds 480 packets of 1,024 bytes and
 the PIFO head                            class 0 (PRIO 2) is offered the line rate. Class 1 is
                                          paused for 8,000 cycles. Its beats started during the
@@ -917,8 +916,11 @@ The performance figures below were measured by ``make top`` with the 28
 tests that ``dv/tb/tests.list`` held before the scheduling scenarios and the
 flush and memory error tests were added: 46 runs, every run passed. The suite
 then took about seven minutes on eight cores, of which about three were spent
-building the two binaries. The suite has not been run whole since, and the
-tests that fail now are listed in ``dv/tb/known_fail.list``.
+building the two binaries. The tests that fail now are listed in
+``dv/tb/known_fail.list``. A later full ``make ci`` run, with every test of
+``dv/tb/tests.list``, ended with status 0, so every run passed but those of
+the listed tests. Only its scheduling logs were read for these documents, and
+the figures below are not from it.
 
 The performance figures measured by the tests are listed below.
 
