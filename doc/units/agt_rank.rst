@@ -356,9 +356,8 @@ class busy                           in every cycle, equal to the classes of the
                                      before
 ==================================== ====================================================
 
-The synthesis figures of the unit were measured before the weight table
-moved into it and before the start tag queues were added, so the timing of
-this RTL was not checked by synthesis. The longest paths are expected to be
-the 256-way weight select followed by the 14 x 16 multiply, and the 16-way
-sent queue head select followed by the class select of ``V`` and the serial
-compare.
+At the default size ``make synth UNIT=agt_rank`` gives 74,308 cells and 144
+macros on commit abe9e35, with the weight table, the start tag queues and the
+class busy count. The worst setup slack at the WC corner is +555.4 ps as
+mapped, from ``i_req_valid`` to the read address of the tag memory, and
++587.8 ps with the nets of 16 or more loads buffered. No endpoint fails.
