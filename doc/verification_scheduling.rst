@@ -460,7 +460,9 @@ Scenarios           every scenario run on a cycle-stepped stand-in written from 
                     constants by list, which must all fail
 =================== ========================================================================
 
-The results of the last run are below (Verilator 5.052).
+The results below were measured on a49dee9 by ``make unit-sched_model``
+within a full ``make ci`` run (Verilator 5.052). The check count is the one
+that each log prints on its PASS line.
 
 ======================= ====== ======== ========
 Command                 Seeds  Checks   Result
@@ -469,7 +471,8 @@ make unit-sched_model   3      155 each PASS
 ======================= ====== ======== ========
 
 The stand-in runs print the figures of a block that follows the
-specification with a short fixed latency. They are listed below for seed 1.
+specification with a short fixed latency. They are listed below for seed 1
+of the same run.
 
 ======================================= ===========================================
 Run on the stand-in                     Figure
@@ -498,13 +501,15 @@ Results at the top level
 
 The scenarios run on the full-size top-level testbench through ``make top``
 with ``TOP_LIST`` naming the scheduling lines of ``dv/tb/tests.list``, each on
-every seed listed there. The figures of the tie, rate and fairness scenarios
-below are from the logs of seed 1 (and seed 2 of the tie scenarios that list
-it) of a full ``make ci`` run. That run ended with status 0, so every
-scheduling test passed on every seed except
+every seed listed there. Every figure in this section was measured on
+a49dee9 by ``make top`` within a full ``make ci`` run, and is taken from the
+log of seed 1, or of seed 2 where a row names it. That run ended with status
+0, and every scheduling test passed on every seed except
 ``sched_fairness_bimodal_onoff_64``, which is listed in
-``dv/tb/known_fail.list``. In the tie, rate and fairness runs the rule check
-raised no error and passed over no decision under either allowance.
+``dv/tb/known_fail.list``. In every scheduling run the rule check raised no
+error. The RTL of the rank unit changed after a49dee9 (the weight is now
+taken at the decision), so these figures were not measured on the current
+revision.
 
 Order of equal ranks
 --------------------
@@ -523,8 +528,8 @@ sched_tie_constant   first departures from tiers 3, 2, 1 and 0, the ideal order,
 sched_rate_64_two    departure order equal to the ideal tiered order, 0.5000     pass
                      decisions per cycle
 sched_rate_65_two    the same as sched_rate_64_two                               pass
-sched_wrap           passed on seeds 1 and 2 in the ``make ci`` run, whose log   pass
-                     of it was not read for this document
+sched_wrap           flow 7 rejoins after decision 28, 92 decisions all judged   pass
+                     on rank, seeds 1 and 2
 ==================== =========================================================== =======
 
 The block serves equal tag ranks in list order and equal CONSTANT values in
@@ -597,11 +602,8 @@ lists, so that their decisions are judged.
 Pacing and corner cases
 -----------------------
 
-The other scheduling figures are listed below. The rate figures are from the
-``make ci`` run above. The others were taken before virtual time moved to
-packet start and before equal tag ranks were served by list, and their logs
-of the ``make ci`` run were not read for this document, in which every one of
-these scenarios passed.
+The other scheduling figures are listed below, from the same run on
+a49dee9.
 
 ====================== ==================================================== =========
 Scenario               Figure                                               Target
@@ -612,7 +614,7 @@ sched_pacing           100% of 2,277 packets within 256 cycles of the due   99%
 sched_pacing_mixed     100% of 434 packets, none early (worst 148 late),    99%
                        ideal wire 100% (worst 100 late)
 sched_pacing_overload  none of 415 packets more than 256 cycles early,      none early
-                       100% within 256 cycles (worst 158 late), ideal
+                       100% within 256 cycles (worst 142 late), ideal
                        wire 100% (worst 75 late)
 sched_horizon          6 of 6 within 256 cycles (none early, worst 104      100%
                        late)
@@ -620,15 +622,31 @@ sched_rate_*           0.5000 decisions per cycle, 64 and 65 bytes, one     0.5
                        list and two, departure order equal to the ideal
                        tiered order
 sched_pause            32 beats of the paused class after the pause, 48     pass
-                       allowed (16 plus two 1,024-byte packets)
-case_4                 class 1 at 50.00 Gb/s against its 50 Gb/s minimum    pass
-case_3                 1,020 light packets between X's two packets, Y       pass
-                       right after X, longest run of W1 and W2 two packets
+                       allowed (16 plus two 1,024-byte packets),
+                       throughput 100.0019% over cycles 24,858 to 30,858
+case_4                 class 1 (M) sent 624,960 bytes, 50.00 Gb/s, against  pass
+                       a minimum of 625,000 less 17,980 allowed, seeds 1
+                       and 2
+case_3                 1,020 light packets between X's two packets (1,020   pass
+                       to 1,024 expected), Y right after X, longest run of
+                       W1 and W2 four packets (four allowed), seeds 1 and 2
+sched_late_flow        late flow sent at place 6, WFQ place 4, seeds 1      pass
+                       and 2
 ====================== ==================================================== =========
 
 No paced packet leaves before its due cycle in any of the four pacing runs.
-In ``sched_pacing_overload`` the port is
-saturated by class 0, which the 99% target does not cover. The paced
-packets then leave up to 158 cycles late behind class 0 work decided ahead
-of them within the lead. With the earlier budget of 176 beats they left up
-to 353 cycles late.
+In ``sched_pacing_overload`` the port is saturated by class 0, which the 99%
+target does not cover. The paced packets then leave up to 142 cycles late
+behind class 0 work decided ahead of them within the lead. With the earlier
+budget of 176 beats they left up to 353 cycles late.
+
+The longest run of W1 and W2 in ``case_3`` equals its limit of four packets.
+An earlier revision, before virtual time moved to packet start and before
+equal tag ranks were served by list, gave two packets, and 158 cycles for
+the worst paced packet of ``sched_pacing_overload``.
+
+Seeds 1 and 2 of ``case_3``, ``sched_late_flow``, ``sched_wrap`` and the
+tie scenarios print the same figures, the same check count and the same
+final cycle, so in that run the second seed showed no variation of its own.
+``case_4`` passed its rule check with none of its 26,181 decisions judged on
+rank, so the rule check did not test the rank order in that scenario.
