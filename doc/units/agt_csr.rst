@@ -441,8 +441,23 @@ reset in operation             reset during a flush with stats running and a flo
 
 The register map model covers every word of the global region, so the 300
 random accesses of the errors case also reach the memory error and audit
-registers. Each of the four seeds in ``dv/unit/csr/seeds`` passes with about
-12,550 checks. Injected faults in the forwarding path, the class rule, the
+registers. The results of ``make unit-csr`` on the four seeds in
+``dv/unit/csr/seeds``, measured on a49dee9 within a full ``make ci`` run, are
+listed below with the counts that each log prints.
+
+===== ====== ======= ============== ======
+Seed  Checks Flushes Bus operations Result
+===== ====== ======= ============== ======
+1     12,642 4       598            PASS
+7     12,590 4       584            PASS
+42    12,685 4       580            PASS
+1234  12,580 4       579            PASS
+===== ====== ======= ============== ======
+
+``agt_rank_weights``, which the testbench instantiates, changed after a49dee9,
+and the unit has not been run again since.
+
+Injected faults in the forwarding path, the class rule, the
 high-word latch, the ack collection and the ECC pulse count were each caught
 by the test or by the unit's assertions. Three faults planted in a copy of
 ``agt_csr_errors`` (capture priority reversed, no capture in the cycle of a
