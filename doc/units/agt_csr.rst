@@ -455,7 +455,7 @@ Seed  Checks Flushes Bus operations Result
 ===== ====== ======= ============== ======
 
 ``agt_rank_weights``, which the testbench instantiates, changed after a49dee9,
-and the unit has not been run again since.
+so these figures are not from the current revision.
 
 Injected faults in the forwarding path, the class rule, the
 high-word latch, the ack collection and the ECC pulse count were each caught
