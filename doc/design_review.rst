@@ -84,7 +84,7 @@ The findings on limits, errors and mode changes are listed below.
      - An idle flow's eligible time wraps after 2^31 cycles and it is parked for seconds.
      - high
      - A scrubber marks pace records whose eligible time has passed.
-     - unit-pace covers the wheel; the pace scrubber has no test yet (README known issues)
+     - unit-pace (the wheel, and a second instance whose flow idles for 3 x 2^30 cycles past its eligible time, which the scrubber must mark stale within one sweep while it never marks a young record)
    * - R9
      - Values of a paused tag class fall more than 2^31 behind a shared V and starve.
      - high
@@ -139,7 +139,7 @@ The findings on budgets are listed below.
      - The full-size PIFO does not place and route in the machine's memory.
      - high
      - make pnr runs 1,024 flows, 1,024 cells and 4 tiers per class; the full size is synthesized and timed.
-     - make pnr and make synth (not yet run, README known issues)
+     - make synth of every unit and the make pnr runs, given with the revision of each in the README (Measured results and Layout sections), whose figures are not repeated here
    * - R17
      - Appends and pops need 1.5 reads and writes per cycle of one 1R1W list-record memory.
      - medium
