@@ -80,27 +80,70 @@ prints the number of points each region removed.
 Three kinds of region are excluded. The sizing functions of the RAM macro
 tilings (``pow2_floor``, ``group_rows``, ``lanes_for``, ``rows_for``,
 ``cols_for``, ``write_group_rows`` and ``read_group_rows``, all in the prim
-package ``agt_ram_pkg``) run only at elaboration, but Verilator places
-run-time counters in their bodies. Every ``ifndef SYNTHESIS`` block is
-simulation-only assertion code. Most hold only concurrent assertions, which
-carry no counter, but eight also hold procedural helpers (shadow counts, a
-copy of the weight table two cycles late, ownership records and two
-elaboration checks). The default arm of a case
-statement is excluded when it cannot be reached from reset, because the case
-names every value of its selector or because no assignment can give the state
-register an unnamed encoding. The defaults excluded are listed below.
+package ``agt_ram_pkg``) run only at elaboration. They were excluded while
+they sat in the wrapper modules, where Verilator placed run-time counters in
+their bodies. The ``sim`` kind names every ``ifndef SYNTHESIS`` block of the
+44 files listed with it. Most of these blocks hold only concurrent
+assertions, which carry no counter, and some also hold procedural helpers
+(shadow counts, ownership records, list occupancy vectors). The default arm
+of a case statement is excluded when it cannot be reached from reset,
+because the case names every value of its selector, because the only value
+that reaches it always takes another path first, or because no assignment
+can give the state register an unnamed encoding.
+
+The regions that the report of ``make coverage`` printed, measured on
+a49dee9 within a full ``make ci`` run, are counted below.
+
+========== ======= ==============
+Kind       Regions Points removed
+========== ======= ==============
+sim        44      39
+function   7       0
+default    6       6
+total      57      45
+========== ======= ==============
+
+The 39 points of the ``sim`` kind came from seven regions, in
+``agt_admit_acct.sv`` (12), ``agt_tiers.sv`` (7), ``agt_ingress.sv`` (6),
+``agt_pifo.sv`` (6), ``agt_cellbuf.sv`` (5), ``agt_egress_budget.sv`` (2) and
+``agt_csr_regs.sv`` (1). The seven function regions in ``agt_ram_pkg``
+removed no point, so in that run the package functions carried no counter
+and their entries changed no figure.
+
+The defaults excluded are listed below, with their lines in a49dee9.
 
 ============================== ========= ==========================================
 File                           Lines     Reason
 ============================== ========= ==========================================
-``agt_csr_apb.sv``             187-189   the case names all eight regions
+``agt_csr_apb.sv``             188-190   the decode case names all eight regions
+``agt_csr_apb.sv``             249-252   the execute case reaches its default only
+                                         with no region, which always takes the
+                                         error path
 ``agt_flowq_flush.sv``         84-86     flush state encoding 3 is never assigned
-``agt_pace_event.sv``          450       configuration state encodings 4 to 7 are
+``agt_pace_event.sv``          473       configuration state encodings 4 to 7 are
                                          never assigned
-``agt_rank.sv``                441       configuration state encodings 6 and 7 are
+``agt_rank.sv``                501       configuration state encodings 6 and 7 are
                                          never assigned
-``agt_tiers_node.sv``          201-203   scrub state encoding 3 is never assigned
+``agt_tiers_node.sv``          225-227   scrub state encoding 3 is never assigned
 ============================== ========= ==========================================
+
+Nine files hold an ``ifndef SYNTHESIS`` block and are not listed with the
+``sim`` kind, so their blocks are counted. In the run on a49dee9 five of
+them held counted points, listed below, and every one of those points was
+executed. The blocks of ``agt_top.sv``, ``agt_pace_hold.sv``,
+``agt_pace_shaper.sv`` and ``agt_csr_errors.sv`` held no counted point.
+
+========================== ================== ======= ==========================================
+File                       Lines in a49dee9   Unit    Content
+========================== ================== ======= ==========================================
+``agt_rank_busy.sv``       81-84              rank    queued total of ``ap_queued_range``, two
+                                                      block points
+``agt_tiers_regfile.sv``   101-104            tiers   one-hot check of the write selects
+``agt_tiers_wait.sv``      232-237, 240-241,  tiers   duplicate list and late load checks
+                           244
+``agt_cellbuf_audit.sv``   289-290            cellbuf ``initial`` check of CELLS
+``agt_secded_inject.sv``   45-46              prim    ``initial`` check of the code width
+========================== ================== ======= ==========================================
 
 Cover points
 ============
@@ -293,48 +336,43 @@ Results
 Code coverage
 -------------
 
-The figures below were produced by ``make coverage`` with Verilator 5.052
-over every unit testbench on its seeds (46 runs, all passed) and the whole
-top-level suite of ``dv/tb/tests.list`` on both builds (118 runs, of which
-111 passed). The seven known failures of ``dv/tb/known_fail.list`` (flush
-seed 1 and six fairness tests) stop without writing a data file, so they add
-no coverage. ``make coverage`` failed on the ``prim`` row alone.
-
-``rtl/prim`` was below the line target in this run because ``unit-ram``,
-which no earlier coverage run included, builds the RAM macro wrappers. Their
-uncovered lines were elaboration-time code: the bodies of the constant
-functions that size the macro groups, and the arm of a conditional operator
-that is constant for every shape the testbench builds. The functions are now
-excluded by the ``function:<name>`` kind, and the row index of a one-row
-tiling is chosen by a generate branch, which carries no counter. The table
-below is from the run before that change. The sizing functions have since
-moved from the wrapper files into ``agt_ram_pkg``, so the line numbers of
-the wrapper rows no longer apply. The coverage data of ``make unit-ram`` on
-the revision of that move leaves no point of ``agt_ram_1p_macro.sv`` or
-``agt_ram_1r1w_macro.sv`` uncovered. The full suite was not run for
-coverage on that revision. A later full ``make ci`` run, which ends with
-``make coverage``, ended with status 0, so every unit met the line and branch
-target and every cover point was reached. Its coverage report was not read
-for this document, and the figures below are not from it.
+The figures below were measured on a49dee9 by ``make coverage`` with
+Verilator 5.052, at the end of a full ``make ci`` run. The run took in every
+unit testbench on its seeds (48 runs, all passed) and the whole top-level
+suite of ``dv/tb/tests.list`` on both builds (165 runs, of which 164 passed).
+The one failure, seed 1 of ``sched_fairness_bimodal_onoff_64``, is listed in
+``dv/tb/known_fail.list``. It stopped without writing a data file, so the
+report counts 164 top-level runs and the failed run adds no coverage.
+``make coverage`` passed, with every unit at or above the target of 90%.
 
 ========= ======= =========== ======= =========== ======== =========== =========
 Unit      Line %  Lines       Block % Blocks      Branch % Branches    Verdict
 ========= ======= =========== ======= =========== ======== =========== =========
-admit     100.0   127/127     100.0   51/51       97.6     41/42       pass
-cellbuf   100.0   98/98       100.0   46/46       100.0    88/88       pass
-csr       99.8    410/411     99.5    186/187     99.0     194/196     pass
-egress    100.0   35/35       100.0   14/14       100.0    26/26       pass
-flowq     100.0   133/133     100.0   49/49       100.0    70/70       pass
-ingress   100.0   88/88       100.0   44/44       100.0    86/86       pass
-pace      100.0   192/192     100.0   90/90       99.3     141/142     pass
-pifo      100.0   93/93       100.0   33/33       100.0    56/56       pass
+admit     100.0   183/183     100.0   64/64       97.9     47/48       pass
+cellbuf   100.0   99/99       100.0   46/46       100.0    88/88       pass
+csr       99.8    441/442     99.5    185/186     99.1     216/218     pass
+egress    100.0   36/36       100.0   15/15       100.0    30/30       pass
+flowq     100.0   146/146     100.0   55/55       100.0    72/72       pass
+ingress   100.0   103/103     100.0   53/53       100.0    104/104     pass
+pace      100.0   187/187     100.0   89/89       99.2     119/120     pass
+pifo      100.0   95/95       100.0   33/33       100.0    56/56       pass
 pkg       \-      \-          \-      \-          \-       \-          none
-prim      80.4    74/92       86.4    38/44       98.4     61/62       fail
-rank      100.0   125/125     100.0   55/55       96.8     60/62       pass
-tiers     100.0   145/145     100.0   58/58       100.0    90/90       pass
+prim      100.0   100/100     100.0   60/60       100.0    92/92       pass
+rank      100.0   135/135     100.0   61/61       96.6     56/58       pass
+tiers     100.0   173/173     100.0   80/80       100.0    94/94       pass
 top       \-      \-          \-      \-          \-       \-          none
-overall   98.8    1520/1539   99.0    664/671     99.2     913/920
+overall   99.9    1698/1699   99.9    741/742     99.4     974/980
 ========= ======= =========== ======= =========== ======== =========== =========
+
+The RTL of ``rtl/rank`` (``agt_rank.sv``, ``agt_rank_vtime.sv`` and
+``agt_rank_weights.sv``) and the assertions of the two RAM macro wrappers
+in ``rtl/prim`` changed after a49dee9, so the rank and prim rows are not
+figures of the current revision.
+
+An earlier coverage run left ``rtl/prim`` at 80.4% of lines, because
+``unit-ram`` builds the RAM macro wrappers, whose constant sizing functions
+then held run-time counters. Those functions have since moved to
+``agt_ram_pkg``, and the prim row above has no uncovered point.
 
 ``rtl/pkg`` and ``rtl/top`` hold no procedural block, so Verilator places no
 counter in them. The high figures are partly a property of the measure.
@@ -344,135 +382,142 @@ continuous assignments, which carry no block point.
 Cover point results
 -------------------
 
-The same run reached all 119 cover points. The count is summed over every
-run, and the first run in name order that reached each point is named.
+The same run on a49dee9 reached all 119 cover points. The count is summed
+over every run, the runs column gives how many runs reached the point, and
+the first run in name order that reached it is named.
 
-======================================= ========= ========== ==================================
-Cover point                             Result         Count First run
-======================================= ========= ========== ==================================
-``admit:cp_flow_at_count``              reached            5 top-errors seed 1
-``admit:cp_flow_at_flows``              reached            2 top-flow_range seed 1
-``admit:cp_hold_no_shared``             reached         1553 top-hold_no_shared seed 1
-``admit:cp_jumbo_headroom_full``        reached           33 top-headroom seed 1
-``admit:cp_len_mtu``                    reached         8344 top-admission seed 1
-``admit:cp_pool_beyond``                reached          591 top-headroom seed 1
-``admit:cp_pool_headroom``              reached         1791 top-case_4 seed 1
-``admit:cp_xoff_source_0``              reached          247 top-case_4 seed 1
-``admit:cp_xoff_source_1``              reached          307 top-case_4 seed 1
-``admit:cp_xoff_source_2``              reached          263 top-case_4 seed 1
-``admit:cp_xoff_source_3``              reached          277 top-case_4 seed 1
-``admit:cp_xon_source_0``               reached          246 top-case_4 seed 1
-``admit:cp_xon_source_1``               reached          305 top-case_4 seed 1
-``admit:cp_xon_source_2``               reached          258 top-case_4 seed 1
-``admit:cp_xon_source_3``               reached          275 top-case_4 seed 1
-``cellbuf:cp_skid_full_bank_0``         reached          226 unit-cellbuf seed 1
-``cellbuf:cp_skid_full_bank_1``         reached          230 unit-cellbuf seed 1
-``cellbuf:cp_skid_full_bank_2``         reached          225 unit-cellbuf seed 1
-``cellbuf:cp_skid_full_bank_3``         reached          226 unit-cellbuf seed 1
-``csr:cp_class_cfg_refused``            reached          719 top-apb seed 1
-``csr:cp_class_cfg_written``            reached         1068 top-admission seed 1
-``csr:cp_flow_access_before_init``      reached       150241 top-reset seed 1
-``egress:cp_mac_abort``                 reached           14 top-ecc_link_abort seed 1
-``egress:cp_mac_stall_in_frame``        reached      2914495 top-admission seed 1
-``flowq:cp_deq_after_enq``              reached        31825 top-case_1 seed 1
-``flowq:cp_enq_after_deq``              reached        29936 top-case_1 seed 1
-``flowq:cp_forward_1``                  reached        62541 top-case_1 seed 1
-``flowq:cp_forward_2``                  reached       118945 top-apb seed 1
-``flowq:cp_forward_3``                  reached        31604 top-case_1 seed 1
-``flowq:cp_forward_next``               reached         1672 top-case_1 seed 1
-``ingress:cp_ce_mark``                  reached         3589 top-admission seed 1
-``ingress:cp_drop_congestion``          reached        54022 top-admission seed 1
-``ingress:cp_error_1_source_0``         reached           10 top-errors seed 1
-``ingress:cp_error_1_source_1``         reached           16 top-errors seed 1
-``ingress:cp_error_1_source_2``         reached           20 top-errors seed 1
-``ingress:cp_error_1_source_3``         reached           19 top-errors seed 1
-``ingress:cp_error_2_source_0``         reached           18 top-errors seed 1
-``ingress:cp_error_2_source_1``         reached           14 top-errors seed 1
-``ingress:cp_error_2_source_2``         reached           14 top-errors seed 1
-``ingress:cp_error_2_source_3``         reached           12 top-errors seed 1
-``ingress:cp_error_3_source_0``         reached           12 top-errors seed 1
-``ingress:cp_error_3_source_1``         reached           10 top-errors seed 1
-``ingress:cp_error_3_source_2``         reached           10 top-errors seed 1
-``ingress:cp_error_3_source_3``         reached           13 top-errors seed 1
-``ingress:cp_error_4_source_0``         reached           12 top-errors seed 1
-``ingress:cp_error_4_source_1``         reached           18 top-errors seed 1
-``ingress:cp_error_4_source_2``         reached           19 top-errors seed 1
-``ingress:cp_error_4_source_3``         reached           13 top-errors seed 1
-``ingress:cp_error_5_source_0``         reached            9 top-errors seed 1
-``ingress:cp_error_5_source_1``         reached           10 top-errors seed 1
-``ingress:cp_error_5_source_2``         reached           15 top-errors seed 1
-``ingress:cp_error_5_source_3``         reached           13 top-errors seed 1
-``ingress:cp_error_6_source_0``         reached           14 top-errors seed 1
-``ingress:cp_error_6_source_1``         reached           23 top-errors seed 1
-``ingress:cp_error_6_source_2``         reached           22 top-errors seed 1
-``ingress:cp_error_6_source_3``         reached           16 top-errors seed 1
-``ingress:cp_error_7_source_0``         reached           92 top-errors seed 1
-``ingress:cp_error_7_source_1``         reached           97 top-errors seed 1
-``ingress:cp_error_7_source_2``         reached          120 top-errors seed 1
-``ingress:cp_error_7_source_3``         reached          112 top-errors seed 1
-``ingress:cp_error_8_source_0``         reached           42 top-errors seed 1
-``ingress:cp_error_8_source_1``         reached           37 top-errors seed 1
-``ingress:cp_error_8_source_2``         reached           53 top-errors seed 1
-``ingress:cp_error_8_source_3``         reached           52 top-errors seed 1
-``ingress:cp_error_9_source_0``         reached           51 top-errors seed 1
-``ingress:cp_error_9_source_1``         reached           65 top-errors seed 1
-``ingress:cp_error_9_source_2``         reached           68 top-errors seed 1
-``ingress:cp_error_9_source_3``         reached           64 top-errors seed 1
-``ingress:cp_four_sources_interleaved`` reached       458613 top-case_1 seed 1
-``ingress:cp_len_1``                    reached          209 top-admission seed 1
-``ingress:cp_len_256``                  reached        11465 top-admission seed 1
-``ingress:cp_len_257``                  reached           42 top-admission seed 1
-``ingress:cp_len_63``                   reached          149 top-ecc_corr_0 seed 1
-``ingress:cp_len_64``                   reached       176008 top-admission seed 1
-``ingress:cp_len_65``                   reached        63771 top-admission seed 1
-``ingress:cp_one_flow_two_sources``     reached       177553 top-ecc_corr_0 seed 1
-``pace:cp_file_pass``                   reached          112 top-sched_pacing seed 1
-``pace:cp_file_wheel``                  reached         4321 top-ecc_corr_5 seed 1
-``pace:cp_horizon_less_1``              reached            8 top-sched_horizon seed 1
-``pace:cp_horizon_less_2``              reached            4 top-sched_horizon seed 1
-``pace:cp_horizon``                     reached            4 top-sched_horizon seed 1
-``pace:cp_park``                        reached           27 top-sched_horizon seed 1
-``pace:cp_refile_park``                 reached            9 unit-pace seed 1
-``pace:cp_refile_wheel``                reached           27 top-sched_horizon seed 1
-``pace:cp_release``                     reached         8153 top-ecc_corr_5 seed 1
-``pifo:cp_bypass``                      reached       214804 top-admission seed 1
-``pifo:cp_class_over_max``              reached       315775 top-sched_late_flow seed 1
-``pifo:cp_head_paused``                 reached         8757 top-errors seed 1
-``pifo:cp_pop_raise``                   reached         1328 top-pause seed 1
-``pifo:cp_port_over_max``               reached        62205 top-shaper seed 1
-``pifo:cp_push_full_replace``           reached         2124 unit-pifo seed 1
-``pifo:cp_push_full_wait``              reached         5272 unit-pifo seed 1
-``pifo:cp_replace_no_raise``            reached        46273 top-case_3 seed 1
-``pifo:cp_replace_raise``               reached         1213 unit-pifo seed 1
-``pifo:cp_replace_subst``               reached          565 unit-pifo seed 1
-``pifo:cp_shared_prio_blocked``         reached         1696 top-pause seed 1
-``pifo:cp_under_min_pop``               reached        29719 top-case_4 seed 1
-``rank:cp_finish_lap_ahead``            reached          834 top-random seed 1
-``rank:cp_lap_change``                  reached       131283 top-random seed 1
-``rank:cp_prog_arrival``                reached        14350 top-lossless_all seed 1
-``rank:cp_prog_constant``               reached        13489 top-lossless_all seed 1
-``rank:cp_prog_finish_tag``             reached        71986 top-admission seed 1
-``rank:cp_prog_pacing``                 reached         5123 top-ecc_corr_5 seed 1
-``rank:cp_prog_start_tag``              reached       276047 top-admission seed 1
-``rank:cp_vtime_wrap``                  reached        32813 top-sched_wrap seed 1
-``top:cp_first_cycle_access_and_beat``  reached            2 top-reset seed 1
-``top:cp_flow_cfg_cells_held``          reached           40 top-reconfig seed 1
-``top:cp_flush_ctrl_busy``              reached            5 top-apb seed 1
-``top:cp_flush_discard_paused``         reached          121 top-apb seed 1
-``top:cp_flush_discard_queued``         reached          283 top-apb seed 1
-``top:cp_flush_discard_sending``        reached           14 top-flush_in_fetch seed 1
-``top:cp_flush_drain_paused``           reached            8 top-flush seed 2
-``top:cp_flush_drain_queued``           reached          143 top-flush seed 2
-``top:cp_flush_drain_sending``          reached           18 top-flush seed 2
-``top:cp_lazy_source``                  reached          229 top-case_4 seed 1
-``top:cp_mtu_change``                   reached            4 top-errors seed 1
-``top:cp_reset_in_flush``               reached            4 top-reset_in_flush seed 1
-``top:cp_reset_mac_in_frame``           reached            4 top-reset seed 1
-``top:cp_reset_source_in_packet``       reached            7 top-ecc_fatal_0 seed 1
-======================================= ========= ========== ==================================
+======================================= ========== ===== ==============================
+Cover point                                  Count  Runs First run
+======================================= ========== ===== ==============================
+``admit:cp_flow_at_count``                       5     3 top-errors seed 1
+``admit:cp_flow_at_flows``                       2     1 top-flow_range seed 1
+``admit:cp_hold_no_shared``                 23,976     9 top-hold_no_shared seed 1
+``admit:cp_jumbo_headroom_full``                44     8 top-headroom seed 1
+``admit:cp_len_mtu``                        15,688   116 top-admission seed 1
+``admit:cp_pool_beyond``                     1,793    20 top-headroom seed 1
+``admit:cp_pool_headroom``                   5,192    33 top-case_4 seed 1
+``admit:cp_xoff_source_0``                     861    35 top-case_4 seed 1
+``admit:cp_xoff_source_1``                   1,026    35 top-case_4 seed 1
+``admit:cp_xoff_source_2``                     935    35 top-case_4 seed 1
+``admit:cp_xoff_source_3``                     917    32 top-case_4 seed 1
+``admit:cp_xon_source_0``                      858    35 top-case_4 seed 1
+``admit:cp_xon_source_1``                    1,021    35 top-case_4 seed 1
+``admit:cp_xon_source_2``                      929    35 top-case_4 seed 1
+``admit:cp_xon_source_3``                      913    32 top-case_4 seed 1
+``cellbuf:cp_skid_full_bank_0``                226     4 unit-cellbuf seed 1
+``cellbuf:cp_skid_full_bank_1``                230     4 unit-cellbuf seed 1
+``cellbuf:cp_skid_full_bank_2``                225     4 unit-cellbuf seed 1
+``cellbuf:cp_skid_full_bank_3``                226     4 unit-cellbuf seed 1
+``csr:cp_class_cfg_refused``                 2,728    11 top-apb seed 1
+``csr:cp_class_cfg_written``                 3,712   168 top-admission seed 1
+``csr:cp_flow_access_before_init``         148,804     8 top-reset seed 1
+``egress:cp_mac_abort``                         15     7 top-ecc_after_fatal seed 1
+``egress:cp_mac_stall_in_frame``         4,080,636   158 top-admission seed 1
+``flowq:cp_deq_after_enq``                  32,020   122 top-case_1 seed 1
+``flowq:cp_enq_after_deq``                  30,310   117 top-case_1 seed 1
+``flowq:cp_forward_1``                      63,106   123 top-case_1 seed 1
+``flowq:cp_forward_2``                     162,700   119 top-apb seed 1
+``flowq:cp_forward_3``                      32,228   122 top-case_1 seed 1
+``flowq:cp_forward_next``                    1,712    92 top-case_1 seed 1
+``ingress:cp_ce_mark``                       3,451    11 top-admission seed 1
+``ingress:cp_drop_congestion``              51,855    28 top-admission seed 1
+``ingress:cp_error_1_source_0``                 11     5 top-errors seed 1
+``ingress:cp_error_1_source_1``                 15     6 top-errors seed 1
+``ingress:cp_error_1_source_2``                 24     6 top-errors seed 1
+``ingress:cp_error_1_source_3``                 18     6 top-errors seed 1
+``ingress:cp_error_2_source_0``                 18    10 top-errors seed 1
+``ingress:cp_error_2_source_1``                 13     8 top-errors seed 1
+``ingress:cp_error_2_source_2``                 17     7 top-errors seed 1
+``ingress:cp_error_2_source_3``                 13     7 top-errors seed 1
+``ingress:cp_error_3_source_0``                 12     5 top-errors seed 1
+``ingress:cp_error_3_source_1``                  8     4 top-errors seed 1
+``ingress:cp_error_3_source_2``                 12     5 top-errors seed 1
+``ingress:cp_error_3_source_3``                 12     5 top-errors seed 1
+``ingress:cp_error_4_source_0``                 12     7 top-errors seed 1
+``ingress:cp_error_4_source_1``                 21     7 top-errors seed 1
+``ingress:cp_error_4_source_2``                 14     7 top-errors seed 1
+``ingress:cp_error_4_source_3``                 21     7 top-errors seed 1
+``ingress:cp_error_5_source_0``                 10     6 top-errors seed 1
+``ingress:cp_error_5_source_1``                 10     7 top-errors seed 1
+``ingress:cp_error_5_source_2``                 14     6 top-errors seed 1
+``ingress:cp_error_5_source_3``                 17     7 top-errors seed 1
+``ingress:cp_error_6_source_0``                 17     4 top-errors seed 1
+``ingress:cp_error_6_source_1``                 23     5 top-errors seed 1
+``ingress:cp_error_6_source_2``                 16     5 top-errors seed 1
+``ingress:cp_error_6_source_3``                 18     5 top-errors seed 1
+``ingress:cp_error_7_source_0``                 88     5 top-errors seed 1
+``ingress:cp_error_7_source_1``                 99     5 top-errors seed 1
+``ingress:cp_error_7_source_2``                 99     5 top-errors seed 1
+``ingress:cp_error_7_source_3``                131     5 top-errors seed 1
+``ingress:cp_error_8_source_0``                 41     5 top-errors seed 1
+``ingress:cp_error_8_source_1``                 49     5 top-errors seed 1
+``ingress:cp_error_8_source_2``                 50     5 top-errors seed 1
+``ingress:cp_error_8_source_3``                 45     5 top-errors seed 1
+``ingress:cp_error_9_source_0``                 59     5 top-errors seed 1
+``ingress:cp_error_9_source_1``                 69     5 top-errors seed 1
+``ingress:cp_error_9_source_2``                 68     5 top-errors seed 1
+``ingress:cp_error_9_source_3``                 56     5 top-errors seed 1
+``ingress:cp_four_sources_interleaved``    621,564   136 top-case_1 seed 1
+``ingress:cp_len_1``                           295    88 top-admission seed 1
+``ingress:cp_len_256``                      12,647    41 top-admission seed 1
+``ingress:cp_len_257``                          52    45 top-admission seed 1
+``ingress:cp_len_63``                          206    75 top-class_cfg_traffic seed 1
+``ingress:cp_len_64``                      190,811   126 top-admission seed 1
+``ingress:cp_len_65``                       68,591   111 top-admission seed 1
+``ingress:cp_one_flow_two_sources``        269,680   107 top-class_cfg_traffic seed 1
+``pace:cp_file_pass``                          116     5 top-sched_pacing seed 1
+``pace:cp_file_wheel``                       4,388    20 top-ecc_corr_5 seed 1
+``pace:cp_horizon``                              3     3 unit-pace seed 1
+``pace:cp_horizon_less_1``                       9     4 top-sched_horizon seed 1
+``pace:cp_horizon_less_2``                       4     4 top-sched_horizon seed 1
+``pace:cp_park``                                27     4 top-sched_horizon seed 1
+``pace:cp_refile_park``                          9     3 unit-pace seed 1
+``pace:cp_refile_wheel``                        27     4 top-sched_horizon seed 1
+``pace:cp_release``                         85,663    20 top-ecc_corr_5 seed 1
+``pifo:cp_bypass``                         255,514   165 top-admission seed 1
+``pifo:cp_class_over_max``                 325,493     7 top-sched_late_flow seed 1
+``pifo:cp_head_paused``                     12,569    31 top-class_cfg_traffic seed 1
+``pifo:cp_pop_raise``                        2,219     8 top-class_cfg_traffic seed 1
+``pifo:cp_port_over_max``                   63,468     5 top-shaper seed 1
+``pifo:cp_push_full_replace``                2,521     4 unit-pifo seed 1
+``pifo:cp_push_full_wait``                   6,237     4 unit-pifo seed 1
+``pifo:cp_replace_no_raise``                56,461   140 top-case_3 seed 1
+``pifo:cp_replace_raise``                    2,335     5 top-class_cfg_traffic seed 3
+``pifo:cp_replace_subst``                      373     4 unit-pifo seed 1
+``pifo:cp_shared_prio_blocked``              2,105     8 top-class_cfg_traffic seed 1
+``pifo:cp_under_min_pop``                   29,247     6 top-case_4 seed 1
+``rank:cp_finish_lap_ahead``                   747    12 top-class_cfg_traffic seed 1
+``rank:cp_lap_change``                     131,299    12 top-class_cfg_traffic seed 1
+``rank:cp_prog_arrival``                    16,777    22 top-class_cfg_traffic seed 1
+``rank:cp_prog_constant``                   17,892    24 top-class_cfg_traffic seed 1
+``rank:cp_prog_finish_tag``                102,833   116 top-admission seed 1
+``rank:cp_prog_pacing``                      8,293    23 top-class_cfg_traffic seed 1
+``rank:cp_prog_start_tag``                 377,212   148 top-admission seed 1
+``rank:cp_vtime_wrap``                      32,813     6 top-sched_wrap seed 1
+``top:cp_first_cycle_access_and_beat``           2     2 top-reset seed 1
+``top:cp_flow_cfg_cells_held``                  43     2 top-reconfig seed 1
+``top:cp_flush_ctrl_busy``                       6     4 top-apb seed 1
+``top:cp_flush_discard_paused``                130    12 top-apb seed 1
+``top:cp_flush_discard_queued``                281    16 top-apb seed 1
+``top:cp_flush_discard_sending``                18     7 top-flush seed 2
+``top:cp_flush_drain_paused``                   16     2 top-flush seed 1
+``top:cp_flush_drain_queued``                  182     8 top-flush seed 1
+``top:cp_flush_drain_sending``                  22     8 top-flush seed 1
+``top:cp_lazy_source``                         772    25 top-case_4 seed 1
+``top:cp_mtu_change``                            5     3 top-errors seed 1
+``top:cp_reset_in_flush``                        4     2 top-reset_in_flush seed 1
+``top:cp_reset_mac_in_frame``                   14     4 top-reset seed 1
+``top:cp_reset_source_in_packet``               17     8 top-ecc_fatal_0 seed 1
+======================================= ========== ===== ==============================
 
-The run before this one reached 113 points. The tests that reach the other
-six are listed below.
+``pace:cp_horizon``, a filing exactly 4,096 slots from the release pointer,
+was reached on a49dee9 only by the pace unit testbench. The earlier run that
+this table replaces counted it 4 times in ``sched_horizon`` seed 1, where it
+now has no hit, so the top-level horizon test no longer files a flow at the
+horizon itself.
+
+An earlier run, before the tests below were added, reached 113 points. The
+tests that reach the other six are listed below.
 
 =================================== ==========================================================
 Cover point                         Test that reaches it
@@ -503,47 +548,51 @@ to ``_3``                           turn, reads take the bank in every cycle whi
 =================================== ==========================================================
 
 The reset points of ``agt_top_cover`` read checker registers on the edge
-where reset falls. Before this run the first edge of power-on read their
-random initial state, so ``cp_reset_source_in_packet``,
+where reset falls. Before the checker was changed, the first edge of
+power-on read their random initial state, so ``cp_reset_source_in_packet``,
 ``cp_reset_mac_in_frame`` and ``cp_reset_in_flush`` were counted in runs with
 no reset under traffic (``smoke`` among them). Over the suite that gave 111,
 73 and 40 hits, and the earlier results for these three points are not
 valid. The sampled reset in the checker now starts low, and the counts above
-were taken with that checker.
+were taken with that checker. On a49dee9 ``cp_reset_in_flush`` was reached
+only by the two seeds of ``reset_in_flush``.
 
 Uncovered code
 ==============
 
-Every region left uncovered in the run is listed below. The full list is
-written to ``build/cov/uncovered.txt`` and the annotated sources to
-``build/cov/annotate/``.
+Every region left uncovered in the run on a49dee9 is listed below, with its
+lines in that revision. The report printed the same seven regions that
+``build/cov/uncovered.txt`` holds, and the annotated sources are written to
+``build/cov/annotate/``. The lines of ``agt_rank.sv`` have moved since
+a49dee9.
 
 ================================ ========= ========== =====================================================
 File                             Lines     Point      Test that would reach it
 ================================ ========= ========== =====================================================
-``agt_admit_acct.sv``            119-120   if arm     a threshold taken with no free shared cell. The arm
-                                                      runs in ``hold_no_shared``, where the function is
-                                                      entered 1,566 times more than its else arm is taken
-                                                      on seed 1, but Verilator leaves the counter of an arm
-                                                      that ends in ``return`` at zero.
+``agt_admit_acct.sv``            129-130   if arm     a threshold taken with no free shared cell. The arm
+                                                      runs in ``hold_no_shared``. Over the merged data the
+                                                      function is entered 219,853,848 times and its else
+                                                      arm is taken 219,730,458 times, but Verilator leaves
+                                                      the counter of an arm that ends in ``return`` at
+                                                      zero.
 ``agt_csr_errors.sv``            222       then arm   enough uncorrectable ECC events to saturate
                                                       ``ECC_FATAL_COUNT``
-``agt_csr_regs.sv``              228       then arm   enough corrected ECC events to saturate
+``agt_csr_regs.sv``              310       then arm   enough corrected ECC events to saturate
                                                       ``ECC_CORR_COUNT``
-``agt_csr_regs.sv``              278       block      a class-table write to an unused word at the
+``agt_csr_regs.sv``              360       block      a class-table write to an unused word at the
                                                       ``agt_csr_regs`` ports (the APB decoder refuses
                                                       these, so this may instead be excluded)
-``agt_pace_event.sv``            454       else arm   a PACE_INTERVAL access while events hold the flow
+``agt_pace_event.sv``            462       else arm   a PACE_INTERVAL access while events hold the flow
                                                       table port for more than one cycle
-``agt_ram_1p_macro.sv``          34-38, 40 block      none, constant function run at elaboration
-``agt_ram_1p_macro.sv``          69        else arm   none, the operator is constant for the shapes built
-``agt_ram_1r1w_macro.sv``        28-34,    block      none, constant functions run at elaboration
-                                 38-44
-``agt_rank.sv``                  422       else arm   a class table access while tag updates hold the
+``agt_rank.sv``                  482       else arm   a class table access while tag updates hold the
                                                       rank table port
-``agt_rank.sv``                  433       else arm   a CLASS_CFG write that moves a flow to another class
+``agt_rank.sv``                  493       else arm   a CLASS_CFG write that moves a flow to another class
                                                       while the clear port is busy
 ================================ ========= ========== =====================================================
+
+The RAM macro wrapper rows of the earlier run are gone, because the sizing
+functions moved to ``agt_ram_pkg`` and the row index of a one-row tiling is
+chosen by a generate branch.
 
 Not run
 =======
@@ -552,5 +601,6 @@ The items below were not part of the run.
 
 * Toggle, expression and FSM coverage, which are not enabled.
 * A failing run stops without writing its data file, so the known top-level
-  failures contribute no coverage when the suite runs.
+  failures contribute no coverage when the suite runs. On a49dee9 that was
+  seed 1 of ``sched_fairness_bimodal_onoff_64``.
 * Covergroups, which are not used (Section 4).
