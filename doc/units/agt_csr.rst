@@ -454,8 +454,8 @@ Seed  Checks Flushes Bus operations Result
 1234  12,580 4       579            PASS
 ===== ====== ======= ============== ======
 
-``agt_rank_weights``, which the testbench instantiates, changed after a49dee9,
-so these figures are not from the current revision.
+``agt_rank_weights``, which the testbench instantiates, and the testbench itself
+changed after a49dee9, so these figures are not from the current revision.
 
 Injected faults in the forwarding path, the class rule, the
 high-word latch, the ack collection and the ECC pulse count were each caught
