@@ -912,17 +912,171 @@ reported but does not fail the target. A single run is started as
 Results
 =======
 
-The performance figures below were measured by ``make top`` with the 28
-tests that ``dv/tb/tests.list`` held before the scheduling scenarios and the
-flush and memory error tests were added: 46 runs, every run passed. The suite
-then took about seven minutes on eight cores, of which about three were spent
-building the two binaries. The tests that fail now are listed in
-``dv/tb/known_fail.list``. A later full ``make ci`` run, with every test of
-``dv/tb/tests.list``, ended with status 0, so every run passed but those of
-the listed tests. Only its scheduling logs were read for these documents, and
-the figures below are not from it.
+The results below, up to the targeted runs, were measured on a49dee9 in a
+full ``make ci`` run, which ended with status 0 in 51 minutes on
+eight cores. The unit testbenches run through ``make unit`` and the
+top-level tests through ``make top``. The RTL of the rank unit and the
+assertions of the two RAM macro wrappers changed after a49dee9, so these
+figures were not measured on the current revision.
 
-The performance figures measured by the tests are listed below.
+Every unit testbench passed on every seed, 48 runs in all. The figures that
+each log prints on its last lines are listed below, per seed in the order of
+the seeds column. A testbench whose log prints no check count is marked so.
+
+================ ============== ====== ========================================================
+Testbench        Seeds          Passed Printed per seed
+================ ============== ====== ========================================================
+unit-admit       1, 7, 42       3 of 3 no check count, 30,800 / 32,616 / 31,167 cycles
+unit-audit       1, 7, 42, 1234 4 of 4 120,326 report checks on every seed, 8,291 / 8,208 /
+                                       8,095 / 8,269 double frees checked
+unit-cellbuf     1, 7, 42, 1234 4 of 4 no check count, the phases done and 13 injections
+                                       applied on every seed
+unit-csr         1, 7, 42, 1234 4 of 4 12,642 / 12,590 / 12,685 / 12,580 checks
+unit-egress      1, 7, 42, 1234 4 of 4 no check count, 1,226 / 1,213 / 1,212 / 1,229 budget
+                                       pops
+unit-flowq       1, 7, 42, 1234 4 of 4 692,917 / 689,539 / 692,384 / 692,450 model checks and
+                                       207,526 / 206,418 / 206,967 / 207,831 testbench checks
+unit-ingress     1, 5, 23       3 of 3 no check count, 25,426 / 25,488 / 25,840 cycles
+unit-pace        1, 7, 42       3 of 3 10,230 / 9,248 / 10,149 checks
+unit-pifo        1, 7, 42, 1234 4 of 4 no check count, 1,542 / 1,586 / 1,506 / 1,581 pops of
+                                       the 8-entry array
+unit-ram         1, 7           2 of 2 no check count, 14,874 to 15,069 reads per shape, four
+                                       shapes, 0 errors
+unit-ram_model   1, 7           2 of 2 no check count, 14,989 to 15,097 reads per shape, four
+                                       shapes, 0 errors
+unit-rank        1, 7, 42, 1234 4 of 4 5,196 / 5,177 / 5,507 / 5,464 checks
+unit-sched_model 1, 7, 42       3 of 3 155 checks on every seed
+unit-tiers       1, 7, 42, 1234 4 of 4 no check count, 11,383 / 11,422 / 11,321 / 11,431
+                                       decisions judged with 0 errors
+================ ============== ====== ========================================================
+
+The top-level suite ran 165 runs of 104 tests, and 164 passed. The one
+failure, seed 1 of ``sched_fairness_bimodal_onoff_64``, is a known failure
+listed in ``dv/tb/known_fail.list`` and reported one error. The runs are
+listed below with the check count of the SUMMARY line of each log. The
+reduced build is the one with ``FLOWS=1024``, ``CELLS=1024`` and ``TIERS=4``.
+
+=============================== ======= ================= ====== =========================================================
+Test                            Build   Seeds             Passed Checks per seed
+=============================== ======= ================= ====== =========================================================
+admission                       default 1                 1 of 1 19,739
+apb                             default 1                 1 of 1 6,665
+case_1                          default 1, 2              2 of 2 182,864 / 183,024
+case_2                          default 1, 2              2 of 2 6,748 / 6,748
+case_3                          default 1, 2              2 of 2 179,244 / 179,244
+case_4                          default 1, 2              2 of 2 251,124 / 250,772
+class_cfg_traffic               default 1, 2, 3           3 of 3 655,830 / 671,732 / 653,638
+ecc_after_fatal                 default 1                 1 of 1 59,976
+ecc_corr_0                      default 1, 2              2 of 2 219,037 / 209,692
+ecc_corr_1                      default 1, 2              2 of 2 136,875 / 112,078
+ecc_corr_2                      default 1, 2              2 of 2 136,752 / 111,831
+ecc_corr_2_reduced              reduced 1, 2              2 of 2 132,698 / 107,659
+ecc_corr_3                      default 1, 2              2 of 2 136,880 / 112,087
+ecc_corr_3_reduced              reduced 1, 2              2 of 2 132,849 / 107,611
+ecc_corr_4                      default 1, 2              2 of 2 136,952 / 112,392
+ecc_corr_5                      default 1, 2              2 of 2 137,376 / 112,485
+ecc_corr_5_reduced              reduced 1, 2              2 of 2 132,596 / 107,853
+ecc_corr_6                      default 1                 1 of 1 125,856
+ecc_corr_6_reduced              reduced 1                 1 of 1 121,916
+ecc_fatal_0                     default 1, 2              2 of 2 155,222 / 146,986
+ecc_fatal_2                     default 1, 2              2 of 2 56,356 / 45,483
+ecc_fatal_2_reduced             reduced 1, 2              2 of 2 48,092 / 37,163
+ecc_fatal_3                     default 1, 2              2 of 2 56,356 / 45,483
+ecc_fatal_3_reduced             reduced 1, 2              2 of 2 48,092 / 37,163
+ecc_fatal_4                     default 1, 2              2 of 2 79,511 / 67,720
+ecc_fatal_5                     default 1, 2              2 of 2 58,717 / 47,894
+ecc_fatal_5_reduced             reduced 1, 2              2 of 2 51,116 / 39,609
+ecc_fatal_6                     default 1                 1 of 1 89,718
+ecc_fatal_6_reduced             reduced 1                 1 of 1 82,329
+ecc_link_abort                  default 1, 2              2 of 2 60,042 / 50,192
+ecc_regs                        default 1, 2              2 of 2 179,847 / 144,201
+ecc_regs_reduced                reduced 1, 2              2 of 2 176,049 / 139,825
+errors                          default 1, 2              2 of 2 226,689 / 181,375
+flow_range                      reduced 1                 1 of 1 2,111
+flush                           default 1, 2              2 of 2 446,152 / 423,245
+flush_in_fetch                  default 1, 2              2 of 2 29,969 / 29,969
+flush_on_mac                    default 1, 2              2 of 2 88,769 / 76,920
+headroom                        default 1                 1 of 1 10,545
+hold_no_shared                  default 1, 2              2 of 2 70,334 / 70,271
+hold_tiny_pools_mtu             default 1                 1 of 1 18,314
+hold_tiny_pools_short           default 1, 2              2 of 2 67,770 / 67,906
+latency                         default 1                 1 of 1 6,906
+lossless                        default 1, 2              2 of 2 265,017 / 237,308
+lossless_all                    default 1                 1 of 1 433,224
+lossless_all_reduced            reduced 2, 3              2 of 2 401,330 / 382,771
+many_flows                      default 1                 1 of 1 429,681
+many_flows_reduced              reduced 2                 1 of 1 419,090
+pace                            default 1                 1 of 1 9,130
+pause                           default 1, 2              2 of 2 282,291 / 240,871
+pause_budget                    default 1, 2              2 of 2 45,137 / 45,137
+pools_boundary_1518             default 1, 2              2 of 2 53,288 / 54,105
+pools_boundary_jumbo            default 1, 2              2 of 2 103,140 / 108,587
+pools_headroom_jumbo            default 1, 2              2 of 2 100,885 / 106,324
+pools_one_mtu_jumbo             default 1, 2              2 of 2 97,647 / 103,106
+pools_small_1518                default 1, 2              2 of 2 52,853 / 53,722
+pools_small_jumbo               default 1, 2              2 of 2 101,648 / 107,099
+random                          default 1, 2, 3, 4, 5, 6  6 of 6 296,024 / 314,005 / 264,434 / 255,146 / 269,241 / 270,110
+random_reduced                  reduced 5, 6, 7, 8, 9, 10 6 of 6 229,444 / 206,335 / 180,214 / 197,240 / 172,651 / 215,113
+reconfig                        default 1, 2              2 of 2 215,080 / 174,061
+regs                            default 1                 1 of 1 28,182
+regs_mtu_max                    default 1                 1 of 1 8,393
+regs_shared_max                 default 1                 1 of 1 30,181
+reset                           default 1, 2              2 of 2 243,902 / 246,902
+reset_first_cycle               default 1, 2              2 of 2 70,276 / 65,543
+reset_in_flush                  default 1, 2              2 of 2 14,679 / 13,376
+sched_fairness_bimodal          default 1                 1 of 1 199,113
+sched_fairness_bimodal_onoff    default 1                 1 of 1 195,681
+sched_fairness_bimodal_onoff_64 default 1                 0 of 1 153,544
+sched_fairness_decreasing       default 1                 1 of 1 199,113
+sched_fairness_decreasing_64    default 1                 1 of 1 157,528
+sched_fairness_decreasing_onoff default 1                 1 of 1 195,766
+sched_fairness_increasing       default 1                 1 of 1 199,113
+sched_fairness_increasing_onoff default 1                 1 of 1 194,908
+sched_fairness_triangle         default 1                 1 of 1 199,113
+sched_fairness_triangle_onoff   default 1                 1 of 1 195,337
+sched_fairness_uniform          default 1                 1 of 1 199,113
+sched_fairness_uniform_onoff    default 1                 1 of 1 195,080
+sched_fairness_unimodal         default 1                 1 of 1 199,113
+sched_fairness_unimodal_onoff   default 1                 1 of 1 194,479
+sched_horizon                   default 1                 1 of 1 6,547
+sched_late_flow                 default 1, 2              2 of 2 8,308 / 8,308
+sched_pacing                    default 1                 1 of 1 152,611
+sched_pacing_mixed              default 1                 1 of 1 90,469
+sched_pacing_overload           default 1                 1 of 1 138,232
+sched_pause                     default 1                 1 of 1 100,937
+sched_rate_64_one               default 1                 1 of 1 25,120
+sched_rate_64_two               default 1                 1 of 1 25,120
+sched_rate_65_one               default 1                 1 of 1 34,336
+sched_rate_65_two               default 1                 1 of 1 34,336
+sched_refusal                   default 1                 1 of 1 6,094
+sched_tie_constant              default 1, 2              2 of 2 9,006 / 9,006
+sched_tie_finish                default 1                 1 of 1 9,006
+sched_tie_start                 default 1, 2              2 of 2 9,006 / 9,006
+sched_wrap                      default 1, 2              2 of 2 73,985 / 73,985
+shaper                          default 1                 1 of 1 566,054
+smoke                           default 1                 1 of 1 7,302
+throughput_129                  default 1                 1 of 1 402,438
+throughput_1518                 default 1                 1 of 1 306,606
+throughput_256                  default 1                 1 of 1 340,513
+throughput_64                   default 1                 1 of 1 403,781
+throughput_65                   default 1                 1 of 1 523,443
+throughput_9216                 default 1                 1 of 1 286,320
+throughput_mixed                default 1                 1 of 1 314,490
+two_source                      default 1, 2              2 of 2 41,300 / 39,630
+=============================== ======= ================= ====== =========================================================
+
+Some counts repeat where they should not be expected to. Seeds 1 and 2 of
+``case_2``, ``case_3``, ``flush_in_fetch``, ``pause_budget``,
+``sched_late_flow``, ``sched_wrap``, ``sched_tie_start`` and
+``sched_tie_constant`` give the same count and end in the same cycle.
+``ecc_fatal_2`` and ``ecc_fatal_3`` give the same counts on both seeds and
+both builds. The six backlogged ``sched_fairness`` tests give 199,113
+checks, end in cycle 118,024 and report the same worst early and late
+departure (22.2 and 45.6 cycles) although their weights differ. These repeats
+were found in the logs and their cause was not looked into.
+
+The performance figures measured by the tests in the same run are listed
+below.
 
 ======================================================= ============= ================
 Figure                                                  Target        Measured
@@ -934,7 +1088,7 @@ egress rate, 129 B                                      99.9%         99.999%
 egress rate, 256 B                                      99.9%         99.998%
 egress rate, 1,518 B                                    99.9%         100.002%
 egress rate, 9,216 B                                    99.9%         100.000%
-egress rate, mixed profile                              99.9%         99.997%
+egress rate, mixed profile                              99.9%         100.004%
 initialization after reset, default size                about 16,400  16,391 cycles
 ======================================================= ============= ================
 
@@ -942,6 +1096,9 @@ The egress rate is the wire bytes (length plus 20) of the frames that ended
 inside a window of about 40,000 cycles, divided by the line rate over the
 window. A figure slightly above 100% comes from the MAC credit of up to 128
 bytes held at the start of the window.
+
+The targeted runs that follow were made on earlier revisions, each after
+the change it names, and are kept for the figures that they record.
 
 The flush and memory error tests were run with ``dv/tb/run_top.sh``, the
 runner of ``make top``, on the two binaries that ``make top-build``
