@@ -139,7 +139,7 @@ The findings on budgets are listed below.
      - The full-size PIFO does not place and route in the machine's memory.
      - high
      - make pnr runs 1,024 flows, 1,024 cells and 4 tiers per class; the full size is synthesized and timed.
-     - make synth of every unit and the make pnr runs, given with the revision of each in the README (Measured results and Layout sections), whose figures are not repeated here
+     - make synth of every unit and the make pnr runs, given with the revision of each in the README (Synthesis and Layout sections), whose figures are not repeated here
    * - R17
      - Appends and pops need 1.5 reads and writes per cycle of one 1R1W list-record memory.
      - medium
