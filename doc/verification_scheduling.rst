@@ -558,7 +558,7 @@ sched_fairness_decreasing_onoff 100%      100%           100%
 sched_fairness_unimodal_onoff   99.446%   100%           100%
 sched_fairness_bimodal_onoff    99.633%   100%           100%
 sched_fairness_decreasing_64    100%      100%           100%
-sched_fairness_bimodal_onoff_64 99.534%   100%           100%
+sched_fairness_bimodal_onoff_64 99.761%   100%           100%
 =============================== ========= ============== =============
 
 Both timed runs of the tiered model reach the target in every test, so the
@@ -590,15 +590,40 @@ bimodal         Packets finish at 774,144 (1,024 x 756) in lists 10 (1/189)
 The on-and-off sets miss in the same way, with worst cases of 657 cycles
 early (increasing), 757 (unimodal) and 957 (bimodal).
 
-In ``sched_fairness_bimodal_onoff_64`` 72 of 15,452 packets miss, and the
-worst is 886 cycles early. The first misses are packets of list 5 (1/293)
-that had been queued for about 4,000 cycles. The block sends them about
-600 cycles before their WFQ departure, and the budget run about 200 cycles
-later than the block, within the window. The budget run moves ``V`` at the
-wire, and with ``V`` at the decision the same run scored 99.761% with the
-earlier models. Early misses of queued low-weight flows are what ``V``
-running ahead of the wire gives, but the block's ``V`` is not visible at
-the ports, so this cause is not confirmed.
+In ``sched_fairness_bimodal_onoff_64``, run by
+``make BUILD=build top-sched_fairness_bimodal_onoff_64-seed1``, the block
+scores 99.761%: 37 of 15,451 packets miss, all early, and the worst is 751
+cycles early (packet 12960 of flow 23, list 3). Every miss is a packet of the
+four lists of lowest weight, 0 (1/752), 1 (1/484), 3 (1/349) and 5 (1/293),
+that had been queued for 2,174 to 11,756 cycles. Each has the same rank
+value in the block and in the budget run, and the block sends it 162 to 264
+cycles sooner than the run, because its ``V`` runs ahead of the run's: by
+2,474 on average from cycle 31,000 on and by up to 4,736, with ``V`` moving
+about 17.8 a cycle. A flow back from idle starts at ``V``, so its tags are
+later in the block, and the queued flows of low weight go ahead of it.
+
+The cause is the delay before a flow is ranked. The block ranks a flow that
+a packet activates 23 to 103 cycles after the packet's last beat at its
+source port (median 41, over 1,058 activations), and a continuing flow 17 to
+19 cycles after its decision (3 to the dequeue and 14 to 16 from it). The
+budget run ranks both in the same cycle. The first case is packet 2588 of
+flow 218 (list 30, 1/68), back from idle with its last beat in cycle 28,317.
+The budget run ranks it in that cycle at ``V`` 52,224. The block ranks it in
+cycle 28,348, after ``V`` moved to 53,248 in cycle 28,330, so the flow's next
+tags are all 1,024 later. The order first differs at departure 2443 of
+15,451: the budget run sends the flow's packet 2813 at finish tag 82,688
+ahead of list 16 at 82,944, and the block holds it at 83,712 behind list 16.
+The interface specification bounds neither delay. On the same record the
+budget run with every activation 23 cycles late scores 99.761% (worst 716
+early), and with 41 cycles 99.541%. With each activation in the cycle in
+which the block ranked it and 17-cycle continuations it scores 99.664%,
+while 17-cycle continuations alone leave it at 100%. The entry rule of the
+interface specification (Section 6.3) plays no part: the overflow queue of
+``agt_tiers`` was empty at every decision, no more than three lists waited,
+and each of the 10 decisions that passed over a waiting list with an earlier
+key came 2 or 3 cycles after that list's append, before its first compare.
+The block keeps its specification, and the budget run assumes ranking with
+no delay, which the specification does not promise.
 
 The rule check passes over such a decision without an error in the
 fairness runs, because more than four lists may wait at almost every
