@@ -577,21 +577,42 @@ WFQ, and the worst of the on-and-off sets 456.5 cycles early
 order first leaves the budget run's at departure 7 of 15,876, and every
 packet is still within the window.
 
-In ``sched_fairness_bimodal_onoff_64`` 37 of 15,451 packets miss the window,
-and the worst leaves 751 cycles early. The order first leaves the budget
-run's at departure 2,443, where the block sends list 16 (value 82,944) and
-the budget run list 30 (value 82,688), which the model appended two cycles
-before that decision. The first three misses are packets of list 5 (1/293)
-and list 3 (1/349) that waited 2,406 to 5,101 cycles from their arrival to
-their first beat. The block
-sends each of them 604 to 636 cycles before its WFQ departure and ahead of at
-least twelve packets that WFQ sends first and to which the budget run gives
-smaller values. The budget run sends the same packets about 200 cycles later
-than the block, within the window. The block's rank values are not visible
-at the ports, so the cause is not known. The block's figure equals the
-99.761% that the budget run gave in the earlier models when it moved ``V``
-at the decision, which was not investigated further. The test stays a known
-failure.
+In ``sched_fairness_bimodal_onoff_64`` (``make top``, seed 1) the block
+scores 99.761%: 37 of 15,451 packets miss, all early, and the worst is 751
+cycles early (packet 12960 of flow 23, list 3). Every miss is a packet of the
+four lists of lowest weight, 0 (1/752), 1 (1/484), 3 (1/349) and 5 (1/293),
+that had been queued for 2,174 to 11,756 cycles. Each has the same rank
+value in the block and in the budget run, and the block sends it 162 to 264
+cycles sooner than the run, because its ``V`` runs ahead of the run's: by
+2,474 on average from cycle 31,000 on and by up to 4,736, with ``V`` moving
+about 17.8 a cycle. A flow back from idle starts at ``V``, so its tags are
+later in the block, and the queued flows of low weight go ahead of it.
+
+The cause is the delay before a flow is ranked. The block ranks a flow that
+a packet activates 23 to 103 cycles after the packet's last beat at its
+source port (median 41, over 1,058 activations), and a continuing flow 17 to
+19 cycles after its decision (3 to the dequeue and 14 to 16 from it). The
+budget run ranks both in the same cycle. The first case is packet 2588 of
+flow 218 (list 30, 1/68), back from idle with its last beat in cycle 28,317.
+The budget run ranks it in that cycle at ``V`` 52,224. The block ranks it in
+cycle 28,348, after ``V`` moved to 53,248 in cycle 28,330, so the flow's next
+tags are all 1,024 later. The order first differs at departure 2443 of
+15,451: the budget run sends the flow's packet 2813 at finish tag 82,688
+ahead of list 16 at 82,944, and the block holds it at 83,712 behind list 16.
+The interface specification bounds neither delay. On the same record the
+budget run with every activation 23 cycles late scores 99.761% (worst 716
+early), and with 41 cycles 99.541%. With each activation in the cycle in
+which the block ranked it and 17-cycle continuations it scores 99.664%,
+while 17-cycle continuations alone leave it at 100%. The entry rule of the
+interface specification (Section 6.3) plays no part: the overflow queue of
+``agt_tiers`` was empty at every decision, no more than three lists waited,
+and each of the 10 decisions that passed over a waiting list with an earlier
+key came 2 or 3 cycles after that list's append, before its first compare.
+The block keeps its specification, and the budget run assumes ranking with
+no delay, which the specification does not promise. These figures come from
+a trace of seed 1 with printing added to a copy of the testbench, and the
+delayed budget runs from the model's activation and continuation latency
+settings run on the block's record outside the suite.
 
 The rule check passes over a decision of this kind without an error in the
 fairness runs, because more than four lists may wait at almost every
