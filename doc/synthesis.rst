@@ -123,7 +123,7 @@ Target                     Parameters                 Cells    Macros As mapped 
 ``agt_cellbuf_links``      ``CELLS=1024``             1,898    4      +372.5     ``make synth``, 0889398
 ``agt_cellbuf_walker``     none                       306      0      +898.3     ``make synth``, 0889398
 ``agt_pace_event``         ``FLOWS=1024``             13,166   12     +192.1     ``make synth``, 0889398
-``agt_pace_wheel``         ``FLOWS=1024``             26,930   28     -1,038.1   ``make synth``, 1d0e952
+``agt_pace_wheel``         ``FLOWS=1024``             21,474   28     +188.0     ``make synth``, a49dee9
 ``agt_pace_shaper``        none                       22,247   0      +404.7     ``make synth``, 0889398
 ``agt_csr_stats``          none                       31,801   0      +588.1     ``make synth``, 1d0e952
 ``agt_csr_regs``           ``FLOWS=1024 CELLS=1024``  10,562   0      +74.6      ``make synth``, 0889398
@@ -143,9 +143,10 @@ output arbiter, and less than 613 and 670 cells for ``agt_cellbuf`` and
 ``agt_csr``, whose counts also hold the links, walker, configuration bus and
 flush modules flattened into them.
 
-``agt_pace_wheel`` fails as mapped on the path from ``i_now`` to the write
-mask of the wheel slot RAM, the path on which agt_pace fails as a unit, and
-has +304.7 ps with its nets of 16 or more loads buffered. The thin margin of
+``agt_pace_wheel`` had -1,038.1 ps as mapped with the earlier 1R1W wrapper
+(1d0e952), on the path from ``i_now`` to the write mask of the wheel slot
+RAM. With the falling-edge writes it has +188.0 ps, from ``i_now`` to
+``o_file_ready``. The thin margin of
 ``agt_csr_regs`` is on a path through the unit from the decoded access to
 ``o_flush_start``, which the port budget gives 1,000 ps.
 
@@ -639,10 +640,12 @@ agt_ingress run from ``i_fatal`` through the staging write arbiter to
 ``o_src_tready``, because the arbiter grants a source in the cycle its beat is
 offered.
 
-The units that instantiate a 1R1W or 1P wrapper were synthesized again
-after the 1R1W macros moved to falling-edge writes and the wrappers gained
-their reset (section 4). The table below gives these runs, each with the
-commit of its RTL. The main table above keeps the earlier figures.
+The units were synthesized again after the 1R1W macros moved to
+falling-edge writes and the wrappers gained their reset (section 4), and
+agt_rank, agt_csr, agt_tiers, agt_pifo and agt_egress again after the
+scheduling and weight table changes. The table below gives these runs, each
+with the commit it was measured on. The RTL of each unit is unchanged since
+its row's commit, and the main table above keeps the earlier figures.
 
 =========== ============ ======= ====== =========== =========== ====================================== ==========
 Unit        Parameters   Cells   Macros As mapped   Buffered    Worst path as mapped (start, end)      RTL
@@ -659,10 +662,23 @@ agt_admit   defaults     26,736  16     +294.3      +294.3      ``i_class_cfg`` 
 agt_ingress defaults     26,662  8      +507.2      +507.2      ``i_fatal`` to ``o_src_tready[3]``     a22dbd8
                                                                 (port to port)
 agt_cellbuf defaults     143,711 324    +611.0      +612.7      bank 0 skid to ``o_wr_done_seq``       a22dbd8
-agt_rank    defaults     36,168  144    +408.6      +408.6      ``i_inv_weight`` to ``tag_span_r``     a22dbd8
-agt_csr     defaults     82,630  128    +967.8      +1,082.8    flow byte write address register to    a22dbd8
-                                                                a register file ``waddr_in`` (falling
-                                                                edge)
+agt_rank    defaults     74,308  144    +555.4      +587.8      ``i_req_valid`` to the tag memory      abe9e35
+                                                                read address
+agt_rank    FLOWS=1024   34,929  9      +741.7      +741.7                                             abe9e35
+            TIERS=4
+agt_csr     defaults     55,984  128    +857.6      +857.6      ``i_class_busy`` to the APB read data  a49dee9
+agt_csr     FLOWS=1024   49,285  8      +989.2      +989.2                                             abe9e35
+            CELLS=1024
+            TIERS=4
+agt_tiers   defaults     311,892 146    +345.2      +377.1      ``i_app`` to a node write address      a49dee9
+                                                                register
+agt_tiers   FLOWS=1024   47,121  10     +469.6      +469.6                                             abe9e35
+            TIERS=4
+agt_egress  defaults     22,051  0      +261.9      +261.9      ``i_pop_ev`` to ``o_budget_near``      a49dee9
+agt_pifo    defaults     232,631 0      +657.5      +888.1      ``i_push`` to a group's ``o_le``       abe9e35
+agt_cellbuf CELLS=1024   95,116  40     +743.0      +743.0                                             abe9e35
+agt_admit   FLOWS=1024   25,637  1      +294.3      +294.3                                             abe9e35
+            CELLS=1024
 =========== ============ ======= ====== =========== =========== ====================================== ==========
 
 Each row was measured by ``make synth UNIT=<unit>`` with the parameters
@@ -675,7 +691,8 @@ step was stopped. In the agt_flowq netlist the worst path to a write pin of
 a register file (a packet-next write mask) has +943.7 ps against the falling
 edge, read with a ``report_checks`` to the write pins of the same netlist.
 In agt_csr a falling-edge write path is the worst as mapped, with +967.8 ps
-of the 1,250 ps. agt_tiers was not synthesized again.
+of the 1,250 ps at a22dbd8. agt_rank holds the 4,096-bit weight table that
+agt_csr held before, so about 26,000 cells moved from agt_csr to agt_rank.
 
 The runs below did not give figures in this revision, and the cause is given
 for each.
