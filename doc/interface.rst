@@ -913,11 +913,12 @@ MEM Written by                                 Reported by
                                                operations of the flow's previous one takes
                                                the record forwarded and overwrites the
                                                error without a report
-3   an enqueue to a flow with a packet         the dequeue of the packet ahead, once; a
-    queued, at the packet ahead                dequeue that reads the link in the cycle it
-                                               is written takes it from the write register,
-                                               and the error stays in the word without a
-                                               report until the link is written again
+3   an enqueue to a flow with a packet         the dequeue or DISCARD flush step that pops
+    queued, at the packet ahead                the packet ahead, once; a pop that reads the
+                                               link in the cycle it is written takes it from
+                                               the write register, and the error stays in
+                                               the word without a report until the link is
+                                               written again
 4   an append of a flow to a tier list that    the refill as the list advances, and the
     holds another flow, at the flow ahead, and scrubber, which reads every word within
     a scrubber write-back                      ``4 x FLOWS`` cycles and writes a corrected
@@ -928,12 +929,23 @@ MEM Written by                                 Reported by
     parked, behind another flow                once
 6   the clear of each slot as it is released,  the next filing into the slot, or its next
     every SLOT_CYCLES cycles with or without   release ``WHEEL_SLOTS x SLOT_CYCLES`` cycles
-    traffic, and every filing into a slot      later (1,048,576 cycles at the default size)
+    traffic, and every filing into a slot      later (1,048,576 cycles at the default size);
+                                               a filing or release that reads the slot in
+                                               the cycle a filing writes it takes the slot
+                                               forwarded and overwrites the error without
+                                               a report
 === ========================================== ==============================================
 
-A word that is written and read in the same cycle is forwarded to the read,
-so that read does not report it. A corrected word is not written back except
-in memories 2 and 4, and stays in error until it is written again.
+A read returns the word as it stood before the cycle of the read, without a
+write of the same word in that cycle. Memories 0, 1 and 5 are never read in
+the cycle their word is written, nor is memory 4 by the refill. In memories 2,
+3 and 6 a read that misses a write of its word takes the written value
+forwarded from the unit's own registers, and the word read is not reported,
+as the table gives. The scrubber of memory 4 has no such path. A scrubber read
+in the cycle of an append to the same node checks the old word and reports an
+error in it, and nothing is written back because the append has replaced the
+word. A corrected word is not written back except in memories 2 and 4, and
+stays in error until it is written again.
 
 A corrected error changes nothing at the packet ports, because the corrected
 value is used. It adds to ECC_CORR_COUNT, sets IRQ_STATUS.ECC_CORR and is
