@@ -182,7 +182,7 @@ SYN_PARAMS  ?=
 NUM_CORES   ?= 3
 export NUM_CORES
 
-SYN_MACRO_SRCS := rtl/prim/agt_ram_1p_macro.sv rtl/prim/agt_ram_1r1w_macro.sv
+SYN_MACRO_SRCS := rtl/prim/agt_ram_1p_macro.sv rtl/prim/agt_ram_1r1w_macro.sv rtl/prim/agt_clk_inv.sv
 SYN_SRCS       := $(abspath $(RTL_SRCS) $(filter-out $(RTL_SRCS),$(SYN_MACRO_SRCS)))
 
 syn_empty :=

@@ -13,7 +13,7 @@ export DESIGN_NAME          = $(SYN_DESIGN)
 export DESIGN_NICKNAME      = $(SYN_NICKNAME)
 export VERILOG_FILES        = $(SYN_SOURCES)
 export VERILOG_TOP_PARAMS   = $(SYN_PARAMS)
-export VERILOG_DEFINES      = -D AGT_ASAP7_MACROS -D SYNTHESIS
+export VERILOG_DEFINES      = -D AGT_ASAP7_MACROS -D AGT_ASAP7_CELLS -D SYNTHESIS
 export SDC_FILE             = $(SYN_ROOT)/syn/constraint.sdc
 
 # -----------------------------------------------------------------------------

@@ -109,14 +109,11 @@ module agt_ram_1r1w_macro
   // on the falling edge of i_clk, half a cycle after the registers load, so
   // a write lands between two read edges. A read never meets a write in one
   // edge, and it returns every write registered before its own edge.
-  logic                            write_clk;
   logic [WGRPS-1:0]                wgrp_hit;
   logic [ ROWS-1:0]                wen_row_r;
   logic [WGRPS-1:0][RF_ADDR_W-1:0] wgrp_addr_r;
   logic [WGRPS-1:0][    WIDTH-1:0] wgrp_data_r;
   logic [WGRPS-1:0][    LANES-1:0] wgrp_lane_r;
-
-  assign write_clk = ~i_clk;
 
   for (genvar grp = 0; grp < WGRPS; grp++) begin : g_wgrp
     assign wgrp_hit[grp] = wreq_valid && ((32'(wrow) >> WGRP_SH) == grp);
@@ -245,6 +242,14 @@ module agt_ram_1r1w_macro
     localparam int unsigned RGRP = row >> RGRP_SH;
 
     for (genvar col = 0; col < COLS; col++) begin : g_col
+      logic write_clk;
+
+      // One inverter per macro, so that each is placed beside its macro
+      agt_clk_inv u_write_clk (
+          .i_clk(i_clk),
+          .o_clk(write_clk)
+      );
+
       fakeregfile_128x64 u_macro (
           .rclk     (i_clk),
           .wclk     (write_clk),

@@ -3,6 +3,7 @@ rtl/prim/agt_ram_pkg.sv
 rtl/prim/agt_ram_1p.sv
 rtl/prim/agt_ram_1r1w.sv
 rtl/prim/agt_ram_1p_macro.sv
+rtl/prim/agt_clk_inv.sv
 rtl/prim/agt_ram_1r1w_macro.sv
 dv/macros/agt_macro_1p_model.sv
 dv/macros/fakeram7_256x256.sv
