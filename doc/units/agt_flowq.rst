@@ -304,7 +304,9 @@ from this specification. The model replays requests in acceptance order
 (enqueue ahead of dequeue in one cycle). For a flow under a discard flush it
 checks that pops follow queue order and that every packet is sent or freed
 exactly once, because the spare slots the flush uses are not visible at the
-ports. The checks are listed below.
+ports. Flips go into stored words through ``i_ecc_inject``, or by a direct
+write of the memory model, and the stored words are read back from the model.
+The checks are listed below.
 
 ============================================ ========================================================
 Check                                        How
@@ -323,6 +325,31 @@ flush                                        discard and drain under traffic, em
 flush done timing                            at most 10 cycles after the last condition in quiet cases
 SECDED                                       single-bit flips in a record and a link corrected,
                                              double-bit flip reported as fatal
+forwarded record, single flip                flip injected into the write-back of the first of two
+                                             operations of a flow at resolve distances 1 to 4
+                                             (8 patterns): no report, the forwarded record used,
+                                             the word clean after the second write-back, no
+                                             report from a later operation
+forwarded record over a stale error          as above, with a single flip already in the stored
+                                             word: reported once, by the first operation only
+forwarded record, double flip                as above with two flips: no uncorrectable report
+record at distance 5                         injected flip read from memory: one corrected report
+                                             with the flow and syndrome
+link read one slot after its write           one corrected report with the cell and syndrome,
+                                             and the word keeps the flip
+forwarded link, single flip                  flip injected into a link its pop reads in the write
+                                             cycle: no report, new head from the write, the flip
+                                             kept in the word until the cell is queued again and
+                                             a packet is appended, no report after that
+forwarded link over a stale error            single or double flip in the word the pop reads in
+                                             the write cycle: not reported
+forwarded link, double flip                  as for a single flip: no uncorrectable report
 reset                                        reset in mid-traffic, no ready or valid during reset and
                                              sweep, request taken in the first cycle after it
 ============================================ ========================================================
+
+A link left in error by a forwarded pop is read again only after its cell is
+queued again and a packet is appended behind it, and that append writes the
+link. A later report of that flip can therefore not be reached from the ports,
+and the test checks the rewrite instead. The plusarg ``+forward_ecc`` runs
+the forwarded-word cases alone.

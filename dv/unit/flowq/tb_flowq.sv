@@ -54,6 +54,10 @@ module tb_flowq;
   logic                     rel_ready;
   logic                     ecc_corr;
   logic                     ecc_fatal;
+  ecc_inject_t              ecc_inject;
+  logic                     injected;
+  ecc_capt_t                capt_rec;
+  ecc_capt_t                capt_next;
 
   agt_flowq #(
       .FLOWS(FLOWS),
@@ -91,7 +95,10 @@ module tb_flowq;
       .i_rel_ready       (rel_ready),
       .o_ecc_corr        (ecc_corr),
       .o_ecc_fatal       (ecc_fatal),
-      .i_ecc_inject      ('0)
+      .i_ecc_inject      (ecc_inject),
+      .o_injected        (injected),
+      .o_ecc_capt_rec    (capt_rec),
+      .o_ecc_capt_next   (capt_next)
   );
 
   // ---------------------------------------------------------------------------
@@ -139,6 +146,7 @@ module tb_flowq;
   typedef struct {
     bit has_enq;
     int enq_flow;
+    int enq_cell;
     bit has_deq;
     int deq_flow;
     int gap;
@@ -160,6 +168,15 @@ module tb_flowq;
   int                      corr_seen;
   int                      fatal_seen;
   bit                      ecc_armed;
+  ecc_inject_t             inject_request;
+  int                      inject_seen;
+  int                      rec_reports;
+  int                      next_reports;
+  ecc_capt_t               last_capt_rec;
+  ecc_capt_t               last_capt_next;
+  int                      watch_flow;
+  logic       [       7:0] watch_status;
+  bit                      watch_hit;
   bit                      model_off;
   bit                      done_timing;
   int                      done_cond_cyc;
@@ -234,12 +251,13 @@ module tb_flowq;
     return 1'b1;
   endfunction
 
-  function automatic bit make_enq(int flow);
+  // A head of -1 takes a random free cell
+  function automatic bit make_enq(int flow, int head = -1);
     int cell_id;
     if (!enq_allowed(flow)) begin
       return 1'b0;
     end
-    cell_id = model.take_cell(rnd());
+    cell_id = (head < 0) ? model.take_cell(rnd()) : model.take_this_cell(head);
     if (cell_id < 0) begin
       return 1'b0;
     end
@@ -355,6 +373,28 @@ module tb_flowq;
         fatal_seen++;
         tb_check(model_off, "unexpected uncorrectable error");
       end
+      if (capt_rec.corr || capt_rec.fatal) begin
+        rec_reports++;
+        last_capt_rec = capt_rec;
+      end
+      if (capt_next.corr || capt_next.fatal) begin
+        next_reports++;
+        last_capt_next = capt_next;
+      end
+
+      // Injection handshake, disarmed as the register block does
+      if (injected) begin
+        inject_seen++;
+        tb_check(ecc_inject.armed, "injection applied while not armed");
+        inject_request.armed = 1'b0;
+      end
+      ecc_inject <= inject_request;
+
+      // A record write-back can replace the flipped word one cycle after it
+      // is stored, so the watched word is sampled every cycle
+      if (watch_flow >= 0 && word_status(rec_word(watch_flow), REC_CODE_W) == watch_status) begin
+        watch_hit = 1'b1;
+      end
 
       // Accepted requests
       enq_take   = enq_valid && enq_ready;
@@ -440,7 +480,7 @@ module tb_flowq;
           step_t step;
           step = steps.pop_front();
           if (step.has_enq) begin
-            step_enq_open = make_enq(step.enq_flow);
+            step_enq_open = make_enq(step.enq_flow, step.enq_cell);
             tb_check(step_enq_open, "directed enqueue not possible");
           end
           if (step.has_deq) begin
@@ -567,10 +607,12 @@ module tb_flowq;
     directed = 1'b0;
   endtask
 
-  function automatic void add_step(bit has_enq, int enq_flow, bit has_deq, int deq_flow, int gap);
+  function automatic void add_step(bit has_enq, int enq_flow, bit has_deq, int deq_flow, int gap,
+                                   int enq_cell = -1);
     step_t step;
     step.has_enq  = has_enq;
     step.enq_flow = enq_flow;
+    step.enq_cell = enq_cell;
     step.has_deq  = has_deq;
     step.deq_flow = deq_flow;
     step.gap      = gap;
@@ -638,6 +680,375 @@ module tb_flowq;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Stored codewords
+  // ---------------------------------------------------------------------------
+  // Overall parity and Hamming syndrome of a codeword, {parity, syndrome}
+  function automatic logic [7:0] word_status(logic [ECC_CODE_MAX_W-1:0] code, int width);
+    logic [6:0] syndrome;
+    logic       parity;
+    syndrome = '0;
+    parity   = 1'b0;
+    for (int pos = 0; pos < width; pos++) begin
+      if (code[pos]) begin
+        syndrome ^= 7'(pos);
+        parity   ^= 1'b1;
+      end
+    end
+    return {parity, syndrome};
+  endfunction
+
+  // Clean codeword of a data value
+  function automatic logic [ECC_CODE_MAX_W-1:0] code_word(int unsigned data, int width);
+    logic [ECC_CODE_MAX_W-1:0] code;
+    logic [               7:0] status;
+    int                        data_bit;
+    code     = '0;
+    data_bit = 0;
+    for (int pos = 1; pos < width; pos++) begin
+      if ((pos & (pos - 1)) != 0) begin
+        code[pos] = data[data_bit];
+        data_bit++;
+      end
+    end
+    status = word_status(code, width);
+    for (int check = 0; (1 << check) < width; check++) begin
+      code[1<<check] = status[check];
+    end
+    status  = word_status(code, width);
+    code[0] = status[7];
+    return code;
+  endfunction
+
+  function automatic logic [ECC_CODE_MAX_W-1:0] rec_word(int flow);
+    return ECC_CODE_MAX_W'(dut.u_pipe.u_rec_ram.g_model.mem_r[flow]);
+  endfunction
+
+  function automatic logic [ECC_CODE_MAX_W-1:0] next_word(int cell_id);
+    return ECC_CODE_MAX_W'(dut.u_pipe.u_next_ram.g_model.mem_r[cell_id]);
+  endfunction
+
+  function automatic logic [ECC_CODE_MAX_W-1:0] flip_mask(int first, int second);
+    logic [ECC_CODE_MAX_W-1:0] mask;
+    mask = ECC_CODE_MAX_W'(1) << first;
+    if (second >= 0) begin
+      mask |= ECC_CODE_MAX_W'(1) << second;
+    end
+    return mask;
+  endfunction
+
+  // A second bit different from the first
+  function automatic int other_bit(int first, int width);
+    return (first + 1 + int'(rnd_below(width - 1))) % width;
+  endfunction
+
+  function automatic string flip_name(bit double_flip, bit stale);
+    string name;
+    name = double_flip ? "double" : "single";
+    if (stale) begin
+      name = {name, " stale"};
+    end
+    return name;
+  endfunction
+
+  function automatic int head_cell(int flow);
+    return model.pkts[model.queue[flow][model.pop_index[flow]]].cell_id;
+  endfunction
+
+  function automatic int tail_cell(int flow);
+    return model.pkts[model.queue[flow][$]].cell_id;
+  endfunction
+
+  task automatic arm_inject(ecc_mem_e mem, logic [ECC_CODE_MAX_W-1:0] flip);
+    inject_request.mem   = mem;
+    inject_request.flip  = flip;
+    inject_request.armed = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  // An injection that was never applied must not reach a later case
+  task automatic disarm_inject(string name, int inject_base);
+    tb_check(inject_seen == inject_base + 1, $sformatf(
+             "%s: %0d injections applied", name, inject_seen - inject_base));
+    inject_request.armed = 1'b0;
+    wait_cycles(2);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Errors in forwarded flow records
+  // ---------------------------------------------------------------------------
+  // Operation a of a flow takes the flips in its record write-back and
+  // operation b of the same flow follows it slots slots later (1 is an
+  // enqueue, 0 a dequeue). Within four operations b takes the record
+  // forwarded, no error is reported and b's write-back clears the word. At
+  // five, b reads the word and reports it once.
+  //
+  // With stale set, the word a and b read from memory first gets a single
+  // flip of its own. Operation a reports it once. Operation b reads the same
+  // stale word, because its read misses a's write, and must not report it.
+  task automatic rec_case(int flow, bit a_enq, bit b_enq, int slots, bit double_flip, bit stale);
+    string                     name;
+    int                        distance;
+    bit                        forwarded;
+    int                        first;
+    int                        second;
+    logic [ECC_CODE_MAX_W-1:0] flip;
+    int                        corr_base;
+    int                        fatal_base;
+    int                        rec_base;
+    int                        inject_base;
+    int                        stale_bit;
+
+    distance  = 2 * slots + int'(!b_enq) - int'(!a_enq);
+    forwarded = distance <= 4;
+    name      = $sformatf("record %s %s%s at %0d", flip_name(double_flip, stale),
+                          a_enq ? "E" : "D", b_enq ? "E" : "D", distance);
+    load_flow(flow, 3);
+    wait_cycles(12);
+    stale_bit = int'(rnd_below(REC_CODE_W));
+    if (stale) begin
+      dut.u_pipe.u_rec_ram.g_model.mem_r[flow] = dut.u_pipe.u_rec_ram.g_model.mem_r[flow] ^
+                                                 REC_CODE_W'(flip_mask(stale_bit, -1));
+    end
+
+    first       = int'(rnd_below(REC_CODE_W));
+    second      = double_flip ? other_bit(first, REC_CODE_W) : -1;
+    flip        = flip_mask(first, second);
+    corr_base   = corr_seen;
+    fatal_base  = fatal_seen;
+    rec_base    = rec_reports;
+    inject_base = inject_seen;
+    ecc_armed   = !forwarded || stale;
+    watch_flow   = flow;
+    watch_status = word_status(flip, REC_CODE_W);
+    watch_hit    = 1'b0;
+
+    arm_inject(MEM_FLOW_RECORD, flip);
+    if (slots == 0) begin
+      add_step(1'b1, flow, 1'b1, flow, 3);
+    end else begin
+      add_step(a_enq, flow, !a_enq, flow, slots - 1);
+      add_step(b_enq, flow, !b_enq, flow, 3);
+    end
+    run_directed();
+    wait_cycles(ECC_LAT_MAX);
+    disarm_inject(name, inject_base);
+    watch_flow = -1;
+
+    tb_check(watch_hit, $sformatf("%s: flips not stored in the record of flow %0d", name, flow));
+    tb_check(fatal_seen == fatal_base, $sformatf("%s: uncorrectable error reported", name));
+    if (stale) begin
+      tb_check(corr_seen == corr_base + 1 && rec_reports == rec_base + 1, $sformatf(
+               "%s: stale record reported %0d times", name, rec_reports - rec_base));
+      tb_check(last_capt_rec.corr && int'(last_capt_rec.addr) == flow &&
+               int'(last_capt_rec.syndrome) == stale_bit, $sformatf(
+               "%s: capture flow %0d syndrome %0d", name, last_capt_rec.addr,
+               last_capt_rec.syndrome));
+    end else if (forwarded) begin
+      tb_check(corr_seen == corr_base && rec_reports == rec_base, $sformatf(
+               "%s: forwarded record reported %0d times", name, rec_reports - rec_base));
+    end else begin
+      tb_check(corr_seen == corr_base + 1 && rec_reports == rec_base + 1, $sformatf(
+               "%s: record read from memory reported %0d times", name, rec_reports - rec_base));
+      tb_check(last_capt_rec.corr && int'(last_capt_rec.addr) == flow &&
+               int'(last_capt_rec.syndrome) == first, $sformatf(
+               "%s: capture flow %0d syndrome %0d", name, last_capt_rec.addr,
+               last_capt_rec.syndrome));
+    end
+    tb_check(word_status(rec_word(flow), REC_CODE_W) == '0, $sformatf(
+             "%s: record of flow %0d still in error after the next write-back", name, flow));
+
+    // A later operation reads the record from memory
+    ecc_armed  = 1'b0;
+    corr_base  = corr_seen;
+    rec_base   = rec_reports;
+    add_step(1'b0, 0, 1'b1, flow, 3);
+    run_directed();
+    wait_cycles(ECC_LAT_MAX);
+    tb_check(corr_seen == corr_base && rec_reports == rec_base && fatal_seen == fatal_base,
+             $sformatf("%s: later operation reported an error", name));
+    drain(name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Errors in forwarded packet links
+  // ---------------------------------------------------------------------------
+  // The flow holds one packet. An enqueue and a dequeue in one slot write and
+  // read the link of that packet in the same cycle, and the flips go into the
+  // write. The dequeue takes the link forwarded with no report, and the flips
+  // stay in the word until the cell is queued again and a packet is appended
+  // behind it. With stale set, the word as it stood before the write holds
+  // flips of the same kind, and the dequeue reads it and must not report it.
+  task automatic link_forward_case(int flow, int reuse_flow, bit double_flip, bit stale);
+    string                     name;
+    int                        first;
+    int                        second;
+    logic [ECC_CODE_MAX_W-1:0] flip;
+    logic [ECC_CODE_MAX_W-1:0] stored;
+    int                        cell_id;
+    int                        corr_base;
+    int                        fatal_base;
+    int                        next_base;
+    int                        inject_base;
+
+    name = $sformatf("link %s, read in the write cycle", flip_name(double_flip, stale));
+    load_flow(flow, 1);
+    wait_cycles(12);
+    cell_id = head_cell(flow);
+    if (stale) begin
+      first  = int'(rnd_below(NEXT_CODE_W));
+      second = double_flip ? other_bit(first, NEXT_CODE_W) : -1;
+      dut.u_pipe.u_next_ram.g_model.mem_r[cell_id] = NEXT_CODE_W'(
+          code_word(rnd_below(CELLS), NEXT_CODE_W) ^ flip_mask(first, second));
+    end
+
+    first       = int'(rnd_below(NEXT_CODE_W));
+    second      = double_flip ? other_bit(first, NEXT_CODE_W) : -1;
+    flip        = flip_mask(first, second);
+    corr_base   = corr_seen;
+    fatal_base  = fatal_seen;
+    next_base   = next_reports;
+    inject_base = inject_seen;
+    ecc_armed   = 1'b0;
+
+    arm_inject(MEM_PACKET_NEXT, flip);
+    add_step(1'b1, flow, 1'b1, flow, 3);
+    run_directed();
+    wait_cycles(ECC_LAT_MAX);
+    disarm_inject(name, inject_base);
+    stored = code_word(tail_cell(flow), NEXT_CODE_W) ^ flip;
+    tb_check(head_cell(flow) == tail_cell(flow) && model.queued(flow) == 1, $sformatf(
+             "%s: flow %0d does not hold the appended packet alone", name, flow));
+    tb_check(next_word(cell_id) == stored, $sformatf(
+             "%s: link of cell %0d is %h, not the written link %0d with the flips", name,
+             cell_id, next_word(cell_id), tail_cell(flow)));
+
+    // The last packet leaves without reading a link
+    add_step(1'b0, 0, 1'b1, flow, 3);
+    run_directed();
+    wait_cycles(ECC_LAT_MAX);
+    tb_check(next_word(cell_id) == stored, $sformatf(
+             "%s: link of cell %0d changed with no write", name, cell_id));
+
+    // Queued again, the cell gets a clean link from the next append
+    add_step(1'b1, reuse_flow, 1'b0, 0, 1, cell_id);
+    add_step(1'b1, reuse_flow, 1'b0, 0, 3);
+    run_directed();
+    wait_cycles(12);
+    tb_check(head_cell(reuse_flow) == cell_id, $sformatf("%s: cell %0d not reused", name, cell_id));
+    tb_check(next_word(cell_id) == code_word(tail_cell(reuse_flow), NEXT_CODE_W), $sformatf(
+             "%s: link of cell %0d not written again", name, cell_id));
+    add_step(1'b0, 0, 1'b1, reuse_flow, 3);
+    run_directed();
+    wait_cycles(ECC_LAT_MAX);
+
+    tb_check(corr_seen == corr_base && next_reports == next_base && fatal_seen == fatal_base,
+             $sformatf("%s: %0d link reports, %0d corrected, %0d uncorrectable", name,
+                       next_reports - next_base, corr_seen - corr_base, fatal_seen - fatal_base));
+    drain(name);
+  endtask
+
+  // The same write read one slot later comes from memory: one corrected
+  // report, and the word keeps its flip because links are not written back
+  task automatic link_read_case(int flow);
+    string                     name;
+    int                        first;
+    logic [ECC_CODE_MAX_W-1:0] flip;
+    int                        cell_id;
+    int                        corr_base;
+    int                        next_base;
+    int                        inject_base;
+
+    name = "link single, read one slot later";
+    load_flow(flow, 1);
+    wait_cycles(12);
+    cell_id = head_cell(flow);
+
+    first       = int'(rnd_below(NEXT_CODE_W));
+    flip        = flip_mask(first, -1);
+    corr_base   = corr_seen;
+    next_base   = next_reports;
+    inject_base = inject_seen;
+    ecc_armed   = 1'b1;
+
+    arm_inject(MEM_PACKET_NEXT, flip);
+    add_step(1'b1, flow, 1'b0, 0, 0);
+    add_step(1'b0, 0, 1'b1, flow, 3);
+    run_directed();
+    wait_cycles(ECC_LAT_MAX);
+    disarm_inject(name, inject_base);
+
+    tb_check(corr_seen == corr_base + 1 && next_reports == next_base + 1, $sformatf(
+             "%s: link read from memory reported %0d times", name, next_reports - next_base));
+    tb_check(last_capt_next.corr && int'(last_capt_next.addr) == cell_id &&
+             int'(last_capt_next.syndrome) == first, $sformatf(
+             "%s: capture cell %0d syndrome %0d, expected cell %0d syndrome %0d", name,
+             last_capt_next.addr, last_capt_next.syndrome, cell_id, first));
+    tb_check(next_word(cell_id) == (code_word(tail_cell(flow), NEXT_CODE_W) ^ flip), $sformatf(
+             "%s: link of cell %0d changed by the read", name, cell_id));
+    ecc_armed = 1'b0;
+    drain(name);
+  endtask
+
+  // Record cases at resolve distances 1 to 4 (single, single over a stale
+  // error, double), the first distance that reads from memory, then links
+  task automatic forward_ecc_tests();
+    int flow;
+    flow = 9000;
+    for (int kind = 0; kind < 3; kind++) begin
+      bit double_flip;
+      bit stale;
+      double_flip = kind == 2;
+      stale       = kind == 1;
+      rec_case(flow++, 1'b1, 1'b0, 0, double_flip, stale);
+      rec_case(flow++, 1'b0, 1'b1, 1, double_flip, stale);
+      rec_case(flow++, 1'b1, 1'b1, 1, double_flip, stale);
+      rec_case(flow++, 1'b0, 1'b0, 1, double_flip, stale);
+      rec_case(flow++, 1'b1, 1'b0, 1, double_flip, stale);
+      rec_case(flow++, 1'b0, 1'b1, 2, double_flip, stale);
+      rec_case(flow++, 1'b1, 1'b1, 2, double_flip, stale);
+      rec_case(flow++, 1'b0, 1'b0, 2, double_flip, stale);
+    end
+    rec_case(flow++, 1'b1, 1'b0, 2, 1'b0, 1'b0);
+    rec_case(flow++, 1'b0, 1'b1, 3, 1'b0, 1'b0);
+
+    link_read_case(flow++);
+    for (int double_flip = 0; double_flip < 2; double_flip++) begin
+      for (int stale = 0; stale < 2; stale++) begin
+        link_forward_case(flow, flow + 1, double_flip[0], stale[0]);
+        flow += 2;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Result
+  // ---------------------------------------------------------------------------
+  // Coverage of the traffic phases is checked only when they ran
+  task automatic finish_run(bit full);
+    $display(
+        "counts: %0d activations, %0d continues, %0d idles, %0d empty pops, %0d sent, %0d freed, %0d aged",
+        model.activations, model.continues, model.idles, model.empty_pops, model.sends,
+        model.frees, model.aged);
+    $display("flush done latency max %0d cycles, corrected %0d, fatal %0d, injected %0d",
+             done_lat_max, corr_seen, fatal_seen, inject_seen);
+    if (full) begin
+      tb_check(model.aged > 0, "no aged arrival exercised");
+      tb_check(model.frees > 0 && model.empty_pops > 0 && model.activations > 0, "coverage");
+      tb_check(model.scheduled_empty_enqs > 0, "no enqueue to a scheduled empty flow");
+      $display("enqueues to a scheduled empty flow: %0d", model.scheduled_empty_enqs);
+    end
+    if (errors == 0 && model.errors == 0) begin
+      $display("PASS tb_flowq seed %0d: %0d model checks, %0d tb checks, %0d cycles", seed,
+               model.checks, checks, cyc);
+      $finish;
+    end else begin
+      $display("FAIL tb_flowq seed %0d: %0d model errors, %0d tb errors", seed, model.errors,
+               errors);
+      $fatal(1, "FAIL");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -681,6 +1092,16 @@ module tb_flowq;
     step_wait       = 0;
     rate_check      = 1'b0;
     ecc_armed       = 1'b0;
+    ecc_inject      = '0;
+    inject_request  = '0;
+    inject_seen     = 0;
+    rec_reports     = 0;
+    next_reports    = 0;
+    last_capt_rec   = '0;
+    last_capt_next  = '0;
+    watch_flow      = -1;
+    watch_status    = '0;
+    watch_hit       = 1'b0;
     model_off       = 1'b0;
     done_timing     = 1'b0;
     first_access    = 1'b0;
@@ -696,6 +1117,14 @@ module tb_flowq;
       @(posedge clk);
     end
     wait_cycles(2);
+
+    // +forward_ecc runs the forwarded-word injection cases alone
+    if ($test$plusargs("forward_ecc")) begin
+      old_arrivals = 1'b0;
+      forward_ecc_tests();
+      model.final_check();
+      finish_run(1'b0);
+    end
 
     // -------------------------------------------------------------------------
     // Same-flow enqueue and dequeue at every slot distance and queue depth
@@ -946,6 +1375,11 @@ module tb_flowq;
     drain("secded correction");
 
     // -------------------------------------------------------------------------
+    // SECDED: flips injected into forwarded records and links
+    // -------------------------------------------------------------------------
+    forward_ecc_tests();
+
+    // -------------------------------------------------------------------------
     // SECDED: a double-bit error is reported as fatal
     // -------------------------------------------------------------------------
     model.final_check();
@@ -956,28 +1390,7 @@ module tb_flowq;
     wait_cycles(ECC_LAT_MAX);
     tb_check(fatal_seen == 1, "double-bit error not reported");
 
-    // -------------------------------------------------------------------------
-    // Result
-    // -------------------------------------------------------------------------
-    $display(
-        "counts: %0d activations, %0d continues, %0d idles, %0d empty pops, %0d sent, %0d freed, %0d aged",
-        model.activations, model.continues, model.idles, model.empty_pops, model.sends,
-        model.frees, model.aged);
-    $display("flush done latency max %0d cycles, corrected %0d, fatal %0d", done_lat_max,
-             corr_seen, fatal_seen);
-    tb_check(model.aged > 0, "no aged arrival exercised");
-    tb_check(model.frees > 0 && model.empty_pops > 0 && model.activations > 0, "coverage");
-    tb_check(model.scheduled_empty_enqs > 0, "no enqueue to a scheduled empty flow");
-    $display("enqueues to a scheduled empty flow: %0d", model.scheduled_empty_enqs);
-    if (errors == 0 && model.errors == 0) begin
-      $display("PASS tb_flowq seed %0d: %0d model checks, %0d tb checks, %0d cycles", seed,
-               model.checks, checks, cyc);
-      $finish;
-    end else begin
-      $display("FAIL tb_flowq seed %0d: %0d model errors, %0d tb errors", seed, model.errors,
-               errors);
-      $fatal(1, "FAIL");
-    end
+    finish_run(1'b1);
   end
 
 endmodule

@@ -161,6 +161,16 @@ package tb_flowq_model_pkg;
       return cell_id;
     endfunction
 
+    function int take_this_cell(int cell_id);
+      foreach (free_cells[idx]) begin
+        if (free_cells[idx] == cell_id) begin
+          free_cells.delete(idx);
+          return cell_id;
+        end
+      end
+      return -1;
+    endfunction
+
     function void give_cell(int cell_id);
       free_cells.push_back(cell_id);
     endfunction
