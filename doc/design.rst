@@ -79,7 +79,11 @@ word in the same edge. The macros are therefore written on the falling edge
 of ``i_clk``, from write registers loaded on the rising edge before it, and
 read on the rising edge. A write lands half a cycle ahead of the next read
 edge, so no read meets a write in one edge and no read address reaches a
-write pin. At read latency 2 the write is registered once more, so that the
+write pin. Each macro's write clock comes from its own inverter
+(``agt_clk_inv``), an x4 cell in synthesis, because the clock tree ends at
+the inverter input and leaves the inverter alone to drive the macro pin. A
+single mapped x1 inverter, copied once per macro by clock tree synthesis,
+left slews of up to 480 ps against the 320 ps limit. At read latency 2 the write is registered once more, so that the
 write of the read's own cycle lands after the read. The one-port arrays are
 tiled from ``fakeram7`` SRAM macros on the rising edge only.
 
