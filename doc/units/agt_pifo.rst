@@ -61,8 +61,11 @@ candidate mux and the priority compare that marks the entries to raise. The
 longest phase B path is the 256-input AND-OR that gives the compare result of
 the candidate, the bypass decision and the 4-way shift mux of each entry, with
 the fanout of the decision to every entry. Each group shifts its own entries
-and takes the neighbour entries at its ends from the groups beside it, so
-synthesis maps one group and repeats it.
+and takes the neighbour entries at its ends from the groups beside it. The
+first entry of the array never shifts down, and the head group is marked by
+its ``HEAD`` parameter rather than a port, so that synthesis removes that
+shift mux. Given as a port, the constant left the mux in the netlist with a
+constant select, which the layout resizer does not buffer.
 
 Interface
 =========

@@ -141,7 +141,8 @@ module agt_pifo
     localparam bit TAIL = (grp == NUM_GRP - 1);
 
     agt_pifo_group #(
-        .SIZE(GRP_SIZE)
+        .SIZE(GRP_SIZE),
+        .HEAD(HEAD)
     ) u_group (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
@@ -169,8 +170,7 @@ module agt_pifo
         .o_le             (grp_le[grp]),
         .o_pop_before     (grp_pop_before[grp]),
         .o_cand_le        (grp_cand_le[grp]),
-        .i_head           (HEAD),
-        .i_prev_le        (HEAD || grp_le[PREV][GRP_SIZE-1]),
+        .i_prev_le        (grp_le[PREV][GRP_SIZE-1]),
         .i_prev_src       (grp_last_src[PREV]),
         .i_prev_valid     (valid_r[PREV*GRP_SIZE+GRP_SIZE-1]),
         .i_next_le        (!TAIL && grp_le[NEXT][0]),

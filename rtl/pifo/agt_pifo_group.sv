@@ -6,7 +6,8 @@ module agt_pifo_group
   import agt_pkg::*;
   import agt_pifo_pkg::*;
 #(
-    parameter int unsigned SIZE = 16
+    parameter int unsigned SIZE = 16,
+    parameter bit          HEAD = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -46,7 +47,6 @@ module agt_pifo_group
     output logic            o_cand_le,
 
     // Neighbour entries for the shift
-    input  logic        i_head,
     input  logic        i_prev_le,
     input  pifo_entry_t i_prev_src,
     input  logic        i_prev_valid,
@@ -193,7 +193,9 @@ module agt_pifo_group
   // Phase B: shift
   // ---------------------------------------------------------------------------
   // Insert at the first entry behind the push key, or one earlier when the
-  // popped entry sits ahead of it
+  // popped entry sits ahead of it. HEAD is a parameter, not a port, so that
+  // synthesis removes the shift down into the first entry of the head group,
+  // whose select would be a constant net that the layout resizer skips.
   always_comb begin
     for (int unsigned idx = 0; idx < SIZE; idx++) begin
       logic        le_prev;
@@ -206,7 +208,7 @@ module agt_pifo_group
       logic        sel_up;
       logic        sel_down;
 
-      le_prev    = (idx == 0) ? i_prev_le : o_le[(idx+SIZE-1)%SIZE];
+      le_prev    = (idx == 0) ? (HEAD || i_prev_le) : o_le[(idx+SIZE-1)%SIZE];
       le_next    = (idx == SIZE - 1) ? i_next_le : o_le[(idx+1)%SIZE];
       prev_src   = (idx == 0) ? i_prev_src : src[(idx+SIZE-1)%SIZE];
       next_src   = (idx == SIZE - 1) ? i_next_src : src[(idx+1)%SIZE];
@@ -222,7 +224,7 @@ module agt_pifo_group
       end
       sel_up = i_pop_do && !i_subst && !o_pop_before[idx]
           && (!i_push_do || (!i_push_ahead && le_next));
-      sel_down = i_push_do && !i_subst && !(i_head && idx == 0) && !le_prev
+      sel_down = i_push_do && !i_subst && !le_prev
           && (!i_pop_do || (i_push_ahead && (o_pop_before[idx] || pop_onehot_r[idx])));
 
       o_entry_nxt[idx] = src[idx];

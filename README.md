@@ -167,7 +167,7 @@ it was measured on, and so where the RTL of a unit changed after its row.
 
 | Unit | Size | Standard cells | Macros | Slack as mapped | Slack buffered (estimate) | Measured on | Make target |
 |---|---|---|---|---|---|---|---|
-| agt_pifo | default (256 entries) | 220,830 | 0 | +693 ps | +1,078 ps | an earlier revision; the PIFO logic is unchanged since | `make synth UNIT=agt_pifo` |
+| agt_pifo | default (256 entries) | 220,830 | 0 | +693 ps | +1,078 ps | an earlier revision, before the head group change | `make synth UNIT=agt_pifo` |
 | agt_rank | default | 36,690 | 144 | +405 ps | +405 ps | an earlier revision, before the RAM wrapper change | `make synth UNIT=agt_rank` |
 | agt_admit | default | 26,862 | 16 | +294 ps | +294 ps | the source hold change, before the RAM wrapper change | `make synth UNIT=agt_admit` |
 | agt_ingress | default | 29,462 | 8 | +507 ps | +507 ps | the source hold change, before the RAM wrapper change | `make synth UNIT=agt_ingress` |
@@ -361,7 +361,13 @@ a port or the APB for good.
     as many as the earlier run at 40% and 0.55 (2,671 at 30%, 11,716 after
     the pass). The violations are therefore not from routing capacity. The
     run was stopped after 50 minutes of detailed routing at 8 GB, so where
-    they lie was not read from a route report.
+    they lie was not read from a route report. The 90 slew violations were
+    on the shift-down select of the first entry of the head group, a net
+    whose value is constant, so repair_design skipped it. The head group is
+    now marked by a parameter and synthesis removes that mux. The placement
+    of the changed RTL (the flow's `place` target with the settings of
+    `make pnr-agt_pifo`) has no slew violation, and the full layout has not
+    been run on it.
   - agt_flowq: first detailed routing pass at 80% with 1,785 violations,
     stopped at 7 GB. agt_admit: the second pass at 40% with 4,409
     violations, +3.4 ps setup after global routing. agt_ingress: the clock
