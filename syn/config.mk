@@ -22,10 +22,11 @@ export SDC_FILE             = $(SYN_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 
-# ABC maps each kept module once instead of the flattened design. A flat run
-# of the 256-entry PIFO spent over 30 minutes in ABC without finishing, while
-# its 16 groups are one module. Modules under the platform's minimum keep
-# size are still flattened into their parent. OpenROAD reads the netlist flat.
+# ABC maps each kept module on its own instead of the flattened design. A
+# flat run of the 256-entry PIFO spent over 30 minutes in ABC without
+# finishing, and each of its 16 groups is a kept module of its own. Modules
+# under the platform's minimum keep size are still flattened into their
+# parent. OpenROAD reads the netlist flat.
 export SYNTH_HIERARCHICAL   = 1
 
 # Arrays over 4,096 bits sit in the RAM wrappers and map to macros, so the
