@@ -110,7 +110,8 @@ module at one set of parameters, so one layout serves all four.
 
 The split targets are listed below. Each cell count and slack is from ``make
 synth UNIT=<submodule> SYN_PARAMS=...`` with the parameters of its target,
-as mapped at the WC corner (section 6). None of them has been laid out yet.
+as mapped at the WC corner (section 6). The layout runs of this release are
+listed in section 7.1.
 
 ========================== ========================== ======== ====== ========== ========================
 Target                     Parameters                 Cells    Macros As mapped  Source
@@ -142,6 +143,8 @@ count less four banks synthesized alone), 563 cells for ``agt_pace`` with its
 output arbiter, and less than 613 and 670 cells for ``agt_cellbuf`` and
 ``agt_csr``, whose counts also hold the links, walker, configuration bus and
 flush modules flattened into them.
+The class table bus from ``agt_csr_regs`` (1,440 bits) is in no layout
+target either.
 
 ``agt_pace_wheel`` had -1,038.1 ps as mapped with the earlier 1R1W wrapper
 (1d0e952), on the path from ``i_now`` to the write mask of the wheel slot
@@ -297,8 +300,11 @@ word that is written in the same edge, and in a packed array the read can be
 of another lane of the written word, whose data no register holds. The 1R1W
 macros are therefore read on the rising edge of ``i_clk`` and written on its
 falling edge. The register file has its own write clock pin (``wclk``),
-which the tiling drives through one inverter from ``i_clk``, so a read and a
-write never share an edge.
+which the tiling drives from ``i_clk`` through an inverter of its own per
+macro (``agt_clk_inv``, an x4 cell in synthesis), so a read and a write never
+share an edge. The clock tree ends at the inverter input, and the cell alone
+drives the macro pin. One mapped inverter, copied per macro by clock tree
+synthesis, left slews of up to 480 ps against the 320 ps limit.
 
 A write requested in cycle ``t`` is in the write registers from the rising
 edge that ends ``t`` and reaches the macros at the falling edge in the middle
@@ -581,7 +587,7 @@ about 35,000 cells. That figure is an estimate, because the full-size unit
 was not synthesized again. The ``i_pop`` figure after the change comes from
 ``report_checks`` from the ``i_pop`` ports on the same netlist.
 
-The 57,713 cells of the layout run (section 7) came from the
+The 57,713 cells of an earlier ``make pnr-agt_tiers`` run came from the
 binary-multiplexer register files. Of the 51,095 cells before this change,
 the register files hold 31,777 with their 5,184 flops, and they keep this
 structure at both sizes. The overflow queue held 7,408 cells for 1,376 bits,
@@ -645,7 +651,10 @@ falling-edge writes and the wrappers gained their reset (section 4), and
 agt_rank, agt_csr, agt_tiers, agt_pifo and agt_egress again after the
 scheduling and weight table changes. The table below gives these runs, each
 with the commit it was measured on. The RTL of each unit is unchanged since
-its row's commit, and the main table above keeps the earlier figures.
+its row's commit except for the write clock inverter of commit 1e79bb9
+(section 4.1), which changed ``agt_ram_1r1w_macro`` after the runs of every
+unit with register-file macros, that is every unit but agt_pifo and
+agt_egress. The main table above keeps the earlier figures.
 
 =========== ============ ======= ====== =========== =========== ====================================== ==========
 Unit        Parameters   Cells   Macros As mapped   Buffered    Worst path as mapped (start, end)      RTL
@@ -694,6 +703,8 @@ In agt_csr a falling-edge write path is the worst as mapped, with +967.8 ps
 of the 1,250 ps at a22dbd8. agt_rank holds the 4,096-bit weight table that
 agt_csr held before, so about 26,000 cells moved from agt_csr to agt_rank.
 
+@@SYN_RERUN_RST@@
+
 The runs below did not give figures in this revision, and the cause is given
 for each.
 
@@ -705,52 +716,61 @@ Run                          Cause
                              hierarchical run of this revision took 40 minutes (15 minutes of CPU).
 ============================ ======================================================================
 
-The layout runs of this revision are listed below. The first agt_egress run
-stopped in clock tree synthesis with 3,462 endpoints failing hold by up to
-206 ps and the hold repair at its buffer limit. Every failing path started at
-an input port, whose delay was then measured from the ideal clock edge while
-the capturing flop sat at the end of the new tree. With the port delays
-referenced to a register clock pin (section 5), the same unit had no setup or
-hold violation after clock tree synthesis.
+Layout runs
+-----------
 
-=========================== ========= ========================================================================
-Run                         Cells     Result
-=========================== ========= ========================================================================
-``make pnr-agt_egress``     22,055    Passes ``syn/check_pnr.py``: every net routed, no router violation,
-                                      58,557 cells after layout. Worst setup slack +49.9 ps (WC) and
-                                      +574.0 ps (BC), worst hold slack +53.4 ps (WC) and +32.5 ps (BC).
-                                      The worst setup paths run from ``i_pop_ev`` to ``o_budget_ok`` and
-                                      ``o_budget_near``. The run took 46 minutes in detailed routing on 3
-                                      threads and peaked at 8.1 GB.
-``make pnr-agt_ingress``    28,595    Not finished. A first run, on the RTL before the discard wait was
-                                      narrowed to the beat's own source, completed placement, clock tree
-                                      synthesis and global routing, the last with no overflow after extra
-                                      iterations. After global routing the worst setup slack is +212.8 ps
-                                      (WC), from ``i_fatal`` to ``o_src_tready[1]``, and two endpoints fail
-                                      hold at BC by up to -1.75 ps. Both are write data pins of a
-                                      ``fakeregfile_128x64`` macro, fed by the wrapper's write register, and
-                                      the macro clock pins sit on one leaf with a 287 ps slew. It was
-                                      stopped in detailed routing. A second run on this revision failed in
-                                      clock tree synthesis, where detailed placement could not place one
-                                      inserted cell (DPL-0036).
-``make pnr-agt_pifo``       28,588    Did not finish. The first detailed routing pass ended with 11,716
-                                      violations after 75 minutes on 4 threads (2,671 at 30% of the pass),
-                                      and the run was stopped in the second pass at 8.8 GB.
-``make pnr-agt_pace``                 Did not finish. Stopped after global routing (61,443 nets, no
-                                      overflow on any layer). After clock tree synthesis the worst setup
-                                      slack was +129.05 ps, with 1,509 hold buffers inserted and maximum-slew
-                                      violations of up to -168 ps on the wheel slot RAM wrapper nets.
-``make pnr-agt_tiers``      57,713    Did not finish. The run of the binary-multiplexer register files was
-                                      stopped in global routing after about 2 hours on 2 threads, at
-                                      1.3 GB peak memory, so no routed figure exists. After clock tree
-                                      synthesis (314 hold buffers) the worst setup slack at WC was
-                                      +18.3 ps, from ``i_pop`` to the push register, and the worst hold
-                                      slack +0.1 ps. The queue and the push contest have changed since
-                                      (section 7), and the unit was not laid out again.
-other units                           agt_admit, agt_rank, agt_flowq, agt_cellbuf and agt_csr were not run
-                                      in this revision. agt_csr (82,408 cells at full size in the previous
-                                      revision) is past what the build machines can route.
-=========================== ========= ========================================================================
+The port delays of every layout target are referenced to a register clock
+pin (section 5). An earlier agt_egress run with the delays taken from the
+ideal clock edge stopped in clock tree synthesis with 3,462 endpoints failing
+hold by up to 206 ps and the hold repair at its buffer limit. Every failing
+path started at an input port, while the capturing flop sat at the end of the
+new tree. With the present reference the same unit had no setup or hold
+violation after clock tree synthesis.
+
+The layout runs of this release are listed below, each measured by the
+``make pnr-<target>`` of its row on the commit given. Instances include fill
+and tap cells, and slack is in picoseconds. A run passes when
+``syn/check_pnr.py`` passes (section 2). Every passing run has no router
+violation and no slew or capacitance violation.
+
+=============================== ================ ==================== ================= ======== ======
+Target                          Instances /      Setup WC / BC        Hold WC / BC      Commit   Result
+                                macros
+=============================== ================ ==================== ================= ======== ======
+``make pnr-agt_csr_flush``      377 / 0          +888.8 / +948.6      +50.9 / +41.2     a49dee9  pass
+``make pnr-agt_csr_cfg``        1,435 / 0        +1,307.3 / +1,540.3  +61.8 / +45.9     abe9e35  pass
+``make pnr-agt_cellbuf_walker`` 969 / 0          +868.6 / +939.5      +53.9 / +43.0     abe9e35  pass
+``make pnr-agt_csr_apb``        3,367 / 0        +852.3 / +930.7      +71.1 / +48.4     abe9e35  pass
+``make pnr-agt_cellbuf_links``  6,496 / 4        +771.0 / +900.7      +84.1 / +22.0     1e79bb9  pass
+``make pnr-agt_csr_flow_bytes`` 13,259 / 8       +833.7 / +929.0      +45.7 / +2.6      1e79bb9  pass
+``make pnr-agt_csr_errors``     9,706 / 0        +433.2 / +741.9      +47.6 / +37.1     1e79bb9  pass
+``make pnr-agt_pifo``           not recorded     +614.1 / +1,201.2    +65.1 / +44.3     abe9e35  fail
+@@LAYOUT_ROWS_RST@@
+=============================== ================ ==================== ================= ======== ======
+
+The RTL of each passing target is the same at c3b8998 as at the commit of
+its run. Only the write clock inverter of 1e79bb9 changed a unit's RTL
+between those commits, and the four targets run before it hold no
+register-file macro. The ``make pnr-agt_cellbuf_links`` run on abe9e35
+failed on 4 slew violations of up to 480 ps, on the one mapped write clock
+inverter that clock tree synthesis had copied per macro. The inverter cell
+of each macro (section 4.1) removed them.
+
+``make pnr-agt_pifo`` (``ENTRIES=32``, attempt 1, abe9e35) routed every net.
+The router violations fell from 9,520 to 1,438, 854, 17, 3, 3 and 0 over
+seven iterations, in about 60 minutes of detailed routing on 5 threads. The
+run fails the check on 90 slew violations of up to 680 ps against the
+320 ps limit. All of them are on A2 pins of AO21 cells in group 0, fed by one
+net that an AO21x1 cell drives into about 43 loads, and ``repair_design``
+repaired no net after placement or after global routing. An earlier run of
+the unit, before this release, stopped in its first detailed routing pass
+with 2,345 violations at 30% of the pass. Where those lay was not read from
+a route report, and attempt 1 no longer shows them.
+
+@@LAYOUT_TEXT_RST@@
+
+The logic of the split parents and the 1,440-bit class table bus from
+``agt_csr_regs`` are in no layout target (section 2.1).
 
 Netlist simulation
 ==================
@@ -768,7 +788,8 @@ points them to another netlist.
 * ``make gate-top UNIT=<unit> TEST=<test>`` runs one test of the top-level
   list in Verilator with that unit replaced by its netlist, at the test's
   size and cycle limit and with all of its checks. The RTL of the modules the
-  netlist defines and the unit's bound cover points are left out. A unit with
+  netlist defines, and every cover file bound into one of them, are left
+  out, so that the netlist of a split submodule builds too. A unit with
   ``make pnr`` parameters runs only in the reduced build, and the build
   fails if a netlist port is missing. ``TEST_SIZE=reduced`` runs a test of
   the default build in the reduced one. The test selection of the top-level
@@ -781,8 +802,8 @@ With them the agt_egress netlist failed the top-level smoke test on a packet
 that never left, and a build of the egress unit testbench with the netlist in
 place of the RTL, made by hand, failed at cycle 14. Verilator builds
 therefore use ``dv/gate/asap7_seq_cells.sv``, which models
-``DFFHQx4_ASAP7_75t_R``, the only sequential cell in the netlists of
-section 8.2, as its Liberty view states it (``next_state`` D on the rising
+``DFFHQx4_ASAP7_75t_R``, the only sequential cell in the netlists that
+``make gate-top`` has run, as its Liberty view states it (``next_state`` D on the rising
 edge of CLK, Q equal to the state). With it the same hand-made unit build
 passed its four seeds. Icarus keeps the platform models, because the reset
 check relies on their X behaviour.
@@ -846,74 +867,35 @@ had no reset. The register is now reset.
 Netlist runs
 ------------
 
-The netlist runs of this revision are listed below, one row per unit. Every
-netlist is at the unit's ``make pnr`` parameters and was synthesized from
-commit c16ba7b. The cell count is that of Yosys, macros included. Each unit
-ran ``make gate UNIT=<unit>``, then ``make gate-top UNIT=<unit> TEST=smoke
-TEST_SIZE=reduced`` and ``make gate-top UNIT=<unit> TEST=random_reduced
-SEED=5``, except agt_egress, whose netlist is of the default size and ran
-``make gate-top UNIT=agt_egress TEST=smoke`` and ``TEST=throughput_mixed``.
-The netlist column gives the target that wrote the netlist. ``GATE_NET``
-named the netlists of the ``make pnr`` runs.
+The ``make gate UNIT=<unit>`` runs of this release are listed below. Every
+netlist is at the unit's ``make pnr`` parameters, and the agt_pifo netlist
+comes from its ``ENTRIES=32`` layout run. The control bits column gives the
+number of bits of the outputs of section 8.1 that the testbench checks.
 
-============= ========================== ======= ====================== =============== ====================== ======================
-Unit          Parameters                 Cells   Netlist                make gate       smoke                  traffic test
-============= ========================== ======= ====================== =============== ====================== ======================
-agt_egress    none                       21,515  ``make synth``         pass            pass                   ``throughput_mixed``:
-                                                                                                               pass
-agt_admit     ``FLOWS=1024 CELLS=1024``  20,941  synthesis step of      pass,           pass                   pass
-                                                 ``make pnr-agt_admit`` init done 1,023
-agt_rank      ``FLOWS=1024 TIERS=4``     28,237  synthesis step of      pass,           not run                not run
-                                                 ``make pnr-agt_rank``  init done 1,023
-agt_tiers     ``FLOWS=1024 TIERS=4``     51,104  ``make synth``         pass,           pass                   pass
-                                                                        init done 1,023
-agt_pifo      ``ENTRIES=32``             29,578  synthesis step of      pass            pass                   pass
-                                                 ``make pnr-agt_pifo``
-agt_flowq     ``FLOWS=1024 CELLS=1024``  12,037  synthesis step of      pass,           pass                   pass
-                                                 ``make pnr-agt_flowq`` init done 1,023
-agt_cellbuf   ``CELLS=1024``             95,645  ``make synth``         pass,           pass                   pass
-                                                                        init done 1,023
-agt_pace      ``FLOWS=1024``             56,709  ``make synth``         pass,           pass                   pass
-                                                                        init done 4,095
-agt_csr       ``FLOWS=1024 CELLS=1024``  56,138  ``make synth``         pass,           pass                   pass
-              ``TIERS=4``                                               init done 1,024
-agt_ingress   ``FLOWS=1024 CELLS=1024``  28,424  ``make synth``         pass            pass                   pass
-============= ========================== ======= ====================== =============== ====================== ======================
+============= ========================== ============ ======== ======
+Unit          Parameters                 Control bits Commit   Result
+============= ========================== ============ ======== ======
+agt_ingress   ``FLOWS=1024 CELLS=1024``  25           abe9e35  pass
+agt_admit     ``FLOWS=1024 CELLS=1024``  340          abe9e35  pass
+agt_cellbuf   ``CELLS=1024``             75           abe9e35  pass
+agt_flowq     ``FLOWS=1024 CELLS=1024``  31           abe9e35  pass
+agt_rank      ``FLOWS=1024 TIERS=4``     28           abe9e35  pass
+agt_tiers     ``FLOWS=1024 TIERS=4``     19           abe9e35  pass
+agt_pifo      ``ENTRIES=32``             9            abe9e35  pass
+agt_pace      ``FLOWS=1024``             46           abe9e35  pass
+agt_egress    none                       11           a49dee9  pass
+agt_csr       ``FLOWS=1024 CELLS=1024``  1,639        abe9e35  pass
+              ``TIERS=4``
+============= ========================== ============ ======== ======
 
-Every run marked pass reached the end of its test with no scoreboard or
-assertion error. On every reduced netlist ``smoke`` ended at cycle 7,068
-with 3,206 checks and ``random_reduced`` (seed 5) at cycle 98,542 with
-228,040 checks, the same figures for every unit, as expected of netlists
-that follow their RTL cycle for cycle. On the agt_egress netlist ``smoke``
-ended at cycle 19,356 with 7,302 checks, and ``throughput_mixed`` at cycle
-216,324 with 314,755 checks and 99.999% of line rate over 40,143 cycles.
+The netlists of the eight units with register-file macros (all but agt_pifo
+and agt_egress) predate the write clock inverter of 1e79bb9 (section 4.1).
 
-The agt_rank runs were not made on this revision. Its netlist came from a
-``make pnr-agt_rank`` run that was restarted, and the netlist overwritten,
-before the top-level build.
+``make gate-top`` was not run in this release. Its last runs, on netlists of
+an earlier revision (c16ba7b), predate the RTL changes of this release and
+are not repeated here.
 
-Every ``make synth`` run above wrote its netlist and then stopped in the
-timing report (``syn/report.tcl``), where OpenROAD ended on signal 11 in its
-maximum fanout check, so ``make synth`` failed and no timing summary exists
-for these runs.
-
-After the weight table moved into agt_rank, ``make gate UNIT=agt_csr`` and
-``make gate UNIT=agt_rank`` were run again on netlists from ``make synth`` at
-the ``make pnr`` parameters, of commits abe2b71 and 0889398. Both pass, with
-1,639 and 20 control bits known for 2,048 cycles and init done at cycles
-1,024 and 1,023. The two netlists have 49,832 and 36,769 cells. Their
-``gate-top`` runs were not repeated.
-
-A reduced-size build with a new netlist took 12 to 23 minutes with one
-compile job and 5 to 15 minutes with two on the shared machine, and every
-run of a reduced build took less than 25 seconds. The default-size build of
-the agt_egress netlist took 7 minutes, and its ``throughput_mixed`` run 78
-seconds.
-
-Earlier revisions also ran eleven further full-size tests on the agt_egress
-netlist and ``flow_range``, ``random_reduced`` (seed 6),
-``lossless_all_reduced`` and ``many_flows_reduced`` on reduced netlists.
-These were not run on this revision.
+@@GT_ROWS_RST@@
 
 The checks can fail on a netlist. A copy of the agt_csr netlist whose
 ``o_fatal`` flop lost its reset gate (an OA21 gate replaced by an OR2 gate)
