@@ -1,6 +1,10 @@
 # Agouti-TM
 
-Release 1.0.
+Agouti-TM is not yet signed off for release 1.0. Four sign-off checks are
+not met: the layout of most units (`make pnr`), the full-size synthesis
+(`make synth`, not measured in this release), the netlist runs in the top
+level (`make gate-top`, not run in this release) and the fairness target of
+`sched_fairness_bimodal_onoff_64` (99.76% against 99.9%, `make top`).
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
@@ -16,254 +20,280 @@ classes with XOFF. It runs on one 400 MHz clock.
  sources 0..3                                                       MAC
  AXI4-Stream ──► agt_ingress ──► agt_cellbuf ─────────────► agt_egress ──► AXI4-Stream
  (XOFF ◄──┐)      │  merge,        4 banks, free list,        ▲  fetch,       (5-bit TUSER)
-          │       │  contexts      cell links                 │  budget
-          │       ▼                                           │
+          │       │  contexts      cell links                 │  budget,
+          │       ▼                                           │  packet start
           └── agt_admit            agt_flowq ─────────────────┘
                pools, XOFF          per-flow lists, flush
                                      │ events       ▲ dequeues
                                      ▼              │
                                  agt_pace ─► agt_rank ─► agt_tiers ◄─► agt_pifo ◄── pause
-                                 wheel,      tags, V     256 lists      sorted array
-                                 shapers
+                                 wheel,      tags, V,    256 lists      sorted array
+                                 shapers     weights
  APB4 ──► agt_csr : tables, counters, flush control, status, interrupt
 ```
 
-The specification is the Agouti-TM Interface Specification
-(`doc/interface.rst`). The microarchitecture and the contracts between units
-are in the Agouti-TM Microarchitecture (`doc/design.rst`) and the unit
-datasheets (`doc/units/`). The test plan is `doc/verification.rst`, and the
-design review table is `doc/design_review.rst`.
+The specification is the Agouti-TM Interface Specification. The
+microarchitecture and the contracts between units are in the Agouti-TM
+Microarchitecture and the unit datasheets. The test plans are the Agouti-TM
+Top-Level Verification Plan and Agouti-TM Scheduling Verification, and the
+review findings are in the Agouti-TM Design Review.
 
 ## Repository
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | one folder per unit, `rtl/pkg` (shared types), `rtl/prim` (RAM wrappers, FIFO, arbiter, SECDED), `rtl/agt.f` |
+| `rtl/` | one folder per unit, `rtl/pkg` (shared types), `rtl/prim` (RAM wrappers, clock inverter, FIFO, arbiter, SECDED), `rtl/agt.f` |
 | `dv/unit/` | unit testbenches |
-| `dv/tb/`, `dv/model/` | top-level testbench, reference model, scoreboard |
+| `dv/tb/`, `dv/model/` | top-level testbench, reference models, scoreboard |
+| `dv/formal/` | formal wrappers and tasks |
 | `dv/mutants/` | mutation table and runner |
 | `dv/macros/`, `dv/gate/` | simulation models of the ASAP7 macros, netlist reset tests, flop model for Verilator netlist runs |
 | `doc/` | specification and design documents (reStructuredText) |
-| `syn/` | elaboration script, flow configuration, constraints, timing report and layout check |
+| `syn/` | flow configuration, constraints, timing report and layout check |
 | `sw/` | C register header |
 
 ## How to run
 
-The test command is `make ci`. It runs every check under one make job
-server of `JOBS` slots (one per core by default), so the unit and top-level
-builds, their C++ compiles, the runs, the mutants, formal, lint and elab
-share the cores, and it merges coverage once the runs are done. A failing
-check does not stop the others, and any failure fails `make ci`. `.ci/run`
-installs the Debian packages it lacks (ccache among them), checks the tools
-and calls it.
+The test command is `make ci`. It runs lint, elab, the unit and top-level
+tests, formal and the mutants under one make job server of `JOBS` slots (one
+per core by default), and merges coverage once the runs are done. A failing check does not stop the others, and any failure
+fails `make ci`. `.ci/run` installs the Debian packages it lacks, checks the
+tools and calls it.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, and `verible-verilog-format --verify` on every RTL file |
-| `make elab` | Yosys `read_slang` of the whole design, with checks for latches, loops and multiple drivers, and slang checks for undriven nets |
-| `make test` | every unit testbench and the top-level suite on fixed seeds, assertions on, random initial state |
+| `make elab` | Yosys `read_slang` of the whole design, with checks for latches, loops, multiple drivers and undriven nets |
+| `make test` | every unit testbench (`make unit`) and the top-level suite (`make top`) on fixed seeds, assertions on, random initial state |
 | `make unit-NAME` | one unit testbench, every seed |
-| `make top` | the top-level suite; `TOP_LIST=file` runs the tests of another list in the format of `dv/tb/tests.list` |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv` for the units listed in the Makefile; `make mutant-M07` runs one row |
+| `make top` | the top-level suite of `dv/tb/tests.list`, where a test in `dv/tb/known_fail.list` is reported but does not fail the target |
+| `make coverage` | line, block and branch coverage and the bound cover points, merged over the runs |
+| `make formal` | the SymbiYosys tasks and their simulation twins |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, and `make mutant-M07` runs one row |
 | `make synth UNIT=NAME` | synthesis and timing of one unit on ASAP7, outside CI |
-| `make pnr` | layout of each unit at the reduced size, then the sign-off check, outside CI |
-| `make gate UNIT=NAME` | the unit's synthesized netlist in Icarus from X through reset, with every control output checked, outside CI |
-| `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its synthesized netlist, outside CI; `TEST_SIZE=reduced` runs a default-size test in the reduced build |
+| `make pnr`, `make pnr-NAME` | layout of every target of `PNR_UNITS`, or of one, then the sign-off check, outside CI |
+| `make gate UNIT=NAME` | the unit's netlist in Icarus from X through reset, every control output checked, outside CI |
+| `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its netlist, outside CI |
 
-Use `make -j3 ...` to run any target with three slots. Every testbench is
-built once, and its runs give both the test verdict and the coverage files.
-Verilator writes one C++ file per split, compiled through ccache in
-`build/ccache`, so a mutant rebuilds only the files its fault changes. Its
-seeds run one at a time and the first failure ends them. The C++ of the
-model is compiled at -O1, except the PIFO and CSR unit testbenches at -O0.
-
-A whole `.ci/run` (`make ci`) on a clean clone of cc33bc7, with an empty
-HOME, passed in 28 minutes on the 8-core, 24 GiB build machine. It runs 14
-unit testbenches on 48 seeds, 157 top-level runs on two builds, 21 formal
-jobs and 30 mutants, then merges coverage.
+A whole `.ci/run` on a clean clone of a49dee9, with an empty HOME, passed
+with status 0 in 51 minutes on the 8-core, 24 GiB build machine, with five
+synthesis runs beside it. The run on a clean clone of @@CI_COMMIT@@
+@@CI_RESULT@@ in @@CI_MIN@@ minutes.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
-flow scripts in `$FLOW_HOME` with the ASAP7 platform and run outside CI.
+flow scripts in `$FLOW_HOME` with the ASAP7 platform.
 
 ## Features
 
-Everything below runs in the full top-level testbench (`make top`).
+Everything below runs in the top-level testbench (`make top`).
 
 - Four AXI4-Stream sources with 8-beat staging, round-robin beat merge,
   descriptor checks (error codes 1 to 6) and beat checks (7 to 9).
 - Whole-packet admission with class reserves, a shared pool under dynamic
   thresholds, drops and CE marks, lossless classes with per-source headroom,
-  XOFF/XON and a source hold sized to each source's staged packet, and one
+  XOFF/XON and a source hold sized to each staged packet's own cells, and one
   release port for every way a packet leaves.
-- 8,192-cell buffer in four single-port banks with a rotated stripe and
-  write skid FIFOs, a free list with 16-cell prefetch, SECDED cell links and
-  a packet-free walker.
-- A cell ownership audit that never stalls the packet path: an owned bit per
-  cell, double free and double allocation reports with the first failing
-  cell and counts, and a conservation check started by firmware.
-- 16,384 per-flow queues with same-flow forwarding, activation and
+- 8,192-cell buffer in four single-port banks with write skid FIFOs, a free
+  list with 16-cell prefetch, SECDED cell links, a packet-free walker and a
+  cell ownership audit that never stalls the packet path.
+- 16,384 per-flow queues with forwarded flow records, activation and
   continuation events, refunds for every dequeue, and DISCARD and DRAIN
   flushes that use only spare slots.
-- Per-class virtual time and 32-bit start and finish tags with lap counts,
-  five rank programs, 256 tier lists with two-deep list records, and a PIFO
-  with fused replace, bypass, raise and time-value aging.
-- Per-flow pacing on a 4,096-slot wheel with a parking list and a release
-  hold that times each release to the cycle, class minimum and maximum
-  shapers and a port shaper.
-- Egress with next-packet prefetch, a lead of 16 beats (a packet is chosen
-  while fewer chosen beats are unsent) that counts each decision in the cycle
-  it arrives, MAC pause handling through the scheduler, and the abort bit on
-  an uncorrectable link.
+- Per-class virtual time `V` that moves when a packet's first beat is
+  accepted on the MAC port. Start tags wait in decision order in two queues
+  of 16, and a decision that never reaches the wire does not move `V`
+  (Interface Specification, Section 6.2).
+- 32-bit start and finish tags with lap counts, five rank programs, 256 tier
+  lists with two-deep list records, and a PIFO with fused replace, bypass,
+  raise and time-value aging. The key is `{7 - PRIO, value, tie}`, so lists
+  of a tag program with equal tags are served in list order, and lists with
+  one CONSTANT value take turns in entry order (Section 6.1).
+- The 256 x 16-bit inverse weight table sits in agt_rank, written and read by
+  agt_csr through a port of one entry. The start tag of a FINISH_TAG decision
+  uses the weight in force at the decision, because the table keeps the old
+  value of a write for two cycles.
+- Per-flow pacing on a 4,096-slot wheel with a parking list, class minimum
+  and maximum shapers and a port shaper.
+- Egress with next-packet prefetch, a lead of 16 beats (Section 4), MAC pause
+  handled by the scheduler, a packet start pulse for `V`, and the abort bit
+  on an uncorrectable link.
 - APB4 registers, class and tier tables, a flow table with three copies,
   class, source, error and per-flow byte counters, interrupt, and the C
-  header `sw/agt_regs.h`. Configurations that would break the scheduler or
-  stop a lossless source are refused with PSLVERR: a priority or program
-  change of a busy class, and a lossless class left without a pool of one
-  MTU packet. A SHARED_CELLS value above CELLS is stored as CELLS.
+  header `sw/agt_regs.h`. A CLASS_CFG write that changes PRIO or RANK of a
+  busy class is refused with PSLVERR, and so is any write that leaves a
+  lossless class without a pool of one MTU packet (Sections 5.3 and 6.3).
 - One synchronous reset, with every source TREADY, MAC TVALID, APB PREADY
   and the interrupt low in every cycle of it, the first included.
-- SECDED on seven memories (free list, cell links, flow records, packet
-  links, tier nodes, wheel nodes and slots), a one-shot injection of one or
-  two bit flips into the next write of any of them, capture of the first
-  corrected and the first uncorrectable error, and counts of both, with
-  corrected errors left out once the block is in the fatal state.
+- SECDED on seven memories, a one-shot injection of one or two bit flips,
+  capture and counts of corrected and uncorrectable errors, and the fatal
+  state. Section 8.3 gives, per memory, what a read in the cycle of a write
+  of the same word returns and reports.
+- RAM wrappers for every array over 4,096 bits, with read latency 1 or 2.
+  The 1R1W register-file macros are read on the rising edge and written on
+  the falling edge from registers, each through its own write clock inverter
+  (`agt_clk_inv`). Every wrapper has `i_rst_n` and resets its control state
+  (Agouti-TM Microarchitecture, Section 2.3).
 
 ## Measured results
 
-The figures below were measured by the make target named beside each, on the
-default size unless stated. The targets are the requirements' figures.
+The figures below were measured on a49dee9 by the make target named in each
+row, within the whole `.ci/run` above, at the default size. The targets are
+the requirements' figures. The RTL of agt_rank (the weight at the decision)
+and of the RAM macro wrappers changed after a49dee9, so these figures are
+not of the final RTL.
 
-| Figure | Target | Measured | Target met | Make target (test) |
+| Figure | Target | Measured | Met | Make target (test) |
 |---|---|---|---|---|
 | Idle latency, last ingress beat to first egress beat | 48 cycles | 42 cycles | yes | `make top` (latency) |
-| Egress rate, 2,000 backlogged flows, 200 Gb/s offered, 64, 65, 129, 256, 1,518, 9,216 bytes and mixed | 99.9% of line rate | 99.998% to 100.002% | yes | `make top` (throughput_*) |
-| Decisions, 64 and 65 bytes, one list and two lists | one per 2 cycles | 0.5000 per cycle | yes | `make top` (sched_rate_*) |
-| Fairness, backlogged flows, p-median weights from the six distributions | 99.9% within 1.47 us of exact WFQ | 100% (uniform, triangle, increasing, decreasing), 99.73% (unimodal), 99.82% (bimodal); 100% for all six with equal finish tags in any order | 4 of 6 | `make top` (sched_fairness_*) |
-| Fairness, flows that go idle and reactivate | 99.9% within 1.47 us of exact WFQ | 100% (decreasing), 99.908% (uniform, triangle), 99.77% (increasing), 99.63% (bimodal), 99.45% (unimodal); 100% for all six with equal finish tags in any order | 3 of 6 | `make top` (sched_fairness_*_onoff) |
-| Fairness, 64-byte packets | 99.9% within 1.47 us of exact WFQ | 100% (decreasing, backlogged), 99.54% (bimodal, idle and reactivating), 99.56% with equal finish tags in any order | 1 of 2 | `make top` (sched_fairness_*_64) |
-| Work sent after a pause, beyond the packet in flight and two packets | the lead, 16 beats | within it (64-, 1,518- and 9,216-byte packets) | yes | `make top` (pause_budget, pause) |
-| Pacing below saturation | 99% within 640 ns of the due cycle | 100% (32 paced flows), 100% (16 paced flows beside unpaced traffic, port at 80%), none early | yes | `make top` (sched_pacing, sched_pacing_mixed) |
-| Pacing at the wheel horizon, every packet | within 640 ns of the eligible time | 6 of 6 (none early, worst 124 cycles late) | yes | `make top` (sched_horizon) |
-| Class and port maximum rates | 30, 20 and 60 Gb/s set | 30.11, 20.20 and 60.17 Gb/s | | `make top` (shaper) |
-| Initialization after reset | | 16,391 cycles | | `make top` (smoke) |
-| Line, block and branch coverage of every unit | 90% | lines and blocks 99.5% to 100%, branches 96.0% to 100% | yes | `make coverage` |
+| Egress rate, 2,000 backlogged flows, 200 Gb/s offered, 64 to 9,216 bytes and mixed | 99.9% of line rate | 99.998% to 100.004% | yes | `make top` (throughput_*) |
+| Decisions, 64 and 65 bytes, one list and two | one per 2 cycles | 0.5000 per cycle | yes | `make top` (sched_rate_*) |
+| Fairness, 1,024-byte packets, six weight sets, backlogged and idle-and-reactivating (12 tests) | 99.9% within 1.47 us of exact WFQ | 100% in each, worst 22.2 cycles early and 45.6 late backlogged, 456.5 early and 446.2 late reactivating | 12 of 12 | `make top` (sched_fairness_*) |
+| Fairness, 64-byte packets | 99.9% within 1.47 us of exact WFQ | 100% (decreasing, backlogged), 99.76% (bimodal, idle and reactivating) | 1 of 2 | `make top` (sched_fairness_*_64) |
+| Work sent after a pause, beyond the packet in flight and two packets | the lead, 16 beats | within it | yes | `make top` (pause_budget, pause, sched_pause) |
+| Pacing below saturation | 99% within 640 ns of the due cycle | 100%, none early, worst 237 cycles late, and 100% beside unpaced traffic | yes | `make top` (sched_pacing, sched_pacing_mixed) |
+| Pacing at the wheel horizon | within 640 ns of the due cycle | 6 of 6, none early, worst 104 cycles late | yes | `make top` (sched_horizon) |
+| Class and port maximum rates | 30, 20 and 60 Gb/s set | 29.76, 20.14 and 60.02 Gb/s | yes, within 1% | `make top` (shaper) |
+| Initialization after reset | about 16,400 cycles | 16,391 cycles | yes | `make top` (smoke) |
+| Line, block and branch coverage of every unit | 90% | lines 99.8% to 100%, blocks 99.5% to 100%, branches 96.6% to 100% | yes | `make coverage` |
 
-The throughput, decision, latency, pause and fairness figures were measured
-with the 16-beat lead. Before it, the block chose while fewer than
-`ceil(MTU/64) + 32` beats were unsent (176 at an MTU of 9,216), and the
-64-byte idle-and-reactivating fairness figure was 99.50%. The lead is the
-smallest at which every throughput sweep and the decision rate hold, and
-the Interface Specification (Section 4, MAC interface) gives its reason
-and the pause bound. The pacing, horizon, shaper and initialization figures
-are from the previous revision's `make top` and were not measured again.
+Exact WFQ serves equal finish tags by list and then by arrival, and the
+block's rank key breaks equal tags by list (Agouti-TM Scheduling
+Verification, Section 1.1). Before this release's two scheduling changes
+(`V` moved at packet start, one order for equal ranks) the 64-byte
+idle-and-reactivating figure was 99.54%.
 
-Synthesis on ASAP7 gives the figures below: cells, macros and the worst setup
-slack at the slow corner on the synthesized netlist with no wire load. The
-buffered column is an estimate that gives every net of 16 or more loads the
-load of one buffer, as the layout tools will. Each row says which revision
-it was measured on, and so where the RTL of a unit changed after its row.
-`doc/synthesis.rst` gives the method and the worst paths.
+## Synthesis
 
-| Unit | Size | Standard cells | Macros | Slack as mapped | Slack buffered (estimate) | Measured on | Make target |
-|---|---|---|---|---|---|---|---|
-| agt_pifo | default (256 entries) | 220,830 | 0 | +693 ps | +1,078 ps | an earlier revision; the PIFO logic is unchanged since | `make synth UNIT=agt_pifo` |
-| agt_rank | default | 36,690 | 144 | +405 ps | +405 ps | an earlier revision, before the RAM wrapper change | `make synth UNIT=agt_rank` |
-| agt_admit | default | 26,862 | 16 | +294 ps | +294 ps | the source hold change, before the RAM wrapper change | `make synth UNIT=agt_admit` |
-| agt_ingress | default | 29,462 | 8 | +507 ps | +507 ps | the source hold change, before the RAM wrapper change | `make synth UNIT=agt_ingress` |
-| agt_egress | default | 21,515 | 0 | +205 ps | +205 ps | an earlier revision, before the lead | `make synth UNIT=agt_egress` |
-| agt_csr | default | 80,821 | 128 | +1,174 ps | +1,174 ps | an earlier revision, before the refusals and the RAM wrapper change | `make synth UNIT=agt_csr` |
-| agt_tiers | default | 288,542 | 146 | +166 ps | +166 ps | an earlier revision, before the queue, push contest and busy vector changes | `make synth UNIT=agt_tiers` |
-| agt_tiers | `FLOWS=1024 TIERS=4` | 47,671 | 10 | +631 ps | +631 ps | the queue and push contest change, before the busy vector and the RAM wrapper change | `make synth UNIT=agt_tiers SYN_PARAMS="FLOWS=1024 TIERS=4"` |
-| agt_flowq | default | 30,326 | 224 | +76 ps | +637 ps | the RAM wrapper change | `make synth UNIT=agt_flowq` |
-| agt_cellbuf | default | 145,396 | 324 | +612 ps | +613 ps | an earlier revision, before the RAM wrapper change | `make synth UNIT=agt_cellbuf` |
-| agt_pace | default | 92,458 | 448 | +146 ps | +398 ps | an earlier revision, before the RAM wrapper change | `make synth UNIT=agt_pace` |
-| agt_pace | `FLOWS=1024` | 62,152 | 40 | -1,065 ps | +323 ps | 4748718, with the RAM wrapper change | netlist of `make pnr-agt_pace`, timed by `syn/report.tcl` as `make synth` does |
-| agt_top | full size | 963,170 | 1,438 | +300 ps | +301 ps | 1910c19, before this release's changes | `make synth` |
+Synthesis on ASAP7 gives the figures below, each measured by
+`make synth UNIT=<unit>` with the parameters given, on the commit given. The
+slack is the worst setup slack at the slow corner on the synthesized netlist
+with no wire load. The buffered column is an estimate that gives every net of
+16 or more loads the load of one buffer. No run has a failing endpoint.
+Agouti-TM Synthesis and Timing, Section 7, gives the worst paths.
 
-Every row measured before the RAM wrapper change meets 400 MHz as mapped at
-the slow corner. The RAM wrapper change puts a read address of a latency-1
-array in front of the write select of its macros in the same cycle, which
-took agt_flowq from +625 ps to +76 ps as mapped and leaves agt_pace at the
-layout size at -1,065 ps as mapped, +323 ps with its high-fanout nets given
-one buffer load (known issues). A full-size `make synth` of this release was
-started and stopped in ABC after two hours, so the top row is from the
-earlier revision.
+| Unit | Parameters | Standard cells | Macros | Slack as mapped | Slack buffered (estimate) | Commit |
+|---|---|---|---|---|---|---|
+| agt_ingress | default | 26,662 | 8 | +507.2 ps | +507.2 ps | a22dbd8 |
+| agt_admit | default | 26,736 | 16 | +294.3 ps | +294.3 ps | a22dbd8 |
+| agt_cellbuf | default | 143,711 | 324 | +611.0 ps | +612.7 ps | a22dbd8 |
+| agt_flowq | default | 23,868 | 224 | +590.2 ps | +956.5 ps | a22dbd8 |
+| agt_pace | default | 91,174 | 448 | +181.0 ps | +398.4 ps | a22dbd8 |
+| agt_pace | `FLOWS=1024` | 54,562 | 40 | +329.5 ps | +392.3 ps | a22dbd8 |
+| agt_pace_wheel | `FLOWS=1024` | 21,474 | 28 | +188.0 ps | not read | a49dee9 |
+| agt_rank | default | 74,308 | 144 | +555.4 ps | +587.8 ps | abe9e35 |
+| agt_tiers | default | 311,892 | 146 | +345.2 ps | +377.1 ps | a49dee9 |
+| agt_pifo | default | 232,631 | 0 | +657.5 ps | +888.1 ps | abe9e35 |
+| agt_egress | default | 22,051 | 0 | +261.9 ps | +261.9 ps | a49dee9 |
+| agt_csr | default | 55,984 | 128 | +857.6 ps | +857.6 ps | a49dee9 |
+@@SYN_RERUN@@
+
+The full-size `agt_top` is not measured in this release. A run was stopped
+in ABC after two hours, so the units are synthesized one by one. The write
+clock inverter cell of commit 1e79bb9 changed `agt_ram_1r1w_macro` after the
+rows of the units with register-file macros (every unit but agt_pifo and
+agt_egress), so those rows predate it.
 
 ## Layout
 
-The layout check (`make pnr`) lays out the units one by one at the reduced
-size (`FLOWS=1024 CELLS=1024 TIERS=4`), because the reduced top is far past
-40,000 cells, from the one `syn/config.mk` and `syn/constraint.sdc`. A unit
-passes when every net is routed, the router reports no violation, the setup
-and hold slack at the WC and BC corners are zero or more, and no net breaks a
-slew, capacitance or fanout limit (`syn/check_pnr.py`). The table below
-gives the furthest run of each unit.
+The layout check (`make pnr`) lays out each target of `PNR_UNITS` at the
+parameters that `agt_top` gives it at the reduced size
+(`FLOWS=1024 CELLS=1024 TIERS=4`), from one `syn/config.mk` and
+`syn/constraint.sdc`, because the reduced top is past 40,000 cells. agt_egress,
+agt_admit, agt_rank, agt_tiers, agt_pifo (`ENTRIES=32`), agt_flowq and
+agt_ingress are laid out whole. Three units are laid out by their submodules,
+each a target of its own with the ports constrained as a whole unit's
+(Agouti-TM Synthesis and Timing, Section 2.1):
 
-| Unit | Parameters | Cells / macros after layout | Setup WC / BC | Hold WC / BC | Router violations | Slew / cap violations | Measured on | Make target | Passes |
-|---|---|---|---|---|---|---|---|---|---|
-| agt_egress | none | 58,557 / 0 | +49.9 / +574.0 ps | +53.4 / +32.5 ps | 0 | not checked | ac1207d, before the lead | `make pnr-agt_egress` | yes, on that commit |
-| agt_admit | `FLOWS=1024 CELLS=1024` | 25,119 / 1 after floorplan | +3.4 ps WC after global routing | no violation after global routing | 4,409 in the second detailed routing pass | 0 / 0 after global routing | 2eb6f8a | `make pnr-agt_admit` | no, stopped in detailed routing |
-| agt_rank | `FLOWS=1024 TIERS=4` | 29,337 after floorplan | not reached | not reached | not reached | not reached | 4748718 | `make pnr-agt_rank` | no, stopped in placement |
-| agt_tiers | `FLOWS=1024 TIERS=4` | 47,565 / 10 after floorplan | +180.5 ps WC after clock tree synthesis | no violation after clock tree synthesis | not reached | 4 / 0 after clock tree synthesis | ad53934 | `make pnr-agt_tiers` | no, stopped in global routing |
-| agt_pifo | `ENTRIES=32` | 29,535 / 0 after floorplan | +659.9 ps WC after global routing | no violation after global routing | 2,345 at 30% of the first detailed routing pass | 90 / 0 after global routing | c16ba7b | `make pnr-agt_pifo` | no, stopped in detailed routing |
-| agt_flowq | `FLOWS=1024 CELLS=1024` | 12,037 / 14 after floorplan | +653.2 ps WC after global routing | one violation after global routing | 1,785 at 80% of the first detailed routing pass | 0 / 0 after global routing | c16ba7b, before the RAM wrapper change | `make pnr-agt_flowq` | no, stopped in detailed routing |
-| agt_cellbuf | `CELLS=1024` | 97,125 after floorplan | not reached | not reached | not reached | not reached | 4748718 | `make pnr-agt_cellbuf` | no, stopped in placement |
-| agt_pace | `FLOWS=1024` | 61,944 / 40 after floorplan | -482 ps WC after floorplan repair | not reached | not reached | not reached | 4748718 | `make pnr-agt_pace` | no, stopped in placement |
-| agt_csr | `FLOWS=1024 CELLS=1024 TIERS=4` | 57,308 after floorplan | not reached | not reached | not reached | not reached | 3fea8ab | `make pnr-agt_csr` | no, stopped in placement |
-| agt_ingress | `FLOWS=1024 CELLS=1024` | 32,246 / 8 after floorplan | +246.2 ps WC after global routing | no violation after global routing | 1,845 at 30% of the first detailed routing pass | 663 / 0 after global routing | 2eb6f8a | `make pnr-agt_ingress` | no, detailed routing ended by the kernel at 9.2 GB |
+- agt_cellbuf: `agt_cellbuf_bank`, `_audit`, `_freelist`, `_links` and
+  `_walker`. The four data banks are one module at one set of parameters, so
+  one layout serves them.
+- agt_pace: `agt_pace_event`, `_wheel` and `_shaper`.
+- agt_csr: `agt_csr_stats`, `_regs`, `_errors`, `_flow_bytes`, `_apb`, `_cfg`
+  and `_flush`.
 
-Only agt_egress passes, on a commit before the lead. The layout of the block
-at the reduced size is therefore a miss of this release. agt_pifo and
-agt_ingress have had two attempts or more, agt_rank and agt_csr two runs
-that stopped before routing, and the others one run each. The figures before routing come from the
-flow's own reports of the same runs (`reports/asap7/<run>/base`). The
-electrical limits (slew, capacitance, fanout) are part of the check since
-this release, so the agt_egress run did not check them.
+The glue logic of the parent modules (agt_cellbuf, its data bank wrapper,
+agt_pace and agt_csr) and the 1,440-bit class table bus from `agt_csr_regs`
+are in no layout target. A target passes when every net is routed, the
+router reports no violation, the setup and hold slack at the WC and BC
+corners are zero or more, and no net breaks a slew, capacitance or fanout
+limit (`syn/check_pnr.py`).
+
+The runs of this release are listed below, each by the make target of its
+row. Instances include fill and tap cells, and slack is in picoseconds.
+
+| Make target | Parameters | Instances / macros | Setup WC / BC | Hold WC / BC | Router violations | Slew / cap violations | Commit | Passes |
+|---|---|---|---|---|---|---|---|---|
+| `make pnr-agt_csr_flush` | none | 377 / 0 | +888.8 / +948.6 | +50.9 / +41.2 | 0 | 0 / 0 | a49dee9 | yes |
+| `make pnr-agt_csr_cfg` | none | 1,435 / 0 | +1,307.3 / +1,540.3 | +61.8 / +45.9 | 0 | 0 / 0 | abe9e35 | yes |
+| `make pnr-agt_cellbuf_walker` | none | 969 / 0 | +868.6 / +939.5 | +53.9 / +43.0 | 0 | 0 / 0 | abe9e35 | yes |
+| `make pnr-agt_csr_apb` | `FLOWS=1024 TIERS=4` | 3,367 / 0 | +852.3 / +930.7 | +71.1 / +48.4 | 0 | 0 / 0 | abe9e35 | yes |
+| `make pnr-agt_cellbuf_links` | `CELLS=1024` | 6,496 / 4 | +771.0 / +900.7 | +84.1 / +22.0 | 0 | 0 / 0 | 1e79bb9 | yes |
+| `make pnr-agt_csr_flow_bytes` | `FLOWS=1024` | 13,259 / 8 | +833.7 / +929.0 | +45.7 / +2.6 | 0 | 0 / 0 | 1e79bb9 | yes |
+| `make pnr-agt_csr_errors` | `FLOWS=1024 CELLS=1024` | 9,706 / 0 | +433.2 / +741.9 | +47.6 / +37.1 | 0 | 0 / 0 | 1e79bb9 | yes |
+| `make pnr-agt_pifo`, attempt 1 | `ENTRIES=32` | not recorded | +614.1 / +1,201.2 | +65.1 / +44.3 | 0 after 7 iterations | 90 slew | abe9e35 | no |
+@@LAYOUT_ROWS@@
+
+The RTL of each passing target is unchanged from the commit of its run to
+c3b8998. The only RTL change between them is the write clock inverter of
+1e79bb9, and the four targets run before it hold no register-file macro. The
+`make pnr-agt_cellbuf_links` run on abe9e35 failed on 4 slew violations of up
+to 480 ps at the one mapped write clock inverter that clock tree synthesis
+had copied per macro, which the inverter cell of each macro removed.
+
+The agt_pifo run routed every net, and its router violations fell from 9,520
+to 0 in seven iterations (about 60 minutes of detailed routing on 5
+threads). It fails on 90 slew violations of up to 680 ps against 320 ps, all
+on A2 pins of AO21 cells in group 0, fed by one net that an AO21x1 cell
+drives into about 43 loads. `repair_design` repaired no net after placement
+or after global routing. An earlier run, before this release, had 2,345
+router violations at 30% of its first detailed routing pass, and where they
+lay was not read from a route report. Attempt 1 routes to none.
+
+@@LAYOUT_TEXT@@
 
 ## Netlists
 
-The synthesized netlist of every unit, at its layout parameters, was run from
-X through reset in Icarus (`make gate UNIT=...`), and in the top-level
-testbench in place of its RTL (`make gate-top UNIT=... TEST=...`). The units
-with reduced layout parameters run in the reduced build, smoke with
-`TEST_SIZE=reduced`. All the netlists are from commit c16ba7b, before this
-release's changes to agt_admit, agt_ingress, agt_egress, agt_tiers, agt_csr
-and the RAM wrappers, so they do not hold those changes.
-`doc/synthesis.rst` lists the runs.
+The netlist of every unit at its layout parameters was run from X through
+reset in Icarus. Each run below was made by `make gate UNIT=<unit>` and
+passed, with every checked control bit known after reset.
 
-| Unit | `make gate` | `make gate-top`, smoke | `make gate-top`, traffic test |
-|---|---|---|---|
-| agt_egress | pass | pass | pass, throughput_mixed at 99.999% of line rate |
-| agt_admit | pass | pass | pass, random_reduced seed 5 |
-| agt_rank | pass | not run | not run |
-| agt_tiers | pass | pass | pass, random_reduced seed 5 |
-| agt_pifo | pass | pass | pass, random_reduced seed 5 |
-| agt_flowq | pass | pass | pass, random_reduced seed 5 |
-| agt_cellbuf | pass | pass | pass, random_reduced seed 5 |
-| agt_pace | pass | pass | pass, random_reduced seed 5 |
-| agt_csr | pass | pass | pass, random_reduced seed 5 |
-| agt_ingress | pass | pass | pass, random_reduced seed 5 |
+| Unit | Control bits checked | Netlist commit |
+|---|---|---|
+| agt_ingress | 25 | abe9e35 |
+| agt_admit | 340 | abe9e35 |
+| agt_cellbuf | 75 | abe9e35 |
+| agt_flowq | 31 | abe9e35 |
+| agt_rank | 28 | abe9e35 |
+| agt_tiers | 19 | abe9e35 |
+| agt_pifo | 9 | abe9e35, from the `ENTRIES=32` layout run |
+| agt_pace | 46 | abe9e35 |
+| agt_egress | 11 | a49dee9 |
+| agt_csr | 1,639 | abe9e35 |
 
-A copy of the agt_csr netlist with the reset gate of one flop removed fails
-`make gate`, and two copies of the egress netlist with one gate changed each
-fail smoke. The agt_rank netlist was overwritten by a layout run before its
-top-level runs.
+The netlists of the units with register-file macros predate 1e79bb9.
+`make gate-top` was not run in this release.
+
+@@GT_ROWS@@
 
 ## Verification
 
+The checks below were run in the whole `.ci/run` on a49dee9. The run on
+@@CI_COMMIT@@ is given in the Release sign-off section.
+
 | Check | Make target | Result |
 |---|---|---|
+| Lint and elaboration | `make lint`, `make elab` | pass |
 | Unit testbenches (ten units, the cell audit, the RAM macro tilings and the scheduling models) | `make unit` | 48 of 48 runs pass (14 testbenches) |
-| Top-level suite (default and reduced size), with the register header test through `sw/agt_regs.h` and the reset tests | `make top` | 148 runs pass; the six fairness tests, `many_flows_reduced` and `ecc_corr_4` fail and are listed below |
-| Block and branch coverage, and the cover properties bound into the units and the top (`dv/cover`) | `make coverage` | 119 of 119 cover points reached; every unit at or above 96.0% of lines, blocks and branches |
-| agt_pifo at 8 entries, full 32-bit values, aging and a class table that changes while a class is not busy: every property proved by 1-induction in 13 tasks, bmc to depth 8, 11 covers. The free list at 16 cells with its 16-entry prefetch and at 8 cells with a 4-entry prefetch: proved by 1-induction, bmc to depth 22, 6 covers. The same properties as SVA in Verilator | `make formal` | 21 of 21 jobs pass |
+| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 164 of 165 runs pass, and the one failure is the known failure `sched_fairness_bimodal_onoff_64` |
+| Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 96.6% of branches (agt_rank), and 99.9%, 99.9% and 99.4% overall |
+| agt_pifo at 8 entries in 13 induction tasks, bmc to depth 8 and 12 covers, and its order under class table changes (`class_change`, bmc to depth 10). The free list at 16 and at 8 cells by induction, bmc to depth 22 and 6 covers. The same properties as SVA in Verilator | `make formal` | 22 of 22 jobs pass |
 | 30 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 27 killed by their unit tests, 3 proved equivalent by eqy, none waived |
 
-The top-level tests and what each checks are listed in
-`doc/verification.rst` and `doc/verification_scheduling.rst`. Formal
-properties, depths and assumptions are in `doc/formal.rst`, and the coverage
-method and exclusions in `doc/coverage.rst`.
+The tests and their checks are in the Agouti-TM Top-Level Verification Plan
+(Section 5) and Agouti-TM Scheduling Verification (Section 3). The formal
+properties, depths and assumptions are in Agouti-TM Formal Verification, and
+the coverage method and exclusions in Agouti-TM RTL Coverage.
 
 ## Known issues
 
@@ -272,189 +302,147 @@ which keeps it from failing CI. No known issue loses, duplicates or corrupts
 a cell or a packet, breaks per-flow order, drops a lossless packet, or stops
 a port or the APB for good.
 
-- `many_flows_reduced` seed 2 drops one 9,216-byte lossy packet of class 0
-  for congestion, where the test allows no drop. The reduced size leaves a
-  shared pool of 136 cells. With the no-drop premise lifted, the scoreboard's
-  drop-rule check passes the drop, and the test passed before the 16-beat
-  lead changed the departure timing, so the test's premise no longer holds
-  for this seed (`make top`).
-- `ecc_corr_4` (seeds 1 and 2): with the 16-beat lead, the single-bit error
-  injected into a tier node under traffic is not reported within 100,000
-  cycles. The same test passes on each change of this release without the
-  lead. A corrupted word that is read is corrected and reported, so the
-  injected word is taken to be overwritten or forwarded before any read,
-  which the test allows for memories 2 and 3 and not for memory 4. This was
-  not confirmed in a trace (`make top`).
-- `sched_fairness_unimodal` (99.73%), `sched_fairness_bimodal` (99.82%) and,
-  with flows that go idle, `sched_fairness_increasing_onoff` (99.77%),
-  `sched_fairness_unimodal_onoff` (99.45%) and `sched_fairness_bimodal_onoff`
-  (99.63%) are below 99.9% within 1.47 us of exact WFQ with equal finish tags
-  served by arrival. With equal finish tags in any order all five reach 100%.
-  The tiered model run on the same arrivals gives the same five figures, and
-  the block's departure order equals the model's packet for packet. The
-  misses come from packets of several tiers with the same finish tag (in the
-  unimodal set 25 packets of lists 11, 17 and 29 finish at 645,120). WFQ
-  serves them by arrival, the PIFO serves equal keys in entry order so the
-  tied lists take turns, and the run spans about 830 cycles, so flow 147
-  leaves 775 cycles early in the model. The target is checked with ties
-  broken by arrival.
-- `sched_fairness_bimodal_onoff_64`: 99.54% within 1.47 us of exact WFQ with
-  64-byte packets and flows going idle, and 99.56% with equal finish tags in
-  any order. All 71 misses are early, by up to 865 cycles. The tiered model
-  deciding with no lead reaches 100%, and 99.76% deciding within the 16-beat
-  lead. In the model a flow that empties restarts at `V`, and `V` moves with
-  the decisions, so returning flows are ranked against a `V` up to 16 beats
-  ahead of the wire. A lead of 13 beats gave 99.72% but held the decision
-  rate of 65-byte packets to 0.39 per cycle, below the one decision every two
-  cycles of the specification. The rule check finds no error in the block's
-  decisions.
+- `sched_fairness_bimodal_onoff_64` (`make top`) has 99.76% of packets within
+  1.47 us of exact WFQ against 99.9%. 37 of 15,451 packets are outside, all
+  early (worst 751.4 cycles), in the four lists of lowest weight. The block
+  ranks a flow that a packet activates 23 to 103 cycles after that packet's
+  last source beat (median 41), and a continuing flow 17 to 19 cycles after
+  its decision, where the budget run of the reference model ranks at once. A
+  returning flow therefore starts from a later `V` (the block's `V` is ahead
+  of the model's by 2,474 on average). The budget run with a 23-cycle
+  activation delay scores 99.761% too. The waiting-list rule plays no part,
+  and the specification bounds no ranking delay. Two changes of this release
+  (`V` moved at packet start, one order for equal ranks) raised the figure
+  from 99.54% (Agouti-TM Scheduling Verification, Section 5.2).
+- Only the targets shown passing in the Layout section pass `make pnr`, and
+  attempt 1 of agt_pifo fails on slew. The glue logic of the split units and
+  the class table bus are in no layout target.
+- The full-size top is not synthesized, and the unit rows and `make gate`
+  netlists of the units with register-file macros predate the write clock
+  inverter (1e79bb9). `make gate-top` was not run in this release.
 - Lists wait outside the PIFO when more than one list needs to enter in a
   slot, and the push is chosen among the popped list and four waiting lists
-  by key alone. A list can therefore be passed over for one slot after a list
-  of a paused class, or one that loses to an under-minimum class, took the
-  push ahead of it, and while more than four lists wait, a list beyond the
-  four can be passed over until it has joined them (the unit testbench counts
-  runs of up to 30 decisions after a burst of 31 activations). The rule is
-  stated under Eligibility and order of choice in the specification. The
-  top-level rule check allows a pass-over wherever more than four lists may
-  wait or an ineligible list may have taken the push, without the
-  specification's limit on how long.
-- A CLASS_CFG write that changes the priority or program of a busy class is
-  refused, and a class counts as busy from the cycle after an append of it
-  is offered to agt_tiers. A flow whose rank value agt_rank computed under
-  the old program in the few cycles before its append is not seen, so a
-  change of an enabled class under traffic can still leave one PIFO entry
-  out of order. The specification's procedure (clear ENABLE, wait until
-  OCC_CELLS and BUSY read 0, then change PRIO or RANK) avoids it, and the
-  refusal covers every later cycle. The formal check of the order under
-  such changes (`class_change` of `dv/formal/pifo/agt_pifo.sby`, bounded to
-  depth 12, 1,034 s) is not part of `make formal`.
-- A 1R1W read and a write of one register-file word are never in the same
-  edge: a packed array holds the write (one held entry per tiling) and an
-  unpacked one forwards it to the read. The macro model asserts this
-  (`make unit-ram`), and every unit and top-level test runs the wrapper's
-  schedule with the same assertion. At read latency 1 the read address now
-  reaches the write select of the macros: `make synth UNIT=agt_flowq` went
-  from +625 ps to +76 ps as mapped (+637 ps buffered), and agt_pace at the
-  layout size has -1,065 ps as mapped and +323 ps buffered, from `i_now`
-  through the wheel slot read address to the slot macros' write mask. The
-  held entry's valid bit has no reset, because the wrappers have no reset
-  port. It clears in the first cycle in which no read meets its word, and
-  the initialization sweeps rewrite every table after reset.
-- Three tiled arrays read at a latency of two cycles, with the read address
-  and enable registered per group of about 16 macros: the cell data banks,
-  the flow record and the per-flow byte counters (512 of the 1,426 macros).
-  The others keep a latency of one cycle and a read address that is gated
-  per group but not registered, so the path from the user's address logic
-  to their macro pins still runs in the request cycle.
-- The 1R1W arrays map onto `fakeregfile_128x64`, the only 1R1W macro of the
-  platform. Packing and splitting bring the full size to 1,170 register files
-  (1,426 macros with the SRAM). An array of 33 to 64 bits still takes a
-  whole 64-bit word per entry (the 49-bit flow tag fills 77% of it).
-- The layout of the block at the reduced size is a miss: only agt_egress
-  passes `make pnr`, on ac1207d, before the lead. The best figure of each
-  other unit and what was tried are below; the Layout section gives the
-  figures of each run.
-  - agt_pifo (32 entries): spread over a core at 25% utilization and 0.35
-    placement density, global routing had no overflow (M2 38%, M3 33%
-    used), yet the first detailed routing pass had 2,345 violations at 30%,
-    as many as the earlier run at 40% and 0.55 (2,671 at 30%, 11,716 after
-    the pass). The violations are therefore not from routing capacity. The
-    run was stopped after 50 minutes of detailed routing at 8 GB, so where
-    they lie was not read from a route report.
-  - agt_flowq: first detailed routing pass at 80% with 1,785 violations,
-    stopped at 7 GB. agt_admit: the second pass at 40% with 4,409
-    violations, +3.4 ps setup after global routing. agt_ingress: the clock
-    tree synthesis failure (DPL-0036) is gone with a density of 0.45 and a
-    halo of 5 um, +246.2 ps after global routing with 663 slew violations,
-    and detailed routing was ended by the kernel at 9.2 GB.
-  - agt_tiers (47,565 instances with the queue as one macro): +180.5 ps
-    after clock tree synthesis, stopped in global routing.
-  - agt_rank and agt_csr first stopped in pin placement (5,890 and 6,589
-    port bits); with a larger core they were stopped in placement.
-    agt_cellbuf (97,125 instances) and agt_pace (61,944 instances, -482 ps
-    after the floorplan repair on the wheel slot write mask) were stopped in
-    placement. At the 18 GB that 60,000 cells take in routing, agt_cellbuf,
-    agt_pace and agt_csr are beyond this machine unit by unit.
-  - Every run but agt_egress's was stopped or ended before routing
-    finished, because the machine's 8 cores and 24 GB were shared by up to
-    nine layout runs and the test suite.
-- The netlists of `make gate` and `make gate-top` are from commit c16ba7b
-  and do not hold this release's RTL changes. The agt_rank netlist has
-  passed `make gate` only.
-- Verilator netlist runs use a behavioral model of the one flop cell the
-  netlists contain (`dv/gate/asap7_seq_cells.sv`) instead of the platform's
-  UDP model, with which the egress netlist failed smoke in Verilator 5.052.
-- Formal: the PIFO proofs assume that a class changes its priority or
-  program only while it is not busy, as the register now enforces but for
-  the case above. FINISH_TAG values spanning more than 2^31 and the first
-  slot after reset are outside the proofs. The free-list proofs run without
-  ECC injection and without the rest of agt_cellbuf.
+  by key alone. A list can be passed over in the slot after a list of an
+  ineligible class, or one that loses to an under-minimum class, took the
+  push, and while more than four lists wait a list beyond the four can be
+  passed over until it joins them (Interface Specification, Section 6.3).
+  The top-level rule check allows a pass-over wherever more than four lists
+  may wait, without the specification's limit on how long, and in the
+  fairness runs that is 96% to 99.9% of the decisions (`make top`).
+- A change of PRIO or RANK is refused while the class is busy, and a class
+  with traffic is busy most of the time. Firmware must clear ENABLE, which
+  drops the class's new packets with error 3, and wait until OCC_CELLS and
+  BUSY read zero (Interface Specification, Section 6.3).
+- The register-file macros are written half a period (1,250 ps) after their
+  write registers load, and the platform view gives no timing between their
+  read and write clock pins. The worst falling-edge path read is a
+  packet-next write mask in agt_flowq, +943.7 ps (`make synth UNIT=agt_flowq`,
+  a22dbd8), and agt_csr had +967.8 ps (`make synth UNIT=agt_csr`, a22dbd8).
+  The falling-edge paths of the other units were not read on their own and
+  lie within each unit's worst slack.
+- Arrays at read latency 1 gate the read address per group of macros but do
+  not register it, so the path from the user's address logic to the macro
+  pins runs in the request cycle. Only the cell data banks, the flow record
+  and the per-flow byte counters read at latency 2.
+- The 1R1W arrays map onto `fakeregfile_128x64`, the platform's only 1R1W
+  macro, so an array of 33 to 64 bits takes a whole 64-bit word per entry.
+- Per Interface Specification Section 8.3, a read of the flow record, packet
+  next or wheel slot memory in the cycle of a write of the same word takes
+  the written value forwarded and does not report the stored word. A packet
+  next word stays in error, unreported, until it is written again. The tier
+  node scrubber has no forwarding. A scrubber read in the cycle of an append
+  to the same node checks and reports the old word, which the append has
+  replaced, so an uncorrectable error in it still enters the fatal state.
+- Verilator netlist runs use a behavioral model of the flop cell
+  (`dv/gate/asap7_seq_cells.sv`) instead of the platform's UDP model, with
+  which the egress netlist failed smoke in Verilator 5.052.
+- The PIFO proofs assume that a class changes PRIO or RANK only while
+  it is not busy. The agt_rank side of the busy bit is checked by assertions
+  and its unit testbench, not by a proof, and `class_change` is bounded at
+  depth 10. FINISH_TAG values more than 2^31 apart and the first slot after
+  reset are outside the proofs. The free-list proofs run without ECC errors
+  and without the rest of agt_cellbuf (Agouti-TM Formal Verification,
+  Section 5).
+- In eight directed top-level tests (`case_2`, `case_3`, `flush_in_fetch`,
+  `pause_budget`, `sched_late_flow`, `sched_wrap`, `sched_tie_start`,
+  `sched_tie_constant`) the second seed repeats the first, with the same
+  check count and final cycle (`make top`).
+- `sched_horizon` no longer reaches the cover point `pace:cp_horizon` (a
+  filing exactly 4,096 slots ahead) at the top level. `make unit-pace`
+  reaches it.
+- `case_4` passed its rule check with none of its 26,181 decisions judged on
+  rank, because a class has a minimum rate (`make top`).
 - Verilator's line coverage counts lines inside procedural blocks only, so
   continuous assignments are measured through their branch points at most.
-  Toggle and expression coverage are not collected.
-- Verilator leaves the branch counter of an `if` arm that ends in `return`
-  at zero, so the zero-threshold arm of the admission threshold function
-  shows as uncovered although `hold_no_shared` runs it.
+  Toggle and expression coverage are not collected. The branch counter of an
+  `if` arm that ends in `return` stays at zero, so the zero-threshold arm of
+  the admission threshold function shows as uncovered although
+  `hold_no_shared` runs it.
 - A double free or a double allocation cannot be caused from the ports, so
-  the audit's fault reports are tested in the unit testbench only, and the
-  top-level tests see them at zero. The aging of time values past 2^30
-  cycles is tested in the unit testbenches only.
+  the audit's fault reports are tested in the unit testbench only. The aging
+  of time values past 2^30 cycles is tested in the unit testbenches only.
 - The audit's owned bits carry no code, so an upset in them reports a false
-  double free or double allocation. The audit does not enter the fatal state
-  for this reason.
+  double free or double allocation. The audit does not enter the fatal state.
 - The conservation check compares owned cells with charged cells exactly only
-  in an idle block; under traffic that comparison can report a false loss.
+  in an idle block. Under traffic that comparison can report a false loss.
 - An APB read of a per-flow byte counter waits for a cycle with no packet
-  leaving the MAC port. The wait is bounded by the packets already chosen,
-  because a packet leaves only after its decision and decisions come at most
-  one every two cycles.
+  leaving the MAC port. The wait is bounded, because a packet leaves only
+  after its decision and decisions come at most one every two cycles.
 - In the fatal state egress keeps up to four accepted decisions whose cells
   and charges are not released until reset, which the fatal state requires.
 - A lossless first beat is held until one pool of its class has room for its
   own packet after the pending ones, so it merges two cycles after its
-  transfer at the earliest, one cycle later than a lossy one. The hold path
-  from the admission request to `o_adm_hold` has +361.8 ps within the unit's
-  port budgets (`make synth UNIT=agt_admit` on the branch of the change,
-  before the RAM wrapper change).
+  transfer at the earliest, one cycle later than a lossy one.
 - When MIN_CELLS, HDRM_CELLS and SHARED_CELLS together promise more than
   CELLS, a firmware error that the specification names, admitted packets can
   wait for a free cell, and every source waits behind them until stored
-  packets leave. Nothing is dropped or overwritten. This was found by
-  reading the RTL, and no test runs it.
+  packets leave. Nothing is dropped or overwritten. This was found by reading
+  the RTL, and no test runs it.
 - The packet-free walker frees about one cell every three cycles, one packet
   at a time.
-- The text of mutant row M07 appears twice in `rtl/prim/agt_scrub.sv`, so
-  the runner finds it by its line number alone; if that line moves, the row
+- The text of mutant row M07 appears twice in `rtl/prim/agt_scrub.sv`, so the
+  runner finds it by its line number alone. If that line moves, the row
   reports its line as gone and `make mutants` fails until the row is updated.
   Row M22 is found the same way in `rtl/admit/agt_admit_acct.sv`.
-- `agt_egress` keeps an `i_mtu` port that its budget no longer reads, with a
-  lint waiver, so that the netlists of the previous revision still connect.
 
 ## Release sign-off
 
-Each row gives the result of its check, the make target and the commit it
-was measured on. Release 1.0 is commit the commit tagged `v1.0`.
+Each row gives one check, its make target, its result and the commit it was
+measured on.
 
-| Check | Make target | Result | Measured on |
-|---|---|---|---|
-| lint | `make lint` | pass | cc33bc7 |
-| elab | `make elab` | pass | cc33bc7 |
-| test | `make test` | unit 48 of 48 runs; top 148 runs pass, and the 9 runs of the six fairness tests, `many_flows_reduced` and `ecc_corr_4` fail as listed | cc33bc7 |
-| coverage | `make coverage` | pass: 119 of 119 covers, every unit at or above 96.0% of lines, blocks and branches | cc33bc7 |
-| formal | `make formal` | 21 of 21 pass | cc33bc7 |
-| mutants | `make mutants` | 30 rows: 27 killed, 3 proved equivalent, none waived | cc33bc7 |
-| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed in 28 minutes on 8 cores | cc33bc7 |
-| full-size synthesis and timing | `make synth` | 963,170 cells, 1,438 macros, +300 ps setup as mapped at WC, no failing endpoint; a run of this release stopped in ABC after two hours | 1910c19 |
-| agt_egress layout | `make pnr-agt_egress` | pass (slew and capacitance not checked then) | ac1207d |
-| agt_admit layout | `make pnr-agt_admit` | miss: stopped in detailed routing, 4,409 violations | 2eb6f8a |
-| agt_rank layout | `make pnr-agt_rank` | miss: stopped in placement | 4748718 |
-| agt_tiers layout | `make pnr-agt_tiers` | miss: stopped in global routing, +180.5 ps after clock tree synthesis | ad53934 |
-| agt_pifo layout | `make pnr-agt_pifo` | miss: stopped in detailed routing, 2,345 violations at 30% of the first pass | c16ba7b |
-| agt_flowq layout | `make pnr-agt_flowq` | miss: stopped in detailed routing, 1,785 violations at 80% of the first pass | c16ba7b |
-| agt_cellbuf layout | `make pnr-agt_cellbuf` | miss: stopped in placement | 4748718 |
-| agt_pace layout | `make pnr-agt_pace` | miss: stopped in placement, -482 ps after the floorplan repair | 4748718 |
-| agt_csr layout | `make pnr-agt_csr` | miss: stopped in placement | 3fea8ab |
-| agt_ingress layout | `make pnr-agt_ingress` | miss: detailed routing ended at 9.2 GB, 1,845 violations at 30% of the first pass | 2eb6f8a |
-| netlist reset, ten units | `make gate UNIT=...` | pass for all ten | c16ba7b |
-| netlist in the top, smoke and one traffic test | `make gate-top UNIT=... TEST=...` | pass for nine units; agt_rank not run | c16ba7b |
+| Check | Make target | Result | Met | Commit |
+|---|---|---|---|---|
+| lint | `make lint` | pass | yes | a49dee9 |
+| elab | `make elab` | pass | yes | a49dee9 |
+| test | `make test` | unit 48 of 48 runs, top 164 of 165 runs, with `sched_fairness_bimodal_onoff_64` at 99.76% against 99.9% | no | a49dee9 |
+| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 96.6% of lines, blocks and branches | yes | a49dee9 |
+| formal | `make formal` | 22 of 22 jobs | yes | a49dee9 |
+| mutants | `make mutants` | 30 rows, 27 killed, 3 proved equivalent, none waived | yes | a49dee9 |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 51 minutes | yes | a49dee9 |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | @@CI_RESULT@@, @@CI_MIN@@ minutes | @@CI_MET@@ | @@CI_COMMIT@@ |
+| full-size synthesis and timing | `make synth` | not measured in this release | no | |
+| agt_egress layout | `make pnr-agt_egress` | @@PNR_agt_egress@@ | pending | |
+| agt_admit layout | `make pnr-agt_admit` | @@PNR_agt_admit@@ | pending | |
+| agt_rank layout | `make pnr-agt_rank` | @@PNR_agt_rank@@ | pending | |
+| agt_tiers layout | `make pnr-agt_tiers` | @@PNR_agt_tiers@@ | pending | |
+| agt_pifo layout | `make pnr-agt_pifo` | attempt 1 failed on 90 slew violations. @@PNR_agt_pifo@@ | no | abe9e35 |
+| agt_flowq layout | `make pnr-agt_flowq` | @@PNR_agt_flowq@@ | pending | |
+| agt_ingress layout | `make pnr-agt_ingress` | @@PNR_agt_ingress@@ | pending | |
+| agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | @@PNR_agt_cellbuf_bank@@ | pending | |
+| agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | @@PNR_agt_cellbuf_audit@@ | pending | |
+| agt_cellbuf_freelist layout | `make pnr-agt_cellbuf_freelist` | @@PNR_agt_cellbuf_freelist@@ | pending | |
+| agt_cellbuf_links layout | `make pnr-agt_cellbuf_links` | pass | yes | 1e79bb9 |
+| agt_cellbuf_walker layout | `make pnr-agt_cellbuf_walker` | pass | yes | abe9e35 |
+| agt_pace_event layout | `make pnr-agt_pace_event` | @@PNR_agt_pace_event@@ | pending | |
+| agt_pace_wheel layout | `make pnr-agt_pace_wheel` | @@PNR_agt_pace_wheel@@ | pending | |
+| agt_pace_shaper layout | `make pnr-agt_pace_shaper` | @@PNR_agt_pace_shaper@@ | pending | |
+| agt_csr_stats layout | `make pnr-agt_csr_stats` | @@PNR_agt_csr_stats@@ | pending | |
+| agt_csr_regs layout | `make pnr-agt_csr_regs` | @@PNR_agt_csr_regs@@ | pending | |
+| agt_csr_errors layout | `make pnr-agt_csr_errors` | pass | yes | 1e79bb9 |
+| agt_csr_flow_bytes layout | `make pnr-agt_csr_flow_bytes` | pass | yes | 1e79bb9 |
+| agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
+| agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
+| agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
+| netlist reset, ten units | `make gate UNIT=...` | pass for all ten, with the netlists of the units with register-file macros from before 1e79bb9 | yes, on those netlists | abe9e35, agt_egress a49dee9 |
+| netlist in the top | `make gate-top UNIT=... TEST=...` | not run in this release | no | |
+@@GT_SIGNOFF@@
