@@ -75,10 +75,9 @@ tools and calls it.
 | `make gate UNIT=NAME` | the unit's netlist in Icarus from X through reset, every control output checked, outside CI |
 | `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its netlist, outside CI |
 
-A whole `.ci/run` on a clean clone of a49dee9, with an empty HOME, passed
-with status 0 in 51 minutes on the 8-core, 24 GiB build machine, with five
-synthesis runs beside it. The run on a clean clone of @@CI_COMMIT@@
-@@CI_RESULT@@ in @@CI_MIN@@ minutes.
+A whole `.ci/run` on a clean clone of c3b8998, with an empty HOME, passed
+with status 0 in 31 minutes on the 8-core, 24 GiB build machine, with one
+synthesis run beside it.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
@@ -137,11 +136,9 @@ Everything below runs in the top-level testbench (`make top`).
 
 ## Measured results
 
-The figures below were measured on a49dee9 by the make target named in each
+The figures below were measured on c3b8998 by the make target named in each
 row, within the whole `.ci/run` above, at the default size. The targets are
-the requirements' figures. The RTL of agt_rank (the weight at the decision)
-and of the RAM macro wrappers changed after a49dee9, so these figures are
-not of the final RTL.
+the requirements' figures.
 
 | Figure | Target | Measured | Met | Make target (test) |
 |---|---|---|---|---|
@@ -155,7 +152,7 @@ not of the final RTL.
 | Pacing at the wheel horizon | within 640 ns of the due cycle | 6 of 6, none early, worst 104 cycles late | yes | `make top` (sched_horizon) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 29.76, 20.14 and 60.02 Gb/s | yes, within 1% | `make top` (shaper) |
 | Initialization after reset | about 16,400 cycles | 16,391 cycles | yes | `make top` (smoke) |
-| Line, block and branch coverage of every unit | 90% | lines 99.8% to 100%, blocks 99.5% to 100%, branches 96.6% to 100% | yes | `make coverage` |
+| Line, block and branch coverage of every unit | 90% | lines 99.8% to 100%, blocks 99.5% to 100%, branches 96.8% to 100% | yes | `make coverage` |
 
 Exact WFQ serves equal finish tags by list and then by arrival, and the
 block's rank key breaks equal tags by list (Agouti-TM Scheduling
@@ -174,25 +171,22 @@ Agouti-TM Synthesis and Timing, Section 7, gives the worst paths.
 
 | Unit | Parameters | Standard cells | Macros | Slack as mapped | Slack buffered (estimate) | Commit |
 |---|---|---|---|---|---|---|
-| agt_ingress | default | 26,662 | 8 | +507.2 ps | +507.2 ps | a22dbd8 |
-| agt_admit | default | 26,736 | 16 | +294.3 ps | +294.3 ps | a22dbd8 |
-| agt_cellbuf | default | 143,711 | 324 | +611.0 ps | +612.7 ps | a22dbd8 |
-| agt_flowq | default | 23,868 | 224 | +590.2 ps | +956.5 ps | a22dbd8 |
-| agt_pace | default | 91,174 | 448 | +181.0 ps | +398.4 ps | a22dbd8 |
-| agt_pace | `FLOWS=1024` | 54,562 | 40 | +329.5 ps | +392.3 ps | a22dbd8 |
-| agt_pace_wheel | `FLOWS=1024` | 21,474 | 28 | +188.0 ps | not read | a49dee9 |
-| agt_rank | default | 74,308 | 144 | +555.4 ps | +587.8 ps | abe9e35 |
-| agt_tiers | default | 311,892 | 146 | +345.2 ps | +377.1 ps | a49dee9 |
-| agt_pifo | default | 232,631 | 0 | +657.5 ps | +888.1 ps | abe9e35 |
+| agt_ingress | default | 26,667 | 8 | +507.2 ps | +507.2 ps | c3b8998 |
+| agt_admit | default | 26,148 | 16 | +315.0 ps | +315.0 ps | c3b8998 |
+| agt_cellbuf | default | 143,763 | 324 | +611.0 ps | +612.7 ps | c3b8998 |
+| agt_flowq | default | 24,180 | 224 | +597.8 ps | +1,015.3 ps | c3b8998 |
+| agt_pace | default | 91,503 | 448 | +257.2 ps | +398.4 ps | c3b8998 |
+| agt_pace | `FLOWS=1024` | 55,711 | 40 | +331.9 ps | +437.9 ps | c3b8998 |
+| agt_rank | default | 73,952 | 144 | +529.6 ps | +597.6 ps | c3b8998 |
+| agt_tiers | default | 312,195 | 146 | +372.3 ps | +372.3 ps | c3b8998 |
+| agt_pifo | default | @@PIFO256@@ |
 | agt_egress | default | 22,051 | 0 | +261.9 ps | +261.9 ps | a49dee9 |
-| agt_csr | default | 55,984 | 128 | +857.6 ps | +857.6 ps | a49dee9 |
-@@SYN_RERUN@@
+| agt_csr | default | 55,893 | 128 | +857.6 ps | +857.6 ps | c3b8998 |
 
-The full-size `agt_top` is not measured in this release. A run was stopped
-in ABC after two hours, so the units are synthesized one by one. The write
-clock inverter cell of commit 1e79bb9 changed `agt_ram_1r1w_macro` after the
-rows of the units with register-file macros (every unit but agt_pifo and
-agt_egress), so those rows predate it.
+The RTL of agt_egress is the same at the final commit as at a49dee9, and the
+RTL of the other units changed after c3b8998 only in agt_pifo. The full-size
+`agt_top` is not measured in this release. A run was stopped in ABC after two
+hours, so the units are synthesized one by one.
 
 ## Layout
 
@@ -278,15 +272,14 @@ The netlists of the units with register-file macros predate 1e79bb9.
 
 ## Verification
 
-The checks below were run in the whole `.ci/run` on a49dee9. The run on
-@@CI_COMMIT@@ is given in the Release sign-off section.
+The checks below were run in the whole `.ci/run` on c3b8998.
 
 | Check | Make target | Result |
 |---|---|---|
 | Lint and elaboration | `make lint`, `make elab` | pass |
 | Unit testbenches (ten units, the cell audit, the RAM macro tilings and the scheduling models) | `make unit` | 48 of 48 runs pass (14 testbenches) |
 | Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 164 of 165 runs pass, and the one failure is the known failure `sched_fairness_bimodal_onoff_64` |
-| Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 96.6% of branches (agt_rank), and 99.9%, 99.9% and 99.4% overall |
+| Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 96.8% of branches (agt_rank), and 99.9%, 99.9% and 99.4% overall |
 | agt_pifo at 8 entries in 13 induction tasks, bmc to depth 8 and 12 covers, and its order under class table changes (`class_change`, bmc to depth 10). The free list at 16 and at 8 cells by induction, bmc to depth 22 and 6 covers. The same properties as SVA in Verilator | `make formal` | 22 of 22 jobs pass |
 | 30 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 27 killed by their unit tests, 3 proved equivalent by eqy, none waived |
 
@@ -412,14 +405,13 @@ measured on.
 
 | Check | Make target | Result | Met | Commit |
 |---|---|---|---|---|
-| lint | `make lint` | pass | yes | a49dee9 |
-| elab | `make elab` | pass | yes | a49dee9 |
-| test | `make test` | unit 48 of 48 runs, top 164 of 165 runs, with `sched_fairness_bimodal_onoff_64` at 99.76% against 99.9% | no | a49dee9 |
-| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 96.6% of lines, blocks and branches | yes | a49dee9 |
-| formal | `make formal` | 22 of 22 jobs | yes | a49dee9 |
-| mutants | `make mutants` | 30 rows, 27 killed, 3 proved equivalent, none waived | yes | a49dee9 |
-| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 51 minutes | yes | a49dee9 |
-| whole `.ci/run`, clean clone, empty HOME | `make ci` | @@CI_RESULT@@, @@CI_MIN@@ minutes | @@CI_MET@@ | @@CI_COMMIT@@ |
+| lint | `make lint` | pass | yes | c3b8998 |
+| elab | `make elab` | pass | yes | c3b8998 |
+| test | `make test` | unit 48 of 48 runs, top 164 of 165 runs, with `sched_fairness_bimodal_onoff_64` at 99.76% against 99.9% | no | c3b8998 |
+| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 96.8% of lines, blocks and branches | yes | c3b8998 |
+| formal | `make formal` | 22 of 22 jobs | yes | c3b8998 |
+| mutants | `make mutants` | 30 rows, 27 killed, 3 proved equivalent, none waived | yes | c3b8998 |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 31 minutes | yes | c3b8998 |
 | full-size synthesis and timing | `make synth` | not measured in this release | no | |
 | agt_egress layout | `make pnr-agt_egress` | @@PNR_agt_egress@@ | pending | |
 | agt_admit layout | `make pnr-agt_admit` | @@PNR_agt_admit@@ | pending | |
