@@ -703,7 +703,40 @@ In agt_csr a falling-edge write path is the worst as mapped, with +967.8 ps
 of the 1,250 ps at a22dbd8. agt_rank holds the 4,096-bit weight table that
 agt_csr held before, so about 26,000 cells moved from agt_csr to agt_rank.
 
-@@SYN_RERUN_RST@@
+Every unit with a register-file macro was synthesized again on c3b8998,
+after the write clock inverter, at the default size and at the parameters of
+its ``make pnr`` target. The table below gives these runs. No endpoint fails
+in either column.
+
+=========== ============ ======= ====== =========== =========== ==========================================
+Unit        Parameters   Cells   Macros As mapped   Buffered    Worst path as mapped (start, end)
+=========== ============ ======= ====== =========== =========== ==========================================
+agt_ingress defaults     26,667  8      +507.2      +507.2      ``i_fatal`` to ``o_src_tready[3]``
+agt_admit   defaults     26,148  16     +315.0      +315.0      ``i_class_cfg`` to the shared occupancy
+agt_cellbuf defaults     143,763 324    +611.0      +612.7      bank 0 skid to ``o_wr_done_seq``
+agt_flowq   defaults     24,180  224    +597.8      +1,015.3    flow record read data to a packet-next
+                                                                read row register
+agt_pace    defaults     91,503  448    +257.2      +398.4      ``i_pop_ev`` to ``o_class_max_near``
+agt_rank    defaults     73,952  144    +529.6      +597.6      tag memory read data to ``tag_span_r``
+agt_tiers   defaults     312,195 146    +372.3      +372.3      waiting list entry to ``o_push``
+agt_csr     defaults     55,893  128    +857.6      +857.6      ``i_class_busy`` to the APB read data
+agt_ingress FLOWS=1024   26,667  8      +507.2      +507.2
+            CELLS=1024
+agt_admit   FLOWS=1024   25,603  1      +266.8      +266.8
+            CELLS=1024
+agt_cellbuf CELLS=1024   95,115  40     +743.0      +743.0
+agt_flowq   FLOWS=1024   11,220  14     +871.4      +1,032.0
+            CELLS=1024
+agt_pace    FLOWS=1024   55,711  40     +331.9      +437.9      ``i_pop_ev`` to ``o_class_max_near``
+agt_rank    FLOWS=1024   34,883  9      +741.2      +741.2
+            TIERS=4
+agt_tiers   FLOWS=1024   47,002  10     +481.8      +481.8
+            TIERS=4
+agt_csr     FLOWS=1024   49,315  8      +989.2      +989.2
+            CELLS=1024
+            TIERS=4
+=========== ============ ======= ====== =========== =========== ==========================================
+
 
 The runs below did not give figures in this revision, and the cause is given
 for each.
@@ -868,34 +901,29 @@ Netlist runs
 ------------
 
 The ``make gate UNIT=<unit>`` runs of this release are listed below. Every
-netlist is at the unit's ``make pnr`` parameters, and the agt_pifo netlist
-comes from its ``ENTRIES=32`` layout run. The control bits column gives the
-number of bits of the outputs of section 8.1 that the testbench checks.
+netlist was written by ``make synth`` at the unit's ``make pnr`` parameters
+on the commit given. The control bits column gives the number of bits of the
+outputs of section 8.1 that the testbench checks.
 
 ============= ========================== ============ ======== ======
 Unit          Parameters                 Control bits Commit   Result
 ============= ========================== ============ ======== ======
-agt_ingress   ``FLOWS=1024 CELLS=1024``  25           abe9e35  pass
-agt_admit     ``FLOWS=1024 CELLS=1024``  340          abe9e35  pass
-agt_cellbuf   ``CELLS=1024``             75           abe9e35  pass
-agt_flowq     ``FLOWS=1024 CELLS=1024``  31           abe9e35  pass
-agt_rank      ``FLOWS=1024 TIERS=4``     28           abe9e35  pass
-agt_tiers     ``FLOWS=1024 TIERS=4``     19           abe9e35  pass
-agt_pifo      ``ENTRIES=32``             9            abe9e35  pass
-agt_pace      ``FLOWS=1024``             46           abe9e35  pass
-agt_egress    none                       11           a49dee9  pass
-agt_csr       ``FLOWS=1024 CELLS=1024``  1,639        abe9e35  pass
+agt_ingress   ``FLOWS=1024 CELLS=1024``  25           c3b8998  pass
+agt_admit     ``FLOWS=1024 CELLS=1024``  340          c3b8998  pass
+agt_cellbuf   ``CELLS=1024``             75           c3b8998  pass
+agt_flowq     ``FLOWS=1024 CELLS=1024``  31           c3b8998  pass
+agt_rank      ``FLOWS=1024 TIERS=4``     28           c3b8998  pass
+agt_tiers     ``FLOWS=1024 TIERS=4``     19           c3b8998  pass
+agt_pifo      ``ENTRIES=32``             9            @@PIFOG@@  pass
+agt_pace      ``FLOWS=1024``             46           c3b8998  pass
+agt_egress    none                       11           c3b8998  pass
+agt_csr       ``FLOWS=1024 CELLS=1024``  1,639        c3b8998  pass
               ``TIERS=4``
 ============= ========================== ============ ======== ======
-
-The netlists of the eight units with register-file macros (all but agt_pifo
-and agt_egress) predate the write clock inverter of 1e79bb9 (section 4.1).
 
 ``make gate-top`` was not run in this release. Its last runs, on netlists of
 an earlier revision (c16ba7b), predate the RTL changes of this release and
 are not repeated here.
-
-@@GT_ROWS_RST@@
 
 The checks can fail on a netlist. A copy of the agt_csr netlist whose
 ``o_fatal`` flop lost its reset gate (an OA21 gate replaced by an OR2 gate)

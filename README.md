@@ -249,26 +249,26 @@ lay was not read from a route report. Attempt 1 routes to none.
 ## Netlists
 
 The netlist of every unit at its layout parameters was run from X through
-reset in Icarus. Each run below was made by `make gate UNIT=<unit>` and
-passed, with every checked control bit known after reset.
+reset in Icarus. Each run below was made by `make gate UNIT=<unit>` on the
+netlist of `make synth UNIT=<unit>` at the parameters of its `make pnr`
+target, and passed, with every checked control bit known after reset and
+the initialization sweep, where the unit has one, done within the window.
 
-| Unit | Control bits checked | Netlist commit |
-|---|---|---|
-| agt_ingress | 25 | abe9e35 |
-| agt_admit | 340 | abe9e35 |
-| agt_cellbuf | 75 | abe9e35 |
-| agt_flowq | 31 | abe9e35 |
-| agt_rank | 28 | abe9e35 |
-| agt_tiers | 19 | abe9e35 |
-| agt_pifo | 9 | abe9e35, from the `ENTRIES=32` layout run |
-| agt_pace | 46 | abe9e35 |
-| agt_egress | 11 | a49dee9 |
-| agt_csr | 1,639 | abe9e35 |
+| Unit | Parameters | Control bits checked | Cycles checked | Netlist commit |
+|---|---|---|---|---|
+| agt_ingress | `FLOWS=1024 CELLS=1024` | 25 | 256 | c3b8998 |
+| agt_admit | `FLOWS=1024 CELLS=1024` | 340 | 2,048 | c3b8998 |
+| agt_cellbuf | `CELLS=1024` | 75 | 2,048 | c3b8998 |
+| agt_flowq | `FLOWS=1024 CELLS=1024` | 31 | 2,048 | c3b8998 |
+| agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | c3b8998 |
+| agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | c3b8998 |
+| agt_pifo | `ENTRIES=32` | 9 | 256 | @@PIFO_GATE@@ |
+| agt_pace | `FLOWS=1024` | 46 | 8,192 | c3b8998 |
+| agt_egress | none | 11 | 64 | c3b8998 |
+| agt_csr | `FLOWS=1024 CELLS=1024 TIERS=4` | 1,639 | 2,048 | c3b8998 |
 
-The netlists of the units with register-file macros predate 1e79bb9.
-`make gate-top` was not run in this release.
-
-@@GT_ROWS@@
+`make gate-top`, which runs a top-level test with one unit replaced by its
+netlist, was not run in this release.
 
 ## Verification
 
