@@ -62,7 +62,7 @@ tools and calls it.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full and the reduced build, and `verible-verilog-format --verify` on every RTL file |
+| `make lint` | Verilator `-Wall` on the full and the reduced build, slang on the full build, and `verible-verilog-format --verify` on every RTL file |
 | `make elab` | Yosys `read_slang` of the whole design, with checks for latches, loops, multiple drivers and undriven nets |
 | `make test` | every unit testbench (`make unit`) and the top-level suite (`make top`) on fixed seeds, assertions on, random initial state |
 | `make unit-NAME` | one unit testbench, every seed |
@@ -85,12 +85,14 @@ flow scripts in `$FLOW_HOME` with the ASAP7 platform.
 
 ## Features
 
-Everything below runs in the top-level testbench (`make top`).
+Every feature below runs in a unit testbench, and nearly all of them in the
+top-level suite (`make top`) as well. Agouti-TM RTL Coverage names the runs
+that reach each cover point.
 
 - Four AXI4-Stream sources with 8-beat staging, round-robin beat merge,
   descriptor checks (error codes 1 to 6) and beat checks (7 to 9).
 - Whole-packet admission with class reserves, a shared pool under dynamic
-  thresholds, drops and CE marks, lossless classes with per-source headroom,
+  thresholds, drops and CE marks, lossless classes with a headroom pool charged per source,
   XOFF/XON and a source hold sized to each staged packet's own cells, and one
   release port for every way a packet leaves.
 - 8,192-cell buffer in four single-port banks with write skid FIFOs, a free
@@ -132,7 +134,9 @@ Everything below runs in the top-level testbench (`make top`).
   The 1R1W register-file macros are read on the rising edge and written on
   the falling edge from registers, each through its own write clock inverter
   (`agt_clk_inv`). Every wrapper has `i_rst_n` and resets its control state
-  (Agouti-TM Microarchitecture, Section 2.3).
+  (Agouti-TM Microarchitecture, Section 2.3). The simulation builds use the
+  behavioural array of each wrapper, so the macro tiling runs in
+  `make unit-ram` and in the netlists only.
 
 ## Measured results
 
@@ -152,13 +156,13 @@ the requirements' figures.
 | Pacing at the wheel horizon | within 640 ns of the due cycle | 6 of 6, none early, worst 104 cycles late | yes | `make top` (sched_horizon) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 29.76, 20.14 and 60.02 Gb/s | yes, within 1% | `make top` (shaper) |
 | Initialization after reset | about 16,400 cycles | 16,391 cycles | yes | `make top` (smoke) |
-| Line, block and branch coverage of every unit | 90% | lines 99.8% to 100%, blocks 99.5% to 100%, branches 96.8% to 100% | yes | `make coverage` |
+| Line and branch coverage of every unit (blocks for information) | 90% | lines 99.8% to 100%, blocks 99.5% to 100%, branches 96.8% to 100% | yes | `make coverage` |
 
 Exact WFQ serves equal finish tags by list and then by arrival, and the
 block's rank key breaks equal tags by list (Agouti-TM Scheduling
 Verification, Section 1.1). Before this release's two scheduling changes
 (`V` moved at packet start, one order for equal ranks) the 64-byte
-idle-and-reactivating figure was 99.54%.
+idle-and-reactivating figure was 99.54% (`make top` on an earlier revision).
 
 ## Synthesis
 
@@ -297,22 +301,23 @@ a port or the APB for good.
 
 - `sched_fairness_bimodal_onoff_64` (`make top`) has 99.76% of packets within
   1.47 us of exact WFQ against 99.9%. 37 of 15,451 packets are outside, all
-  early (worst 751.4 cycles), in the four lists of lowest weight. The block
-  ranks a flow that a packet activates 23 to 103 cycles after that packet's
+  early (worst 751.4 cycles), in the four lists of lowest weight. A trace of
+  the same test on a49dee9, with an instrumented copy of the testbench and
+  budget runs made outside the suite, gives the cause (Agouti-TM Scheduling
+  Verification, Section 5.2). The block ranks a flow that a packet activates 23 to 103 cycles after that packet's
   last source beat (median 41), and a continuing flow 17 to 19 cycles after
   its decision, where the budget run of the reference model ranks at once. A
   returning flow therefore starts from a later `V` (the block's `V` is ahead
-  of the model's by 2,474 on average). The budget run with a 23-cycle
+  of the model's by 2,474 on average from cycle 31,000 on). The budget run with a 23-cycle
   activation delay scores 99.761% too. The waiting-list rule plays no part,
   and the specification bounds no ranking delay. Two changes of this release
   (`V` moved at packet start, one order for equal ranks) raised the figure
-  from 99.54% (Agouti-TM Scheduling Verification, Section 5.2).
+  from 99.54%.
 - Only the targets shown passing in the Layout section pass `make pnr`, and
   attempt 1 of agt_pifo fails on slew. The glue logic of the split units and
   the class table bus are in no layout target.
-- The full-size top is not synthesized, and the unit rows and `make gate`
-  netlists of the units with register-file macros predate the write clock
-  inverter (1e79bb9). `make gate-top` was not run in this release.
+- The full-size top was not synthesized in this release, and `make gate-top`
+  was not run in this release.
 - Lists wait outside the PIFO when more than one list needs to enter in a
   slot, and the push is chosen among the popped list and four waiting lists
   by key alone. A list can be passed over in the slot after a list of an
@@ -393,10 +398,10 @@ a port or the APB for good.
   the RTL, and no test runs it.
 - The packet-free walker frees about one cell every three cycles, one packet
   at a time.
-- The text of mutant row M07 appears twice in `rtl/prim/agt_scrub.sv`, so the
-  runner finds it by its line number alone. If that line moves, the row
-  reports its line as gone and `make mutants` fails until the row is updated.
-  Row M22 is found the same way in `rtl/admit/agt_admit_acct.sv`.
+- The text of eight mutant rows (M02, M07, M15, M18, M22, M26, M27 and M33)
+  appears more than once in its file, so the runner finds each by its line
+  number alone. If such a line moves, the row reports its line as gone and
+  `make mutants` fails until the row is updated.
 
 ## Release sign-off
 
@@ -435,6 +440,6 @@ measured on.
 | agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
 | agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
-| netlist reset, ten units | `make gate UNIT=...` | pass for all ten, with the netlists of the units with register-file macros from before 1e79bb9 | yes, on those netlists | abe9e35, agt_egress a49dee9 |
+| netlist reset, ten units | `make gate UNIT=...` | pass for all ten | yes | c3b8998, agt_pifo @@PIFO_GATE@@ |
 | netlist in the top | `make gate-top UNIT=... TEST=...` | not run in this release | no | |
 @@GT_SIGNOFF@@
