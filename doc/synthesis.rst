@@ -914,7 +914,7 @@ agt_cellbuf   ``CELLS=1024``             75           c3b8998  pass
 agt_flowq     ``FLOWS=1024 CELLS=1024``  31           c3b8998  pass
 agt_rank      ``FLOWS=1024 TIERS=4``     28           c3b8998  pass
 agt_tiers     ``FLOWS=1024 TIERS=4``     19           c3b8998  pass
-agt_pifo      ``ENTRIES=32``             9            @@PIFOG@@  pass
+agt_pifo      ``ENTRIES=32``             9            ec8d102  pass
 agt_pace      ``FLOWS=1024``             46           c3b8998  pass
 agt_egress    none                       11           c3b8998  pass
 agt_csr       ``FLOWS=1024 CELLS=1024``  1,639        c3b8998  pass

@@ -266,7 +266,7 @@ the initialization sweep, where the unit has one, done within the window.
 | agt_flowq | `FLOWS=1024 CELLS=1024` | 31 | 2,048 | c3b8998 |
 | agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | c3b8998 |
 | agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | c3b8998 |
-| agt_pifo | `ENTRIES=32` | 9 | 256 | @@PIFO_GATE@@ |
+| agt_pifo | `ENTRIES=32` | 9 | 256 | ec8d102 |
 | agt_pace | `FLOWS=1024` | 46 | 8,192 | c3b8998 |
 | agt_egress | none | 11 | 64 | c3b8998 |
 | agt_csr | `FLOWS=1024 CELLS=1024 TIERS=4` | 1,639 | 2,048 | c3b8998 |
@@ -440,6 +440,6 @@ measured on.
 | agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
 | agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
-| netlist reset, ten units | `make gate UNIT=...` | pass for all ten | yes | c3b8998, agt_pifo @@PIFO_GATE@@ |
+| netlist reset, ten units | `make gate UNIT=...` | pass for all ten | yes | c3b8998, agt_pifo ec8d102 |
 | netlist in the top | `make gate-top UNIT=... TEST=...` | not run in this release | no | |
 @@GT_SIGNOFF@@
