@@ -705,8 +705,9 @@ agt_csr held before, so about 26,000 cells moved from agt_csr to agt_rank.
 
 Every unit with a register-file macro was synthesized again on c3b8998,
 after the write clock inverter, at the default size and at the parameters of
-its ``make pnr`` target. The table below gives these runs. No endpoint fails
-in either column.
+its ``make pnr`` target, and agt_pifo on ec8d102, after the head group change
+(section 7.1). The table below gives these runs. No endpoint fails in either
+column.
 
 =========== ============ ======= ====== =========== =========== ==========================================
 Unit        Parameters   Cells   Macros As mapped   Buffered    Worst path as mapped (start, end)
@@ -720,6 +721,8 @@ agt_pace    defaults     91,503  448    +257.2      +398.4      ``i_pop_ev`` to 
 agt_rank    defaults     73,952  144    +529.6      +597.6      tag memory read data to ``tag_span_r``
 agt_tiers   defaults     312,195 146    +372.3      +372.3      waiting list entry to ``o_push``
 agt_csr     defaults     55,893  128    +857.6      +857.6      ``i_class_busy`` to the APB read data
+agt_pifo    defaults     235,322 0      +698.4      +871.0      ``i_push`` to a group's ``o_le``
+agt_pifo    ENTRIES=32   31,474  0      +975.8      +991.5      ``i_push`` to a group's ``o_le``
 agt_ingress FLOWS=1024   26,667  8      +507.2      +507.2
             CELLS=1024
 agt_admit   FLOWS=1024   25,603  1      +266.8      +266.8

@@ -183,12 +183,12 @@ Agouti-TM Synthesis and Timing, Section 7, gives the worst paths.
 | agt_pace | `FLOWS=1024` | 55,711 | 40 | +331.9 ps | +437.9 ps | c3b8998 |
 | agt_rank | default | 73,952 | 144 | +529.6 ps | +597.6 ps | c3b8998 |
 | agt_tiers | default | 312,195 | 146 | +372.3 ps | +372.3 ps | c3b8998 |
-| agt_pifo | default | @@PIFO256@@ |
+| agt_pifo | default | 235,322 | 0 | +698.4 ps | +871.0 ps | ec8d102 |
 | agt_egress | default | 22,051 | 0 | +261.9 ps | +261.9 ps | a49dee9 |
 | agt_csr | default | 55,893 | 128 | +857.6 ps | +857.6 ps | c3b8998 |
 
-The RTL of agt_egress is the same at the final commit as at a49dee9, and the
-RTL of the other units changed after c3b8998 only in agt_pifo. The full-size
+The RTL of agt_egress is the same at the final commit as at a49dee9, and no
+other unit's RTL changed after the commit of its row. The full-size
 `agt_top` is not measured in this release. A run was stopped in ABC after two
 hours, so the units are synthesized one by one.
 
