@@ -189,7 +189,7 @@ The cases of the second review are listed below.
 Faults found in verification
 ----------------------------
 
-Three faults found after the reviews are listed below.
+Five faults found after the reviews are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -220,3 +220,13 @@ Three faults found after the reviews are listed below.
      - medium
      - agt_rank_weights keeps the old value of each weight write for two cycles and gives it for a pop event of the same list, so the pop sees the table of its decision cycle.
      - unit-rank (pop events one, two and three cycles after a weight write), assertion ap_pop_at_decision (agt_rank_weights) in every simulation
+   * - R27
+     - The falling-edge write clock of the register-file macros came from one inverter per tiling. Clock tree synthesis copied the mapped inverter per macro, and the copies left slews of up to 480 ps against the 320 ps limit at the macro clock pins of agt_cellbuf_links.
+     - medium
+     - Each macro's write clock comes from its own inverter cell (``agt_clk_inv``, an x4 cell in synthesis), so the clock tree ends at the inverter input and the cell alone drives the macro pin.
+     - ``make pnr-agt_cellbuf_links``, ``make pnr-agt_csr_flow_bytes``, ``make pnr-agt_flowq`` (no slew violation), unit-ram
+   * - R28
+     - agt_pifo passed the head flag to its first group as a port tied high. Synthesis keeps the groups as modules, so the shift into the first entry stayed in the netlist with a constant select. Its AO21x1 driver fed 43 loads with slews of up to 680 ps after routing, and the layout resizer, which leaves constant nets alone, never buffered it.
+     - medium
+     - The head group is marked by the ``HEAD`` parameter of agt_pifo_group, so synthesis removes the shift into its first entry.
+     - ``make pnr-agt_pifo`` (no slew violation on attempt 2), unit-pifo, formal agt_pifo

@@ -781,16 +781,19 @@ Target                          Instances /      Setup WC / BC        Hold WC / 
 ``make pnr-agt_csr_flow_bytes`` 13,259 / 8       +833.7 / +929.0      +45.7 / +2.6      1e79bb9  pass
 ``make pnr-agt_csr_errors``     9,706 / 0        +433.2 / +741.9      +47.6 / +37.1     1e79bb9  pass
 ``make pnr-agt_pifo``           not recorded     +614.1 / +1,201.2    +65.1 / +44.3     abe9e35  fail
-@@LAYOUT_ROWS_RST@@
+``make pnr-agt_flowq``          42,616 / 14      +668.7 / +950.5      +58.2 / +26.4     c3b8998  pass
+``make pnr-agt_egress``         59,484 / 0       +162.1 / +611.7      +56.2 / +31.1     c3b8998  pass
+``make pnr-agt_pifo``           94,305 / 0       +605.7 / +1,216.0    +68.8 / +46.8     ec8d102  pass
 =============================== ================ ==================== ================= ======== ======
 
-The RTL of each passing target is the same at c3b8998 as at the commit of
-its run. Only the write clock inverter of 1e79bb9 changed a unit's RTL
-between those commits, and the four targets run before it hold no
-register-file macro. The ``make pnr-agt_cellbuf_links`` run on abe9e35
-failed on 4 slew violations of up to 480 ps, on the one mapped write clock
-inverter that clock tree synthesis had copied per macro. The inverter cell
-of each macro (section 4.1) removed them.
+The RTL of each passing target is the same at the final commit as at the
+commit of its run. Between those commits the RTL changed only by the write
+clock inverter of 1e79bb9, which no target run before it holds, and by the
+agt_pifo head group change of ec8d102, which touches no other target. The
+``make pnr-agt_cellbuf_links`` run on abe9e35 failed on 4 slew violations
+of up to 480 ps, on the one mapped write clock inverter that clock tree
+synthesis had copied per macro. The inverter cell of each macro (section
+4.1) removed them.
 
 ``make pnr-agt_pifo`` (``ENTRIES=32``, attempt 1, abe9e35) routed every net.
 The router violations fell from 9,520 to 1,438, 854, 17, 3, 3 and 0 over
@@ -803,7 +806,23 @@ the unit, before this release, stopped in its first detailed routing pass
 with 2,345 violations at 30% of the pass. Where those lay was not read from
 a route report, and attempt 1 no longer shows them.
 
-@@LAYOUT_TEXT_RST@@
+Attempt 2 of agt_pifo (ec8d102) passes. The 90 slew violations of attempt 1
+were on the select of the shift into the first entry of group 0. agt_pifo
+tied that group's head input high through a port, and synthesis keeps the
+groups as modules, so the constant was not folded and the mux stayed in the
+netlist with a constant select, which the layout resizer did not repair. A
+slew margin of 30% and a fanout limit of 16, tried on the placement of the
+unchanged RTL, left all 90. The head group is now marked by a parameter, so
+synthesis removes that mux (Agouti-TM Design Review, row R28), and the
+256-entry ``make synth UNIT=agt_pifo`` still meets 400 MHz (+698.4 ps as
+mapped). Attempt 2 ran alone on 8 threads in 53 minutes with a peak of
+13.4 GB, and detailed routing went from 10,270 violations to 0 in six
+iterations.
+
+``make pnr-agt_flowq`` and ``make pnr-agt_egress`` ran side by side on 4
+threads each, in 50 and 57 minutes, with peaks of 7.3 and 8.2 GB. The other
+targets have not been laid out on the RTL of this release. Runs of some of
+them on earlier revisions were stopped before the end of routing.
 
 The logic of the split parents and the 1,440-bit class table bus from
 ``agt_csr_regs`` are in no layout target (section 2.1).

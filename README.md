@@ -1,10 +1,11 @@
 # Agouti-TM
 
 Agouti-TM is not yet signed off for release 1.0. Four sign-off checks are
-not met: the layout of most units (`make pnr`), the full-size synthesis
-(`make synth`, not measured in this release), the netlist runs in the top
-level (`make gate-top`, not run in this release) and the fairness target of
-`sched_fairness_bimodal_onoff_64` (99.76% against 99.9%, `make top`).
+not met: the layout of 12 of the 22 layout targets (`make pnr`), the
+full-size synthesis (`make synth`, not measured in this release), the
+netlist runs in the top level (`make gate-top`, not run in this release) and
+the fairness target of `sched_fairness_bimodal_onoff_64` (99.76% against
+99.9%, `make top`).
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
@@ -230,25 +231,47 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_csr_flow_bytes` | `FLOWS=1024` | 13,259 / 8 | +833.7 / +929.0 | +45.7 / +2.6 | 0 | 0 / 0 | 1e79bb9 | yes |
 | `make pnr-agt_csr_errors` | `FLOWS=1024 CELLS=1024` | 9,706 / 0 | +433.2 / +741.9 | +47.6 / +37.1 | 0 | 0 / 0 | 1e79bb9 | yes |
 | `make pnr-agt_pifo`, attempt 1 | `ENTRIES=32` | not recorded | +614.1 / +1,201.2 | +65.1 / +44.3 | 0 after 7 iterations | 90 slew | abe9e35 | no |
-@@LAYOUT_ROWS@@
+| `make pnr-agt_flowq` | `FLOWS=1024 CELLS=1024` | 42,616 / 14 | +668.7 / +950.5 | +58.2 / +26.4 | 0 | 0 / 0 | c3b8998 | yes |
+| `make pnr-agt_egress` | none | 59,484 / 0 | +162.1 / +611.7 | +56.2 / +31.1 | 0 | 0 / 0 | c3b8998 | yes |
+| `make pnr-agt_pifo`, attempt 2 | `ENTRIES=32` | 94,305 / 0 | +605.7 / +1,216.0 | +68.8 / +46.8 | 0 | 0 / 0 | ec8d102 | yes |
 
 The RTL of each passing target is unchanged from the commit of its run to
-c3b8998. The only RTL change between them is the write clock inverter of
-1e79bb9, and the four targets run before it hold no register-file macro. The
+the final commit. Between those commits the RTL changed only by the write
+clock inverter of 1e79bb9, which no target run before it holds, and by the
+agt_pifo head group change of ec8d102, which touches no other target. The
 `make pnr-agt_cellbuf_links` run on abe9e35 failed on 4 slew violations of up
 to 480 ps at the one mapped write clock inverter that clock tree synthesis
 had copied per macro, which the inverter cell of each macro removed.
 
-The agt_pifo run routed every net, and its router violations fell from 9,520
+Attempt 1 of agt_pifo routed every net, and its router violations fell from 9,520
 to 0 in seven iterations (about 60 minutes of detailed routing on 5
 threads). It fails on 90 slew violations of up to 680 ps against 320 ps, all
 on A2 pins of AO21 cells in group 0, fed by one net that an AO21x1 cell
 drives into about 43 loads. `repair_design` repaired no net after placement
 or after global routing. An earlier run, before this release, had 2,345
-router violations at 30% of its first detailed routing pass, and where they
-lay was not read from a route report. Attempt 1 routes to none.
+router violations at 30% of its first detailed routing pass. Where those lay
+was not read from a route report, and attempt 1 had none left.
 
-@@LAYOUT_TEXT@@
+Attempt 2 of agt_pifo (ec8d102) passes. The 90 slew violations of attempt 1
+were on the select of the shift into the first entry of group 0. agt_pifo
+tied that group's head input high through a port, and synthesis keeps the
+groups as modules, so the constant was not folded and the mux stayed in the
+netlist with a constant select, which the layout resizer did not repair. A
+slew margin of 30% and a fanout limit of 16, tried on the placement of the
+unchanged RTL, left all 90. The head group is now marked by a parameter, so
+synthesis removes that mux (Agouti-TM Design Review, row R28), and the
+256-entry `make synth UNIT=agt_pifo` still meets 400 MHz (+698.4 ps as
+mapped). Attempt 2 ran alone on 8 threads in 53 minutes with a peak of
+13.4 GB, and detailed routing went from 10,270 violations to 0 in six
+iterations.
+
+agt_flowq and agt_egress ran side by side on 4 threads each, in 50 and 57
+minutes, with peaks of 7.3 and 8.2 GB. The other targets, agt_admit,
+agt_rank, agt_tiers, agt_ingress, agt_cellbuf_bank, agt_cellbuf_audit,
+agt_cellbuf_freelist, agt_pace_event, agt_pace_wheel, agt_pace_shaper,
+agt_csr_stats and agt_csr_regs, have not been laid out on the RTL of this
+release. Runs of some of them on earlier revisions were stopped before the
+end of routing, so they are not attempts at the layout.
 
 ## Netlists
 
@@ -313,9 +336,12 @@ a port or the APB for good.
   and the specification bounds no ranking delay. Two changes of this release
   (`V` moved at packet start, one order for equal ranks) raised the figure
   from 99.54%.
-- Only the targets shown passing in the Layout section pass `make pnr`, and
-  attempt 1 of agt_pifo fails on slew. The glue logic of the split units and
-  the class table bus are in no layout target.
+- 10 of the 22 layout targets pass `make pnr`. agt_admit, agt_rank,
+  agt_tiers, agt_ingress, agt_cellbuf_bank, agt_cellbuf_audit,
+  agt_cellbuf_freelist, agt_pace_event, agt_pace_wheel, agt_pace_shaper,
+  agt_csr_stats and agt_csr_regs have not been laid out on the RTL of this
+  release. The glue logic of the split units and the class table bus are in
+  no layout target.
 - The full-size top was not synthesized in this release, and `make gate-top`
   was not run in this release.
 - Lists wait outside the PIFO when more than one list needs to enter in a
@@ -418,23 +444,23 @@ measured on.
 | mutants | `make mutants` | 30 rows, 27 killed, 3 proved equivalent, none waived | yes | c3b8998 |
 | whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 31 minutes | yes | c3b8998 |
 | full-size synthesis and timing | `make synth` | not measured in this release | no | |
-| agt_egress layout | `make pnr-agt_egress` | @@PNR_agt_egress@@ | pending | |
-| agt_admit layout | `make pnr-agt_admit` | @@PNR_agt_admit@@ | pending | |
-| agt_rank layout | `make pnr-agt_rank` | @@PNR_agt_rank@@ | pending | |
-| agt_tiers layout | `make pnr-agt_tiers` | @@PNR_agt_tiers@@ | pending | |
-| agt_pifo layout | `make pnr-agt_pifo` | attempt 1 failed on 90 slew violations. @@PNR_agt_pifo@@ | no | abe9e35 |
-| agt_flowq layout | `make pnr-agt_flowq` | @@PNR_agt_flowq@@ | pending | |
-| agt_ingress layout | `make pnr-agt_ingress` | @@PNR_agt_ingress@@ | pending | |
-| agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | @@PNR_agt_cellbuf_bank@@ | pending | |
-| agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | @@PNR_agt_cellbuf_audit@@ | pending | |
-| agt_cellbuf_freelist layout | `make pnr-agt_cellbuf_freelist` | @@PNR_agt_cellbuf_freelist@@ | pending | |
+| agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
+| agt_admit layout | `make pnr-agt_admit` | not run on the RTL of this release | no | |
+| agt_rank layout | `make pnr-agt_rank` | not run on the RTL of this release | no | |
+| agt_tiers layout | `make pnr-agt_tiers` | not run on the RTL of this release | no | |
+| agt_pifo layout | `make pnr-agt_pifo` | pass on attempt 2; attempt 1 (abe9e35) failed on 90 slew violations | yes | ec8d102 |
+| agt_flowq layout | `make pnr-agt_flowq` | pass | yes | c3b8998 |
+| agt_ingress layout | `make pnr-agt_ingress` | not run on the RTL of this release | no | |
+| agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | not run on the RTL of this release | no | |
+| agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | not run on the RTL of this release | no | |
+| agt_cellbuf_freelist layout | `make pnr-agt_cellbuf_freelist` | not run on the RTL of this release | no | |
 | agt_cellbuf_links layout | `make pnr-agt_cellbuf_links` | pass | yes | 1e79bb9 |
 | agt_cellbuf_walker layout | `make pnr-agt_cellbuf_walker` | pass | yes | abe9e35 |
-| agt_pace_event layout | `make pnr-agt_pace_event` | @@PNR_agt_pace_event@@ | pending | |
-| agt_pace_wheel layout | `make pnr-agt_pace_wheel` | @@PNR_agt_pace_wheel@@ | pending | |
-| agt_pace_shaper layout | `make pnr-agt_pace_shaper` | @@PNR_agt_pace_shaper@@ | pending | |
-| agt_csr_stats layout | `make pnr-agt_csr_stats` | @@PNR_agt_csr_stats@@ | pending | |
-| agt_csr_regs layout | `make pnr-agt_csr_regs` | @@PNR_agt_csr_regs@@ | pending | |
+| agt_pace_event layout | `make pnr-agt_pace_event` | not run on the RTL of this release | no | |
+| agt_pace_wheel layout | `make pnr-agt_pace_wheel` | not run on the RTL of this release | no | |
+| agt_pace_shaper layout | `make pnr-agt_pace_shaper` | not run on the RTL of this release | no | |
+| agt_csr_stats layout | `make pnr-agt_csr_stats` | not run on the RTL of this release | no | |
+| agt_csr_regs layout | `make pnr-agt_csr_regs` | not run on the RTL of this release | no | |
 | agt_csr_errors layout | `make pnr-agt_csr_errors` | pass | yes | 1e79bb9 |
 | agt_csr_flow_bytes layout | `make pnr-agt_csr_flow_bytes` | pass | yes | 1e79bb9 |
 | agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
@@ -442,4 +468,3 @@ measured on.
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
 | netlist reset, ten units | `make gate UNIT=...` | pass for all ten | yes | c3b8998, agt_pifo ec8d102 |
 | netlist in the top | `make gate-top UNIT=... TEST=...` | not run in this release | no | |
-@@GT_SIGNOFF@@
