@@ -943,9 +943,26 @@ agt_csr       ``FLOWS=1024 CELLS=1024``  1,639        c3b8998  pass
               ``TIERS=4``
 ============= ========================== ============ ======== ======
 
-``make gate-top`` was not run in this release. Its last runs, on netlists of
-an earlier revision (c16ba7b), predate the RTL changes of this release and
-are not repeated here.
+``make gate-top`` was run in this release on the netlists of the three units
+laid out whole, each taken from its ``make pnr`` run with ``GATE_NET``. The
+reduced netlists ran ``make gate-top UNIT=<unit> TEST=smoke
+TEST_SIZE=reduced`` and ``TEST=random_reduced SEED=5``, and the agt_egress
+netlist ``TEST=smoke`` and ``TEST=throughput_mixed``. Every run passed with no
+scoreboard or assertion error. The other seven units were not run.
+
+============= ======== =============================== =====================================
+Unit          Commit   Smoke                           Traffic test
+============= ======== =============================== =====================================
+agt_flowq     c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+                                                       checks, cycle 120,277
+agt_pifo      ec8d102  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+                                                       checks, cycle 120,277
+agt_egress    c3b8998  7,302 checks, cycle 19,356      ``throughput_mixed``: 314,490 checks,
+                                                       100.004% of line rate
+============= ======== =============================== =====================================
+
+The two reduced netlists end each test at the same cycle with the same check
+count, as netlists that follow their RTL cycle for cycle must.
 
 The checks can fail on a netlist. A copy of the agt_csr netlist whose
 ``o_fatal`` flop lost its reset gate (an OA21 gate replaced by an OR2 gate)

@@ -3,9 +3,9 @@
 Agouti-TM is not yet signed off for release 1.0. Four sign-off checks are
 not met: the layout of 12 of the 22 layout targets (`make pnr`), the
 full-size synthesis (`make synth`, not measured in this release), the
-netlist runs in the top level (`make gate-top`, not run in this release) and
-the fairness target of `sched_fairness_bimodal_onoff_64` (99.76% against
-99.9%, `make top`).
+netlist runs in the top level (`make gate-top`, run for three units of
+ten) and the fairness target of `sched_fairness_bimodal_onoff_64` (99.76%
+against 99.9%, `make top`).
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
@@ -294,8 +294,17 @@ the initialization sweep, where the unit has one, done within the window.
 | agt_egress | none | 11 | 64 | c3b8998 |
 | agt_csr | `FLOWS=1024 CELLS=1024 TIERS=4` | 1,639 | 2,048 | c3b8998 |
 
-`make gate-top`, which runs a top-level test with one unit replaced by its
-netlist, was not run in this release.
+`make gate-top` runs a top-level test, with all of its checks, with one
+unit replaced by its netlist. It was run on the netlists of the three units
+laid out whole in this release, each from its `make pnr` run, and every run
+below passed. The reduced-size netlists ran smoke with `TEST_SIZE=reduced`.
+The other seven units were not run.
+
+| Unit | Netlist commit | Smoke | Traffic test |
+|---|---|---|---|
+| agt_flowq | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_pifo | ec8d102 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_egress | c3b8998 | pass, 7,302 checks, cycle 19,356 | `throughput_mixed`: pass, 314,490 checks, 100.004% of line rate |
 
 ## Verification
 
@@ -343,7 +352,7 @@ a port or the APB for good.
   release. The glue logic of the split units and the class table bus are in
   no layout target.
 - The full-size top was not synthesized in this release, and `make gate-top`
-  was not run in this release.
+  was run for agt_flowq, agt_pifo and agt_egress only.
 - Lists wait outside the PIFO when more than one list needs to enter in a
   slot, and the push is chosen among the popped list and four waiting lists
   by key alone. A list can be passed over in the slot after a list of an
@@ -467,4 +476,4 @@ measured on.
 | agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
 | netlist reset, ten units | `make gate UNIT=...` | pass for all ten | yes | c3b8998, agt_pifo ec8d102 |
-| netlist in the top | `make gate-top UNIT=... TEST=...` | not run in this release | no | |
+| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for agt_flowq, agt_pifo and agt_egress, smoke and one traffic test each; the other seven units not run | no | c3b8998, agt_pifo ec8d102 |
