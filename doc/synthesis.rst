@@ -961,8 +961,8 @@ agt_egress    c3b8998  7,302 checks, cycle 19,356      ``throughput_mixed``: 314
                                                        100.004% of line rate
 ============= ======== =============================== =====================================
 
-The two reduced netlists end each test at the same cycle with the same check
-count, as netlists that follow their RTL cycle for cycle must.
+Each netlist run ends at the same cycle with the same check count as the
+RTL run of the same test and seed in the ``.ci/run`` of cdbe4cf.
 
 The checks can fail on a netlist. A copy of the agt_csr netlist whose
 ``o_fatal`` flop lost its reset gate (an OA21 gate replaced by an OR2 gate)
