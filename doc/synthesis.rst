@@ -961,8 +961,10 @@ agt_egress    c3b8998  7,302 checks, cycle 19,356      ``throughput_mixed``: 314
                                                        100.004% of line rate
 ============= ======== =============================== =====================================
 
-Each netlist run ends at the same cycle with the same check count as the
-RTL run of the same test and seed in the ``.ci/run`` of cdbe4cf.
+Each traffic run, and the agt_egress smoke run, ends at the same cycle with
+the same check count as the RTL run of the same test and seed in the
+``.ci/run`` of cdbe4cf. Smoke at the reduced size is not in that suite, and
+both reduced netlists end it at the same cycle with the same count.
 
 The checks can fail on a netlist. A copy of the agt_csr netlist whose
 ``o_fatal`` flop lost its reset gate (an OA21 gate replaced by an OR2 gate)
