@@ -365,9 +365,13 @@ overall   99.9    1698/1699   99.9    741/742     99.4     974/980
 ========= ======= =========== ======= =========== ======== =========== =========
 
 The RTL of ``rtl/rank`` (``agt_rank.sv``, ``agt_rank_vtime.sv`` and
-``agt_rank_weights.sv``) and the assertions of the two RAM macro wrappers
-in ``rtl/prim`` changed after a49dee9, so the rank and prim rows are not
-figures of the current revision.
+``agt_rank_weights.sv``), the assertions of the two RAM macro wrappers and
+the write clock inverter in ``rtl/prim``, and the head group of
+``rtl/pifo`` changed after a49dee9, so the rank, prim and pifo rows are not
+figures of the current revision. The ``.ci/run`` of cdbe4cf gave 99.9% of
+lines (1,705 of 1,706), 99.9% of blocks (745 of 746) and 99.4% of branches
+(978 of 984) overall, with agt_rank the lowest at 96.8% of branches (60 of
+62), and every unit passed.
 
 An earlier coverage run left ``rtl/prim`` at 80.4% of lines, because
 ``unit-ram`` builds the RAM macro wrappers, whose constant sizing functions

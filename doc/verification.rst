@@ -915,9 +915,13 @@ Results
 The results below, up to the targeted runs, were measured on a49dee9 in a
 full ``make ci`` run, which ended with status 0 in 51 minutes on
 eight cores. The unit testbenches run through ``make unit`` and the
-top-level tests through ``make top``. The RTL of the rank unit and the
-assertions of the two RAM macro wrappers changed after a49dee9, so these
-figures were not measured on the current revision.
+top-level tests through ``make top``. The RTL of the rank unit, the
+assertions of the two RAM macro wrappers, the write clock inverter of the
+register-file wrapper and the head group of agt_pifo changed after a49dee9,
+so these figures were not measured on the current revision. A full
+``.ci/run`` of cdbe4cf, with those changes, gave the same pass counts, the
+same fairness, pacing, rate, latency, throughput and shaper figures and the
+same cover point count.
 
 Every unit testbench passed on every seed, 48 runs in all. The figures that
 each log prints on its last lines are listed below, per seed in the order of

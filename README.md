@@ -76,9 +76,9 @@ tools and calls it.
 | `make gate UNIT=NAME` | the unit's netlist in Icarus from X through reset, every control output checked, outside CI |
 | `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its netlist, outside CI |
 
-A whole `.ci/run` on a clean clone of c3b8998, with an empty HOME, passed
-with status 0 in 31 minutes on the 8-core, 24 GiB build machine, with one
-synthesis run beside it.
+A whole `.ci/run` on a clean clone of cdbe4cf, with an empty HOME, passed
+with status 0 in 29 minutes on the 8-core, 24 GiB build machine, with
+`make gate-top` runs of two jobs beside it for part of the time.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
@@ -141,7 +141,7 @@ that reach each cover point.
 
 ## Measured results
 
-The figures below were measured on c3b8998 by the make target named in each
+The figures below were measured on cdbe4cf by the make target named in each
 row, within the whole `.ci/run` above, at the default size. The targets are
 the requirements' figures.
 
@@ -308,7 +308,7 @@ The other seven units were not run.
 
 ## Verification
 
-The checks below were run in the whole `.ci/run` on c3b8998.
+The checks below were run in the whole `.ci/run` on cdbe4cf.
 
 | Check | Make target | Result |
 |---|---|---|
@@ -445,13 +445,13 @@ measured on.
 
 | Check | Make target | Result | Met | Commit |
 |---|---|---|---|---|
-| lint | `make lint` | pass | yes | c3b8998 |
-| elab | `make elab` | pass | yes | c3b8998 |
-| test | `make test` | unit 48 of 48 runs, top 164 of 165 runs, with `sched_fairness_bimodal_onoff_64` at 99.76% against 99.9% | no | c3b8998 |
-| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 96.8% of lines, blocks and branches | yes | c3b8998 |
-| formal | `make formal` | 22 of 22 jobs | yes | c3b8998 |
-| mutants | `make mutants` | 30 rows, 27 killed, 3 proved equivalent, none waived | yes | c3b8998 |
-| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 31 minutes | yes | c3b8998 |
+| lint | `make lint` | pass | yes | cdbe4cf |
+| elab | `make elab` | pass | yes | cdbe4cf |
+| test | `make test` | unit 48 of 48 runs, top 164 of 165 runs, with `sched_fairness_bimodal_onoff_64` at 99.76% against 99.9% | no | cdbe4cf |
+| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 96.8% of lines, blocks and branches | yes | cdbe4cf |
+| formal | `make formal` | 22 of 22 jobs | yes | cdbe4cf |
+| mutants | `make mutants` | 30 rows, 27 killed, 3 proved equivalent, none waived | yes | cdbe4cf |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 29 minutes | yes | cdbe4cf |
 | full-size synthesis and timing | `make synth` | not measured in this release | no | |
 | agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
 | agt_admit layout | `make pnr-agt_admit` | not run on the RTL of this release | no | |
