@@ -351,6 +351,10 @@ a port or the APB for good.
   agt_csr_stats and agt_csr_regs have not been laid out on the RTL of this
   release. The glue logic of the split units and the class table bus are in
   no layout target.
+- The tail group of agt_pifo takes its next-entry inputs through ports tied
+  low, the pattern that left a mux with a constant select, unbuffered, in
+  the head group before it was made a parameter. It caused no violation in
+  `make pnr-agt_pifo`, and it was not changed.
 - The full-size top was not synthesized in this release, and `make gate-top`
   was run for agt_flowq, agt_pifo and agt_egress only.
 - Lists wait outside the PIFO when more than one list needs to enter in a
