@@ -336,12 +336,13 @@ a port or the APB for good.
   early (worst 751.4 cycles), in the four lists of lowest weight. A trace of
   the same test on a49dee9, with an instrumented copy of the testbench and
   budget runs made outside the suite, gives the cause (Agouti-TM Scheduling
-  Verification, Section 5.2). The block ranks a flow that a packet activates 23 to 103 cycles after that packet's
-  last source beat (median 41), and a continuing flow 17 to 19 cycles after
-  its decision, where the budget run of the reference model ranks at once. A
-  returning flow therefore starts from a later `V` (the block's `V` is ahead
-  of the model's by 2,474 on average from cycle 31,000 on). The budget run with a 23-cycle
-  activation delay scores 99.761% too. The waiting-list rule plays no part,
+  Verification, Section 5.2). The block ranks a flow that a packet
+  activates 23 to 103 cycles after that packet's last source beat (median
+  41), and a continuing flow 17 to 19 cycles after its decision, where the
+  budget run of the reference model ranks at once. A returning flow
+  therefore starts from a later `V` (the block's `V` is ahead of the
+  model's by 2,474 on average from cycle 31,000 on). The budget run with a
+  23-cycle activation delay scores 99.761% too. The waiting-list rule plays no part,
   and the specification bounds no ranking delay. Two changes of this release
   (`V` moved at packet start, one order for equal ranks) raised the figure
   from 99.54%.
