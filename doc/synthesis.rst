@@ -769,22 +769,23 @@ and tap cells, and slack is in picoseconds. A run passes when
 ``syn/check_pnr.py`` passes (section 2). Every passing run has no router
 violation and no slew or capacitance violation.
 
-=============================== ================ ==================== ================= ======== ======
-Target                          Instances /      Setup WC / BC        Hold WC / BC      Commit   Result
-                                macros
-=============================== ================ ==================== ================= ======== ======
-``make pnr-agt_csr_flush``      377 / 0          +888.8 / +948.6      +50.9 / +41.2     a49dee9  pass
-``make pnr-agt_csr_cfg``        1,435 / 0        +1,307.3 / +1,540.3  +61.8 / +45.9     abe9e35  pass
-``make pnr-agt_cellbuf_walker`` 969 / 0          +868.6 / +939.5      +53.9 / +43.0     abe9e35  pass
-``make pnr-agt_csr_apb``        3,367 / 0        +852.3 / +930.7      +71.1 / +48.4     abe9e35  pass
-``make pnr-agt_cellbuf_links``  6,496 / 4        +771.0 / +900.7      +84.1 / +22.0     1e79bb9  pass
-``make pnr-agt_csr_flow_bytes`` 13,259 / 8       +833.7 / +929.0      +45.7 / +2.6      1e79bb9  pass
-``make pnr-agt_csr_errors``     9,706 / 0        +433.2 / +741.9      +47.6 / +37.1     1e79bb9  pass
-``make pnr-agt_pifo``           not recorded     +614.1 / +1,201.2    +65.1 / +44.3     abe9e35  fail
-``make pnr-agt_flowq``          42,616 / 14      +668.7 / +950.5      +58.2 / +26.4     c3b8998  pass
-``make pnr-agt_egress``         59,484 / 0       +162.1 / +611.7      +56.2 / +31.1     c3b8998  pass
-``make pnr-agt_pifo``           94,305 / 0       +605.7 / +1,216.0    +68.8 / +46.8     ec8d102  pass
-=============================== ================ ==================== ================= ======== ======
+================================== ================ ==================== ================= ======== ======
+Target                             Instances /      Setup WC / BC        Hold WC / BC      Commit   Result
+                                   macros
+================================== ================ ==================== ================= ======== ======
+``make pnr-agt_csr_flush``         377 / 0          +888.8 / +948.6      +50.9 / +41.2     a49dee9  pass
+``make pnr-agt_csr_cfg``           1,435 / 0        +1,307.3 / +1,540.3  +61.8 / +45.9     abe9e35  pass
+``make pnr-agt_cellbuf_walker``    969 / 0          +868.6 / +939.5      +53.9 / +43.0     abe9e35  pass
+``make pnr-agt_csr_apb``           3,367 / 0        +852.3 / +930.7      +71.1 / +48.4     abe9e35  pass
+``make pnr-agt_cellbuf_links``     6,496 / 4        +771.0 / +900.7      +84.1 / +22.0     1e79bb9  pass
+``make pnr-agt_csr_flow_bytes``    13,259 / 8       +833.7 / +929.0      +45.7 / +2.6      1e79bb9  pass
+``make pnr-agt_csr_errors``        9,706 / 0        +433.2 / +741.9      +47.6 / +37.1     1e79bb9  pass
+``make pnr-agt_pifo``              not recorded     +614.1 / +1,201.2    +65.1 / +44.3     abe9e35  fail
+``make pnr-agt_flowq``             42,616 / 14      +668.7 / +950.5      +58.2 / +26.4     c3b8998  pass
+``make pnr-agt_egress``            59,484 / 0       +162.1 / +611.7      +56.2 / +31.1     c3b8998  pass
+``make pnr-agt_pifo``              94,305 / 0       +605.7 / +1,216.0    +68.8 / +46.8     ec8d102  pass
+``make pnr-agt_cellbuf_freelist``  10,581 / 4       +730.6 / +882.1      +11.2 / +16.0     d094c25  pass
+================================== ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
 commit of its run. Between those commits the RTL changed only by the write
@@ -820,7 +821,8 @@ mapped). Attempt 2 ran alone on 8 threads in 53 minutes with a peak of
 iterations.
 
 ``make pnr-agt_flowq`` and ``make pnr-agt_egress`` ran side by side on 4
-threads each, in 50 and 57 minutes, with peaks of 7.3 and 8.2 GB. The other
+threads each, in 50 and 57 minutes, with peaks of 7.3 and 8.2 GB, and
+``make pnr-agt_cellbuf_freelist`` in 15 minutes with a peak of 3.5 GB. The other
 targets have not been laid out on the RTL of this release. Runs of some of
 them on earlier revisions were stopped before the end of routing.
 

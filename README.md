@@ -1,7 +1,7 @@
 # Agouti-TM
 
 Agouti-TM is not yet signed off for release 1.0. Four sign-off checks are
-not met: the layout of 12 of the 22 layout targets (`make pnr`), the
+not met: the layout of 11 of the 22 layout targets (`make pnr`), the
 full-size synthesis (`make synth`, not measured in this release), the
 netlist runs in the top level (`make gate-top`, run for three units of
 ten) and the fairness target of `sched_fairness_bimodal_onoff_64` (99.76%
@@ -234,6 +234,7 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_flowq` | `FLOWS=1024 CELLS=1024` | 42,616 / 14 | +668.7 / +950.5 | +58.2 / +26.4 | 0 | 0 / 0 | c3b8998 | yes |
 | `make pnr-agt_egress` | none | 59,484 / 0 | +162.1 / +611.7 | +56.2 / +31.1 | 0 | 0 / 0 | c3b8998 | yes |
 | `make pnr-agt_pifo`, attempt 2 | `ENTRIES=32` | 94,305 / 0 | +605.7 / +1,216.0 | +68.8 / +46.8 | 0 | 0 / 0 | ec8d102 | yes |
+| `make pnr-agt_cellbuf_freelist` | `CELLS=1024 PF_DEPTH=16` | 10,581 / 4 | +730.6 / +882.1 | +11.2 / +16.0 | 0 | 0 / 0 | d094c25 | yes |
 
 The RTL of each passing target is unchanged from the commit of its run to
 the final commit. Between those commits the RTL changed only by the write
@@ -266,9 +267,9 @@ mapped). Attempt 2 ran alone on 8 threads in 53 minutes with a peak of
 iterations.
 
 agt_flowq and agt_egress ran side by side on 4 threads each, in 50 and 57
-minutes, with peaks of 7.3 and 8.2 GB. The other targets, agt_admit,
-agt_rank, agt_tiers, agt_ingress, agt_cellbuf_bank, agt_cellbuf_audit,
-agt_cellbuf_freelist, agt_pace_event, agt_pace_wheel, agt_pace_shaper,
+minutes, with peaks of 7.3 and 8.2 GB, and agt_cellbuf_freelist in 15
+minutes with a peak of 3.5 GB. The other targets, agt_admit, agt_rank,
+agt_tiers, agt_ingress, agt_cellbuf_bank, agt_cellbuf_audit, agt_pace_event, agt_pace_wheel, agt_pace_shaper,
 agt_csr_stats and agt_csr_regs, have not been laid out on the RTL of this
 release. Runs of some of them on earlier revisions were stopped before the
 end of routing, so they are not attempts at the layout.
@@ -346,9 +347,9 @@ a port or the APB for good.
   and the specification bounds no ranking delay. Two changes of this release
   (`V` moved at packet start, one order for equal ranks) raised the figure
   from 99.54%.
-- 10 of the 22 layout targets pass `make pnr`. agt_admit, agt_rank,
+- 11 of the 22 layout targets pass `make pnr`. agt_admit, agt_rank,
   agt_tiers, agt_ingress, agt_cellbuf_bank, agt_cellbuf_audit,
-  agt_cellbuf_freelist, agt_pace_event, agt_pace_wheel, agt_pace_shaper,
+  agt_pace_event, agt_pace_wheel, agt_pace_shaper,
   agt_csr_stats and agt_csr_regs have not been laid out on the RTL of this
   release. The glue logic of the split units and the class table bus are in
   no layout target.
@@ -467,7 +468,7 @@ measured on.
 | agt_ingress layout | `make pnr-agt_ingress` | not run on the RTL of this release | no | |
 | agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | not run on the RTL of this release | no | |
 | agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | not run on the RTL of this release | no | |
-| agt_cellbuf_freelist layout | `make pnr-agt_cellbuf_freelist` | not run on the RTL of this release | no | |
+| agt_cellbuf_freelist layout | `make pnr-agt_cellbuf_freelist` | pass | yes | d094c25 |
 | agt_cellbuf_links layout | `make pnr-agt_cellbuf_links` | pass | yes | 1e79bb9 |
 | agt_cellbuf_walker layout | `make pnr-agt_cellbuf_walker` | pass | yes | abe9e35 |
 | agt_pace_event layout | `make pnr-agt_pace_event` | not run on the RTL of this release | no | |
