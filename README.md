@@ -271,8 +271,10 @@ minutes, with peaks of 7.3 and 8.2 GB, and agt_cellbuf_freelist in 15
 minutes with a peak of 3.5 GB. The other targets, agt_admit, agt_rank,
 agt_tiers, agt_ingress, agt_cellbuf_bank, agt_cellbuf_audit, agt_pace_event, agt_pace_wheel, agt_pace_shaper,
 agt_csr_stats and agt_csr_regs, have not been laid out on the RTL of this
-release. Runs of some of them on earlier revisions were stopped before the
-end of routing, so they are not attempts at the layout.
+release. Runs of some of them were stopped before the end of routing, so
+they are not attempts at the layout. The last, `make pnr-agt_csr_regs` on
+d094c25, was stopped in its third detailed routing iteration with 548
+violations left, after +1.7 ps of setup slack at WC after global routing.
 
 ## Netlists
 
