@@ -226,7 +226,7 @@ Five faults found after the reviews are listed below.
      - Each macro's write clock comes from its own inverter cell (``agt_clk_inv``, an x4 cell in synthesis), so the clock tree ends at the inverter input and the cell alone drives the macro pin.
      - ``make pnr-agt_cellbuf_links``, ``make pnr-agt_csr_flow_bytes``, ``make pnr-agt_flowq`` (no slew violation), unit-ram
    * - R28
-     - agt_pifo passed the head flag to its first group as a port tied high. Synthesis keeps the groups as modules, so the shift into the first entry stayed in the netlist with a constant select. Its AO21x1 driver fed 43 loads with slews of up to 680 ps after routing, and the layout resizer, which leaves constant nets alone, never buffered it.
+     - agt_pifo passed the head flag to its first group as a port tied high. Synthesis keeps the groups as modules, so the shift into the first entry stayed in the netlist with a constant select. Its AO21x1 driver fed 43 loads with slews of up to 680 ps after routing, and the layout resizer, which saw a constant net, never buffered it.
      - medium
      - The head group is marked by the ``HEAD`` parameter of agt_pifo_group, so synthesis removes the shift into its first entry.
      - ``make pnr-agt_pifo`` (no slew violation on attempt 2), unit-pifo, formal agt_pifo

@@ -654,7 +654,8 @@ with the commit it was measured on. The RTL of each unit is unchanged since
 its row's commit except for the write clock inverter of commit 1e79bb9
 (section 4.1), which changed ``agt_ram_1r1w_macro`` after the runs of every
 unit with register-file macros, that is every unit but agt_pifo and
-agt_egress. The main table above keeps the earlier figures.
+agt_egress, and for the agt_pifo head group change of ec8d102 after the
+agt_pifo row. The main table above keeps the earlier figures.
 
 =========== ============ ======= ====== =========== =========== ====================================== ==========
 Unit        Parameters   Cells   Macros As mapped   Buffered    Worst path as mapped (start, end)      RTL
