@@ -189,7 +189,7 @@ The cases of the second review are listed below.
 Faults found in verification
 ----------------------------
 
-Five faults found after the reviews are listed below.
+Seven faults found after the reviews are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -230,3 +230,8 @@ Five faults found after the reviews are listed below.
      - medium
      - The head group is marked by the ``HEAD`` parameter of agt_pifo_group, so synthesis removes the shift into its first entry.
      - ``make pnr-agt_pifo`` (no slew violation on attempt 2), unit-pifo, formal agt_pifo
+   * - R29
+     - An append writes a tier node in the cycle the scrubber reads it. The scrubber checks the old word and reports an uncorrectable error in it, so the block enters the fatal state, although the append has replaced the word with a good one.
+     - medium
+     - A scrubber read is dropped, with no report and no write-back, when an append writes its node in the read cycle or the check cycle. The compare of the check cycle is registered with the report, which leaves agt_tiers_node from flops one cycle after the check.
+     - unit-tiers (corrected and uncorrectable words appended over in the scrubber read cycle and check cycle, an append after the check with the write-back pending, and words left to the scrubber and the refill, which must still be reported), assertions ap_scrub_drop_read_cycle and ap_scrub_drop_check_cycle (agt_tiers_node)

@@ -924,7 +924,10 @@ MEM Written by                                 Reported by
     a scrubber write-back                      ``4 x FLOWS`` cycles and writes a corrected
                                                word back, so once or twice; an append
                                                that writes the word again before either
-                                               read clears the error without a report
+                                               read clears the error without a report,
+                                               and an append of the word in the cycle of
+                                               a scrubber read or in the cycle after it
+                                               drops that scrubber read
 5   a paced flow filed in a wheel slot, or     the walk that releases or re-files the list,
     parked, behind another flow                once
 6   the clear of each slot as it is released,  the next filing into the slot, or its next
@@ -941,11 +944,14 @@ write of the same word in that cycle. Memories 0, 1 and 5 are never read in
 the cycle their word is written, nor is memory 4 by the refill. In memories 2,
 3 and 6 a read that misses a write of its word takes the written value
 forwarded from the unit's own registers, and the word read is not reported,
-as the table gives. The scrubber of memory 4 has no such path. A scrubber read
-in the cycle of an append to the same node checks the old word and reports an
-error in it, and nothing is written back because the append has replaced the
-word. A corrected word is not written back except in memories 2 and 4, and
-stays in error until it is written again.
+as the table gives. The scrubber of memory 4 does not forward. It drops a
+read when an append writes the same word in the cycle of the read or in the
+cycle after it, in which the word is checked. A dropped read reports nothing
+and writes nothing back, and the scrubber reads the word again in its next
+pass. An append of the word after the check cycle and before the write-back
+cancels the write-back, and the report of the check stands. A corrected word
+is not written back except in memories 2 and 4, and stays in error until it
+is written again.
 
 A corrected error changes nothing at the packet ports, because the corrected
 value is used. It adds to ECC_CORR_COUNT, sets IRQ_STATUS.ECC_CORR and is

@@ -262,9 +262,13 @@ pop update and refill return, same list  Cannot occur: pops of one list are
 refill read and append write of the      Cannot occur: the read is made only
 same node                                when the second next flow is not the
                                          tail, and appends write the tail.
-scrubber read and append write of the    The append wins. A write-back of that
-same node, at the read or before the     node is dropped.
-write-back
+scrubber read and append write of the    The append wins. The scrubber read is
+same node, in the read cycle or the      dropped with no report and no
+check cycle after it                     write-back, and the scrubber moves on
+                                         to the next address.
+append write of the scrubbed node after  The append wins and the write-back is
+its check, before the write-back         dropped. The report of the check
+                                         stands.
 scrubber write-back and append           The append takes the write port. After
                                          8 cycles of waiting the scrubber holds
                                          ``o_app_ready`` low for one cycle.
@@ -291,11 +295,20 @@ PIFO.
 Errors
 ======
 
-Every node read is decoded. A corrected error pulses ``o_ecc_corr`` and the
-corrected word is used; a scrubber read also writes it back. A double error
-pulses ``o_ecc_fatal``. On a refill the uncorrected flow is placed in the
-record, so the list may be corrupt until reset, which the fatal state
-requires.
+Every node read is decoded in the cycle after the read, the check cycle. A
+single error is corrected in the word used, and a scrubber read also writes
+the corrected word back. On a refill with a double error the
+uncorrected flow is placed in the record, so the list may be corrupt until
+reset, which the fatal state requires.
+
+The error flags, the address and the syndrome are registered at the end of
+the check cycle, so ``o_ecc_corr``, ``o_ecc_fatal`` and ``o_ecc_capt`` pulse
+two cycles after the read. An append that writes the node in the scrubber's
+read cycle or check cycle has replaced the word being checked, so that
+scrubber read is dropped without a report or a write-back, and the node is
+read again in the next pass. The address compare of the check cycle ends in
+the report register, which keeps the append logic off the path to the error
+outputs.
 
 Assertions
 ==========
@@ -307,8 +320,9 @@ array (pushes taken less pops), the push register, the waiting set, the
 overflow queue and the staging FIFO. A popped list is not empty, a pop comes only at a slot end, a
 refill is answered in the next cycle, the push register is taken at every
 slot end, the dequeue FIFO has room for every pop, and the push and append
-handshakes are stable. The node module checks that the sweep sees no access
-and that a scrubber hold frees the write port. The waiting set checks that it
+handshakes are stable. The node module checks that the sweep sees no access,
+that a scrubber hold frees the write port and that a dropped scrubber read
+gives no report. The waiting set checks that it
 holds a list at most once, that its first and last selects are one-hot, that
 the pushed key is not later than any entry left in the set, that the contest
 result computed ahead of the pop equals a direct compare of the push-back
@@ -337,6 +351,35 @@ pauses, every list with values of three kinds only (``0x7FFF_FFFF`` to
 tags meet in the push contest and the PIFO, and arrival values of a paused
 class through three jumps of the time base by more than ``2^30`` cycles.
 
+Every run ends with eight SECDED cases on the node memory, injected through
+``i_ecc_inject`` with class 0 paused, so that the case's list stays put until
+it is released. Each case takes a node half a scrubber pass ahead of the
+scrubber and writes it with one flipped bit (a corrected error) or two (an
+uncorrectable one) through an append behind the node's flow. Every report
+must name that node and the syndrome of the flips, and a further scrubber
+pass must then find the node clean. In the cases with an append at the
+scrubber visit, the list is rebuilt as three flows ending with the node's
+flow, and a fourth flow is appended behind it in the given cycle, which the
+testbench checks against the scrubber state. When the list is released, the
+refill reads the node, and the model checks the pop of the fourth flow, so
+a stale write-back or an uncorrected word would be seen. The cases and the
+reports each must give are listed below.
+
+======================================= ========= ===========================
+Case                                    Flips     Reports
+======================================= ========= ===========================
+append in the scrubber read cycle       one, two  none
+append in the scrubber check cycle      one, two  none
+append in the cycle after the check,    one       one, from the check, and
+with the write-back pending                       no write-back
+no append                               one, two  one, from the scrubber. The
+                                                  uncorrectable word is then
+                                                  written again by an append.
+node read by the refill                 one       two, from the refill and
+                                                  from the scrubber, which
+                                                  writes the word back
+======================================= ========= ===========================
+
 The order of choice is checked at every decision of the first five runs. A
 non-empty list of a class not paused in the last two slots, with an earlier
 full key than the chosen list and non-empty for at least 6 cycles, is an
@@ -364,9 +407,14 @@ lists passed over while more than four   same         6,826 to 7,204, longest
 wait                                                  run 26 to 30 decisions
 lists passed over behind the push of a   same         13 to 43
 paused class
-class busy equal to the model            same         53,732 to 56,698 cycles,
-                                                      48,154 to 48,669 of them
-                                                      with a busy class
+class busy equal to the model            same         98,496 to 101,460
+                                                      cycles, 55,813 to 56,332
+                                                      of them with a busy class
+ECC, append in the scrubber read or      same         no report in any of the
+check cycle (four cases)                              four cases
+ECC, append in the cycle after the check same         one report
+ECC, no append (two cases)               same         one report in each
+ECC, node read by the refill             same         two reports
 ``tb_tiers`` overall                     same         pass
 ======================================== ============ ======================
 
@@ -374,5 +422,3 @@ A copy of the unit with the list left out of the push contest compares (the
 push-back and the next value of every list with a zero tie) fails the order
 check of seed 1 at the first decision between equal tags, with assertions
 off, and fails ``ap_load_earliest`` with them on.
-
-SECDED errors are not injected by this testbench.

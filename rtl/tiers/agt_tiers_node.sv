@@ -62,6 +62,10 @@ module agt_tiers_node
   logic         [WAIT_W-1:0] scrub_wait_r;
   logic                      hold_r;
   logic                      rd_refill_r;
+  logic                      report_corr_r;
+  logic                      report_fatal_r;
+  logic         [ADDR_W-1:0] report_addr_r;
+  logic         [ PAR_W-1:0] report_syndrome_r;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -79,6 +83,8 @@ module agt_tiers_node
   logic                      scrub_rd;
   logic                      scrub_wr;
   logic                      app_hits_scrub;
+  logic                      scrub_drop;
+  logic                      rd_report;
 
   // Reads: refill first, the scrubber takes idle cycles
   assign scrub_rd = init_done_r && (scrub_state_r == SCRUB_READ) && !i_rd_valid;
@@ -139,7 +145,6 @@ module agt_tiers_node
   tier_node_t rd_node;
   logic       rd_corrected;
   logic       rd_uncorrectable;
-  logic       rd_any;
   logic       rd_stale;
   tier_node_t rd_clamped;
 
@@ -153,7 +158,6 @@ module agt_tiers_node
       .o_syndrome     (rd_syndrome)
   );
 
-  assign rd_any   = rd_refill_r || (scrub_state_r == SCRUB_CHECK);
   assign rd_stale = i_class_time[rd_node.cls] && !serial_lt(i_threshold, rd_node.value);
 
   always_comb begin
@@ -165,15 +169,15 @@ module agt_tiers_node
 
   assign o_rd_valid = rd_refill_r;
   assign o_rd_node = rd_clamped;
-  assign o_ecc_corr = rd_any && rd_corrected;
-  assign o_ecc_fatal = rd_any && rd_uncorrectable;
 
   // ---------------------------------------------------------------------------
   // Scrubber
   // ---------------------------------------------------------------------------
   // An append to the scrubbed node between its read and its write-back wins,
-  // so the write-back is dropped.
+  // so the write-back is dropped. An append in the read cycle or the check
+  // cycle also drops the report, because it replaces the word being checked.
   assign app_hits_scrub = i_wr_valid && (ADDR_W'(i_wr_flow) == scrub_addr_r);
+  assign scrub_drop = scrub_cancel_r || app_hits_scrub;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -202,8 +206,7 @@ module agt_tiers_node
           end
         end
         SCRUB_CHECK: begin
-          if ((rd_stale || rd_corrected) && !rd_uncorrectable
-              && !scrub_cancel_r && !app_hits_scrub) begin
+          if ((rd_stale || rd_corrected) && !rd_uncorrectable && !scrub_drop) begin
             scrub_state_r <= SCRUB_WRITE;
             scrub_wait_r  <= '0;
           end else begin
@@ -235,21 +238,41 @@ module agt_tiers_node
     end
   end
 
-  assign o_init_done = init_done_r;
-  assign o_wr_hold   = hold_r;
+  // ---------------------------------------------------------------------------
+  // Error report
+  // ---------------------------------------------------------------------------
+  // Reports leave from flops in the cycle after the check. The append compare
+  // of the check cycle then ends in a flop, off the path to the error ports.
+  assign rd_report = rd_refill_r || ((scrub_state_r == SCRUB_CHECK) && !scrub_drop);
 
-  // Error capture
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_corr_r  <= 1'b0;
+      report_fatal_r <= 1'b0;
+    end else begin
+      report_corr_r  <= rd_report && rd_corrected;
+      report_fatal_r <= rd_report && rd_uncorrectable;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (ram_re) begin
       rd_addr_r <= ram_raddr;
     end
+    report_addr_r     <= rd_addr_r;
+    report_syndrome_r <= rd_syndrome;
   end
 
+  assign o_init_done = init_done_r;
+  assign o_wr_hold   = hold_r;
+  assign o_ecc_corr  = report_corr_r;
+  assign o_ecc_fatal = report_fatal_r;
+
   always_comb begin
-    o_ecc_capt.corr     = o_ecc_corr;
-    o_ecc_capt.fatal    = o_ecc_fatal;
-    o_ecc_capt.addr     = ECC_ADDR_W'(rd_addr_r);
-    o_ecc_capt.syndrome = ECC_SYND_W'(rd_syndrome);
+    o_ecc_capt.corr     = report_corr_r;
+    o_ecc_capt.fatal    = report_fatal_r;
+    o_ecc_capt.addr     = ECC_ADDR_W'(report_addr_r);
+    o_ecc_capt.syndrome = ECC_SYND_W'(report_syndrome_r);
   end
 
 `ifndef SYNTHESIS
@@ -258,6 +281,12 @@ module agt_tiers_node
     !init_done_r |-> !i_wr_valid && !i_rd_valid);
   ap_hold_frees_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !i_wr_valid);
+  ap_scrub_drop_read_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    scrub_rd && app_hits_scrub |=> ##1 !o_ecc_corr && !o_ecc_fatal);
+  ap_scrub_drop_check_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (scrub_state_r == SCRUB_CHECK) && app_hits_scrub |=> !o_ecc_corr && !o_ecc_fatal);
   ap_flow_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_wr_valid |-> 32'(i_wr_flow) < FLOWS) and (i_rd_valid |-> 32'(i_rd_flow) < FLOWS));

@@ -15,6 +15,9 @@ module tb_tiers;
   localparam int unsigned AGE_LIMIT = 32'h4000_0000;
   localparam int unsigned SCRUB_WAIT = 8;
   localparam int unsigned AGED_CLASS = 5;
+  localparam int unsigned CORR_BIT = 20;
+  localparam int unsigned FATAL_BIT_LOW = 9;
+  localparam int unsigned FATAL_BIT_HIGH = 44;
 
   // ---------------------------------------------------------------------------
   // DUT and PIFO
@@ -42,6 +45,9 @@ module tb_tiers;
   class_cfg_t  [NUM_CLASS-1:0] class_cfg;
   logic                        ecc_corr;
   logic                        ecc_fatal;
+  ecc_inject_t                 ecc_inject;
+  logic                        ecc_injected;
+  ecc_capt_t                   ecc_capt;
   logic        [NUM_CLASS-1:0] class_paused;
   logic        [    CNT_W-1:0] pifo_count;
 
@@ -72,7 +78,9 @@ module tb_tiers;
       .o_class_busy  (class_busy),
       .o_ecc_corr    (ecc_corr),
       .o_ecc_fatal   (ecc_fatal),
-      .i_ecc_inject  ('0)
+      .i_ecc_inject  (ecc_inject),
+      .o_injected    (ecc_injected),
+      .o_ecc_capt    (ecc_capt)
   );
 
   agt_pifo #(
@@ -125,6 +133,8 @@ module tb_tiers;
   bit                  check_values;
   logic         [31:0] value_floor;
   bit                  value_floor_on;
+  bit                  ecc_cases;
+  ecc_capt_t           ecc_log        [    $];
 
   function automatic void fail(input string what);
     errors++;
@@ -183,17 +193,21 @@ module tb_tiers;
   // Inputs change at the falling edge; transfers are sampled at the rising edge.
   // The append queue moves on the transfer seen at the rising edge, because a
   // one-cycle scrubber hold is already over at the falling edge.
+  // With direct_app set, the ECC cases drive the append port themselves.
   bit app_taken;
+  bit direct_app;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      if (app_taken) begin
-        void'(app_q.pop_front());
-        app_taken = 1'b0;
+      if (!direct_app) begin
+        if (app_taken) begin
+          void'(app_q.pop_front());
+          app_taken = 1'b0;
+        end
+        if (app_valid && !app_ready) app_stalls++;
+        app_valid <= (app_q.size() != 0) && ($urandom_range(0, 99) >= app_gap_pct);
+        if (app_q.size() != 0) app <= app_q[0];
       end
-      if (app_valid && !app_ready) app_stalls++;
-      app_valid <= (app_q.size() != 0) && ($urandom_range(0, 99) >= app_gap_pct);
-      if (app_q.size() != 0) app <= app_q[0];
       deq_ready <= ($urandom_range(0, 99) < deq_ready_pct);
       now       <= now + 32'd1;
     end
@@ -288,7 +302,13 @@ module tb_tiers;
         end
       end
 
-      if (ecc_corr || ecc_fatal) fail("ECC error reported");
+      if (ecc_corr || ecc_fatal) begin
+        if (!ecc_cases) fail("ECC error reported");
+        if (ecc_capt.corr != ecc_corr || ecc_capt.fatal != ecc_fatal) begin
+          fail("ECC capture flags differ from the report ports");
+        end
+        ecc_log.push_back(ecc_capt);
+      end
 
       busy_expect = '0;
       for (int unsigned slot = 0; slot < LISTS; slot++) begin
@@ -554,6 +574,194 @@ module tb_tiers;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // ECC injection cases
+  // ---------------------------------------------------------------------------
+  // The cases use list {0, 0} with class 0 paused, so a list stays put until
+  // it is released, and drive the append port directly.
+  localparam logic [LIST_W-1:0] ECC_LIST = '0;
+
+  typedef enum int {
+    RACE_READ,
+    RACE_CHECK,
+    RACE_WRITE_BACK,
+    RACE_NONE,
+    RACE_REFILL
+  } race_e;
+
+  function automatic tier_app_t ecc_entry(input int unsigned flow);
+    tier_app_t entry;
+    entry.list         = ECC_LIST;
+    entry.flow         = FLOW_W'(flow);
+    entry.len          = LEN_W'($urandom_range(64, 9216));
+    list_value[0]      = list_value[0] + 32'($urandom_range(1, 400));
+    entry.value        = list_value[0];
+    packets_left[flow] = 1;
+    return entry;
+  endfunction
+
+  // Offered at a falling edge with o_app_ready high, so taken at the next
+  // rising edge
+  task automatic append_direct(input tier_app_t entry);
+    @(negedge clk);
+    while (!app_ready) @(negedge clk);
+    app_valid = 1'b1;
+    app       = entry;
+    @(negedge clk);
+    app_valid = 1'b0;
+  endtask
+
+  // The append writes the node of the list tail with the flips applied
+  task automatic append_injected(input tier_app_t entry, input logic [ECC_CODE_MAX_W-1:0] flip);
+    @(negedge clk);
+    while (!app_ready) @(negedge clk);
+    ecc_inject.armed = 1'b1;
+    ecc_inject.mem   = MEM_TIER_NODE;
+    ecc_inject.flip  = flip;
+    app_valid        = 1'b1;
+    app              = entry;
+    @(posedge clk);
+    if (!u_dut.node_wr_valid) fail("injected append wrote no node");
+    @(negedge clk);
+    app_valid  = 1'b0;
+    ecc_inject = '0;
+    if (!ecc_injected) fail("injection not applied");
+  endtask
+
+  // The append of entry writes the node of flow `node` in the cycle the
+  // scrubber reads it (RACE_READ), in its check cycle (RACE_CHECK) or in the
+  // cycle after the check (RACE_WRITE_BACK)
+  task automatic append_at_scrub(input int unsigned node, input race_e race,
+                                 input tier_app_t entry);
+    int unsigned waited;
+    waited = 0;
+    @(negedge clk);
+    while (!(u_dut.u_node.scrub_rd && 32'(u_dut.u_node.scrub_addr_r) == node)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 4 * FLOWS + 4 * LISTS) begin
+        fail($sformatf("scrubber did not read node %0d", node));
+        return;
+      end
+    end
+    repeat (int'(race)) @(negedge clk);
+    if (!app_ready) fail("append port held at the scrubber race");
+    app_valid = 1'b1;
+    app       = entry;
+    @(posedge clk);
+    if (!(u_dut.node_wr_valid && 32'(u_dut.node_wr_flow) == node)) begin
+      fail($sformatf("race append did not write node %0d", node));
+    end
+    case (race)
+      RACE_READ:  if (!u_dut.u_node.scrub_rd) fail("race append missed the scrubber read");
+      RACE_CHECK: if (u_dut.u_node.scrub_state_r != 2'd1) fail("race append missed the check");
+      default:    if (u_dut.u_node.scrub_state_r != 2'd2) fail("race append missed the write-back");
+    endcase
+    @(negedge clk);
+    app_valid = 1'b0;
+  endtask
+
+  task automatic release_ecc_list();
+    class_paused = '0;
+    wait_idle(4000);
+    class_paused = 8'b0000_0001;
+  endtask
+
+  // One case on the node of flow `node`, placed half a pass ahead of the
+  // scrubber. The node is written in error by an append behind its flow.
+  // With a race, the list is rebuilt as x, y, node and flow c is appended
+  // behind node at the scrubber visit, and when x leaves the refill reads the
+  // node, so the pop of c checks the new link. RACE_NONE leaves the word to the
+  // scrubber. RACE_REFILL injects with the append of c, so that the refill
+  // reads the word in error. Every report must name the node.
+  task automatic ecc_case(input string what, input bit fatal, input race_e race,
+                          input int unsigned reports);
+    int unsigned                      node;
+    int unsigned                      flow_b;
+    int unsigned                      flow_x;
+    int unsigned                      flow_y;
+    int unsigned                      flow_c;
+    logic        [ECC_CODE_MAX_W-1:0] flip;
+    logic        [    ECC_SYND_W-1:0] syndrome;
+    int unsigned                      waited;
+
+    node   = (32'(u_dut.u_node.scrub_addr_r) + FLOWS / 2) % FLOWS;
+    flow_b = (node + 1) % FLOWS;
+    flow_x = (node + 2) % FLOWS;
+    flow_y = (node + 3) % FLOWS;
+    flow_c = (node + 4) % FLOWS;
+    if (fatal) begin
+      flip     = (ECC_CODE_MAX_W'(1) << FATAL_BIT_LOW) | (ECC_CODE_MAX_W'(1) << FATAL_BIT_HIGH);
+      syndrome = ECC_SYND_W'(FATAL_BIT_LOW ^ FATAL_BIT_HIGH);
+    end else begin
+      flip     = ECC_CODE_MAX_W'(1) << CORR_BIT;
+      syndrome = ECC_SYND_W'(CORR_BIT);
+    end
+    if (ecc_log.size() != 0) fail($sformatf("%s: reports before the case", what));
+    ecc_log.delete();
+
+    if (race == RACE_REFILL) begin
+      append_direct(ecc_entry(flow_x));
+      append_direct(ecc_entry(flow_y));
+      append_direct(ecc_entry(node));
+      append_injected(ecc_entry(flow_c), flip);
+      release_ecc_list();
+      if (ecc_log.size() != 1) fail($sformatf("%s: no report from the refill", what));
+    end else begin
+      append_direct(ecc_entry(node));
+      append_injected(ecc_entry(flow_b), flip);
+      release_ecc_list();
+      if (ecc_log.size() != 0) fail($sformatf("%s: report before the scrubber visit", what));
+    end
+
+    if (race inside {RACE_READ, RACE_CHECK, RACE_WRITE_BACK}) begin
+      append_direct(ecc_entry(flow_x));
+      append_direct(ecc_entry(flow_y));
+      append_direct(ecc_entry(node));
+      append_at_scrub(node, race, ecc_entry(flow_c));
+      release_ecc_list();
+    end
+
+    if (race == RACE_NONE) begin
+      waited = 0;
+      while (ecc_log.size() == 0 && waited < 4 * FLOWS + 4 * LISTS) begin
+        @(posedge clk);
+        waited++;
+      end
+      // An uncorrectable word is not written back, so it is replaced here
+      if (fatal) begin
+        append_direct(ecc_entry(node));
+        append_direct(ecc_entry(flow_b));
+        release_ecc_list();
+      end
+    end
+
+    // A further scrubber pass finds the word clean
+    repeat (4 * FLOWS + 4 * LISTS) @(posedge clk);
+
+    $display("tb_tiers: %s: node %0d reported %0d times, expected %0d", what, node, ecc_log.size(),
+             reports);
+    if (ecc_log.size() != reports) begin
+      fail($sformatf("%s: %0d reports, expected %0d", what, ecc_log.size(), reports));
+    end
+    foreach (ecc_log[idx]) begin
+      if (32'(ecc_log[idx].addr) != node || ecc_log[idx].fatal != fatal
+          || ecc_log[idx].syndrome != syndrome) begin
+        fail($sformatf(
+             "%s: report fatal %b address %0d syndrome %0d, expected fatal %b address %0d syndrome %0d",
+             what,
+             ecc_log[idx].fatal,
+             ecc_log[idx].addr,
+             ecc_log[idx].syndrome,
+             fatal,
+             node,
+             syndrome
+             ));
+      end
+    end
+    ecc_log.delete();
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -568,6 +776,9 @@ module tb_tiers;
     value_floor         = '0;
     value_floor_on      = 1'b0;
     app_taken           = 1'b0;
+    direct_app          = 1'b0;
+    ecc_cases           = 1'b0;
+    ecc_inject          = '0;
     busy_checks         = 0;
     busy_cycles         = 0;
     hold_check          = 1'b0;
@@ -732,6 +943,26 @@ module tb_tiers;
     class_paused   = '0;
     wait_idle(40000);
     value_floor_on = 1'b0;
+
+    // A word that an append replaces in the scrubber read or check cycle is
+    // not reported. A word left alone, or read by the refill, is.
+    check_values   = 1'b1;
+    class_paused   = 8'b0000_0001;
+    direct_app     = 1'b1;
+    ecc_cases      = 1'b1;
+    @(negedge clk);
+    app_valid = 1'b0;
+    ecc_case("corrected, append in the scrubber read cycle", 1'b0, RACE_READ, 0);
+    ecc_case("uncorrectable, append in the scrubber read cycle", 1'b1, RACE_READ, 0);
+    ecc_case("corrected, append in the scrubber check cycle", 1'b0, RACE_CHECK, 0);
+    ecc_case("uncorrectable, append in the scrubber check cycle", 1'b1, RACE_CHECK, 0);
+    ecc_case("corrected, append in the write-back cycle", 1'b0, RACE_WRITE_BACK, 1);
+    ecc_case("corrected, no append", 1'b0, RACE_NONE, 1);
+    ecc_case("uncorrectable, no append", 1'b1, RACE_NONE, 1);
+    ecc_case("corrected, read by the refill", 1'b0, RACE_REFILL, 2);
+    ecc_cases    = 1'b0;
+    direct_app   = 1'b0;
+    class_paused = '0;
 
     $display("tb_tiers: %0d appends, %0d pops, %0d dequeues, %0d append stall cycles", appends,
              pops, deqs, app_stalls);

@@ -391,9 +391,9 @@ a port or the APB for good.
   next or wheel slot memory in the cycle of a write of the same word takes
   the written value forwarded and does not report the stored word. A packet
   next word stays in error, unreported, until it is written again. The tier
-  node scrubber has no forwarding. A scrubber read in the cycle of an append
-  to the same node checks and reports the old word, which the append has
-  replaced, so an uncorrectable error in it still enters the fatal state.
+  node scrubber does not forward. It drops a read whose node an append
+  writes in the read cycle or the check cycle after it, and reads that node
+  again in its next pass, within `4 x FLOWS` cycles.
 - Verilator netlist runs use a behavioral model of the flop cell
   (`dv/gate/asap7_seq_cells.sv`) instead of the platform's UDP model, with
   which the egress netlist failed smoke in Verilator 5.052.
