@@ -706,8 +706,9 @@ agt_csr held before, so about 26,000 cells moved from agt_csr to agt_rank.
 
 Every unit with a register-file macro was synthesized again on c3b8998,
 after the write clock inverter, at the default size and at the parameters of
-its ``make pnr`` target, and agt_pifo on ec8d102, after the head group change
-(section 7.1). The table below gives these runs. No endpoint fails in either
+its ``make pnr`` target, agt_pifo on ec8d102, after the head group change
+(section 7.1), and agt_tiers on 664f0b6, after the tier node scrubber
+change (Agouti-TM Design Review, row R29). The table below gives these runs. No endpoint fails in either
 column.
 
 =========== ============ ======= ====== =========== =========== ==========================================
@@ -720,7 +721,7 @@ agt_flowq   defaults     24,180  224    +597.8      +1,015.3    flow record read
                                                                 read row register
 agt_pace    defaults     91,503  448    +257.2      +398.4      ``i_pop_ev`` to ``o_class_max_near``
 agt_rank    defaults     73,952  144    +529.6      +597.6      tag memory read data to ``tag_span_r``
-agt_tiers   defaults     312,195 146    +372.3      +372.3      waiting list entry to ``o_push``
+agt_tiers   defaults     311,965 146    +197.0      +378.1      ``pop_idx`` to a node memory read address
 agt_csr     defaults     55,893  128    +857.6      +857.6      ``i_class_busy`` to the APB read data
 agt_pifo    defaults     235,322 0      +698.4      +871.0      ``i_push`` to a group's ``o_le``
 agt_pifo    ENTRIES=32   31,474  0      +975.8      +991.5      ``i_push`` to a group's ``o_le``
@@ -734,7 +735,7 @@ agt_flowq   FLOWS=1024   11,220  14     +871.4      +1,032.0
 agt_pace    FLOWS=1024   55,711  40     +331.9      +437.9      ``i_pop_ev`` to ``o_class_max_near``
 agt_rank    FLOWS=1024   34,883  9      +741.2      +741.2
             TIERS=4
-agt_tiers   FLOWS=1024   47,002  10     +481.8      +481.8
+agt_tiers   FLOWS=1024   46,225  10     +527.4      +527.4
             TIERS=4
 agt_csr     FLOWS=1024   49,315  8      +989.2      +989.2
             CELLS=1024
@@ -938,7 +939,7 @@ agt_admit     ``FLOWS=1024 CELLS=1024``  340          c3b8998  pass
 agt_cellbuf   ``CELLS=1024``             75           c3b8998  pass
 agt_flowq     ``FLOWS=1024 CELLS=1024``  31           c3b8998  pass
 agt_rank      ``FLOWS=1024 TIERS=4``     28           c3b8998  pass
-agt_tiers     ``FLOWS=1024 TIERS=4``     19           c3b8998  pass
+agt_tiers     ``FLOWS=1024 TIERS=4``     19           664f0b6  pass
 agt_pifo      ``ENTRIES=32``             9            ec8d102  pass
 agt_pace      ``FLOWS=1024``             46           c3b8998  pass
 agt_egress    none                       11           c3b8998  pass

@@ -183,7 +183,7 @@ Agouti-TM Synthesis and Timing, Section 7, gives the worst paths.
 | agt_pace | default | 91,503 | 448 | +257.2 ps | +398.4 ps | c3b8998 |
 | agt_pace | `FLOWS=1024` | 55,711 | 40 | +331.9 ps | +437.9 ps | c3b8998 |
 | agt_rank | default | 73,952 | 144 | +529.6 ps | +597.6 ps | c3b8998 |
-| agt_tiers | default | 312,195 | 146 | +372.3 ps | +372.3 ps | c3b8998 |
+| agt_tiers | default | 311,965 | 146 | +197.0 ps | +378.1 ps | 664f0b6 |
 | agt_pifo | default | 235,322 | 0 | +698.4 ps | +871.0 ps | ec8d102 |
 | agt_egress | default | 22,051 | 0 | +261.9 ps | +261.9 ps | a49dee9 |
 | agt_csr | default | 55,893 | 128 | +857.6 ps | +857.6 ps | c3b8998 |
@@ -291,7 +291,7 @@ the initialization sweep, where the unit has one, done within the window.
 | agt_cellbuf | `CELLS=1024` | 75 | 2,048 | c3b8998 |
 | agt_flowq | `FLOWS=1024 CELLS=1024` | 31 | 2,048 | c3b8998 |
 | agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | c3b8998 |
-| agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | c3b8998 |
+| agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | 664f0b6 |
 | agt_pifo | `ENTRIES=32` | 9 | 256 | ec8d102 |
 | agt_pace | `FLOWS=1024` | 46 | 8,192 | c3b8998 |
 | agt_egress | none | 11 | 64 | c3b8998 |
