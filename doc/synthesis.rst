@@ -787,12 +787,16 @@ Target                             Instances /      Setup WC / BC        Hold WC
 ``make pnr-agt_egress``            59,484 / 0       +162.1 / +611.7      +56.2 / +31.1     c3b8998  pass
 ``make pnr-agt_pifo``              94,305 / 0       +605.7 / +1,216.0    +68.8 / +46.8     ec8d102  pass
 ``make pnr-agt_cellbuf_freelist``  10,581 / 4       +730.6 / +882.1      +11.2 / +16.0     d094c25  pass
+``make pnr-agt_csr_regs``          41,386 / 0       +16.2 / +509.4       +27.5 / +21.0     9faf4fc  pass
+``make pnr-agt_pace_event``        41,991 / 12      +135.7 / +608.7      +61.8 / +28.1     9faf4fc  pass
+``make pnr-agt_pace_wheel``        83,242 / 28      +137.8 / +623.0      +76.4 / +40.0     9faf4fc  pass
 ================================== ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
 commit of its run. Between those commits the RTL changed only by the write
 clock inverter of 1e79bb9, which no target run before it holds, and by the
-agt_pifo head group change of ec8d102, which touches no other target. The
+agt_pifo head group change of ec8d102 and the agt_tiers scrubber change of
+d0be405, each of which touches no other target. The
 ``make pnr-agt_cellbuf_links`` run on abe9e35 failed on 4 slew violations
 of up to 480 ps, on the one mapped write clock inverter that clock tree
 synthesis had copied per macro. The inverter cell of each macro (section
@@ -824,9 +828,24 @@ iterations.
 
 ``make pnr-agt_flowq`` and ``make pnr-agt_egress`` ran side by side on 4
 threads each, in 50 and 57 minutes, with peaks of 7.3 and 8.2 GB, and
-``make pnr-agt_cellbuf_freelist`` in 15 minutes with a peak of 3.5 GB. The other
-targets have not been laid out on the RTL of this release. Runs of some of
-them on earlier revisions were stopped before the end of routing.
+``make pnr-agt_cellbuf_freelist`` in 15 minutes with a peak of 3.5 GB.
+``make pnr-agt_csr_regs`` and ``make pnr-agt_pace_event`` ran side by side on
+4 threads each, in 65 and 63 minutes, with peaks of 6.7 and 6.8 GB. Detailed
+routing took them from 4,218 and 2,578 violations to 0 in five iterations.
+The worst setup path of agt_csr_regs at WC, +16.2 ps, runs from its request
+port to ``o_flush_start`` within the 1,000 ps that the port delays leave an
+input-to-output path (section 5). ``make pnr-agt_pace_wheel`` took 89
+minutes on 4 threads with a peak of 12.6 GB, and detailed routing went from
+5,580 violations to 0 in seven iterations.
+
+``make pnr-agt_cellbuf_bank``, started beside agt_pace_wheel with both
+targets under 30,000 cells as synthesized, was stopped in its first detailed
+routing iteration at 1,008 violations. Its router held 13.1 GB and was still
+growing, and 0.2 GB of the machine's 24 GB was left. That run is not an
+attempt at the layout, and the target must run alone. The targets
+agt_admit, agt_rank, agt_tiers, agt_ingress, agt_cellbuf_bank,
+agt_cellbuf_audit, agt_pace_shaper and agt_csr_stats have not been laid out
+on the RTL of this release.
 
 The logic of the split parents and the 1,440-bit class table bus from
 ``agt_csr_regs`` are in no layout target (section 2.1).

@@ -1,7 +1,7 @@
 # Agouti-TM
 
 Agouti-TM is not yet signed off for release 1.0. Four sign-off checks are
-not met: the layout of 11 of the 22 layout targets (`make pnr`), the
+not met: the layout of 8 of the 22 layout targets (`make pnr`), the
 full-size synthesis (`make synth`, not measured in this release), the
 netlist runs in the top level (`make gate-top`, run for three units of
 ten) and the fairness target of `sched_fairness_bimodal_onoff_64` (99.76%
@@ -235,11 +235,15 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_egress` | none | 59,484 / 0 | +162.1 / +611.7 | +56.2 / +31.1 | 0 | 0 / 0 | c3b8998 | yes |
 | `make pnr-agt_pifo`, attempt 2 | `ENTRIES=32` | 94,305 / 0 | +605.7 / +1,216.0 | +68.8 / +46.8 | 0 | 0 / 0 | ec8d102 | yes |
 | `make pnr-agt_cellbuf_freelist` | `CELLS=1024 PF_DEPTH=16` | 10,581 / 4 | +730.6 / +882.1 | +11.2 / +16.0 | 0 | 0 / 0 | d094c25 | yes |
+| `make pnr-agt_csr_regs` | `FLOWS=1024 CELLS=1024 TIERS=4` | 41,386 / 0 | +16.2 / +509.4 | +27.5 / +21.0 | 0 | 0 / 0 | 9faf4fc | yes |
+| `make pnr-agt_pace_event` | `FLOWS=1024` | 41,991 / 12 | +135.7 / +608.7 | +61.8 / +28.1 | 0 | 0 / 0 | 9faf4fc | yes |
+| `make pnr-agt_pace_wheel` | `FLOWS=1024` | 83,242 / 28 | +137.8 / +623.0 | +76.4 / +40.0 | 0 | 0 / 0 | 9faf4fc | yes |
 
 The RTL of each passing target is unchanged from the commit of its run to
 the final commit. Between those commits the RTL changed only by the write
 clock inverter of 1e79bb9, which no target run before it holds, and by the
-agt_pifo head group change of ec8d102, which touches no other target. The
+agt_pifo head group change of ec8d102 and the agt_tiers scrubber change of
+d0be405, each of which touches no other target. The
 `make pnr-agt_cellbuf_links` run on abe9e35 failed on 4 slew violations of up
 to 480 ps at the one mapped write clock inverter that clock tree synthesis
 had copied per macro, which the inverter cell of each macro removed.
@@ -268,13 +272,22 @@ iterations.
 
 agt_flowq and agt_egress ran side by side on 4 threads each, in 50 and 57
 minutes, with peaks of 7.3 and 8.2 GB, and agt_cellbuf_freelist in 15
-minutes with a peak of 3.5 GB. The other targets, agt_admit, agt_rank,
-agt_tiers, agt_ingress, agt_cellbuf_bank, agt_cellbuf_audit, agt_pace_event, agt_pace_wheel, agt_pace_shaper,
-agt_csr_stats and agt_csr_regs, have not been laid out on the RTL of this
-release. Runs of some of them were stopped before the end of routing, so
-they are not attempts at the layout. The last, `make pnr-agt_csr_regs` on
-d094c25, was stopped in its third detailed routing iteration with 548
-violations left, after +1.7 ps of setup slack at WC after global routing.
+minutes with a peak of 3.5 GB. agt_csr_regs and agt_pace_event ran side by
+side on 4 threads each, in 65 and 63 minutes, with peaks of 6.7 and 6.8 GB,
+and detailed routing cleared 4,218 and 2,578 violations in five iterations.
+The setup slack of agt_csr_regs at WC is thin, on the path from its request
+port to `o_flush_start`, which the port delays of the unit constraints leave
+1,000 ps. agt_pace_wheel took 89 minutes on 4 threads with a peak of 12.6 GB,
+and detailed routing cleared 5,580 violations in seven iterations.
+
+`make pnr-agt_cellbuf_bank` started beside agt_pace_wheel, both under 30,000
+cells as synthesized. It was stopped in its first detailed routing
+iteration, at 1,008 violations, when its router held 13.1 GB and was still
+growing, with 0.2 GB of the machine's 24 GB left. It is not an attempt at
+the layout, and it must run alone. The other targets, agt_admit, agt_rank,
+agt_tiers, agt_ingress, agt_cellbuf_bank, agt_cellbuf_audit,
+agt_pace_shaper and agt_csr_stats, have not been laid out on the RTL of this
+release.
 
 ## Netlists
 
@@ -349,12 +362,11 @@ a port or the APB for good.
   and the specification bounds no ranking delay. Two changes of this release
   (`V` moved at packet start, one order for equal ranks) raised the figure
   from 99.54%.
-- 11 of the 22 layout targets pass `make pnr`. agt_admit, agt_rank,
+- 14 of the 22 layout targets pass `make pnr`. agt_admit, agt_rank,
   agt_tiers, agt_ingress, agt_cellbuf_bank, agt_cellbuf_audit,
-  agt_pace_event, agt_pace_wheel, agt_pace_shaper,
-  agt_csr_stats and agt_csr_regs have not been laid out on the RTL of this
-  release. The glue logic of the split units and the class table bus are in
-  no layout target.
+  agt_pace_shaper and agt_csr_stats have not been laid out on the RTL of
+  this release. The glue logic of the split units and the class table bus
+  are in no layout target.
 - The tail group of agt_pifo takes its next-entry inputs through ports tied
   low, the pattern that left a mux with a constant select, unbuffered, in
   the head group before it was made a parameter. It caused no violation in
@@ -468,16 +480,16 @@ measured on.
 | agt_pifo layout | `make pnr-agt_pifo` | pass on attempt 2; attempt 1 (abe9e35) failed on 90 slew violations | yes | ec8d102 |
 | agt_flowq layout | `make pnr-agt_flowq` | pass | yes | c3b8998 |
 | agt_ingress layout | `make pnr-agt_ingress` | not run on the RTL of this release | no | |
-| agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | not run on the RTL of this release | no | |
+| agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | not run on the RTL of this release; one run stopped when memory ran out | no | |
 | agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | not run on the RTL of this release | no | |
 | agt_cellbuf_freelist layout | `make pnr-agt_cellbuf_freelist` | pass | yes | d094c25 |
 | agt_cellbuf_links layout | `make pnr-agt_cellbuf_links` | pass | yes | 1e79bb9 |
 | agt_cellbuf_walker layout | `make pnr-agt_cellbuf_walker` | pass | yes | abe9e35 |
-| agt_pace_event layout | `make pnr-agt_pace_event` | not run on the RTL of this release | no | |
-| agt_pace_wheel layout | `make pnr-agt_pace_wheel` | not run on the RTL of this release | no | |
+| agt_pace_event layout | `make pnr-agt_pace_event` | pass | yes | 9faf4fc |
+| agt_pace_wheel layout | `make pnr-agt_pace_wheel` | pass | yes | 9faf4fc |
 | agt_pace_shaper layout | `make pnr-agt_pace_shaper` | not run on the RTL of this release | no | |
 | agt_csr_stats layout | `make pnr-agt_csr_stats` | not run on the RTL of this release | no | |
-| agt_csr_regs layout | `make pnr-agt_csr_regs` | not run on the RTL of this release | no | |
+| agt_csr_regs layout | `make pnr-agt_csr_regs` | pass | yes | 9faf4fc |
 | agt_csr_errors layout | `make pnr-agt_csr_errors` | pass | yes | 1e79bb9 |
 | agt_csr_flow_bytes layout | `make pnr-agt_csr_flow_bytes` | pass | yes | 1e79bb9 |
 | agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
