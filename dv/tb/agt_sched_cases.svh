@@ -414,11 +414,24 @@ endclass
 // backlogged with 64-byte packets. M must get its minimum over the window,
 // less the bucket burst, one frame and the decided work that has not reached
 // the MAC by the window end (the lead and two more 64-byte frames).
+//
+// The rule check cannot judge a choice on rank while a class may be under a
+// minimum rate, because the under-minimum class goes first. A second phase
+// therefore clears M's minimum and offers 90% of the line to 24 flows of H
+// in tiers 1 to 3 (inverse weights 64, 128 and 256) and 10% to M. Tier 3
+// stays backlogged after the first few hundred cycles, so M must not start
+// from settle cycles on, and the rule check judges every choice of the phase
+// on priority and rank. Eight flows a tier keep each list listed through the
+// continuation delay of its flows. The run fails when fewer than judged_min
+// choices were judged.
 class agt_case_min_rate extends agt_sched_case;
-  int  warmup   = 4000;
-  int  measure  = 40000;
-  int  preload  = 200;
-  int  min_rate = 64000;
+  int  warmup      = 4000;
+  int  measure     = 40000;
+  int  preload     = 200;
+  int  min_rate    = 64000;
+  int  strict      = 30000;
+  int  settle      = 2000;
+  int  judged_min  = 10000;
 
   function new(string name, agt_tb_sched_env handle, longint unsigned seed = 1);
     super.new(name, handle, seed);
@@ -426,9 +439,9 @@ class agt_case_min_rate extends agt_sched_case;
 
   virtual task run();
     agt_sched_pkg::agt_sched_packet_t record_q[$];
-    int                               flow_q[$], load_ids[$];
-    real                              weight_q[$];
-    int                               id;
+    int                               flow_q[$], load_ids[$], strict_q[$];
+    real                              weight_q[$], strict_weight_q[$];
+    int                               id, m_strict, h_strict;
     longint                           start, from, till, m_bytes, h_bytes, allowed;
     real                              rate_bytes, share;
 
@@ -479,8 +492,46 @@ class agt_case_min_rate extends agt_sched_case;
     check(real'(m_bytes) >= rate_bytes - real'(allowed), "class 1 gets its minimum rate");
     check(h_bytes > 0, "class 2 is served beside the minimum");
 
+    // Second phase: no minimum, H over three tiers at 90% and M at 10%
+    configure_class(1, 2, agt_sched_pkg::RANK_START_TAG);
+    for (int t = 1; t <= 3; t++) begin
+      configure_tier(2, t, 64 << (t - 1));
+      for (int m = 0; m < 8; m++) begin
+        configure_flow(612 + 8 * t + m, 2, t);
+        strict_q.push_back(612 + 8 * t + m);
+        strict_weight_q.push_back(0.0375);
+      end
+    end
+    for (int f = 0; f < 8; f++) begin
+      strict_q.push_back(610 + f);
+      strict_weight_q.push_back(0.0125);
+    end
+    start = env.now();
+    offer(strict_q, strict_weight_q, agt_sched_pkg::LINE_BYTES, strict, 64);
+    wait_drained();
+
+    // Nothing of M starts while H is backlogged
+    env.record(record_q);
+    from     = start + settle;
+    till     = start + strict;
+    m_strict = 0;
+    h_strict = 0;
+    foreach (record_q[i])
+      if (record_q[i].first_beat > from && record_q[i].first_beat <= till) begin
+        if (record_q[i].cls == 1) m_strict++;
+        else h_strict++;
+      end
+    $display("[sched] %-28s without the minimum, cycles %0d to %0d: %0d packets of H, %0d of M", name, from, till,
+             h_strict, m_strict);
+    check(h_strict > 0 && m_strict == 0, $sformatf("class 1 waits while class 2 is backlogged (%0d packets sent)",
+                                                   m_strict));
+
     replay(record_q);
     check(model.report(name), "tier rules");
+    $display("[sched] %-28s %0d of %0d decisions judged on rank, at least %0d required", name, model.judged,
+             model.decisions, judged_min);
+    check(model.judged >= judged_min, $sformatf("%0d decisions judged on rank, at least %0d required", model.judged,
+                                                judged_min));
     release_class(1);
     release_class(2);
   endtask

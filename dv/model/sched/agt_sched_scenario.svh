@@ -79,16 +79,20 @@ virtual class agt_sched_scenario;
   protected task configure_class(int cls, int prio, int rank, bit lossless = 1,
                                  longint const_value = 0, int min_rate = 0,
                                  int max_rate = 0, int max_burst = 0);
-    bit pslverr;
+    bit     pslverr;
+    longint from;
+    from = env.now();
     env.set_class(cls, 1, prio, lossless, rank, const_value, min_rate, max_rate, max_burst, pslverr);
     check(!pslverr, $sformatf("class %0d configuration accepted", cls));
-    model.set_class(cls, 1, prio, rank, const_value, min_rate, max_rate);
+    model.set_class(cls, 1, prio, rank, const_value, min_rate, max_rate, from, env.now());
   endtask
 
   protected task release_class(int cls);
-    bit pslverr;
+    bit     pslverr;
+    longint from;
+    from = env.now();
     env.set_class(cls, 0, 0, 0, RANK_START_TAG, 0, 0, 0, 0, pslverr);
-    model.set_class(cls, 0, 0, RANK_START_TAG);
+    model.set_class(cls, 0, 0, RANK_START_TAG, 0, 0, 0, from, env.now());
   endtask
 
   protected task configure_tier(int cls, int tier, int inv);

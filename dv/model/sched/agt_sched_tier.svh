@@ -27,6 +27,7 @@ class agt_sched_tier_flow;
 endclass
 
 class agt_sched_tier;
+  localparam longint NO_CYCLE = -(64'sd1 <<< 62);
 
   // ---------------------------------------------------------------------------
   // Configuration
@@ -55,6 +56,7 @@ class agt_sched_tier;
   int wheel_late   = 512;
   int entry_max    = 6;      // list append to PIFO entry, none waiting
   int pause_lag    = 16;
+  int rate_lag     = 64;     // class configuration write to its effect on decisions
   int wait_span    = 64;     // decisions looked back for waiting lists
   int v_latency    = V_LATENCY;
   int max_messages = 20;
@@ -91,6 +93,13 @@ class agt_sched_tier;
   protected agt_sched_pacing    pace_due;
   protected longint             due_of[int];
 
+  // spans in which an enabled class may have had a minimum rate, the last
+  // one open while min_rate_on is set
+  protected longint             min_rate_from[$];
+  protected longint             min_rate_till[$];
+  protected bit                 min_rate_on;
+  protected longint             min_rate_since;
+
   // lists waiting outside the PIFO
   protected longint             entry_lo[$];
   protected longint             entry_hi[$];
@@ -112,6 +121,7 @@ class agt_sched_tier;
       v_hi[c]           = 0;
     end
     previous_dlo = -(64'sd1 <<< 40);
+    min_rate_on  = 0;
     pace_due     = new();
     decisions    = 0;
     judged       = 0;
@@ -119,14 +129,39 @@ class agt_sched_tier;
     errors       = 0;
   endfunction
 
+  // The write takes effect between cycles from and till. Without them it
+  // counts from before the first cycle, so a minimum rate set that way holds
+  // for the whole record.
   function void set_class(int cls, bit enable, int prio, int rank, longint const_value = 0,
-                          int min_rate = 0, int max_rate = 0);
+                          int min_rate = 0, int max_rate = 0, longint from = NO_CYCLE,
+                          longint till = NO_CYCLE);
+    bit any;
     class_enable[cls]   = enable;
     class_prio[cls]     = prio;
     class_rank[cls]     = rank;
     class_const[cls]    = const_value;
     class_min_rate[cls] = min_rate;
     class_max_rate[cls] = max_rate;
+
+    // minimum rate spans
+    any = 0;
+    foreach (class_min_rate[c]) if (class_enable[c] && class_min_rate[c] != 0) any = 1;
+    if (any && !min_rate_on) begin
+      min_rate_on    = 1;
+      min_rate_since = from;
+    end
+    if (!any && min_rate_on) begin
+      min_rate_on = 0;
+      min_rate_from.push_back(min_rate_since);
+      min_rate_till.push_back(till);
+    end
+  endfunction
+
+  // an enabled class may have had a minimum rate at some cycle from..till
+  function bit min_rate_between(longint from, longint till);
+    if (min_rate_on && min_rate_since <= till) return 1;
+    foreach (min_rate_from[i]) if (min_rate_from[i] <= till && min_rate_till[i] >= from) return 1;
+    return 0;
   endfunction
 
   function void set_tier(int cls, int tier, int inv);
@@ -624,8 +659,7 @@ class agt_sched_tier;
 
     // earliest eligible key
     value_range(state, chosen_lo, chosen_hi, start_lo, start_hi);
-    any_min_rate = 0;
-    foreach (class_min_rate[c]) if (class_enable[c] && class_min_rate[c] != 0) any_min_rate = 1;
+    any_min_rate = min_rate_between(dlo - rate_lag, dhi);
     if (!any_min_rate) begin
       judged++;
       for (int l = 0; l < LISTS; l++) begin

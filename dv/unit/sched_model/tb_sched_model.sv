@@ -606,6 +606,31 @@ module tb_sched_model;
     model.depart(41, 30);
     check(model.errors == 1 && model.errors_by_kind.exists("priority"), "rule check priority");
 
+    // A minimum rate on class 0 from cycle 5 to 40 may lift it above class 1,
+    // so only the decision after the span and the rate lag is judged
+    for (int cleared = 0; cleared < 2; cleared++) begin
+      model = narrow_model();
+      model.set_class(0, 1, 1, RANK_START_TAG, 0, 1000, 0, 3, 5);
+      if (cleared) model.set_class(0, 1, 1, RANK_START_TAG, 0, 0, 0, 38, 40);
+      model.arrive(packet(11, 1, 100, 0));
+      model.arrive(packet(12, 1, 100, 0));
+      model.arrive(packet(41, 4, 100, 0));
+      model.depart(11, 20);
+      model.depart(12, 40 + model.rate_lag + 11);
+      if (cleared)
+        check(model.errors == 1 && model.errors_by_kind.exists("priority") && model.judged == 1,
+              "rule check priority after the minimum rate is cleared");
+      else
+        check(model.errors == 0 && model.judged == 0, "rule check minimum rate in force");
+    end
+    model = narrow_model();
+    model.set_class(0, 1, 1, RANK_START_TAG, 0, 1000, 0, 3, 5);
+    model.set_class(0, 1, 1, RANK_START_TAG, 0, 0, 0, 38, 40);
+    model.arrive(packet(11, 1, 100, 0));
+    model.arrive(packet(41, 4, 100, 0));
+    model.depart(11, 40 + model.rate_lag + 10);
+    check(model.errors == 0 && model.judged == 0, "rule check decision within the rate lag");
+
     // paused, class 1 may wait but may not be chosen
     model = narrow_model();
     model.pause(0, 8'b0000_0010);
