@@ -118,6 +118,32 @@ virtual class agt_sched_scenario;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Draws from the seed
+  // ---------------------------------------------------------------------------
+  // count distinct values from lo to hi, in the order drawn
+  protected function void draw_distinct(int count, int lo, int hi, ref int values[$]);
+    int pick;
+    bit used[int];
+    values.delete();
+    while (values.size() < count) begin
+      pick = rng.range(lo, hi);
+      if (used.exists(pick)) continue;
+      used[pick] = 1;
+      values.push_back(pick);
+    end
+  endfunction
+
+  protected function void shuffle(ref int values[$]);
+    int other, value;
+    for (int i = values.size() - 1; i > 0; i--) begin
+      other         = rng.range(0, i);
+      value         = values[i];
+      values[i]     = values[other];
+      values[other] = value;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Waiting
   // ---------------------------------------------------------------------------
   protected task wait_arrived(int count, int timeout = 200000);
@@ -983,11 +1009,28 @@ endclass
 // -----------------------------------------------------------------------------
 // Wheel horizon
 // -----------------------------------------------------------------------------
-// After its first 1,024-byte packet each flow is eligible 4,094, 4,095 or
-// 4,096 slots later (PACE_INTERVAL = slots x 1,024). Depending on the phase
-// of the release pointer the flow is filed 4,094 to 4,097 slots ahead, so
-// both the wheel and the parking list are used.
+// Three flows send two packets of L bytes each, paced at 4,094, 4,095 and
+// 4,096 slots a packet (PACE_INTERVAL = slots x 2^20 / L). The second packet
+// is due exactly that many slots after the first packet's last beat, and the
+// wheel files the flow by the slot of its release cycle, RELEASE_LEAD (24)
+// cycles before the due cycle, less the release pointer, the slot of the
+// cycle counter that TIME shows. Each flow's first packet is sent so that its
+// last beat falls 40 to 64 cycles into a slot, so that the due cycle less the
+// lead and the filing, at its decision or at the second packet's activation,
+// both lie in that slot. The flows are then filed exactly 4,094, 4,095 and
+// 4,096 slots ahead: into the last wheel slot, into the parking list, and
+// into the parking list at the horizon. The flows go one at a time, four to
+// six slots apart, so their second packets are due in that order. The seed
+// draws the flow ids, their order, the length (512 to 4,096 bytes) and the
+// place in the slot.
 class agt_sched_horizon_test extends agt_sched_scenario;
+  localparam int TIME_ADDRESS = 32'h00034;
+  localparam int PHASE_FROM   = 32;   // last beat in its slot, least
+  localparam int PHASE_TO     = 96;   // and most
+  int              lengths[4] = '{512, 1024, 2048, 4096};
+  int              slots[3]   = '{4094, 4095, 4096};
+  int              length;
+  int              flows[$];
   agt_sched_pacing meter;
 
   function new(string name, agt_sched_env env, longint unsigned seed = 1);
@@ -995,18 +1038,55 @@ class agt_sched_horizon_test extends agt_sched_scenario;
     meter = new();
   endfunction
 
+  protected function int interval_of(int slot_count);
+    return int'(longint'(slot_count) * 64'd1048576 / longint'(length));
+  endfunction
+
   virtual task run();
     agt_sched_packet_t record_q[$], sent[$];
-    int                intervals[int];
-    int                id;
+    int                intervals[int], first_ids[3], second_ids[3], order[$];
+    int                id, beats, time_value, phase, place, index;
+    bit                error;
+    longint            offset, read_at, read_done, slot, send_at, due[3], departed[3], first_arrival[3];
 
+    draw_distinct(3, 1, 1000, flows);
+    length = lengths[rng.range(0, 3)];
+    beats  = (length + 63) / 64;
     configure_class(0, 0, RANK_START_TAG);
     configure_tier(0, 0, 64);
-    for (int slots = 4094; slots <= 4096; slots++) configure_flow(slots - 4094 + 40, 0, 0, slots * 1024);
+    foreach (flows[i]) begin
+      configure_flow(flows[i], 0, 0, interval_of(slots[i]));
+      intervals[flows[i]] = interval_of(slots[i]);
+      $display("[sched] %-28s flow %0d: %0d bytes, PACE_INTERVAL 0x%06h, %0d slots a packet", name, flows[i],
+               length, interval_of(slots[i]), slots[i]);
+    end
+
+    // TIME less the testbench cycle, to within the read
+    read_at   = env.now();
+    env.apb_read(TIME_ADDRESS, time_value, error);
+    read_done = env.now();
+    check(!error, "TIME read");
+    offset = (longint'(time_value) & 64'hFFFF_FFFF) - (read_at + read_done) / 2;
+
+    // one flow at a time, the first last beat placed in its slot
+    order = '{0, 1, 2};
+    shuffle(order);
     env.clear_record();
-    for (int f = 40; f <= 42; f++) begin
-      send(f, 1024, id);
-      send(f, 1024, id);
+    slot = (env.now() + offset) / SLOT_CYCLES + 2;
+    foreach (order[n]) begin
+      index   = order[n];
+      place   = rng.range(40, 64);
+      send_at = slot * SLOT_CYCLES + place - offset - (beats + 1);
+      if (send_at > env.now()) env.wait_cycles(int'(send_at - env.now()));
+      send(flows[index], length, first_ids[index]);
+      send(flows[index], length, second_ids[index]);
+      for (int waited = 0; waited < 20000; waited += 16) begin
+        env.record(record_q);
+        departures(record_q, sent);
+        if (sent.size() > n) break;
+        env.wait_cycles(16);
+      end
+      slot += 4 + rng.range(0, 2);
     end
     for (int waited = 0; waited < 4097 * SLOT_CYCLES + 20000; waited += 1024) begin
       env.record(record_q);
@@ -1018,12 +1098,35 @@ class agt_sched_horizon_test extends agt_sched_scenario;
     env.record(record_q);
     departures(record_q, sent);
     check(sent.size() == 6, $sformatf("%0d of 6 packets sent", sent.size()));
-    for (int f = 40; f <= 42; f++) intervals[f] = (f - 40 + 4094) * 1024;
     meter.add_record(record_q, intervals);
     meter.target = 1.0;
-    check(meter.report(name), "every packet within a slot of its eligible time");
-    check(sent.size() == 6 && sent[3].flow == 40 && sent[4].flow == 41 && sent[5].flow == 42,
-          "second packets leave in order of eligible time");
+    check(meter.report(name), "every packet within a slot of its due cycle");
+
+    // each flow: the first last beat in its slot, the second packet on time
+    foreach (flows[i]) begin
+      first_arrival[i] = -1;
+      departed[i]      = -1;
+      foreach (record_q[r]) begin
+        if (record_q[r].id == first_ids[i]) first_arrival[i] = record_q[r].arrival;
+        if (record_q[r].id == second_ids[i]) departed[i] = record_q[r].first_beat;
+      end
+      phase  = int'((first_arrival[i] + offset) % SLOT_CYCLES);
+      due[i] = first_arrival[i] + longint'(slots[i]) * SLOT_CYCLES;
+      $display("[sched] %-28s flow %0d: first last beat %0d cycles into its slot, filed %0d slots ahead, second packet due %0d, first beat %0d (%0d)",
+               name, flows[i], phase, slots[i], due[i], departed[i], departed[i] - due[i]);
+      check(first_arrival[i] >= 0 && phase >= PHASE_FROM && phase <= PHASE_TO,
+            $sformatf("stimulus: flow %0d first last beat %0d cycles into its slot, %0d to %0d needed", flows[i],
+                      phase, PHASE_FROM, PHASE_TO));
+      check(departed[i] >= due[i] - PACING_CYCLES && departed[i] <= due[i] + PACING_CYCLES,
+            $sformatf("flow %0d paced at %0d slots: second packet first beat %0d, due %0d", flows[i], slots[i],
+                      departed[i], due[i]));
+    end
+
+    // second packets in order of their due cycles
+    for (int n = 1; n < order.size(); n++)
+      check(departed[order[n]] > departed[order[n - 1]] && due[order[n]] > due[order[n - 1]],
+            $sformatf("second packets of flows %0d and %0d leave in order of their due cycles",
+                      flows[order[n - 1]], flows[order[n]]));
     replay(record_q);
     check(model.report(name), "tier rules");
     release_class(0);

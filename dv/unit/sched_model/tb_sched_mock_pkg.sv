@@ -129,9 +129,16 @@ package tb_sched_mock_pkg;
       step();
     endtask
 
+    // CLASS_CFG, and TIME as the cycle of the read
     virtual task apb_read(int address, output int data, output bit pslverr);
       pslverr = 1;
       data    = 0;
+      if (address == 32'h00034) begin
+        pslverr = 0;
+        data    = int'(cycle);
+        step();
+        return;
+      end
       if (address < 32'h01000 || address >= 32'h01200 || address % 32'h40 != 0) return;
       pslverr = 0;
       data    = class_cfg[(address - 32'h01000) / 32'h40];
