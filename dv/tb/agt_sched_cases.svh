@@ -182,12 +182,15 @@ endclass
 // DISCARD-flushed. Once the flush is done F moves to class 3, class 3 is
 // paused and class 1 released, and F sends a class 3 packet. Flush done
 // means that F has left the scheduler, so no stale class 1 entry may carry
-// the packet past the pause of class 3. Each flow waits a different time
-// between the flush and its new packet. Class 1 is lossy for the same
-// scoreboard reason as in case 1.
+// the packet past the pause of class 3. Each of four flows waits a different
+// time between the flush and its new packets, none, a few cycles, tens of
+// cycles and hundreds. The seed draws the flow ids, and with them the
+// sources, the four delays and their order, the number and lengths of the
+// flushed packets, the lengths of the new ones and the time class 3 stays
+// paused. Class 1 is lossy for the same scoreboard reason as in case 1.
 class agt_case_flush_reassign extends agt_sched_case;
-  int delays[4] = '{0, 16, 64, 256};
-  int held      = 3000;
+  int delays[$];
+  int flows[$];
 
   function new(string name, agt_tb_sched_env handle, longint unsigned seed = 1);
     super.new(name, handle, seed);
@@ -196,9 +199,13 @@ class agt_case_flush_reassign extends agt_sched_case;
   virtual task run();
     agt_sched_pkg::agt_sched_packet_t record_q[$], packet;
     int                               old_ids[$], new_ids[$];
-    int                               id, flow;
+    int                               id, flow, held;
     bit                               busy, done, early, left;
     longint                           release_at;
+
+    draw_distinct(4, 300, 999, flows);
+    delays = '{0, rng.range(1, 32), rng.range(33, 128), rng.range(129, 400)};
+    shuffle(delays);
 
     configure_class(1, 1, agt_sched_pkg::RANK_START_TAG, 0);
     configure_class(3, 3, agt_sched_pkg::RANK_START_TAG);
@@ -207,14 +214,15 @@ class agt_case_flush_reassign extends agt_sched_case;
     env.clear_record();
 
     foreach (delays[k]) begin
-      flow = 300 + k;
+      flow = flows[k];
+      held = rng.range(2000, 4000);
       old_ids.delete();
       new_ids.delete();
       configure_flow(flow, 1, 0);
       pause(8'h02);
       env.wait_cycles(32);
-      for (int p = 0; p < 2; p++) begin
-        send(flow, 1500, id);
+      repeat (rng.range(1, 3)) begin
+        send(flow, rng.range(64, 9216), id);
         old_ids.push_back(id);
       end
       wait_ids_arrived(old_ids);
@@ -239,11 +247,13 @@ class agt_case_flush_reassign extends agt_sched_case;
         tb.regs.flush_wait(flow);
         configure_flow(flow, 3, 0);
       end
+      $display("[sched] %-28s flow %0d: %0d packets flushed, new packets %0d cycles after the flush, class 3 held %0d cycles",
+               name, flow, old_ids.size(), delays[k], held);
       env.wait_cycles(delays[k]);
-      send(flow, 64, id);
-      new_ids.push_back(id);
-      send(flow, 1500, id);
-      new_ids.push_back(id);
+      repeat (2) begin
+        send(flow, rng.range(64, 1518), id);
+        new_ids.push_back(id);
+      end
       env.wait_cycles(held);
       release_at = env.now();
       pause(8'h00);
@@ -273,34 +283,48 @@ endclass
 // Case 3: virtual time never moves backwards
 // -----------------------------------------------------------------------------
 // Class 0 ranks by start tag. Tier 0 (T) has inverse weight 16,384 and tiers
-// 1 (U) and 2 (R) have 64, all with 1,500-byte packets, so a packet moves a
-// T flow by 256 packets of a U or R flow. U1 and U2 in U and R1 and R2 in R
+// 1 (U) and 2 (R) have 64, all with packets of one length L, so a packet moves
+// a T flow by 256 packets of a U or R flow. U1 and U2 in U and R1 and R2 in R
 // are backlogged first, so that each list keeps a flow while the other is
 // between its decision and its continuation. X then sends two packets from
-// V0, the V at its activation. X's second packet waits at V0 + 256 x 96,000
+// V0, the V at its activation. X's second packet waits at V0 + 256 x 64 x L
 // while the four light flows send 255 or 256 packets each, and Y, which
 // activates in T behind X after X's first packet, carries a start tag close
 // to V0. Y is sent right after X, and its stale tag must leave V where X
 // put it. W1 and W2 then activate in U, once U1 and U2 stop, and start at V,
 // sharing the line with R1 and R2 rather than running ahead from V0.
+//
+// The seed draws the flow ids, the length (1,400 to 1,518 bytes, so that the
+// lead holds one decided packet as at 1,500) and the warm-up. W1 and W2 are
+// kept off the sources of R1 and R2, because their 128 packets would
+// otherwise queue ahead of the top-ups of R1 and R2 and empty list R.
 class agt_case_virtual_time extends agt_sched_case;
-  int length     = 1500;
+  int length;
   int depth      = 8;
-  int warmup     = 4000;
+  int warmup;
   int late_count = 64;
   int run_limit  = 4;
 
-  localparam int X  = 500;
-  localparam int Y  = 501;
-  localparam int U1 = 502;
-  localparam int U2 = 503;
-  localparam int R1 = 504;
-  localparam int R2 = 505;
-  localparam int W1 = 506;
-  localparam int W2 = 507;
+  int x, y, u1, u2, r1, r2, w1, w2;
 
   function new(string name, agt_tb_sched_env handle, longint unsigned seed = 1);
     super.new(name, handle, seed);
+  endfunction
+
+  // Flow ids: R1, R2, W1 and W2 each on their own source, the others anywhere
+  protected function void draw_flows();
+    int sources[$], slots[$];
+    sources = '{0, 1, 2, 3};
+    shuffle(sources);
+    draw_distinct(8, 100, 240, slots);
+    r1 = 4 * slots[0] + sources[0];
+    r2 = 4 * slots[1] + sources[1];
+    w1 = 4 * slots[2] + sources[2];
+    w2 = 4 * slots[3] + sources[3];
+    u1 = 4 * slots[4] + rng.range(0, 3);
+    u2 = 4 * slots[5] + rng.range(0, 3);
+    x  = 4 * slots[6] + rng.range(0, 3);
+    y  = 4 * slots[7] + rng.range(0, 3);
   endfunction
 
   virtual task run();
@@ -310,30 +334,36 @@ class agt_case_virtual_time extends agt_sched_case;
     int                               x1_place, x2_place, y_place;
     bit                               left;
 
+    draw_flows();
+    length = rng.range(1400, 1518);
+    warmup = rng.range(3000, 5000);
+    $display("[sched] %-28s X %0d, Y %0d, U1 %0d, U2 %0d, R1 %0d, R2 %0d, W1 %0d, W2 %0d, %0d bytes, warm-up %0d cycles",
+             name, x, y, u1, u2, r1, r2, w1, w2, length, warmup);
+
     configure_class(0, 4, agt_sched_pkg::RANK_START_TAG);
     configure_tier(0, 0, 16384);
     configure_tier(0, 1, 64);
     configure_tier(0, 2, 64);
-    configure_flow(X, 0, 0);
-    configure_flow(Y, 0, 0);
-    configure_flow(U1, 0, 1);
-    configure_flow(U2, 0, 1);
-    configure_flow(W1, 0, 1);
-    configure_flow(W2, 0, 1);
-    configure_flow(R1, 0, 2);
-    configure_flow(R2, 0, 2);
+    configure_flow(x, 0, 0);
+    configure_flow(y, 0, 0);
+    configure_flow(u1, 0, 1);
+    configure_flow(u2, 0, 1);
+    configure_flow(w1, 0, 1);
+    configure_flow(w2, 0, 1);
+    configure_flow(r1, 0, 2);
+    configure_flow(r2, 0, 2);
     env.clear_record();
 
     // Light flows backlogged until the beat budget is full
-    topped = '{U1, U2, R1, R2};
+    topped = '{u1, u2, r1, r2};
     for (int waited = 0; waited < warmup; waited += 64) begin
       top_up(topped, length, depth, sent);
       env.wait_cycles(64);
     end
 
     // X activates at V0 with two packets
-    send(X, length, x1_id);
-    send(X, length, x2_id);
+    send(x, length, x1_id);
+    send(x, length, x2_id);
     x_ids = '{x1_id};
     for (int waited = 0; waited < 20000; waited += 64) begin
       if (count_left(x_ids) == 1) break;
@@ -343,7 +373,7 @@ class agt_case_virtual_time extends agt_sched_case;
     check(count_left(x_ids) == 1, "X's first packet sent");
 
     // Y joins T behind X, and the light flows stay backlogged until Y leaves
-    send(Y, length, y_id);
+    send(y, length, y_id);
     for (int waited = 0; waited < 200000; waited += 64) begin
       if (find(y_id, packet) && packet.first_beat >= 0) break;
       top_up(topped, length, depth, sent);
@@ -352,12 +382,12 @@ class agt_case_virtual_time extends agt_sched_case;
 
     // W1 and W2 join U behind what U1 and U2 have left
     for (int p = 0; p < late_count; p++) begin
-      send(W1, length, id);
+      send(w1, length, id);
       late_ids.push_back(id);
-      send(W2, length, id);
+      send(w2, length, id);
       late_ids.push_back(id);
     end
-    topped = '{R1, R2};
+    topped = '{r1, r2};
     for (int waited = 0; waited < 200000; waited += 64) begin
       if (count_left(late_ids) == late_ids.size()) break;
       top_up(topped, length, depth, sent);
@@ -382,7 +412,7 @@ class agt_case_virtual_time extends agt_sched_case;
     ahead = 0;
     if (x1_place >= 0 && x2_place > x1_place)
       for (int i = x1_place + 1; i < x2_place; i++)
-        if (sent_q[i].flow inside {U1, U2, R1, R2}) ahead++;
+        if (sent_q[i].flow inside {u1, u2, r1, r2}) ahead++;
     $display("[sched] %-28s %0d light packets between X's two packets, 1,020 to 1,024 expected", name, ahead);
     check(x2_place > x1_place && ahead >= 1020 && ahead <= 1024,
           $sformatf("X's second packet sent once V reaches its tag (%0d light packets between, 1,020 to 1,024 allowed)",
@@ -395,7 +425,7 @@ class agt_case_virtual_time extends agt_sched_case;
     run     = 0;
     longest = 0;
     foreach (sent_q[i]) begin
-      run = (sent_q[i].flow inside {W1, W2}) ? run + 1 : 0;
+      run = (sent_q[i].flow inside {w1, w2}) ? run + 1 : 0;
       if (run > longest) longest = run;
     end
     $display("[sched] %-28s longest run of W1 and W2 %0d packets, %0d allowed", name, longest, run_limit);

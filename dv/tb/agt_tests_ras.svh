@@ -184,14 +184,15 @@ endclass
 // -----------------------------------------------------------------------------
 // flush_in_fetch: a flush while the flow's head packet is decided but not sent
 // -----------------------------------------------------------------------------
-// A jumbo packet of a higher class is held on the MAC four beats before its
-// end. Those four beats leave the lead open for one more jumbo decision,
-// which goes to the flow's head packet, and the lead is then spent, so the
-// head waits in the egress fetch with the rest of its flow queued behind it
-// when the flush comes.
+// A long packet of a higher class is held on the MAC 2 to 8 beats before its
+// end. Those beats leave the lead open for one more decision, which goes to
+// the flow's head packet of 16 beats or more, and the lead is then spent, so
+// the head waits in the egress fetch with the rest of its flow queued behind
+// it when the flush comes. The seed draws the two flows, their tiers and
+// sources, the beats left on the MAC and every length.
 class agt_test_flush_in_fetch extends agt_test_ras;
-  localparam int FLOW  = 400;
-  localparam int AHEAD = 401;
+  int flow;
+  int ahead_flow;
 
   function new(agt_env env);
     super.new(env);
@@ -200,18 +201,23 @@ class agt_test_flush_in_fetch extends agt_test_ras;
   task round(agt_flush_e mode);
     agt_pkt ahead;
     agt_pkt queued [$];
-    string  what = $sformatf("%s with the head in the egress fetch", mode.name());
+    int     ahead_len = env.rng.range(2048, JUMBO);
+    int     left      = env.rng.range(2, 8);
+    int     source    = env.rng.range(0, NUM_SRC - 1);
+    string  what      = $sformatf("%s with the head in the egress fetch", mode.name());
 
-    ahead = env.send(2, AHEAD, 1, JUMBO, 0);
-    hold_on_mac(ahead, beats_of(JUMBO) - 4);
-    for (int i = 0; i < 6; i++) queued.push_back(env.send(0, FLOW, 0, JUMBO - 64 * i, 0));
+    ahead = env.send(env.rng.range(0, NUM_SRC - 1), ahead_flow, 1, ahead_len, 0);
+    hold_on_mac(ahead, beats_of(ahead_len) - left);
+    queued.push_back(env.send(source, flow, 0, env.rng.range(1024, JUMBO), 0));
+    for (int i = 1; i < 6; i++) queued.push_back(env.send(source, flow, 0, env.rng.range(64, JUMBO), 0));
     foreach (queued[i]) wait_accepted(queued[i]);
     env.wait_cycles(600);
-    tb_check(beats_on_mac() == beats_of(JUMBO) - 4, $sformatf("stimulus: %s, MAC took beats while held", what));
-    env.regs.agt_flush(.inst(1), .flow(FLOW), .mode(mode), .wait_done(0));
+    tb_check(beats_on_mac() == beats_of(ahead_len) - left,
+             $sformatf("stimulus: %s, MAC took beats while held", what));
+    env.regs.agt_flush(.inst(1), .flow(flow), .mode(mode), .wait_done(0));
     env.wait_cycles(1000);
     release_mac();
-    env.regs.flush_wait(FLOW);
+    env.regs.flush_wait(flow);
     check_flush_irq(what);
     env.drain(3000);
 
@@ -219,8 +225,8 @@ class agt_test_flush_in_fetch extends agt_test_ras;
     tb_check(queued[0].fate == FATE_SENT,
              $sformatf("%s: head packet decided while the MAC was held was not sent: %s", what, queued[0].image()));
     if (queued[0].fate == FATE_SENT)
-      tb_info($sformatf("%s: head packet started %0d cycles after the held packet ended", what,
-                        queued[0].t_out_first - ahead.t_out_last));
+      tb_info($sformatf("%s: %0d beats left on the MAC, head packet of %0d bytes started %0d cycles after the held packet ended",
+                        what, left, queued[0].len, queued[0].t_out_first - ahead.t_out_last));
     if (mode == DISCARD) check_discard(queued, -1, what);
     else check_all_sent(queued, what);
     env.check_empty();
@@ -231,17 +237,20 @@ class agt_test_flush_in_fetch extends agt_test_ras;
     env.power_on();
     env.sb.no_drop       = 1;
     env.sb.prove_no_drop = 1;
+    flow       = env.rng.range(1, env.cfg.flows - 1);
+    ahead_flow = (flow + env.rng.range(1, env.cfg.flows - 1)) % env.cfg.flows;
     env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(1024));
     env.regs.agt_class(.inst(1), .cls(1), .prio(6), .rank(START_TAG), .min_cells(1024));
-    env.regs.agt_flow(.inst(1), .flow(FLOW), .cls(0), .tier(2));
-    env.regs.agt_flow(.inst(1), .flow(AHEAD), .cls(1), .tier(0));
+    env.regs.agt_flow(.inst(1), .flow(flow), .cls(0), .tier(env.rng.range(0, env.cfg.tiers - 1)));
+    env.regs.agt_flow(.inst(1), .flow(ahead_flow), .cls(1), .tier(env.rng.range(0, env.cfg.tiers - 1)));
     env.regs.write(REG_IRQ_ENABLE, 'h4);
+    tb_info($sformatf("flow %0d, flow %0d of class 1 ahead of it", flow, ahead_flow));
 
     round(DISCARD);
     round(DRAIN);
     round(DISCARD);
 
-    for (int i = 0; i < 4; i++) after.push_back(env.send(i, FLOW, 0, 64 + 500 * i, 0));
+    for (int i = 0; i < 4; i++) after.push_back(env.send(i, flow, 0, 64 + 500 * i, 0));
     foreach (after[i]) wait_sent(after[i]);
     env.end_of_test();
   endtask
@@ -250,14 +259,17 @@ endclass
 // -----------------------------------------------------------------------------
 // pause_budget: the chosen work at its largest when a pause rises
 // -----------------------------------------------------------------------------
-// The MAC is held four beats before the end of a jumbo head packet while a
-// backlog of the flow waits, so the scheduler chooses ahead until the lead
-// is spent. The class is then paused and the MAC released. Everything sent
-// after the head, less its two largest packets, must fit in the lead.
-// One-beat packets fill the lead beat for beat, and jumbo packets test the
-// packets allowed beyond it.
+// The MAC is held 2 to 8 beats before the end of a long head packet while a
+// backlog of the flow waits, so the scheduler chooses ahead until the lead is
+// spent. The class is then paused and the MAC released. Everything sent after
+// the head, less its two largest packets, must fit in the lead. One-beat
+// packets fill the lead beat for beat, jumbo packets test the packets allowed
+// beyond it, and a third round uses one length of 65 to 4,096 bytes. The seed
+// draws the flow, its tier, the source and head length of each round, the
+// beats left on the MAC, the backlogs, the order of the rounds and the waits
+// around the pause.
 class agt_test_pause_budget extends agt_test_ras;
-  localparam int FLOW = 700;
+  int flow;
 
   function new(agt_env env);
     super.new(env);
@@ -267,23 +279,26 @@ class agt_test_pause_budget extends agt_test_ras;
     agt_pkt head;
     agt_pkt queued [$];
     longint paused_at;
-    int     beats   = 0;
-    int     largest = 0;
-    int     next    = 0;
-    int     lead    = agt_mac_model::pause_lead_beats();
-    string  what    = $sformatf("pause with %0d-byte packets chosen", len);
+    int     beats    = 0;
+    int     largest  = 0;
+    int     next     = 0;
+    int     lead     = agt_mac_model::pause_lead_beats();
+    int     source   = env.rng.range(0, NUM_SRC - 1);
+    int     head_len = env.rng.range(2048, JUMBO);
+    int     left     = env.rng.range(2, 8);
+    string  what     = $sformatf("pause with %0d-byte packets chosen", len);
 
-    head = env.send(0, FLOW, 0, JUMBO, 0);
-    for (int i = 0; i < backlog; i++) queued.push_back(env.send(0, FLOW, 0, len, 0));
-    hold_on_mac(head, beats_of(JUMBO) - 4);
+    head = env.send(source, flow, 0, head_len, 0);
+    for (int i = 0; i < backlog; i++) queued.push_back(env.send(source, flow, 0, len, 0));
+    hold_on_mac(head, beats_of(head_len) - left);
     foreach (queued[i]) wait_accepted(queued[i]);
-    env.wait_cycles(600);
-    tb_check(beats_on_mac() < beats_of(JUMBO) && env.mac.data_q[0][31:0] == head.uid,
+    env.wait_cycles(env.rng.range(300, 1000));
+    tb_check(beats_on_mac() < beats_of(head_len) && env.mac.data_q[0][31:0] == head.uid,
              $sformatf("stimulus: %s, head packet left the MAC port while held", what));
 
     env.mac.set_pause(8'h01);
     paused_at = env.sys.cycle;
-    env.wait_cycles(200);
+    env.wait_cycles(env.rng.range(50, 400));
     release_mac();
     env.wait_cycles(20000);
 
@@ -296,8 +311,8 @@ class agt_test_pause_budget extends agt_test_ras;
           largest = b;
         end else if (b > next) next = b;
       end
-    tb_info($sformatf("%s: %0d beats sent after the pause behind the head, largest packets %0d and %0d, lead %0d",
-                      what, beats, largest, next, lead));
+    tb_info($sformatf("%s: %0d beats sent after the pause behind a %0d-byte head held %0d beats before its end, largest packets %0d and %0d, lead %0d",
+                      what, beats, head_len, left, largest, next, lead));
     tb_check(head.fate == FATE_SENT, $sformatf("%s: head packet on the MAC port not sent: %s", what, head.image()));
     tb_check(beats - largest - next <= lead,
              $sformatf("%s: %0d beats sent after the pause, less %0d and %0d, exceed the %0d-beat lead", what,
@@ -311,14 +326,26 @@ class agt_test_pause_budget extends agt_test_ras;
   endtask
 
   task body();
+    int lengths [3];
+    int backlogs [3];
+    int order [$] = '{0, 1, 2};
     env.power_on();
     env.sb.no_drop       = 1;
     env.sb.prove_no_drop = 1;
+    flow = env.rng.range(0, env.cfg.flows - 1);
     env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(env.cfg.cells / 2));
-    env.regs.agt_flow(.inst(1), .flow(FLOW), .cls(0), .tier(0));
-    round(64, 300);
-    round(JUMBO, 20);
-    round(1518, 60);
+    env.regs.agt_flow(.inst(1), .flow(flow), .cls(0), .tier(env.rng.range(0, env.cfg.tiers - 1)));
+    lengths  = '{64, JUMBO, env.rng.range(65, 4096)};
+    backlogs = '{env.rng.range(100, 300), env.rng.range(8, 20), env.rng.range(30, 60)};
+    for (int i = 2; i > 0; i--) begin
+      int other = env.rng.range(0, i);
+      int value = order[i];
+      order[i]     = order[other];
+      order[other] = value;
+    end
+    tb_info($sformatf("flow %0d, rounds of %0d, %0d and %0d bytes", flow, lengths[order[0]], lengths[order[1]],
+                      lengths[order[2]]));
+    foreach (order[i]) round(lengths[order[i]], backlogs[order[i]]);
     tb_check(env.mac.pause_violations == 0, "pause bound exceeded");
     env.end_of_test();
   endtask

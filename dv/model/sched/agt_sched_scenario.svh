@@ -631,12 +631,16 @@ endclass
 // Late-activating flow
 // -----------------------------------------------------------------------------
 // Flows 1 to 3 share a tier and are backlogged; flow 4 joins the tier between
-// the second and third decisions. The class is shaped to 10% of the line so
-// decisions are 492 cycles apart and the join falls between them. One FIFO
-// per tier serves flow 4 after the second packets of flows 1 and 2, two
-// places later than WFQ, which is the n - 2 bound for four flows.
+// the second and third decisions. The class is shaped to 10% of the line, so
+// decisions are (L + 20) / 3.125 cycles apart, 436 to 492 for the lengths
+// drawn here, and the join falls between them. One FIFO per tier serves flow
+// 4 after the second packets of flows 1 and 2, two places later than WFQ,
+// which is the n - 2 bound for four flows. The seed draws the flow ids, and
+// with them the sources, the packet length and the delay of the join.
 class agt_sched_late_flow_test extends agt_sched_scenario;
-  int length = 1518;
+  int length;
+  int join_delay;
+  int flows[$];
 
   function new(string name, agt_sched_env env, longint unsigned seed = 1);
     super.new(name, env, seed);
@@ -649,15 +653,21 @@ class agt_sched_late_flow_test extends agt_sched_scenario;
     int                id, late_id, place, wfq_place;
     longint            released;
 
+    draw_distinct(4, 1, 1000, flows);
+    length     = rng.range(1344, 1518);
+    join_delay = rng.range(100, 200);
+    $display("[sched] %-28s flows %0d, %0d, %0d and %0d, %0d bytes, join %0d cycles after the second start",
+             name, flows[0], flows[1], flows[2], flows[3], length, join_delay);
+
     // 3.125 bytes a cycle in 8.12 and a one-byte burst
     configure_class(0, 0, RANK_START_TAG, 1, 0, 0, 12800, 1);
     configure_tier(0, 0, 64);
-    for (int f = 1; f <= 4; f++) configure_flow(f, 0, 0);
+    foreach (flows[f]) configure_flow(flows[f], 0, 0);
     env.clear_record();
     pause(8'h01);
-    for (int f = 1; f <= 3; f++) begin
-      for (int p = 0; p < 6; p++) send(f, length, id);
-      wait_arrived(6 * f);
+    for (int f = 0; f < 3; f++) begin
+      for (int p = 0; p < 6; p++) send(flows[f], length, id);
+      wait_arrived(6 * (f + 1));
     end
     released = env.now();
     pause(8'h00);
@@ -669,16 +679,16 @@ class agt_sched_late_flow_test extends agt_sched_scenario;
       if (sent.size() >= 2) break;
       env.wait_cycles(8);
     end
-    env.wait_cycles(200);
-    send(4, length, late_id);
+    env.wait_cycles(join_delay);
+    send(flows[3], length, late_id);
     wait_drained();
 
     env.record(record_q);
     departures(record_q, sent);
     check(sent.size() == 19, $sformatf("%0d of 19 packets sent", sent.size()));
     foreach (expected[i])
-      check(i < sent.size() && sent[i].flow == expected[i],
-            $sformatf("decision %0d goes to flow %0d", i + 1, expected[i]));
+      check(i < sent.size() && sent[i].flow == flows[expected[i] - 1],
+            $sformatf("decision %0d goes to flow %0d", i + 1, flows[expected[i] - 1]));
 
     // WFQ on a link of 10% of the line, the backlog arriving at the release
     wfq = new();
@@ -702,14 +712,21 @@ endclass
 // -----------------------------------------------------------------------------
 // Tag wraparound
 // -----------------------------------------------------------------------------
-// Flows 5 and 8 (0x7FFF) and 6 and 9 (0xFFFF) carry V across 2^32 about every
-// 11 packets. Flow 7 (0x7FFF) sends once at the start and again while V is
-// between 2^31 and 2^32 past its F_prev, modulo 2^32, where a plain serial
+// Flows A and B (0x7FFF) and C and D (0xFFFF) carry V across 2^32 every 14 to
+// 18 packets of A. Flow E (0x7FFF) sends once at the start and again while V
+// is between 2^31 and 2^32 past its F_prev, modulo 2^32, where a plain serial
 // compare would take the stale F_prev for a future tag. The moment is taken
-// from the ideal order, with six more decisions inside that range, and flow 7
+// from the ideal order, with six more decisions inside that range, and E
 // sends once that decision's packet has started, because V moves at the wire.
+// The backlog flows send their first packets one at a time, each arrived
+// before the next, so that each list holds its flows in arrival order. The
+// seed draws the flow ids, the three tiers, that order and one packet length
+// of 7,168 to 9,216 bytes.
 class agt_sched_wrap_test extends agt_sched_scenario;
-  int                backlog_ids[$];
+  int backlog_ids[$];
+  int length;
+  int flows[$];
+  int tiers[$];
 
   function new(string name, agt_sched_env env, longint unsigned seed = 1);
     super.new(name, env, seed);
@@ -718,37 +735,58 @@ class agt_sched_wrap_test extends agt_sched_scenario;
   virtual task run();
     agt_sched_packet_t record_q[$], backlog_q[$], sent[$];
     longint            fprev, distance, rejoined_at;
-    int                id, rejoin, cut, others;
+    int                starters[$];
+    int                id, rejoin, cut, others, a, b, c, d, e;
+
+    draw_distinct(5, 1, 1000, flows);
+    draw_distinct(3, 0, TIERS - 1, tiers);
+    length = rng.range(7168, 9216);
+    a = flows[0];
+    b = flows[1];
+    c = flows[2];
+    d = flows[3];
+    e = flows[4];
+    $display("[sched] %-28s flows %0d and %0d in tier %0d, %0d and %0d in tier %0d, %0d in tier %0d, %0d bytes",
+             name, a, b, tiers[1], c, d, tiers[0], e, tiers[2], length);
 
     configure_class(2, 3, RANK_START_TAG);
-    configure_tier(2, 0, 16'hFFFF);
-    configure_tier(2, 1, 16'h7FFF);
-    configure_tier(2, 2, 16'h7FFF);
-    configure_flow(5, 2, 1);
-    configure_flow(8, 2, 1);
-    configure_flow(6, 2, 0);
-    configure_flow(9, 2, 0);
-    configure_flow(7, 2, 2);
+    configure_tier(2, tiers[0], 16'hFFFF);
+    configure_tier(2, tiers[1], 16'h7FFF);
+    configure_tier(2, tiers[2], 16'h7FFF);
+    configure_flow(a, 2, tiers[1]);
+    configure_flow(b, 2, tiers[1]);
+    configure_flow(c, 2, tiers[0]);
+    configure_flow(d, 2, tiers[0]);
+    configure_flow(e, 2, tiers[2]);
     env.clear_record();
 
-    send(7, 9216, id);
+    send(e, length, id);
     wait_drained();
     pause(8'h04);
-    for (int p = 0; p < 30; p++) begin
-      send(5, 9216, id);
-      send(8, 9216, id);
+
+    // first packets one at a time, then the rest
+    starters = '{a, b, c, d};
+    shuffle(starters);
+    foreach (starters[i]) begin
+      send(starters[i], length, id);
+      wait_arrived(i + 2);
+      env.wait_cycles(rng.range(64, 256));
     end
-    for (int p = 0; p < 15; p++) begin
-      send(6, 9216, id);
-      send(9, 9216, id);
+    for (int p = 1; p < 30; p++) begin
+      send(a, length, id);
+      send(b, length, id);
+    end
+    for (int p = 1; p < 15; p++) begin
+      send(c, length, id);
+      send(d, length, id);
     end
     wait_arrived(91);
     env.record(record_q);
-    foreach (record_q[i]) if (record_q[i].flow != 7) backlog_q.push_back(record_q[i]);
+    foreach (record_q[i]) if (record_q[i].flow != e) backlog_q.push_back(record_q[i]);
     model.ideal_order(backlog_q, backlog_ids);
 
     // first decision with six more inside the range
-    fprev  = 64'd9216 * 16'h7FFF;
+    fprev  = longint'(length) * 16'h7FFF;
     rejoin = -1;
     for (int k = 0; k + 6 < model.ideal_start.size() && rejoin < 0; k++) begin
       rejoin = k;
@@ -758,7 +796,7 @@ class agt_sched_wrap_test extends agt_sched_scenario;
       end
     end
     check(rejoin >= 0, "the backlog carries V into the stale-tag range");
-    $display("[sched] %-28s flow 7 rejoins after decision %0d", name, rejoin);
+    $display("[sched] %-28s flow %0d rejoins after decision %0d", name, e, rejoin);
     if (rejoin < 0) rejoin = 40;
     pause(8'h00);
 
@@ -769,14 +807,14 @@ class agt_sched_wrap_test extends agt_sched_scenario;
       if (sent.size() >= rejoin + 2) break;
       env.wait_cycles(64);
     end
-    send(7, 9216, id);
+    send(e, length, id);
     wait_drained();
 
     env.record(record_q);
     departures(record_q, sent);
     check(sent.size() == 92, $sformatf("%0d of 92 packets sent", sent.size()));
 
-    // flow 7 can only cut in after its second arrival
+    // E can only cut in after its second arrival
     cut = -1;
     for (int i = 0; i < rejoin; i++)
       if (i + 1 >= sent.size() || sent[i + 1].id != backlog_ids[i]) begin
@@ -785,7 +823,7 @@ class agt_sched_wrap_test extends agt_sched_scenario;
       end
     check(cut < 0, $sformatf("backlog across 2^32 in the ideal order (first difference at %0d)", cut));
 
-    // at most the decided work and the packet in flight go ahead of flow 7
+    // at most the decided work and the packet in flight go ahead of E
     rejoined_at = -1;
     foreach (record_q[i]) if (record_q[i].id == id) rejoined_at = record_q[i].arrival;
     others = 0;
@@ -793,7 +831,7 @@ class agt_sched_wrap_test extends agt_sched_scenario;
       if (sent[i].id == id) break;
       if (sent[i].first_beat > rejoined_at) others++;
     end
-    check(others <= 3, $sformatf("flow 7 restarts at V (%0d packets went ahead of it)", others));
+    check(others <= 3, $sformatf("flow %0d restarts at V (%0d packets went ahead of it)", e, others));
     replay(record_q);
     check(model.report(name), "tier rules");
     release_class(2);
@@ -1182,50 +1220,74 @@ endclass
 // -----------------------------------------------------------------------------
 // Order of equal ranks
 // -----------------------------------------------------------------------------
-// Four lists of class 0 (tiers 0 to 3, one weight) hold two flows each and
-// are loaded while the class is paused. The lists become non-empty from tier
-// 3 down to tier 0, so their PIFO entry order is the reverse of list order.
-// Under a tag program every round of equal tags leaves in list order, tier 0
-// first. Under CONSTANT the lists take turns in entry order, tier 3 first.
+// Four lists of class 0 (four tiers of one weight) hold two flows each and are
+// loaded while the class is paused. The lists become non-empty from the
+// highest tier down, one flow at a time, so their PIFO entry order is the
+// reverse of list order and each list holds its flows in arrival order. Under
+// a tag program every round of equal tags leaves in list order, lowest tier
+// first. Under CONSTANT the lists take turns in entry order, highest tier
+// first. The seed draws the tiers, the flow ids, the PRIO, the packet length
+// (512 to 1,518 bytes), the CONSTANT value and the gaps between the flows.
 class agt_sched_tie_test extends agt_sched_scenario;
   int rank;
-  int lists       = 4;
-  int per_list    = 2;
-  int packets     = 8;
-  int length      = 512;
-  int const_value = 32'h0001_2345;
+  int lists    = 4;
+  int per_list = 2;
+  int packets  = 8;
+  int length;
+  int const_value;
+  int prio;
+  int tier_ids[$];
+  int flow_ids[$];
 
   function new(string name, agt_sched_env env, int rank, longint unsigned seed = 1);
     super.new(name, env, seed);
     this.rank = rank;
   endfunction
 
-  protected function int flow_of(int tier, int member);
-    return 20 + per_list * tier + member;
+  protected function int flow_of(int list, int member);
+    return flow_ids[per_list * list + member];
+  endfunction
+
+  // place of a flow's list in list order
+  protected function int list_of_flow(int flow);
+    foreach (tier_ids[k]) if (tier_ids[k] == model.flow_tier[flow]) return k;
+    return -1;
   endfunction
 
   virtual task run();
     agt_sched_packet_t record_q[$], sent[$];
-    int                id, round_size, tier, previous, wrong, first_tier;
+    int                id, round_size, list, previous, wrong, first_list, count;
     bit                seen[int];
 
-    configure_class(0, 3, rank, 1, const_value);
-    for (int t = 0; t < lists; t++) begin
-      configure_tier(0, t, 64);
-      for (int m = 0; m < per_list; m++) configure_flow(flow_of(t, m), 0, t);
+    draw_distinct(lists, 0, TIERS - 1, tier_ids);
+    tier_ids.sort();
+    draw_distinct(lists * per_list, 1, 1000, flow_ids);
+    length      = rng.range(512, 1518);
+    const_value = int'(rng.next());
+    prio        = rng.range(0, 7);
+    $display("[sched] %-28s tiers%s, PRIO %0d, %0d bytes, CONSTANT value 0x%08h", name, ids_text(tier_ids), prio,
+             length, const_value);
+
+    configure_class(0, prio, rank, 1, const_value);
+    for (int k = 0; k < lists; k++) begin
+      configure_tier(0, tier_ids[k], 64);
+      for (int m = 0; m < per_list; m++) configure_flow(flow_of(k, m), 0, tier_ids[k]);
     end
     env.clear_record();
     pause(8'h01);
 
-    // one list at a time, tier 3 first
-    for (int t = lists - 1; t >= 0; t--) begin
-      for (int m = 0; m < per_list; m++) send(flow_of(t, m), length, id);
-      wait_arrived(per_list * (lists - t));
-      env.wait_cycles(64);
-    end
+    // one flow at a time, the highest tier first
+    count = 0;
+    for (int k = lists - 1; k >= 0; k--)
+      for (int m = 0; m < per_list; m++) begin
+        send(flow_of(k, m), length, id);
+        count++;
+        wait_arrived(count);
+        env.wait_cycles(rng.range(64, 256));
+      end
     for (int p = 1; p < packets; p++)
-      for (int t = lists - 1; t >= 0; t--)
-        for (int m = 0; m < per_list; m++) send(flow_of(t, m), length, id);
+      for (int k = lists - 1; k >= 0; k--)
+        for (int m = 0; m < per_list; m++) send(flow_of(k, m), length, id);
     // the rule check knows a decision only to within the lead, so every
     // list must be surely listed that long before the release
     wait_arrived(lists * per_list * packets);
@@ -1244,9 +1306,9 @@ class agt_sched_tie_test extends agt_sched_scenario;
       for (int r = 0; r * round_size < sent.size(); r++) begin
         previous = -1;
         for (int i = r * round_size; i < (r + 1) * round_size && i < sent.size(); i++) begin
-          tier = model.flow_tier[sent[i].flow];
-          if (tier < previous) wrong++;
-          previous = tier;
+          list = list_of_flow(sent[i].flow);
+          if (list < previous) wrong++;
+          previous = list;
         end
       end
       $display("[sched] %-28s first %0d departures from tiers%s, %0d out of list order within a round of equal tags",
@@ -1254,15 +1316,15 @@ class agt_sched_tie_test extends agt_sched_scenario;
       check(wrong == 0, $sformatf("equal tags served in list order (%0d departures out of order)", wrong));
     end else begin
       // the first decisions visit every list once, in entry order
-      first_tier = (sent.size() > 0) ? model.flow_tier[sent[0].flow] : -1;
+      first_list = (sent.size() > 0) ? list_of_flow(sent[0].flow) : -1;
       for (int i = 0; i < lists && i < sent.size(); i++) begin
-        tier = model.flow_tier[sent[i].flow];
-        if (seen.exists(tier) || tier != lists - 1 - i) wrong++;
-        seen[tier] = 1;
+        list = list_of_flow(sent[i].flow);
+        if (seen.exists(list) || list != lists - 1 - i) wrong++;
+        seen[list] = 1;
       end
       $display("[sched] %-28s first %0d departures from tiers%s", name, lists, tiers_text(sent));
-      check(wrong == 0 && first_tier == lists - 1,
-            "lists of one CONSTANT value take turns in entry order, tier 3 first");
+      check(wrong == 0 && first_list == lists - 1,
+            "lists of one CONSTANT value take turns in entry order, highest tier first");
     end
     check_ideal(record_q);
     replay(record_q);
@@ -1275,6 +1337,13 @@ class agt_sched_tie_test extends agt_sched_scenario;
     text = "";
     for (int i = 0; i < lists && i < sent.size(); i++)
       text = {text, $sformatf(" %0d", model.flow_tier[sent[i].flow])};
+    return text;
+  endfunction
+
+  protected function string ids_text(int ids[$]);
+    string text;
+    text = "";
+    foreach (ids[i]) text = {text, $sformatf(" %0d", ids[i])};
     return text;
   endfunction
 endclass
