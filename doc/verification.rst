@@ -425,15 +425,17 @@ flush_on_mac           default  DRAIN and DISCARD of a flow while its 9,216-byte
                                 on the port is sent whole, DRAIN sends every packet, DISCARD sends
                                 a head of the queue within the pause bound, FLUSH_DONE and its
                                 interrupt, the pools back to idle after each flush
-pause_budget           default  the MAC held 4 beats before the end of a 9,216-byte head packet
-                                while 64-, 9,216- and 1,518-byte packets of the flow wait, so the
-                                chosen work reaches the lead, then the class paused and the MAC
-                                released. The packets sent after the pause, less the two largest,
-                                fit in the lead, and the rest is sent after it
-flush_in_fetch         default  DISCARD, DRAIN and DISCARD of a flow whose 9,216-byte head packet
-                                was chosen behind a jumbo packet of a higher class held on the MAC
-                                4 beats before its end, with five more packets of the flow queued.
-                                The chosen head packet is sent, DISCARD frees the other five
+pause_budget           default  the MAC held 2 to 8 beats before the end of a head packet of 2,048
+                                bytes or more while 64-byte, 9,216-byte and mid-size packets of
+                                the flow wait, a round for each, so the chosen work reaches the
+                                lead, then the class paused and the MAC released. The packets
+                                sent after the pause, less the two largest, fit in the lead, and
+                                the rest is sent after it
+flush_in_fetch         default  DISCARD, DRAIN and DISCARD of a flow whose head packet of 1,024
+                                bytes or more was chosen behind a long packet of a higher class
+                                held on the MAC 2 to 8 beats before its end, with five more
+                                packets of the flow queued. The chosen head packet is sent,
+                                DISCARD frees the other five
 ecc_regs               both     reset values of the error and audit registers, refused arming
                                 writes for every memory at the build's code widths, a refused
                                 rearm, a disarmed injection that flips nothing, an idle audit
@@ -563,19 +565,21 @@ listed below with what it checks.
 Corner case            Test              Stimulus and checks
 ====================== ================= ==========================================================
 late-activating flow   sched_late_flow   Flows 1 to 3 wait in one tier of class 0, shaped to 10% of
-                                         the line, with six 1,518-byte packets each. Flow 4 sends
-                                         once after the second decision has started. The first
-                                         seven decisions must go to flows 1, 2, 3, 1, 2, 4 and 3,
-                                         flow 4 must leave within two places of its place in exact
-                                         WFQ on a link of 10% of the line, and the record must keep
-                                         the tier rules of the scheduling model.
-tag wraparound         sched_wrap        Flows on tier weights 0x7FFF and 0xFFFF send 9,216-byte
-                                         packets, which carry V across 2^32 about every 11 packets.
-                                         Flow 7 sends once at the start and again when V lies
-                                         between 2^31 and 2^32 past its F_prev. The backlog must
-                                         leave in the ideal order up to flow 7's return, at most
-                                         three packets may start ahead of flow 7 once it has
-                                         arrived, and the tier rules must hold.
+                                         the line, with six packets of 1,344 to 1,518 bytes each.
+                                         Flow 4 sends once, 100 to 200 cycles after the second
+                                         packet has started on the wire. The first seven decisions
+                                         must go to flows 1, 2, 3, 1, 2, 4 and 3, flow 4 must leave
+                                         within two places of its place in exact WFQ on a link of
+                                         10% of the line, and the record must keep the tier rules
+                                         of the scheduling model.
+tag wraparound         sched_wrap        Four flows on tier weights 0x7FFF and 0xFFFF send packets
+                                         of 7,168 to 9,216 bytes, which carry V across 2^32 every
+                                         14 to 18 packets of a 0x7FFF flow. A fifth flow sends
+                                         once at the start and again when V lies between 2^31 and
+                                         2^32 past its F_prev. The backlog must leave in the ideal
+                                         order up to the fifth flow's return, at most three packets
+                                         may start ahead of it once it has arrived, and the tier
+                                         rules must hold.
 pause of the class at  sched_pause       Class 1 (PRIO 6) holds 480 packets of 1,024 bytes and
 the PIFO head                            class 0 (PRIO 2) is offered the line rate. Class 1 is
                                          paused for 8,000 cycles. Its beats started during the
@@ -606,10 +610,68 @@ exactly full                             from source 0 until the model's headroo
 In ``flush_on_mac`` and ``flush_in_fetch`` the MAC holds ``i_mac_tready`` low
 for 600 cycles before the flush and 1,000 cycles after it, so the chosen work
 is fixed when the flush arrives and no decision can follow it. In
-``flush_in_fetch`` the held packet has 4 beats left, which is below the lead
-of Section 4 of the Interface Specification (16 beats). One more jumbo
-decision is therefore made, and it spends the lead. The test expects that
-decision to be the flow's head packet and to see it sent.
+``flush_in_fetch`` the held packet has 2 to 8 beats left, which is below the
+lead of Section 4 of the Interface Specification (16 beats). One more
+decision is therefore made, and because the head packet has 16 beats or more
+it spends the lead. The test expects that decision to be the flow's head
+packet and to see it sent.
+
+Seeds of the directed tests
+---------------------------
+
+The directed tests below were written to create one situation each. The seed
+draws what the situation leaves free, so that the two seeds of
+``dv/tb/tests.list`` run different stimulus. Each test keeps its checks. The
+ranges were chosen from the specification so that every seed reaches the
+situation, and they have not yet been run at the top level. Every one of these
+tests has something free, so each keeps two seeds. ``sched_tie_finish`` shares
+the tie scenario and draws the same way on its one seed.
+
+==================== ================================================ ==========================================
+Test                 Drawn from the seed                              Situation that every seed must reach
+==================== ================================================ ==========================================
+case_2               the four flows and so their sources, the four    a DISCARD flush of a flow in a paused
+                     delays from the flush to the new packets (none,  class busy until the pause ends, then the
+                     1 to 32, 33 to 128 and 129 to 400 cycles) and    flow in a new, paused class with packets
+                     their order, one to three flushed packets of 64  that must wait for its release
+                     to 9,216 bytes, the new packets' lengths (64 to
+                     1,518 bytes), the pause of class 3 (2,000 to
+                     4,000 cycles)
+case_3               the eight flows, with R1, R2, W1 and W2 on four  X's second packet behind 1,020 to 1,024
+                     different sources and the others on any, one     light packets, Y right after it, W1 and
+                     length of 1,400 to 1,518 bytes, the warm-up      W2 sharing the line with R1 and R2
+                     (3,000 to 5,000 cycles)
+flush_in_fetch       the two flows, their tiers and sources, the      the flow's head packet chosen and waiting
+                     beats left on the held MAC (2 to 8), the held    in the egress fetch with the lead spent
+                     packet (2,048 to 9,216 bytes), the head packet   when the flush comes
+                     (1,024 to 9,216) and the five behind it (64 to
+                     9,216)
+pause_budget         the flow, its tier, the order of the three       the chosen work at the lead when the
+                     rounds, per round the source, the head packet    pause rises, with one-beat, jumbo and
+                     (2,048 to 9,216 bytes), the beats left on the    mid-size packets
+                     held MAC (2 to 8), the backlog and the waits
+                     before and after the pause, and the mid-size
+                     length (65 to 4,096 bytes)
+sched_late_flow      the four flows, one length of 1,344 to 1,518     flow 4 joining the list between the second
+                     bytes, the join 100 to 200 cycles after the      and third decisions of the shaped class
+                     second start
+sched_wrap           the five flows, the three tiers, the order in    V carried across 2^32 and the fifth flow
+                     which the four backlog flows first arrive, one   back while V is 2^31 to 2^32 past its
+                     length of 7,168 to 9,216 bytes                   F_prev
+sched_tie_start,     the four tiers, the eight flows, PRIO, one       four lists of equal ranks made non-empty
+sched_tie_constant   length of 512 to 1,518 bytes, CONST_VALUE, the   from the highest tier down, each flow
+                     gaps between the first packets (64 to 256        listed before the next arrives
+                     cycles)
+==================== ================================================ ==========================================
+
+The sources follow from the flow ids in the scheduling tests (flow modulo 4).
+In ``case_3`` W1 and W2 are kept off the sources of R1 and R2, because their
+128 packets would otherwise queue ahead of the top-ups of R1 and R2 and empty
+list R. The lengths of ``case_3`` keep 22 beats or more per packet, so the
+lead holds one decided packet, as it did at 1,500 bytes, on which the limit of
+four for the run of W1 and W2 rests. In ``sched_wrap`` and the tie tests each
+first packet has arrived before the next is sent, so a list holds its flows in
+arrival order, which the ideal order assumes, whatever sources the flows use.
 
 Memory errors
 -------------
@@ -1072,7 +1134,10 @@ two_source                      default 1, 2              2 of 2 41,300 / 39,630
 Some counts repeat where they should not be expected to. Seeds 1 and 2 of
 ``case_2``, ``case_3``, ``flush_in_fetch``, ``pause_budget``,
 ``sched_late_flow``, ``sched_wrap``, ``sched_tie_start`` and
-``sched_tie_constant`` give the same count and end in the same cycle.
+``sched_tie_constant`` give the same count and end in the same cycle. These
+eight tests were changed after this run to draw their free stimulus from the
+seed (Section "Seeds of the directed tests"), and they have not been run
+since.
 ``ecc_fatal_2`` and ``ecc_fatal_3`` give the same counts on both seeds and
 both builds. The six backlogged ``sched_fairness`` tests give 199,113
 checks, end in cycle 118,024 and report the same worst early and late

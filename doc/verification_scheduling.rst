@@ -90,6 +90,7 @@ wheel_early    280     append ahead of the due cycle, most
 wheel_late     512     append after the due cycle, most
 entry_max      6       list append to its PIFO entry when no list waits, most
 pause_lag      16      i_mac_pause change to its effect on decisions
+rate_lag       64      class configuration write to its effect on decisions
 wait_span      64      decisions looked back to bound the waiting lists
 v_latency      2       first beat at the MAC to the first rank that sees its V
 ============== ======= ===========================================================
@@ -127,11 +128,16 @@ tie          under a tag program, every possible head of a lower list of the
 ============ ================================================================
 
 A list constrains a decision only when its class is enabled, has no maximum
-rate and was not paused at any time in the window. When any enabled class
-has a minimum rate, the rank and priority comparisons are skipped and the
-decision is counted as not judged. Equal keys of the other programs go in
-PIFO entry order, which the check does not follow, so their order is not
-checked.
+rate and was not paused at any time in the window. A class under its
+minimum rate goes ahead of every other class, and the bucket is not visible
+at the ports, so the rank and priority comparisons are skipped, and the
+decision is counted as not judged, when an enabled class may have had a
+minimum rate at any cycle from ``rate_lag`` cycles before the decision window
+to its end. The model keeps the spans in which a minimum rate may have been
+in force from the cycles of the class configuration writes, which a scenario
+passes with each write. A minimum rate set with no cycles holds for the whole
+record. Equal keys of the other programs go in PIFO entry order, which the
+check does not follow, so their order is not checked.
 
 The interface specification lets a decision pass over a list that waits to
 enter the PIFO in two cases (Section 6.3). A priority or rank error is
@@ -364,13 +370,17 @@ Scenario                                  Checks
                                           in ``_64`` use 64-byte packets.
 ``agt_sched_late_flow_test``              The thesis's late-activating flow (Section 4.1.2). Three flows of one
                                           tier are backlogged, a fourth joins between the second and third
-                                          decisions of a class shaped to 10%. Decision order 1, 2, 3, 1, 2, 4, 3
-                                          and the late flow no more than n - 2 = 2 places behind WFQ.
-``agt_sched_wrap_test``                   Four flows at 0x7FFF and 0xFFFF, two per list, carry V across 2^32
-                                          about every 11 packets and leave in the ideal order. An idle flow
-                                          comes back while V is 2^31 to 2^32 past its F_prev modulo 2^32, the
-                                          moment taken from the ideal order, and must restart at V with at
-                                          most three packets going ahead of it.
+                                          decisions of a class shaped to 10%, 100 to 200 cycles after the
+                                          second packet starts. Packets of 1,344 to 1,518 bytes, so that the
+                                          decisions are 436 to 492 cycles apart. Decision order 1, 2, 3, 1, 2,
+                                          4, 3 and the late flow no more than n - 2 = 2 places behind WFQ.
+``agt_sched_wrap_test``                   Four flows at 0x7FFF and 0xFFFF, two per list, with packets of 7,168
+                                          to 9,216 bytes, carry V across 2^32 every 14 to 18 packets of a
+                                          0x7FFF flow and leave in the ideal order. Their first packets arrive
+                                          one at a time in a drawn order. An idle flow comes back while V is
+                                          2^31 to 2^32 past its F_prev modulo 2^32, the moment taken from the
+                                          ideal order, and must restart at V with at most three packets going
+                                          ahead of it.
 ``agt_sched_pause_test``                  Class 1 (PRIO 6) preloaded, class 0 (PRIO 2) at line rate, class 1
                                           paused for 8,000 cycles. Class 1 starts at most 16 beats plus two
                                           of its packets after the pause, class 0 fills the line during it, class 1
@@ -386,19 +396,24 @@ Scenario                                  Checks
                                           cycles early. With the overload argument class 0 is offered 120%
                                           of the line, the share is only reported and none may be more than
                                           256 cycles early.
-``agt_sched_horizon_test``                Three flows due 4,094, 4,095 and 4,096 slots after their first
-                                          packet, so filed 4,094 to 4,097 slots ahead. Every packet within
-                                          one slot of its due cycle, second packets in order.
+``agt_sched_horizon_test``                Three flows paced at 4,094, 4,095 and 4,096 slots a packet send two
+                                          packets each, one flow at a time, with the first packet's last beat
+                                          placed in a slot of TIME so that the second is filed exactly 4,094,
+                                          4,095 and 4,096 slots ahead. The first packet's last beat 32 to 96
+                                          cycles into its slot, every packet within one slot of its due
+                                          cycle, each second packet checked against its due cycle by name,
+                                          and the second packets in order of due cycle.
 ``agt_sched_refusal_test``                Raw CLASS_CFG writes: tag programs and mixed programs sharing a
                                           PRIO, programs 5 to 7, a disabled class, a class changing its own
                                           program. PSLVERR as the specification states and no change on a
                                           refused write.
-``agt_sched_tie_test``                    Four lists of one class (tiers 0 to 3, one weight) with two flows
-                                          each and eight 512-byte packets per flow, loaded while paused, the
-                                          lists made non-empty from tier 3 down. Under START_TAG or
-                                          FINISH_TAG every round of equal tags leaves in list order, tier 0
-                                          first. Under CONSTANT the first four departures visit tiers 3, 2,
-                                          1 and 0. Departure order equal to the ideal tiered order.
+``agt_sched_tie_test``                    Four lists of one class (four tiers of one weight) with two flows
+                                          each and eight packets of one length (512 to 1,518 bytes) per flow,
+                                          loaded while paused, the lists made non-empty from the highest tier
+                                          down, one flow at a time. Under START_TAG or FINISH_TAG every round
+                                          of equal tags leaves in list order, lowest tier first. Under
+                                          CONSTANT the first four departures visit the tiers from the highest
+                                          down. Departure order equal to the ideal tiered order.
 ========================================= ===================================================================
 
 The fairness scenario ranks by finish tag, the order WFQ serves in. With
@@ -409,8 +424,82 @@ offset. A flow that joins a running class starts at ``V``, the start tag of
 the last packet sent, which can lie far behind the GPS virtual time after a
 low-weight packet. The reactivating figure measures that cost.
 
+The late-flow, wraparound, horizon and tie scenarios draw their flow ids,
+tiers, lengths and waits from the scenario's seed, within the ranges above,
+so that each seed runs its own stimulus and reaches the same situation.
+
+The horizon filing follows from the pacing rule (Interface Specification,
+Section 6.4) and the timing wheel of the agt_pace datasheet (Section 4). With
+PACE_INTERVAL = slots x 2^20 / L for packets of L bytes (L of 512, 1,024,
+2,048 or 4,096), the second packet is due ``L x PACE_INTERVAL / 4096 = slots x
+256`` cycles after the first packet's arrival, at the same place of a slot
+``slots`` slots later. The wheel files the flow by the slot of its release
+cycle, 24 cycles (RELEASE_LEAD) before its due cycle, less the release
+pointer, which is the slot of the current cycle in an idle wheel. The filing
+is made at the first packet's decision, or at the second packet's activation
+when that packet arrives after the decision. Either comes within the second
+packet's beats and the idle latency (42 cycles, last ingress beat to first
+egress beat) of the first packet's last beat, 106 cycles at 4,096 bytes. The
+distance is therefore exactly ``slots`` when the first packet's last beat lies
+24 cycles or more into its slot and the filing in the same slot. The scenario
+reads TIME to find the slot boundaries, sends so that the first packet's last
+beat lands 40 to 64 cycles into a slot and checks that it landed 32 to 96
+cycles in, which leaves 8 cycles for the reading of TIME at the front and 50
+cycles or more for the filing at the back. The flow due 4,094 slots ahead is
+then filed into the last wheel slot (``pace:cp_horizon_less_2``), and the
+flows due 4,095 and 4,096 slots ahead are parked (``pace:cp_horizon_less_1``
+and ``pace:cp_horizon``) and re-filed at a later hand-over. The cover points
+are not visible to the scenario, and ``make coverage`` reports them. The
+earlier version sent the three flows at one place of a slot, where the filing
+can fall one slot short when the due cycle less the lead and the filing lie in
+different slots.
+
 The horizon scenario runs for about 1.05 million cycles. The others run for
 under 100,000 cycles each.
+
+Top-level cases
+---------------
+
+Four cases of the second review (Agouti-TM Design Review, rows R18, R19, R20
+and R22) run at the top level only, from ``dv/tb/agt_sched_cases.svh``, on
+the same scenario base and rule check. They are listed below.
+
+========= =======================================================================================
+Case      Stimulus and checks
+========= =======================================================================================
+case_1    Four flows of paused class 1 wait with a 9,216-byte packet each, and one is
+          DISCARD-flushed in each of 20 rounds, with a 64-byte packet to the flushed flow in
+          every other round. The flush stays busy until the pause ends, every other packet of
+          the round is sent, and 64-byte traffic at 1.2 times the line then fills the line.
+case_2    A flow of paused lossy class 1 is DISCARD-flushed, moved to class 3, which is paused
+          in turn, and sends new packets after a delay. The flush stays busy while class 1 is
+          paused, no new packet starts before class 3 is released, and no flushed packet is
+          sent. Four flows, delays of none, 1 to 32, 33 to 128 and 129 to 400 cycles in a drawn
+          order, one to three flushed packets of 64 to 9,216 bytes, two new ones of 64 to 1,518
+          bytes, class 3 paused for 2,000 to 4,000 cycles.
+case_3    Virtual time never moves backwards: X's second packet waits for 1,020 to 1,024
+          light packets, Y follows X at once, and W1 and W2 send at most four packets in a row
+          after they join. One length of 1,400 to 1,518 bytes, drawn flows with W1, W2, R1 and
+          R2 on four sources, a warm-up of 3,000 to 5,000 cycles.
+case_4    Two phases. In the first H (class 2, PRIO 6) and M (class 1, PRIO 2, minimum 50 Gb/s)
+          are backlogged with 64-byte packets, and M must get its minimum over 40,000 cycles
+          less the allowance. In the second M's minimum is cleared, and 24 flows of H in tiers
+          1 to 3 (inverse weights 64, 128 and 256) are offered 90% of the line and M 10% for
+          30,000 cycles. No packet of M may start from cycle 2,000 of that phase to its end,
+          and at least 10,000 decisions must be judged on rank.
+========= =======================================================================================
+
+Every case also replays its record through the rule check, which must report
+no error. No decision of the first phase of ``case_4`` is judged on rank,
+because M has a minimum rate throughout it. In the second phase every
+decision whose window starts ``rate_lag`` cycles or more after the clearing
+write is judged. That phase sends 14,648 packets of 64 bytes, about 90% of
+them of H, and the phase starts once the first has drained, so the 10,000
+leaves a wide margin. Eight flows a tier keep each list of H listed while its
+flows wait the 17 to 19 cycles of their continuations. Tier 3 is offered
+about 0.15 packets a cycle and, with tiers 1 and 2 served what they are
+offered, is served about 0.08, so it stays backlogged, and a choice of M
+while it holds a flow would break the priority rule.
 
 Self-test
 =========
@@ -449,8 +538,11 @@ Rule check          hand sequences for each error kind and their legal twins (eq
                     out of list order and in it, equal constants in either order, a flow
                     ranked before a first beat taken at the V before it), a list passed
                     over by the second decision after six lists became non-empty at once
-                    (allowed) and after two (an error), and a list passed over while a
-                    paused class of a higher PRIO holds a list (allowed)
+                    (allowed) and after two (an error), a list passed over while a
+                    paused class of a higher PRIO holds a list (allowed), and a class of
+                    a higher PRIO passed over while a minimum rate is in force (not
+                    judged), within ``rate_lag`` of its clearing (not judged) and after it
+                    (an error)
 Scenarios           every scenario run on a cycle-stepped stand-in written from the
                     specification, which must pass, the wraparound and fairness scenarios
                     on a stand-in that serves by arrival, the wraparound scenario on one
@@ -488,6 +580,17 @@ pause                                   16 beats after the pause (48 allowed), 1
 pacing                                  100% (worst 90 cycles early)
 late flow                               place 6, WFQ place 4
 ======================================= ===========================================
+
+The late-flow, wraparound, horizon and tie scenarios, the stand-in's TIME
+read and the minimum-rate sequences of the rule check were changed after that
+run. ``make unit-sched_model`` on 7847a07 passed on its three seeds with 158
+checks each. Seeds 2 to 61 were also run on the same binary. Every changed
+scenario passed on every one of them, and the faulty stand-ins were caught on
+every one. Eight of those seeds (14, 24, 30, 31, 36, 37, 41 and 52) fail the
+pause scenario on the conforming stand-in, whose class 0 reaches 99.89% of the
+line during the pause on seed 14 against 99.9%. Seed 14 fails the same way on
+9faf4fc, before the change, and the pause scenario was not changed. These
+seeds are not in ``dv/unit/sched_model/seeds``.
 
 A frame counts in the cycle of its last beat, which is rounded down, so a
 throughput figure can pass 100% by a few parts in 10^5. The on-and-off
@@ -671,3 +774,11 @@ tie scenarios print the same figures, the same check count and the same
 final cycle, so in that run the second seed showed no variation of its own.
 ``case_4`` passed its rule check with none of its 26,181 decisions judged on
 rank, so the rule check did not test the rank order in that scenario.
+
+After that run ``case_2``, ``case_3``, ``sched_late_flow``, ``sched_wrap`` and
+the tie scenarios were changed to draw their free stimulus from the seed, so
+the tie scenarios now name tiers of their own, ``sched_horizon`` was changed
+to file a flow exactly at the horizon, and ``case_4`` gained its second phase
+with the check on the decisions judged. The full-size testbench builds with
+these changes (``make top-build`` on 7847a07), and none of these tests has
+been run at the top level since.
