@@ -27,7 +27,8 @@ class agt_sched_tier_flow;
 endclass
 
 class agt_sched_tier;
-  localparam longint NO_CYCLE = -(64'sd1 <<< 62);
+  localparam longint NO_CYCLE  = -(64'sd1 <<< 62);
+  localparam longint END_CYCLE = 64'sd1 <<< 62;
 
   // ---------------------------------------------------------------------------
   // Configuration
@@ -129,9 +130,10 @@ class agt_sched_tier;
     errors       = 0;
   endfunction
 
-  // The write takes effect between cycles from and till. Without them it
-  // counts from before the first cycle, so a minimum rate set that way holds
-  // for the whole record.
+  // The write takes effect between cycles from and till. Without them a
+  // minimum rate counts from before the first cycle, and a clear leaves the
+  // span open to the end of the record, so an undated write only widens the
+  // cycles in which choices are not judged on rank.
   function void set_class(int cls, bit enable, int prio, int rank, longint const_value = 0,
                           int min_rate = 0, int max_rate = 0, longint from = NO_CYCLE,
                           longint till = NO_CYCLE);
@@ -153,7 +155,7 @@ class agt_sched_tier;
     if (!any && min_rate_on) begin
       min_rate_on = 0;
       min_rate_from.push_back(min_rate_since);
-      min_rate_till.push_back(till);
+      min_rate_till.push_back((till == NO_CYCLE) ? END_CYCLE : till);
     end
   endfunction
 

@@ -607,19 +607,23 @@ module tb_sched_model;
     check(model.errors == 1 && model.errors_by_kind.exists("priority"), "rule check priority");
 
     // A minimum rate on class 0 from cycle 5 to 40 may lift it above class 1,
-    // so only the decision after the span and the rate lag is judged
-    for (int cleared = 0; cleared < 2; cleared++) begin
+    // so only the decision after the span and the rate lag is judged. A clear
+    // without its cycles leaves the span open, so nothing is judged.
+    for (int cleared = 0; cleared < 3; cleared++) begin
       model = narrow_model();
       model.set_class(0, 1, 1, RANK_START_TAG, 0, 1000, 0, 3, 5);
-      if (cleared) model.set_class(0, 1, 1, RANK_START_TAG, 0, 0, 0, 38, 40);
+      if (cleared == 1) model.set_class(0, 1, 1, RANK_START_TAG, 0, 0, 0, 38, 40);
+      if (cleared == 2) model.set_class(0, 1, 1, RANK_START_TAG, 0, 0, 0);
       model.arrive(packet(11, 1, 100, 0));
       model.arrive(packet(12, 1, 100, 0));
       model.arrive(packet(41, 4, 100, 0));
       model.depart(11, 20);
       model.depart(12, 40 + model.rate_lag + 11);
-      if (cleared)
+      if (cleared == 1)
         check(model.errors == 1 && model.errors_by_kind.exists("priority") && model.judged == 1,
               "rule check priority after the minimum rate is cleared");
+      else if (cleared == 2)
+        check(model.errors == 0 && model.judged == 0, "rule check minimum rate cleared without its cycles");
       else
         check(model.errors == 0 && model.judged == 0, "rule check minimum rate in force");
     end
