@@ -619,13 +619,40 @@ packet and to see it sent.
 Seeds of the directed tests
 ---------------------------
 
-The directed tests below were written to create one situation each. The seed
-draws what the situation leaves free, so that the two seeds of
-``dv/tb/tests.list`` run different stimulus. Each test keeps its checks. The
+The directed tests below were written to create one situation each. Seed 1
+runs the hand-written stimulus of each test, with the flows, lengths and
+delays that it had before any of it was drawn, and draws nothing. Every other
+seed draws what the situation leaves free, so seed 2 of ``dv/tb/tests.list``
+runs stimulus of its own. Each test keeps its checks on every seed. The
 ranges were chosen from the specification so that every seed reaches the
-situation, and they have not yet been run at the top level. Every one of these
-tests has something free, so each keeps two seeds. ``sched_tie_finish`` shares
-the tie scenario and draws the same way on its one seed.
+situation, and the drawn seeds have not yet been run at the top level.
+``sched_tie_finish`` shares the tie scenario and runs only seed 1, so it runs
+the hand-written stimulus.
+
+The stimulus of seed 1 is listed below.
+
+==================== =============================================================================
+Test                 Seed 1
+==================== =============================================================================
+case_2               flows 300 to 303, delays of 0, 16, 64 and 256 cycles in that order, two
+                     flushed packets of 1,500 bytes, new packets of 64 and 1,500 bytes, class 3
+                     paused for 3,000 cycles
+case_3               X, Y, U1, U2, R1, R2, W1 and W2 as flows 500 to 507, 1,500-byte packets, a
+                     warm-up of 4,000 cycles
+flush_in_fetch       flow 400 in tier 2 on source 0, flow 401 in tier 0 on source 2 with a
+                     9,216-byte packet held 4 beats before its end, a queue of 9,216 down to
+                     8,896 bytes in steps of 64
+pause_budget         flow 700 in tier 0 on source 0, a 9,216-byte head held 4 beats before its
+                     end, rounds of 64, 9,216 and 1,518 bytes in that order with backlogs of 300,
+                     20 and 60, waits of 600 cycles before the pause and 200 after it
+sched_late_flow      flows 1 to 4, 1,518-byte packets, the join 200 cycles after the second start
+sched_wrap           flows 5 and 8 in tier 1, 6 and 9 in tier 0 and 7 in tier 2, 9,216-byte
+                     packets, the backlog sent at once
+sched_tie_start,     tiers 0 to 3, flows 20 to 27, PRIO 3, 512-byte packets, CONST_VALUE
+sched_tie_constant   0x12345, the two flows of a list sent together and 64 cycles between lists
+==================== =============================================================================
+
+The ranges that the other seeds draw from are listed below.
 
 ==================== ================================================ ==========================================
 Test                 Drawn from the seed                              Situation that every seed must reach
@@ -635,8 +662,9 @@ case_2               the four flows and so their sources, the four    a DISCARD 
                      1 to 32, 33 to 128 and 129 to 400 cycles) and    flow in a new, paused class with packets
                      their order, one to three flushed packets of 64  that must wait for its release
                      to 9,216 bytes, the new packets' lengths (64 to
-                     1,518 bytes), the pause of class 3 (2,000 to
-                     4,000 cycles)
+                     1,518 bytes, but 64 bytes for the first packet
+                     of the flow without a delay), the pause of
+                     class 3 (2,000 to 4,000 cycles)
 case_3               the eight flows, with R1, R2, W1 and W2 on four  X's second packet behind 1,020 to 1,024
                      different sources and the others on any, one     light packets, Y right after it, W1 and
                      length of 1,400 to 1,518 bytes, the warm-up      W2 sharing the line with R1 and R2
@@ -669,9 +697,17 @@ In ``case_3`` W1 and W2 are kept off the sources of R1 and R2, because their
 128 packets would otherwise queue ahead of the top-ups of R1 and R2 and empty
 list R. The lengths of ``case_3`` keep 22 beats or more per packet, so the
 lead holds one decided packet, as it did at 1,500 bytes, on which the limit of
-four for the run of W1 and W2 rests. In ``sched_wrap`` and the tie tests each
-first packet has arrived before the next is sent, so a list holds its flows in
-arrival order, which the ideal order assumes, whatever sources the flows use.
+four for the run of W1 and W2 rests. On the drawn seeds of ``sched_wrap`` and
+the tie tests each first packet has arrived before the next is sent, so a
+list holds its flows in arrival order, which the ideal order assumes,
+whatever sources the flows use. Seed 1 sends as the hand-written tests did.
+
+In ``case_2`` the first new packet of the flow without a delay is 64 bytes on
+every seed. Its one beat is merged right after flush done, so it activates
+the flow at once (Interface Specification, Sections 6.1 and 7.7). A drawn
+length of up to 1,518 bytes would be merged up to 24 cycles later, inside the
+range of the delay of 1 to 32 cycles, so the case without a delay would be
+lost on most seeds.
 
 Memory errors
 -------------
@@ -1134,10 +1170,11 @@ two_source                      default 1, 2              2 of 2 41,300 / 39,630
 Some counts repeat where they should not be expected to. Seeds 1 and 2 of
 ``case_2``, ``case_3``, ``flush_in_fetch``, ``pause_budget``,
 ``sched_late_flow``, ``sched_wrap``, ``sched_tie_start`` and
-``sched_tie_constant`` give the same count and end in the same cycle. These
-eight tests were changed after this run to draw their free stimulus from the
-seed (Section "Seeds of the directed tests"), and they have not been run
-since.
+``sched_tie_constant`` give the same count and end in the same cycle, because
+their stimulus did not depend on the seed. These eight tests were changed
+after this run to draw their free stimulus on every seed but 1 (Section
+"Seeds of the directed tests"), so seed 1 keeps the stimulus of this run and
+seed 2 draws. They have not been run at the top level since.
 ``ecc_fatal_2`` and ``ecc_fatal_3`` give the same counts on both seeds and
 both builds. The six backlogged ``sched_fairness`` tests give 199,113
 checks, end in cycle 118,024 and report the same worst early and late

@@ -135,8 +135,10 @@ decision is counted as not judged, when an enabled class may have had a
 minimum rate at any cycle from ``rate_lag`` cycles before the decision window
 to its end. The model keeps the spans in which a minimum rate may have been
 in force from the cycles of the class configuration writes, which a scenario
-passes with each write. A minimum rate set with no cycles holds for the whole
-record. Equal keys of the other programs go in PIFO entry order, which the
+passes with each write. A minimum rate set with no cycles holds from the
+start of the record, and a clear with no cycles leaves its span open to the
+end of the record, so a write without cycles can only take decisions out of
+the check. Equal keys of the other programs go in PIFO entry order, which the
 check does not follow, so their order is not checked.
 
 The interface specification lets a decision pass over a list that waits to
@@ -424,9 +426,22 @@ offset. A flow that joins a running class starts at ``V``, the start tag of
 the last packet sent, which can lie far behind the GPS virtual time after a
 low-weight packet. The reactivating figure measures that cost.
 
-The late-flow, wraparound, horizon and tie scenarios draw their flow ids,
-tiers, lengths and waits from the scenario's seed, within the ranges above,
-so that each seed runs its own stimulus and reaches the same situation.
+The late-flow, wraparound and tie scenarios run their hand-written stimulus
+on seed 1 and draw nothing: flows 1 to 4 with 1,518-byte packets and the join
+200 cycles after the second start, flows 5 to 9 in tiers 0 to 2 with
+9,216-byte packets and the backlog sent at once, and tiers 0 to 3 with flows
+20 to 27, PRIO 3, 512-byte packets and CONST_VALUE 0x12345. Every other seed
+draws their flow ids, tiers, lengths and waits within the ranges above, so
+that it runs its own stimulus and reaches the same situation. The horizon
+scenario draws its flows, their order, the length and the place in the slot
+on every seed, seed 1 included, because its placement of the first packet
+replaced the earlier stimulus.
+
+The two waits of the late-flow and wraparound scenarios for a packet to start
+are bounded, and a check fails if the bound is reached. The second packet of
+the late-flow scenario must start within 20,000 cycles of the release, and the
+backlog decision after which the idle flow of the wraparound scenario returns
+must start within 100,000 cycles of the release.
 
 The horizon filing follows from the pacing rule (Interface Specification,
 Section 6.4) and the timing wheel of the agt_pace datasheet (Section 4). With
@@ -476,7 +491,8 @@ case_2    A flow of paused lossy class 1 is DISCARD-flushed, moved to class 3, w
           paused, no new packet starts before class 3 is released, and no flushed packet is
           sent. Four flows, delays of none, 1 to 32, 33 to 128 and 129 to 400 cycles in a drawn
           order, one to three flushed packets of 64 to 9,216 bytes, two new ones of 64 to 1,518
-          bytes, class 3 paused for 2,000 to 4,000 cycles.
+          bytes, class 3 paused for 2,000 to 4,000 cycles. The first new packet of the flow
+          without a delay is 64 bytes on every seed.
 case_3    Virtual time never moves backwards: X's second packet waits for 1,020 to 1,024
           light packets, Y follows X at once, and W1 and W2 send at most four packets in a row
           after they join. One length of 1,400 to 1,518 bytes, drawn flows with W1, W2, R1 and
@@ -500,6 +516,10 @@ flows wait the 17 to 19 cycles of their continuations. Tier 3 is offered
 about 0.15 packets a cycle and, with tiers 1 and 2 served what they are
 offered, is served about 0.08, so it stays backlogged, and a choice of M
 while it holds a flow would break the priority rule.
+
+The ranges of ``case_2`` and ``case_3`` above are drawn on every seed but 1.
+Seed 1 runs their hand-written stimulus, which the Top-Level Verification
+Plan lists (Section "Seeds of the directed tests").
 
 Self-test
 =========
@@ -541,8 +561,8 @@ Rule check          hand sequences for each error kind and their legal twins (eq
                     (allowed) and after two (an error), a list passed over while a
                     paused class of a higher PRIO holds a list (allowed), and a class of
                     a higher PRIO passed over while a minimum rate is in force (not
-                    judged), within ``rate_lag`` of its clearing (not judged) and after it
-                    (an error)
+                    judged), within ``rate_lag`` of its clearing (not judged), after it
+                    (an error) and after a clearing with no cycles (not judged)
 Scenarios           every scenario run on a cycle-stepped stand-in written from the
                     specification, which must pass, the wraparound and fairness scenarios
                     on a stand-in that serves by arrival, the wraparound scenario on one
@@ -583,14 +603,22 @@ late flow                               place 6, WFQ place 4
 
 The late-flow, wraparound, horizon and tie scenarios, the stand-in's TIME
 read and the minimum-rate sequences of the rule check were changed after that
-run. ``make unit-sched_model`` on 7847a07 passed on its three seeds with 158
-checks each. Seeds 2 to 61 were also run on the same binary. Every changed
-scenario passed on every one of them, and the faulty stand-ins were caught on
-every one. Eight of those seeds (14, 24, 30, 31, 36, 37, 41 and 52) fail the
-pause scenario on the conforming stand-in, whose class 0 reaches 99.89% of the
-line during the pause on seed 14 against 99.9%. Seed 14 fails the same way on
-9faf4fc, before the change, and the pause scenario was not changed. These
-seeds are not in ``dv/unit/sched_model/seeds``.
+run. ``make unit-sched_model`` on the tree with those changes, seed 1 kept to
+the hand-written stimulus and the bounded waits passed on its three seeds
+with 159 checks each. Seeds 2 to 61 were also run on the same binary. Every
+changed scenario passed on every one of them, and the faulty stand-ins were
+caught on every one. Eight of those seeds (14, 24, 30, 31, 36, 37, 41 and 52)
+fail the pause scenario on the conforming stand-in, whose class 0 reaches
+99.89% of the line during the pause on seed 14 against 99.9%. Seed 14 fails
+the same way on 9faf4fc, before the change, and the pause scenario was not
+changed. These seeds are not in ``dv/unit/sched_model/seeds``.
+
+The self-test of 9faf4fc was built from that revision's files and run on seed
+1 beside the changed one. The late-flow, wraparound and tie scenarios print
+the same decisions, places and rule check messages on both, on the
+conforming and the faulty stand-ins. The changed runs add the line that names
+the stimulus and one check each for the bounded waits, and the horizon
+scenario differs because its stimulus was replaced.
 
 A frame counts in the cycle of its last beat, which is rounded down, so a
 throughput figure can pass 100% by a few parts in 10^5. The on-and-off
@@ -776,9 +804,9 @@ final cycle, so in that run the second seed showed no variation of its own.
 rank, so the rule check did not test the rank order in that scenario.
 
 After that run ``case_2``, ``case_3``, ``sched_late_flow``, ``sched_wrap`` and
-the tie scenarios were changed to draw their free stimulus from the seed, so
-the tie scenarios now name tiers of their own, ``sched_horizon`` was changed
-to file a flow exactly at the horizon, and ``case_4`` gained its second phase
-with the check on the decisions judged. The full-size testbench builds with
-these changes (``make top-build`` on 7847a07), and none of these tests has
-been run at the top level since.
+the tie scenarios were changed to draw their free stimulus on every seed but
+1, which keeps the stimulus of that run, so on seed 2 the tie scenarios name
+tiers of their own. ``sched_horizon`` was changed to file a flow exactly at
+the horizon, and ``case_4`` gained its second phase with the check on the
+decisions judged. The testbench builds with these changes (``make top-build``),
+and none of these tests has been run at the top level since.

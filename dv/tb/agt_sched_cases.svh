@@ -184,13 +184,20 @@ endclass
 // means that F has left the scheduler, so no stale class 1 entry may carry
 // the packet past the pause of class 3. Each of four flows waits a different
 // time between the flush and its new packets, none, a few cycles, tens of
-// cycles and hundreds. The seed draws the flow ids, and with them the
+// cycles and hundreds. Class 1 is lossy for the same scoreboard reason as in
+// case 1.
+//
+// Seed 1 runs flows 300 to 303 with delays of 0, 16, 64 and 256 cycles, two
+// flushed packets of 1,500 bytes, new packets of 64 and 1,500 bytes and class
+// 3 paused for 3,000 cycles. Other seeds draw the flow ids, and with them the
 // sources, the four delays and their order, the number and lengths of the
 // flushed packets, the lengths of the new ones and the time class 3 stays
-// paused. Class 1 is lossy for the same scoreboard reason as in case 1.
+// paused. The first new packet of the flow without a delay is 64 bytes on
+// every seed, so that its one beat is merged right after flush done and
+// activates the flow there (Interface Specification, Sections 6.1 and 7.7).
 class agt_case_flush_reassign extends agt_sched_case;
-  int delays[$];
-  int flows[$];
+  int delays[$] = '{0, 16, 64, 256};
+  int flows[$]  = '{300, 301, 302, 303};
 
   function new(string name, agt_tb_sched_env handle, longint unsigned seed = 1);
     super.new(name, handle, seed);
@@ -203,9 +210,11 @@ class agt_case_flush_reassign extends agt_sched_case;
     bit                               busy, done, early, left;
     longint                           release_at;
 
-    draw_distinct(4, 300, 999, flows);
-    delays = '{0, rng.range(1, 32), rng.range(33, 128), rng.range(129, 400)};
-    shuffle(delays);
+    if (seed != 1) begin
+      draw_distinct(4, 300, 999, flows);
+      delays = '{0, rng.range(1, 32), rng.range(33, 128), rng.range(129, 400)};
+      shuffle(delays);
+    end
 
     configure_class(1, 1, agt_sched_pkg::RANK_START_TAG, 0);
     configure_class(3, 3, agt_sched_pkg::RANK_START_TAG);
@@ -215,14 +224,14 @@ class agt_case_flush_reassign extends agt_sched_case;
 
     foreach (delays[k]) begin
       flow = flows[k];
-      held = rng.range(2000, 4000);
+      held = seeded(3000, 2000, 4000);
       old_ids.delete();
       new_ids.delete();
       configure_flow(flow, 1, 0);
       pause(8'h02);
       env.wait_cycles(32);
-      repeat (rng.range(1, 3)) begin
-        send(flow, rng.range(64, 9216), id);
+      repeat (seeded(2, 1, 3)) begin
+        send(flow, seeded(1500, 64, 9216), id);
         old_ids.push_back(id);
       end
       wait_ids_arrived(old_ids);
@@ -250,10 +259,10 @@ class agt_case_flush_reassign extends agt_sched_case;
       $display("[sched] %-28s flow %0d: %0d packets flushed, new packets %0d cycles after the flush, class 3 held %0d cycles",
                name, flow, old_ids.size(), delays[k], held);
       env.wait_cycles(delays[k]);
-      repeat (2) begin
-        send(flow, rng.range(64, 1518), id);
-        new_ids.push_back(id);
-      end
+      send(flow, (delays[k] == 0) ? 64 : seeded(64, 64, 1518), id);
+      new_ids.push_back(id);
+      send(flow, seeded(1500, 64, 1518), id);
+      new_ids.push_back(id);
       env.wait_cycles(held);
       release_at = env.now();
       pause(8'h00);
@@ -294,18 +303,27 @@ endclass
 // put it. W1 and W2 then activate in U, once U1 and U2 stop, and start at V,
 // sharing the line with R1 and R2 rather than running ahead from V0.
 //
-// The seed draws the flow ids, the length (1,400 to 1,518 bytes, so that the
-// lead holds one decided packet as at 1,500) and the warm-up. W1 and W2 are
-// kept off the sources of R1 and R2, because their 128 packets would
-// otherwise queue ahead of the top-ups of R1 and R2 and empty list R.
+// Seed 1 runs X, Y, U1, U2, R1, R2, W1 and W2 as flows 500 to 507, 1,500-byte
+// packets and a warm-up of 4,000 cycles. Other seeds draw the flow ids, the
+// length (1,400 to 1,518 bytes, so that the lead holds one decided packet as
+// at 1,500) and the warm-up. W1 and W2 are kept off the sources of R1 and R2,
+// because their 128 packets would otherwise queue ahead of the top-ups of R1
+// and R2 and empty list R.
 class agt_case_virtual_time extends agt_sched_case;
-  int length;
+  int length     = 1500;
   int depth      = 8;
-  int warmup;
+  int warmup     = 4000;
   int late_count = 64;
   int run_limit  = 4;
 
-  int x, y, u1, u2, r1, r2, w1, w2;
+  int x  = 500;
+  int y  = 501;
+  int u1 = 502;
+  int u2 = 503;
+  int r1 = 504;
+  int r2 = 505;
+  int w1 = 506;
+  int w2 = 507;
 
   function new(string name, agt_tb_sched_env handle, longint unsigned seed = 1);
     super.new(name, handle, seed);
@@ -334,9 +352,9 @@ class agt_case_virtual_time extends agt_sched_case;
     int                               x1_place, x2_place, y_place;
     bit                               left;
 
-    draw_flows();
-    length = rng.range(1400, 1518);
-    warmup = rng.range(3000, 5000);
+    if (seed != 1) draw_flows();
+    length = seeded(length, 1400, 1518);
+    warmup = seeded(warmup, 3000, 5000);
     $display("[sched] %-28s X %0d, Y %0d, U1 %0d, U2 %0d, R1 %0d, R2 %0d, W1 %0d, W2 %0d, %0d bytes, warm-up %0d cycles",
              name, x, y, u1, u2, r1, r2, w1, w2, length, warmup);
 

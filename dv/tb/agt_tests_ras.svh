@@ -13,6 +13,12 @@ class agt_test_ras extends agt_test;
     super.new(env);
   endfunction
 
+  // Seed 1 runs the hand-written stimulus of a directed test, so it takes the
+  // written value and draws nothing. Any other seed draws from lo to hi.
+  function int seeded(int written, int lo, int hi);
+    return (env.seed == 1) ? written : env.rng.range(lo, hi);
+  endfunction
+
   // Waits until the MAC has taken `beats` beats of packet p
   task wait_on_mac(agt_pkt p, int beats, int timeout = 400000);
     longint start = env.sys.cycle;
@@ -188,8 +194,11 @@ endclass
 // end. Those beats leave the lead open for one more decision, which goes to
 // the flow's head packet of 16 beats or more, and the lead is then spent, so
 // the head waits in the egress fetch with the rest of its flow queued behind
-// it when the flush comes. The seed draws the two flows, their tiers and
-// sources, the beats left on the MAC and every length.
+// it when the flush comes. Seed 1 runs flow 400 in tier 2 on source 0 behind
+// flow 401 in tier 0 on source 2, a 9,216-byte packet held 4 beats before its
+// end and a queue of 9,216 down to 8,896 bytes in steps of 64. Other seeds
+// draw the two flows, their tiers and sources, the beats left on the MAC and
+// every length.
 class agt_test_flush_in_fetch extends agt_test_ras;
   int flow;
   int ahead_flow;
@@ -201,15 +210,15 @@ class agt_test_flush_in_fetch extends agt_test_ras;
   task round(agt_flush_e mode);
     agt_pkt ahead;
     agt_pkt queued [$];
-    int     ahead_len = env.rng.range(2048, JUMBO);
-    int     left      = env.rng.range(2, 8);
-    int     source    = env.rng.range(0, NUM_SRC - 1);
+    int     ahead_len = seeded(JUMBO, 2048, JUMBO);
+    int     left      = seeded(4, 2, 8);
+    int     source    = seeded(0, 0, NUM_SRC - 1);
     string  what      = $sformatf("%s with the head in the egress fetch", mode.name());
 
-    ahead = env.send(env.rng.range(0, NUM_SRC - 1), ahead_flow, 1, ahead_len, 0);
+    ahead = env.send(seeded(2, 0, NUM_SRC - 1), ahead_flow, 1, ahead_len, 0);
     hold_on_mac(ahead, beats_of(ahead_len) - left);
-    queued.push_back(env.send(source, flow, 0, env.rng.range(1024, JUMBO), 0));
-    for (int i = 1; i < 6; i++) queued.push_back(env.send(source, flow, 0, env.rng.range(64, JUMBO), 0));
+    queued.push_back(env.send(source, flow, 0, seeded(JUMBO, 1024, JUMBO), 0));
+    for (int i = 1; i < 6; i++) queued.push_back(env.send(source, flow, 0, seeded(JUMBO - 64 * i, 64, JUMBO), 0));
     foreach (queued[i]) wait_accepted(queued[i]);
     env.wait_cycles(600);
     tb_check(beats_on_mac() == beats_of(ahead_len) - left,
@@ -237,12 +246,12 @@ class agt_test_flush_in_fetch extends agt_test_ras;
     env.power_on();
     env.sb.no_drop       = 1;
     env.sb.prove_no_drop = 1;
-    flow       = env.rng.range(1, env.cfg.flows - 1);
-    ahead_flow = (flow + env.rng.range(1, env.cfg.flows - 1)) % env.cfg.flows;
+    flow       = seeded(400, 1, env.cfg.flows - 1);
+    ahead_flow = (flow + seeded(1, 1, env.cfg.flows - 1)) % env.cfg.flows;
     env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(1024));
     env.regs.agt_class(.inst(1), .cls(1), .prio(6), .rank(START_TAG), .min_cells(1024));
-    env.regs.agt_flow(.inst(1), .flow(flow), .cls(0), .tier(env.rng.range(0, env.cfg.tiers - 1)));
-    env.regs.agt_flow(.inst(1), .flow(ahead_flow), .cls(1), .tier(env.rng.range(0, env.cfg.tiers - 1)));
+    env.regs.agt_flow(.inst(1), .flow(flow), .cls(0), .tier(seeded(2, 0, env.cfg.tiers - 1)));
+    env.regs.agt_flow(.inst(1), .flow(ahead_flow), .cls(1), .tier(seeded(0, 0, env.cfg.tiers - 1)));
     env.regs.write(REG_IRQ_ENABLE, 'h4);
     tb_info($sformatf("flow %0d, flow %0d of class 1 ahead of it", flow, ahead_flow));
 
@@ -264,10 +273,13 @@ endclass
 // spent. The class is then paused and the MAC released. Everything sent after
 // the head, less its two largest packets, must fit in the lead. One-beat
 // packets fill the lead beat for beat, jumbo packets test the packets allowed
-// beyond it, and a third round uses one length of 65 to 4,096 bytes. The seed
-// draws the flow, its tier, the source and head length of each round, the
-// beats left on the MAC, the backlogs, the order of the rounds and the waits
-// around the pause.
+// beyond it, and a third round uses a mid-size length. Seed 1 runs flow 700
+// in tier 0 on source 0, a 9,216-byte head held 4 beats before its end, the
+// rounds of 64, 9,216 and 1,518 bytes in that order with backlogs of 300, 20
+// and 60, and waits of 600 cycles before the pause and 200 after it. Other
+// seeds draw the flow, its tier, the source and head length of each round,
+// the beats left on the MAC, the backlogs, the mid-size length (65 to 4,096
+// bytes), the order of the rounds and the waits around the pause.
 class agt_test_pause_budget extends agt_test_ras;
   int flow;
 
@@ -283,22 +295,22 @@ class agt_test_pause_budget extends agt_test_ras;
     int     largest  = 0;
     int     next     = 0;
     int     lead     = agt_mac_model::pause_lead_beats();
-    int     source   = env.rng.range(0, NUM_SRC - 1);
-    int     head_len = env.rng.range(2048, JUMBO);
-    int     left     = env.rng.range(2, 8);
+    int     source   = seeded(0, 0, NUM_SRC - 1);
+    int     head_len = seeded(JUMBO, 2048, JUMBO);
+    int     left     = seeded(4, 2, 8);
     string  what     = $sformatf("pause with %0d-byte packets chosen", len);
 
     head = env.send(source, flow, 0, head_len, 0);
     for (int i = 0; i < backlog; i++) queued.push_back(env.send(source, flow, 0, len, 0));
     hold_on_mac(head, beats_of(head_len) - left);
     foreach (queued[i]) wait_accepted(queued[i]);
-    env.wait_cycles(env.rng.range(300, 1000));
+    env.wait_cycles(seeded(600, 300, 1000));
     tb_check(beats_on_mac() < beats_of(head_len) && env.mac.data_q[0][31:0] == head.uid,
              $sformatf("stimulus: %s, head packet left the MAC port while held", what));
 
     env.mac.set_pause(8'h01);
     paused_at = env.sys.cycle;
-    env.wait_cycles(env.rng.range(50, 400));
+    env.wait_cycles(seeded(200, 50, 400));
     release_mac();
     env.wait_cycles(20000);
 
@@ -332,17 +344,18 @@ class agt_test_pause_budget extends agt_test_ras;
     env.power_on();
     env.sb.no_drop       = 1;
     env.sb.prove_no_drop = 1;
-    flow = env.rng.range(0, env.cfg.flows - 1);
+    flow = seeded(700, 0, env.cfg.flows - 1);
     env.regs.agt_class(.inst(1), .cls(0), .prio(1), .rank(START_TAG), .min_cells(env.cfg.cells / 2));
-    env.regs.agt_flow(.inst(1), .flow(flow), .cls(0), .tier(env.rng.range(0, env.cfg.tiers - 1)));
-    lengths  = '{64, JUMBO, env.rng.range(65, 4096)};
-    backlogs = '{env.rng.range(100, 300), env.rng.range(8, 20), env.rng.range(30, 60)};
-    for (int i = 2; i > 0; i--) begin
-      int other = env.rng.range(0, i);
-      int value = order[i];
-      order[i]     = order[other];
-      order[other] = value;
-    end
+    env.regs.agt_flow(.inst(1), .flow(flow), .cls(0), .tier(seeded(0, 0, env.cfg.tiers - 1)));
+    lengths  = '{64, JUMBO, seeded(1518, 65, 4096)};
+    backlogs = '{seeded(300, 100, 300), seeded(20, 8, 20), seeded(60, 30, 60)};
+    if (env.seed != 1)
+      for (int i = 2; i > 0; i--) begin
+        int other = env.rng.range(0, i);
+        int value = order[i];
+        order[i]     = order[other];
+        order[other] = value;
+      end
     tb_info($sformatf("flow %0d, rounds of %0d, %0d and %0d bytes", flow, lengths[order[0]], lengths[order[1]],
                       lengths[order[2]]));
     foreach (order[i]) round(lengths[order[i]], backlogs[order[i]]);

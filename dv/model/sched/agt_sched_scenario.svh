@@ -41,6 +41,7 @@ virtual class agt_sched_scenario;
   agt_sched_env    env;
   agt_sched_tier   model;
   agt_sched_random rng;
+  longint unsigned seed;
   int              checks;
   int              failures;
   int              drain_timeout = 400000;
@@ -51,6 +52,7 @@ virtual class agt_sched_scenario;
   function new(string name, agt_sched_env env, longint unsigned seed = 1);
     this.name = name;
     this.env  = env;
+    this.seed = seed;
     rng       = new(seed);
     model     = new();
   endfunction
@@ -120,6 +122,12 @@ virtual class agt_sched_scenario;
   // ---------------------------------------------------------------------------
   // Draws from the seed
   // ---------------------------------------------------------------------------
+  // Seed 1 runs the hand-written stimulus of a directed scenario, so it takes
+  // the written value and draws nothing. Any other seed draws from lo to hi.
+  protected function int seeded(int written, int lo, int hi);
+    return (seed == 1) ? written : rng.range(lo, hi);
+  endfunction
+
   // count distinct values from lo to hi, in the order drawn
   protected function void draw_distinct(int count, int lo, int hi, ref int values[$]);
     int pick;
@@ -635,12 +643,15 @@ endclass
 // decisions are (L + 20) / 3.125 cycles apart, 436 to 492 for the lengths
 // drawn here, and the join falls between them. One FIFO per tier serves flow
 // 4 after the second packets of flows 1 and 2, two places later than WFQ,
-// which is the n - 2 bound for four flows. The seed draws the flow ids, and
-// with them the sources, the packet length and the delay of the join.
+// which is the n - 2 bound for four flows. Seed 1 runs flows 1 to 4 with
+// 1,518-byte packets and the join 200 cycles after the second start. Other
+// seeds draw the flow ids, and with them the sources, the packet length and
+// the delay of the join.
 class agt_sched_late_flow_test extends agt_sched_scenario;
-  int length;
-  int join_delay;
-  int flows[$];
+  int length     = 1518;
+  int join_delay = 200;
+  int start_wait = 20000;   // release to the second start, most
+  int flows[$]   = '{1, 2, 3, 4};
 
   function new(string name, agt_sched_env env, longint unsigned seed = 1);
     super.new(name, env, seed);
@@ -653,9 +664,9 @@ class agt_sched_late_flow_test extends agt_sched_scenario;
     int                id, late_id, place, wfq_place;
     longint            released;
 
-    draw_distinct(4, 1, 1000, flows);
-    length     = rng.range(1344, 1518);
-    join_delay = rng.range(100, 200);
+    if (seed != 1) draw_distinct(4, 1, 1000, flows);
+    length     = seeded(length, 1344, 1518);
+    join_delay = seeded(join_delay, 100, 200);
     $display("[sched] %-28s flows %0d, %0d, %0d and %0d, %0d bytes, join %0d cycles after the second start",
              name, flows[0], flows[1], flows[2], flows[3], length, join_delay);
 
@@ -673,12 +684,13 @@ class agt_sched_late_flow_test extends agt_sched_scenario;
     pause(8'h00);
 
     // join after the second packet has started
-    forever begin
+    for (int waited = 0; sent.size() < 2 && waited < start_wait; waited += 8) begin
+      env.wait_cycles(8);
       env.record(record_q);
       departures(record_q, sent);
-      if (sent.size() >= 2) break;
-      env.wait_cycles(8);
     end
+    check(sent.size() >= 2, $sformatf("second packet started within %0d cycles of the release (%0d started)",
+                                      start_wait, sent.size()));
     env.wait_cycles(join_delay);
     send(flows[3], length, late_id);
     wait_drained();
@@ -718,15 +730,18 @@ endclass
 // compare would take the stale F_prev for a future tag. The moment is taken
 // from the ideal order, with six more decisions inside that range, and E
 // sends once that decision's packet has started, because V moves at the wire.
-// The backlog flows send their first packets one at a time, each arrived
-// before the next, so that each list holds its flows in arrival order. The
-// seed draws the flow ids, the three tiers, that order and one packet length
-// of 7,168 to 9,216 bytes.
+// Seed 1 runs flows 5 and 8 in tier 1, 6 and 9 in tier 0 and 7 in tier 2 with
+// 9,216-byte packets, and sends the backlog at once. Other seeds draw the flow
+// ids, the three tiers and one packet length of 7,168 to 9,216 bytes. Their
+// backlog flows send their first packets one at a time in a drawn order, each
+// arrived before the next, so that each list holds its flows in arrival order
+// whatever sources the flows use.
 class agt_sched_wrap_test extends agt_sched_scenario;
   int backlog_ids[$];
-  int length;
-  int flows[$];
-  int tiers[$];
+  int length      = 9216;
+  int rejoin_wait = 100000;   // release to the rejoin decision's start, most
+  int flows[$]    = '{5, 8, 6, 9, 7};
+  int tiers[$]    = '{0, 1, 2};
 
   function new(string name, agt_sched_env env, longint unsigned seed = 1);
     super.new(name, env, seed);
@@ -736,12 +751,14 @@ class agt_sched_wrap_test extends agt_sched_scenario;
     agt_sched_packet_t record_q[$], backlog_q[$], sent[$];
     longint            fprev, distance, rejoined_at;
     int                starters[$];
-    int                id, rejoin, cut, others, a, b, c, d, e;
+    int                id, rejoin, cut, others, first, a, b, c, d, e;
 
-    draw_distinct(5, 1, 1000, flows);
-    draw_distinct(3, 0, TIERS - 1, tiers);
-    length = rng.range(7168, 9216);
-    a = flows[0];
+    if (seed != 1) begin
+      draw_distinct(5, 1, 1000, flows);
+      draw_distinct(3, 0, TIERS - 1, tiers);
+    end
+    length = seeded(length, 7168, 9216);
+    a      = flows[0];
     b = flows[1];
     c = flows[2];
     d = flows[3];
@@ -765,18 +782,22 @@ class agt_sched_wrap_test extends agt_sched_scenario;
     pause(8'h04);
 
     // first packets one at a time, then the rest
-    starters = '{a, b, c, d};
-    shuffle(starters);
-    foreach (starters[i]) begin
-      send(starters[i], length, id);
-      wait_arrived(i + 2);
-      env.wait_cycles(rng.range(64, 256));
+    first = 0;
+    if (seed != 1) begin
+      starters = '{a, b, c, d};
+      shuffle(starters);
+      foreach (starters[i]) begin
+        send(starters[i], length, id);
+        wait_arrived(i + 2);
+        env.wait_cycles(rng.range(64, 256));
+      end
+      first = 1;
     end
-    for (int p = 1; p < 30; p++) begin
+    for (int p = first; p < 30; p++) begin
       send(a, length, id);
       send(b, length, id);
     end
-    for (int p = 1; p < 15; p++) begin
+    for (int p = first; p < 15; p++) begin
       send(c, length, id);
       send(d, length, id);
     end
@@ -801,12 +822,16 @@ class agt_sched_wrap_test extends agt_sched_scenario;
     pause(8'h00);
 
     // once backlog packet rejoin has started, V is inside the range
-    forever begin
+    env.record(record_q);
+    departures(record_q, sent);
+    for (int waited = 0; sent.size() < rejoin + 2 && waited < rejoin_wait; waited += 64) begin
+      env.wait_cycles(64);
       env.record(record_q);
       departures(record_q, sent);
-      if (sent.size() >= rejoin + 2) break;
-      env.wait_cycles(64);
     end
+    check(sent.size() >= rejoin + 2,
+          $sformatf("decision %0d of the backlog started within %0d cycles of the release (%0d started)",
+                    rejoin, rejoin_wait, sent.size() - 1));
     send(e, length, id);
     wait_drained();
 
@@ -1222,22 +1247,27 @@ endclass
 // -----------------------------------------------------------------------------
 // Four lists of class 0 (four tiers of one weight) hold two flows each and are
 // loaded while the class is paused. The lists become non-empty from the
-// highest tier down, one flow at a time, so their PIFO entry order is the
-// reverse of list order and each list holds its flows in arrival order. Under
-// a tag program every round of equal tags leaves in list order, lowest tier
-// first. Under CONSTANT the lists take turns in entry order, highest tier
-// first. The seed draws the tiers, the flow ids, the PRIO, the packet length
-// (512 to 1,518 bytes), the CONSTANT value and the gaps between the flows.
+// highest tier down, so their PIFO entry order is the reverse of list order.
+// Under a tag program every round of equal tags leaves in list order, lowest
+// tier first. Under CONSTANT the lists take turns in entry order, highest tier
+// first.
+//
+// Seed 1 runs tiers 0 to 3, flows 20 to 27, PRIO 3, 512-byte packets and
+// CONSTANT value 0x12345, and sends the two flows of a list together.
+// Other seeds draw the tiers, the flow ids, the PRIO, the packet length (512
+// to 1,518 bytes), the CONSTANT value and the gaps between the flows. They send
+// one flow at a time, so that each list holds its flows in arrival order
+// whatever sources the flows use.
 class agt_sched_tie_test extends agt_sched_scenario;
   int rank;
-  int lists    = 4;
-  int per_list = 2;
-  int packets  = 8;
-  int length;
-  int const_value;
-  int prio;
-  int tier_ids[$];
-  int flow_ids[$];
+  int lists       = 4;
+  int per_list    = 2;
+  int packets     = 8;
+  int length      = 512;
+  int const_value = 32'h0001_2345;
+  int prio        = 3;
+  int tier_ids[$] = '{0, 1, 2, 3};
+  int flow_ids[$] = '{20, 21, 22, 23, 24, 25, 26, 27};
 
   function new(string name, agt_sched_env env, int rank, longint unsigned seed = 1);
     super.new(name, env, seed);
@@ -1259,12 +1289,14 @@ class agt_sched_tie_test extends agt_sched_scenario;
     int                id, round_size, list, previous, wrong, first_list, count;
     bit                seen[int];
 
-    draw_distinct(lists, 0, TIERS - 1, tier_ids);
-    tier_ids.sort();
-    draw_distinct(lists * per_list, 1, 1000, flow_ids);
-    length      = rng.range(512, 1518);
-    const_value = int'(rng.next());
-    prio        = rng.range(0, 7);
+    if (seed != 1) begin
+      draw_distinct(lists, 0, TIERS - 1, tier_ids);
+      tier_ids.sort();
+      draw_distinct(lists * per_list, 1, 1000, flow_ids);
+      length      = rng.range(512, 1518);
+      const_value = int'(rng.next());
+      prio        = rng.range(0, 7);
+    end
     $display("[sched] %-28s tiers%s, PRIO %0d, %0d bytes, CONSTANT value 0x%08h", name, ids_text(tier_ids), prio,
              length, const_value);
 
@@ -1276,15 +1308,22 @@ class agt_sched_tie_test extends agt_sched_scenario;
     env.clear_record();
     pause(8'h01);
 
-    // one flow at a time, the highest tier first
+    // one list at a time on seed 1, else one flow at a time, the highest tier first
     count = 0;
-    for (int k = lists - 1; k >= 0; k--)
+    for (int k = lists - 1; k >= 0; k--) begin
       for (int m = 0; m < per_list; m++) begin
         send(flow_of(k, m), length, id);
         count++;
-        wait_arrived(count);
-        env.wait_cycles(rng.range(64, 256));
+        if (seed != 1) begin
+          wait_arrived(count);
+          env.wait_cycles(rng.range(64, 256));
+        end
       end
+      if (seed == 1) begin
+        wait_arrived(count);
+        env.wait_cycles(64);
+      end
+    end
     for (int p = 1; p < packets; p++)
       for (int k = lists - 1; k >= 0; k--)
         for (int m = 0; m < per_list; m++) send(flow_of(k, m), length, id);
