@@ -34,8 +34,8 @@ interfaces          ``dv/tb/agt_tb_if.sv``             system, source, MAC and A
 ``agt_env``         ``dv/tb/agt_env.svh``              construction, reset, drain, end-of-test checks
 tests               ``dv/tb/agt_tests.svh``            one class per test
 flush and ECC tests ``dv/tb/agt_tests_ras.svh``        flush mid-dequeue, memory errors, audit
-small pool tests    ``dv/tb/agt_tests_pools.svh``      lossless classes with pools under four MTU
-                                                       packets
+pool tests          ``dv/tb/agt_tests_pools.svh``      lossless classes with pools under four MTU
+                                                       packets, pools that promise more than CELLS
 hold tests          ``dv/tb/agt_tests_hold.svh``       lossless classes with every pool under one
                                                        MTU packet
 class table writes  ``dv/tb/agt_tests_classchg.svh``   CLASS_CFG writes under traffic
@@ -467,6 +467,13 @@ pools_*                default  a lossless class whose reserve, headroom and sha
                                 admission step by step against the model with the class paused,
                                 the hold on each packet's own cells, the resume and XON, then
                                 random traffic from reset with no lossless loss and no stall
+pools_over_promise     reduced  reserves, headroom and SHARED_CELLS that promise more than seven
+                                times CELLS. With every class paused and full load on four
+                                sources, every source held with no cell free, FREE_CELLS, the
+                                audit and each OCC_CELLS against the scoreboard, nothing sent.
+                                Then every source moving again within a bound, traffic under
+                                backpressure with the lossy classes paused once, a bounded
+                                drain and every packet sent
 hold_no_shared         default  lossless class 2 with a reserve and a headroom of 16 cells and a
                                 shared pool of 200, the MAC stopped. Lossy packets leave 1 to 35
                                 shared cells free, then sources 0 to 2 send 30 class 2 packets
@@ -518,6 +525,7 @@ headroom exactly full, jumbo from another source         headroom
 lossless packet beyond the threshold                     headroom
 lossless source held with no free shared cell            hold_no_shared
 lossless pools under four MTU packets, held and resumed  pools_*
+pools over CELLS, every source waiting for a free cell   pools_over_promise
 lossless pools each under one MTU packet                 hold_tiny_pools_short
 pool or MTU write refused for a lossless class           hold_tiny_pools_mtu
 new PRIO refused while the class is busy                 hold_tiny_pools_mtu, class_cfg_traffic
@@ -825,6 +833,84 @@ backpressure. No packet may be lost, and a stretch of 40,000 cycles in
 which class 2 has packets waiting and sends none is an error, after which
 the reserve is raised as above. This phase checks no hold against the
 model, because releases under backpressure are not timed exactly.
+
+Pools over CELLS
+----------------
+
+``pools_over_promise`` programs pools that together promise more than CELLS,
+the firmware error that Section 5.3 of the Interface Specification names.
+Admission then charges packets for which no cell is free. The specification
+requires such a packet to wait for a cell, every source to wait behind it
+once its staging is full, and no packet to be dropped or overwritten. The
+test runs at the reduced size, where 1,024 cells fill in a few thousand
+cycles. Its classes are listed below, with a range where the value is drawn
+from the seed.
+
+===== ======== ====== ========== ============= ====== ==========
+Class Kind     PRIO   Reserve    Headroom      Alpha  XON_OFFSET
+===== ======== ====== ========== ============= ====== ==========
+0, 1  lossy    0 to 3 3 x CELLS  0             0 to 3 0
+2, 3  lossless 4 to 7 8 to 128   4 x (41 + 36) 0 to 2 4 to 16
+===== ======== ====== ========== ============= ====== ==========
+
+SHARED_CELLS is drawn from CELLS / 2 to CELLS, and each class has a rank
+program drawn from START_TAG, FINISH_TAG, ARRIVAL and CONSTANT on a
+priority of its own. A lossy reserve of three times CELLS cannot fill,
+because the charged cells exceed the owned cells only by the unwritten part
+of the packets in flight. No packet is therefore dropped at admission, and
+every missing packet is a loss. The headroom of 308 cells is the one that
+Section 5.3 gives for four sources at an MTU of 9,216 bytes, so a lossless
+packet is never held for pool room. Each source sends 512 packets of the
+mixed profile, about half of them lossy, at full load with up to 5% beat
+gaps, on two flows per class of its own. Lazy XOFF is drawn per source. A
+flow takes one source only, because a wait keeps a packet's last beat in the
+staging far longer than the order window of the scoreboard, and the merge
+order of two sources would then not be known.
+
+The bound used below is twice the time a full buffer takes to leave at line
+rate, counting 9 cycles for a cell of a 256-byte packet (276 bytes on the
+line). It is ``18 x CELLS + 2,000`` cycles, 20,432 at the reduced size. The
+test runs in the four phases below.
+
+#. **Full buffer.** Classes 0 to 3 are paused at the MAC before any packet
+   is sent. Once no source has taken a beat for 1,000 cycles, every source
+   must show TVALID high and TREADY low for 2,000 cycles. FREE_CELLS must
+   read 0. A conservation check without IDLE must find no fault, AUDIT_FREE
+   0, AUDIT_OWNED equal to CELLS and AUDIT_CHARGED equal to the sum of
+   OCC_CELLS and at least AUDIT_OWNED. OCC_CELLS of each class must lie
+   between the cells of its packets whose first beat has left the 8 staging
+   places of its source (8 more beats of that source taken) and the cells of
+   every packet of the class that has started and not left. HDRM_USED must
+   not exceed HDRM_CELLS, nor SHARED_USED SHARED_CELLS. After 4,000 more
+   cycles FREE_CELLS must still read 0, and no source beat and no frame may
+   have been seen since the wait began. A source beat taken 8 x CELLS +
+   20,000 cycles into the pause is an error, and the checks of the full
+   buffer are then skipped.
+#. **Resume.** The pause is lifted, and every source must take a beat within
+   the bound.
+#. **Traffic.** The other packets run under 0 to 30% MAC backpressure.
+   Between 4 and 12 x CELLS cycles after the resume, the lossy classes are
+   paused for 24 x CELLS cycles, so that their packets can take every cell
+   that frees and the lossless classes then wait behind them. The longest
+   stretch without a source beat in that pause is logged. Outside that pause
+   a source with a packet to send must take a beat within twice the bound,
+   or the test stops.
+#. **Drain.** Once every packet has been taken by its source, the
+   backpressure is removed, and within the bound every packet must leave and
+   FREE_CELLS must read CELLS. The end-of-test checks follow, and every
+   packet must have been sent.
+
+A lost packet is reported by the drain bound, by the scoreboard at the end
+as a missing packet in a test without drops (or a missing lossless packet),
+by the class and source counters (PKTS_IN, PKTS_OUT, BYTES_OUT or DROPS), by
+the bytes of its flow and by the final check that every packet was sent. A
+duplicated packet is reported by the scoreboard when a frame names a packet
+already sent, and by PKTS_OUT. A corrupted packet fails the data, length and
+class comparison, and a reordered one the per-flow order check, which is
+exact with one source per flow. A cell or charge left behind is reported by
+FREE_CELLS, OCC_CELLS and the conservation check at the end. A hang is
+reported by the resume bound, the progress bound, the drain bound and the
+cycle limit of the run.
 
 Class table writes under traffic
 --------------------------------
@@ -1296,6 +1382,9 @@ never wrote (7 to 1,506 of them counted before the registers left them out
 in the fatal state). The Interface Specification leaves the state behind
 those memories undefined until reset, and the registers now ignore these
 reports, so the tests expect ECC_CORR_COUNT at zero.
+
+``pools_over_promise`` was added after the runs above. Its reduced-size
+binary was built, and the test has not been run.
 
 The following are not covered by these tests. A double free and a double
 allocation cannot be caused from the ports, so AUDIT_CELL, AUDIT_COUNT and

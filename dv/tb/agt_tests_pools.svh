@@ -1,5 +1,5 @@
 // =============================================================================
-// agt_tests_pools.svh : lossless classes with small pools
+// agt_tests_pools.svh : small lossless pools and pools over CELLS
 // =============================================================================
 
 // -----------------------------------------------------------------------------
@@ -503,6 +503,435 @@ class agt_test_small_pools extends agt_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// pools_over_promise: pools that together promise more than CELLS
+// -----------------------------------------------------------------------------
+// Classes 0 and 1 are lossy with a reserve of three times CELLS each, which
+// no class occupancy can reach, so admission drops nothing and every missing
+// packet is a loss. Classes 2 and 3 are lossless with the headroom that four
+// sources need at the MTU, so their packets are never held for room. Each
+// flow is fed by one source, because a stall can keep a last beat in the
+// staging far longer than the scoreboard's order window.
+//
+// Every class is paused at the MAC while the sources run at full load, so
+// the buffer fills and every source must wait with no cell free. After the
+// pause the rest of the traffic runs under MAC backpressure, with the lossy
+// classes paused once in the middle, and the block must drain to empty.
+class agt_test_over_promise extends agt_test;
+  localparam int   TRAFFIC_CLASSES = 4;
+  localparam int   FIRST_LOSSLESS  = 2;
+  localparam int   PAIR_FLOWS      = 2;
+  localparam int   STAGED_BEATS    = 8;
+  localparam int   QUIET_CYCLES    = 1000;
+  localparam int   HELD_CYCLES     = 2000;
+  localparam int   HOLD_CYCLES     = 4000;
+  localparam int   CELL_FIELD_MAX  = 'h3FFF;
+
+  // A cell of a 256-byte packet takes 276 bytes of the line, 8.8 cycles
+  localparam int   CELL_CYCLES     = 9;
+
+  localparam logic [7:0] TRAFFIC_MASK = 8'h0F;
+  localparam logic [7:0] LOSSY_MASK   = 8'h03;
+
+  int     first_flow;
+  int     shared;
+  int     promised;
+  int     queued;
+  longint stall_beats;
+  bit     watching;
+  bit     watch_stop;
+
+  function new(agt_env env);
+    super.new(env);
+    queued = 0;
+  endfunction
+
+  function int flow_of(int s, int c, int k);
+    return first_flow + (k * TRAFFIC_CLASSES + c) * NUM_SRC + s;
+  endfunction
+
+  // Twice the time to send a full buffer at line rate
+  function int buffer_cycles();
+    return 2 * CELL_CYCLES * env.cfg.cells + 2000;
+  endfunction
+
+  // Twice the time to merge a full buffer at one beat per cycle
+  function int fill_cycles();
+    return 2 * 4 * env.cfg.cells + 20000;
+  endfunction
+
+  function longint total_beats();
+    longint n = 0;
+    for (int s = 0; s < NUM_SRC; s++) n += env.src[s].accepted_beats;
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  task configure();
+    agt_rank_e programs [4] = '{START_TAG, FINISH_TAG, ARRIVAL, CONSTANT};
+    int        prio [TRAFFIC_CLASSES];
+    int        lossy_reserve = (3 * env.cfg.cells > CELL_FIELD_MAX) ? CELL_FIELD_MAX : 3 * env.cfg.cells;
+    int        headroom      = 4 * (41 + cells_of(env.cfg.mtu));
+
+    // Lossless classes above the lossy ones
+    prio[0] = env.rng.range(0, 3);
+    prio[1] = (prio[0] + env.rng.range(1, 3)) % 4;
+    prio[2] = env.rng.range(4, 7);
+    prio[3] = 4 + (prio[2] + env.rng.range(1, 3)) % 4;
+
+    for (int c = 0; c < FIRST_LOSSLESS; c++)
+      env.regs.agt_class(.inst(1), .cls(c), .prio(prio[c]), .rank(programs[env.rng.range(0, 3)]),
+                         .min_cells(lossy_reserve), .alpha_shift(env.rng.range(0, 3)),
+                         .const_value(env.rng.next()), .update_shared(0));
+    for (int c = FIRST_LOSSLESS; c < TRAFFIC_CLASSES; c++)
+      env.regs.agt_class(.inst(1), .cls(c), .prio(prio[c]), .lossless(1), .rank(programs[env.rng.range(0, 3)]),
+                         .min_cells(env.rng.range(8, 128)), .hdrm_cells(headroom),
+                         .alpha_shift(env.rng.range(0, 2)), .xon_offset(env.rng.range(4, 16)),
+                         .const_value(env.rng.next()), .update_shared(0));
+
+    // SHARED_CELLS as firmware that left the pools out of the sum
+    shared = env.rng.range(env.cfg.cells / 2, env.cfg.cells);
+    env.regs.write(REG_SHARED_CELLS, shared);
+    env.cfg.shared_cells = shared;
+    env.regs.check_reg(REG_SHARED_CELLS, 'h3FFF, shared, "SHARED_CELLS");
+
+    promised = shared;
+    for (int c = 0; c < TRAFFIC_CLASSES; c++) begin
+      int unsigned base = CLASS_BASE + BLOCK_STRIDE * c;
+      env.regs.check_reg(base + CLS_MIN_CELLS, 'h3FFF, env.cfg.min_cells[c], $sformatf("class %0d MIN_CELLS", c));
+      env.regs.check_reg(base + CLS_HDRM_CELLS, 'h3FFF, env.cfg.hdrm_cells[c], $sformatf("class %0d HDRM_CELLS", c));
+      promised += env.cfg.min_cells[c] + env.cfg.hdrm_cells[c];
+    end
+    tb_check(promised > env.cfg.cells,
+             $sformatf("stimulus: the pools promise %0d cells of %0d", promised, env.cfg.cells));
+
+    // Flows
+    first_flow = env.rng.range(0, env.cfg.flows - NUM_SRC * TRAFFIC_CLASSES * PAIR_FLOWS);
+    for (int s = 0; s < NUM_SRC; s++)
+      for (int c = 0; c < TRAFFIC_CLASSES; c++)
+        for (int k = 0; k < PAIR_FLOWS; k++)
+          env.regs.agt_flow(.inst(1), .flow(flow_of(s, c, k)), .cls(c), .tier((s + k) % env.cfg.tiers));
+
+    // Sources at full load
+    for (int s = 0; s < NUM_SRC; s++) begin
+      env.src[s].load_pct     = 100;
+      env.src[s].beat_gap_pct = env.rng.range(0, 5);
+      env.src[s].lazy_xoff    = env.rng.chance(50);
+    end
+    env.sb.no_drop = 1;
+
+    tb_info($sformatf("pools promise %0d of %0d cells: lossy reserves %0d, SHARED_CELLS %0d", promised,
+                      env.cfg.cells, lossy_reserve, shared));
+    for (int c = 0; c < TRAFFIC_CLASSES; c++)
+      tb_info($sformatf("class %0d: PRIO %0d, program %0d, lossless %0b, reserve %0d, headroom %0d, alpha %0d", c,
+                        env.cfg.prio[c], env.cfg.rank[c], env.cfg.lossless[c], env.cfg.min_cells[c],
+                        env.cfg.hdrm_cells[c], env.cfg.alpha[c]));
+  endtask
+
+  // Every source sends every class, about half of it lossy
+  function void queue_traffic(int per_source);
+    for (int s = 0; s < NUM_SRC; s++)
+      repeat (per_source) begin
+        int c = env.rng.range(0, TRAFFIC_CLASSES - 1);
+        int k = env.rng.range(0, PAIR_FLOWS - 1);
+        void'(env.send(s, flow_of(s, c, k), c, env.pick_len(LEN_MIXED), env.rng.chance(50)));
+        queued++;
+      end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Full buffer with every class paused
+  // ---------------------------------------------------------------------------
+  // No beat on any source for QUIET_CYCLES marks the wait
+  task fill(output bit full);
+    longint start;
+    longint beats;
+    longint quiet_from;
+    env.mac.set_pause(TRAFFIC_MASK);
+    env.wait_cycles(50);
+    queue_traffic(env.cfg.cells / 2);
+    start      = env.sys.cycle;
+    beats      = total_beats();
+    quiet_from = env.sys.cycle;
+    full       = 1;
+    while (env.sys.cycle - quiet_from < QUIET_CYCLES) begin
+      @(posedge env.sys.clk);
+      if (total_beats() != beats) begin
+        beats      = total_beats();
+        quiet_from = env.sys.cycle;
+      end
+      if (env.sys.cycle - start > fill_cycles()) begin
+        tb_error($sformatf("sources still taking beats %0d cycles into the pause, %0d beats taken", fill_cycles(),
+                           beats));
+        full = 0;
+        return;
+      end
+    end
+    stall_beats = beats;
+    tb_info($sformatf("no source beat since cycle %0d, %0d beats taken", quiet_from, beats));
+  endtask
+
+  // TVALID high and TREADY low on every source in every cycle
+  task check_held();
+    int held [NUM_SRC];
+    for (int s = 0; s < NUM_SRC; s++) begin
+      held[s] = 0;
+      tb_check(env.src[s].cur != null, $sformatf("stimulus: source %0d has no packet to show at the wait", s));
+    end
+    repeat (HELD_CYCLES) begin
+      @(posedge env.sys.clk);
+      for (int s = 0; s < NUM_SRC; s++)
+        if (env.src_vif[s].tvalid === 1'b1 && env.src_vif[s].tready === 1'b0) held[s]++;
+    end
+    for (int s = 0; s < NUM_SRC; s++)
+      tb_check(held[s] == HELD_CYCLES,
+               $sformatf("source %0d not waiting with the buffer full: held in %0d of %0d cycles", s, held[s],
+                         HELD_CYCLES));
+  endtask
+
+  // Cells of the packets of class c that have started and not left. A first
+  // beat has left the 8 staging places, and so is charged, once 8 more beats
+  // of its source have been taken.
+  function void charged_bounds(int c, output int least, output int most);
+    least = 0;
+    most  = 0;
+    foreach (env.sb.all[i]) begin
+      agt_pkt p = env.sb.all[i];
+      if (p.cls != c || p.exp_err != ERR_NONE || p.fate != FATE_PENDING) continue;
+      most += cells_of(p.len);
+      if (env.src[p.src].accepted_beats >= p.src_beat_first + STAGED_BEATS) least += cells_of(p.len);
+    end
+  endfunction
+
+  // Registers with every cell owned and nothing leaving
+  task check_full();
+    agt_audit_t  audit;
+    logic [31:0] data;
+    int          occ_sum      = 0;
+    int          lossless_occ = 0;
+
+    env.regs.read(REG_FREE_CELLS, data);
+    tb_check(data[13:0] == 0, $sformatf("FREE_CELLS %0d with every source waiting, expected 0", data[13:0]));
+
+    // Charges against the scoreboard
+    for (int c = 0; c < TRAFFIC_CLASSES; c++) begin
+      int unsigned base = CLASS_BASE + BLOCK_STRIDE * c;
+      int          least;
+      int          most;
+      int          occ;
+      charged_bounds(c, least, most);
+      env.regs.read(base + CLS_OCC_CELLS, data);
+      occ = int'(data[13:0]);
+      tb_check(occ >= least && occ <= most,
+               $sformatf("class %0d OCC_CELLS %0d with the buffer full, scoreboard %0d to %0d", c, occ, least, most));
+      occ_sum += occ;
+      if (c < FIRST_LOSSLESS) continue;
+      lossless_occ += occ;
+      env.regs.read(base + CLS_HDRM_USED, data);
+      tb_check(int'(data[13:0]) <= env.cfg.hdrm_cells[c],
+               $sformatf("class %0d HDRM_USED %0d above HDRM_CELLS %0d", c, data[13:0], env.cfg.hdrm_cells[c]));
+    end
+    env.regs.read(REG_SHARED_USED, data);
+    tb_check(int'(data[13:0]) <= shared, $sformatf("SHARED_USED %0d above SHARED_CELLS %0d", data[13:0], shared));
+    tb_check(lossless_occ > 0, "stimulus: no lossless cell charged with the buffer full");
+
+    // Conservation under traffic, and every owned cell charged
+    env.regs.audit_check(0, audit);
+    tb_check(audit.status[AUDIT_CHECK_DONE] && audit.status[2:0] == 0,
+             $sformatf("audit with the buffer full: AUDIT_STATUS 0x%03h", audit.status));
+    tb_check(audit.free_cells == 0 && audit.owned == env.cfg.cells,
+             $sformatf("audit with the buffer full: free %0d, owned %0d, expected 0 and %0d", audit.free_cells,
+                       audit.owned, env.cfg.cells));
+    tb_check(audit.charged == occ_sum && audit.charged >= audit.owned,
+             $sformatf("audit with the buffer full: charged %0d, OCC_CELLS add up to %0d, owned %0d", audit.charged,
+                       occ_sum, audit.owned));
+    env.regs.write(REG_AUDIT_STATUS, 1 << AUDIT_CHECK_DONE);
+    env.regs.write(REG_IRQ_STATUS, 1 << IRQ_AUDIT_DONE);
+    tb_info($sformatf("buffer full: %0d cells charged, %0d of them lossless, %0d beyond CELLS", occ_sum,
+                      lossless_occ, occ_sum - env.cfg.cells));
+  endtask
+
+  // The wait lasts as long as the pause, with nothing sent
+  task hold_full();
+    env.wait_cycles(HOLD_CYCLES);
+    env.regs.check_reg(REG_FREE_CELLS, 'h3FFF, 0, "FREE_CELLS at the end of the pause");
+    tb_check(total_beats() == stall_beats,
+             $sformatf("%0d source beats taken while no cell was free", total_beats() - stall_beats));
+    tb_check(env.mac.frames == 0, $sformatf("%0d frames sent while every class was paused", env.mac.frames));
+  endtask
+
+  // Every source with a packet takes a beat once stored packets leave
+  task release_pause();
+    longint beats [NUM_SRC];
+    longint moved [NUM_SRC];
+    bit     busy  [NUM_SRC];
+    longint start;
+    int     waiting;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      beats[s] = env.src[s].accepted_beats;
+      moved[s] = -1;
+      busy[s]  = env.src[s].cur != null;
+    end
+    env.mac.set_pause(8'h00);
+    start = env.sys.cycle;
+    do begin
+      @(posedge env.sys.clk);
+      waiting = 0;
+      for (int s = 0; s < NUM_SRC; s++)
+        if (busy[s] && moved[s] < 0) begin
+          if (env.src[s].accepted_beats != beats[s]) moved[s] = env.sys.cycle - start;
+          else waiting++;
+        end
+    end while (waiting > 0 && env.sys.cycle - start <= buffer_cycles());
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (!busy[s]) continue;
+      tb_check(moved[s] >= 0,
+               $sformatf("source %0d took no beat within %0d cycles of the end of the pause", s, buffer_cycles()));
+      if (moved[s] >= 0) tb_info($sformatf("source %0d took a beat %0d cycles after the pause", s, moved[s]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Traffic with the MAC running
+  // ---------------------------------------------------------------------------
+  // A source with packets must take a beat within twice the time to send a
+  // full buffer, except while the lossy classes are paused
+  task watch_progress();
+    longint last_beats [NUM_SRC];
+    longint last_move  [NUM_SRC];
+    for (int s = 0; s < NUM_SRC; s++) begin
+      last_beats[s] = env.src[s].accepted_beats;
+      last_move[s]  = env.sys.cycle;
+    end
+    while (!watch_stop) begin
+      int stalled = 0;
+      env.wait_cycles(100);
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (!watching || env.src[s].accepted_beats != last_beats[s] || env.src[s].idle()) begin
+          last_beats[s] = env.src[s].accepted_beats;
+          last_move[s]  = env.sys.cycle;
+        end else if (env.sys.cycle - last_move[s] > 2 * buffer_cycles()) begin
+          tb_error($sformatf("source %0d took no beat for %0d cycles with %0d packets to send", s,
+                             2 * buffer_cycles(), env.src[s].queue.size() + (env.src[s].cur != null)));
+          stalled++;
+        end
+      end
+      if (stalled > 0) begin
+        report_stall();
+        tb_abort($sformatf("%0d sources stalled", stalled));
+      end
+    end
+  endtask
+
+  task report_stall();
+    logic [31:0] free_cells;
+    logic [31:0] used;
+    env.regs.read(REG_FREE_CELLS, free_cells);
+    env.regs.read(REG_SHARED_USED, used);
+    tb_info($sformatf("at the stall: FREE_CELLS %0d, SHARED_USED %0d, MAC frames %0d, %0d packets pending",
+                      free_cells[13:0], used[13:0], env.mac.frames, env.sb.pending()));
+  endtask
+
+  // The paused lossy packets take every cell they can, so the lossless
+  // classes wait behind them too
+  task pause_lossy(int cycles);
+    longint beats      = total_beats();
+    longint quiet_from = env.sys.cycle;
+    longint longest    = 0;
+    longint start;
+    watching = 0;
+    env.mac.set_pause(LOSSY_MASK);
+    start = env.sys.cycle;
+    while (env.sys.cycle - start < cycles) begin
+      @(posedge env.sys.clk);
+      if (total_beats() != beats) begin
+        beats      = total_beats();
+        quiet_from = env.sys.cycle;
+      end else if (env.sys.cycle - quiet_from > longest)
+        longest = env.sys.cycle - quiet_from;
+    end
+    env.mac.set_pause(8'h00);
+    watching = 1;
+    tb_info($sformatf("lossy classes paused for %0d cycles: longest stretch with no source beat %0d cycles", cycles,
+                      longest));
+  endtask
+
+  task run_traffic();
+    int pause_at = env.rng.range(4 * env.cfg.cells, 12 * env.cfg.cells);
+    env.mac.backpressure_pct = env.rng.range(0, 30);
+    tb_info($sformatf("MAC backpressure %0d%%, lossy classes paused %0d cycles on", env.mac.backpressure_pct,
+                      pause_at));
+    env.wait_cycles(pause_at);
+    tb_check(!env.sources_idle(), "stimulus: traffic over before the pause of the lossy classes");
+    pause_lossy(24 * env.cfg.cells);
+    while (!env.sources_idle()) @(posedge env.sys.clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Drain
+  // ---------------------------------------------------------------------------
+  task drain_bounded();
+    logic [31:0] free_cells;
+    longint      start = env.sys.cycle;
+    env.mac.backpressure_pct = 0;
+    while (env.sb.pending() > 0 && env.sys.cycle - start <= buffer_cycles()) @(posedge env.sys.clk);
+    tb_check(env.sb.pending() == 0,
+             $sformatf("%0d packets not sent %0d cycles after the sources stopped", env.sb.pending(),
+                       buffer_cycles()));
+    do begin
+      env.regs.read(REG_FREE_CELLS, free_cells);
+    end while (free_cells[13:0] != env.cfg.cells && env.sys.cycle - start <= buffer_cycles());
+    tb_check(free_cells[13:0] == env.cfg.cells,
+             $sformatf("FREE_CELLS %0d %0d cycles after the sources stopped, expected %0d", free_cells[13:0],
+                       buffer_cycles(), env.cfg.cells));
+    tb_info($sformatf("drained in %0d cycles after the last source beat", env.sys.cycle - start));
+  endtask
+
+  function void check_all_sent();
+    int lossless = 0;
+    tb_check(env.sb.all.size() == queued,
+             $sformatf("%0d packets started at the sources of %0d queued", env.sb.all.size(), queued));
+    foreach (env.sb.all[i]) begin
+      agt_pkt p = env.sb.all[i];
+      tb_check(p.fate == FATE_SENT, $sformatf("packet not sent: %s, lossless %0b, fate %s", p.image(), p.lossless,
+                                              p.fate.name()));
+      if (p.lossless) lossless++;
+    end
+    tb_info($sformatf("%0d packets, %0d of them lossless, %0d XOFF rises on class 2 and %0d on class 3",
+                      env.sb.all.size(), lossless, env.sb.xoff_rises[2], env.sb.xoff_rises[3]));
+  endfunction
+
+  task body();
+    bit full;
+    env.power_on();
+    configure();
+
+    fill(full);
+    if (full) begin
+      check_held();
+      check_full();
+      hold_full();
+    end
+    release_pause();
+
+    watch_stop = 0;
+    watching   = 1;
+    fork
+      watch_progress();
+      begin
+        run_traffic();
+        watch_stop = 1;
+      end
+    join
+
+    drain_bounded();
+    env.end_of_test();
+    check_all_sent();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
 // Test selection
 // -----------------------------------------------------------------------------
 // Four MTU packets are 144 cells at 9,216 bytes and 24 cells at 1,518 bytes.
@@ -512,15 +941,16 @@ endclass
 // pools_headroom_jumbo the headroom holds more than four MTU packets past
 // the point where every source has XOFF, so no hold is expected.
 task automatic run_pool_test(string name, agt_env env, output bit found);
-  agt_test_small_pools test;
+  agt_test test;
   found = 1'b1;
   case (name)
-    "pools_small_jumbo":    test = new(env, 9216, 100, 100, 100, 0, 8);
-    "pools_small_1518":     test = new(env, 1518, 16, 16, 20, 0, 2);
-    "pools_boundary_jumbo": test = new(env, 9216, 144, 100, 100, 0, 8);
-    "pools_boundary_1518":  test = new(env, 1518, 16, 24, 20, 1, 2);
-    "pools_one_mtu_jumbo":  test = new(env, 9216, 36, 35, 35, 0, 2);
-    "pools_headroom_jumbo": test = new(env, 9216, 100, 400, 100, 0, 8, 0);
+    "pools_small_jumbo":    begin agt_test_small_pools t = new(env, 9216, 100, 100, 100, 0, 8);    test = t; end
+    "pools_small_1518":     begin agt_test_small_pools t = new(env, 1518, 16, 16, 20, 0, 2);       test = t; end
+    "pools_boundary_jumbo": begin agt_test_small_pools t = new(env, 9216, 144, 100, 100, 0, 8);    test = t; end
+    "pools_boundary_1518":  begin agt_test_small_pools t = new(env, 1518, 16, 24, 20, 1, 2);       test = t; end
+    "pools_one_mtu_jumbo":  begin agt_test_small_pools t = new(env, 9216, 36, 35, 35, 0, 2);       test = t; end
+    "pools_headroom_jumbo": begin agt_test_small_pools t = new(env, 9216, 100, 400, 100, 0, 8, 0); test = t; end
+    "pools_over_promise":   begin agt_test_over_promise t = new(env);                              test = t; end
     default: begin
       found = 1'b0;
       return;
