@@ -855,7 +855,9 @@ Class Kind     PRIO   Reserve    Headroom      Alpha  XON_OFFSET
 
 SHARED_CELLS is drawn from CELLS / 2 to CELLS, and each class has a rank
 program drawn from START_TAG, FINISH_TAG, ARRIVAL and CONSTANT on a
-priority of its own. A lossy reserve of three times CELLS cannot fill,
+priority of its own. SHARED_CELLS, MIN_CELLS and HDRM_CELLS are read back
+over APB, each must equal the value written, and the values read must add up
+to more than CELLS. A lossy reserve of three times CELLS cannot fill,
 because the charged cells exceed the owned cells only by the unwritten part
 of the packets in flight. No packet is therefore dropped at admission, and
 every missing packet is a loss. The headroom of 308 cells is the one that
@@ -874,7 +876,10 @@ test runs in the four phases below.
 
 #. **Full buffer.** Classes 0 to 3 are paused at the MAC before any packet
    is sent. Once no source has taken a beat for 1,000 cycles, every source
-   must show TVALID high and TREADY low for 2,000 cycles. FREE_CELLS must
+   must have a packet to show, and every source with one must show TVALID
+   high and TREADY low for 2,000 cycles. A source without a packet fails the
+   first check only, because its TVALID is low by the driver's choice.
+   FREE_CELLS must
    read 0. A conservation check without IDLE must find no fault, AUDIT_FREE
    0, AUDIT_OWNED equal to CELLS and AUDIT_CHARGED equal to the sum of
    OCC_CELLS and at least AUDIT_OWNED. OCC_CELLS of each class must lie

@@ -568,6 +568,15 @@ class agt_test_over_promise extends agt_test;
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
+  // A cell count over APB, checked against the value written and added to
+  // promised
+  task add_promised(int unsigned addr, int written, string name);
+    logic [31:0] data;
+    env.regs.read(addr, data);
+    tb_check(int'(data[13:0]) == written, $sformatf("%s = %0d, %0d written", name, data[13:0], written));
+    promised += int'(data[13:0]);
+  endtask
+
   task configure();
     agt_rank_e programs [4] = '{START_TAG, FINISH_TAG, ARRIVAL, CONSTANT};
     int        prio [TRAFFIC_CLASSES];
@@ -594,17 +603,17 @@ class agt_test_over_promise extends agt_test;
     shared = env.rng.range(env.cfg.cells / 2, env.cfg.cells);
     env.regs.write(REG_SHARED_CELLS, shared);
     env.cfg.shared_cells = shared;
-    env.regs.check_reg(REG_SHARED_CELLS, 'h3FFF, shared, "SHARED_CELLS");
 
-    promised = shared;
+    // Pools as read back, so that the sum tests the register file
+    promised = 0;
+    add_promised(REG_SHARED_CELLS, shared, "SHARED_CELLS");
     for (int c = 0; c < TRAFFIC_CLASSES; c++) begin
       int unsigned base = CLASS_BASE + BLOCK_STRIDE * c;
-      env.regs.check_reg(base + CLS_MIN_CELLS, 'h3FFF, env.cfg.min_cells[c], $sformatf("class %0d MIN_CELLS", c));
-      env.regs.check_reg(base + CLS_HDRM_CELLS, 'h3FFF, env.cfg.hdrm_cells[c], $sformatf("class %0d HDRM_CELLS", c));
-      promised += env.cfg.min_cells[c] + env.cfg.hdrm_cells[c];
+      add_promised(base + CLS_MIN_CELLS, env.cfg.min_cells[c], $sformatf("class %0d MIN_CELLS", c));
+      add_promised(base + CLS_HDRM_CELLS, env.cfg.hdrm_cells[c], $sformatf("class %0d HDRM_CELLS", c));
     end
     tb_check(promised > env.cfg.cells,
-             $sformatf("stimulus: the pools promise %0d cells of %0d", promised, env.cfg.cells));
+             $sformatf("the pools read back promise %0d cells, not more than CELLS %0d", promised, env.cfg.cells));
 
     // Flows
     first_flow = env.rng.range(0, env.cfg.flows - NUM_SRC * TRAFFIC_CLASSES * PAIR_FLOWS);
@@ -672,12 +681,16 @@ class agt_test_over_promise extends agt_test;
     tb_info($sformatf("no source beat since cycle %0d, %0d beats taken", quiet_from, beats));
   endtask
 
-  // TVALID high and TREADY low on every source in every cycle
+  // TVALID high and TREADY low in every cycle on every source with a packet.
+  // A source without one fails the stimulus check only, because its TVALID
+  // is low by the driver's choice.
   task check_held();
     int held [NUM_SRC];
+    bit busy [NUM_SRC];
     for (int s = 0; s < NUM_SRC; s++) begin
       held[s] = 0;
-      tb_check(env.src[s].cur != null, $sformatf("stimulus: source %0d has no packet to show at the wait", s));
+      busy[s] = env.src[s].cur != null;
+      tb_check(busy[s], $sformatf("stimulus: source %0d has no packet to show at the wait", s));
     end
     repeat (HELD_CYCLES) begin
       @(posedge env.sys.clk);
@@ -685,9 +698,10 @@ class agt_test_over_promise extends agt_test;
         if (env.src_vif[s].tvalid === 1'b1 && env.src_vif[s].tready === 1'b0) held[s]++;
     end
     for (int s = 0; s < NUM_SRC; s++)
-      tb_check(held[s] == HELD_CYCLES,
-               $sformatf("source %0d not waiting with the buffer full: held in %0d of %0d cycles", s, held[s],
-                         HELD_CYCLES));
+      if (busy[s])
+        tb_check(held[s] == HELD_CYCLES,
+                 $sformatf("source %0d not waiting with the buffer full: held in %0d of %0d cycles", s, held[s],
+                           HELD_CYCLES));
   endtask
 
   // Cells of the packets of class c that have started and not left. A first
