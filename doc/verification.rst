@@ -674,9 +674,10 @@ case_2               the four flows and so their sources, the four    a DISCARD 
                      of the flow without a delay), the pause of
                      class 3 (2,000 to 4,000 cycles)
 case_3               the eight flows, with R1, R2, W1 and W2 on four  X's second packet behind 1,020 to 1,024
-                     different sources and the others on any, one     light packets, Y right after it, W1 and
-                     length of 1,400 to 1,518 bytes, the warm-up      W2 sharing the line with R1 and R2
-                     (3,000 to 5,000 cycles)
+                     different sources, U1 and U2 on those of W1      light packets, Y right after it, W1 and
+                     and W2, X and Y on any, one length of 1,400 to   W2 sharing the line with R1 and R2
+                     1,518 bytes, the warm-up (3,000 to 5,000
+                     cycles)
 flush_in_fetch       the two flows, their tiers and sources, the      the flow's head packet chosen and waiting
                      beats left on the held MAC (2 to 8), the held    in the egress fetch with the lead spent
                      packet (2,048 to 9,216 bytes), the head packet   when the flush comes
@@ -703,7 +704,11 @@ sched_tie_constant   length of 512 to 1,518 bytes, CONST_VALUE, the   from the h
 The sources follow from the flow ids in the scheduling tests (flow modulo 4).
 In ``case_3`` W1 and W2 are kept off the sources of R1 and R2, because their
 128 packets would otherwise queue ahead of the top-ups of R1 and R2 and empty
-list R. The lengths of ``case_3`` keep 22 beats or more per packet, so the
+list R. U1 and U2 share the sources of W1 and W2, as on seed 1. The first
+drawn version put them on any source, and its seed 2, with U1, U2 and R1 on
+one source, gave 1,018 light packets between X's two packets, with every
+decision within the rule check. The draw changed with the fix, so that
+stimulus was not run again with only the sources moved. The lengths of ``case_3`` keep 22 beats or more per packet, so the
 lead holds one decided packet, as it did at 1,500 bytes, on which the limit of
 four for the run of W1 and W2 rests. On the drawn seeds of ``sched_wrap`` and
 the tie tests each first packet has arrived before the next is sent, so a
@@ -1265,7 +1270,14 @@ Some counts repeat where they should not be expected to. Seeds 1 and 2 of
 their stimulus did not depend on the seed. These eight tests were changed
 after this run to draw their free stimulus on every seed but 1 (Section
 "Seeds of the directed tests"), so seed 1 keeps the stimulus of this run and
-seed 2 draws. They have not been run at the top level since.
+seed 2 draws. After the change they were run one test at a time
+(``make top-<test>-seed<n>``), with ``case_4``, ``sched_tie_finish``,
+``sched_horizon``, ``pools_over_promise``, ``ecc_corr_4``, ``ecc_fatal_4``,
+``ecc_regs`` and ``smoke``, and every run passed, ``case_3`` seed 2 after the
+source fix above. Seeds 1 and 2 now differ in count and final cycle in each
+of the eight tests, ``sched_horizon`` reaches ``pace:cp_horizon`` with flows
+filed 4,094, 4,095 and 4,096 slots ahead, and ``case_4`` judges 14,614 of
+its 40,829 decisions on rank on both seeds.
 ``ecc_fatal_2`` and ``ecc_fatal_3`` give the same counts on both seeds and
 both builds. The six backlogged ``sched_fairness`` tests give 199,113
 checks, end in cycle 118,024 and report the same worst early and late

@@ -308,7 +308,9 @@ endclass
 // length (1,400 to 1,518 bytes, so that the lead holds one decided packet as
 // at 1,500) and the warm-up. W1 and W2 are kept off the sources of R1 and R2,
 // because their 128 packets would otherwise queue ahead of the top-ups of R1
-// and R2 and empty list R.
+// and R2 and empty list R. U1 and U2 share the sources of W1 and W2, as on
+// seed 1. A draw that put U1, U2 and R1 on one source gave 1,018 light
+// packets between X's two packets, with every decision within the rule check.
 class agt_case_virtual_time extends agt_sched_case;
   int length     = 1500;
   int depth      = 8;
@@ -329,7 +331,7 @@ class agt_case_virtual_time extends agt_sched_case;
     super.new(name, handle, seed);
   endfunction
 
-  // Flow ids: R1, R2, W1 and W2 each on their own source, the others anywhere
+  // Flow ids: R1, R2, W1 and W2 each on their own source, U1 and U2 with W1 and W2
   protected function void draw_flows();
     int sources[$], slots[$];
     sources = '{0, 1, 2, 3};
@@ -339,8 +341,8 @@ class agt_case_virtual_time extends agt_sched_case;
     r2 = 4 * slots[1] + sources[1];
     w1 = 4 * slots[2] + sources[2];
     w2 = 4 * slots[3] + sources[3];
-    u1 = 4 * slots[4] + rng.range(0, 3);
-    u2 = 4 * slots[5] + rng.range(0, 3);
+    u1 = 4 * slots[4] + sources[2];
+    u2 = 4 * slots[5] + sources[3];
     x  = 4 * slots[6] + rng.range(0, 3);
     y  = 4 * slots[7] + rng.range(0, 3);
   endfunction
