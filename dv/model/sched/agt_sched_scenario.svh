@@ -41,6 +41,7 @@ virtual class agt_sched_scenario;
   agt_sched_env    env;
   agt_sched_tier   model;
   agt_sched_random rng;
+  longint unsigned seed;
   int              checks;
   int              failures;
   int              drain_timeout = 400000;
@@ -51,6 +52,7 @@ virtual class agt_sched_scenario;
   function new(string name, agt_sched_env env, longint unsigned seed = 1);
     this.name = name;
     this.env  = env;
+    this.seed = seed;
     rng       = new(seed);
     model     = new();
   endfunction
@@ -79,16 +81,20 @@ virtual class agt_sched_scenario;
   protected task configure_class(int cls, int prio, int rank, bit lossless = 1,
                                  longint const_value = 0, int min_rate = 0,
                                  int max_rate = 0, int max_burst = 0);
-    bit pslverr;
+    bit     pslverr;
+    longint from;
+    from = env.now();
     env.set_class(cls, 1, prio, lossless, rank, const_value, min_rate, max_rate, max_burst, pslverr);
     check(!pslverr, $sformatf("class %0d configuration accepted", cls));
-    model.set_class(cls, 1, prio, rank, const_value, min_rate, max_rate);
+    model.set_class(cls, 1, prio, rank, const_value, min_rate, max_rate, from, env.now());
   endtask
 
   protected task release_class(int cls);
-    bit pslverr;
+    bit     pslverr;
+    longint from;
+    from = env.now();
     env.set_class(cls, 0, 0, 0, RANK_START_TAG, 0, 0, 0, 0, pslverr);
-    model.set_class(cls, 0, 0, RANK_START_TAG);
+    model.set_class(cls, 0, 0, RANK_START_TAG, 0, 0, 0, from, env.now());
   endtask
 
   protected task configure_tier(int cls, int tier, int inv);
@@ -112,6 +118,38 @@ virtual class agt_sched_scenario;
   protected task send(int flow, int length, output int id);
     env.send(flow, flow_cls[flow], length, id);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Draws from the seed
+  // ---------------------------------------------------------------------------
+  // Seed 1 runs the hand-written stimulus of a directed scenario, so it takes
+  // the written value and draws nothing. Any other seed draws from lo to hi.
+  protected function int seeded(int written, int lo, int hi);
+    return (seed == 1) ? written : rng.range(lo, hi);
+  endfunction
+
+  // count distinct values from lo to hi, in the order drawn
+  protected function void draw_distinct(int count, int lo, int hi, ref int values[$]);
+    int pick;
+    bit used[int];
+    values.delete();
+    while (values.size() < count) begin
+      pick = rng.range(lo, hi);
+      if (used.exists(pick)) continue;
+      used[pick] = 1;
+      values.push_back(pick);
+    end
+  endfunction
+
+  protected function void shuffle(ref int values[$]);
+    int other, value;
+    for (int i = values.size() - 1; i > 0; i--) begin
+      other         = rng.range(0, i);
+      value         = values[i];
+      values[i]     = values[other];
+      values[other] = value;
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Waiting
@@ -601,12 +639,19 @@ endclass
 // Late-activating flow
 // -----------------------------------------------------------------------------
 // Flows 1 to 3 share a tier and are backlogged; flow 4 joins the tier between
-// the second and third decisions. The class is shaped to 10% of the line so
-// decisions are 492 cycles apart and the join falls between them. One FIFO
-// per tier serves flow 4 after the second packets of flows 1 and 2, two
-// places later than WFQ, which is the n - 2 bound for four flows.
+// the second and third decisions. The class is shaped to 10% of the line, so
+// decisions are (L + 20) / 3.125 cycles apart, 436 to 492 for the lengths
+// drawn here, and the join falls between them. One FIFO per tier serves flow
+// 4 after the second packets of flows 1 and 2, two places later than WFQ,
+// which is the n - 2 bound for four flows. Seed 1 runs flows 1 to 4 with
+// 1,518-byte packets and the join 200 cycles after the second start. Other
+// seeds draw the flow ids, and with them the sources, the packet length and
+// the delay of the join.
 class agt_sched_late_flow_test extends agt_sched_scenario;
-  int length = 1518;
+  int length     = 1518;
+  int join_delay = 200;
+  int start_wait = 20000;   // release to the second start, most
+  int flows[$]   = '{1, 2, 3, 4};
 
   function new(string name, agt_sched_env env, longint unsigned seed = 1);
     super.new(name, env, seed);
@@ -619,36 +664,43 @@ class agt_sched_late_flow_test extends agt_sched_scenario;
     int                id, late_id, place, wfq_place;
     longint            released;
 
+    if (seed != 1) draw_distinct(4, 1, 1000, flows);
+    length     = seeded(length, 1344, 1518);
+    join_delay = seeded(join_delay, 100, 200);
+    $display("[sched] %-28s flows %0d, %0d, %0d and %0d, %0d bytes, join %0d cycles after the second start",
+             name, flows[0], flows[1], flows[2], flows[3], length, join_delay);
+
     // 3.125 bytes a cycle in 8.12 and a one-byte burst
     configure_class(0, 0, RANK_START_TAG, 1, 0, 0, 12800, 1);
     configure_tier(0, 0, 64);
-    for (int f = 1; f <= 4; f++) configure_flow(f, 0, 0);
+    foreach (flows[f]) configure_flow(flows[f], 0, 0);
     env.clear_record();
     pause(8'h01);
-    for (int f = 1; f <= 3; f++) begin
-      for (int p = 0; p < 6; p++) send(f, length, id);
-      wait_arrived(6 * f);
+    for (int f = 0; f < 3; f++) begin
+      for (int p = 0; p < 6; p++) send(flows[f], length, id);
+      wait_arrived(6 * (f + 1));
     end
     released = env.now();
     pause(8'h00);
 
     // join after the second packet has started
-    forever begin
+    for (int waited = 0; sent.size() < 2 && waited < start_wait; waited += 8) begin
+      env.wait_cycles(8);
       env.record(record_q);
       departures(record_q, sent);
-      if (sent.size() >= 2) break;
-      env.wait_cycles(8);
     end
-    env.wait_cycles(200);
-    send(4, length, late_id);
+    check(sent.size() >= 2, $sformatf("second packet started within %0d cycles of the release (%0d started)",
+                                      start_wait, sent.size()));
+    env.wait_cycles(join_delay);
+    send(flows[3], length, late_id);
     wait_drained();
 
     env.record(record_q);
     departures(record_q, sent);
     check(sent.size() == 19, $sformatf("%0d of 19 packets sent", sent.size()));
     foreach (expected[i])
-      check(i < sent.size() && sent[i].flow == expected[i],
-            $sformatf("decision %0d goes to flow %0d", i + 1, expected[i]));
+      check(i < sent.size() && sent[i].flow == flows[expected[i] - 1],
+            $sformatf("decision %0d goes to flow %0d", i + 1, flows[expected[i] - 1]));
 
     // WFQ on a link of 10% of the line, the backlog arriving at the release
     wfq = new();
@@ -672,14 +724,24 @@ endclass
 // -----------------------------------------------------------------------------
 // Tag wraparound
 // -----------------------------------------------------------------------------
-// Flows 5 and 8 (0x7FFF) and 6 and 9 (0xFFFF) carry V across 2^32 about every
-// 11 packets. Flow 7 (0x7FFF) sends once at the start and again while V is
-// between 2^31 and 2^32 past its F_prev, modulo 2^32, where a plain serial
+// Flows A and B (0x7FFF) and C and D (0xFFFF) carry V across 2^32 every 14 to
+// 18 packets of A. Flow E (0x7FFF) sends once at the start and again while V
+// is between 2^31 and 2^32 past its F_prev, modulo 2^32, where a plain serial
 // compare would take the stale F_prev for a future tag. The moment is taken
-// from the ideal order, with six more decisions inside that range, and flow 7
+// from the ideal order, with six more decisions inside that range, and E
 // sends once that decision's packet has started, because V moves at the wire.
+// Seed 1 runs flows 5 and 8 in tier 1, 6 and 9 in tier 0 and 7 in tier 2 with
+// 9,216-byte packets, and sends the backlog at once. Other seeds draw the flow
+// ids, the three tiers and one packet length of 7,168 to 9,216 bytes. Their
+// backlog flows send their first packets one at a time in a drawn order, each
+// arrived before the next, so that each list holds its flows in arrival order
+// whatever sources the flows use.
 class agt_sched_wrap_test extends agt_sched_scenario;
-  int                backlog_ids[$];
+  int backlog_ids[$];
+  int length      = 9216;
+  int rejoin_wait = 100000;   // release to the rejoin decision's start, most
+  int flows[$]    = '{5, 8, 6, 9, 7};
+  int tiers[$]    = '{0, 1, 2};
 
   function new(string name, agt_sched_env env, longint unsigned seed = 1);
     super.new(name, env, seed);
@@ -688,37 +750,64 @@ class agt_sched_wrap_test extends agt_sched_scenario;
   virtual task run();
     agt_sched_packet_t record_q[$], backlog_q[$], sent[$];
     longint            fprev, distance, rejoined_at;
-    int                id, rejoin, cut, others;
+    int                starters[$];
+    int                id, rejoin, cut, others, first, a, b, c, d, e;
+
+    if (seed != 1) begin
+      draw_distinct(5, 1, 1000, flows);
+      draw_distinct(3, 0, TIERS - 1, tiers);
+    end
+    length = seeded(length, 7168, 9216);
+    a      = flows[0];
+    b = flows[1];
+    c = flows[2];
+    d = flows[3];
+    e = flows[4];
+    $display("[sched] %-28s flows %0d and %0d in tier %0d, %0d and %0d in tier %0d, %0d in tier %0d, %0d bytes",
+             name, a, b, tiers[1], c, d, tiers[0], e, tiers[2], length);
 
     configure_class(2, 3, RANK_START_TAG);
-    configure_tier(2, 0, 16'hFFFF);
-    configure_tier(2, 1, 16'h7FFF);
-    configure_tier(2, 2, 16'h7FFF);
-    configure_flow(5, 2, 1);
-    configure_flow(8, 2, 1);
-    configure_flow(6, 2, 0);
-    configure_flow(9, 2, 0);
-    configure_flow(7, 2, 2);
+    configure_tier(2, tiers[0], 16'hFFFF);
+    configure_tier(2, tiers[1], 16'h7FFF);
+    configure_tier(2, tiers[2], 16'h7FFF);
+    configure_flow(a, 2, tiers[1]);
+    configure_flow(b, 2, tiers[1]);
+    configure_flow(c, 2, tiers[0]);
+    configure_flow(d, 2, tiers[0]);
+    configure_flow(e, 2, tiers[2]);
     env.clear_record();
 
-    send(7, 9216, id);
+    send(e, length, id);
     wait_drained();
     pause(8'h04);
-    for (int p = 0; p < 30; p++) begin
-      send(5, 9216, id);
-      send(8, 9216, id);
+
+    // first packets one at a time, then the rest
+    first = 0;
+    if (seed != 1) begin
+      starters = '{a, b, c, d};
+      shuffle(starters);
+      foreach (starters[i]) begin
+        send(starters[i], length, id);
+        wait_arrived(i + 2);
+        env.wait_cycles(rng.range(64, 256));
+      end
+      first = 1;
     end
-    for (int p = 0; p < 15; p++) begin
-      send(6, 9216, id);
-      send(9, 9216, id);
+    for (int p = first; p < 30; p++) begin
+      send(a, length, id);
+      send(b, length, id);
+    end
+    for (int p = first; p < 15; p++) begin
+      send(c, length, id);
+      send(d, length, id);
     end
     wait_arrived(91);
     env.record(record_q);
-    foreach (record_q[i]) if (record_q[i].flow != 7) backlog_q.push_back(record_q[i]);
+    foreach (record_q[i]) if (record_q[i].flow != e) backlog_q.push_back(record_q[i]);
     model.ideal_order(backlog_q, backlog_ids);
 
     // first decision with six more inside the range
-    fprev  = 64'd9216 * 16'h7FFF;
+    fprev  = longint'(length) * 16'h7FFF;
     rejoin = -1;
     for (int k = 0; k + 6 < model.ideal_start.size() && rejoin < 0; k++) begin
       rejoin = k;
@@ -728,25 +817,29 @@ class agt_sched_wrap_test extends agt_sched_scenario;
       end
     end
     check(rejoin >= 0, "the backlog carries V into the stale-tag range");
-    $display("[sched] %-28s flow 7 rejoins after decision %0d", name, rejoin);
+    $display("[sched] %-28s flow %0d rejoins after decision %0d", name, e, rejoin);
     if (rejoin < 0) rejoin = 40;
     pause(8'h00);
 
     // once backlog packet rejoin has started, V is inside the range
-    forever begin
+    env.record(record_q);
+    departures(record_q, sent);
+    for (int waited = 0; sent.size() < rejoin + 2 && waited < rejoin_wait; waited += 64) begin
+      env.wait_cycles(64);
       env.record(record_q);
       departures(record_q, sent);
-      if (sent.size() >= rejoin + 2) break;
-      env.wait_cycles(64);
     end
-    send(7, 9216, id);
+    check(sent.size() >= rejoin + 2,
+          $sformatf("decision %0d of the backlog started within %0d cycles of the release (%0d started)",
+                    rejoin, rejoin_wait, sent.size() - 1));
+    send(e, length, id);
     wait_drained();
 
     env.record(record_q);
     departures(record_q, sent);
     check(sent.size() == 92, $sformatf("%0d of 92 packets sent", sent.size()));
 
-    // flow 7 can only cut in after its second arrival
+    // E can only cut in after its second arrival
     cut = -1;
     for (int i = 0; i < rejoin; i++)
       if (i + 1 >= sent.size() || sent[i + 1].id != backlog_ids[i]) begin
@@ -755,7 +848,7 @@ class agt_sched_wrap_test extends agt_sched_scenario;
       end
     check(cut < 0, $sformatf("backlog across 2^32 in the ideal order (first difference at %0d)", cut));
 
-    // at most the decided work and the packet in flight go ahead of flow 7
+    // at most the decided work and the packet in flight go ahead of E
     rejoined_at = -1;
     foreach (record_q[i]) if (record_q[i].id == id) rejoined_at = record_q[i].arrival;
     others = 0;
@@ -763,7 +856,7 @@ class agt_sched_wrap_test extends agt_sched_scenario;
       if (sent[i].id == id) break;
       if (sent[i].first_beat > rejoined_at) others++;
     end
-    check(others <= 3, $sformatf("flow 7 restarts at V (%0d packets went ahead of it)", others));
+    check(others <= 3, $sformatf("flow %0d restarts at V (%0d packets went ahead of it)", e, others));
     replay(record_q);
     check(model.report(name), "tier rules");
     release_class(2);
@@ -979,11 +1072,28 @@ endclass
 // -----------------------------------------------------------------------------
 // Wheel horizon
 // -----------------------------------------------------------------------------
-// After its first 1,024-byte packet each flow is eligible 4,094, 4,095 or
-// 4,096 slots later (PACE_INTERVAL = slots x 1,024). Depending on the phase
-// of the release pointer the flow is filed 4,094 to 4,097 slots ahead, so
-// both the wheel and the parking list are used.
+// Three flows send two packets of L bytes each, paced at 4,094, 4,095 and
+// 4,096 slots a packet (PACE_INTERVAL = slots x 2^20 / L). The second packet
+// is due exactly that many slots after the first packet's last beat, and the
+// wheel files the flow by the slot of its release cycle, RELEASE_LEAD (24)
+// cycles before the due cycle, less the release pointer, the slot of the
+// cycle counter that TIME shows. Each flow's first packet is sent so that its
+// last beat falls 40 to 64 cycles into a slot, so that the due cycle less the
+// lead and the filing, at its decision or at the second packet's activation,
+// both lie in that slot. The flows are then filed exactly 4,094, 4,095 and
+// 4,096 slots ahead: into the last wheel slot, into the parking list, and
+// into the parking list at the horizon. The flows go one at a time, four to
+// six slots apart, so their second packets are due in that order. The seed
+// draws the flow ids, their order, the length (512 to 4,096 bytes) and the
+// place in the slot.
 class agt_sched_horizon_test extends agt_sched_scenario;
+  localparam int TIME_ADDRESS = 32'h00034;
+  localparam int PHASE_FROM   = 32;   // last beat in its slot, least
+  localparam int PHASE_TO     = 96;   // and most
+  int              lengths[4] = '{512, 1024, 2048, 4096};
+  int              slots[3]   = '{4094, 4095, 4096};
+  int              length;
+  int              flows[$];
   agt_sched_pacing meter;
 
   function new(string name, agt_sched_env env, longint unsigned seed = 1);
@@ -991,18 +1101,55 @@ class agt_sched_horizon_test extends agt_sched_scenario;
     meter = new();
   endfunction
 
+  protected function int interval_of(int slot_count);
+    return int'(longint'(slot_count) * 64'd1048576 / longint'(length));
+  endfunction
+
   virtual task run();
     agt_sched_packet_t record_q[$], sent[$];
-    int                intervals[int];
-    int                id;
+    int                intervals[int], first_ids[3], second_ids[3], order[$];
+    int                id, beats, time_value, phase, place, index;
+    bit                error;
+    longint            offset, read_at, read_done, slot, send_at, due[3], departed[3], first_arrival[3];
 
+    draw_distinct(3, 1, 1000, flows);
+    length = lengths[rng.range(0, 3)];
+    beats  = (length + 63) / 64;
     configure_class(0, 0, RANK_START_TAG);
     configure_tier(0, 0, 64);
-    for (int slots = 4094; slots <= 4096; slots++) configure_flow(slots - 4094 + 40, 0, 0, slots * 1024);
+    foreach (flows[i]) begin
+      configure_flow(flows[i], 0, 0, interval_of(slots[i]));
+      intervals[flows[i]] = interval_of(slots[i]);
+      $display("[sched] %-28s flow %0d: %0d bytes, PACE_INTERVAL 0x%06h, %0d slots a packet", name, flows[i],
+               length, interval_of(slots[i]), slots[i]);
+    end
+
+    // TIME less the testbench cycle, to within the read
+    read_at   = env.now();
+    env.apb_read(TIME_ADDRESS, time_value, error);
+    read_done = env.now();
+    check(!error, "TIME read");
+    offset = (longint'(time_value) & 64'hFFFF_FFFF) - (read_at + read_done) / 2;
+
+    // one flow at a time, the first last beat placed in its slot
+    order = '{0, 1, 2};
+    shuffle(order);
     env.clear_record();
-    for (int f = 40; f <= 42; f++) begin
-      send(f, 1024, id);
-      send(f, 1024, id);
+    slot = (env.now() + offset) / SLOT_CYCLES + 2;
+    foreach (order[n]) begin
+      index   = order[n];
+      place   = rng.range(40, 64);
+      send_at = slot * SLOT_CYCLES + place - offset - (beats + 1);
+      if (send_at > env.now()) env.wait_cycles(int'(send_at - env.now()));
+      send(flows[index], length, first_ids[index]);
+      send(flows[index], length, second_ids[index]);
+      for (int waited = 0; waited < 20000; waited += 16) begin
+        env.record(record_q);
+        departures(record_q, sent);
+        if (sent.size() > n) break;
+        env.wait_cycles(16);
+      end
+      slot += 4 + rng.range(0, 2);
     end
     for (int waited = 0; waited < 4097 * SLOT_CYCLES + 20000; waited += 1024) begin
       env.record(record_q);
@@ -1014,12 +1161,35 @@ class agt_sched_horizon_test extends agt_sched_scenario;
     env.record(record_q);
     departures(record_q, sent);
     check(sent.size() == 6, $sformatf("%0d of 6 packets sent", sent.size()));
-    for (int f = 40; f <= 42; f++) intervals[f] = (f - 40 + 4094) * 1024;
     meter.add_record(record_q, intervals);
     meter.target = 1.0;
-    check(meter.report(name), "every packet within a slot of its eligible time");
-    check(sent.size() == 6 && sent[3].flow == 40 && sent[4].flow == 41 && sent[5].flow == 42,
-          "second packets leave in order of eligible time");
+    check(meter.report(name), "every packet within a slot of its due cycle");
+
+    // each flow: the first last beat in its slot, the second packet on time
+    foreach (flows[i]) begin
+      first_arrival[i] = -1;
+      departed[i]      = -1;
+      foreach (record_q[r]) begin
+        if (record_q[r].id == first_ids[i]) first_arrival[i] = record_q[r].arrival;
+        if (record_q[r].id == second_ids[i]) departed[i] = record_q[r].first_beat;
+      end
+      phase  = int'((first_arrival[i] + offset) % SLOT_CYCLES);
+      due[i] = first_arrival[i] + longint'(slots[i]) * SLOT_CYCLES;
+      $display("[sched] %-28s flow %0d: first last beat %0d cycles into its slot, filed %0d slots ahead, second packet due %0d, first beat %0d (%0d)",
+               name, flows[i], phase, slots[i], due[i], departed[i], departed[i] - due[i]);
+      check(first_arrival[i] >= 0 && phase >= PHASE_FROM && phase <= PHASE_TO,
+            $sformatf("stimulus: flow %0d first last beat %0d cycles into its slot, %0d to %0d needed", flows[i],
+                      phase, PHASE_FROM, PHASE_TO));
+      check(departed[i] >= due[i] - PACING_CYCLES && departed[i] <= due[i] + PACING_CYCLES,
+            $sformatf("flow %0d paced at %0d slots: second packet first beat %0d, due %0d", flows[i], slots[i],
+                      departed[i], due[i]));
+    end
+
+    // second packets in order of their due cycles
+    for (int n = 1; n < order.size(); n++)
+      check(departed[order[n]] > departed[order[n - 1]] && due[order[n]] > due[order[n - 1]],
+            $sformatf("second packets of flows %0d and %0d leave in order of their due cycles",
+                      flows[order[n - 1]], flows[order[n]]));
     replay(record_q);
     check(model.report(name), "tier rules");
     release_class(0);
@@ -1075,11 +1245,19 @@ endclass
 // -----------------------------------------------------------------------------
 // Order of equal ranks
 // -----------------------------------------------------------------------------
-// Four lists of class 0 (tiers 0 to 3, one weight) hold two flows each and
-// are loaded while the class is paused. The lists become non-empty from tier
-// 3 down to tier 0, so their PIFO entry order is the reverse of list order.
-// Under a tag program every round of equal tags leaves in list order, tier 0
-// first. Under CONSTANT the lists take turns in entry order, tier 3 first.
+// Four lists of class 0 (four tiers of one weight) hold two flows each and are
+// loaded while the class is paused. The lists become non-empty from the
+// highest tier down, so their PIFO entry order is the reverse of list order.
+// Under a tag program every round of equal tags leaves in list order, lowest
+// tier first. Under CONSTANT the lists take turns in entry order, highest tier
+// first.
+//
+// Seed 1 runs tiers 0 to 3, flows 20 to 27, PRIO 3, 512-byte packets and
+// CONSTANT value 0x12345, and sends the two flows of a list together.
+// Other seeds draw the tiers, the flow ids, the PRIO, the packet length (512
+// to 1,518 bytes), the CONSTANT value and the gaps between the flows. They send
+// one flow at a time, so that each list holds its flows in arrival order
+// whatever sources the flows use.
 class agt_sched_tie_test extends agt_sched_scenario;
   int rank;
   int lists       = 4;
@@ -1087,38 +1265,68 @@ class agt_sched_tie_test extends agt_sched_scenario;
   int packets     = 8;
   int length      = 512;
   int const_value = 32'h0001_2345;
+  int prio        = 3;
+  int tier_ids[$] = '{0, 1, 2, 3};
+  int flow_ids[$] = '{20, 21, 22, 23, 24, 25, 26, 27};
 
   function new(string name, agt_sched_env env, int rank, longint unsigned seed = 1);
     super.new(name, env, seed);
     this.rank = rank;
   endfunction
 
-  protected function int flow_of(int tier, int member);
-    return 20 + per_list * tier + member;
+  protected function int flow_of(int list, int member);
+    return flow_ids[per_list * list + member];
+  endfunction
+
+  // place of a flow's list in list order
+  protected function int list_of_flow(int flow);
+    foreach (tier_ids[k]) if (tier_ids[k] == model.flow_tier[flow]) return k;
+    return -1;
   endfunction
 
   virtual task run();
     agt_sched_packet_t record_q[$], sent[$];
-    int                id, round_size, tier, previous, wrong, first_tier;
+    int                id, round_size, list, previous, wrong, first_list, count;
     bit                seen[int];
 
-    configure_class(0, 3, rank, 1, const_value);
-    for (int t = 0; t < lists; t++) begin
-      configure_tier(0, t, 64);
-      for (int m = 0; m < per_list; m++) configure_flow(flow_of(t, m), 0, t);
+    if (seed != 1) begin
+      draw_distinct(lists, 0, TIERS - 1, tier_ids);
+      tier_ids.sort();
+      draw_distinct(lists * per_list, 1, 1000, flow_ids);
+      length      = rng.range(512, 1518);
+      const_value = int'(rng.next());
+      prio        = rng.range(0, 7);
+    end
+    $display("[sched] %-28s tiers%s, PRIO %0d, %0d bytes, CONSTANT value 0x%08h", name, ids_text(tier_ids), prio,
+             length, const_value);
+
+    configure_class(0, prio, rank, 1, const_value);
+    for (int k = 0; k < lists; k++) begin
+      configure_tier(0, tier_ids[k], 64);
+      for (int m = 0; m < per_list; m++) configure_flow(flow_of(k, m), 0, tier_ids[k]);
     end
     env.clear_record();
     pause(8'h01);
 
-    // one list at a time, tier 3 first
-    for (int t = lists - 1; t >= 0; t--) begin
-      for (int m = 0; m < per_list; m++) send(flow_of(t, m), length, id);
-      wait_arrived(per_list * (lists - t));
-      env.wait_cycles(64);
+    // one list at a time on seed 1, else one flow at a time, the highest tier first
+    count = 0;
+    for (int k = lists - 1; k >= 0; k--) begin
+      for (int m = 0; m < per_list; m++) begin
+        send(flow_of(k, m), length, id);
+        count++;
+        if (seed != 1) begin
+          wait_arrived(count);
+          env.wait_cycles(rng.range(64, 256));
+        end
+      end
+      if (seed == 1) begin
+        wait_arrived(count);
+        env.wait_cycles(64);
+      end
     end
     for (int p = 1; p < packets; p++)
-      for (int t = lists - 1; t >= 0; t--)
-        for (int m = 0; m < per_list; m++) send(flow_of(t, m), length, id);
+      for (int k = lists - 1; k >= 0; k--)
+        for (int m = 0; m < per_list; m++) send(flow_of(k, m), length, id);
     // the rule check knows a decision only to within the lead, so every
     // list must be surely listed that long before the release
     wait_arrived(lists * per_list * packets);
@@ -1137,9 +1345,9 @@ class agt_sched_tie_test extends agt_sched_scenario;
       for (int r = 0; r * round_size < sent.size(); r++) begin
         previous = -1;
         for (int i = r * round_size; i < (r + 1) * round_size && i < sent.size(); i++) begin
-          tier = model.flow_tier[sent[i].flow];
-          if (tier < previous) wrong++;
-          previous = tier;
+          list = list_of_flow(sent[i].flow);
+          if (list < previous) wrong++;
+          previous = list;
         end
       end
       $display("[sched] %-28s first %0d departures from tiers%s, %0d out of list order within a round of equal tags",
@@ -1147,15 +1355,15 @@ class agt_sched_tie_test extends agt_sched_scenario;
       check(wrong == 0, $sformatf("equal tags served in list order (%0d departures out of order)", wrong));
     end else begin
       // the first decisions visit every list once, in entry order
-      first_tier = (sent.size() > 0) ? model.flow_tier[sent[0].flow] : -1;
+      first_list = (sent.size() > 0) ? list_of_flow(sent[0].flow) : -1;
       for (int i = 0; i < lists && i < sent.size(); i++) begin
-        tier = model.flow_tier[sent[i].flow];
-        if (seen.exists(tier) || tier != lists - 1 - i) wrong++;
-        seen[tier] = 1;
+        list = list_of_flow(sent[i].flow);
+        if (seen.exists(list) || list != lists - 1 - i) wrong++;
+        seen[list] = 1;
       end
       $display("[sched] %-28s first %0d departures from tiers%s", name, lists, tiers_text(sent));
-      check(wrong == 0 && first_tier == lists - 1,
-            "lists of one CONSTANT value take turns in entry order, tier 3 first");
+      check(wrong == 0 && first_list == lists - 1,
+            "lists of one CONSTANT value take turns in entry order, highest tier first");
     end
     check_ideal(record_q);
     replay(record_q);
@@ -1168,6 +1376,13 @@ class agt_sched_tie_test extends agt_sched_scenario;
     text = "";
     for (int i = 0; i < lists && i < sent.size(); i++)
       text = {text, $sformatf(" %0d", model.flow_tier[sent[i].flow])};
+    return text;
+  endfunction
+
+  protected function string ids_text(int ids[$]);
+    string text;
+    text = "";
+    foreach (ids[i]) text = {text, $sformatf(" %0d", ids[i])};
     return text;
   endfunction
 endclass
