@@ -416,15 +416,9 @@ a port or the APB for good.
   reset are outside the proofs. The free-list proofs run without ECC errors
   and without the rest of agt_cellbuf (Agouti-TM Formal Verification,
   Section 5).
-- In eight directed top-level tests (`case_2`, `case_3`, `flush_in_fetch`,
-  `pause_budget`, `sched_late_flow`, `sched_wrap`, `sched_tie_start`,
-  `sched_tie_constant`) the second seed repeats the first, with the same
-  check count and final cycle (`make top`).
-- `sched_horizon` no longer reaches the cover point `pace:cp_horizon` (a
-  filing exactly 4,096 slots ahead) at the top level. `make unit-pace`
-  reaches it.
-- `case_4` passed its rule check with none of its 26,181 decisions judged on
-  rank, because a class has a minimum rate (`make top`).
+- The first phase of `case_4` judges none of its decisions on rank, because
+  a class has a minimum rate throughout it. Its second phase must have at
+  least 10,000 decisions judged on rank (`make top`).
 - Verilator's line coverage counts lines inside procedural blocks only, so
   continuous assignments are measured through their branch points at most.
   Toggle and expression coverage are not collected. The branch counter of an
@@ -449,8 +443,9 @@ a port or the APB for good.
 - When MIN_CELLS, HDRM_CELLS and SHARED_CELLS together promise more than
   CELLS, a firmware error that the specification names, admitted packets can
   wait for a free cell, and every source waits behind them until stored
-  packets leave. Nothing is dropped or overwritten. This was found by reading
-  the RTL, and no test runs it.
+  packets leave. Nothing is dropped or overwritten. `pools_over_promise`
+  (`make top`) fills the buffer with such pools and checks that every
+  source waits, resumes and drains without a loss.
 - The packet-free walker frees about one cell every three cycles, one packet
   at a time.
 - The text of eight mutant rows (M02, M07, M15, M18, M22, M26, M27 and M33)
