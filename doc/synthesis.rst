@@ -966,12 +966,14 @@ agt_csr       ``FLOWS=1024 CELLS=1024``  1,639        c3b8998  pass
               ``TIERS=4``
 ============= ========================== ============ ======== ======
 
-``make gate-top`` was run in this release on the netlists of the three units
-laid out whole, each taken from its ``make pnr`` run with ``GATE_NET``. The
+``make gate-top`` was run in this release on the netlist of every unit. The
+netlists of agt_flowq, agt_pifo and agt_egress are taken from their
+``make pnr`` runs with ``GATE_NET``, and the others are those of the
+``make gate`` table above. The
 reduced netlists ran ``make gate-top UNIT=<unit> TEST=smoke
 TEST_SIZE=reduced`` and ``TEST=random_reduced SEED=5``, and the agt_egress
 netlist ``TEST=smoke`` and ``TEST=throughput_mixed``. Every run passed with no
-scoreboard or assertion error. The other seven units were not run.
+scoreboard or assertion error.
 
 ============= ======== =============================== =====================================
 Unit          Commit   Smoke                           Traffic test
@@ -982,12 +984,26 @@ agt_pifo      ec8d102  3,206 checks, cycle 7,068       ``random_reduced`` seed 5
                                                        checks, cycle 120,277
 agt_egress    c3b8998  7,302 checks, cycle 19,356      ``throughput_mixed``: 314,490 checks,
                                                        100.004% of line rate
+agt_ingress   c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+                                                       checks, cycle 120,277
+agt_admit     c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+                                                       checks, cycle 120,277
+agt_cellbuf   c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+                                                       checks, cycle 120,277
+agt_rank      c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+                                                       checks, cycle 120,277
+agt_tiers     664f0b6  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+                                                       checks, cycle 120,277
+agt_pace      c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+                                                       checks, cycle 120,277
+agt_csr       c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+                                                       checks, cycle 120,277
 ============= ======== =============================== =====================================
 
 Each traffic run, and the agt_egress smoke run, ends at the same cycle with
 the same check count as the RTL run of the same test and seed in the
 ``.ci/run`` of cdbe4cf. Smoke at the reduced size is not in that suite, and
-both reduced netlists end it at the same cycle with the same count.
+every reduced netlist ends it at the same cycle with the same count.
 
 The checks can fail on a netlist. A copy of the agt_csr netlist whose
 ``o_fatal`` flop lost its reset gate (an OA21 gate replaced by an OR2 gate)

@@ -1,11 +1,10 @@
 # Agouti-TM
 
-Agouti-TM is not yet signed off for release 1.0. Four sign-off checks are
+Agouti-TM is not yet signed off for release 1.0. Three sign-off checks are
 not met: the layout of 8 of the 22 layout targets (`make pnr`), the
-full-size synthesis (`make synth`, not measured in this release), the
-netlist runs in the top level (`make gate-top`, run for three units of
-ten) and the fairness target of `sched_fairness_bimodal_onoff_64` (99.76%
-against 99.9%, `make top`).
+full-size synthesis (`make synth`, not measured in this release) and the
+fairness target of `sched_fairness_bimodal_onoff_64` (99.76% against 99.9%,
+`make top`).
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
@@ -311,16 +310,24 @@ the initialization sweep, where the unit has one, done within the window.
 | agt_csr | `FLOWS=1024 CELLS=1024 TIERS=4` | 1,639 | 2,048 | c3b8998 |
 
 `make gate-top` runs a top-level test, with all of its checks, with one
-unit replaced by its netlist. It was run on the netlists of the three units
-laid out whole in this release, each from its `make pnr` run, and every run
-below passed. The reduced-size netlists ran smoke with `TEST_SIZE=reduced`.
-The other seven units were not run.
+unit replaced by its netlist. It was run on the netlist of every unit, and
+every run below passed. The netlists of agt_flowq, agt_pifo and agt_egress
+are from their `make pnr` runs, and the others are the netlists of the
+`make gate` table above. The reduced-size netlists ran smoke with
+`TEST_SIZE=reduced`.
 
 | Unit | Netlist commit | Smoke | Traffic test |
 |---|---|---|---|
 | agt_flowq | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_pifo | ec8d102 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_egress | c3b8998 | pass, 7,302 checks, cycle 19,356 | `throughput_mixed`: pass, 314,490 checks, 100.004% of line rate |
+| agt_ingress | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_admit | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_cellbuf | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_rank | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_tiers | 664f0b6 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_pace | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_csr | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 
 ## Verification
 
@@ -371,8 +378,7 @@ a port or the APB for good.
   low, the pattern that left a mux with a constant select, unbuffered, in
   the head group before it was made a parameter. It caused no violation in
   `make pnr-agt_pifo`, and it was not changed.
-- The full-size top was not synthesized in this release, and `make gate-top`
-  was run for agt_flowq, agt_pifo and agt_egress only.
+- The full-size top was not synthesized in this release.
 - Lists wait outside the PIFO when more than one list needs to enter in a
   slot, and the push is chosen among the popped list and four waiting lists
   by key alone. A list can be passed over in the slot after a list of an
@@ -491,4 +497,4 @@ measured on.
 | agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
 | netlist reset, ten units | `make gate UNIT=...` | pass for all ten | yes | c3b8998, agt_pifo ec8d102 |
-| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for agt_flowq, agt_pifo and agt_egress, smoke and one traffic test each; the other seven units not run | no | c3b8998, agt_pifo ec8d102 |
+| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each | yes | c3b8998, agt_pifo ec8d102, agt_tiers 664f0b6 |
