@@ -122,9 +122,9 @@ File                           Lines     Reason
 ``agt_flowq_flush.sv``         84-86     flush state encoding 3 is never assigned
 ``agt_pace_event.sv``          473       configuration state encodings 4 to 7 are
                                          never assigned
-``agt_rank.sv``                501       configuration state encodings 6 and 7 are
+``agt_rank.sv``                504       configuration state encodings 6 and 7 are
                                          never assigned
-``agt_tiers_node.sv``          225-227   scrub state encoding 3 is never assigned
+``agt_tiers_node.sv``          228-230   scrub state encoding 3 is never assigned
 ============================== ========= ==========================================
 
 Nine files hold an ``ifndef SYNTHESIS`` block and are not listed with the
@@ -371,7 +371,11 @@ the write clock inverter in ``rtl/prim``, and the head group of
 figures of the current revision. The ``.ci/run`` of cdbe4cf gave 99.9% of
 lines (1,705 of 1,706), 99.9% of blocks (745 of 746) and 99.4% of branches
 (978 of 984) overall, with agt_rank the lowest at 96.8% of branches (60 of
-62), and every unit passed.
+62), and every unit passed. The ``.ci/run`` of 004fc08, after the tier node
+scrubber change and the new and changed top-level tests, gave 99.9% of lines
+(1,708 of 1,709), 99.9% of blocks (746 of 747) and 99.4% of branches (980 of
+986) overall, agt_tiers at 100% of each, and agt_rank again the lowest at
+96.8% of branches.
 
 An earlier coverage run left ``rtl/prim`` at 80.4% of lines, because
 ``unit-ram`` builds the RAM macro wrappers, whose constant sizing functions

@@ -1115,7 +1115,14 @@ register-file wrapper and the head group of agt_pifo changed after a49dee9,
 so these figures were not measured on the current revision. A full
 ``.ci/run`` of cdbe4cf, with those changes, gave the same pass counts, the
 same fairness, pacing, rate, latency, throughput and shaper figures and the
-same cover point count.
+same cover point count. A full ``.ci/run`` of 004fc08, after the tier node
+scrubber change and the test changes of Section "Seeds of the directed
+tests", passed with 48 of 48 unit runs and 166 of 167 top-level runs, the
+one failure being the known failure ``sched_fairness_bimodal_onoff_64``
+(99.7605%). It gave the same fairness, pacing, rate, latency, throughput and
+shaper figures, except ``sched_horizon``, whose new stimulus gives 6 of 6
+packets within 256 cycles, none early and the worst 42 cycles late, and 119
+of 119 cover points.
 
 Every unit testbench passed on every seed, 48 runs in all. The figures that
 each log prints on its last lines are listed below, per seed in the order of

@@ -75,9 +75,10 @@ tools and calls it.
 | `make gate UNIT=NAME` | the unit's netlist in Icarus from X through reset, every control output checked, outside CI |
 | `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its netlist, outside CI |
 
-A whole `.ci/run` on a clean clone of cdbe4cf, with an empty HOME, passed
-with status 0 in 29 minutes on the 8-core, 24 GiB build machine, with
-`make gate-top` runs of two jobs beside it for part of the time.
+A whole `.ci/run` on a clean clone of 004fc08, with an empty HOME, passed
+with status 0 in 38 minutes on the 8-core, 24 GiB build machine, with
+`make gate-top` runs of two jobs, two at a time, beside it for most of the
+time. The run before it, on cdbe4cf, took 29 minutes.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
@@ -140,7 +141,7 @@ that reach each cover point.
 
 ## Measured results
 
-The figures below were measured on cdbe4cf by the make target named in each
+The figures below were measured on 004fc08 by the make target named in each
 row, within the whole `.ci/run` above, at the default size. The targets are
 the requirements' figures.
 
@@ -153,7 +154,7 @@ the requirements' figures.
 | Fairness, 64-byte packets | 99.9% within 1.47 us of exact WFQ | 100% (decreasing, backlogged), 99.76% (bimodal, idle and reactivating) | 1 of 2 | `make top` (sched_fairness_*_64) |
 | Work sent after a pause, beyond the packet in flight and two packets | the lead, 16 beats | within it | yes | `make top` (pause_budget, pause, sched_pause) |
 | Pacing below saturation | 99% within 640 ns of the due cycle | 100%, none early, worst 237 cycles late, and 100% beside unpaced traffic | yes | `make top` (sched_pacing, sched_pacing_mixed) |
-| Pacing at the wheel horizon | within 640 ns of the due cycle | 6 of 6, none early, worst 104 cycles late | yes | `make top` (sched_horizon) |
+| Pacing at the wheel horizon | within 640 ns of the due cycle | 6 of 6, none early, worst 42 cycles late, with flows filed 4,094, 4,095 and 4,096 slots ahead | yes | `make top` (sched_horizon) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 29.76, 20.14 and 60.02 Gb/s | yes, within 1% | `make top` (shaper) |
 | Initialization after reset | about 16,400 cycles | 16,391 cycles | yes | `make top` (smoke) |
 | Line and branch coverage of every unit (blocks for information) | 90% | lines 99.8% to 100%, blocks 99.5% to 100%, branches 96.8% to 100% | yes | `make coverage` |
@@ -331,13 +332,13 @@ are from their `make pnr` runs, and the others are the netlists of the
 
 ## Verification
 
-The checks below were run in the whole `.ci/run` on cdbe4cf.
+The checks below were run in the whole `.ci/run` on 004fc08.
 
 | Check | Make target | Result |
 |---|---|---|
 | Lint and elaboration | `make lint`, `make elab` | pass |
 | Unit testbenches (ten units, the cell audit, the RAM macro tilings and the scheduling models) | `make unit` | 48 of 48 runs pass (14 testbenches) |
-| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 164 of 165 runs pass, and the one failure is the known failure `sched_fairness_bimodal_onoff_64` |
+| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 166 of 167 runs pass, and the one failure is the known failure `sched_fairness_bimodal_onoff_64` |
 | Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 96.8% of branches (agt_rank), and 99.9%, 99.9% and 99.4% overall |
 | agt_pifo at 8 entries in 13 induction tasks, bmc to depth 8 and 12 covers, and its order under class table changes (`class_change`, bmc to depth 10). The free list at 16 and at 8 cells by induction, bmc to depth 22 and 6 covers. The same properties as SVA in Verilator | `make formal` | 22 of 22 jobs pass |
 | 30 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 27 killed by their unit tests, 3 proved equivalent by eqy, none waived |
@@ -466,13 +467,13 @@ measured on.
 
 | Check | Make target | Result | Met | Commit |
 |---|---|---|---|---|
-| lint | `make lint` | pass | yes | cdbe4cf |
-| elab | `make elab` | pass | yes | cdbe4cf |
-| test | `make test` | unit 48 of 48 runs, top 164 of 165 runs, with `sched_fairness_bimodal_onoff_64` at 99.76% against 99.9% | no | cdbe4cf |
-| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 96.8% of lines, blocks and branches | yes | cdbe4cf |
-| formal | `make formal` | 22 of 22 jobs | yes | cdbe4cf |
-| mutants | `make mutants` | 30 rows, 27 killed, 3 proved equivalent, none waived | yes | cdbe4cf |
-| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 29 minutes | yes | cdbe4cf |
+| lint | `make lint` | pass | yes | 004fc08 |
+| elab | `make elab` | pass | yes | 004fc08 |
+| test | `make test` | unit 48 of 48 runs, top 166 of 167 runs, with `sched_fairness_bimodal_onoff_64` at 99.76% against 99.9% | no | 004fc08 |
+| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 96.8% of lines, blocks and branches | yes | 004fc08 |
+| formal | `make formal` | 22 of 22 jobs | yes | 004fc08 |
+| mutants | `make mutants` | 30 rows, 27 killed, 3 proved equivalent, none waived | yes | 004fc08 |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 38 minutes with `make gate-top` runs beside it | yes | 004fc08 |
 | full-size synthesis and timing | `make synth` | not measured in this release | no | |
 | agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
 | agt_admit layout | `make pnr-agt_admit` | not run on the RTL of this release | no | |
