@@ -879,7 +879,7 @@ class agt_test_over_promise extends agt_test;
     env.wait_cycles(pause_at);
     tb_check(!env.sources_idle(), "stimulus: traffic over before the pause of the lossy classes");
     pause_lossy(24 * env.cfg.cells);
-    while (!env.sources_idle()) @(posedge env.sys.clk);
+    env.wait_sources();
   endtask
 
   // ---------------------------------------------------------------------------
