@@ -241,9 +241,11 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 
 The RTL of each passing target is unchanged from the commit of its run to
 the final commit. Between those commits the RTL changed only by the write
-clock inverter of 1e79bb9, which no target run before it holds, and by the
-agt_pifo head group change of ec8d102 and the agt_tiers scrubber change of
-d0be405, each of which touches no other target. The
+clock inverter of 1e79bb9, which no target run before it holds, by the
+assertions of d72147e in the RAM macro wrappers, which synthesis does not
+read, and by the agt_rank start tag change of 0ae7faf, the agt_pifo head
+group change of ec8d102 and the agt_tiers scrubber change of d0be405, each of
+which touches no other target. The
 `make pnr-agt_cellbuf_links` run on abe9e35 failed on 4 slew violations of up
 to 480 ps at the one mapped write clock inverter that clock tree synthesis
 had copied per macro, which the inverter cell of each macro removed.
@@ -332,7 +334,11 @@ are from their `make pnr` runs, and the others are the netlists of the
 
 ## Verification
 
-The checks below were run in the whole `.ci/run` on 004fc08.
+The checks below were run in the whole `.ci/run` on 004fc08. The one later
+change to the testbench (daf22b4) makes `pools_over_promise` wait for its
+sources with the environment's bounded wait. `make top-pools_over_promise-seed1`
+and `-seed2` were run again on daf22b4 and passed with the same check counts
+and final cycles as in the `.ci/run`.
 
 | Check | Make target | Result |
 |---|---|---|
@@ -497,5 +503,5 @@ measured on.
 | agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
 | agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
-| netlist reset, ten units | `make gate UNIT=...` | pass for all ten | yes | c3b8998, agt_pifo ec8d102 |
+| netlist reset, ten units | `make gate UNIT=...` | pass for all ten | yes | c3b8998, agt_pifo ec8d102, agt_tiers 664f0b6 |
 | netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each | yes | c3b8998, agt_pifo ec8d102, agt_tiers 664f0b6 |
