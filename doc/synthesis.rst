@@ -64,13 +64,15 @@ Layout
 
 The requirements allow a block past 40,000 cells to be laid out at reduced
 sizes or unit by unit. The reduced top (``FLOWS=1024 CELLS=1024 TIERS=4``) is
-past that limit, since ``agt_ingress`` and ``agt_egress`` alone have 49,975
-cells after synthesis and neither depends on the flow or cell count. About
-30,000 cells route in an hour on the build machines, and 60,000 take 18 GB
-of the 24 GB of the machine, so no single layout run may be larger than about
-50,000 cells. ``make pnr`` therefore lays out the units one by one, each at
-the parameters that ``agt_top`` gives it at the reduced size. The units laid
-out whole are listed below.
+past that limit, since ``agt_ingress`` and ``agt_egress`` alone have 48,718
+cells after synthesis and neither depends on the flow or cell count. The
+count is the sum of 26,667 cells from ``make synth UNIT=agt_ingress`` on
+c3b8998 and 22,051 from ``make synth UNIT=agt_egress`` on a49dee9 (section 7).
+About 30,000 cells route in an hour on the build machines, and 60,000 take
+18 GB of the 24 GB of the machine, so no single layout run may be larger than
+about 50,000 cells. ``make pnr`` therefore lays out the units one by one,
+each at the parameters that ``agt_top`` gives it at the reduced size. The
+units laid out whole are listed below.
 
 ============== ================================== ==================================
 Unit           Parameters                         ``make pnr`` target
@@ -205,8 +207,9 @@ fits narrow arrays to its 64-bit word in two ways.
   column of mostly empty macros.
 
 The tilings at full size and at the ``make pnr`` size are listed below. The
-counts were read from the elaborated top (``read_slang`` with
-``AGT_ASAP7_MACROS``, then a count of macro cells). Widths at the reduced size
+counts are a hand count of the macro cells in the elaborated top
+(``read_slang`` with ``AGT_ASAP7_MACROS``), made outside any make target, and
+no target checks them. Widths at the reduced size
 are smaller where a field holds a flow or cell index, so some arrays pack
 further there. The last column gives the ``READ_LATENCY`` of each array
 (section 4).
@@ -236,12 +239,19 @@ csr flow bytes                  16384 x 48       one column                     
 **Total**                                                                             **1,426**    **122**
 =============================== ================ ==================================== ============ ============== =======
 
-The full-size instance holds 256 SRAM macros and 1,170 register-file macros,
-against 256 and 1,842 before packing and splitting. The reduced one holds 32
-and 90, against 32 and 161.
+By the same hand count the full-size instance holds 256 SRAM macros and
+1,170 register-file macros, against 256 and 1,842 before packing and
+splitting, and the reduced one holds 32 and 90, against 32 and 161.
+
+The table leaves out two arrays. The agt_ingress staging RAM (64 x 512) is
+eight register-file macros at both sizes (section 7), and the four 128 x 64
+bit maps of ``agt_cellbuf_audit`` are one register-file macro each at full
+size and flops at the ``make pnr`` size. With them the totals are 1,438 and
+130, which equal the sums of the macro counts of the ``make synth`` unit runs
+on the RTL of this release (section 7).
 
 The tiers queue RAM is at least 128 words deep at every size (``agt_tiers``
-datasheet, section 4), so at the ``make pnr`` size it is one macro and not
+datasheet, section 5), so at the ``make pnr`` size it is one macro and not
 1,376 bits of flops, and the unit has one structure at both sizes. Its count
 there is from ``make synth UNIT=agt_tiers SYN_PARAMS="FLOWS=1024 TIERS=4"``,
 and the other rows were not read again. Every other array of agt_tiers is a
@@ -456,10 +466,14 @@ are given for completeness and are not a check.
 Results
 =======
 
-The figures below are from the RTL of this revision unless stated, at the
-default size, each measured by the make target given. The slack is the worst
-setup slack at the WC corner before placement (section 6), and a cell count
-is standard cells after synthesis. The buffered column is an estimate.
+The figures below are the first runs of this release at the default size,
+each measured by the make target given. Every row predates later changes to
+its unit or to the RAM wrappers, and none of them holds for the RTL of this
+release. The runs on that RTL are in the last table of this section, and the
+agt_top row is from an earlier revision, as given below the table. The slack
+is the worst setup slack at the WC corner before placement (section 6), and
+a cell count is standard cells after synthesis. The buffered column is an
+estimate.
 
 ============= ========= ====== =========== ============= ==================================== ================================
 Unit          Cells     Macros As mapped   Buffered      Worst path as mapped (start, end)    Target
@@ -483,8 +497,9 @@ agt_ingress   28,460    8      +442.0      +442.0        ``i_fatal`` to ``o_src_
                                                          (port to port)
 agt_egress    21,515    0      +204.6      +204.6        ``i_pop_ev`` to ``o_budget_ok``      ``make synth UNIT=agt_egress``
                                                          (port to port)
-agt_top       963,170   1,438  +299.9      +300.6        PIFO group 1 ``o_le`` flags to       ``make synth``
-                                                         ``u_tiers.u_wait.entry_r``
+agt_top       963,170   1,438  +299.9      +300.6        PIFO group 1 ``o_le`` flags to       ``make synth`` on the RTL of
+                                                         ``u_tiers.u_wait.entry_r``           52e99b9, not valid for this
+                                                                                              release
 ============= ========= ====== =========== ============= ==================================== ================================
 
 The agt_rank and agt_csr rows were measured while the inverse weight table
@@ -532,7 +547,7 @@ modules, and peaked at 0.8 GB. The earlier RTL held the whole record in one
 array with five full-width read ports, and ABC did not finish the agt_tiers
 module in 45 minutes. The record data is now split by field into register
 files that carry only the ports each field needs (``agt_tiers`` datasheet,
-section 5), which also cuts the data read multiplexers from 680 bits wide
+section 6), which also cuts the data read multiplexers from 680 bits wide
 per list to 240. The register files hold 253,809 of the unit's cells. Their
 reads and writes are one-hot AND-OR selects, because binary multiplexer
 trees of the same register files gave 341,600 cells (376,406 for the unit,
@@ -546,7 +561,7 @@ made at least 128 words deep, so it is one ``fakeregfile_128x64`` as at full
 size instead of a flop array. The push contest no longer compares the
 push-back key after the record multiplexer. The earliest waiting entry is
 compared with the first next value of every list from flops, and ``i_pop``
-only selects the result (``agt_tiers`` datasheet, section 2.3). The cell
+only selects the result (``agt_tiers`` datasheet, section 2.2). The cell
 counts per part are given below, read from ``synth_stat.txt``, where each
 macro counts as one cell.
 
@@ -604,8 +619,9 @@ netlists were therefore not checked.
 
 The worst path of agt_admit crosses the unit, from the admission request to
 the lossless hold, within the 1,000 ps that the unit constraints leave a
-path from input to output. It continues into the agt_ingress merge, so its
-timing is set by the full-size top run below.
+path from input to output. It continues into the agt_ingress merge, so only
+a full-size top run times it whole, and the top run below is of an earlier
+revision.
 
 agt_ingress stages the data of its beats in one 64 x 512 RAM (eight
 ``fakeregfile_128x64`` macros) and keeps only 41 bits of control per staged
@@ -627,19 +643,21 @@ pending table (``agt_ingress_pend``)          1,158     1,158     231
 total                                         139,596   28,468    4,692
 ============================================= ========= ========= =========
 
-The agt_top row is from this revision's RTL except the reset of the
-agt_cellbuf link read uncorrectable flag, which was added after the run. No
-endpoint fails setup at either corner. The worst path crosses two units: from
-the PIFO's comparison flags through the tiers push-back compare into a
-waiting-set entry. The run took 65 minutes in Yosys and ABC, peaking at
-3.3 GB. The fast-corner hold figure before clock tree synthesis is -3.1 ps,
-at a RAM wrapper write register to its macro pin, as in the units. An
-earlier run, with the tiers record register files as binary multiplexers,
-the agt_ingress staging FIFOs in flops, the earlier lossless hold and every
-array at read latency 1, gave 1,142,675 cells, 1,430 macros and +305.6 ps on
-the same path. The new path from the admission request to the lossless hold
-and on into the agt_ingress merge is in this run and is not among the 20
-worst endpoints.
+The agt_top row was measured on an earlier revision, the RTL of 52e99b9,
+which is that of 16e4ea5 without the reset of the agt_cellbuf link read
+uncorrectable flag (82cce20). Since then 39 RTL files have changed, and the
+row is not valid for this release. The full-size top was not synthesized on
+the RTL of this release. In the run on 52e99b9 no endpoint fails setup at
+either corner. The worst path crosses two units, from the PIFO's comparison
+flags through the tiers push-back compare into a waiting-set entry. The run
+took 65 minutes in Yosys and ABC, peaking at 3.3 GB. The fast-corner hold
+figure before clock tree synthesis is -3.1 ps, at a RAM wrapper write
+register to its macro pin, as in the units. An earlier run, with the tiers
+record register files as binary multiplexers, the agt_ingress staging FIFOs
+in flops, the earlier lossless hold and every array at read latency 1, gave
+1,142,675 cells, 1,430 macros and +305.6 ps on the same path. The path from
+the admission request to the lossless hold and on into the agt_ingress merge
+is in the run on 52e99b9 and is not among its 20 worst endpoints.
 
 The total after the change counts the eight macros. The worst paths of
 agt_ingress run from ``i_fatal`` through the staging write arbiter to
@@ -650,12 +668,16 @@ The units were synthesized again after the 1R1W macros moved to
 falling-edge writes and the wrappers gained their reset (section 4), and
 agt_rank, agt_csr, agt_tiers, agt_pifo and agt_egress again after the
 scheduling and weight table changes. The table below gives these runs, each
-with the commit it was measured on. The RTL of each unit is unchanged since
-its row's commit except for the write clock inverter of commit 1e79bb9
-(section 4.1), which changed ``agt_ram_1r1w_macro`` after the runs of every
-unit with register-file macros, that is every unit but agt_pifo and
-agt_egress, and for the agt_pifo head group change of ec8d102 after the
-agt_pifo row. The main table above keeps the earlier figures.
+with the commit it was measured on. Four later changes touch the RTL of these
+rows. The write clock inverter of 1e79bb9 (section 4.1) changed
+``agt_ram_1r1w_macro`` after the runs of every unit with register-file
+macros, that is every unit but agt_pifo and agt_egress. The head group change
+of ec8d102 came after the agt_pifo row, and the tier node scrubber change of
+d0be405 (``agt_tiers_node.sv``) after both agt_tiers rows. The rows on
+a22dbd8 and a49dee9 also predate d72147e, which added assertions to both RAM
+macro wrappers inside ``ifndef SYNTHESIS`` and so changed nothing that
+synthesis reads. The runs after these changes are in the next table. The
+main table above keeps the earlier figures.
 
 =========== ============ ======= ====== =========== =========== ====================================== ==========
 Unit        Parameters   Cells   Macros As mapped   Buffered    Worst path as mapped (start, end)      RTL
@@ -793,11 +815,32 @@ Target                             Instances /      Setup WC / BC        Hold WC
 ================================== ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
-commit of its run. Between those commits the RTL changed only by the write
-clock inverter of 1e79bb9, which no target run before it holds, and by the
-agt_pifo head group change of ec8d102 and the agt_tiers scrubber change of
-d0be405, each of which touches no other target. The
-``make pnr-agt_cellbuf_links`` run on abe9e35 failed on 4 slew violations
+commit of its run. The RTL changes after a49dee9, the earliest commit of a
+passing run, are listed below with the layout targets whose design contains
+the changed modules.
+
+========= ========================================== ========================== ================================
+Commit    Change                                     Files                      Layout targets
+========= ========================================== ========================== ================================
+0ae7faf   start tag weight taken as in force at the  ``agt_rank.sv``,           agt_rank
+          decision                                   ``agt_rank_vtime.sv``,
+                                                     ``agt_rank_weights.sv``
+d72147e   one-row assertions in the RAM macro        ``agt_ram_1p_macro.sv``,   every target with macros
+          wrappers, inside ``ifndef SYNTHESIS``      ``agt_ram_1r1w_macro.sv``
+1e79bb9   write clock inverter cell per macro        ``agt_ram_1r1w_macro.sv``, every target with register-file
+                                                     ``agt_clk_inv.sv``         macros
+ec8d102   head group marked by a parameter           ``agt_pifo.sv``,           agt_pifo
+                                                     ``agt_pifo_group.sv``
+d0be405   tier node scrubber read dropped under an   ``agt_tiers_node.sv``      agt_tiers
+          append
+========= ========================================== ========================== ================================
+
+The passing runs on a49dee9 and abe9e35 are of targets without macros.
+Every other passing run is on 1e79bb9 or later, the passing agt_pifo run is
+on ec8d102, and agt_rank and agt_tiers have not been laid out on the RTL of
+this release.
+
+The ``make pnr-agt_cellbuf_links`` run on abe9e35 failed on 4 slew violations
 of up to 480 ps, on the one mapped write clock inverter that clock tree
 synthesis had copied per macro. The inverter cell of each macro (section
 4.1) removed them.
