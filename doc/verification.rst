@@ -633,7 +633,8 @@ delays that it had before any of it was drawn, and draws nothing. Every other
 seed draws what the situation leaves free, so seed 2 of ``dv/tb/tests.list``
 runs stimulus of its own. Each test keeps its checks on every seed. The
 ranges were chosen from the specification so that every seed reaches the
-situation, and the drawn seeds have not yet been run at the top level.
+situation. The drawn seeds ran at the top level in the ``.ci/run`` of
+004fc08 and passed (Section "Results").
 ``sched_tie_finish`` shares the tie scenario and runs only seed 1, so it runs
 the hand-written stimulus.
 
@@ -1509,8 +1510,13 @@ in the fatal state). The Interface Specification leaves the state behind
 those memories undefined until reset, and the registers now ignore these
 reports, so the tests expect ECC_CORR_COUNT at zero.
 
-``pools_over_promise`` was added after the runs above. Its reduced-size
-binary was built, and the test has not been run.
+``pools_over_promise`` was added after the run on a49dee9, so it is not in
+the tables above. In the ``.ci/run`` of 004fc08 seeds 1 and 2 passed with
+244,306 and 195,111 checks, ending in cycles 136,190 and 116,465. Commit
+daf22b4 then changed the test to wait for its sources with the environment's
+bounded wait (``wait_sources``). ``make top-pools_over_promise-seed1`` and
+``make top-pools_over_promise-seed2`` were run again on daf22b4 and passed
+with the same check counts and final cycles.
 
 The following are not covered by these tests. A double free and a double
 allocation cannot be caused from the ports, so AUDIT_CELL, AUDIT_COUNT and
