@@ -741,9 +741,10 @@ and each of the 10 decisions that passed over a waiting list with an earlier
 key came 2 or 3 cycles after that list's append, before its first compare.
 The block keeps its specification, and the budget run assumes ranking with
 no delay, which the specification does not promise. These figures come from
-a trace of seed 1 with printing added to a copy of the testbench, and the
-delayed budget runs from the model's activation and continuation latency
-settings run on the block's record outside the suite.
+analyses run by hand, and no make target reproduces them. The trace of seed 1
+was printed by a copy of the testbench with printing added, and the delayed
+budget runs replayed the block's record through the model with its
+activation and continuation latency settings changed.
 
 The rule check passes over a decision of this kind without an error in the
 fairness runs, because more than four lists may wait at almost every
@@ -755,7 +756,8 @@ Pacing and corner cases
 -----------------------
 
 The other scheduling figures are listed below, from the same run on
-a49dee9.
+a49dee9 except the ``sched_horizon`` row, which is from the ``.ci/run`` of
+004fc08.
 
 ====================== ==================================================== =========
 Scenario               Figure                                               Target
@@ -768,8 +770,9 @@ sched_pacing_mixed     100% of 434 packets, none early (worst 148 late),    99%
 sched_pacing_overload  none of 415 packets more than 256 cycles early,      none early
                        100% within 256 cycles (worst 142 late), ideal
                        wire 100% (worst 75 late)
-sched_horizon          6 of 6 within 256 cycles (none early, worst 104      100%
-                       late)
+sched_horizon          6 of 6 within 256 cycles (none early, worst 42       100%
+                       late), flows filed 4,094, 4,095 and 4,096 slots
+                       ahead
 sched_rate_*           0.5000 decisions per cycle, 64 and 65 bytes, one     0.5
                        list and two, departure order equal to the ideal
                        tiered order
@@ -808,5 +811,8 @@ the tie scenarios were changed to draw their free stimulus on every seed but
 1, which keeps the stimulus of that run, so on seed 2 the tie scenarios name
 tiers of their own. ``sched_horizon`` was changed to file a flow exactly at
 the horizon, and ``case_4`` gained its second phase with the check on the
-decisions judged. The testbench builds with these changes (``make top-build``),
-and none of these tests has been run at the top level since.
+decisions judged. The ``.ci/run`` of 004fc08 ran these tests with the
+changes, and every run passed. Seeds 1 and 2 of each of these tests now
+differ in check count and final cycle. ``case_4`` judges 14,614 of its 40,829 decisions on rank on both
+seeds. ``sched_horizon`` runs one seed and reaches ``pace:cp_horizon``. On
+a49dee9, before the change, its worst packet left 104 cycles late.
