@@ -127,11 +127,16 @@ File                           Lines     Reason
 ``agt_tiers_node.sv``          228-230   scrub state encoding 3 is never assigned
 ============================== ========= ==========================================
 
-Nine files hold an ``ifndef SYNTHESIS`` block and are not listed with the
-``sim`` kind, so their blocks are counted. In the run on a49dee9 five of
-them held counted points, listed below, and every one of those points was
-executed. The blocks of ``agt_top.sv``, ``agt_pace_hold.sv``,
-``agt_pace_shaper.sv`` and ``agt_csr_errors.sv`` held no counted point.
+Eleven files hold an ``ifndef SYNTHESIS`` block and are not listed with the
+``sim`` kind, so their blocks are counted. Nine of them had such a block in
+a49dee9. In the run on a49dee9 five of those nine held counted points,
+listed below, and every one of those points was executed. The blocks of
+``agt_top.sv``, ``agt_pace_hold.sv``, ``agt_pace_shaper.sv`` and
+``agt_csr_errors.sv`` held no counted point. The other two files are the RAM
+macro wrappers ``agt_ram_1p_macro.sv`` and ``agt_ram_1r1w_macro.sv``, whose
+blocks were added by d72147e and hold only concurrent assertions. The
+wrappers are counted in the prim row through ``unit-ram``, and in the merged
+data of the ``.ci/run`` of 004fc08 their blocks held no counted point.
 
 ========================== ================== ======= ==========================================
 File                       Lines in a49dee9   Unit    Content
@@ -520,9 +525,11 @@ Cover point                                  Count  Runs First run
 
 ``pace:cp_horizon``, a filing exactly 4,096 slots from the release pointer,
 was reached on a49dee9 only by the pace unit testbench. The earlier run that
-this table replaces counted it 4 times in ``sched_horizon`` seed 1, where it
-now has no hit, so the top-level horizon test no longer files a flow at the
-horizon itself.
+this table replaced counted it 4 times in ``sched_horizon`` seed 1, and on
+a49dee9 it had no hit there, so the top-level horizon test then filed no flow
+at the horizon itself. Commit 3667e1e made ``sched_horizon`` file its three
+flows exactly 4,094, 4,095 and 4,096 slots ahead, and in the ``.ci/run`` of
+004fc08 its seed 1 reached ``pace:cp_horizon``.
 
 An earlier run, before the tests below were added, reached 113 points. The
 tests that reach the other six are listed below.
