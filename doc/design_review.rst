@@ -7,14 +7,14 @@ Agouti-TM Design Review
 Findings
 ========
 
-The architecture was reviewed before design work by reviewers who had no part
-in it. They worked concrete cases through the plan and recomputed its
-budgets. A second review of the plan against the requirements added the five
+An independent review checked the architecture before design work. It
+worked concrete cases through the architecture and recomputed its budgets. A
+second review, of the architecture against the requirements, added the five
 cases R18 to R22. Each finding is listed below with its failing case, its
 severity, the fix taken and the test or run that covers it. Unit tests are run
 by ``make unit-NAME`` and top-level tests by ``make top`` (test name given).
-A cover that is not yet in place names the known issue in the README that
-stands in for it.
+A cover that is not yet in place names the entry in the Known issues section
+of Agouti-TM that stands in for it.
 
 Ordinary operation
 ------------------
@@ -53,7 +53,7 @@ The findings on ordinary operation are listed below.
    * - R5
      - Two packets of one flow from two sources complete out of order when the first waits in a bank skid.
      - medium
-     - Completion queue in merge order; its head retires only when every beat is in the SRAM.
+     - A completion queue holds the packets in merge order. Its head retires only when every beat is in the SRAM.
      - unit-ingress (one flow on two sources, one bank 24 cycles slow), top two_source
 
 Limits, errors and mode changes
@@ -73,12 +73,12 @@ The findings on limits, errors and mode changes are listed below.
    * - R6
      - A packet longer than its descriptor with no TLAST takes every cell and the block deadlocks.
      - high
-     - Beat count per source; allocation stops at the first beat past the length, the rest is discarded to TLAST and the packet is dropped with its cells freed.
+     - Beats are counted per source. Allocation stops at the first beat past the length, the rest of the packet is discarded up to TLAST, and the packet is dropped with its cells freed.
      - unit-ingress (over-length, missing and early TLAST, bad TKEEP mid-traffic), top errors
    * - R7
      - Only egress releases admission charges, so a discard flush or an error drop leaks the charge and XOFF stays set.
-     - high a
-     - One release port in agt_admit fed by egress, flush discards nd error drops, undoing the stored charge.
+     - high
+     - One release port in agt_admit, fed by egress, flush discards and error drops, undoes the stored charge.
      - unit-admit (releases from all three requesters), top flush and errors (counters back to zero)
    * - R8
      - An idle flow's eligible time wraps after 2^31 cycles and it is parked for seconds.
@@ -98,7 +98,7 @@ The findings on limits, errors and mode changes are listed below.
    * - R11
      - A flow exactly 4,096 slots ahead wraps into the slot being released and leaves 2.6 ms early.
      - medium
-     - Distance counted from the release pointer; 4,095 or more slots ahead goes to the parking list.
+     - The distance is counted from the release pointer, and a flow 4,095 or more slots ahead goes to the parking list.
      - unit-pace (4,094, 4,095, 4,096 and 10,000 slots, with and without release lag)
    * - R12
      - A flow id beyond the configured count aliases onto a low flow.
@@ -108,7 +108,7 @@ The findings on limits, errors and mode changes are listed below.
    * - R13
      - The lossless fallback takes other classes' reserves when a jumbo arrives inside the XOFF window.
      - medium
-     - The fallback takes only shared cells beyond the threshold, then holds the source; the headroom per source and class is stated in the specification.
+     - The fallback takes only shared cells beyond the threshold and then holds the source. The headroom per source and class is stated in the specification.
      - unit-admit (jumbo from every source with headroom exactly full), top headroom
 
 Budgets
@@ -133,13 +133,13 @@ The findings on budgets are listed below.
    * - R15
      - With one FIFO per tier, a flow that activates after its tier-mates were served leaves late against exact WFQ.
      - high
-     - None: one FIFO per tier is the customer's discipline. Both fairness profiles are measured and each figure reported.
+     - None. One FIFO per tier is the required discipline. Both fairness profiles are measured and each figure is reported.
      - unit-sched_model (scenarios on the model), top sched_fairness_* (every set meets the target but sched_fairness_bimodal_onoff_64, a known failure at 99.76%)
    * - R16
      - The full-size PIFO does not place and route in the machine's memory.
      - high
-     - make pnr runs 1,024 flows, 1,024 cells and 4 tiers per class; the full size is synthesized and timed.
-     - make synth of every unit and the make pnr runs, given with the revision of each in the README (Synthesis and Layout sections), whose figures are not repeated here
+     - make pnr lays out the units at 1,024 flows, 1,024 cells and 4 tiers per class, which gives a 32-entry PIFO. Each unit is synthesized and timed at full size, and the full-size top was not synthesized in this release.
+     - make synth of every unit and the make pnr runs, given with the revision of each in the Synthesis and Layout sections of Agouti-TM, whose figures are not repeated here
    * - R17
      - Appends and pops need 1.5 reads and writes per cycle of one 1R1W list-record memory.
      - medium
@@ -173,7 +173,7 @@ The cases of the second review are listed below.
    * - R20
      - V falls back after a flow with a late start tag is served, and a flow activating in a light tier then sends about 512 packets in a row.
      - high
-     - V never moves backwards; a start tag before V is taken as V.
+     - V never moves backwards, and a start tag before V is taken as V.
      - unit-rank (weights 32,768 and 64, the new flow must start at exactly 49,152,000)
    * - R21
      - Arrival times in the PIFO wrap when a class is blocked for over 5.4 seconds.
@@ -183,7 +183,7 @@ The cases of the second review are listed below.
    * - R22
      - The push bypass overrides the minimum-rate choice, holding an under-minimum class near 34 Gb/s.
      - medium
-     - The minimum-rate rule is applied to the array and the push key together; the bypass is taken only when the push key is that choice.
+     - The minimum-rate rule is applied to the array and the push key together. The bypass is taken only when the push key is that choice.
      - unit-pifo (H must not bypass an under-minimum M)
 
 Faults found in verification
