@@ -192,13 +192,13 @@ scheduled until it is dequeued again.
 Egress
 ------
 
-``agt_egress`` takes descriptors into its decision queue (valid/ready; when it
-is full the dequeue path stops). It reads beat ``b`` of cell ``c`` with
+``agt_egress`` takes descriptors into its decision queue with a valid/ready
+handshake, and the dequeue path stops while the queue is full. It reads beat ``b`` of cell ``c`` with
 ``o_rd`` and gets the data exactly ``CB_RD_LAT`` cycles later. It reads the
 link of a cell with ``o_link_rd_cell`` and gets the corrected next cell and an
 uncorrectable flag exactly ``CB_LINK_LAT`` cycles later. Reads are always
 accepted. It frees a cell (``o_free_cell``) in the cycle of, or after, the read
-of the cell's last beat; the cell buffer does not reuse the cell until that
+of the cell's last beat. The cell buffer does not reuse the cell until that
 read has returned. After the last cell of a packet is freed it sends the
 packet's charge to the release port.
 
@@ -300,14 +300,22 @@ covers a flow until its append is taken, with that of ``agt_tiers``, which
 covers appends offered and non-empty lists. ``agt_csr`` refuses a change of
 PRIO or RANK of a busy class.
 
-The flow table has
-three copies: valid, class and flushing in ``agt_admit``; class and tier in
-``agt_rank``; pace interval in ``agt_pace``. ``agt_csr`` sends each flow table
-operation (``cfg_req_t``) to all three on one bus and waits for every unit's
-``o_cfg_ack``. A unit acks a write once its memory is written and a read with
-its fields in ``o_cfg_rdata`` (the other fields zero). ``CFG_FLUSH_SET`` and
-``CFG_FLUSH_CLR`` set and clear the flushing flag in ``agt_admit``; the other
-units ack them at once. The bus carries one operation at a time.
+The flow table has three copies, listed below.
+
+============= ==============================
+Unit          Fields
+============= ==============================
+``agt_admit`` valid, class and flushing
+``agt_rank``  class and tier
+``agt_pace``  pace interval
+============= ==============================
+
+``agt_csr`` sends each flow table operation (``cfg_req_t``) to all three on
+one bus and waits for every unit's ``o_cfg_ack``. A unit acks a write once
+its memory is written and a read with its fields in ``o_cfg_rdata`` (the
+other fields zero). ``CFG_FLUSH_SET`` and ``CFG_FLUSH_CLR`` set and clear the
+flushing flag in ``agt_admit``, and the other units ack them at once. The bus
+carries one operation at a time.
 
 Flush
 -----
