@@ -328,23 +328,22 @@ Synthesis
 
 ``make synth UNIT=agt_pace`` at the default parameters gives the figures
 below, before placement and with the unit constraints (750 ps of input and
-output delay). They were measured on the RTL of commit a22dbd8, with the
-register files written on the falling clock edge, and the unit has not
-changed since.
+output delay). They were measured on commit c3b8998, after the write clock
+inverter of the register-file macros, and the RTL of the unit has not changed
+since.
 
 =============================== ==========================================
 Figure                          Value
 =============================== ==========================================
-standard cells                  91,174
+standard cells                  91,503
 macros                          448
-setup WNS, WC, as mapped        +181.0 ps
+setup WNS, WC, as mapped        +257.2 ps
 setup WNS, WC, buffered         +398.4 ps
 =============================== ==========================================
 
-The worst paths as mapped run from ``i_now`` through the pointer move to the
-read address of the wheel slot memory. The paths from ``i_pop_ev`` to the
-short and near flags have +398.4 ps or more in the buffered estimate. The BC
-setup and the hold figures of this run are not given here.
+The worst path as mapped runs from ``i_pop_ev`` to ``o_class_max_near``, one
+of the short and near flags that the pop event reaches in its own cycle. The
+BC setup and the hold figures of this run are not given here.
 
 Verification
 ============

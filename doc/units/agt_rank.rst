@@ -356,8 +356,8 @@ class busy                           in every cycle, equal to the classes of the
                                      before
 ==================================== ====================================================
 
-At the default size ``make synth UNIT=agt_rank`` gives 74,308 cells and 144
-macros on commit abe9e35, with the weight table, the start tag queues and the
-class busy count. The worst setup slack at the WC corner is +555.4 ps as
-mapped, from ``i_req_valid`` to the read address of the tag memory, and
-+587.8 ps with the nets of 16 or more loads buffered. No endpoint fails.
+At the default size ``make synth UNIT=agt_rank`` gives 73,952 cells and 144
+macros on commit c3b8998, with the weight table, the start tag queues and the
+class busy count. The worst setup slack at the WC corner is +529.6 ps as
+mapped, from the tag memory read data to ``tag_span_r``, and +597.6 ps with
+the nets of 16 or more loads buffered. No endpoint fails.
