@@ -347,7 +347,7 @@ packet of length ``L`` of a flow in tier ``t``:
 =========== ==== ==================================================================
 Program     Code Value
 =========== ==== ==================================================================
-START_TAG   0    start tag ``S = max(F_prev, V[c])``
+START_TAG   0    start tag ``S = max(F_prev, V[c])``, ``V[c]`` of the time cycle
 FINISH_TAG  1    finish tag ``F = S + L x INV_WEIGHT[c][t]``
 ARRIVAL     2    the cycle time at which the head packet's last beat was merged
 PACING      3    the head packet's due cycle (Section 6.4)
@@ -382,10 +382,25 @@ and it moves ``V[c]`` like any other. After it every ``V`` stands still until
 reset.
 
 A flow is ranked when its start tag is computed, two cycles or more before it
-is first offered for append to its list. For a first beat transferred in
-cycle ``s``, flows ranked from cycle ``s + 2`` on start from the new
-``V[c]``, and flows ranked in cycle ``s + 1`` or earlier from the previous
-one.
+is first offered for append to its list. The ``V[c]`` seen in cycle ``t``
+is the value after every first beat transferred in cycle ``t - 2`` or
+earlier, so for a first beat transferred in cycle ``s`` it is the new value
+from cycle ``s + 2`` on.
+
+The start tag takes ``V[c]`` as it was seen in the head packet's time cycle
+``a``, not in the ranking cycle ``r``. The time cycle is the ARRIVAL value
+(the cycle in which the last beat was merged) for a flow without pacing and
+the PACING value (its due cycle) for a paced flow. This is the virtual time
+at the packet's arrival, as weighted fair queueing defines it, and it keeps
+the delay of the ingress, queue and pacing stages out of the tags. The block
+keeps the ``V`` of the last 128 cycles for this, so it uses the ``V[c]`` seen
+in cycle ``r`` instead when ``a`` is after ``r`` or more than 127 cycles
+before it, when ``V[c]``
+crossed a multiple of 2^30 between cycles ``a`` and ``r``, and in the first
+128 cycles after reset. Note that a paced flow is released up to 24 cycles
+before its due cycle and then takes the ``V[c]`` of ``r``. ``F_prev`` does
+not depend on ``a``, so for a flow that continues the rule changes the start
+tag only when ``F_prev`` precedes the ``V[c]`` of ``r``.
 
 The start tag of every decision is held, in decision order, until its packet
 starts or its dequeue finds the flow empty. The block holds 16 start tags,
