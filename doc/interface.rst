@@ -395,12 +395,11 @@ at the packet's arrival, as weighted fair queueing defines it, and it keeps
 the delay of the ingress, queue and pacing stages out of the tags. The block
 keeps the ``V`` of the last 128 cycles for this, so it uses the ``V[c]`` seen
 in cycle ``r`` instead when ``a`` is after ``r`` or more than 127 cycles
-before it, when ``V[c]``
-crossed a multiple of 2^30 between cycles ``a`` and ``r``, and in the first
-128 cycles after reset. Note that a paced flow is released up to 24 cycles
-before its due cycle and then takes the ``V[c]`` of ``r``. ``F_prev`` does
-not depend on ``a``, so for a flow that continues the rule changes the start
-tag only when ``F_prev`` precedes the ``V[c]`` of ``r``.
+before it, when ``V[c]`` crossed a multiple of 2^30 between cycles ``a`` and
+``r``, and in the first 128 cycles after reset. A paced flow that is released
+before its due cycle (Section 6.4) therefore takes the ``V[c]`` of ``r``.
+``F_prev`` does not depend on ``a``, so for a flow that continues the rule
+changes the start tag only when ``F_prev`` precedes the ``V[c]`` of ``r``.
 
 The start tag of every decision is held, in decision order, until its packet
 starts or its dequeue finds the flow empty. The block holds 16 start tags,
