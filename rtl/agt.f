@@ -39,6 +39,7 @@ rtl/egress/agt_egress_fetch.sv
 rtl/egress/agt_egress_budget.sv
 rtl/egress/agt_egress.sv
 rtl/rank/agt_rank_vtime.sv
+rtl/rank/agt_rank_vhist.sv
 rtl/rank/agt_rank_busy.sv
 rtl/rank/agt_rank_weights.sv
 rtl/rank/agt_rank.sv

@@ -12,10 +12,7 @@ module agt_rank
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Time values reach the unit inside each request.
     input  logic [TIME_W-1:0] i_now,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic              o_init_done,
 
     // Requests from pacing
@@ -116,6 +113,10 @@ module agt_rank
   // Virtual time
   logic        [NUM_CLASS-1:0][VALUE_W-1:0] vtime;
   logic        [NUM_CLASS-1:0][  LAP_W-1:0] lap;
+  logic                                     move_valid;
+  logic        [  CLASS_W-1:0]              move_cls;
+  logic                                     move_lap;
+  logic        [NUM_CLASS-1:0][VALUE_W-1:0] vtime_at;
 
   // Lookup stage
   logic                                     look_valid_r;
@@ -320,7 +321,28 @@ module agt_rank
       .i_class_cfg   (i_class_cfg),
       .i_pop_weight  (pop_weight),
       .o_vtime       (vtime),
-      .o_lap         (lap)
+      .o_lap         (lap),
+      .o_move_valid  (move_valid),
+      .o_move_cls    (move_cls),
+      .o_move_lap    (move_lap)
+  );
+
+  // Virtual time of the time cycle of the request in the lookup stage. The
+  // eligible time serves as the time cycle, because pacing sets it to the
+  // arrival time for a flow without pacing.
+  agt_rank_vhist u_vhist (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_now        (i_now),
+      .i_vtime      (vtime),
+      .i_move_valid (move_valid),
+      .i_move_cls   (move_cls),
+      .i_move_lap   (move_lap),
+      .i_accept     (accept),
+      .i_accept_time(i_req.eligible),
+      .i_stall      (stall),
+      .i_stall_addr (look_req_r.eligible[HIST_ADDR_W-1:0]),
+      .o_vtime      (vtime_at)
   );
 
   // A record two or more laps behind its class is cleared.
@@ -377,10 +399,11 @@ module agt_rank
   end
 
   assign look_list     = {sched_rdata.cls, sched_rdata.tier};
-  assign look_vtime    = vtime[sched_rdata.cls];
+  assign look_vtime    = vtime_at[sched_rdata.cls];
   assign look_lap      = lap[sched_rdata.cls];
   // The lap difference settles the order when it is outside {0, 1}, and the
-  // serial compare is exact inside it.
+  // serial compare is exact inside it. A time cycle taken from the history
+  // is in the lap of V, so the lap count of V serves for it.
   assign look_lap_diff = look_lap - look_rec.lap;
   assign look_behind   = !look_lap_diff[LAP_W-1] && (look_lap_diff[LAP_W-2:1] != '0);
   assign look_ahead    = look_lap_diff[LAP_W-1] || serial_lt(look_vtime, look_rec.finish);

@@ -27,6 +27,11 @@ package agt_rank_pkg;
     logic [VALUE_W-1:0] start;
   } start_rec_t;
 
+  // Virtual time of recent cycles, one word of every class per cycle
+  localparam int unsigned HIST_DEPTH = 128;
+  localparam int unsigned HIST_ADDR_W = $clog2(HIST_DEPTH);
+  localparam int unsigned HIST_W = NUM_CLASS * VALUE_W;
+
   // Rank copy of the flow table
   typedef struct packed {
     logic [CLASS_W-1:0] cls;

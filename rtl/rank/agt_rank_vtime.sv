@@ -23,9 +23,12 @@ module agt_rank_vtime
     input class_cfg_t [NUM_CLASS-1:0] i_class_cfg,
     input logic       [ WEIGHT_W-1:0] i_pop_weight,
 
-    // Virtual time
+    // Virtual time, and its move at the end of this cycle
     output logic [NUM_CLASS-1:0][VALUE_W-1:0] o_vtime,
-    output logic [NUM_CLASS-1:0][  LAP_W-1:0] o_lap
+    output logic [NUM_CLASS-1:0][  LAP_W-1:0] o_lap,
+    output logic                              o_move_valid,
+    output logic [  CLASS_W-1:0]              o_move_cls,
+    output logic                              o_move_lap
 );
 
   // ---------------------------------------------------------------------------
@@ -163,9 +166,13 @@ module agt_rank_vtime
   logic [NUM_CLASS-1:0][VALUE_W-1:0] vtime_r;
   logic [NUM_CLASS-1:0][  LAP_W-1:0] lap_r;
   logic                              advance;
+  logic [    LAP_W-1:0]              advance_laps;
 
   assign advance = i_pkt_start && sent_valid && sent_head.has_tag && serial_lt(
       vtime_r[sent_head.cls], sent_head.start
+  );
+  assign advance_laps = lap_step(
+      vtime_r[sent_head.cls][VALUE_W-1-:QUARTER_W], sent_head.start[VALUE_W-1-:QUARTER_W]
   );
 
   always_ff @(posedge i_clk) begin
@@ -174,14 +181,15 @@ module agt_rank_vtime
       lap_r   <= '0;
     end else if (advance) begin
       vtime_r[sent_head.cls] <= sent_head.start;
-      lap_r[sent_head.cls] <= lap_r[sent_head.cls] + lap_step(
-          vtime_r[sent_head.cls][VALUE_W-1-:QUARTER_W], sent_head.start[VALUE_W-1-:QUARTER_W]
-      );
+      lap_r[sent_head.cls]   <= lap_r[sent_head.cls] + advance_laps;
     end
   end
 
-  assign o_vtime = vtime_r;
-  assign o_lap   = lap_r;
+  assign o_vtime      = vtime_r;
+  assign o_lap        = lap_r;
+  assign o_move_valid = advance;
+  assign o_move_cls   = sent_head.cls;
+  assign o_move_lap   = (advance_laps != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -5,6 +5,7 @@ rtl/prim/agt_ram_1r1w.sv
 rtl/prim/agt_fifo.sv
 rtl/rank/agt_rank_pkg.sv
 rtl/rank/agt_rank_vtime.sv
+rtl/rank/agt_rank_vhist.sv
 rtl/rank/agt_rank_busy.sv
 rtl/rank/agt_rank_weights.sv
 rtl/prim/agt_scrub.sv
