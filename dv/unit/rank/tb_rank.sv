@@ -14,6 +14,8 @@ module tb_rank;
   localparam int unsigned ROUNDS = 250;
   localparam longint LAP = 64'd1 << 30;
   localparam longint WATCHDOG = 400000;
+  localparam int unsigned HIST_DEPTH = agt_rank_pkg::HIST_DEPTH;
+  localparam int unsigned HIST_KEEP = 512;
 
   // Directed flows and lists
   localparam int unsigned FLOW_X = 48;
@@ -23,6 +25,8 @@ module tb_rank;
   localparam int unsigned FLOW_HAZ_B = 52;
   localparam int unsigned FLOW_REACT = 54;
   localparam int unsigned FLOW_PUSHER = 55;
+  localparam int unsigned FLOW_HIST = 56;
+  localparam int unsigned HIST_FLOWS = 8;
 
   typedef struct {
     int unsigned flow;
@@ -30,6 +34,35 @@ module tb_rank;
     longint            value;
     int unsigned       len;
   } entry_t;
+
+  // A request from its accept to its lookup. The alternative is the start
+  // tag the request would get with V of cycle look - alt_back, to show that
+  // a directed case can tell the two apart.
+  typedef struct {
+    rank_req_t   req;
+    int unsigned cls;
+    int unsigned list;
+    int unsigned weight;
+    longint      accept;
+    longint      look;
+    longint      seq;
+    bit          has_alt;
+    int unsigned alt_back;
+  } look_t;
+
+  // Outcome of the last lookup in the model
+  typedef struct {
+    longint      look;
+    longint      accept;
+    longint      age;
+    bit          used_hist;
+    longint      v_used;
+    longint      v_look;
+    bit          had_prev;
+    longint      f_prev;
+    longint      start;
+    longint      alt_start;
+  } outcome_t;
 
   // A decision's start tag, from its pop event to its packet start
   typedef struct {
@@ -68,6 +101,7 @@ module tb_rank;
   logic                                     cfg_ack;
   flow_cfg_t                                cfg_rdata;
   logic       [NUM_CLASS-1:0]               class_busy;
+  logic       [   TIME_W-1:0]               now;
 
   initial begin
     clk = 1'b0;
@@ -81,7 +115,7 @@ module tb_rank;
   ) dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_now         ('0),
+      .i_now         (now),
       .o_init_done   (init_done),
       .i_req_valid   (req_valid),
       .i_req         (req),
@@ -136,7 +170,15 @@ module tb_rank;
   tier_app_t   expq        [        $];
   time         exp_time_q  [        $];
   longint      exp_ext_q   [        $];
-  longint      last_start;
+  look_t       look_q      [        $];
+  longint      exp_pushed;
+  longint      exp_popped;
+  longint      last_look;
+  int unsigned last_look_flow;
+  outcome_t    outcome;
+  outcome_t    outcome_q   [        $];
+  int unsigned hist_lookups;
+  int unsigned hist_moved;
   start_t      decided_q   [        $];
   start_t      sent_q      [        $];
   int unsigned wraps_seen;
@@ -151,39 +193,122 @@ module tb_rank;
     return (a > b) ? a : b;
   endfunction
 
-  // One request: S = max(F_prev, V), F = S + L x inv_weight
-  function automatic void model_req(input rank_req_t r);
+  // ---------------------------------------------------------------------------
+  // Virtual time history
+  // ---------------------------------------------------------------------------
+  // V seen in every cycle since reset, as the cycle check below compares it,
+  // and the time base. Cycle t has the time now_base + t modulo 2^32.
+  longint hist_cycle  [HIST_KEEP];
+  longint hist_v      [HIST_KEEP] [NUM_CLASS];
+  longint reset_cycle;
+  longint lap_move    [NUM_CLASS];
+  longint now_base;
+  bit     in_reset;
+
+  function automatic logic [TIME_W-1:0] time_of(input longint t);
+    return TIME_W'(now_base + t);
+  endfunction
+
+  assign now = TIME_W'(now_base + cycle);
+
+  function automatic longint v_at(input longint t, input int unsigned cls);
+    if (hist_cycle[t%HIST_KEEP] != t) $fatal(1, "FAIL: testbench has no V of cycle %0d", t);
+    return hist_v[t%HIST_KEEP][cls];
+  endfunction
+
+  // The start tag takes V of the time cycle a when the lookup r is 1 to 127
+  // cycles after it, at least 128 cycles after reset, and V kept its lap
+  // count from a to r. Otherwise it takes V of r, which is also V of a for
+  // a = r.
+  function automatic bit time_cycle_used(input longint look, input longint age,
+                                         input int unsigned cls);
+    if ((age <= 0) || (age > HIST_DEPTH - 1) || (look - reset_cycle < HIST_DEPTH)) return 1'b0;
+    return (v_at(look - age, cls) / LAP) == (v_at(look, cls) / LAP);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Requests
+  // ---------------------------------------------------------------------------
+  // A request taken in cycle T is looked up in T + 1, or in T + 2 when the
+  // request looked up in T was of the same flow. Its append is queued with
+  // the class, list and weight of the accept, and its value is filled in at
+  // the lookup.
+  function automatic void model_req(input rank_req_t r, input bit has_alt = 1'b0,
+                                    input int unsigned alt_back = 0);
+    look_t     l;
+    tier_app_t exp_app;
+    l.req      = r;
+    l.cls      = m_cls[r.flow];
+    l.list     = l.cls * MAX_TIERS + m_tier[r.flow];
+    l.weight   = inv_weight[l.list];
+    l.accept   = cycle;
+    l.look     = cycle + 1;
+    if ((last_look == cycle) && (last_look_flow == r.flow)) l.look++;
+    l.seq      = exp_pushed++;
+    l.has_alt  = has_alt;
+    l.alt_back = alt_back;
+    look_q.push_back(l);
+    last_look        = l.look;
+    last_look_flow   = r.flow;
+    busy[r.flow]     = 1'b1;
+    exp_app.list     = LIST_W'(l.list);
+    exp_app.flow     = r.flow;
+    exp_app.value    = '0;
+    exp_app.len      = r.len;
+    expq.push_back(exp_app);
+    exp_time_q.push_back($time);
+    exp_ext_q.push_back(0);
+  endfunction
+
+  // One lookup: S = max(F_prev, V), F = S + L x inv_weight
+  function automatic void model_look(input look_t l);
     int unsigned flow;
-    int unsigned cls;
-    int unsigned list;
+    int unsigned index;
+    longint      v_used;
     longint      start;
     longint      finish;
     longint      value;
-    tier_app_t   exp_app;
-    flow = r.flow;
-    cls    = m_cls[flow];
-    list   = cls * MAX_TIERS + m_tier[flow];
-    start  = (fvalid[flow] && (fext[flow] > vext[cls])) ? fext[flow] : vext[cls];
-    finish = start + longint'(r.len) * longint'(inv_weight[list]);
-    unique case (class_cfg[cls].prog)
+    flow              = l.req.flow;
+    outcome.look      = l.look;
+    outcome.accept    = l.accept;
+    outcome.age       = longint'($signed(time_of(l.look) - l.req.eligible));
+    outcome.used_hist = time_cycle_used(l.look, outcome.age, l.cls);
+    outcome.v_look    = v_at(l.look, l.cls);
+    v_used            = outcome.used_hist ? v_at(l.look - outcome.age, l.cls) : outcome.v_look;
+    outcome.v_used    = v_used;
+    outcome.had_prev  = fvalid[flow];
+    outcome.f_prev    = fext[flow];
+    start             = (fvalid[flow] && (fext[flow] > v_used)) ? fext[flow] : v_used;
+    outcome.start     = start;
+    outcome.alt_start = start;
+    if (l.has_alt) begin
+      v_used            = v_at(l.look - l.alt_back, l.cls);
+      outcome.alt_start = (fvalid[flow] && (fext[flow] > v_used)) ? fext[flow] : v_used;
+    end
+    outcome_q.push_back(outcome);
+    if (outcome_q.size() > 64) void'(outcome_q.pop_front());
+    if (outcome.used_hist) begin
+      hist_lookups++;
+      if (outcome.v_used != outcome.v_look) hist_moved++;
+    end
+
+    finish = start + longint'(l.req.len) * longint'(l.weight);
+    unique case (class_cfg[l.cls].prog)
       RANK_START_TAG:  value = start;
       RANK_FINISH_TAG: value = finish;
-      RANK_ARRIVAL:    value = longint'(r.arrival);
-      RANK_PACING:     value = longint'(r.eligible);
-      default:         value = longint'(class_cfg[cls].const_value);
+      RANK_ARRIVAL:    value = longint'(l.req.arrival);
+      RANK_PACING:     value = longint'(l.req.eligible);
+      default:         value = longint'(class_cfg[l.cls].const_value);
     endcase
-    fext[flow]    = finish;
-    fvalid[flow]  = 1'b1;
-    busy[flow]    = 1'b1;
-    last_start    = start;
-    exp_app.list  = LIST_W'(list);
-    exp_app.flow  = FLOW_W'(flow);
-    exp_app.value = value[31:0];
-    exp_app.len   = r.len;
-    expq.push_back(exp_app);
-    exp_time_q.push_back($time);
-    exp_ext_q.push_back(value);
-    if (tag_prog(cls) && (value >= (64'd1 << 32))) begin
+    fext[flow]   = finish;
+    fvalid[flow] = 1'b1;
+    index        = int'(l.seq - exp_popped);
+    if ((index >= expq.size()) || (expq[index].flow != FLOW_W'(flow))) begin
+      $fatal(1, "FAIL: testbench lookup of flow %0d has no queued append", flow);
+    end
+    expq[index].value = value[31:0];
+    exp_ext_q[index]  = value;
+    if (tag_prog(l.cls) && (value >= (64'd1 << 32))) begin
       wraps_seen++;
     end
   endfunction
@@ -290,6 +415,7 @@ module tb_rank;
       exp_app = expq.pop_front();
       exp_ext = exp_ext_q.pop_front();
       void'(exp_time_q.pop_front());
+      exp_popped++;
       taken_class[exp_app.list[LIST_W-1-:CLASS_W]] = 1'b1;
       if (app !== exp_app) begin
         $fatal(
@@ -327,6 +453,38 @@ module tb_rank;
                  dut.lap[c], vext[c][31:0], 16'(vext[c] / LAP));
         end
       end
+    end
+  end
+
+  // V of the ending cycle goes into the history, then the lookups of that
+  // cycle are computed. The unit must look up exactly in the cycles the
+  // model gives.
+  always @(posedge clk) begin
+    bit model_look_now;
+    bit dut_look_now;
+    if (!rst_n) begin
+      in_reset = 1'b1;
+    end else begin
+      if (in_reset) reset_cycle = cycle;
+      in_reset = 1'b0;
+      foreach (vext[c]) begin
+        if ((cycle > reset_cycle) && ((vext[c] / LAP) != (v_at(cycle - 1, c) / LAP))) begin
+          lap_move[c] = cycle;
+        end
+        hist_v[cycle%HIST_KEEP][c] = vext[c];
+      end
+      hist_cycle[cycle%HIST_KEEP] = cycle;
+      model_look_now = (look_q.size() != 0) && (look_q[0].look == cycle);
+      dut_look_now   = dut.look_valid_r && !dut.stall;
+      if (model_look_now !== dut_look_now) begin
+        $fatal(1, "FAIL: lookup in cycle %0d is %0b, model %0b (accept %0d, flow %0d)", cycle,
+               dut_look_now, model_look_now, (look_q.size() != 0) ? look_q[0].accept : -1,
+               (look_q.size() != 0) ? look_q[0].req.flow : 0);
+      end
+      if ((look_q.size() != 0) && (look_q[0].look < cycle)) begin
+        $fatal(1, "FAIL: testbench lookup of cycle %0d missed", look_q[0].look);
+      end
+      if (model_look_now) model_look(look_q.pop_front());
     end
   end
 
@@ -374,12 +532,32 @@ module tb_rank;
     req_valid = 1'b0;
   endtask
 
+  // Directed requests arrive in the current cycle.
   function automatic rank_req_t make_req(input int unsigned flow, input int unsigned len);
     rank_req_t r;
     r.flow     = FLOW_W'(flow);
     r.len      = LEN_W'(len);
-    r.arrival  = rnd32();
-    r.eligible = rnd32();
+    r.arrival  = time_of(cycle);
+    r.eligible = r.arrival;
+    return r;
+  endfunction
+
+  // Random requests arrived up to 160 cycles ago. Paced ones are due up to
+  // 200 cycles after their arrival, and some times are far off.
+  function automatic rank_req_t make_rand_req(input int unsigned flow, input int unsigned len);
+    rank_req_t   r;
+    int unsigned kind;
+    r.flow     = FLOW_W'(flow);
+    r.len      = LEN_W'(len);
+    r.arrival  = time_of(cycle) - TIME_W'(rnd(160));
+    r.eligible = r.arrival;
+    kind       = rnd(10);
+    if (kind < 2) begin
+      r.eligible = r.arrival + TIME_W'(rnd(200));
+    end else if (kind < 4) begin
+      r.arrival  = rnd32();
+      r.eligible = rnd32();
+    end
     return r;
   endfunction
 
@@ -730,7 +908,7 @@ module tb_rank;
         busy[picks[i]] = 1'b0;
       end
       foreach (picks[i]) begin
-        send_req(make_req(picks[i], rand_len()));
+        send_req(make_rand_req(picks[i], rand_len()));
         if (rnd(3) == 0) idle(1 + rnd(2));
       end
       drain_outputs();
@@ -757,7 +935,7 @@ module tb_rank;
     longint cycles;
     start_cycle = cycle;
     for (int unsigned flow = 0; flow < RAND_FLOWS; flow ++) begin
-      send_req(make_req(flow, rand_len()));
+      send_req(make_rand_req(flow, rand_len()));
     end
     cycles = cycle - start_cycle;
     if (cycles > RAND_FLOWS + RAND_FLOWS / (VISIT_GAP - 1) + 4) begin
@@ -1015,6 +1193,326 @@ module tb_rank;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Virtual time of the time cycle
+  // ---------------------------------------------------------------------------
+  // A background mover pops, dequeues and starts one packet of a class per
+  // cycle with rising start tags, so V moves in nearly every cycle while
+  // requests are ranked. Each case clears a flow's record, stamps a request
+  // with a time cycle relative to its accept and compares the append with
+  // the model. A case is repeated until the start tag of the specified cycle
+  // differs from the one of the cycle a faulty unit would use.
+  localparam int unsigned HIST_TRIES = 8;
+  localparam int unsigned HIST_LEN = 64;
+
+  bit          mover_on;
+  bit          mover_busy;
+  int unsigned mover_cls;
+  longint      mover_value;
+  int unsigned hist_flow_next;
+  int unsigned hist_cases;
+
+  function automatic entry_t mover_entry();
+    entry_t e;
+    mover_value = lmax(mover_value, vext[mover_cls]) + 500 + rnd(1000);
+    e.flow      = FLOW_PUSHER;
+    e.list      = mover_cls * MAX_TIERS + 7;
+    e.len       = 0;
+    e.value     = mover_value;
+    return e;
+  endfunction
+
+  task automatic run_mover();
+    bit do_pop;
+    bit do_refund;
+    bit do_start;
+    mover_busy = 1'b1;
+    while (mover_on || (decided_q.size() != 0) || (sent_q.size() != 0)) begin
+      do_pop = mover_on && (decided_q.size() + sent_q.size() < agt_rank_pkg::START_DEPTH - 2);
+      do_refund = (decided_q.size() != 0) && (decided_q[0].cycle + 4 <= cycle);
+      do_start = (sent_q.size() != 0) && (sent_q[0].cycle + 1 <= cycle);
+      if (do_pop) drive_pop(mover_entry());
+      refund_valid = do_refund;
+      refund_empty = 1'b0;
+      pkt_start    = do_start;
+      @(negedge clk);
+      pop_valid    = 1'b0;
+      refund_valid = 1'b0;
+      pkt_start    = 1'b0;
+      if (do_refund) model_refund(1'b0);
+      if (do_start) model_start();
+    end
+    mover_busy = 1'b0;
+  endtask
+
+  task automatic start_mover(input int unsigned cls);
+    mover_cls   = cls;
+    mover_value = vext[cls];
+    mover_on    = 1'b1;
+    fork
+      run_mover();
+    join_none
+    idle(12);
+  endtask
+
+  task automatic stop_mover();
+    mover_on = 1'b0;
+    while (mover_busy) @(negedge clk);
+  endtask
+
+  // Next flow of the pool, its record cleared by a class change
+  task automatic fresh_flow(input int unsigned cls, output int unsigned flow);
+    flow           = FLOW_HIST + hist_flow_next;
+    hist_flow_next = (hist_flow_next + 1) % HIST_FLOWS;
+    set_flow(flow, (cls + 1) % NUM_CLASS, 1);
+    set_flow(flow, cls, 1);
+  endtask
+
+  // One request taken in the current cycle, with its time cycle lag cycles
+  // before the accept cycle (after it for a negative lag). The lookup
+  // follows one cycle later, or two after a same-flow stall. The request
+  // lines then carry other values, so that a late read of them shows.
+  task automatic send_req_at(input int unsigned flow, input int lag, input bit has_alt,
+                             input int unsigned alt_back, input int due = 0);
+    rank_req_t r;
+    while (!req_ready) @(negedge clk);
+    r.flow     = FLOW_W'(flow);
+    r.len      = LEN_W'(HIST_LEN);
+    r.arrival  = time_of(cycle) - TIME_W'(lag);
+    r.eligible = r.arrival + TIME_W'(due);
+    req_valid  = 1'b1;
+    req        = r;
+    model_req(r, has_alt, alt_back);
+    @(negedge clk);
+    req_valid = 1'b0;
+    req       = make_rand_req(rnd(FLOWS), 64);
+  endtask
+
+  task automatic settle();
+    drain_outputs();
+    idle(2);
+    pop_all_inflight();
+  endtask
+
+  // Appends of the history cases are dropped from the pop model, because
+  // the mover alone moves V in these tests.
+  task automatic pop_all_inflight();
+    foreach (inflight[i]) busy[inflight[i].flow] = 1'b0;
+    inflight.delete();
+  endtask
+
+  function automatic void case_report(input string name, input longint other);
+    hist_cases++;
+    $display("history case %s: time cycle %0d cycles before the lookup, start %0d, other %0d",
+             name, outcome.age, outcome.start, other);
+  endfunction
+
+  function automatic void case_done(input string name, input bit expect_hist,
+                                    input int unsigned delay);
+    if (outcome.look != outcome.accept + delay) begin
+      $fatal(1, "FAIL: history case %s looked up %0d cycles after its accept", name,
+             outcome.look - outcome.accept);
+    end
+    if (outcome.used_hist != expect_hist) begin
+      $fatal(1, "FAIL: history case %s took %s, age %0d", name,
+             outcome.used_hist ? "the time cycle" : "the lookup cycle", outcome.age);
+    end
+  endfunction
+
+  // One request of a fresh flow whose time cycle is age cycles before its
+  // lookup (after it for a negative age) and due cycles after its arrival.
+  // expect_hist says whether V of the time cycle applies.
+  task automatic hist_case(input string name, input int unsigned cls, input int age,
+                           input bit expect_hist, input int unsigned alt_back, input int due = 0);
+    int unsigned flow;
+    for (int unsigned attempt = 0; attempt < HIST_TRIES; attempt++) begin
+      fresh_flow(cls, flow);
+      idle(1 + rnd(3));
+      send_req_at(flow, age - 1 + due, 1'b1, alt_back, due);
+      settle();
+      case_done(name, expect_hist, 1);
+      if (outcome.start != outcome.alt_start) begin
+        case_report(name, outcome.alt_start);
+        return;
+      end
+    end
+    $fatal(1, "FAIL: history case %s never told the two cycles apart", name);
+  endtask
+
+  // Two requests of one flow in consecutive cycles, both with one time
+  // cycle. The second stalls and is looked up two cycles after its accept,
+  // age cycles after the time cycle.
+  task automatic stall_case(input string name, input int age, input bit expect_hist,
+                            input int unsigned alt_back);
+    int unsigned flow;
+    for (int unsigned attempt = 0; attempt < HIST_TRIES; attempt++) begin
+      fresh_flow(7, flow);
+      idle(1 + rnd(3));
+      while (!req_ready) @(negedge clk);
+      send_req_at(flow, age - 3, 1'b0, 0);
+      if (!req_ready) begin
+        settle();
+        continue;
+      end
+      send_req_at(flow, age - 2, 1'b1, alt_back);
+      settle();
+      case_done(name, expect_hist, 2);
+      if (outcome.start != outcome.alt_start) begin
+        case_report(name, outcome.alt_start);
+        return;
+      end
+    end
+    $fatal(1, "FAIL: history case %s never stalled with the two cycles apart", name);
+  endtask
+
+  // V crosses a multiple of 2^30 in cycle m. A time cycle from m on is in
+  // the lap of the lookup, one before m is not, and neither is one further
+  // back.
+  task automatic lap_case(input string name, input int gap, input bit expect_hist);
+    int unsigned flow;
+    longint      moved;
+    for (int unsigned attempt = 0; attempt < HIST_TRIES; attempt++) begin
+      fresh_flow(7, flow);
+      moved       = lap_move[7];
+      mover_value = ((vext[7] / LAP) + 1) * LAP - 3000;
+      while (lap_move[7] == moved) @(negedge clk);
+      idle(rnd(4));
+      send_req_at(flow, int'(cycle - lap_move[7]) + gap, 1'b1, 0);
+      settle();
+      if (outcome.look - outcome.age != lap_move[7] - gap) begin
+        $fatal(1, "FAIL: lap case %s time cycle %0d, crossing in %0d", name,
+               outcome.look - outcome.age, lap_move[7]);
+      end
+      case_done(name, expect_hist, 1);
+      if (v_at(outcome.look - outcome.age, 7) != outcome.v_look) begin
+        case_report(name, expect_hist ? outcome.v_look : v_at(outcome.look - outcome.age, 7));
+        return;
+      end
+    end
+    $fatal(1, "FAIL: lap case %s never told the two cycles apart", name);
+  endtask
+
+  // A continuing flow whose F_prev lies between V of its time cycle and V
+  // of its lookup starts at F_prev.
+  task automatic continue_case();
+    localparam int unsigned LIST = 7 * MAX_TIERS + 1;
+    int unsigned flow;
+    longint      f_prev;
+    longint      first_look;
+    set_weight(LIST, 30);
+    for (int unsigned attempt = 0; attempt < HIST_TRIES; attempt++) begin
+      fresh_flow(7, flow);
+      send_req_at(flow, 0, 1'b0, 0);
+      settle();
+      first_look = outcome.look;
+      idle(60);
+      send_req_at(flow, int'(cycle - first_look) + 30, 1'b1, 0);
+      settle();
+      f_prev = outcome.f_prev;
+      if (outcome.had_prev && (f_prev > outcome.v_used) && (f_prev < outcome.v_look)
+          && (outcome.start == f_prev) && (outcome.alt_start != f_prev)) begin
+        case_report("continuing flow", outcome.alt_start);
+        set_weight(LIST, 1);
+        return;
+      end
+    end
+    $fatal(1, "FAIL: continuing flow case never had F_prev between the two V");
+  endtask
+
+  task automatic test_vtime_history();
+    localparam int unsigned LIST = 7 * MAX_TIERS + 1;
+    hist_cases = 0;
+    set_weight(LIST, 1);
+    set_weight(6 * MAX_TIERS + 1, 1);
+    start_mover(7);
+
+    // Ages around the history and future time cycles
+    hist_case("age 0", 7, 0, 1'b0, 1);
+    hist_case("age 1", 7, 1, 1'b1, 0);
+    hist_case("age 2", 7, 2, 1'b1, 0);
+    hist_case("age 64", 7, 64, 1'b1, 0);
+    hist_case("age 127", 7, 127, 1'b1, 0);
+    hist_case("age 128", 7, 128, 1'b0, 128);
+    hist_case("age 129", 7, 129, 1'b0, 129);
+    hist_case("due 1 cycle ahead", 7, -1, 1'b0, 127, 30);
+    hist_case("due 24 cycles ahead", 7, -24, 1'b0, 104, 30);
+
+    // Stall at the window edge
+    stall_case("stall to age 1", 1, 1'b1, 0);
+    stall_case("stall to age 2", 2, 1'b1, 0);
+    stall_case("stall to age 127", 127, 1'b1, 0);
+    stall_case("stall to age 128", 128, 1'b0, 128);
+
+    // Lap crossings
+    lap_case("lap moved at a", 0, 1'b1);
+    lap_case("lap moved after a", 1, 1'b0);
+    lap_case("lap moved 40 after a", 40, 1'b0);
+
+    continue_case();
+    stop_mover();
+
+    // The same on a FINISH_TAG class
+    start_mover(6);
+    hist_case("finish tag age 90", 6, 90, 1'b1, 0);
+    hist_case("finish tag age 1", 6, 1, 1'b1, 0);
+    stop_mover();
+    checks += hist_cases;
+  endtask
+
+  // Reset with V moving from the first cycle: lookups of the first 128
+  // cycles take V of the lookup cycle, later ones V of the time cycle. The
+  // flow table and weights restart at class 0, tier 0 and weight 1, so each
+  // request of a fresh flow starts at the V it used.
+  task automatic test_history_reset();
+    bit seen_last_before;
+    bit seen_first_after;
+    drain_outputs();
+    pop_all_inflight();
+    rst_n = 1'b0;
+    idle(2);
+    decided_q.delete();
+    sent_q.delete();
+    weight_wr_q.delete();
+    foreach (vext[c]) vext[c] = 0;
+    for (int unsigned f = 0; f < FLOWS; f++) begin
+      fvalid[f] = 1'b0;
+      busy[f]   = 1'b0;
+      m_cls[f]  = 0;
+      m_tier[f] = 0;
+    end
+    for (int unsigned l = 0; l < MAX_LISTS; l++) inv_weight[l] = WEIGHT_W'(1);
+    rst_n = 1'b1;
+    start_mover(0);
+    while (!init_done) @(negedge clk);
+
+    // One early lookup, then a request in every cycle across the boundary
+    send_req_at(FLOW_HIST - 16, 2, 1'b0, 0);
+    while (cycle < reset_cycle + HIST_DEPTH - 8) @(negedge clk);
+    outcome_q.delete();
+    for (int unsigned i = 0; i < 15; i++) begin
+      send_req_at(FLOW_HIST - 15 + i, 2, 1'b0, 0);
+    end
+    drain_outputs();
+    pop_all_inflight();
+    stop_mover();
+
+    seen_last_before = 1'b0;
+    seen_first_after = 1'b0;
+    foreach (outcome_q[i]) begin
+      if (outcome_q[i].age != 3) $fatal(1, "FAIL: reset case lookup at age %0d", outcome_q[i].age);
+      if (v_at(outcome_q[i].look - 3, 0) == outcome_q[i].v_look) continue;
+      if (outcome_q[i].look == reset_cycle + HIST_DEPTH - 1) seen_last_before = 1'b1;
+      if (outcome_q[i].look == reset_cycle + HIST_DEPTH) seen_first_after = 1'b1;
+    end
+    if (!seen_last_before || !seen_first_after) begin
+      $fatal(1, "FAIL: reset case missed lookups %0d cycles after reset with V moved",
+             seen_last_before ? HIST_DEPTH : HIST_DEPTH - 1);
+    end
+    $display("history after reset: lookups %0d and %0d cycles after reset told apart",
+             HIST_DEPTH - 1, HIST_DEPTH);
+    checks += 2;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -1026,6 +1524,20 @@ module tb_rank;
     void'(rnd32());
 
     cycle       = 0;
+    now_base    = 64'h1_0000_0000 - 64'd100000 - longint'(rnd(50000));
+    reset_cycle = 0;
+    in_reset    = 1'b1;
+    foreach (hist_cycle[i]) hist_cycle[i] = -1;
+    foreach (lap_move[c]) lap_move[c] = 0;
+    exp_pushed       = 0;
+    exp_popped       = 0;
+    last_look        = -10;
+    last_look_flow   = 0;
+    hist_lookups     = 0;
+    hist_moved       = 0;
+    mover_on         = 1'b0;
+    mover_busy       = 1'b0;
+    hist_flow_next   = 0;
     checks      = 0;
     busy_cycles = 0;
     taken_class = '0;
@@ -1100,10 +1612,15 @@ module tb_rank;
     test_weight_write();
     test_weight_at_decision();
     test_random();
+    $display("random traffic: %0d lookups took V of the time cycle, %0d of them not V of the lookup",
+             hist_lookups, hist_moved);
+    if (hist_moved == 0) $fatal(1, "FAIL: no random lookup took an older V");
     test_throughput();
     test_scrub_alias();
     test_vtime_queue();
+    test_vtime_history();
     test_vtime_reset();
+    test_history_reset();
 
     if (wraps_seen == 0) $fatal(1, "FAIL: no tag value crossed 2^32");
     if (busy_cycles == 0) $fatal(1, "FAIL: no class busy");
