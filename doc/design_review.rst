@@ -189,7 +189,7 @@ The cases of the second review are listed below.
 Faults found in verification
 ----------------------------
 
-Seven faults found after the reviews are listed below.
+Eight faults found after the reviews are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -235,3 +235,8 @@ Seven faults found after the reviews are listed below.
      - medium
      - A scrubber read is dropped, with no report and no write-back, when an append writes its node in the read cycle or the check cycle. The compare of the check cycle is registered with the report, which leaves agt_tiers_node from flops one cycle after the check.
      - unit-tiers (corrected and uncorrectable words appended over in the scrubber read cycle and check cycle, an append after the check with the write-back pending, and words left to the scrubber and the refill, which must still be reported), assertions ap_scrub_drop_read_cycle and ap_scrub_drop_check_cycle (agt_tiers_node)
+   * - R30
+     - A flow that returns from idle is ranked tens of cycles after its last source beat, behind ingress, the flow queue and pacing, and starts at V of that later cycle. Returning flows start late (``sched_fairness_bimodal_onoff_64`` at 99.76% against 99.9%).
+     - medium
+     - The start tag takes V of the head packet's time cycle, its eligible time. agt_rank_vhist writes V of every class into a 128-word memory in every cycle at ``i_now`` and reads it at the eligible time. V of the lookup cycle is used when the time cycle is ahead of the lookup or 128 or more cycles back, when the lap count moved in between, and in the first 128 cycles after reset.
+     - unit-rank (time cycle history at ages 0, 1, 2, 64, 127, 128 and 129 and 1 and 24 cycles ahead, same-flow stalls to ages 1, 2, 127 and 128, lap crossings at and after the time cycle, a continuing flow, a FINISH_TAG class, the first 128 cycles after reset, and random requests with older time cycles), assertions ap_same_lap and ap_not_ahead (agt_rank_vhist) in every simulation. Top sched_fairness_* have not been run on this change.

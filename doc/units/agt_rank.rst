@@ -13,7 +13,7 @@ copy of the flow table, computes the start and finish tags of the head packet
 and picks the rank value by the class program. The tag equations are those
 of weighted fair queueing (Tiered-Service Fair Queueing thesis, Section 3.3,
 equations 3.8 and 3.9), with the virtual time taken as the start tag of the
-packet last sent in the class::
+packet last sent in the class, as it stood in the head packet's time cycle::
 
    S = max(F_prev, V[c])            (serial order)
    F = S + L x INV_WEIGHT[c][t]
@@ -66,7 +66,7 @@ o_cfg_ack      out   one-cycle pulse when an operation is done
 o_cfg_rdata    out   ``cls`` and ``tier`` after a read, other fields 0
 o_init_done    out   set once the table sweep is finished
 o_class_busy   out   classes with a flow being ranked, one bit per class
-i_now          in    not used, time values arrive with each request
+i_now          in    time base, addresses the virtual time history
 ============== ===== ====================================================
 
 The inverse weight table (``agt_rank_weights``) is held in the unit, because
@@ -87,18 +87,19 @@ output queue (4 entries) could not take every request in flight.
 Pipeline and latency
 ====================
 
-A request accepted in cycle ``t`` reads both memories in cycle ``t``. In
-cycle ``t+1`` the lookup stage compares ``F_prev`` with ``V`` and multiplies
-``L x INV_WEIGHT`` (14 x 16 bits). In cycle ``t+2`` the tag stage reads the
-program and ``const_value`` of the flow's class, adds the finish tag, writes
-the tag record and pushes the append into the output queue. The append is
+A request accepted in cycle ``t`` reads the flow memories and the virtual time
+history in cycle ``t``. In cycle ``t+1`` the lookup stage takes ``V`` of the
+time cycle, compares ``F_prev`` with it and multiplies ``L x INV_WEIGHT``
+(14 x 16 bits). In cycle ``t+2`` the tag stage reads the program and
+``const_value`` of the flow's class, adds the finish tag, writes the tag
+record and pushes the append into the output queue. The append is
 valid at ``o_app_valid`` in cycle ``t+3`` when the queue is empty.
 
 A pop event in cycle ``p`` yields its start tag in three steps: capture and
 weight lookup, the span multiply and the subtraction (FINISH_TAG only). The
 tag enters the decided queue at the end of cycle ``p+3``. A packet start
-signalled in cycle ``s`` moves ``V`` at the end of that cycle, and lookups
-use the new ``V`` from cycle ``s+1`` on.
+signalled in cycle ``s`` moves ``V`` at the end of that cycle, so ``V`` seen
+in cycle ``s+1`` and later is the new value.
 
 The latencies of configuration operations, from the cycle where
 ``i_cfg_valid`` is high, are below, without waits for the read slot.
@@ -160,6 +161,57 @@ for their first beat. Assertions check that the two queues together hold no
 more, that neither is written full, and that every refund and every packet
 start finds a record.
 
+Virtual time history
+--------------------
+
+The start tag takes ``V[c]`` as it was seen in the head packet's time cycle
+``a``, not in the lookup cycle ``r``, as the interface specification,
+Section "Virtual time", requires. ``agt_rank_vhist`` keeps ``V`` of all eight
+classes for the last 128 cycles in a memory of 128 words of 256 bits. In
+every cycle the word at ``i_now[6:0]`` is written with ``V`` as a lookup in
+that cycle sees it.
+
+The request's eligible time is taken as the time cycle. ``agt_pace`` sets it
+to the arrival time for a flow without pacing and to the due cycle for a
+paced flow. The memory is read at the low seven bits of the eligible time in
+the accept cycle, and read again in the cycle of a same-flow stall, so the
+word always comes from the cycle before the lookup. A read does not return a
+write of its own cycle, so the memory gives the cycles up to ``r - 2``.
+Cycle ``r - 1`` is rebuilt from the current ``V`` and the old value of the
+class that moved at the end of that cycle, which is registered for this.
+
+The age ``r - a`` is computed modulo 2^32 at the accept as
+``i_now - eligible + 1`` and grows by one in a stall. Each class is given
+the value below, and the lookup stage picks the class of the flow.
+
+==================================================== =========================
+Condition                                            ``V`` used
+==================================================== =========================
+age 0, or ``a`` after ``r``, or age 128 or more      ``V`` of ``r``
+fewer than 128 cycles since reset                    ``V`` of ``r``
+lap count of the class moved in the last age cycles  ``V`` of ``r``
+otherwise, age 1                                     ``V`` of ``r - 1``, rebuilt
+otherwise, age 2 to 127                              memory word
+==================================================== =========================
+
+A count per class of the cycles since its lap count last moved, which stops
+at 127, decides the lap condition. The lap counts of ``a`` and ``r`` are
+equal exactly when the age is at most this count. A fill count of the cycles
+since reset, which stops at 128, decides the reset condition, so the memory
+needs neither reset nor initialization. An age of 127 that grows in a stall
+wraps to 0 in the 7-bit age register, which selects ``V`` of ``r`` as an age
+of 128 requires.
+
+The value taken from the history is in the lap of ``V`` and not after
+``V``, and assertions check both. The lap count of ``V`` therefore serves for
+the compare with ``F_prev`` and as the lap count of the start tag.
+
+Note that the eligible time differs from the arrival time for a flow
+without pacing when its PACE_INTERVAL was cleared while its eligible time
+was still ahead of its arrivals. Until the arrivals pass that time, the unit
+takes the due cycle where the interface specification names the arrival
+time, because the request does not say whether the flow is paced.
+
 Tag records
 ===========
 
@@ -192,16 +244,22 @@ virtual time at any moment the value is held.
 =========== ================================
 Program     Range
 =========== ================================
-START_TAG   ``[V - 2^30, V + 2^30)``
-FINISH_TAG  ``[V - 2^30, V + 2^31)``
+START_TAG   ``[V - 2^31, V + 2^30)``
+FINISH_TAG  ``[V - 2^31, V + 2^31)``
 =========== ================================
 
 The lower bound is reached by a flow appended behind a flow with a larger
-start tag in the same tier list. A stored ``F_prev`` lies in
-``[V - 2^30, V + 2^31)`` while the flow is queued and below ``V + 2^30`` once
-its last packet was sent. For classes with another program ``V`` stands
-still, records keep growing and the lap sign keeps them ordered while they
-are less than 2^15 laps ahead.
+start tag in the same tier list. A start tag of at least ``V`` of its lookup
+would keep it at ``V - 2^30``. A start tag from the history is at least
+``V`` of its time cycle, which is in the lap of ``V`` of the lookup and so
+less than 2^30 behind it, and the bound moves down by that distance. In
+ordinary traffic the distance is the movement of ``V`` in at most 127
+cycles. The START_TAG range therefore spans more than 2^31 like the
+FINISH_TAG range, and two values more than 2^31 apart would be misordered by
+a serial compare. A stored ``F_prev`` lies in ``[V - 2^31, V + 2^31)`` while
+the flow is queued and below ``V + 2^30`` once its last packet was sent. For
+classes with another program ``V`` stands still, records keep growing and
+the lap sign keeps them ordered while they are less than 2^15 laps ahead.
 
 Scrubber
 --------
@@ -218,20 +276,24 @@ scrubber period, and ``d`` never aliases.
 Memories
 ========
 
-Both memories are ``agt_ram_1r1w`` wrappers, read with one address per cycle.
+The three memories are ``agt_ram_1r1w`` wrappers, read with one address per
+cycle. At the default size the history maps to four 128 x 64 register files.
 
 ============== ============== =====================================
 Memory         Depth x width  Content
 ============== ============== =====================================
 flow schedule  FLOWS x 8      class, tier
 tag record     FLOWS x 49     ``F_prev``, lap count, valid
+``V`` history  128 x 256      ``V`` of every class, one word a cycle
 ============== ============== =====================================
 
 Port use per cycle
 ------------------
 
-The two read ports share the address. One requester owns them per cycle, in
-the priority order below.
+The read ports of the flow schedule and the tag record share the address.
+One requester owns them per cycle, in the priority order below. The history
+is read in the accept cycle and in the cycle of a same-flow stall, which
+never meet, and written in every cycle at ``i_now[6:0]``.
 
 ======== ================================ ================================
 Priority Requester                        Cycle
@@ -271,7 +333,11 @@ configuration write and request, one flow    requests read before the write use 
                                              old class and tier, later ones the new
 CFG_WRITE that changes the class             tag record cleared, next start is ``V``
 CFG_WRITE that keeps the class               tag record kept
-packet start and request of one class        request sees ``V`` as of its lookup
+packet start and request of one class        request sees ``V`` of its time cycle,
+                                             or of its lookup (Section 4.1)
+history write and read of one word           the read returns the old word, which
+                                             only an age of 1 would need, and that
+                                             age is rebuilt
 pop, refund and packet start in one cycle    all three applied, in their queues
 flush operations                             acked, nothing changes
 ============================================ ========================================
@@ -308,8 +374,9 @@ Initialization and errors
 
 After reset the unit writes both memories, clearing every flow to class 0,
 tier 0 and an invalid tag record, in FLOWS cycles. ``o_init_done`` is then
-set, and requests and configuration accesses are taken. The memories carry
-no ECC. Flow ids must be below FLOWS, which ``agt_admit`` ensures, and an
+set, and requests and configuration accesses are taken. The history is not
+cleared, because the fill count keeps it unused for 128 cycles after reset.
+The memories carry no ECC. Flow ids must be below FLOWS, which ``agt_admit`` ensures, and an
 assertion checks it.
 
 Verification
@@ -319,15 +386,26 @@ Verification
 keeps ``V`` and every tag as exact 64-bit numbers and checks every append
 against them. It also compares ``V`` and the lap count of every class with the
 model in every cycle, so ``V`` may change only in the cycle after a packet
-start. Outside the start tag test each pop is answered by its refund four
+start. Outside the start tag tests each pop is answered by its refund four
 cycles later and by its packet start one cycle after that.
+
+The model records ``V`` of every cycle since reset and computes each start
+tag in its lookup cycle by the rule of the interface specification, Section
+"Virtual time". The lookup cycle is the cycle after the accept, or the one
+after that when the request ahead was of the same flow, and the testbench
+checks in every cycle that the unit looks up exactly then. ``i_now`` starts
+between 100,000 and 150,000 cycles below 2^32, so it wraps during the run.
 
 ==================================== ====================================================
 Test                                 Checks
 ==================================== ====================================================
 random traffic                       250 rounds, all five programs, weights up to 65,535,
                                      lengths to 16,383, output backpressure, pops in key
-                                     order per class, values wrapping past 2^32
+                                     order per class, values wrapping past 2^32.
+                                     Requests arrived up to 160 cycles before, one in
+                                     five is due up to 200 cycles after its arrival and
+                                     one in five has random times, so that some start
+                                     tags take an older ``V``
 virtual time never backwards         tiers of weight 32,768 and 64, 1,500-byte packets:
                                      activation in the light tier starts at 49,152,000
 same-flow hazard                     back-to-back and one-apart requests of one flow
@@ -348,8 +426,23 @@ start tag queues                     20,000 cycles of pops, refunds and packet s
                                      of ``V``; a class switched between START_TAG and
                                      ARRIVAL and weights changed while records wait;
                                      both queues filled to 16 records together
+time cycle history                   ``V`` moves in nearly every cycle. Fresh flows of a
+                                     START_TAG class have time cycles 0, 1, 2, 64, 127,
+                                     128 and 129 cycles before the lookup and 1 and 24
+                                     cycles after it. A same-flow stall makes the age 1,
+                                     2, 127 and 128. A lap crossing falls in the time
+                                     cycle, one cycle after it and 40 cycles after it. A
+                                     continuing flow has ``F_prev`` between ``V`` of its
+                                     time cycle and of its lookup. A FINISH_TAG class is
+                                     run at ages 1 and 90. Each case is repeated until
+                                     the specified start tag differs from the one a
+                                     faulty unit would take
 reset with records queued            queues empty after reset, and the first start
                                      takes the tag of the first pop after it
+history after reset                  ``V`` moving from the first cycle after reset,
+                                     requests with time cycles three cycles back, looked
+                                     up 127 cycles after reset (``V`` of the lookup) and
+                                     128 cycles after it (``V`` of the time cycle)
 class busy                           in every cycle, equal to the classes of the
                                      requests taken two or more cycles before and not
                                      yet appended, and of the append taken in the cycle
@@ -361,3 +454,5 @@ macros on commit abe9e35, with the weight table, the start tag queues and the
 class busy count. The worst setup slack at the WC corner is +555.4 ps as
 mapped, from ``i_req_valid`` to the read address of the tag memory, and
 +587.8 ps with the nets of 16 or more loads buffered. No endpoint fails.
+These figures predate the virtual time history, which adds four 128 x 64
+register files, and have not been measured since.
