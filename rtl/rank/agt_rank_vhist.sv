@@ -60,8 +60,8 @@ module agt_rank_vhist
   // ---------------------------------------------------------------------------
   // Fill count
   // ---------------------------------------------------------------------------
-  // Words written before reset hold no valid virtual time, so the memory is
-  // not read until every word has been written since.
+  // Words written before reset hold no valid virtual time, so no word is
+  // used until every word has been written since.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_r <= '0;
@@ -183,7 +183,7 @@ module agt_rank_vhist
 `ifndef SYNTHESIS
   ap_one_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_accept && i_stall));
-  ap_window_once :
+  ap_window_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_r |-> $past(read_en));
 
   // A time cycle from the history is in the lap of V and not after it.
