@@ -93,6 +93,9 @@ pause_lag      16      i_mac_pause change to its effect on decisions
 rate_lag       64      class configuration write to its effect on decisions
 wait_span      64      decisions looked back to bound the waiting lists
 v_latency      2       first beat at the MAC to the first rank that sees its V
+v_history      128     cycles of V the block keeps, and cycles after reset in
+                       which a rank takes V of its ranking cycle
+reset_cycle    unset   cycle of the block's reset, the first arrival when unset
 ============== ======= ===========================================================
 
 ``lead_max`` covers the lead and one packet of MTU size (``16 + ceil(9216/64)
@@ -104,10 +107,30 @@ to the wheel release window around its head packet's due cycle when it is
 paced. The due cycles come from the port events by the rule of the pacing
 measurement below, and the PACING program's value lies between the due
 cycle and ``merge_max`` cycles after it, because the block takes the merge
-cycle as the arrival. Start tags are carried as
-ranges, using ``V`` after the first beats surely and possibly seen at the
-append. A continuation whose packet was queued before the decision keeps
-its exact place among the continuations of its list.
+cycle as the arrival. A continuation whose packet was queued before the
+decision keeps its exact place among the continuations of its list.
+
+Start tags are carried as ranges. A flow is taken to be ranked two cycles
+before its append, so its ranking window is the append window moved two
+cycles earlier. Its time cycle lies between the head packet's arrival, or
+its due cycle when the flow is paced, and ``merge_max`` cycles after it.
+The start tag takes ``V`` of the time cycle or of the ranking cycle by the
+rule of the interface specification (Section "Virtual time"), and the range
+covers every pair of cycles that the two windows allow. ``V`` of the time
+cycle is admitted only for a ranking cycle at most ``v_history - 1`` cycles
+after it, in the same lap of 2^30 and ``v_history`` cycles or more after
+reset. ``V`` of the ranking cycle is admitted only over the ranking cycles in
+which one of the fallbacks can hold, and after a lap boundary only from the
+boundary on. A block that takes ``V`` of the ranking cycle where the time
+cycle is required is therefore flagged where the two ranges do not overlap.
+
+The check is weak here with the default bounds. An activation may be ranked
+up to 254 cycles after its arrival and a continuation up to several hundred
+cycles after its decision window opens, so most ranks admit both values of
+``V``. The unit cases with narrow windows show the difference. When
+``reset_cycle`` is not set, the first arrival stands for the reset, which is
+the latest it can have been, so ranks in the 128 cycles after it admit ``V``
+of the ranking cycle too.
 
 The rule check reports the errors below.
 

@@ -60,7 +60,12 @@ class agt_sched_tier;
   int rate_lag     = 64;     // class configuration write to its effect on decisions
   int wait_span    = 64;     // decisions looked back for waiting lists
   int v_latency    = V_LATENCY;
+  int v_history    = V_HISTORY;  // cycles of V kept, and cycles after reset on the ranking cycle's V
   int max_messages = 20;
+
+  // The block's reset, counted in the record's cycles. Left unset, the first
+  // arrival stands in for it, which is the latest the reset can have been.
+  longint reset_cycle = NO_CYCLE;
 
   // ---------------------------------------------------------------------------
   // Rule check results
@@ -93,6 +98,7 @@ class agt_sched_tier;
   protected longint             previous_dlo;
   protected agt_sched_pacing    pace_due;
   protected longint             due_of[int];
+  protected longint             first_arrival;
 
   // spans in which an enabled class may have had a minimum rate, the last
   // one open while min_rate_on is set
@@ -121,13 +127,14 @@ class agt_sched_tier;
       v_lo[c]           = 0;
       v_hi[c]           = 0;
     end
-    previous_dlo = -(64'sd1 <<< 40);
-    min_rate_on  = 0;
-    pace_due     = new();
-    decisions    = 0;
-    judged       = 0;
-    crowded      = 0;
-    errors       = 0;
+    previous_dlo  = -(64'sd1 <<< 40);
+    first_arrival = END_CYCLE;
+    min_rate_on   = 0;
+    pace_due      = new();
+    decisions     = 0;
+    judged        = 0;
+    crowded       = 0;
+    errors        = 0;
   endfunction
 
   // The write takes effect between cycles from and till. Without them a
@@ -197,6 +204,10 @@ class agt_sched_tier;
     return (a > b) ? a : b;
   endfunction
 
+  protected function longint min2(longint a, longint b);
+    return (a < b) ? a : b;
+  endfunction
+
   // ===========================================================================
   // Ideal order
   // ===========================================================================
@@ -204,8 +215,12 @@ class agt_sched_tier;
   // order, and a continuation is appended at its decision. Every class is
   // eligible. Flows start with F_prev at or behind V, as after reset. V moves
   // at each decision here, where the block moves it when the packet reaches
-  // the wire. The two give the same ranks while every continuation's F_prev
-  // is at or past V, and ideal_v_binds counts the ranks where it was not.
+  // the wire, and ranks take V at the decision. The block takes V of the
+  // head packet's arrival, which is zero here, or of its ranking cycle when
+  // the arrival is too old. Either trails V here, so the block gives the
+  // same ranks while every continuation's F_prev is at or past V, and
+  // ideal_v_binds counts the ranks where it was not. Without cycles the
+  // order cannot tell which V the block took for those.
   function void ideal_order(agt_sched_packet_t packets[$], ref int ids[$]);
     longint v[CLASSES];
     longint fprev[int];
@@ -370,6 +385,62 @@ class agt_sched_tier;
     return 0;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // V of the start tag
+  // ---------------------------------------------------------------------------
+  // A rank takes V of its head packet's time cycle a, and V of its ranking
+  // cycle r when a is after r or more than v_history - 1 cycles before it,
+  // when V crossed a lap boundary between the two, or when r is within
+  // v_history cycles of reset. Both cycles are known only as windows, so the
+  // range covers every pair the windows allow, and each case is taken only
+  // over the cycles where it can hold.
+  protected function void start_v_range(int cls, longint time_lo, longint time_hi, longint rank_lo,
+                                        longint rank_hi, output longint lo, output longint hi);
+    longint warm_end, from, till, rank_from, rank_till, lap_floor, lap_next;
+    warm_end = ((reset_cycle == NO_CYCLE) ? first_arrival : reset_cycle) + v_history;
+    lo       = END_CYCLE;
+    hi       = NO_CYCLE;
+
+    // time cycle, in the lap of the ranking cycle
+    rank_from = max2(rank_lo, warm_end);
+    from      = max2(time_lo, rank_from - (v_history - 1));
+    till      = min2(time_hi, rank_hi);
+    if (rank_from <= rank_hi && from <= till) begin
+      rank_from = max2(rank_from, from);
+      rank_till = min2(rank_hi, till + v_history - 1);
+      lap_floor = (v_lo_at(cls, rank_from) >>> V_LAP_BITS) <<< V_LAP_BITS;
+      if (v_hi_at(cls, till) >= max2(lap_floor, v_lo_at(cls, from))) begin
+        lo = min2(lo, max2(lap_floor, v_lo_at(cls, from)));
+        hi = max2(hi, v_hi_at(cls, till));
+      end
+
+      // ranking cycle, lap boundary crossed after the time cycle
+      lap_next = ((v_lo_at(cls, from) >>> V_LAP_BITS) + 1) <<< V_LAP_BITS;
+      if (v_hi_at(cls, rank_till) >= max2(lap_next, v_lo_at(cls, rank_from))) begin
+        lo = min2(lo, max2(lap_next, v_lo_at(cls, rank_from)));
+        hi = max2(hi, v_hi_at(cls, rank_till));
+      end
+    end
+
+    // ranking cycle, time cycle later
+    if (time_hi > rank_lo) begin
+      lo = min2(lo, v_lo_at(cls, rank_lo));
+      hi = max2(hi, v_hi_at(cls, min2(rank_hi, time_hi - 1)));
+    end
+
+    // ranking cycle, time cycle too old
+    if (rank_hi - time_lo >= v_history) begin
+      lo = min2(lo, v_lo_at(cls, max2(rank_lo, time_lo + v_history)));
+      hi = max2(hi, v_hi_at(cls, rank_hi));
+    end
+
+    // ranking cycle, just after reset
+    if (rank_lo < warm_end) begin
+      lo = min2(lo, v_lo_at(cls, rank_lo));
+      hi = max2(hi, v_hi_at(cls, min2(rank_hi, warm_end - 1)));
+    end
+  endfunction
+
   protected function agt_sched_tier_flow flow_state(int flow);
     if (!flows.exists(flow)) begin
       flows[flow]      = new();
@@ -382,6 +453,7 @@ class agt_sched_tier;
     agt_sched_tier_flow state;
     state = flow_state(packet.flow);
     owner[packet.id] = packet.flow;
+    first_arrival    = min2(first_arrival, packet.arrival);
     if (flow_pace[packet.flow] != 0)
       due_of[packet.id] = pace_due.due(packet.flow, flow_pace[packet.flow], packet.length, packet.arrival);
     state.queue.push_back(packet);
@@ -421,15 +493,20 @@ class agt_sched_tier;
     members[list].insert(at, state.flow);
   endfunction
 
-  // Value range of a listed flow's key, and of its start tag
+  // Value range of a listed flow's key, and of its start tag. The flow is
+  // ranked two cycles before its append, and its time cycle is the due cycle
+  // of a paced head or the arrival, each up to merge_max cycles late.
   protected function void value_range(agt_sched_tier_flow state, output longint lo, output longint hi,
                                       output longint start_lo, output longint start_hi);
     int     cls;
-    longint work;
+    longint work, time_lo, seen_lo, seen_hi;
     cls      = flow_class[state.flow];
     work     = longint'(state.queue[0].length) * weight_of(state.flow);
-    start_lo = max2(state.fprev_lo, v_lo_at(cls, state.append_lo));
-    start_hi = max2(state.fprev_hi, v_hi_at(cls, state.append_hi));
+    time_lo  = (flow_pace[state.flow] != 0) ? due_of[state.queue[0].id] : state.queue[0].arrival;
+    start_v_range(cls, time_lo, time_lo + merge_max, state.append_lo - 2, state.append_hi - 2, seen_lo,
+                  seen_hi);
+    start_lo = max2(state.fprev_lo, seen_lo);
+    start_hi = max2(state.fprev_hi, seen_hi);
     case (class_rank[cls])
       RANK_START_TAG:  begin lo = start_lo;                 hi = start_hi; end
       RANK_FINISH_TAG: begin lo = start_lo + work;          hi = start_hi + work; end

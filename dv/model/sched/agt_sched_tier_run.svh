@@ -19,6 +19,10 @@ class agt_sched_tier_run;
   // V[c] moves to a packet's start tag at its first beat on the wire, and
   // flows appended v_latency cycles or more after that beat see it. Appends
   // are taken before the beat of their cycle, so a v_latency of 0 acts as 1.
+  // A flow is ranked at its append and takes V of its head packet's arrival,
+  // with the fallbacks to V of the append that time_v() lists. The arrival
+  // stands for the merge cycle. Without reset_cycle in cfg the first arrival
+  // is taken as the reset.
   int budget_beats = BUDGET_BEATS;
   int act_latency  = 0;
   int cont_latency = 0;
@@ -56,6 +60,9 @@ class agt_sched_tier_run;
   protected longint move_time[$];
   protected int     move_class[$];
   protected longint move_start[$];
+  protected longint seen_cycle[CLASSES][$];
+  protected longint seen_value[CLASSES][$];
+  protected longint warm_end;
 
   function new(agt_sched_tier cfg);
     this.cfg = cfg;
@@ -70,15 +77,32 @@ class agt_sched_tier_run;
     key_seq[list]   = entry_count++;
   endfunction
 
+  // V seen in a cycle
+  protected function longint v_at(int cls, longint cycle);
+    for (int i = seen_cycle[cls].size() - 1; i >= 0; i--) if (seen_cycle[cls][i] <= cycle) return seen_value[cls][i];
+    return 0;
+  endfunction
+
+  // V of the time cycle, or of the ranking cycle when the time cycle is
+  // later or too old, V crossed a lap boundary since, or reset is recent
+  protected function longint time_v(int cls, longint time_cycle, longint cycle);
+    longint seen;
+    if (time_cycle > cycle || cycle - time_cycle >= cfg.v_history || cycle < warm_end) return v[cls];
+    seen = v_at(cls, time_cycle);
+    if ((seen >>> V_LAP_BITS) != (v[cls] >>> V_LAP_BITS)) return v[cls];
+    return seen;
+  endfunction
+
   protected function void append(int flow, longint cycle);
     agt_sched_packet_t packet;
-    longint            start;
+    longint            start, seen;
     int                cls, list;
     packet = result[queue[flow][0]];
     cls    = cfg.flow_class[flow];
     list   = cfg.list_of(flow);
+    seen   = time_v(cls, packet.arrival, cycle);
     if (!fprev.exists(flow)) fprev[flow] = 0;
-    start            = (fprev[flow] > v[cls]) ? fprev[flow] : v[cls];
+    start            = (fprev[flow] > seen) ? fprev[flow] : seen;
     fprev[flow]      = start + longint'(packet.length) * cfg.weight_of(flow);
     head_start[flow] = start;
     case (cfg.class_rank[cls])
@@ -164,7 +188,11 @@ class agt_sched_tier_run;
     move_time.delete();
     move_class.delete();
     move_start.delete();
-    foreach (v[c]) v[c] = 0;
+    foreach (v[c]) begin
+      v[c] = 0;
+      seen_cycle[c].delete();
+      seen_value[c].delete();
+    end
     foreach (present[l]) begin
       present[l] = 0;
       lists[l].delete();
@@ -182,6 +210,7 @@ class agt_sched_tier_run;
     agt_sched_sort_index(key_q, sorted);
 
     cycle     = result[sorted[0]].arrival;
+    warm_end  = ((cfg.reset_cycle == agt_sched_tier::NO_CYCLE) ? cycle : cfg.reset_cycle) + cfg.v_history;
     next      = 0;
     unstarted = 0;
     unseen    = 0;
@@ -194,7 +223,11 @@ class agt_sched_tier_run;
       while (move_time.size() > 0 && move_time[0] <= cycle) begin
         void'(move_time.pop_front());
         cls = move_class.pop_front();
-        if (move_start[0] > v[cls]) v[cls] = move_start[0];
+        if (move_start[0] > v[cls]) begin
+          v[cls] = move_start[0];
+          seen_cycle[cls].push_back(cycle);
+          seen_value[cls].push_back(v[cls]);
+        end
         void'(move_start.pop_front());
       end
 

@@ -60,6 +60,8 @@ package tb_sched_mock_pkg;
     agt_sched_pacing pace_due = new();
     longint packet_due[int];
     longint class_v[CLASSES];
+    longint seen_cycle[CLASSES][$];
+    longint seen_value[CLASSES][$];
     longint max_bucket[CLASSES];
     int     lists[LISTS][$];
     int     pifo_list[$];
@@ -250,7 +252,11 @@ package tb_sched_mock_pkg;
       int index, flow;
       while (move_time.size() > 0 && move_time[0] <= cycle) begin
         void'(move_time.pop_front());
-        if (move_start[0] > class_v[move_class[0]]) class_v[move_class[0]] = move_start[0];
+        if (move_start[0] > class_v[move_class[0]]) begin
+          class_v[move_class[0]] = move_start[0];
+          seen_cycle[move_class[0]].push_back(cycle);
+          seen_value[move_class[0]].push_back(move_start[0]);
+        end
         void'(move_class.pop_front());
         void'(move_start.pop_front());
       end
@@ -295,15 +301,31 @@ package tb_sched_mock_pkg;
       end
     endfunction
 
+    // V of the time cycle, with the last 128 cycles kept
+    protected function longint time_v(int cls, longint time_cycle);
+      longint seen;
+      if (time_cycle > cycle || cycle - time_cycle >= V_HISTORY || cycle < V_HISTORY)
+        return class_v[cls];
+      seen = 0;
+      for (int i = seen_cycle[cls].size() - 1; i >= 0; i--)
+        if (seen_cycle[cls][i] <= time_cycle) begin
+          seen = seen_value[cls][i];
+          break;
+        end
+      if ((seen >>> V_LAP_BITS) != (class_v[cls] >>> V_LAP_BITS)) return class_v[cls];
+      return seen;
+    endfunction
+
     protected function void append(int flow);
       int     cls, list, index;
-      longint start, finish;
+      longint start, finish, seen;
       cls    = flow_class[flow];
       list   = cls * TIERS + flow_tier[flow];
       index  = flow_queue[flow][0];
-      start  = (flow_fprev[flow] > class_v[cls]) ? flow_fprev[flow] : class_v[cls];
-      if (fault == 2 && flow_fprev[flow] < class_v[cls] && int'(flow_fprev[flow] - class_v[cls]) > 0)
-        start = class_v[cls] + int'(flow_fprev[flow] - class_v[cls]);
+      seen   = time_v(cls, (flow_pace[flow] != 0) ? packet_due[index] : packets[index].arrival);
+      start  = (flow_fprev[flow] > seen) ? flow_fprev[flow] : seen;
+      if (fault == 2 && flow_fprev[flow] < seen && int'(flow_fprev[flow] - seen) > 0)
+        start = seen + int'(flow_fprev[flow] - seen);
       finish = start + longint'(packets[index].length) * inv_weight[cls][flow_tier[flow]];
       flow_fprev[flow]    = finish;
       flow_start[flow]    = start;

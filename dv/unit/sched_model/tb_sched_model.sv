@@ -760,6 +760,105 @@ module tb_sched_model;
   endtask
 
   // ===========================================================================
+  // Tiered discipline, V of the time cycle
+  // ===========================================================================
+  // Reset is at cycle 0 and traffic starts at 200. Flow 1 sends packet 11
+  // and goes idle at F_prev 100. Packets 12 (flow 1) and 81 (flow 8, tier 3)
+  // arrive at delay + 225 and are ranked exactly delay cycles later. Packet
+  // 32 of flow 3, start tag 800, reaches the wire in between, so that V is
+  // 800 from 10 cycles after the last merge cycle. With V of the time cycle
+  // packets 12 and 81 start at 100 and 0, and with V of the ranking cycle
+  // both start at 800, when list 0 goes first.
+  function automatic agt_sched_tier time_cycle_record(int delay, int merge, bit flow_8_first);
+    agt_sched_tier model;
+    longint        at;
+    at                = delay + 225;
+    model             = narrow_model();
+    model.reset_cycle = 0;
+    model.act_min     = delay + 2;
+    model.act_max     = delay + 2;
+    model.merge_max   = merge;
+    model.set_tier(0, 3, 1);
+    model.set_flow(8, 0, 3);
+    model.arrive(packet(11, 1, 100, 200));
+    model.arrive(packet(31, 3, 100, 200));
+    model.arrive(packet(32, 3, 100, 200));
+    model.depart(11, delay + 220);
+    model.arrive(packet(12, 1, 100, at));
+    model.arrive(packet(81, 8, 100, at));
+    model.depart(31, delay + 230);
+    model.depart(32, at + merge + 8);
+    model.depart(flow_8_first ? 81 : 12, at + delay + 20);
+    model.depart(flow_8_first ? 12 : 81, at + delay + 30);
+    return model;
+  endfunction
+
+  task automatic test_tier_time_cycle();
+    agt_sched_tier model;
+
+    // ranked 60 cycles after arrival, V moved after the last merge cycle
+    model = time_cycle_record(60, 48, 1);
+    check(model.decisions == 5 && model.errors == 0 && model.judged == 5,
+          $sformatf("time cycle V: ranks on V of the time cycle pass, %0d errors", model.errors));
+    model = time_cycle_record(60, 48, 0);
+    check(model.errors == 1 && model.errors_by_kind.exists("rank"),
+          $sformatf("time cycle V: ranks on V of the ranking cycle flagged, %0d errors", model.errors));
+
+    // 127 cycles is the oldest time cycle kept, and 128 falls back
+    for (int delay = 127; delay <= 128; delay++)
+      for (int flow_8_first = 0; flow_8_first < 2; flow_8_first++) begin
+        model = time_cycle_record(delay, 0, flow_8_first);
+        if (delay == 127 && flow_8_first)
+          check(model.errors == 0, "time cycle V: 127 cycles old, V of the time cycle");
+        else if (delay == 127)
+          check(model.errors == 1 && model.errors_by_kind.exists("rank"),
+                "time cycle V: 127 cycles old, V of the ranking cycle flagged");
+        else if (flow_8_first)
+          check(model.errors == 1 && model.errors_by_kind.exists("tie"),
+                "time cycle V: 128 cycles old, V of the time cycle flagged");
+        else
+          check(model.errors == 0, "time cycle V: 128 cycles old, V of the ranking cycle");
+      end
+
+    // Weights of 0xFFFF on tiers 0 and 1. Packet 34 takes V from 872401920
+    // to 1476372480 across 2^30 between the arrival of packets 13 and 82 at
+    // 170 and their rank at 270, so both start at 1476372480 and list 0
+    // goes first. Without the lap rule 13 would start at its F_prev of
+    // 1207959552 behind 82 at 872401920.
+    for (int flow_8_first = 0; flow_8_first < 2; flow_8_first++) begin
+      model             = narrow_model();
+      model.reset_cycle = 0;
+      model.act_min     = 102;
+      model.act_max     = 102;
+      model.merge_max   = 0;
+      model.set_tier(0, 0, 16'hFFFF);
+      model.set_tier(0, 1, 16'hFFFF);
+      model.set_tier(0, 3, 1);
+      model.set_flow(8, 0, 3);
+      model.arrive(packet(11, 1, 9216, 0));
+      model.arrive(packet(12, 1, 9216, 0));
+      model.arrive(packet(31, 3, 9216, 0));
+      model.arrive(packet(32, 3, 4096, 0));
+      model.arrive(packet(33, 3, 9216, 0));
+      model.arrive(packet(34, 3, 9216, 0));
+      model.depart(11, 120);
+      model.depart(31, 130);
+      model.depart(12, 140);
+      model.depart(32, 150);
+      model.depart(33, 160);
+      model.arrive(packet(13, 1, 100, 170));
+      model.arrive(packet(82, 8, 100, 170));
+      model.depart(34, 200);
+      model.depart(flow_8_first ? 82 : 13, 300);
+      model.depart(flow_8_first ? 13 : 82, 310);
+      if (flow_8_first)
+        check(model.errors == 1 && model.errors_by_kind.exists("tie"), "time cycle V: lap crossed, time cycle flagged");
+      else
+        check(model.errors == 0 && model.judged == 8, "time cycle V: lap crossed, V of the ranking cycle");
+    end
+  endtask
+
+  // ===========================================================================
   // Tiered discipline, timed run
   // ===========================================================================
   // Packet 32 (start tag 800) is decided at cycle 2 and starts on the wire at
@@ -792,6 +891,26 @@ module tb_sched_model;
                     run.result[1].first_beat));
     check(run.start_of[11] == 0 && run.start_of[21] == 800,
           $sformatf("timed run V at the first beat: start tags %0d and %0d", run.start_of[11], run.start_of[21]));
+
+    // Appended 20 cycles after arrival, packet 11 (arrival 20) takes V of its
+    // arrival, before packet 32 moves it to 800, and packet 21 (arrival 60)
+    // takes 800. Appended 130 cycles after, both take V of the append.
+    packet_q.delete();
+    packet_q.push_back(packet(31, 3, 100, 0));
+    packet_q.push_back(packet(32, 3, 100, 0));
+    packet_q.push_back(packet(11, 1, 100, 20));
+    packet_q.push_back(packet(21, 2, 100, 60));
+    model.reset_cycle = -200;
+    for (int latency = 20; latency <= 130; latency += 110) begin
+      run             = new(model);
+      run.v_latency   = 2;
+      run.act_latency = latency;
+      check(run.run(packet_q) && run.start_of[32] == 800 && run.start_of[11] == ((latency == 20) ? 0 : 800) &&
+            run.start_of[21] == 800,
+            $sformatf("timed run V of the time cycle, appended %0d cycles late: start tags %0d and %0d, V 800 from %0d",
+                      latency, run.start_of[11], run.start_of[21], run.result[1].first_beat + 2));
+    end
+    model.reset_cycle = agt_sched_tier::NO_CYCLE;
 
     // equal start tags in two lists: list 0 first although list 1 entered first
     packet_q.delete();
@@ -952,6 +1071,7 @@ module tb_sched_model;
     test_meters();
     test_tier_ideal();
     test_tier_check();
+    test_tier_time_cycle();
     test_tier_run();
     test_scenarios(seed);
 
