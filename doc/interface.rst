@@ -388,9 +388,10 @@ earlier, so for a first beat transferred in cycle ``s`` it is the new value
 from cycle ``s + 2`` on.
 
 The start tag takes ``V[c]`` as it was seen in the head packet's time cycle
-``a``, not in the ranking cycle ``r``. The time cycle is the ARRIVAL value
-(the cycle in which the last beat was merged) for a flow without pacing and
-the PACING value (its due cycle) for a paced flow. This is the virtual time
+``a``, not in the ranking cycle ``r``. The time cycle is the head packet's
+due cycle as the block takes it (the PACING value, Section 6.4), which for a
+flow without pacing is the cycle in which its last beat was merged (the
+ARRIVAL value). This is the virtual time
 at the packet's arrival, as weighted fair queueing defines it, and it keeps
 the delay of the ingress, queue and pacing stages out of the tags. The block
 keeps the ``V`` of the last 128 cycles for this, so it uses the ``V[c]`` seen
