@@ -391,9 +391,9 @@ The start tag takes ``V[c]`` as it was seen in the head packet's time cycle
 ``a``, not in the ranking cycle ``r``. The time cycle is the head packet's
 due cycle as the block takes it (the PACING value, Section 6.4), which for a
 flow without pacing is the cycle in which its last beat was merged (the
-ARRIVAL value). This is the virtual time
-at the packet's arrival, as weighted fair queueing defines it, and it keeps
-the delay of the ingress, queue and pacing stages out of the tags. The block
+ARRIVAL value). This is the virtual time at the packet's arrival, as
+weighted fair queueing defines it, and it keeps the delay of the ingress,
+queue and pacing stages out of the tags. The block
 keeps the ``V`` of the last 128 cycles for this, so it uses the ``V[c]`` seen
 in cycle ``r`` instead when ``a`` is after ``r`` or more than 127 cycles
 before it, when ``V[c]`` crossed a multiple of 2^30 between cycles ``a`` and

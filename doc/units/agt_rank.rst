@@ -206,11 +206,9 @@ The value taken from the history is in the lap of ``V`` and not after
 ``V``, and assertions check both. The lap count of ``V`` therefore serves for
 the compare with ``F_prev`` and as the lap count of the start tag.
 
-Note that the eligible time differs from the arrival time for a flow
-without pacing when its PACE_INTERVAL was cleared while its eligible time
-was still ahead of its arrivals. Until the arrivals pass that time, the unit
-takes the due cycle where the interface specification names the arrival
-time, because the request does not say whether the flow is paced.
+The eligible time equals the arrival time for a flow without pacing. After
+PACE_INTERVAL is cleared it can stay ahead of the arrivals for a while, and
+the interface specification then takes the due cycle as the time cycle too.
 
 Tag records
 ===========
