@@ -549,9 +549,10 @@ The following points limit what the proofs say.
 
 * The PIFO order is proved only for values of one priority that lie within
   2^31 of each other. The agt_rank unit description, Value range, gives
-  FINISH_TAG values the range ``[V - 2^30, V + 2^31)``, which is wider than
-  that window. Two such values more than 2^31 apart would be misordered by
-  any serial compare.
+  START_TAG values the range ``[V - 2^31, V + 2^30)`` and FINISH_TAG values
+  ``[V - 2^31, V + 2^31)``, both wider than that window, because a start tag
+  can take ``V`` of a time cycle up to 127 cycles back. Two such values more
+  than 2^31 apart would be misordered by any serial compare.
 * In the first slot after reset the unit clamps nothing, because the sampled
   programs are reset to zero. A time value more than 2^30 old pushed in that
   slot would be stored unclamped and compared raw in the next slot. This

@@ -425,8 +425,8 @@ a port or the APB for good.
 - The PIFO proofs assume that a class changes PRIO or RANK only while
   it is not busy. The agt_rank side of the busy bit is checked by assertions
   and its unit testbench, not by a proof, and `class_change` is bounded at
-  depth 10. FINISH_TAG values more than 2^31 apart and the first slot after
-  reset are outside the proofs. The free-list proofs run without ECC errors
+  depth 10. START_TAG and FINISH_TAG values more than 2^31 apart and the
+  first slot after reset are outside the proofs. The free-list proofs run without ECC errors
   and without the rest of agt_cellbuf (Agouti-TM Formal Verification,
   Section 5).
 - The first phase of `case_4` judges none of its decisions on rank, because
