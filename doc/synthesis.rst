@@ -812,6 +812,8 @@ Target                             Instances /      Setup WC / BC        Hold WC
 ``make pnr-agt_csr_regs``          41,386 / 0       +16.2 / +509.4       +27.5 / +21.0     9faf4fc  pass
 ``make pnr-agt_pace_event``        41,991 / 12      +135.7 / +608.7      +61.8 / +28.1     9faf4fc  pass
 ``make pnr-agt_pace_wheel``        83,242 / 28      +137.8 / +623.0      +76.4 / +40.0     9faf4fc  pass
+``make pnr-agt_admit``             64,688 / 1       +41.4 / +595.7       +80.7 / +41.2     daf22b4  pass
+``make pnr-agt_ingress``           81,225 / 8       +39.9 / +692.4       +76.0 / +46.7     daf22b4  pass
 ================================== ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
@@ -885,10 +887,20 @@ minutes on 4 threads with a peak of 12.6 GB, and detailed routing went from
 targets under 30,000 cells as synthesized, was stopped in its first detailed
 routing iteration at 1,008 violations. Its router held 13.1 GB and was still
 growing, and 0.2 GB of the machine's 24 GB was left. That run is not an
-attempt at the layout, and the target must run alone. The targets
-agt_admit, agt_rank, agt_tiers, agt_ingress, agt_cellbuf_bank,
-agt_cellbuf_audit, agt_pace_shaper and agt_csr_stats have not been laid out
-on the RTL of this release.
+attempt at the layout, and the target must run alone.
+
+``make pnr-agt_admit`` and ``make pnr-agt_ingress`` ran side by side on 4
+threads each, in 81 and 107 minutes, with peaks of 8.7 and 11.0 GB.
+Detailed routing took them from 6,487 and 6,828 violations to 0 in six and
+seven iterations. The worst setup path of each at WC starts at an input port
+(``i_class_cfg`` into the admission accounts, ``i_fatal`` into the staging
+RAM write registers). The netlists of both runs equal the c3b8998 netlists
+of the simulation runs (section 8) apart from the source paths in their
+attributes, and ``make gate`` passes on both.
+
+The targets agt_rank, agt_tiers, agt_cellbuf_bank, agt_cellbuf_audit,
+agt_pace_shaper and agt_csr_stats have not been laid out on the RTL of this
+release.
 
 The logic of the split parents and the 1,440-bit class table bus from
 ``agt_csr_regs`` are in no layout target (section 2.1).

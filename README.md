@@ -1,7 +1,7 @@
 # Agouti-TM
 
 Agouti-TM is not yet signed off for release 1.0. Three sign-off checks are
-not met: the layout of 8 of the 22 layout targets (`make pnr`), the
+not met: the layout of 6 of the 22 layout targets (`make pnr`), the
 full-size synthesis (`make synth`, not measured in this release) and the
 fairness target of `sched_fairness_bimodal_onoff_64` (99.76% against 99.9%,
 `make top`).
@@ -238,6 +238,8 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_csr_regs` | `FLOWS=1024 CELLS=1024 TIERS=4` | 41,386 / 0 | +16.2 / +509.4 | +27.5 / +21.0 | 0 | 0 / 0 | 9faf4fc | yes |
 | `make pnr-agt_pace_event` | `FLOWS=1024` | 41,991 / 12 | +135.7 / +608.7 | +61.8 / +28.1 | 0 | 0 / 0 | 9faf4fc | yes |
 | `make pnr-agt_pace_wheel` | `FLOWS=1024` | 83,242 / 28 | +137.8 / +623.0 | +76.4 / +40.0 | 0 | 0 / 0 | 9faf4fc | yes |
+| `make pnr-agt_admit` | `FLOWS=1024 CELLS=1024` | 64,688 / 1 | +41.4 / +595.7 | +80.7 / +41.2 | 0 | 0 / 0 | daf22b4 | yes |
+| `make pnr-agt_ingress` | `FLOWS=1024 CELLS=1024` | 81,225 / 8 | +39.9 / +692.4 | +76.0 / +46.7 | 0 | 0 / 0 | daf22b4 | yes |
 
 The RTL of each passing target is unchanged from the commit of its run to
 the final commit. Between those commits the RTL changed only by the write
@@ -286,10 +288,20 @@ and detailed routing cleared 5,580 violations in seven iterations.
 cells as synthesized. It was stopped in its first detailed routing
 iteration, at 1,008 violations, when its router held 13.1 GB and was still
 growing, with 0.2 GB of the machine's 24 GB left. It is not an attempt at
-the layout, and it must run alone. The other targets, agt_admit, agt_rank,
-agt_tiers, agt_ingress, agt_cellbuf_bank, agt_cellbuf_audit,
-agt_pace_shaper and agt_csr_stats, have not been laid out on the RTL of this
-release.
+the layout, and it must run alone.
+
+agt_admit and agt_ingress ran side by side on 4 threads each, in 81 and 107
+minutes, with peaks of 8.7 and 11.0 GB. Detailed routing took them from
+6,487 and 6,828 violations to 0 in six and seven iterations. The worst setup
+path of each at WC starts at an input port (`i_class_cfg` into the admission
+accounts, `i_fatal` into the staging RAM write registers), within the port
+delays of the unit constraints. The netlists of both runs equal those of the
+`make gate` and `make gate-top` runs below (c3b8998) apart from the source
+paths in their attributes, and `make gate` passes on both.
+
+The other targets, agt_rank, agt_tiers, agt_cellbuf_bank,
+agt_cellbuf_audit, agt_pace_shaper and agt_csr_stats, have not been laid out
+on the RTL of this release.
 
 ## Netlists
 
@@ -376,10 +388,9 @@ a port or the APB for good.
   and the specification bounds no ranking delay. Two changes of this release
   (`V` moved at packet start, one order for equal ranks) raised the figure
   from 99.54%.
-- 14 of the 22 layout targets pass `make pnr`. agt_admit, agt_rank,
-  agt_tiers, agt_ingress, agt_cellbuf_bank, agt_cellbuf_audit,
-  agt_pace_shaper and agt_csr_stats have not been laid out on the RTL of
-  this release. The glue logic of the split units and the class table bus
+- 16 of the 22 layout targets pass `make pnr`. agt_rank, agt_tiers,
+  agt_cellbuf_bank, agt_cellbuf_audit, agt_pace_shaper and agt_csr_stats
+  have not been laid out on the RTL of this release. The glue logic of the split units and the class table bus
   are in no layout target.
 - The tail group of agt_pifo takes its next-entry inputs through ports tied
   low, the pattern that left a mux with a constant select, unbuffered, in
@@ -482,12 +493,12 @@ measured on.
 | whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 38 minutes with `make gate-top` runs beside it | yes | 004fc08 |
 | full-size synthesis and timing | `make synth` | not measured in this release | no | |
 | agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
-| agt_admit layout | `make pnr-agt_admit` | not run on the RTL of this release | no | |
+| agt_admit layout | `make pnr-agt_admit` | pass | yes | daf22b4 |
 | agt_rank layout | `make pnr-agt_rank` | not run on the RTL of this release | no | |
 | agt_tiers layout | `make pnr-agt_tiers` | not run on the RTL of this release | no | |
 | agt_pifo layout | `make pnr-agt_pifo` | pass on attempt 2; attempt 1 (abe9e35) failed on 90 slew violations | yes | ec8d102 |
 | agt_flowq layout | `make pnr-agt_flowq` | pass | yes | c3b8998 |
-| agt_ingress layout | `make pnr-agt_ingress` | not run on the RTL of this release | no | |
+| agt_ingress layout | `make pnr-agt_ingress` | pass | yes | daf22b4 |
 | agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | not run on the RTL of this release; one run stopped when memory ran out | no | |
 | agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | not run on the RTL of this release | no | |
 | agt_cellbuf_freelist layout | `make pnr-agt_cellbuf_freelist` | pass | yes | d094c25 |
