@@ -2,9 +2,9 @@
 
 Agouti-TM is not yet signed off for release 1.0. Three sign-off checks are
 not met: the layout of 6 of the 22 layout targets (`make pnr`), the
-full-size synthesis (`make synth`, not measured in this release) and the
-fairness target of `sched_fairness_bimodal_onoff_64` (99.76% against 99.9%,
-`make top`).
+full-size synthesis (`make synth`, not measured in this release) and
+`make gate-top` of agt_rank, which has not been run on the RTL of this
+release.
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
@@ -75,10 +75,10 @@ tools and calls it.
 | `make gate UNIT=NAME` | the unit's netlist in Icarus from X through reset, every control output checked, outside CI |
 | `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its netlist, outside CI |
 
-A whole `.ci/run` on a clean clone of 004fc08, with an empty HOME, passed
-with status 0 in 38 minutes on the 8-core, 24 GiB build machine, with
-`make gate-top` runs of two jobs, two at a time, beside it for most of the
-time. The run before it, on cdbe4cf, took 29 minutes.
+A whole `.ci/run` on a clean clone of ca965b8, with an empty HOME, passed
+with status 0 in 29 minutes on the 8-core, 24 GiB build machine. The run
+before it, on 004fc08, took 38 minutes with `make gate-top` runs of two
+jobs, two at a time, beside it for most of the time.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
@@ -141,7 +141,7 @@ that reach each cover point.
 
 ## Measured results
 
-The figures below were measured on 004fc08 by the make target named in each
+The figures below were measured on ca965b8 by the make target named in each
 row, within the whole `.ci/run` above, at the default size. The targets are
 the requirements' figures.
 
@@ -151,19 +151,24 @@ the requirements' figures.
 | Egress rate, 2,000 backlogged flows, 200 Gb/s offered, 64 to 9,216 bytes and mixed | 99.9% of line rate | 99.998% to 100.004% | yes | `make top` (throughput_*) |
 | Decisions, 64 and 65 bytes, one list and two | one per 2 cycles | 0.5000 per cycle | yes | `make top` (sched_rate_*) |
 | Fairness, 1,024-byte packets, six weight sets, backlogged and idle-and-reactivating (12 tests) | 99.9% within 1.47 us of exact WFQ | 100% in each, worst 22.2 cycles early and 45.6 late backlogged, 456.5 early and 446.2 late reactivating | 12 of 12 | `make top` (sched_fairness_*) |
-| Fairness, 64-byte packets | 99.9% within 1.47 us of exact WFQ | 100% (decreasing, backlogged), 99.76% (bimodal, idle and reactivating) | 1 of 2 | `make top` (sched_fairness_*_64) |
+| Fairness, 64-byte packets | 99.9% within 1.47 us of exact WFQ | 100% in each, worst 7.5 cycles early and 431.4 late (decreasing, backlogged), 547.7 early and 468.2 late (bimodal, idle and reactivating) | 2 of 2 | `make top` (sched_fairness_*_64) |
 | Work sent after a pause, beyond the packet in flight and two packets | the lead, 16 beats | within it | yes | `make top` (pause_budget, pause, sched_pause) |
 | Pacing below saturation | 99% within 640 ns of the due cycle | 100%, none early, worst 237 cycles late, and 100% beside unpaced traffic | yes | `make top` (sched_pacing, sched_pacing_mixed) |
 | Pacing at the wheel horizon | within 640 ns of the due cycle | 6 of 6, none early, worst 42 cycles late, with flows filed 4,094, 4,095 and 4,096 slots ahead | yes | `make top` (sched_horizon) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 29.76, 20.14 and 60.02 Gb/s | yes, within 1% | `make top` (shaper) |
 | Initialization after reset | about 16,400 cycles | 16,391 cycles | yes | `make top` (smoke) |
-| Line and branch coverage of every unit (blocks for information) | 90% | lines 99.8% to 100%, blocks 99.5% to 100%, branches 96.8% to 100% | yes | `make coverage` |
+| Line and branch coverage of every unit (blocks for information) | 90% | lines 99.8% to 100%, blocks 99.5% to 100%, branches 97.5% to 100% | yes | `make coverage` |
 
 Exact WFQ serves equal finish tags by list and then by arrival, and the
 block's rank key breaks equal tags by list (Agouti-TM Scheduling
-Verification, Section 1.1). Before this release's two scheduling changes
-(`V` moved at packet start, one order for equal ranks) the 64-byte
-idle-and-reactivating figure was 99.54% (`make top` on an earlier revision).
+Verification, Section 1.1). Before this release's scheduling changes the
+64-byte idle-and-reactivating figure was 99.54% (`make top` on an earlier
+revision). Two of them (`V` moved at packet start, one order for equal
+ranks) raised it to 99.76% (`make top` on 004fc08), short of the target,
+because a flow back from idle started at `V` of the cycle in which it was
+ranked, tens of cycles after its packet arrived. The start tag now takes `V`
+of the head packet's time cycle (Interface Specification, Section "Virtual
+time"), and with that rule the figure is 100% on ca965b8.
 
 ## Synthesis
 
@@ -182,7 +187,8 @@ Agouti-TM Synthesis and Timing, Section 7, gives the worst paths.
 | agt_flowq | default | 24,180 | 224 | +597.8 ps | +1,015.3 ps | c3b8998 |
 | agt_pace | default | 91,503 | 448 | +257.2 ps | +398.4 ps | c3b8998 |
 | agt_pace | `FLOWS=1024` | 55,711 | 40 | +331.9 ps | +437.9 ps | c3b8998 |
-| agt_rank | default | 73,952 | 144 | +529.6 ps | +597.6 ps | c3b8998 |
+| agt_rank | default | 77,061 | 148 | +469.1 ps | +469.1 ps | ca965b8 |
+| agt_rank | `FLOWS=1024 TIERS=4` | 38,211 | 13 | +719.6 ps | +719.6 ps | ca965b8 |
 | agt_tiers | default | 311,965 | 146 | +197.0 ps | +378.1 ps | 664f0b6 |
 | agt_pifo | default | 235,322 | 0 | +698.4 ps | +871.0 ps | ec8d102 |
 | agt_egress | default | 22,051 | 0 | +261.9 ps | +261.9 ps | a49dee9 |
@@ -245,9 +251,10 @@ The RTL of each passing target is unchanged from the commit of its run to
 the final commit. Between those commits the RTL changed only by the write
 clock inverter of 1e79bb9, which no target run before it holds, by the
 assertions of d72147e in the RAM macro wrappers, which synthesis does not
-read, and by the agt_rank start tag change of 0ae7faf, the agt_pifo head
-group change of ec8d102 and the agt_tiers scrubber change of d0be405, each of
-which touches no other target. The
+read, and by the agt_rank start tag change of 0ae7faf, the agt_rank virtual
+time history of 3136760 and a9c212c, the agt_pifo head group change of
+ec8d102 and the agt_tiers scrubber change of d0be405, each of which touches
+no other target. The
 `make pnr-agt_cellbuf_links` run on abe9e35 failed on 4 slew violations of up
 to 480 ps at the one mapped write clock inverter that clock tree synthesis
 had copied per macro, which the inverter cell of each macro removed.
@@ -317,7 +324,7 @@ the initialization sweep, where the unit has one, done within the window.
 | agt_admit | `FLOWS=1024 CELLS=1024` | 340 | 2,048 | c3b8998 |
 | agt_cellbuf | `CELLS=1024` | 75 | 2,048 | c3b8998 |
 | agt_flowq | `FLOWS=1024 CELLS=1024` | 31 | 2,048 | c3b8998 |
-| agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | c3b8998 |
+| agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | ca965b8 |
 | agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | 664f0b6 |
 | agt_pifo | `ENTRIES=32` | 9 | 256 | ec8d102 |
 | agt_pace | `FLOWS=1024` | 46 | 8,192 | c3b8998 |
@@ -325,11 +332,13 @@ the initialization sweep, where the unit has one, done within the window.
 | agt_csr | `FLOWS=1024 CELLS=1024 TIERS=4` | 1,639 | 2,048 | c3b8998 |
 
 `make gate-top` runs a top-level test, with all of its checks, with one
-unit replaced by its netlist. It was run on the netlist of every unit, and
-every run below passed. The netlists of agt_flowq, agt_pifo and agt_egress
-are from their `make pnr` runs, and the others are the netlists of the
-`make gate` table above. The reduced-size netlists ran smoke with
-`TEST_SIZE=reduced`.
+unit replaced by its netlist. It was run on the netlist of every unit but
+agt_rank, and every run below passed. The netlists of agt_flowq, agt_pifo
+and agt_egress are from their `make pnr` runs, and the others are the
+netlists of the `make gate` table above. The reduced-size netlists ran smoke
+with `TEST_SIZE=reduced`. The agt_rank netlist of c3b8998, before the
+virtual time history, passed smoke and `random_reduced` seed 5 with the
+figures of the other reduced-size rows.
 
 | Unit | Netlist commit | Smoke | Traffic test |
 |---|---|---|---|
@@ -339,25 +348,21 @@ are from their `make pnr` runs, and the others are the netlists of the
 | agt_ingress | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_admit | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_cellbuf | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
-| agt_rank | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_rank | ca965b8 | not run on the RTL of this release | not run on the RTL of this release |
 | agt_tiers | 664f0b6 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_pace | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_csr | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 
 ## Verification
 
-The checks below were run in the whole `.ci/run` on 004fc08. The one later
-change to the testbench (daf22b4) makes `pools_over_promise` wait for its
-sources with the environment's bounded wait. `make top-pools_over_promise-seed1`
-and `-seed2` were run again on daf22b4 and passed with the same check counts
-and final cycles as in the `.ci/run`.
+The checks below were run in the whole `.ci/run` on ca965b8.
 
 | Check | Make target | Result |
 |---|---|---|
 | Lint and elaboration | `make lint`, `make elab` | pass |
 | Unit testbenches (ten units, the cell audit, the RAM macro tilings and the scheduling models) | `make unit` | 48 of 48 runs pass (14 testbenches) |
-| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 166 of 167 runs pass, and the one failure is the known failure `sched_fairness_bimodal_onoff_64` |
-| Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 96.8% of branches (agt_rank), and 99.9%, 99.9% and 99.4% overall |
+| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 167 of 167 runs pass |
+| Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 97.5% of branches (agt_rank), and 99.9%, 99.9% and 99.4% overall |
 | agt_pifo at 8 entries in 13 induction tasks, bmc to depth 8 and 12 covers, and its order under class table changes (`class_change`, bmc to depth 10). The free list at 16 and at 8 cells by induction, bmc to depth 22 and 6 covers. The same properties as SVA in Verilator | `make formal` | 22 of 22 jobs pass |
 | 30 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 27 killed by their unit tests, 3 proved equivalent by eqy, none waived |
 
@@ -369,25 +374,10 @@ the coverage method and exclusions in Agouti-TM RTL Coverage.
 ## Known issues
 
 Each failing test stays in the suite and is listed in `dv/tb/known_fail.list`,
-which keeps it from failing CI. No known issue loses, duplicates or corrupts
-a cell or a packet, breaks per-flow order, drops a lossless packet, or stops
-a port or the APB for good.
+which keeps it from failing CI. No test is listed there in this release. No
+known issue loses, duplicates or corrupts a cell or a packet, breaks per-flow
+order, drops a lossless packet, or stops a port or the APB for good.
 
-- `sched_fairness_bimodal_onoff_64` (`make top`) has 99.76% of packets within
-  1.47 us of exact WFQ against 99.9%. 37 of 15,451 packets are outside, all
-  early (worst 751.4 cycles), in the four lists of lowest weight. A trace of
-  the same test on a49dee9, with an instrumented copy of the testbench and
-  budget runs made outside the suite, gives the cause (Agouti-TM Scheduling
-  Verification, Section 5.2). The block ranks a flow that a packet
-  activates 23 to 103 cycles after that packet's last source beat (median
-  41), and a continuing flow 17 to 19 cycles after its decision, where the
-  budget run of the reference model ranks at once. A returning flow
-  therefore starts from a later `V` (the block's `V` is ahead of the
-  model's by 2,474 on average from cycle 31,000 on). The budget run with a
-  23-cycle activation delay scores 99.761% too. The waiting-list rule plays no part,
-  and the specification bounds no ranking delay. Two changes of this release
-  (`V` moved at packet start, one order for equal ranks) raised the figure
-  from 99.54%.
 - 16 of the 22 layout targets pass `make pnr`. agt_rank, agt_tiers,
   agt_cellbuf_bank, agt_cellbuf_audit, agt_pace_shaper and agt_csr_stats
   have not been laid out on the RTL of this release. The glue logic of the split units and the class table bus
@@ -440,6 +430,13 @@ a port or the APB for good.
   first slot after reset are outside the proofs. The free-list proofs run without ECC errors
   and without the rest of agt_cellbuf (Agouti-TM Formal Verification,
   Section 5).
+- The rule check of the scenario runs can seldom tell `V` of the time cycle
+  from `V` of the ranking cycle, because its windows are wide. An activation
+  may be ranked up to 254 cycles after its arrival, and a paced flow from
+  282 cycles before to 510 cycles after its due cycle, so most start tags
+  admit both values. A block that took `V` of the ranking cycle would be
+  caught mainly by the unit cases of `make unit-sched_model` and
+  `make unit-rank` (Agouti-TM Scheduling Verification, Section 1.2).
 - The first phase of `case_4` judges none of its decisions on rank, because
   a class has a minimum rate throughout it. Its second phase must have at
   least 10,000 decisions judged on rank (`make top`).
@@ -484,13 +481,13 @@ measured on.
 
 | Check | Make target | Result | Met | Commit |
 |---|---|---|---|---|
-| lint | `make lint` | pass | yes | 004fc08 |
-| elab | `make elab` | pass | yes | 004fc08 |
-| test | `make test` | unit 48 of 48 runs, top 166 of 167 runs, with `sched_fairness_bimodal_onoff_64` at 99.76% against 99.9% | no | 004fc08 |
-| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 96.8% of lines, blocks and branches | yes | 004fc08 |
-| formal | `make formal` | 22 of 22 jobs | yes | 004fc08 |
-| mutants | `make mutants` | 30 rows, 27 killed, 3 proved equivalent, none waived | yes | 004fc08 |
-| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 38 minutes with `make gate-top` runs beside it | yes | 004fc08 |
+| lint | `make lint` | pass | yes | ca965b8 |
+| elab | `make elab` | pass | yes | ca965b8 |
+| test | `make test` | unit 48 of 48 runs, top 167 of 167 runs, with every fairness test at 100% of packets within 1.47 us of exact WFQ | yes | ca965b8 |
+| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.5% of lines, blocks and branches | yes | ca965b8 |
+| formal | `make formal` | 22 of 22 jobs | yes | ca965b8 |
+| mutants | `make mutants` | 30 rows, 27 killed, 3 proved equivalent, none waived | yes | ca965b8 |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 29 minutes | yes | ca965b8 |
 | full-size synthesis and timing | `make synth` | not measured in this release | no | |
 | agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
 | agt_admit layout | `make pnr-agt_admit` | pass | yes | daf22b4 |
@@ -514,5 +511,5 @@ measured on.
 | agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
 | agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
-| netlist reset, ten units | `make gate UNIT=...` | pass for all ten | yes | c3b8998, agt_pifo ec8d102, agt_tiers 664f0b6 |
-| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each | yes | c3b8998, agt_pifo ec8d102, agt_tiers 664f0b6 |
+| netlist reset, ten units | `make gate UNIT=...` | pass for all ten | yes | c3b8998, agt_rank ca965b8, agt_pifo ec8d102, agt_tiers 664f0b6 |
+| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for nine units, smoke and one traffic test each, and agt_rank not run on the RTL of this release | no | c3b8998, agt_pifo ec8d102, agt_tiers 664f0b6 |
