@@ -655,14 +655,19 @@ Results at the top level
 
 The scenarios run on the full-size top-level testbench through ``make top``
 with ``TOP_LIST`` naming the scheduling lines of ``dv/tb/tests.list``, each on
-every seed listed there. Every figure in this section was measured on
-a49dee9 by ``make top`` within a full ``make ci`` run, and is taken from the
-log of seed 1, or of seed 2 where a row names it. That run ended with status
-0, and every scheduling test passed on every seed except
-``sched_fairness_bimodal_onoff_64``, which is listed in
-``dv/tb/known_fail.list``. In every scheduling run the rule check raised no
-error. The RTL of the rank unit changed after a49dee9 (the weight is now
-taken at the decision), so these figures were not measured on the current
+every seed listed there. The fairness figures were measured on ca965b8 by
+``make top`` within a whole ``.ci/run``. The other figures of this section
+were measured on a49dee9 by ``make top`` within a full ``make ci`` run,
+except where a row names another run. Each is taken from the log of seed 1,
+or of seed 2 where a row names it.
+
+In the ``.ci/run`` of ca965b8 every scheduling test passed on every seed, and
+the rule check raised no error in any scheduling run. The run on a49dee9
+ended with status 0, and every scheduling test passed on every seed except
+``sched_fairness_bimodal_onoff_64``, which was then listed in
+``dv/tb/known_fail.list``. The RTL of the rank unit changed after a49dee9
+(the weight taken at the decision, and the start tag taken from ``V`` of the
+time cycle), so the figures of that run were not measured on the current
 revision.
 
 Order of equal ranks
@@ -699,7 +704,8 @@ Fairness
 
 The fairness figures of the block and of the two timed runs of the tiered
 model on the block's arrivals are listed below, each against exact WFQ with
-equal finish tags served by list and then by arrival.
+equal finish tags served by list and then by arrival. They are from seed 1
+in the ``.ci/run`` of ca965b8 (``make top``).
 
 =============================== ========= ============== =============
 Test                            Block     Model, no lead Model, budget
@@ -717,63 +723,78 @@ sched_fairness_decreasing_onoff 100%      100%           100%
 sched_fairness_unimodal_onoff   100%      100%           100%
 sched_fairness_bimodal_onoff    100%      100%           100%
 sched_fairness_decreasing_64    100%      100%           100%
-sched_fairness_bimodal_onoff_64 99.7605%  100%           100%
+sched_fairness_bimodal_onoff_64 100%      100%           100%
 =============================== ========= ============== =============
 
-Both timed runs of the tiered model reach the target in every test, and the
-block reaches it in every test but ``sched_fairness_bimodal_onoff_64``. In
-the twelve tests with 1,024-byte packets the block's departure order equals
-that of the budget run over every packet. The worst packet of the
-backlogged sets leaves 22.2 cycles early and 45.6 cycles late against exact
-WFQ, and the worst of the on-and-off sets 456.5 cycles early
-(``sched_fairness_unimodal_onoff``) and 446.2 cycles late
-(``sched_fairness_bimodal_onoff``). In ``sched_fairness_decreasing_64`` the
-order first leaves the budget run's at departure 7 of 15,876, and every
-packet is still within the window.
+The block and both timed runs of the tiered model reach the target in every
+test, with every packet inside the window. In the twelve tests with
+1,024-byte packets the block's departure order equals that of the budget run
+over every packet. The worst packet of the backlogged sets leaves 22.2
+cycles early and 45.6 cycles late against exact WFQ, and the worst of the
+on-and-off sets 456.5 cycles early (``sched_fairness_unimodal_onoff``) and
+446.2 cycles late (``sched_fairness_bimodal_onoff``). In
+``sched_fairness_decreasing_64`` the order first leaves the budget run's at
+departure 7 of 15,876, and the worst packet leaves 7.5 cycles early and
+431.4 late. In ``sched_fairness_bimodal_onoff_64`` the worst of the 15,451
+packets leaves 547.7 cycles early and 468.2 late. Its order still first
+leaves the budget run's at departure 2443, where the budget run sends packet
+2813 of flow 218 (list 30) and the block a packet of list 16. The cause of
+that difference was not traced on ca965b8.
 
-In ``sched_fairness_bimodal_onoff_64`` (``make top``, seed 1) the block
-scores 99.761%: 37 of 15,451 packets miss, all early, and the worst is 751
-cycles early (packet 12960 of flow 23, list 3). Every miss is a packet of the
-four lists of lowest weight, 0 (1/752), 1 (1/484), 3 (1/349) and 5 (1/293),
-that had been queued for 2,174 to 11,756 cycles. Each has the same rank
-value in the block and in the budget run, and the block sends it 162 to 264
-cycles sooner than the run, because its ``V`` runs ahead of the run's: by
-2,474 on average from cycle 31,000 on and by up to 4,736, with ``V`` moving
-about 17.8 a cycle. A flow back from idle starts at ``V``, so its tags are
-later in the block, and the queued flows of low weight go ahead of it.
+On a49dee9 ``sched_fairness_bimodal_onoff_64`` missed the target. The block
+scored 99.761% there (``make top``, seed 1), and 99.7605% in the ``.ci/run``
+of 004fc08, where the test was a known failure. On a49dee9 37 of 15,451
+packets missed, all early, and the worst was 751 cycles early (packet 12960
+of flow 23, list 3). Every miss was a packet of the four lists of lowest
+weight, 0 (1/752), 1 (1/484), 3 (1/349) and 5 (1/293), that had been queued
+for 2,174 to 11,756 cycles. Each had the same rank value in the block and in
+the budget run, and the block sent it 162 to 264 cycles sooner than the run,
+because its ``V`` ran ahead of the run's. The lead was 2,474 on average from
+cycle 31,000 on and up to 4,736, with ``V`` moving about 17.8 a cycle. A
+flow back from idle started at ``V``, so its tags were later in the block,
+and the queued flows of low weight went ahead of it.
 
-The cause is the delay before a flow is ranked. The block ranks a flow that
-a packet activates 23 to 103 cycles after the packet's last beat at its
-source port (median 41, over 1,058 activations), and a continuing flow 17 to
-19 cycles after its decision (3 to the dequeue and 14 to 16 from it). The
-budget run ranks both in the same cycle. The first case is packet 2588 of
-flow 218 (list 30, 1/68), back from idle with its last beat in cycle 28,317.
-The budget run ranks it in that cycle at ``V`` 52,224. The block ranks it in
+The cause was the delay before a flow was ranked, because the start tag then
+took ``V`` of the ranking cycle. The block ranked a flow that a packet
+activated 23 to 103 cycles after the packet's last beat at its source port
+(median 41, over 1,058 activations), and a continuing flow 17 to 19 cycles
+after its decision (3 to the dequeue and 14 to 16 from it). The budget run
+ranked both in the same cycle. The first case was packet 2588 of flow 218
+(list 30, 1/68), back from idle with its last beat in cycle 28,317. The
+budget run ranked it in that cycle at ``V`` 52,224. The block ranked it in
 cycle 28,348, after ``V`` moved to 53,248 in cycle 28,330, so the flow's next
-tags are all 1,024 later. The order first differs at departure 2443 of
-15,451: the budget run sends the flow's packet 2813 at finish tag 82,688
-ahead of list 16 at 82,944, and the block holds it at 83,712 behind list 16.
+tags were all 1,024 later. The order first differed at departure 2443 of
+15,451. The budget run sent the flow's packet 2813 at finish tag 82,688
+ahead of list 16 at 82,944, and the block held it at 83,712 behind list 16.
 The interface specification bounds neither delay. On the same record the
-budget run with every activation 23 cycles late scores 99.761% (worst 716
+budget run with every activation 23 cycles late scored 99.761% (worst 716
 early), and with 41 cycles 99.541%. With each activation in the cycle in
-which the block ranked it and 17-cycle continuations it scores 99.664%,
-while 17-cycle continuations alone leave it at 100%. The entry rule of the
-interface specification (Section 6.3) plays no part: the overflow queue of
+which the block ranked it and 17-cycle continuations it scored 99.664%,
+while 17-cycle continuations alone left it at 100%. The entry rule of the
+interface specification (Section 6.3) played no part. The overflow queue of
 ``agt_tiers`` was empty at every decision, no more than three lists waited,
 and each of the 10 decisions that passed over a waiting list with an earlier
 key came 2 or 3 cycles after that list's append, before its first compare.
-The block keeps its specification, and the budget run assumes ranking with
-no delay, which the specification does not promise. These figures come from
-analyses run by hand, and no make target reproduces them. The trace of seed 1
-was printed by a copy of the testbench with printing added, and the delayed
-budget runs replayed the block's record through the model with its
-activation and continuation latency settings changed.
+The block kept the specification of that revision, and the budget run
+assumed ranking with no delay, which that specification did not promise.
+These figures come from analyses run by hand on a49dee9, and no make target
+reproduces them. The trace of seed 1 was printed by a copy of the testbench
+with printing added, and the delayed budget runs replayed the block's record
+through the model with its activation and continuation latency settings
+changed.
 
-The rule check passes over a decision of this kind without an error in the
-fairness runs, because more than four lists may wait at almost every
-decision (2,145 of 2,219 in ``sched_fairness_unimodal`` and 15,433 of 15,451
-in ``sched_fairness_bimodal_onoff_64``). The tie scenarios keep to four
-lists, so that their decisions are judged.
+The start tag now takes ``V`` of the head packet's time cycle (Interface
+Specification, Section "Virtual time"), from a history of the last 128
+cycles of ``V`` in agt_rank (Agouti-TM Design Review, row R30). A delay of
+less than 128 cycles before a returning flow is ranked therefore no longer
+moves its start tag, and the test now meets its target, with 100% of 15,451 packets within 588 cycles on ca965b8
+(``make top``, seed 1). It is no longer listed in ``dv/tb/known_fail.list``.
+
+The rule check does not flag a list passed over in the fairness runs,
+because more than four lists may wait at almost every decision (2,145 of
+2,219 in ``sched_fairness_unimodal`` and 15,432 of 15,451 in
+``sched_fairness_bimodal_onoff_64`` on ca965b8). The tie scenarios keep to
+four lists, so that their decisions are judged.
 
 Pacing and corner cases
 -----------------------
@@ -811,6 +832,9 @@ case_3                 1,020 light packets between X's two packets (1,020   pass
 sched_late_flow        late flow sent at place 6, WFQ place 4, seeds 1      pass
                        and 2
 ====================== ==================================================== =========
+
+The ``.ci/run`` of ca965b8 gave the same figures on seed 1 of every row but
+``sched_pacing_overload``, whose worst paced packet left 150 cycles late.
 
 No paced packet leaves before its due cycle in any of the four pacing runs.
 In ``sched_pacing_overload`` the port is saturated by class 0, which the 99%
