@@ -634,7 +634,7 @@ seed draws what the situation leaves free, so seed 2 of ``dv/tb/tests.list``
 runs stimulus of its own. Each test keeps its checks on every seed. The
 ranges were chosen from the specification so that every seed reaches the
 situation. The drawn seeds ran at the top level in the ``.ci/run`` of
-004fc08 and passed (Section "Results").
+004fc08 and again in that of ca965b8, and passed (Section "Results").
 ``sched_tie_finish`` shares the tie scenario and runs only seed 1, so it runs
 the hand-written stimulus.
 
@@ -1107,23 +1107,14 @@ reported but does not fail the target. A single run is started as
 Results
 =======
 
-The results below, up to the targeted runs, were measured on a49dee9 in a
-full ``make ci`` run, which ended with status 0 in 51 minutes on
-eight cores. The unit testbenches run through ``make unit`` and the
-top-level tests through ``make top``. The RTL of the rank unit, the
-assertions of the two RAM macro wrappers, the write clock inverter of the
-register-file wrapper and the head group of agt_pifo changed after a49dee9,
-so these figures were not measured on the current revision. A full
-``.ci/run`` of cdbe4cf, with those changes, gave the same pass counts, the
-same fairness, pacing, rate, latency, throughput and shaper figures and the
-same cover point count. A full ``.ci/run`` of 004fc08, after the tier node
-scrubber change and the test changes of Section "Seeds of the directed
-tests", passed with 48 of 48 unit runs and 166 of 167 top-level runs, the
-one failure being the known failure ``sched_fairness_bimodal_onoff_64``
-(99.7605%). It gave the same fairness, pacing, rate, latency, throughput and
-shaper figures, except ``sched_horizon``, whose new stimulus gives 6 of 6
-packets within 256 cycles, none early and the worst 42 cycles late, and 119
-of 119 cover points.
+The results below, up to the targeted runs, were measured on ca965b8 in a
+whole ``.ci/run`` of a clean clone, which passed with status 0 in 29 minutes
+on eight cores. The unit testbenches run through ``make unit`` and the
+top-level tests through ``make top``. The full runs before it, on a49dee9,
+cdbe4cf and 004fc08, each had one top-level failure, the known failure
+``sched_fairness_bimodal_onoff_64`` (99.7605% on 004fc08). The start tag
+taken from ``V`` of the time cycle brought that test to 100% on ca965b8
+(Agouti-TM Scheduling Verification, Section 5.2).
 
 Every unit testbench passed on every seed, 48 runs in all. The figures that
 each log prints on its last lines are listed below, per seed in the order of
@@ -1140,27 +1131,26 @@ unit-cellbuf     1, 7, 42, 1234 4 of 4 no check count, the phases done and 13 in
 unit-csr         1, 7, 42, 1234 4 of 4 12,642 / 12,590 / 12,685 / 12,580 checks
 unit-egress      1, 7, 42, 1234 4 of 4 no check count, 1,226 / 1,213 / 1,212 / 1,229 budget
                                        pops
-unit-flowq       1, 7, 42, 1234 4 of 4 692,917 / 689,539 / 692,384 / 692,450 model checks and
-                                       207,526 / 206,418 / 206,967 / 207,831 testbench checks
+unit-flowq       1, 7, 42, 1234 4 of 4 695,077 / 691,699 / 694,544 / 694,610 model checks and
+                                       208,518 / 207,410 / 207,959 / 208,823 testbench checks
 unit-ingress     1, 5, 23       3 of 3 no check count, 25,426 / 25,488 / 25,840 cycles
 unit-pace        1, 7, 42       3 of 3 10,230 / 9,248 / 10,149 checks
 unit-pifo        1, 7, 42, 1234 4 of 4 no check count, 1,542 / 1,586 / 1,506 / 1,581 pops of
                                        the 8-entry array
-unit-ram         1, 7           2 of 2 no check count, 14,874 to 15,069 reads per shape, four
-                                       shapes, 0 errors
-unit-ram_model   1, 7           2 of 2 no check count, 14,989 to 15,097 reads per shape, four
-                                       shapes, 0 errors
-unit-rank        1, 7, 42, 1234 4 of 4 5,196 / 5,177 / 5,507 / 5,464 checks
-unit-sched_model 1, 7, 42       3 of 3 155 checks on every seed
+unit-ram         1, 7           2 of 2 no check count, 16 arrays per seed, 9,854 to 15,091
+                                       reads per array, 0 errors
+unit-ram_model   1, 7           2 of 2 no check count, 16 arrays per seed, 9,898 to 15,130
+                                       reads per array, 0 errors
+unit-rank        1, 7, 42, 1234 4 of 4 5,170 / 5,451 / 5,604 / 5,533 checks
+unit-sched_model 1, 7, 42       3 of 3 169 checks on every seed
 unit-tiers       1, 7, 42, 1234 4 of 4 no check count, 11,383 / 11,422 / 11,321 / 11,431
                                        decisions judged with 0 errors
 ================ ============== ====== ========================================================
 
-The top-level suite ran 165 runs of 104 tests, and 164 passed. The one
-failure, seed 1 of ``sched_fairness_bimodal_onoff_64``, is a known failure
-listed in ``dv/tb/known_fail.list`` and reported one error. The runs are
-listed below with the check count of the SUMMARY line of each log. The
-reduced build is the one with ``FLOWS=1024``, ``CELLS=1024`` and ``TIERS=4``.
+The top-level suite ran 167 runs of 105 tests, and every run passed. The
+runs are listed below with the check count of the SUMMARY line of each log.
+The reduced build is the one with ``FLOWS=1024``, ``CELLS=1024`` and
+``TIERS=4``.
 
 =============================== ======= ================= ====== =========================================================
 Test                            Build   Seeds             Passed Checks per seed
@@ -1168,62 +1158,63 @@ Test                            Build   Seeds             Passed Checks per seed
 admission                       default 1                 1 of 1 19,739
 apb                             default 1                 1 of 1 6,665
 case_1                          default 1, 2              2 of 2 182,864 / 183,024
-case_2                          default 1, 2              2 of 2 6,748 / 6,748
-case_3                          default 1, 2              2 of 2 179,244 / 179,244
-case_4                          default 1, 2              2 of 2 251,124 / 250,772
-class_cfg_traffic               default 1, 2, 3           3 of 3 655,830 / 671,732 / 653,638
-ecc_after_fatal                 default 1                 1 of 1 59,976
-ecc_corr_0                      default 1, 2              2 of 2 219,037 / 209,692
-ecc_corr_1                      default 1, 2              2 of 2 136,875 / 112,078
-ecc_corr_2                      default 1, 2              2 of 2 136,752 / 111,831
-ecc_corr_2_reduced              reduced 1, 2              2 of 2 132,698 / 107,659
-ecc_corr_3                      default 1, 2              2 of 2 136,880 / 112,087
-ecc_corr_3_reduced              reduced 1, 2              2 of 2 132,849 / 107,611
-ecc_corr_4                      default 1, 2              2 of 2 136,952 / 112,392
-ecc_corr_5                      default 1, 2              2 of 2 137,376 / 112,485
-ecc_corr_5_reduced              reduced 1, 2              2 of 2 132,596 / 107,853
-ecc_corr_6                      default 1                 1 of 1 125,856
-ecc_corr_6_reduced              reduced 1                 1 of 1 121,916
-ecc_fatal_0                     default 1, 2              2 of 2 155,222 / 146,986
-ecc_fatal_2                     default 1, 2              2 of 2 56,356 / 45,483
-ecc_fatal_2_reduced             reduced 1, 2              2 of 2 48,092 / 37,163
-ecc_fatal_3                     default 1, 2              2 of 2 56,356 / 45,483
-ecc_fatal_3_reduced             reduced 1, 2              2 of 2 48,092 / 37,163
-ecc_fatal_4                     default 1, 2              2 of 2 79,511 / 67,720
-ecc_fatal_5                     default 1, 2              2 of 2 58,717 / 47,894
-ecc_fatal_5_reduced             reduced 1, 2              2 of 2 51,116 / 39,609
-ecc_fatal_6                     default 1                 1 of 1 89,718
+case_2                          default 1, 2              2 of 2 6,748 / 6,657
+case_3                          default 1, 2              2 of 2 179,244 / 173,061
+case_4                          default 1, 2              2 of 2 386,073 / 385,101
+class_cfg_traffic               default 1, 2, 3           3 of 3 647,609 / 668,531 / 656,554
+ecc_after_fatal                 default 1                 1 of 1 59,972
+ecc_corr_0                      default 1, 2              2 of 2 219,033 / 209,684
+ecc_corr_1                      default 1, 2              2 of 2 136,871 / 112,078
+ecc_corr_2                      default 1, 2              2 of 2 136,744 / 111,839
+ecc_corr_2_reduced              reduced 1, 2              2 of 2 132,696 / 107,673
+ecc_corr_3                      default 1, 2              2 of 2 136,876 / 112,085
+ecc_corr_3_reduced              reduced 1, 2              2 of 2 132,849 / 107,619
+ecc_corr_4                      default 1, 2              2 of 2 136,948 / 112,392
+ecc_corr_5                      default 1, 2              2 of 2 137,372 / 112,489
+ecc_corr_5_reduced              reduced 1, 2              2 of 2 132,596 / 107,861
+ecc_corr_6                      default 1                 1 of 1 125,852
+ecc_corr_6_reduced              reduced 1                 1 of 1 121,908
+ecc_fatal_0                     default 1, 2              2 of 2 155,218 / 146,986
+ecc_fatal_2                     default 1, 2              2 of 2 56,352 / 45,483
+ecc_fatal_2_reduced             reduced 1, 2              2 of 2 48,092 / 37,175
+ecc_fatal_3                     default 1, 2              2 of 2 56,352 / 45,483
+ecc_fatal_3_reduced             reduced 1, 2              2 of 2 48,092 / 37,175
+ecc_fatal_4                     default 1, 2              2 of 2 79,507 / 67,720
+ecc_fatal_5                     default 1, 2              2 of 2 58,713 / 47,894
+ecc_fatal_5_reduced             reduced 1, 2              2 of 2 51,116 / 39,621
+ecc_fatal_6                     default 1                 1 of 1 89,714
 ecc_fatal_6_reduced             reduced 1                 1 of 1 82,329
-ecc_link_abort                  default 1, 2              2 of 2 60,042 / 50,192
-ecc_regs                        default 1, 2              2 of 2 179,847 / 144,201
-ecc_regs_reduced                reduced 1, 2              2 of 2 176,049 / 139,825
-errors                          default 1, 2              2 of 2 226,689 / 181,375
+ecc_link_abort                  default 1, 2              2 of 2 60,038 / 50,192
+ecc_regs                        default 1, 2              2 of 2 179,837 / 144,187
+ecc_regs_reduced                reduced 1, 2              2 of 2 176,023 / 139,809
+errors                          default 1, 2              2 of 2 226,691 / 181,375
 flow_range                      reduced 1                 1 of 1 2,111
-flush                           default 1, 2              2 of 2 446,152 / 423,245
-flush_in_fetch                  default 1, 2              2 of 2 29,969 / 29,969
-flush_on_mac                    default 1, 2              2 of 2 88,769 / 76,920
+flush                           default 1, 2              2 of 2 442,691 / 422,640
+flush_in_fetch                  default 1, 2              2 of 2 29,969 / 22,891
+flush_on_mac                    default 1, 2              2 of 2 88,673 / 76,868
 headroom                        default 1                 1 of 1 10,545
 hold_no_shared                  default 1, 2              2 of 2 70,334 / 70,271
 hold_tiny_pools_mtu             default 1                 1 of 1 18,314
-hold_tiny_pools_short           default 1, 2              2 of 2 67,770 / 67,906
+hold_tiny_pools_short           default 1, 2              2 of 2 67,802 / 67,908
 latency                         default 1                 1 of 1 6,906
 lossless                        default 1, 2              2 of 2 265,017 / 237,308
-lossless_all                    default 1                 1 of 1 433,224
-lossless_all_reduced            reduced 2, 3              2 of 2 401,330 / 382,771
+lossless_all                    default 1                 1 of 1 433,042
+lossless_all_reduced            reduced 2, 3              2 of 2 395,170 / 385,817
 many_flows                      default 1                 1 of 1 429,681
 many_flows_reduced              reduced 2                 1 of 1 419,090
 pace                            default 1                 1 of 1 9,130
 pause                           default 1, 2              2 of 2 282,291 / 240,871
-pause_budget                    default 1, 2              2 of 2 45,137 / 45,137
-pools_boundary_1518             default 1, 2              2 of 2 53,288 / 54,105
-pools_boundary_jumbo            default 1, 2              2 of 2 103,140 / 108,587
-pools_headroom_jumbo            default 1, 2              2 of 2 100,885 / 106,324
-pools_one_mtu_jumbo             default 1, 2              2 of 2 97,647 / 103,106
-pools_small_1518                default 1, 2              2 of 2 52,853 / 53,722
-pools_small_jumbo               default 1, 2              2 of 2 101,648 / 107,099
-random                          default 1, 2, 3, 4, 5, 6  6 of 6 296,024 / 314,005 / 264,434 / 255,146 / 269,241 / 270,110
-random_reduced                  reduced 5, 6, 7, 8, 9, 10 6 of 6 229,444 / 206,335 / 180,214 / 197,240 / 172,651 / 215,113
-reconfig                        default 1, 2              2 of 2 215,080 / 174,061
+pause_budget                    default 1, 2              2 of 2 45,137 / 35,855
+pools_boundary_1518             default 1, 2              2 of 2 53,258 / 54,075
+pools_boundary_jumbo            default 1, 2              2 of 2 103,156 / 108,565
+pools_headroom_jumbo            default 1, 2              2 of 2 100,907 / 106,330
+pools_one_mtu_jumbo             default 1, 2              2 of 2 97,661 / 103,108
+pools_over_promise              reduced 1, 2              2 of 2 244,306 / 195,101
+pools_small_1518                default 1, 2              2 of 2 52,873 / 53,722
+pools_small_jumbo               default 1, 2              2 of 2 101,630 / 107,059
+random                          default 1, 2, 3, 4, 5, 6  6 of 6 292,499 / 309,763 / 261,828 / 255,152 / 269,000 / 271,033
+random_reduced                  reduced 5, 6, 7, 8, 9, 10 6 of 6 229,444 / 206,335 / 182,322 / 195,657 / 172,118 / 218,121
+reconfig                        default 1, 2              2 of 2 215,084 / 174,073
 regs                            default 1                 1 of 1 28,182
 regs_mtu_max                    default 1                 1 of 1 8,393
 regs_shared_max                 default 1                 1 of 1 30,181
@@ -1232,7 +1223,7 @@ reset_first_cycle               default 1, 2              2 of 2 70,276 / 65,543
 reset_in_flush                  default 1, 2              2 of 2 14,679 / 13,376
 sched_fairness_bimodal          default 1                 1 of 1 199,113
 sched_fairness_bimodal_onoff    default 1                 1 of 1 195,681
-sched_fairness_bimodal_onoff_64 default 1                 0 of 1 153,544
+sched_fairness_bimodal_onoff_64 default 1                 1 of 1 153,544
 sched_fairness_decreasing       default 1                 1 of 1 199,113
 sched_fairness_decreasing_64    default 1                 1 of 1 157,528
 sched_fairness_decreasing_onoff default 1                 1 of 1 195,766
@@ -1244,10 +1235,10 @@ sched_fairness_uniform          default 1                 1 of 1 199,113
 sched_fairness_uniform_onoff    default 1                 1 of 1 195,080
 sched_fairness_unimodal         default 1                 1 of 1 199,113
 sched_fairness_unimodal_onoff   default 1                 1 of 1 194,479
-sched_horizon                   default 1                 1 of 1 6,547
-sched_late_flow                 default 1, 2              2 of 2 8,308 / 8,308
+sched_horizon                   default 1                 1 of 1 6,526
+sched_late_flow                 default 1, 2              2 of 2 8,308 / 8,175
 sched_pacing                    default 1                 1 of 1 152,611
-sched_pacing_mixed              default 1                 1 of 1 90,469
+sched_pacing_mixed              default 1                 1 of 1 90,467
 sched_pacing_overload           default 1                 1 of 1 138,232
 sched_pause                     default 1                 1 of 1 100,937
 sched_rate_64_one               default 1                 1 of 1 25,120
@@ -1255,42 +1246,43 @@ sched_rate_64_two               default 1                 1 of 1 25,120
 sched_rate_65_one               default 1                 1 of 1 34,336
 sched_rate_65_two               default 1                 1 of 1 34,336
 sched_refusal                   default 1                 1 of 1 6,094
-sched_tie_constant              default 1, 2              2 of 2 9,006 / 9,006
+sched_tie_constant              default 1, 2              2 of 2 9,006 / 9,454
 sched_tie_finish                default 1                 1 of 1 9,006
-sched_tie_start                 default 1, 2              2 of 2 9,006 / 9,006
-sched_wrap                      default 1, 2              2 of 2 73,985 / 73,985
+sched_tie_start                 default 1, 2              2 of 2 9,006 / 9,454
+sched_wrap                      default 1, 2              2 of 2 73,985 / 73,471
 shaper                          default 1                 1 of 1 566,054
 smoke                           default 1                 1 of 1 7,302
 throughput_129                  default 1                 1 of 1 402,438
 throughput_1518                 default 1                 1 of 1 306,606
 throughput_256                  default 1                 1 of 1 340,513
 throughput_64                   default 1                 1 of 1 403,781
-throughput_65                   default 1                 1 of 1 523,443
+throughput_65                   default 1                 1 of 1 523,433
 throughput_9216                 default 1                 1 of 1 286,320
 throughput_mixed                default 1                 1 of 1 314,490
 two_source                      default 1, 2              2 of 2 41,300 / 39,630
 =============================== ======= ================= ====== =========================================================
 
-Some counts repeat where they should not be expected to. Seeds 1 and 2 of
-``case_2``, ``case_3``, ``flush_in_fetch``, ``pause_budget``,
-``sched_late_flow``, ``sched_wrap``, ``sched_tie_start`` and
-``sched_tie_constant`` give the same count and end in the same cycle, because
-their stimulus did not depend on the seed. These eight tests were changed
-after this run to draw their free stimulus on every seed but 1 (Section
-"Seeds of the directed tests"), so seed 1 keeps the stimulus of this run and
-seed 2 draws. After the change they were run one test at a time
+Some counts repeat where they should not be expected to. ``ecc_fatal_2``
+and ``ecc_fatal_3`` give the same counts on both seeds and both builds. The
+six backlogged ``sched_fairness`` tests give 199,113 checks, end in cycle
+118,024 and report the same worst early and late departure (22.2 and 45.6
+cycles) although their weights differ. These repeats were found in the logs
+and their cause was not looked into.
+
+In the run on a49dee9 seeds 1 and 2 of ``case_2``, ``case_3``,
+``flush_in_fetch``, ``pause_budget``, ``sched_late_flow``, ``sched_wrap``,
+``sched_tie_start`` and ``sched_tie_constant`` gave the same count and ended
+in the same cycle, because their stimulus did not depend on the seed. These
+eight tests were then changed to draw their free stimulus on every seed but
+1 (Section "Seeds of the directed tests"), so seed 1 keeps the stimulus of
+that run and seed 2 draws. After the change they were run one test at a time
 (``make top-<test>-seed<n>``), with ``case_4``, ``sched_tie_finish``,
 ``sched_horizon``, ``pools_over_promise``, ``ecc_corr_4``, ``ecc_fatal_4``,
 ``ecc_regs`` and ``smoke``, and every run passed, ``case_3`` seed 2 after the
-source fix above. Seeds 1 and 2 now differ in count and final cycle in each
-of the eight tests, ``sched_horizon`` reaches ``pace:cp_horizon`` with flows
-filed 4,094, 4,095 and 4,096 slots ahead, and ``case_4`` judges 14,614 of
-its 40,829 decisions on rank on both seeds.
-``ecc_fatal_2`` and ``ecc_fatal_3`` give the same counts on both seeds and
-both builds. The six backlogged ``sched_fairness`` tests give 199,113
-checks, end in cycle 118,024 and report the same worst early and late
-departure (22.2 and 45.6 cycles) although their weights differ. These repeats
-were found in the logs and their cause was not looked into.
+source fix above. In the run on ca965b8 seeds 1 and 2 differ in count and
+final cycle in each of the eight tests, ``sched_horizon`` reaches
+``pace:cp_horizon`` with flows filed 4,094, 4,095 and 4,096 slots ahead, and
+``case_4`` judges 14,614 of its 40,829 decisions on rank on both seeds.
 
 The performance figures measured by the tests in the same run are listed
 below.
@@ -1510,13 +1502,16 @@ in the fatal state). The Interface Specification leaves the state behind
 those memories undefined until reset, and the registers now ignore these
 reports, so the tests expect ECC_CORR_COUNT at zero.
 
-``pools_over_promise`` was added after the run on a49dee9, so it is not in
-the tables above. In the ``.ci/run`` of 004fc08 seeds 1 and 2 passed with
-244,306 and 195,111 checks, ending in cycles 136,190 and 116,465. Commit
-daf22b4 then changed the test to wait for its sources with the environment's
-bounded wait (``wait_sources``). ``make top-pools_over_promise-seed1`` and
+``pools_over_promise`` was added after the run on a49dee9. In the
+``.ci/run`` of 004fc08 seeds 1 and 2 passed with 244,306 and 195,111 checks,
+ending in cycles 136,190 and 116,465. Commit daf22b4 then changed the test to
+wait for its sources with the environment's bounded wait (``wait_sources``).
+``make top-pools_over_promise-seed1`` and
 ``make top-pools_over_promise-seed2`` were run again on daf22b4 and passed
-with the same check counts and final cycles.
+with the same check counts and final cycles. In the ``.ci/run`` of ca965b8
+seed 1 gave the same count and seed 2 gave 195,101 checks, both ending in the
+same cycles as before. The cause of the 10 fewer checks was not looked
+into.
 
 The following are not covered by these tests. A double free and a double
 allocation cannot be caused from the ports, so AUDIT_CELL, AUDIT_COUNT and
