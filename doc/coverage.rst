@@ -341,14 +341,12 @@ Results
 Code coverage
 -------------
 
-The figures below were measured on a49dee9 by ``make coverage`` with
-Verilator 5.052, at the end of a full ``make ci`` run. The run took in every
-unit testbench on its seeds (48 runs, all passed) and the whole top-level
-suite of ``dv/tb/tests.list`` on both builds (165 runs, of which 164 passed).
-The one failure, seed 1 of ``sched_fairness_bimodal_onoff_64``, is listed in
-``dv/tb/known_fail.list``. It stopped without writing a data file, so the
-report counts 164 top-level runs and the failed run adds no coverage.
-``make coverage`` passed, with every unit at or above the target of 90%.
+The figures below were measured on ca965b8 by ``make coverage`` with
+Verilator 5.052, at the end of a whole ``.ci/run`` of a clean clone. The run
+took in every unit testbench on its seeds (48 runs, all passed) and the
+whole top-level suite of ``dv/tb/tests.list`` on both builds (167 runs, all
+passed), so every run added its data. ``make coverage`` passed, with every
+unit at or above the target of 90%.
 
 ========= ======= =========== ======= =========== ======== =========== =========
 Unit      Line %  Lines       Block % Blocks      Branch % Branches    Verdict
@@ -363,24 +361,24 @@ pace      100.0   187/187     100.0   89/89       99.2     119/120     pass
 pifo      100.0   95/95       100.0   33/33       100.0    56/56       pass
 pkg       \-      \-          \-      \-          \-       \-          none
 prim      100.0   100/100     100.0   60/60       100.0    92/92       pass
-rank      100.0   135/135     100.0   61/61       96.6     56/58       pass
-tiers     100.0   173/173     100.0   80/80       100.0    94/94       pass
+rank      100.0   168/168     100.0   79/79       97.5     78/80       pass
+tiers     100.0   176/176     100.0   81/81       100.0    96/96       pass
 top       \-      \-          \-      \-          \-       \-          none
-overall   99.9    1698/1699   99.9    741/742     99.4     974/980
+overall   99.9    1734/1735   99.9    760/761     99.4     998/1004
 ========= ======= =========== ======= =========== ======== =========== =========
 
-The RTL of ``rtl/rank`` (``agt_rank.sv``, ``agt_rank_vtime.sv`` and
-``agt_rank_weights.sv``), the assertions of the two RAM macro wrappers and
-the write clock inverter in ``rtl/prim``, and the head group of
-``rtl/pifo`` changed after a49dee9, so the rank, prim and pifo rows are not
-figures of the current revision. The ``.ci/run`` of cdbe4cf gave 99.9% of
-lines (1,705 of 1,706), 99.9% of blocks (745 of 746) and 99.4% of branches
-(978 of 984) overall, with agt_rank the lowest at 96.8% of branches (60 of
-62), and every unit passed. The ``.ci/run`` of 004fc08, after the tier node
-scrubber change and the new and changed top-level tests, gave 99.9% of lines
-(1,708 of 1,709), 99.9% of blocks (746 of 747) and 99.4% of branches (980 of
-986) overall, agt_tiers at 100% of each, and agt_rank again the lowest at
-96.8% of branches.
+Earlier full runs gave the overall figures below, and every unit passed in
+each. agt_rank had the lowest branch figure in each of them, 96.6% (56 of
+58) on a49dee9 and 96.8% (60 of 62) in the ``.ci/run`` of cdbe4cf and of
+004fc08.
+
+========= ====================== ================== ==================
+Commit    Lines                  Blocks             Branches
+========= ====================== ================== ==================
+a49dee9   99.9% (1,698 of 1,699) 99.9% (741 of 742) 99.4% (974 of 980)
+cdbe4cf   99.9% (1,705 of 1,706) 99.9% (745 of 746) 99.4% (978 of 984)
+004fc08   99.9% (1,708 of 1,709) 99.9% (746 of 747) 99.4% (980 of 986)
+========= ====================== ================== ==================
 
 An earlier coverage run left ``rtl/prim`` at 80.4% of lines, because
 ``unit-ram`` builds the RAM macro wrappers, whose constant sizing functions
@@ -395,7 +393,7 @@ continuous assignments, which carry no block point.
 Cover point results
 -------------------
 
-The same run on a49dee9 reached all 119 cover points. The count is summed
+The same run on ca965b8 reached all 119 cover points. The count is summed
 over every run, the runs column gives how many runs reached the point, and
 the first run in name order that reached it is named.
 
@@ -404,36 +402,36 @@ Cover point                                  Count  Runs First run
 ======================================= ========== ===== ==============================
 ``admit:cp_flow_at_count``                       5     3 top-errors seed 1
 ``admit:cp_flow_at_flows``                       2     1 top-flow_range seed 1
-``admit:cp_hold_no_shared``                 23,976     9 top-hold_no_shared seed 1
-``admit:cp_jumbo_headroom_full``                44     8 top-headroom seed 1
-``admit:cp_len_mtu``                        15,688   116 top-admission seed 1
-``admit:cp_pool_beyond``                     1,793    20 top-headroom seed 1
-``admit:cp_pool_headroom``                   5,192    33 top-case_4 seed 1
-``admit:cp_xoff_source_0``                     861    35 top-case_4 seed 1
-``admit:cp_xoff_source_1``                   1,026    35 top-case_4 seed 1
-``admit:cp_xoff_source_2``                     935    35 top-case_4 seed 1
-``admit:cp_xoff_source_3``                     917    32 top-case_4 seed 1
-``admit:cp_xon_source_0``                      858    35 top-case_4 seed 1
-``admit:cp_xon_source_1``                    1,021    35 top-case_4 seed 1
-``admit:cp_xon_source_2``                      929    35 top-case_4 seed 1
-``admit:cp_xon_source_3``                      913    32 top-case_4 seed 1
+``admit:cp_hold_no_shared``                 23,097     9 top-hold_no_shared seed 1
+``admit:cp_jumbo_headroom_full``                41     7 top-headroom seed 1
+``admit:cp_len_mtu``                        15,758   116 top-admission seed 1
+``admit:cp_pool_beyond``                     1,765    20 top-headroom seed 1
+``admit:cp_pool_headroom``                   5,166    35 top-case_4 seed 1
+``admit:cp_xoff_source_0``                     857    36 top-case_4 seed 1
+``admit:cp_xoff_source_1``                   1,029    37 top-case_4 seed 1
+``admit:cp_xoff_source_2``                     946    37 top-case_4 seed 1
+``admit:cp_xoff_source_3``                     901    34 top-case_4 seed 1
+``admit:cp_xon_source_0``                      853    36 top-case_4 seed 1
+``admit:cp_xon_source_1``                    1,024    37 top-case_4 seed 1
+``admit:cp_xon_source_2``                      940    37 top-case_4 seed 1
+``admit:cp_xon_source_3``                      897    34 top-case_4 seed 1
 ``cellbuf:cp_skid_full_bank_0``                226     4 unit-cellbuf seed 1
 ``cellbuf:cp_skid_full_bank_1``                230     4 unit-cellbuf seed 1
 ``cellbuf:cp_skid_full_bank_2``                225     4 unit-cellbuf seed 1
 ``cellbuf:cp_skid_full_bank_3``                226     4 unit-cellbuf seed 1
-``csr:cp_class_cfg_refused``                 2,728    11 top-apb seed 1
-``csr:cp_class_cfg_written``                 3,712   168 top-admission seed 1
+``csr:cp_class_cfg_refused``                 2,734    11 top-apb seed 1
+``csr:cp_class_cfg_written``                 3,677   171 top-admission seed 1
 ``csr:cp_flow_access_before_init``         148,804     8 top-reset seed 1
 ``egress:cp_mac_abort``                         15     7 top-ecc_after_fatal seed 1
-``egress:cp_mac_stall_in_frame``         4,080,636   158 top-admission seed 1
-``flowq:cp_deq_after_enq``                  32,020   122 top-case_1 seed 1
-``flowq:cp_enq_after_deq``                  30,310   117 top-case_1 seed 1
-``flowq:cp_forward_1``                      63,106   123 top-case_1 seed 1
-``flowq:cp_forward_2``                     162,700   119 top-apb seed 1
-``flowq:cp_forward_3``                      32,228   122 top-case_1 seed 1
-``flowq:cp_forward_next``                    1,712    92 top-case_1 seed 1
-``ingress:cp_ce_mark``                       3,451    11 top-admission seed 1
-``ingress:cp_drop_congestion``              51,855    28 top-admission seed 1
+``egress:cp_mac_stall_in_frame``         4,140,161   160 top-admission seed 1
+``flowq:cp_deq_after_enq``                  32,933   123 top-case_1 seed 1
+``flowq:cp_enq_after_deq``                  31,072   119 top-case_1 seed 1
+``flowq:cp_forward_1``                      64,781   125 top-case_1 seed 1
+``flowq:cp_forward_2``                     158,793   122 top-apb seed 1
+``flowq:cp_forward_3``                      33,944   126 top-case_1 seed 1
+``flowq:cp_forward_next``                    1,955    96 top-case_1 seed 1
+``ingress:cp_ce_mark``                       3,462    11 top-admission seed 1
+``ingress:cp_drop_congestion``              51,771    28 top-admission seed 1
 ``ingress:cp_error_1_source_0``                 11     5 top-errors seed 1
 ``ingress:cp_error_1_source_1``                 15     6 top-errors seed 1
 ``ingress:cp_error_1_source_2``                 24     6 top-errors seed 1
@@ -470,53 +468,53 @@ Cover point                                  Count  Runs First run
 ``ingress:cp_error_9_source_1``                 69     5 top-errors seed 1
 ``ingress:cp_error_9_source_2``                 68     5 top-errors seed 1
 ``ingress:cp_error_9_source_3``                 56     5 top-errors seed 1
-``ingress:cp_four_sources_interleaved``    621,564   136 top-case_1 seed 1
-``ingress:cp_len_1``                           295    88 top-admission seed 1
-``ingress:cp_len_256``                      12,647    41 top-admission seed 1
-``ingress:cp_len_257``                          52    45 top-admission seed 1
-``ingress:cp_len_63``                          206    75 top-class_cfg_traffic seed 1
-``ingress:cp_len_64``                      190,811   126 top-admission seed 1
-``ingress:cp_len_65``                       68,591   111 top-admission seed 1
-``ingress:cp_one_flow_two_sources``        269,680   107 top-class_cfg_traffic seed 1
-``pace:cp_file_pass``                          116     5 top-sched_pacing seed 1
-``pace:cp_file_wheel``                       4,388    20 top-ecc_corr_5 seed 1
-``pace:cp_horizon``                              3     3 unit-pace seed 1
-``pace:cp_horizon_less_1``                       9     4 top-sched_horizon seed 1
+``ingress:cp_four_sources_interleaved``    672,671   136 top-case_1 seed 1
+``ingress:cp_len_1``                           291    90 top-admission seed 1
+``ingress:cp_len_256``                      12,649    42 top-admission seed 1
+``ingress:cp_len_257``                          53    47 top-admission seed 1
+``ingress:cp_len_63``                          208    77 top-class_cfg_traffic seed 1
+``ingress:cp_len_64``                      236,651   129 top-admission seed 1
+``ingress:cp_len_65``                       69,012   113 top-admission seed 1
+``ingress:cp_one_flow_two_sources``        271,277   107 top-class_cfg_traffic seed 1
+``pace:cp_file_pass``                          115     5 top-sched_pacing seed 1
+``pace:cp_file_wheel``                       4,389    20 top-ecc_corr_5 seed 1
+``pace:cp_horizon``                              4     4 top-sched_horizon seed 1
+``pace:cp_horizon_less_1``                       8     4 top-sched_horizon seed 1
 ``pace:cp_horizon_less_2``                       4     4 top-sched_horizon seed 1
 ``pace:cp_park``                                27     4 top-sched_horizon seed 1
 ``pace:cp_refile_park``                          9     3 unit-pace seed 1
 ``pace:cp_refile_wheel``                        27     4 top-sched_horizon seed 1
 ``pace:cp_release``                         85,663    20 top-ecc_corr_5 seed 1
-``pifo:cp_bypass``                         255,514   165 top-admission seed 1
-``pifo:cp_class_over_max``                 325,493     7 top-sched_late_flow seed 1
-``pifo:cp_head_paused``                     12,569    31 top-class_cfg_traffic seed 1
-``pifo:cp_pop_raise``                        2,219     8 top-class_cfg_traffic seed 1
+``pifo:cp_bypass``                         280,497   168 top-admission seed 1
+``pifo:cp_class_over_max``                 325,142     7 top-sched_late_flow seed 1
+``pifo:cp_head_paused``                     12,351    32 top-class_cfg_traffic seed 1
+``pifo:cp_pop_raise``                        2,214     7 top-class_cfg_traffic seed 3
 ``pifo:cp_port_over_max``                   63,468     5 top-shaper seed 1
 ``pifo:cp_push_full_replace``                2,521     4 unit-pifo seed 1
 ``pifo:cp_push_full_wait``                   6,237     4 unit-pifo seed 1
-``pifo:cp_replace_no_raise``                56,461   140 top-case_3 seed 1
+``pifo:cp_replace_no_raise``                64,041   143 top-case_3 seed 1
 ``pifo:cp_replace_raise``                    2,335     5 top-class_cfg_traffic seed 3
 ``pifo:cp_replace_subst``                      373     4 unit-pifo seed 1
-``pifo:cp_shared_prio_blocked``              2,105     8 top-class_cfg_traffic seed 1
+``pifo:cp_shared_prio_blocked``              2,135     8 top-class_cfg_traffic seed 1
 ``pifo:cp_under_min_pop``                   29,247     6 top-case_4 seed 1
-``rank:cp_finish_lap_ahead``                   747    12 top-class_cfg_traffic seed 1
-``rank:cp_lap_change``                     131,299    12 top-class_cfg_traffic seed 1
-``rank:cp_prog_arrival``                    16,777    22 top-class_cfg_traffic seed 1
-``rank:cp_prog_constant``                   17,892    24 top-class_cfg_traffic seed 1
-``rank:cp_prog_finish_tag``                102,833   116 top-admission seed 1
-``rank:cp_prog_pacing``                      8,293    23 top-class_cfg_traffic seed 1
-``rank:cp_prog_start_tag``                 377,212   148 top-admission seed 1
-``rank:cp_vtime_wrap``                      32,813     6 top-sched_wrap seed 1
+``rank:cp_finish_lap_ahead``                   704    12 top-class_cfg_traffic seed 1
+``rank:cp_lap_change``                     131,311    12 top-class_cfg_traffic seed 1
+``rank:cp_prog_arrival``                    17,457    23 top-class_cfg_traffic seed 1
+``rank:cp_prog_constant``                   20,124    25 top-class_cfg_traffic seed 1
+``rank:cp_prog_finish_tag``                117,081   118 top-admission seed 1
+``rank:cp_prog_pacing``                      8,727    23 top-class_cfg_traffic seed 1
+``rank:cp_prog_start_tag``                 408,341   149 top-admission seed 1
+``rank:cp_vtime_wrap``                      32,820     6 top-sched_wrap seed 1
 ``top:cp_first_cycle_access_and_beat``           2     2 top-reset seed 1
 ``top:cp_flow_cfg_cells_held``                  43     2 top-reconfig seed 1
 ``top:cp_flush_ctrl_busy``                       6     4 top-apb seed 1
-``top:cp_flush_discard_paused``                130    12 top-apb seed 1
-``top:cp_flush_discard_queued``                281    16 top-apb seed 1
+``top:cp_flush_discard_paused``                131    12 top-apb seed 1
+``top:cp_flush_discard_queued``                286    16 top-apb seed 1
 ``top:cp_flush_discard_sending``                18     7 top-flush seed 2
 ``top:cp_flush_drain_paused``                   16     2 top-flush seed 1
-``top:cp_flush_drain_queued``                  182     8 top-flush seed 1
-``top:cp_flush_drain_sending``                  22     8 top-flush seed 1
-``top:cp_lazy_source``                         772    25 top-case_4 seed 1
+``top:cp_flush_drain_queued``                  189     8 top-flush seed 1
+``top:cp_flush_drain_sending``                  19     7 top-flush seed 1
+``top:cp_lazy_source``                         740    26 top-case_4 seed 1
 ``top:cp_mtu_change``                            5     3 top-errors seed 1
 ``top:cp_reset_in_flush``                        4     2 top-reset_in_flush seed 1
 ``top:cp_reset_mac_in_frame``                   14     4 top-reset seed 1
@@ -524,12 +522,12 @@ Cover point                                  Count  Runs First run
 ======================================= ========== ===== ==============================
 
 ``pace:cp_horizon``, a filing exactly 4,096 slots from the release pointer,
-was reached on a49dee9 only by the pace unit testbench. The earlier run that
-this table replaced counted it 4 times in ``sched_horizon`` seed 1, and on
-a49dee9 it had no hit there, so the top-level horizon test then filed no flow
+was reached on a49dee9 only by the pace unit testbench. The run before
+a49dee9 counted it 4 times in ``sched_horizon`` seed 1, and on a49dee9 it had
+no hit there, so the top-level horizon test then filed no flow
 at the horizon itself. Commit 3667e1e made ``sched_horizon`` file its three
 flows exactly 4,094, 4,095 and 4,096 slots ahead, and in the ``.ci/run`` of
-004fc08 its seed 1 reached ``pace:cp_horizon``.
+004fc08 and of ca965b8 its seed 1 reached ``pace:cp_horizon``.
 
 An earlier run, before the tests below were added, reached 113 points. The
 tests that reach the other six are listed below.
@@ -575,19 +573,19 @@ only by the two seeds of ``reset_in_flush``.
 Uncovered code
 ==============
 
-Every region left uncovered in the run on a49dee9 is listed below, with its
+Every region left uncovered in the run on ca965b8 is listed below, with its
 lines in that revision. The report printed the same seven regions that
 ``build/cov/uncovered.txt`` holds, and the annotated sources are written to
-``build/cov/annotate/``. The lines of ``agt_rank.sv`` have moved since
-a49dee9.
+``build/cov/annotate/``. The run on a49dee9 left the same seven regions
+uncovered, with the two of ``agt_rank.sv`` at lines 482 and 493.
 
 ================================ ========= ========== =====================================================
 File                             Lines     Point      Test that would reach it
 ================================ ========= ========== =====================================================
 ``agt_admit_acct.sv``            129-130   if arm     a threshold taken with no free shared cell. The arm
                                                       runs in ``hold_no_shared``. Over the merged data the
-                                                      function is entered 219,853,848 times and its else
-                                                      arm is taken 219,730,458 times, but Verilator leaves
+                                                      function is entered 223,458,222 times and its else
+                                                      arm is taken 223,343,781 times, but Verilator leaves
                                                       the counter of an arm that ends in ``return`` at
                                                       zero.
 ``agt_csr_errors.sv``            222       then arm   enough uncorrectable ECC events to saturate
@@ -599,9 +597,9 @@ File                             Lines     Point      Test that would reach it
                                                       these, so this may instead be excluded)
 ``agt_pace_event.sv``            462       else arm   a PACE_INTERVAL access while events hold the flow
                                                       table port for more than one cycle
-``agt_rank.sv``                  482       else arm   a class table access while tag updates hold the
+``agt_rank.sv``                  508       else arm   a class table access while tag updates hold the
                                                       rank table port
-``agt_rank.sv``                  493       else arm   a CLASS_CFG write that moves a flow to another class
+``agt_rank.sv``                  519       else arm   a CLASS_CFG write that moves a flow to another class
                                                       while the clear port is busy
 ================================ ========= ========== =====================================================
 
@@ -617,5 +615,6 @@ The items below were not part of the run.
 * Toggle, expression and FSM coverage, which are not enabled.
 * A failing run stops without writing its data file, so the known top-level
   failures contribute no coverage when the suite runs. On a49dee9 that was
-  seed 1 of ``sched_fairness_bimodal_onoff_64``.
+  seed 1 of ``sched_fairness_bimodal_onoff_64``, and on ca965b8 no run
+  failed.
 * Covergroups, which are not used (Section 4).
