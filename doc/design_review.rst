@@ -134,7 +134,7 @@ The findings on budgets are listed below.
      - With one FIFO per tier, a flow that activates after its tier-mates were served leaves late against exact WFQ.
      - high
      - None. One FIFO per tier is the required discipline. Both fairness profiles are measured and each figure is reported.
-     - unit-sched_model (scenarios on the model), top sched_fairness_* (every set meets the target but sched_fairness_bimodal_onoff_64, a known failure at 99.76%)
+     - unit-sched_model (scenarios on the model), top sched_fairness_* (every set meets the target, each at 100% in the .ci/run of ca965b8)
    * - R16
      - The full-size PIFO does not place and route in the machine's memory.
      - high
@@ -214,7 +214,7 @@ Eight faults found after the reviews are listed below.
      - V moves at each PIFO pop, up to the lead and the decisions ahead of the wire before the packet is sent. A flow that returns from idle restarts at a V ahead of the wire and is served early (``sched_fairness_bimodal_onoff_64``, 99.54% within 1.47 us of exact WFQ against 99.9%).
      - medium
      - Start tags wait in decision order in two queues of 16 in ``agt_rank_vtime``, the first paired with the dequeue refunds, which drop empty decisions, the second with the packet start pulse from ``agt_egress``. V moves only at a packet's first beat on the MAC port.
-     - unit-rank (start tag queues, V checked in every cycle), unit-egress (packet start after every first beat, aborted packets included), top sched_fairness_* (sched_fairness_bimodal_onoff_64 still misses, at 99.76%, and stays a known failure)
+     - unit-rank (start tag queues, V checked in every cycle), unit-egress (packet start after every first beat, aborted packets included), top sched_fairness_* (after this fix sched_fairness_bimodal_onoff_64 still missed, at 99.76% on 004fc08, until R30)
    * - R26
      - A weight write to a list of a FINISH_TAG class lands in the cycle after a decision of that list and before its pop event reaches agt_rank_vtime two cycles later. The start tag is taken as the value minus ``L x`` the new weight instead of the weight in force at the decision, so ``V`` jumps by ``L`` times the change (class 6 at weight 40,000 written to 10 moved ``V`` by 39,995,000 instead of 5,000).
      - medium
@@ -239,4 +239,4 @@ Eight faults found after the reviews are listed below.
      - A flow that returns from idle is ranked tens of cycles after its last source beat, behind ingress, the flow queue and pacing, and starts at V of that later cycle. Returning flows start late (``sched_fairness_bimodal_onoff_64`` at 99.76% against 99.9%).
      - medium
      - The start tag takes V of the head packet's time cycle, its eligible time. agt_rank_vhist writes V of every class into a 128-word memory in every cycle at ``i_now`` and reads it at the eligible time. V of the lookup cycle is used when the time cycle is ahead of the lookup or 128 or more cycles back, when the lap count moved in between, and in the first 128 cycles after reset.
-     - unit-rank (time cycle history at ages 0, 1, 2, 64, 127, 128 and 129 and 1 and 24 cycles ahead, same-flow stalls to ages 1, 2, 127 and 128, lap crossings at and after the time cycle, a continuing flow, a FINISH_TAG class, the first 128 cycles after reset, and random requests with older time cycles), assertions ap_same_lap and ap_not_ahead (agt_rank_vhist) in every simulation. Top sched_fairness_* have not been run on this change.
+     - unit-rank (time cycle history at ages 0, 1, 2, 64, 127, 128 and 129 and 1 and 24 cycles ahead, same-flow stalls to ages 1, 2, 127 and 128, lap crossings at and after the time cycle, a continuing flow, a FINISH_TAG class, the first 128 cycles after reset, and random requests with older time cycles), assertions ap_same_lap and ap_not_ahead (agt_rank_vhist) in every simulation, top sched_fairness_* (sched_fairness_bimodal_onoff_64 at 100% of 15,451 packets within 1.47 us in the .ci/run of ca965b8)
