@@ -447,10 +447,21 @@ class busy                           in every cycle, equal to the classes of the
                                      before
 ==================================== ====================================================
 
-At the default size ``make synth UNIT=agt_rank`` gives 73,952 cells and 144
-macros on commit c3b8998, with the weight table, the start tag queues and the
-class busy count. The worst setup slack at the WC corner is +529.6 ps as
-mapped, from the tag memory read data to ``tag_span_r``, and +597.6 ps with
-the nets of 16 or more loads buffered. No endpoint fails.
-These figures predate the virtual time history, which adds four 128 x 64
-register files, and have not been measured since.
+The synthesis results below were measured on commit ca965b8, with the
+virtual time history. The slack is the worst setup slack at the WC corner,
+as mapped and with the nets of 16 or more loads buffered. No endpoint fails.
+
+============================ ====================== ====== ====== ========= =========
+Make target                  Parameters             Cells  Macros As mapped Buffered
+============================ ====================== ====== ====== ========= =========
+``make synth UNIT=agt_rank`` defaults               77,061 148    +469.1 ps +469.1 ps
+``make synth UNIT=agt_rank`` ``FLOWS=1024 TIERS=4`` 38,211 13     +719.6 ps +719.6 ps
+============================ ====================== ====== ====== ========= =========
+
+In both runs the worst path runs from the flow schedule memory read data to
+``tag_span_r``. ``make gate UNIT=agt_rank`` on the reduced netlist passes,
+with 28 control bits known for 2,048 cycles after reset and the
+initialization done at cycle 1,023. Before the history, on c3b8998, the
+default size gave 73,952 cells and 144 macros, with a slack of +529.6 ps as
+mapped and of +597.6 ps buffered, from the tag memory read data to
+``tag_span_r``.
