@@ -814,6 +814,7 @@ Target                             Instances /      Setup WC / BC        Hold WC
 ``make pnr-agt_pace_wheel``        83,242 / 28      +137.8 / +623.0      +76.4 / +40.0     9faf4fc  pass
 ``make pnr-agt_admit``             64,688 / 1       +41.4 / +595.7       +80.7 / +41.2     daf22b4  pass
 ``make pnr-agt_ingress``           81,225 / 8       +39.9 / +692.4       +76.0 / +46.7     daf22b4  pass
+``make pnr-agt_cellbuf_audit``     63,502 / 0       +816.4 / +1,566.0    +17.4 / +21.2     daf22b4  pass
 ================================== ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
@@ -897,10 +898,12 @@ seven iterations. The worst setup path of each at WC starts at an input port
 RAM write registers). The netlists of both runs equal the c3b8998 netlists
 of the simulation runs (section 8) apart from the source paths in their
 attributes, and ``make gate`` passes on both.
+``make pnr-agt_cellbuf_audit`` ran beside agt_ingress on 4 threads, in 58
+minutes with a peak of 8.8 GB, and detailed routing went from 4,597
+violations to 0 in four iterations.
 
-The targets agt_rank, agt_tiers, agt_cellbuf_bank, agt_cellbuf_audit,
-agt_pace_shaper and agt_csr_stats have not been laid out on the RTL of this
-release.
+The targets agt_rank, agt_tiers, agt_cellbuf_bank, agt_pace_shaper and
+agt_csr_stats have not been laid out on the RTL of this release.
 
 The logic of the split parents and the 1,440-bit class table bus from
 ``agt_csr_regs`` are in no layout target (section 2.1).

@@ -1,7 +1,7 @@
 # Agouti-TM
 
 Agouti-TM is not yet signed off for release 1.0. Three sign-off checks are
-not met: the layout of 6 of the 22 layout targets (`make pnr`), the
+not met: the layout of 5 of the 22 layout targets (`make pnr`), the
 full-size synthesis (`make synth`, not measured in this release) and the
 fairness target of `sched_fairness_bimodal_onoff_64` (99.76% against 99.9%,
 `make top`).
@@ -240,6 +240,7 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_pace_wheel` | `FLOWS=1024` | 83,242 / 28 | +137.8 / +623.0 | +76.4 / +40.0 | 0 | 0 / 0 | 9faf4fc | yes |
 | `make pnr-agt_admit` | `FLOWS=1024 CELLS=1024` | 64,688 / 1 | +41.4 / +595.7 | +80.7 / +41.2 | 0 | 0 / 0 | daf22b4 | yes |
 | `make pnr-agt_ingress` | `FLOWS=1024 CELLS=1024` | 81,225 / 8 | +39.9 / +692.4 | +76.0 / +46.7 | 0 | 0 / 0 | daf22b4 | yes |
+| `make pnr-agt_cellbuf_audit` | `CELLS=1024` | 63,502 / 0 | +816.4 / +1,566.0 | +17.4 / +21.2 | 0 | 0 / 0 | daf22b4 | yes |
 
 The RTL of each passing target is unchanged from the commit of its run to
 the final commit. Between those commits the RTL changed only by the write
@@ -298,10 +299,12 @@ accounts, `i_fatal` into the staging RAM write registers), within the port
 delays of the unit constraints. The netlists of both runs equal those of the
 `make gate` and `make gate-top` runs below (c3b8998) apart from the source
 paths in their attributes, and `make gate` passes on both.
+`make pnr-agt_cellbuf_audit` ran beside agt_ingress on 4 threads, in 58
+minutes with a peak of 8.8 GB, and detailed routing went from 4,597
+violations to 0 in four iterations.
 
-The other targets, agt_rank, agt_tiers, agt_cellbuf_bank,
-agt_cellbuf_audit, agt_pace_shaper and agt_csr_stats, have not been laid out
-on the RTL of this release.
+The other targets, agt_rank, agt_tiers, agt_cellbuf_bank, agt_pace_shaper
+and agt_csr_stats, have not been laid out on the RTL of this release.
 
 ## Netlists
 
@@ -388,9 +391,9 @@ a port or the APB for good.
   and the specification bounds no ranking delay. Two changes of this release
   (`V` moved at packet start, one order for equal ranks) raised the figure
   from 99.54%.
-- 16 of the 22 layout targets pass `make pnr`. agt_rank, agt_tiers,
-  agt_cellbuf_bank, agt_cellbuf_audit, agt_pace_shaper and agt_csr_stats
-  have not been laid out on the RTL of this release. The glue logic of the split units and the class table bus
+- 17 of the 22 layout targets pass `make pnr`. agt_rank, agt_tiers,
+  agt_cellbuf_bank, agt_pace_shaper and agt_csr_stats have not been laid
+  out on the RTL of this release. The glue logic of the split units and the class table bus
   are in no layout target.
 - The tail group of agt_pifo takes its next-entry inputs through ports tied
   low, the pattern that left a mux with a constant select, unbuffered, in
@@ -500,7 +503,7 @@ measured on.
 | agt_flowq layout | `make pnr-agt_flowq` | pass | yes | c3b8998 |
 | agt_ingress layout | `make pnr-agt_ingress` | pass | yes | daf22b4 |
 | agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | not run on the RTL of this release; one run stopped when memory ran out | no | |
-| agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | not run on the RTL of this release | no | |
+| agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | pass | yes | daf22b4 |
 | agt_cellbuf_freelist layout | `make pnr-agt_cellbuf_freelist` | pass | yes | d094c25 |
 | agt_cellbuf_links layout | `make pnr-agt_cellbuf_links` | pass | yes | 1e79bb9 |
 | agt_cellbuf_walker layout | `make pnr-agt_cellbuf_walker` | pass | yes | abe9e35 |
