@@ -1,10 +1,8 @@
 # Agouti-TM
 
-Agouti-TM is not yet signed off for release 1.0. Three sign-off checks are
-not met: the layout of 6 of the 22 layout targets (`make pnr`), the
-full-size synthesis (`make synth`, not measured in this release) and
-`make gate-top` of agt_rank, which has not been run on the RTL of this
-release.
+Agouti-TM is not yet signed off for release 1.0. Two sign-off checks are
+not met: the layout of 5 of the 22 layout targets (`make pnr`) and the
+full-size synthesis (`make synth`, not measured in this release).
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
@@ -246,6 +244,7 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_pace_wheel` | `FLOWS=1024` | 83,242 / 28 | +137.8 / +623.0 | +76.4 / +40.0 | 0 | 0 / 0 | 9faf4fc | yes |
 | `make pnr-agt_admit` | `FLOWS=1024 CELLS=1024` | 64,688 / 1 | +41.4 / +595.7 | +80.7 / +41.2 | 0 | 0 / 0 | daf22b4 | yes |
 | `make pnr-agt_ingress` | `FLOWS=1024 CELLS=1024` | 81,225 / 8 | +39.9 / +692.4 | +76.0 / +46.7 | 0 | 0 / 0 | daf22b4 | yes |
+| `make pnr-agt_cellbuf_audit` | `CELLS=1024` | 63,502 / 0 | +816.4 / +1,566.0 | +17.4 / +21.2 | 0 | 0 / 0 | daf22b4 | yes |
 
 The RTL of each passing target is unchanged from the commit of its run to
 the final commit. Between those commits the RTL changed only by the write
@@ -305,10 +304,12 @@ accounts, `i_fatal` into the staging RAM write registers), within the port
 delays of the unit constraints. The netlists of both runs equal those of the
 `make gate` and `make gate-top` runs below (c3b8998) apart from the source
 paths in their attributes, and `make gate` passes on both.
+`make pnr-agt_cellbuf_audit` ran beside agt_ingress on 4 threads, in 58
+minutes with a peak of 8.8 GB, and detailed routing went from 4,597
+violations to 0 in four iterations.
 
-The other targets, agt_rank, agt_tiers, agt_cellbuf_bank,
-agt_cellbuf_audit, agt_pace_shaper and agt_csr_stats, have not been laid out
-on the RTL of this release.
+The other targets, agt_rank, agt_tiers, agt_cellbuf_bank, agt_pace_shaper
+and agt_csr_stats, have not been laid out on the RTL of this release.
 
 ## Netlists
 
@@ -332,13 +333,11 @@ the initialization sweep, where the unit has one, done within the window.
 | agt_csr | `FLOWS=1024 CELLS=1024 TIERS=4` | 1,639 | 2,048 | c3b8998 |
 
 `make gate-top` runs a top-level test, with all of its checks, with one
-unit replaced by its netlist. It was run on the netlist of every unit but
-agt_rank, and every run below passed. The netlists of agt_flowq, agt_pifo
-and agt_egress are from their `make pnr` runs, and the others are the
-netlists of the `make gate` table above. The reduced-size netlists ran smoke
-with `TEST_SIZE=reduced`. The agt_rank netlist of c3b8998, before the
-virtual time history, passed smoke and `random_reduced` seed 5 with the
-figures of the other reduced-size rows.
+unit replaced by its netlist. It was run on the netlist of every unit, and
+every run below passed. The netlists of agt_flowq, agt_pifo and agt_egress
+are from their `make pnr` runs, and the others are the netlists of the
+`make gate` table above. The reduced-size netlists ran smoke with
+`TEST_SIZE=reduced`.
 
 | Unit | Netlist commit | Smoke | Traffic test |
 |---|---|---|---|
@@ -348,7 +347,7 @@ figures of the other reduced-size rows.
 | agt_ingress | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_admit | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_cellbuf | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
-| agt_rank | ca965b8 | not run on the RTL of this release | not run on the RTL of this release |
+| agt_rank | ca965b8 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_tiers | 664f0b6 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_pace | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_csr | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
@@ -364,7 +363,7 @@ The checks below were run in the whole `.ci/run` on ca965b8.
 | Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 167 of 167 runs pass |
 | Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 97.5% of branches (agt_rank), and 99.9%, 99.9% and 99.4% overall |
 | agt_pifo at 8 entries in 13 induction tasks, bmc to depth 8 and 12 covers, and its order under class table changes (`class_change`, bmc to depth 10). The free list at 16 and at 8 cells by induction, bmc to depth 22 and 6 covers. The same properties as SVA in Verilator | `make formal` | 22 of 22 jobs pass |
-| 30 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 27 killed by their unit tests, 3 proved equivalent by eqy, none waived |
+| 30 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 27 killed by their unit tests, 3 proved equivalent by eqy, none waived. Rows M36 and M37, in the virtual time history, were added after this run and are each killed by `make mutant-M36` and `make mutant-M37` |
 
 The tests and their checks are in the Agouti-TM Top-Level Verification Plan
 (Section 5) and Agouti-TM Scheduling Verification (Section 3). The formal
@@ -378,9 +377,9 @@ which keeps it from failing CI. No test is listed there in this release. No
 known issue loses, duplicates or corrupts a cell or a packet, breaks per-flow
 order, drops a lossless packet, or stops a port or the APB for good.
 
-- 16 of the 22 layout targets pass `make pnr`. agt_rank, agt_tiers,
-  agt_cellbuf_bank, agt_cellbuf_audit, agt_pace_shaper and agt_csr_stats
-  have not been laid out on the RTL of this release. The glue logic of the split units and the class table bus
+- 17 of the 22 layout targets pass `make pnr`. agt_rank, agt_tiers,
+  agt_cellbuf_bank, agt_pace_shaper and agt_csr_stats have not been laid
+  out on the RTL of this release. The glue logic of the split units and the class table bus
   are in no layout target.
 - The tail group of agt_pifo takes its next-entry inputs through ports tied
   low, the pattern that left a mux with a constant select, unbuffered, in
@@ -497,7 +496,7 @@ measured on.
 | agt_flowq layout | `make pnr-agt_flowq` | pass | yes | c3b8998 |
 | agt_ingress layout | `make pnr-agt_ingress` | pass | yes | daf22b4 |
 | agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | not run on the RTL of this release; one run stopped when memory ran out | no | |
-| agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | not run on the RTL of this release | no | |
+| agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | pass | yes | daf22b4 |
 | agt_cellbuf_freelist layout | `make pnr-agt_cellbuf_freelist` | pass | yes | d094c25 |
 | agt_cellbuf_links layout | `make pnr-agt_cellbuf_links` | pass | yes | 1e79bb9 |
 | agt_cellbuf_walker layout | `make pnr-agt_cellbuf_walker` | pass | yes | abe9e35 |
@@ -512,4 +511,4 @@ measured on.
 | agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
 | netlist reset, ten units | `make gate UNIT=...` | pass for all ten | yes | c3b8998, agt_rank ca965b8, agt_pifo ec8d102, agt_tiers 664f0b6 |
-| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for nine units, smoke and one traffic test each, and agt_rank not run on the RTL of this release | no | c3b8998, agt_pifo ec8d102, agt_tiers 664f0b6 |
+| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each | yes | c3b8998, agt_rank ca965b8, agt_pifo ec8d102, agt_tiers 664f0b6 |
