@@ -730,8 +730,9 @@ Every unit with a register-file macro was synthesized again on c3b8998,
 after the write clock inverter, at the default size and at the parameters of
 its ``make pnr`` target, agt_pifo on ec8d102, after the head group change
 (section 7.1), and agt_tiers on 664f0b6, after the tier node scrubber
-change (Agouti-TM Design Review, row R29). The table below gives these runs. No endpoint fails in either
-column.
+change (Agouti-TM Design Review, row R29), and agt_rank on ca965b8, after
+the virtual time history (row R30). The table below gives these runs. No
+endpoint fails in either column.
 
 =========== ============ ======= ====== =========== =========== ==========================================
 Unit        Parameters   Cells   Macros As mapped   Buffered    Worst path as mapped (start, end)
@@ -742,7 +743,7 @@ agt_cellbuf defaults     143,763 324    +611.0      +612.7      bank 0 skid to `
 agt_flowq   defaults     24,180  224    +597.8      +1,015.3    flow record read data to a packet-next
                                                                 read row register
 agt_pace    defaults     91,503  448    +257.2      +398.4      ``i_pop_ev`` to ``o_class_max_near``
-agt_rank    defaults     73,952  144    +529.6      +597.6      tag memory read data to ``tag_span_r``
+agt_rank    defaults     77,061  148    +469.1      +469.1      tag memory read data to ``tag_span_r``
 agt_tiers   defaults     311,965 146    +197.0      +378.1      ``pop_idx`` to a node memory read address
 agt_csr     defaults     55,893  128    +857.6      +857.6      ``i_class_busy`` to the APB read data
 agt_pifo    defaults     235,322 0      +698.4      +871.0      ``i_push`` to a group's ``o_le``
@@ -755,7 +756,7 @@ agt_cellbuf CELLS=1024   95,115  40     +743.0      +743.0
 agt_flowq   FLOWS=1024   11,220  14     +871.4      +1,032.0
             CELLS=1024
 agt_pace    FLOWS=1024   55,711  40     +331.9      +437.9      ``i_pop_ev`` to ``o_class_max_near``
-agt_rank    FLOWS=1024   34,883  9      +741.2      +741.2
+agt_rank    FLOWS=1024   38,211  13     +719.6      +719.6
             TIERS=4
 agt_tiers   FLOWS=1024   46,225  10     +527.4      +527.4
             TIERS=4
@@ -1015,7 +1016,7 @@ agt_ingress   ``FLOWS=1024 CELLS=1024``  25           c3b8998  pass
 agt_admit     ``FLOWS=1024 CELLS=1024``  340          c3b8998  pass
 agt_cellbuf   ``CELLS=1024``             75           c3b8998  pass
 agt_flowq     ``FLOWS=1024 CELLS=1024``  31           c3b8998  pass
-agt_rank      ``FLOWS=1024 TIERS=4``     28           c3b8998  pass
+agt_rank      ``FLOWS=1024 TIERS=4``     28           ca965b8  pass
 agt_tiers     ``FLOWS=1024 TIERS=4``     19           664f0b6  pass
 agt_pifo      ``ENTRIES=32``             9            ec8d102  pass
 agt_pace      ``FLOWS=1024``             46           c3b8998  pass
@@ -1048,7 +1049,7 @@ agt_admit     c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5
                                                        checks, cycle 120,277
 agt_cellbuf   c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
-agt_rank      c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+agt_rank      ca965b8  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
 agt_tiers     664f0b6  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
