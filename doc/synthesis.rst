@@ -743,7 +743,7 @@ agt_cellbuf defaults     143,763 324    +611.0      +612.7      bank 0 skid to `
 agt_flowq   defaults     24,180  224    +597.8      +1,015.3    flow record read data to a packet-next
                                                                 read row register
 agt_pace    defaults     91,503  448    +257.2      +398.4      ``i_pop_ev`` to ``o_class_max_near``
-agt_rank    defaults     77,061  148    +469.1      +469.1      tag memory read data to ``tag_span_r``
+agt_rank    defaults     77,061  148    +469.1      +469.1      schedule memory read data to ``tag_span_r``
 agt_tiers   defaults     311,965 146    +197.0      +378.1      ``pop_idx`` to a node memory read address
 agt_csr     defaults     55,893  128    +857.6      +857.6      ``i_class_busy`` to the APB read data
 agt_pifo    defaults     235,322 0      +698.4      +871.0      ``i_push`` to a group's ``o_le``
