@@ -102,7 +102,9 @@ that reach each cover point.
   flushes that use only spare slots.
 - Per-class virtual time `V` that moves when a packet's first beat is
   accepted on the MAC port. Start tags wait in decision order in two queues
-  of 16, and a decision that never reaches the wire does not move `V`
+  of 16, and a decision that never reaches the wire does not move `V`. A
+  flow starts from `V` of its head packet's arrival or due cycle, kept for
+  the last 128 cycles, so the delay before ranking does not shift its tags
   (Interface Specification, Section 6.2).
 - 32-bit start and finish tags with lap counts, five rank programs, 256 tier
   lists with two-deep list records, and a PIFO with fused replace, bypass,
