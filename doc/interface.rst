@@ -389,9 +389,10 @@ from cycle ``s + 2`` on.
 
 The start tag takes ``V[c]`` as it was seen in the head packet's time cycle
 ``a``, not in the ranking cycle ``r``. The time cycle is the head packet's
-due cycle as the block takes it (the PACING value, Section 6.4), which for a
-flow without pacing is the cycle in which its last beat was merged (the
-ARRIVAL value). This is the virtual time at the packet's arrival, as
+due cycle as the block takes it (the PACING value, Section 6.4). For a flow
+without pacing that is the cycle in which its last beat was merged (the
+ARRIVAL value), except for the packets that follow a write clearing
+PACE_INTERVAL, whose spacing may still use the old interval. This is the virtual time at the packet's arrival, as
 weighted fair queueing defines it, and it keeps the delay of the ingress,
 queue and pacing stages out of the tags. The block
 keeps the ``V`` of the last 128 cycles for this, so it uses the ``V[c]`` seen
