@@ -442,9 +442,10 @@ order, drops a lossless packet, or stops a port or the APB for good.
   record from the old class valid. A request for the flow accepted in the
   cycle in which agt_rank writes the new class reads the old class and
   writes its record back over the clear of the write. The next start tag
-  then compares the old class's `F_prev` and lap with the new class's `V`,
-  which orders the flow wrongly within its new class until a later
-  packet's record replaces it. The specification asks for the flow to be
+  then compares the old class's `F_prev` and lap with the new class's `V`.
+  If that `F_prev` is ahead, the flow's tags in the new class start from it,
+  so the flow is served late (early if it is more than 2^31 ahead) until
+  `V` passes its tags. The specification asks for the flow to be
   flushed before its class changes, and the race needs a packet for the
   flow within a few cycles of the write. It was found by reading the RTL
   and is not yet covered by a test.
