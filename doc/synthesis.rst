@@ -816,6 +816,7 @@ Target                             Instances /      Setup WC / BC        Hold WC
 ``make pnr-agt_admit``             64,688 / 1       +41.4 / +595.7       +80.7 / +41.2     daf22b4  pass
 ``make pnr-agt_ingress``           81,225 / 8       +39.9 / +692.4       +76.0 / +46.7     daf22b4  pass
 ``make pnr-agt_cellbuf_audit``     63,502 / 0       +816.4 / +1,566.0    +17.4 / +21.2     daf22b4  pass
+``make pnr-agt_pace_shaper``       54,043 / 0       +184.5 / +621.5      +43.3 / +34.4     daf22b4  pass
 ================================== ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
@@ -901,10 +902,15 @@ of the simulation runs (section 8) apart from the source paths in their
 attributes, and ``make gate`` passes on both.
 ``make pnr-agt_cellbuf_audit`` ran beside agt_ingress on 4 threads, in 58
 minutes with a peak of 8.8 GB, and detailed routing went from 4,597
-violations to 0 in four iterations.
+violations to 0 in four iterations. ``make pnr-agt_pace_shaper`` ran on 8
+threads, with a ``make gate-top`` run beside it in synthesis and placement,
+in 31 minutes with a peak of 8.2 GB. Detailed routing went from 5,065
+violations to 0 in five iterations. Its worst setup path at WC runs from
+the port ``i_pop_ev`` to ``o_class_max_near``, within the 1,000 ps that the
+port delays leave an input-to-output path (section 5).
 
-The targets agt_rank, agt_tiers, agt_cellbuf_bank, agt_pace_shaper and
-agt_csr_stats have not been laid out on the RTL of this release.
+The targets agt_rank, agt_tiers, agt_cellbuf_bank and agt_csr_stats have not
+been laid out on the RTL of this release.
 
 The logic of the split parents and the 1,440-bit class table bus from
 ``agt_csr_regs`` are in no layout target (section 2.1).

@@ -1,7 +1,7 @@
 # Agouti-TM
 
 Agouti-TM is not yet signed off for release 1.0. Two sign-off checks are
-not met: the layout of 5 of the 22 layout targets (`make pnr`) and the
+not met: the layout of 4 of the 22 layout targets (`make pnr`) and the
 full-size synthesis (`make synth`, not measured in this release).
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
@@ -247,6 +247,7 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_admit` | `FLOWS=1024 CELLS=1024` | 64,688 / 1 | +41.4 / +595.7 | +80.7 / +41.2 | 0 | 0 / 0 | daf22b4 | yes |
 | `make pnr-agt_ingress` | `FLOWS=1024 CELLS=1024` | 81,225 / 8 | +39.9 / +692.4 | +76.0 / +46.7 | 0 | 0 / 0 | daf22b4 | yes |
 | `make pnr-agt_cellbuf_audit` | `CELLS=1024` | 63,502 / 0 | +816.4 / +1,566.0 | +17.4 / +21.2 | 0 | 0 / 0 | daf22b4 | yes |
+| `make pnr-agt_pace_shaper` | none | 54,043 / 0 | +184.5 / +621.5 | +43.3 / +34.4 | 0 | 0 / 0 | daf22b4 | yes |
 
 The RTL of each passing target is unchanged from the commit of its run to
 the final commit. Between those commits the RTL changed only by the write
@@ -308,10 +309,17 @@ delays of the unit constraints. The netlists of both runs equal those of the
 paths in their attributes, and `make gate` passes on both.
 `make pnr-agt_cellbuf_audit` ran beside agt_ingress on 4 threads, in 58
 minutes with a peak of 8.8 GB, and detailed routing went from 4,597
-violations to 0 in four iterations.
+violations to 0 in four iterations. `make pnr-agt_pace_shaper` ran on 8
+threads, with a `make gate-top` run beside it in synthesis and placement,
+in 31 minutes with a peak of 8.2 GB, and detailed routing went from 5,065
+violations to 0 in five iterations. Its worst setup path at WC runs from
+the port `i_pop_ev` to `o_class_max_near`, within the 1,000 ps that the port
+delays leave a path from input to output.
 
-The other targets, agt_rank, agt_tiers, agt_cellbuf_bank, agt_pace_shaper
-and agt_csr_stats, have not been laid out on the RTL of this release.
+The other targets, agt_rank, agt_tiers, agt_cellbuf_bank and agt_csr_stats,
+have not been laid out on the RTL of this release. The RTL of agt_rank
+changed in this release after its synthesis runs of c3b8998 (the virtual
+time history).
 
 ## Netlists
 
@@ -379,9 +387,9 @@ which keeps it from failing CI. No test is listed there in this release. No
 known issue loses, duplicates or corrupts a cell or a packet, breaks per-flow
 order, drops a lossless packet, or stops a port or the APB for good.
 
-- 17 of the 22 layout targets pass `make pnr`. agt_rank, agt_tiers,
-  agt_cellbuf_bank, agt_pace_shaper and agt_csr_stats have not been laid
-  out on the RTL of this release. The glue logic of the split units and the class table bus
+- 18 of the 22 layout targets pass `make pnr`. agt_rank, agt_tiers,
+  agt_cellbuf_bank and agt_csr_stats have not been laid out on the RTL of
+  this release. The glue logic of the split units and the class table bus
   are in no layout target.
 - The tail group of agt_pifo takes its next-entry inputs through ports tied
   low, the pattern that left a mux with a constant select, unbuffered, in
@@ -515,7 +523,7 @@ measured on.
 | agt_cellbuf_walker layout | `make pnr-agt_cellbuf_walker` | pass | yes | abe9e35 |
 | agt_pace_event layout | `make pnr-agt_pace_event` | pass | yes | 9faf4fc |
 | agt_pace_wheel layout | `make pnr-agt_pace_wheel` | pass | yes | 9faf4fc |
-| agt_pace_shaper layout | `make pnr-agt_pace_shaper` | not run on the RTL of this release | no | |
+| agt_pace_shaper layout | `make pnr-agt_pace_shaper` | pass | yes | daf22b4 |
 | agt_csr_stats layout | `make pnr-agt_csr_stats` | not run on the RTL of this release | no | |
 | agt_csr_regs layout | `make pnr-agt_csr_regs` | pass | yes | 9faf4fc |
 | agt_csr_errors layout | `make pnr-agt_csr_errors` | pass | yes | 1e79bb9 |
