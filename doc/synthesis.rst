@@ -838,6 +838,10 @@ ec8d102   head group marked by a parameter           ``agt_pifo.sv``,           
                                                      ``agt_pifo_group.sv``
 d0be405   tier node scrubber read dropped under an   ``agt_tiers_node.sv``      agt_tiers
           append
+3136760   start tags from ``V`` of the time cycle,   ``agt_rank.sv``,           agt_rank
+a9c212c   a 128-cycle history                        ``agt_rank_pkg.sv``,
+                                                     ``agt_rank_vhist.sv``,
+                                                     ``agt_rank_vtime.sv``
 ========= ========================================== ========================== ================================
 
 The passing runs on a49dee9 and abe9e35 are of targets without macros.

@@ -317,9 +317,8 @@ the port `i_pop_ev` to `o_class_max_near`, within the 1,000 ps that the port
 delays leave a path from input to output.
 
 The other targets, agt_rank, agt_tiers, agt_cellbuf_bank and agt_csr_stats,
-have not been laid out on the RTL of this release. The RTL of agt_rank
-changed in this release after its synthesis runs of c3b8998 (the virtual
-time history).
+have not been laid out on the RTL of this release. agt_rank has not been
+laid out since it gained the virtual time history.
 
 ## Netlists
 
