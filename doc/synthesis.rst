@@ -817,6 +817,7 @@ Target                             Instances /      Setup WC / BC        Hold WC
 ``make pnr-agt_ingress``           81,225 / 8       +39.9 / +692.4       +76.0 / +46.7     daf22b4  pass
 ``make pnr-agt_cellbuf_audit``     63,502 / 0       +816.4 / +1,566.0    +17.4 / +21.2     daf22b4  pass
 ``make pnr-agt_pace_shaper``       54,043 / 0       +184.5 / +621.5      +43.3 / +34.4     daf22b4  pass
+``make pnr-agt_csr_stats``         78,016 / 0       +66.9 / +527.3       +17.2 / +19.9     daf22b4  pass
 ================================== ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
@@ -912,9 +913,13 @@ in 31 minutes with a peak of 8.2 GB. Detailed routing went from 5,065
 violations to 0 in five iterations. Its worst setup path at WC runs from
 the port ``i_pop_ev`` to ``o_class_max_near``, within the 1,000 ps that the
 port delays leave an input-to-output path (section 5).
+``make pnr-agt_csr_stats`` ran alone on 8 threads in 43 minutes with a peak
+of 11.9 GB. Detailed routing went from 9,295 violations to 0 in seven
+iterations. Its worst setup path at WC runs from the port ``i_rd_counter``
+to ``o_cnt_value``, also an input-to-output path.
 
-The targets agt_rank, agt_tiers, agt_cellbuf_bank and agt_csr_stats have not
-been laid out on the RTL of this release.
+The targets agt_rank, agt_tiers and agt_cellbuf_bank have not been laid out
+on the RTL of this release.
 
 The logic of the split parents and the 1,440-bit class table bus from
 ``agt_csr_regs`` are in no layout target (section 2.1).

@@ -1,7 +1,7 @@
 # Agouti-TM
 
 Agouti-TM is not yet signed off for release 1.0. Two sign-off checks are
-not met: the layout of 4 of the 22 layout targets (`make pnr`) and the
+not met: the layout of 3 of the 22 layout targets (`make pnr`) and the
 full-size synthesis (`make synth`, not measured in this release).
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
@@ -248,6 +248,7 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_ingress` | `FLOWS=1024 CELLS=1024` | 81,225 / 8 | +39.9 / +692.4 | +76.0 / +46.7 | 0 | 0 / 0 | daf22b4 | yes |
 | `make pnr-agt_cellbuf_audit` | `CELLS=1024` | 63,502 / 0 | +816.4 / +1,566.0 | +17.4 / +21.2 | 0 | 0 / 0 | daf22b4 | yes |
 | `make pnr-agt_pace_shaper` | none | 54,043 / 0 | +184.5 / +621.5 | +43.3 / +34.4 | 0 | 0 / 0 | daf22b4 | yes |
+| `make pnr-agt_csr_stats` | none | 78,016 / 0 | +66.9 / +527.3 | +17.2 / +19.9 | 0 | 0 / 0 | daf22b4 | yes |
 
 The RTL of each passing target is unchanged from the commit of its run to
 the final commit. Between those commits the RTL changed only by the write
@@ -314,10 +315,14 @@ threads, with a `make gate-top` run beside it in synthesis and placement,
 in 31 minutes with a peak of 8.2 GB, and detailed routing went from 5,065
 violations to 0 in five iterations. Its worst setup path at WC runs from
 the port `i_pop_ev` to `o_class_max_near`, within the 1,000 ps that the port
-delays leave a path from input to output.
+delays leave a path from input to output. `make pnr-agt_csr_stats` ran
+alone on 8 threads in 43 minutes with a peak of 11.9 GB, and detailed
+routing went from 9,295 violations to 0 in seven iterations. Its worst setup
+path at WC runs from the port `i_rd_counter` to `o_cnt_value`, also a path
+from input to output.
 
-The other targets, agt_rank, agt_tiers, agt_cellbuf_bank and agt_csr_stats,
-have not been laid out on the RTL of this release. agt_rank has not been
+The other targets, agt_rank, agt_tiers and agt_cellbuf_bank, have not been
+laid out on the RTL of this release. agt_rank has not been
 laid out since it gained the virtual time history.
 
 ## Netlists
@@ -386,9 +391,8 @@ which keeps it from failing CI. No test is listed there in this release. No
 known issue loses, duplicates or corrupts a cell or a packet, breaks per-flow
 order, drops a lossless packet, or stops a port or the APB for good.
 
-- 18 of the 22 layout targets pass `make pnr`. agt_rank, agt_tiers,
-  agt_cellbuf_bank and agt_csr_stats have not been laid out on the RTL of
-  this release. The glue logic of the split units and the class table bus
+- 19 of the 22 layout targets pass `make pnr`. agt_rank, agt_tiers and
+  agt_cellbuf_bank have not been laid out on the RTL of this release. The glue logic of the split units and the class table bus
   are in no layout target.
 - The tail group of agt_pifo takes its next-entry inputs through ports tied
   low, the pattern that left a mux with a constant select, unbuffered, in
@@ -523,7 +527,7 @@ measured on.
 | agt_pace_event layout | `make pnr-agt_pace_event` | pass | yes | 9faf4fc |
 | agt_pace_wheel layout | `make pnr-agt_pace_wheel` | pass | yes | 9faf4fc |
 | agt_pace_shaper layout | `make pnr-agt_pace_shaper` | pass | yes | daf22b4 |
-| agt_csr_stats layout | `make pnr-agt_csr_stats` | not run on the RTL of this release | no | |
+| agt_csr_stats layout | `make pnr-agt_csr_stats` | pass | yes | daf22b4 |
 | agt_csr_regs layout | `make pnr-agt_csr_regs` | pass | yes | 9faf4fc |
 | agt_csr_errors layout | `make pnr-agt_csr_errors` | pass | yes | 1e79bb9 |
 | agt_csr_flow_bytes layout | `make pnr-agt_csr_flow_bytes` | pass | yes | 1e79bb9 |
