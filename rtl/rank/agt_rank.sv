@@ -176,8 +176,11 @@ module agt_rank
   // Priority: hazard re-read, configuration, request, scrubber.
   assign stall = look_valid_r && tag_valid_r && (FIDX_W'(look_req_r.flow) == tag_flow_r);
   assign out_room = (32'(out_count) + 32'(look_valid_r) + 32'(tag_valid_r)) < OUT_DEPTH;
-  assign o_req_ready = init_done_r && !stall && (cfg_state_r != CFG_ACCESS) && !scrub_force
-                       && out_room;
+  // A request read in CFG_UPDATE would see the flow's old class and write its
+  // tag record back after the CFG_CLEAR of the next cycle, so requests also
+  // wait out CFG_UPDATE.
+  assign o_req_ready = init_done_r && !stall && (cfg_state_r != CFG_ACCESS)
+                       && (cfg_state_r != CFG_UPDATE) && !scrub_force && out_room;
   assign accept = i_req_valid && o_req_ready;
   assign cfg_grant = init_done_r && !stall && (cfg_state_r == CFG_ACCESS);
   assign scrub_grant = init_done_r && !stall && !cfg_grant && !accept && scrub_want;
