@@ -55,7 +55,8 @@ Target                                                      Runs
 =========================================================== ====================================================
 
 Each run writes ``summary.txt`` (cell and macro count, worst slack per corner,
-the 20 worst setup endpoints), ``setup_paths_*.rpt`` and ``hold_paths_bc.rpt``
+the 20 worst setup endpoints, and for ``agt_top`` the paths between units of
+section 6.1), ``setup_paths_*.rpt`` and ``hold_paths_bc.rpt``
 (the five worst paths in full), ``area.rpt`` and ``synth_stat.txt`` (Yosys
 cell statistics). ``make synth`` fails when the summary is not written.
 
@@ -462,6 +463,48 @@ The synchronous reset is one unbuffered net until placement, so paths from
 ``i_rst_n`` are excluded from both figures. This applies to the report only
 and is not in the constraint file. Hold figures before clock tree synthesis
 are given for completeness and are not a check.
+
+Paths between units
+-------------------
+
+Each unit run times the paths that leave or enter the unit only against the
+750 ps port budgets. The ``agt_top`` run therefore also lists the paths
+between its ten units, which it times whole. The unit of a pin is the
+top-level instance that holds it, the few gates of the top itself count as
+one more unit (``top``), and a path crosses when its pins lie in two or more
+units. Paths from the input ports into one unit and from one unit to
+the output ports meet the port budgets and do not count. The summary gives
+the 20 worst crossing setup paths at WC, as mapped and with high-fanout nets
+buffered, and the worst crossing hold path at BC, each with the unit of its
+startpoint and endpoint (``port`` for a port of the block). The hold path is
+timed with the buffered loads, like the other hold figures. The summary
+lines of this part are listed below.
+
+======================== ============================================================
+Summary line             Contents
+======================== ============================================================
+``units``                the unit instances and the number of boundary pins
+``crossing setup WC``    worst crossing setup slack as mapped, and the number of
+                         crossing endpoints with negative slack
+``crossing buffered WC`` the same with high-fanout nets buffered
+``crossing hold BC``     worst crossing hold slack, with its start and end unit
+======================== ============================================================
+
+The boundary pins are the loads inside a unit of every net driven from
+outside that unit.
+Every crossing path passes one, so a search through them gives the worst
+crossing path into each endpoint, even where a path inside one unit is
+worse. Only that path is listed, and a second crossing path into the same
+endpoint is not. Clock pins are not boundary pins.
+
+Only a module that Yosys keeps can be a unit, because the gates of a
+flattened module lose its instance name. The report stops with an error when
+a unit of ``agt_top`` is not kept, when no net joins two units, when a search
+finds no path, or when a listed path does not pass through two units. A unit run
+leaves this part out, since most submodules of a unit are flattened
+(``agt_egress`` keeps only ``u_out_fifo``). ``SYN_UNITS`` names the unit
+instances of a run in place of the ten of ``agt_top``, for example
+``make synth UNIT=agt_egress SYN_UNITS=u_out_fifo``.
 
 Results
 =======

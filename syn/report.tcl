@@ -47,6 +47,73 @@ proc path_table {channel rows} {
   }
 }
 
+# Unit of a pin: the unit instance it lies in, "port" for a top-level port,
+# or "top" for a cell of the top outside every unit.
+proc pin_unit {pin} {
+  if {[$pin is_top_level_port]} {
+    return port
+  }
+  set head [lindex [split [get_full_name $pin] /] 0]
+  if {[info exists ::is_unit($head)]} {
+    return $head
+  }
+  return top
+}
+
+# Worst path between units into each endpoint, worst first. Every path is
+# walked, and one that does not pass through two units stops the report.
+proc crossing_ends {corner delay count} {
+  set rows {}
+  foreach path_end [find_timing_paths -path_delay $delay -corner $corner \
+                      -through $::boundary_pins -group_path_count $count \
+                      -endpoint_path_count 1 -sort_by_slack] {
+    set start      [get_property $path_end startpoint]
+    set end        [get_property $path_end endpoint]
+    set touched {}
+    foreach point [get_property $path_end points] {
+      set unit [pin_unit [get_property $point pin]]
+      if {[info exists ::is_unit($unit)]} {
+        dict set touched $unit 1
+      }
+    }
+    if {[dict size $touched] < 2} {
+      error "report.tcl: path from [get_full_name $start] to [get_full_name $end]\
+        does not join two units"
+    }
+    lappend rows [list [get_property $path_end slack] [pin_unit $start] [pin_unit $end] \
+                    [get_full_name $start] [get_full_name $end]]
+  }
+  if {[llength $rows] == 0} {
+    error "report.tcl: no $delay path between units at $corner"
+  }
+  return $rows
+}
+
+proc crossing_failing_count {corner delay} {
+  set limit 1000000
+  set path_ends [find_timing_paths -path_delay $delay -corner $corner \
+                   -through $::boundary_pins -group_path_count $limit \
+                   -endpoint_path_count 1 -slack_max 0]
+  if {[llength $path_ends] >= $limit} {
+    error "report.tcl: $limit or more $delay paths between units fail at $corner"
+  }
+  set ends {}
+  foreach path_end $path_ends {
+    if {[get_property $path_end slack] < 0} {
+      dict set ends [get_full_name [get_property $path_end endpoint]] 1
+    }
+  }
+  return [dict size $ends]
+}
+
+proc crossing_table {channel rows} {
+  puts $channel [format "%9s  %-10s  %-10s  %-56s  %s" \
+                   "slack" "from unit" "to unit" "startpoint" "endpoint"]
+  foreach row $rows {
+    puts $channel [format "%9.1f  %-10s  %-10s  %-56s  %s" {*}$row]
+  }
+}
+
 # -----------------------------------------------------------------------------
 # Design and parasitics
 # -----------------------------------------------------------------------------
@@ -79,6 +146,78 @@ foreach inst [[ord::get_db_block] getInsts] {
 }
 
 # -----------------------------------------------------------------------------
+# Units and their boundary
+# -----------------------------------------------------------------------------
+# OpenROAD reads the netlist flat, and a cell of a kept module is named
+# <instance>/<cell>. Yosys flattens a module under the keep size into its
+# parent and ABC renames its gates, so only a kept module can count as a unit.
+# SYN_UNITS names the top-level instances that count as units in place of the
+# list below. A unit run names none by default and leaves the section out,
+# because most submodules of a unit fall under the keep size (agt_egress
+# keeps u_out_fifo only).
+set unit_lists {
+  agt_top {u_ingress u_admit u_cellbuf u_flowq u_pace u_rank u_tiers u_pifo u_egress u_csr}
+}
+if {[info exists ::env(SYN_UNITS)] && [string trim $::env(SYN_UNITS)] ne ""} {
+  set units $::env(SYN_UNITS)
+} elseif {[dict exists $unit_lists $::env(DESIGN_NAME)]} {
+  set units [dict get $unit_lists $::env(DESIGN_NAME)]
+} else {
+  set units {}
+}
+
+foreach unit $units {
+  if {[llength [get_cells -quiet $unit/*]] == 0} {
+    error "report.tcl: unit $unit is not a kept module of $::env(DESIGN_NAME)"
+  }
+  set is_unit($unit) 1
+}
+
+# The top's own gates count as one more unit
+if {[llength $units] > 0} {
+  set is_unit(top) 1
+}
+
+# A path crosses a unit boundary when its pins lie in two or more units.
+# Paths from the block's input ports into one unit, and from one unit to its
+# output ports, meet the port budgets of the constraints and do not count.
+# The first step of a crossing path into a second unit is a net from a cell
+# outside that unit to a load inside it, so the loads of such nets are the
+# boundary pins. Every crossing path
+# goes through one, so the search with -through finds the worst crossing path
+# into each endpoint even where a path inside one unit is worse. It lists one
+# path per endpoint, so a second crossing path into the same endpoint is not
+# shown. Clock pins are not boundary pins, because the clock net reaches
+# every unit and carries no data path.
+set boundary_pins {}
+if {[llength $units] > 0} {
+  foreach net [get_nets *] {
+    set pins [get_pins -of_objects $net]
+    set driver_unit ""
+    foreach pin $pins {
+      if {[$pin is_driver]} {
+        set driver_unit [pin_unit $pin]
+        break
+      }
+    }
+    if {$driver_unit eq ""} {
+      continue
+    }
+    foreach pin $pins {
+      set load_unit [pin_unit $pin]
+      if {[$pin is_load] && [info exists is_unit($load_unit)] && $load_unit ne $driver_unit \
+            && ![get_property $pin is_clock]} {
+        lappend boundary_pins $pin
+      }
+    }
+  }
+
+  if {[llength $boundary_pins] == 0} {
+    error "report.tcl: no net of $::env(DESIGN_NAME) joins two of its units"
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Slack as mapped
 # -----------------------------------------------------------------------------
 set setup_wc      [worst_slack WC max]
@@ -88,6 +227,11 @@ set mapped_rows   [worst_ends WC max $detail]
 report_checks -path_delay max -corner WC -group_path_count $detail \
   -endpoint_path_count 1 -fields {fanout slew cap} -digits 1 \
   > $report_dir/setup_paths_mapped.rpt
+
+if {[llength $units] > 0} {
+  set crossing_rows  [crossing_ends WC max $path_count]
+  set crossing_fails [crossing_failing_count WC max]
+}
 
 # -----------------------------------------------------------------------------
 # Slack with high-fanout nets buffered, and the other checks
@@ -112,11 +256,19 @@ if {$stage eq "synth"} {
   report_checks -path_delay max -corner WC -group_path_count $detail \
     -endpoint_path_count 1 -fields {fanout slew cap} -digits 1 \
     > $report_dir/setup_paths_buffered.rpt
+
+  if {[llength $units] > 0} {
+    set crossing_buffered_rows  [crossing_ends WC max $path_count]
+    set crossing_buffered_fails [crossing_failing_count WC max]
+  }
 }
 
 set setup_bc      [worst_slack BC max]
 set hold_wc       [worst_slack WC min]
 set hold_bc       [worst_slack BC min]
+if {[llength $units] > 0} {
+  set crossing_hold_rows [crossing_ends BC min 1]
+}
 
 report_checks -path_delay min -corner BC -group_path_count $detail \
   -endpoint_path_count 1 -fields {fanout slew cap} -digits 1 \
@@ -163,6 +315,17 @@ if {$stage ne "synth"} {
   puts $summary "cap violations        $cap_fails"
   puts $summary "fanout violations     $fanout_fails"
 }
+if {[llength $units] > 0} {
+  puts $summary "units                 $units ([llength $boundary_pins] boundary pins)"
+  puts $summary "crossing setup WC     [format %.1f [lindex $crossing_rows 0 0]] ps\
+    ($crossing_fails failing endpoints)"
+  if {$stage eq "synth"} {
+    puts $summary "crossing buffered WC  [format %.1f [lindex $crossing_buffered_rows 0 0]] ps\
+      ($crossing_buffered_fails failing endpoints)"
+  }
+  puts $summary "crossing hold BC      [format %.1f [lindex $crossing_hold_rows 0 0]] ps\
+    ([lindex $crossing_hold_rows 0 1] to [lindex $crossing_hold_rows 0 2])"
+}
 if {$stage ne "synth"} {
   puts $summary "routed                [expr {[design_is_routed] ? {yes} : {no}}]"
 }
@@ -173,6 +336,19 @@ if {$stage eq "synth"} {
   puts $summary ""
   puts $summary "Worst setup endpoints at WC, high-fanout nets buffered"
   path_table $summary $buffered_rows
+}
+if {[llength $units] > 0} {
+  puts $summary ""
+  puts $summary "Worst setup paths between units at WC, as mapped"
+  crossing_table $summary $crossing_rows
+  if {$stage eq "synth"} {
+    puts $summary ""
+    puts $summary "Worst setup paths between units at WC, high-fanout nets buffered"
+    crossing_table $summary $crossing_buffered_rows
+  }
+  puts $summary ""
+  puts $summary "Worst hold path between units at BC"
+  crossing_table $summary $crossing_hold_rows
 }
 close $summary
 
