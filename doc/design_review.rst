@@ -189,7 +189,7 @@ The cases of the second review are listed below.
 Faults found in verification
 ----------------------------
 
-Eight faults found after the reviews are listed below.
+Nine faults found after the reviews are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -240,3 +240,8 @@ Eight faults found after the reviews are listed below.
      - medium
      - The start tag takes V of the head packet's time cycle, its eligible time. agt_rank_vhist writes V of every class into a 128-word memory in every cycle at ``i_now`` and reads it at the eligible time. V of the lookup cycle is used when the time cycle is ahead of the lookup or 128 or more cycles back, when the lap count moved in between, and in the first 128 cycles after reset.
      - unit-rank (time cycle history at ages 0, 1, 2, 64, 127, 128 and 129 and 1 and 24 cycles ahead, same-flow stalls to ages 1, 2, 127 and 128, lap crossings at and after the time cycle, a continuing flow, a FINISH_TAG class, the first 128 cycles after reset, and random requests with older time cycles), assertions ap_same_lap and ap_not_ahead (agt_rank_vhist) in every simulation, top sched_fairness_* (sched_fairness_bimodal_onoff_64 at 100% of 15,451 packets within 1.47 us in the .ci/run of ca965b8)
+   * - R31
+     - A FLOW_CFG write moves a flow to another class while requests for it arrive. A request accepted in the cycle in which agt_rank writes the new class into its flow schedule reads the old class and tag record, and writes its record two cycles later, over the clear of the write. The next start tag compares the old class's ``F_prev`` and lap with the new class's ``V``, so the flow starts ahead of ``V`` (unit-rank seed 7 before the fix: start tag 0x0FF90950 in class 7, whose ``V`` is 0xE0000000).
+     - medium
+     - ``o_req_ready`` is also low in the cycle of the flow schedule write, so requests wait in the access and write cycles of a FLOW_CFG write. A request read after them takes the new class and the cleared record.
+     - unit-rank (class change under requests: one request first offered 3 cycles before the write to 6 after it, and requests back to back, with the flow's record ahead of ``V`` of the new class), assertions ap_no_req_in_cfg and ap_clear_kept (agt_rank) in every simulation

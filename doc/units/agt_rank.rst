@@ -81,8 +81,9 @@ datasheet (Section "Tier weights").
 
 ``o_req_ready`` depends only on registered state. It is low during the
 initialization sweep, in the cycle after a same-flow hazard, in a cycle
-reserved for a configuration access or a forced scrubber visit, and when the
-output queue (4 entries) could not take every request in flight.
+reserved for a configuration access or a forced scrubber visit, in the cycle
+in which a configuration write stores the flow schedule, and when the output
+queue (4 entries) could not take every request in flight.
 
 Pipeline and latency
 ====================
@@ -112,6 +113,14 @@ CFG_FLUSH_CLR    cycle +1
 CFG_READ         cycle +4
 CFG_WRITE        cycle +4, or later when the class changes
 ================ ================================================
+
+A CFG_WRITE reads the flow in its access cycle and writes the new class and
+tier into the flow schedule in the next cycle. Requests wait in both cycles,
+so a request is read either before the access, with the old class and tier,
+or after the schedule write, with the new ones. When the class changes, the
+tag record is cleared in the cycle after the schedule write. The records of
+the earlier requests are written by then, and a request read in the clear
+cycle takes the cleared record by forwarding.
 
 Virtual time
 ============
@@ -327,8 +336,9 @@ Case                                         Outcome
 read and write of one flow in one cycle      the write is forwarded to the lookup
 request one cycle after one of the same flow lookup stalls one cycle, then forwarded
 scrubber mark and append of the same flow    append wins, the mark is dropped
-configuration write and request, one flow    requests read before the write use the
-                                             old class and tier, later ones the new
+configuration write and request, one flow    no request is read in the access and
+                                             write cycles, earlier ones use the old
+                                             class and tier, later ones the new
 CFG_WRITE that changes the class             tag record cleared, next start is ``V``
 CFG_WRITE that keeps the class               tag record kept
 packet start and request of one class        request sees ``V`` of its time cycle,
@@ -415,6 +425,15 @@ scrubber                             after one period every record with ``d >= 2
                                      at ``V``
 throughput                           48 distinct requests within the scrubber bound
 configuration                        read-back of every write, flush ack in one cycle
+class change under requests          a write moves a flow between classes 0 and 7 while
+                                     its record is ahead of ``V`` of the new class, in
+                                     the next lap. One request of the flow is first
+                                     offered 3 cycles before the write to 6 cycles after
+                                     it, or requests run back to back from 3 to 0 cycles
+                                     before it, so one is offered in the schedule write
+                                     cycle. The first start tag in the new class must be
+                                     its ``V``, and the stored record must match the
+                                     model
 weight at the decision               pop events one, two and three cycles after a
                                      weight write take the old, old and new weight
 start tag queues                     20,000 cycles of pops, refunds and packet starts at

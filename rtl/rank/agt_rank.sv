@@ -581,6 +581,41 @@ module agt_rank
   ap_tiers_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tag_valid_r |-> (32'(tag_list_r[TIER_W-1:0]) < TIERS));
+
+  // A request read while the flow schedule is read or written for a
+  // configuration could take the class from before the write.
+  ap_no_req_in_cfg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((cfg_state_r == CFG_ACCESS) || (cfg_state_r == CFG_UPDATE)) |-> !accept);
+
+  // Flow whose record the last class change cleared, kept until the next
+  // schedule write. Every later append of it must carry the new class, so
+  // that none comes from a request read before the change.
+  logic               cleared_valid_r;
+  logic [ FIDX_W-1:0] cleared_flow_r;
+  logic [CLASS_W-1:0] cleared_class_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cleared_valid_r <= 1'b0;
+    end else if (cfg_clear_grant) begin
+      cleared_valid_r <= 1'b1;
+    end else if (sched_we) begin
+      cleared_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cfg_clear_grant) begin
+      cleared_flow_r  <= cfg_flow_r;
+      cleared_class_r <= cfg_sched_r.cls;
+    end
+  end
+
+  ap_clear_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tag_valid_r && cleared_valid_r && (tag_flow_r == cleared_flow_r)
+    |-> (tag_list_r[LIST_W-1-:CLASS_W] == cleared_class_r));
 `endif
 
 endmodule

@@ -23,6 +23,7 @@ module tb_rank;
   localparam int unsigned FLOW_Z = 50;
   localparam int unsigned FLOW_HAZ_A = 51;
   localparam int unsigned FLOW_HAZ_B = 52;
+  localparam int unsigned FLOW_MOVE = 53;
   localparam int unsigned FLOW_REACT = 54;
   localparam int unsigned FLOW_PUSHER = 55;
   localparam int unsigned FLOW_HIST = 56;
@@ -1513,6 +1514,194 @@ module tb_rank;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed: requests of a flow around a write that changes its class
+  // ---------------------------------------------------------------------------
+  // The flow's record in the old class is ahead of V of the new class. A
+  // FLOW_CFG write in cycle w moves the flow while its requests are offered
+  // from a swept offset, either one request or requests back to back. The
+  // write reads the flow in the first cycle after w without a same-flow
+  // stall and writes the schedule in the next cycle. A request read up to
+  // that write uses the old class and record, and the record is cleared
+  // after it. Later requests use the new class, and the first of them starts
+  // at V of the new class.
+  localparam int unsigned MOVE_PARK_CLASS = 3;
+  localparam int unsigned MOVE_SETUP_LEN = 16000;
+  localparam int unsigned MOVE_CLASSES[2] = '{0, 7};
+
+  int unsigned move_cases;
+  int unsigned move_offered_write;
+  int unsigned move_taken_before;
+  int unsigned move_taken_during;
+  int unsigned move_taken_after;
+
+  function automatic int unsigned move_tier(input int unsigned cls);
+    return (cls == 7) ? 9 : 4;
+  endfunction
+
+  // Stored tag record of one flow against the model
+  task automatic check_record(input int unsigned flow);
+    agt_rank_pkg::tag_rec_t rec;
+    rec = agt_rank_pkg::tag_rec_t'(tb_rank.dut.u_tag_ram.g_model.mem_r[flow]);
+    if (rec.valid !== fvalid[flow]) begin
+      $fatal(1, "FAIL: flow %0d record valid %0b, expected %0b", flow, rec.valid, fvalid[flow]);
+    end
+    if (fvalid[flow] && ((rec.finish !== fext[flow][31:0])
+                         || (rec.lap !== 16'(fext[flow] / LAP)))) begin
+      $fatal(1, "FAIL: flow %0d record %h/%h, expected %h/%h", flow, rec.finish, rec.lap,
+             fext[flow][31:0], 16'(fext[flow] / LAP));
+    end
+    checks++;
+  endtask
+
+  task automatic class_change_case(input int unsigned from_cls, input int unsigned to_cls,
+                                   input int first, input int last);
+    longint      write_cycle;
+    longint      access;
+    longint      accept_cycle;
+    longint      look_cycle;
+    int          offset;
+    bit          pending;
+    bit          acked;
+    int          first_new;
+    rank_req_t   r;
+    flow_cfg_t   rdata;
+    flow_cfg_t   expect_rdata;
+
+    // Fresh record in the old class
+    set_flow(FLOW_MOVE, MOVE_PARK_CLASS, 0);
+    set_flow(FLOW_MOVE, from_cls, move_tier(from_cls));
+    send_req(make_req(FLOW_MOVE, MOVE_SETUP_LEN));
+    drain_outputs();
+    if (!fvalid[FLOW_MOVE] || (fext[FLOW_MOVE] <= vext[to_cls])) begin
+      $fatal(1, "FAIL: class change case has no record ahead of V of class %0d", to_cls);
+    end
+    idle(1 + rnd(4));
+
+    // Write and requests, one cycle per pass. The model takes the new class
+    // for accepts from two cycles after the access and clears the record
+    // before the lookups from three cycles after it.
+    write_cycle  = cycle + 3;
+    access       = -1;
+    accept_cycle = -10;
+    look_cycle   = -10;
+    pending      = 1'b0;
+    acked        = 1'b0;
+    forever begin
+      offset = int'(cycle - write_cycle);
+      if ((offset >= 1) && (access < 0)
+          && !((accept_cycle == cycle - 1) && (look_cycle == cycle + 1))) begin
+        access = cycle;
+      end
+      if ((access >= 0) && (cycle == access + 2)) begin
+        m_cls[FLOW_MOVE]  = to_cls;
+        m_tier[FLOW_MOVE] = move_tier(to_cls);
+      end
+      if ((access >= 0) && (cycle == access + 3)) fvalid[FLOW_MOVE] = 1'b0;
+
+      cfg_valid = (offset == 0);
+      if (offset == 0) begin
+        cfg            = '0;
+        cfg.op         = CFG_WRITE;
+        cfg.flow       = FLOW_W'(FLOW_MOVE);
+        cfg.data.cls   = CLASS_W'(to_cls);
+        cfg.data.tier  = TIER_W'(move_tier(to_cls));
+        cfg.data.valid = 1'b1;
+      end
+
+      if (!pending && (offset >= first) && (offset <= last)) begin
+        r       = make_req(FLOW_MOVE, 64 + rnd(200));
+        pending = 1'b1;
+      end
+      req_valid = pending;
+      if (pending) req = r;
+      if (pending && (access >= 0) && (cycle == access + 1)) move_offered_write++;
+      if (pending && req_ready) begin
+        model_req(r);
+        accept_cycle = cycle;
+        look_cycle   = last_look;
+        pending      = 1'b0;
+        if (access < 0) move_taken_before++;
+        else if (cycle <= access + 1) move_taken_during++;
+        else move_taken_after++;
+      end
+
+      @(negedge clk);
+      if (cfg_ack) acked = 1'b1;
+      if (acked && !pending && (offset >= last)) break;
+      if (offset > 200) $fatal(1, "FAIL: class change write not acked");
+    end
+    cfg_valid = 1'b0;
+    req_valid = 1'b0;
+    drain_outputs();
+
+    // Next request, then the start tags and the record
+    send_req(make_req(FLOW_MOVE, 100));
+    drain_outputs();
+    first_new = -1;
+    foreach (inflight[i]) begin
+      if ((first_new < 0) && (inflight[i].flow == FLOW_MOVE)
+          && (inflight[i].list / MAX_TIERS == to_cls)) begin
+        first_new = i;
+      end
+    end
+    if ((first_new < 0) || (inflight[first_new].value != vext[to_cls])) begin
+      $fatal(1, "FAIL: first start tag in class %0d after the class change is %0h, V %0h", to_cls,
+             (first_new < 0) ? 0 : inflight[first_new].value, vext[to_cls]);
+    end
+    idle(2);
+    check_record(FLOW_MOVE);
+    cfg_op(CFG_READ, FLOW_MOVE, 0, 0, rdata);
+    expect_rdata      = '0;
+    expect_rdata.cls  = CLASS_W'(to_cls);
+    expect_rdata.tier = TIER_W'(move_tier(to_cls));
+    if (rdata !== expect_rdata) $fatal(1, "FAIL: flow %0d reads back %p", FLOW_MOVE, rdata);
+    checks++;
+    pop_all_inflight();
+    move_cases++;
+  endtask
+
+  task automatic test_class_change();
+    longint target;
+    move_cases         = 0;
+    move_offered_write = 0;
+    move_taken_before  = 0;
+    move_taken_during  = 0;
+    move_taken_after   = 0;
+
+    // Classes 0 and 7 at one V in the middle of a lap, so that a record of
+    // either class ends in the next lap, ahead of the other's V
+    set_weight(7 * MAX_TIERS + move_tier(7), 60000);
+    set_weight(0 * MAX_TIERS + move_tier(0), 50000);
+    target = ((lmax(vext[0], vext[7]) / LAP) + 3) * LAP + LAP / 2;
+    foreach (MOVE_CLASSES[i]) begin
+      while (vext[MOVE_CLASSES[i]] < target) begin
+        push_vtime(MOVE_CLASSES[i], (target - vext[MOVE_CLASSES[i]] > LAP - 1)
+                   ? vext[MOVE_CLASSES[i]] + LAP - 1 : target);
+      end
+    end
+    idle(8);
+
+    // One request first offered 3 cycles before the write to 6 after it
+    for (int offset = -3; offset <= 6; offset++) begin
+      if (offset % 2 == 0) class_change_case(7, 0, offset, offset);
+      else class_change_case(0, 7, offset, offset);
+    end
+
+    // Requests back to back from up to 3 cycles before the write
+    for (int offset = -3; offset <= 0; offset++) begin
+      if (offset % 2 == 0) class_change_case(0, 7, offset, 6);
+      else class_change_case(7, 0, offset, 6);
+    end
+
+    $display("class change: %0d cases, %0d requests offered in the schedule write cycle, taken %0d before the access, %0d in the access or write cycle, %0d after",
+             move_cases, move_offered_write, move_taken_before, move_taken_during,
+             move_taken_after);
+    if (move_offered_write == 0) begin
+      $fatal(1, "FAIL: class change cases never offered a request in the schedule write cycle");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -1621,6 +1810,7 @@ module tb_rank;
     test_vtime_history();
     test_vtime_reset();
     test_history_reset();
+    test_class_change();
 
     if (wraps_seen == 0) $fatal(1, "FAIL: no tag value crossed 2^32");
     if (busy_cycles == 0) $fatal(1, "FAIL: no class busy");

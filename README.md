@@ -449,17 +449,6 @@ order, drops a lossless packet, or stops a port or the APB for good.
   admit both values. A block that took `V` of the ranking cycle would be
   caught mainly by the unit cases of `make unit-sched_model` and
   `make unit-rank` (Agouti-TM Scheduling Verification, Section 1.2).
-- A FLOW_CFG write that changes a flow's class can leave the flow's tag
-  record from the old class valid. A request for the flow accepted in the
-  cycle in which agt_rank writes the new class reads the old class and
-  writes its record back over the clear of the write. The next start tag
-  then compares the old class's `F_prev` and lap with the new class's `V`.
-  If that `F_prev` is ahead, the flow's tags in the new class start from it,
-  so the flow is served late (early if it is more than 2^31 ahead) until
-  `V` passes its tags. The specification asks for the flow to be
-  flushed before its class changes, and the race needs a packet for the
-  flow within a few cycles of the write. It was found by reading the RTL
-  and is not yet covered by a test.
 - The first phase of `case_4` judges none of its decisions on rank, because
   a class has a minimum rate throughout it. Its second phase must have at
   least 10,000 decisions judged on rank (`make top`).
