@@ -13,23 +13,28 @@ ASAP7 platform, at 400 MHz on the one clock ``i_clk``. One configuration
 every unit and every layout. The Makefile passes the design name, its
 parameters and the source list (``rtl/agt.f`` plus the two macro tiling
 modules) to the flow, so no per-unit copy exists. The floorplan settings of
-three layout targets differ from the common ones inside the same file, each
+four layout targets differ from the common ones inside the same file, each
 with its reason, as listed below.
 
-============== ======================================= =========================================
-Unit           Setting                                 Reason
-============== ======================================= =========================================
-agt_pifo       ``CORE_UTILIZATION`` 25,                the entry array is one dense block of
-               ``PLACE_DENSITY`` 0.35                  shift and compare logic
-agt_ingress    ``PLACE_DENSITY`` 0.45,                 detailed placement after clock tree
-               ``MACRO_PLACE_HALO`` 5 5                synthesis found no site for a buffer
-                                                       beside a staging macro (DPL-0036)
-agt_csr_regs   ``CORE_UTILIZATION`` 20                 its 2,267 port bits need a longer core
-                                                       edge than about 11,000 cells give at 40%
-others         ``CORE_UTILIZATION`` 40,                common settings
-               ``PLACE_DENSITY`` 0.55,
-               ``MACRO_PLACE_HALO`` 2 2
-============== ======================================= =========================================
+================ ======================================= =========================================
+Unit             Setting                                 Reason
+================ ======================================= =========================================
+agt_pifo         ``CORE_UTILIZATION`` 25,                the entry array is one dense block of
+                 ``PLACE_DENSITY`` 0.35                  shift and compare logic
+agt_ingress      ``PLACE_DENSITY`` 0.45,                 detailed placement after clock tree
+                 ``MACRO_PLACE_HALO`` 5 5                synthesis found no site for a buffer
+                                                         beside a staging macro (DPL-0036)
+agt_csr_regs     ``CORE_UTILIZATION`` 20                 its 2,267 port bits need a longer core
+                                                         edge than about 11,000 cells give at 40%
+agt_cellbuf_bank ``DIE_AREA`` 226.8 x 198.72,            the macro placer left four of the eight
+                 macros placed by                        macros with their pin edge 4 um from the
+                 ``syn/cellbuf_bank_macros.tcl``,        back of another, so two blocks of four
+                 ports on the top and bottom edges       face 40 um channels, and the left and
+                                                         right edges are macro backs
+others           ``CORE_UTILIZATION`` 40,                common settings
+                 ``PLACE_DENSITY`` 0.55,
+                 ``MACRO_PLACE_HALO`` 2 2
+================ ======================================= =========================================
 
 Synthesis reads the RTL through slang with ``SYNTHESIS`` and
 ``AGT_ASAP7_MACROS`` defined. Yosys runs with ``-noabc`` in its generic

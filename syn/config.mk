@@ -77,7 +77,10 @@ export MACRO_PLACE_HALO    ?= 2 2
 # placement after clock tree synthesis found no site for one inserted buffer
 # beside them. agt_csr_regs drives the class table to the other units, and
 # its 2,267 port bits against about 11,000 cells need a core edge longer than
-# the common utilization gives.
+# the common utilization gives. The macro placer left four of the eight cell
+# data bank macros with their pins 4 um from the back of another, so they are
+# placed by script in two blocks whose pins face 40 um channels, on a fixed
+# die with the ports on the top and bottom edges clear of the macro backs.
 ifeq ($(SYN_DESIGN),agt_pifo)
   export CORE_UTILIZATION   = 25
   export PLACE_DENSITY      = 0.35
@@ -88,4 +91,11 @@ endif
 ifeq ($(SYN_DESIGN),agt_ingress)
   export PLACE_DENSITY      = 0.45
   export MACRO_PLACE_HALO   = 5 5
+endif
+ifeq ($(SYN_DESIGN),agt_cellbuf_bank)
+  export CORE_UTILIZATION    =
+  export DIE_AREA            = 0 0 226.8 198.72
+  export CORE_AREA           = 2.16 2.16 224.64 196.56
+  export MACRO_PLACEMENT_TCL = $(SYN_ROOT)/syn/cellbuf_bank_macros.tcl
+  export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
 endif
