@@ -187,15 +187,17 @@ Agouti-TM Synthesis and Timing, Section 7, gives the worst paths.
 | agt_flowq | default | 24,180 | 224 | +597.8 ps | +1,015.3 ps | c3b8998 |
 | agt_pace | default | 91,503 | 448 | +257.2 ps | +398.4 ps | c3b8998 |
 | agt_pace | `FLOWS=1024` | 55,711 | 40 | +331.9 ps | +437.9 ps | c3b8998 |
-| agt_rank | default | 77,061 | 148 | +469.1 ps | +469.1 ps | ca965b8 |
-| agt_rank | `FLOWS=1024 TIERS=4` | 38,211 | 13 | +719.6 ps | +719.6 ps | ca965b8 |
+| agt_rank | default | 77,226 | 148 | +407.9 ps | +407.9 ps | 6c2c215 |
+| agt_rank | `FLOWS=1024 TIERS=4` | 38,328 | 13 | +608.8 ps | +608.8 ps | 6c2c215 |
 | agt_tiers | default | 311,965 | 146 | +197.0 ps | +378.1 ps | 664f0b6 |
 | agt_pifo | default | 235,322 | 0 | +698.4 ps | +871.0 ps | ec8d102 |
 | agt_egress | default | 22,051 | 0 | +261.9 ps | +261.9 ps | a49dee9 |
 | agt_csr | default | 55,893 | 128 | +857.6 ps | +857.6 ps | c3b8998 |
 
-The RTL of agt_egress is the same at the final commit as at a49dee9, and no
-other unit's RTL changed after the commit of its row. The full-size
+The RTL of agt_egress is the same at the final commit as at a49dee9. The
+agt_tiers row predates the tier node scrubber change of d0be405, and after
+6c2c215 agt_rank changed only in its assertions, which synthesis does not
+read. No other unit's RTL changed after the commit of its row. The full-size
 `agt_top` is not measured in this release. A run was stopped in ABC after two
 hours, so the units are synthesized one by one.
 
@@ -339,8 +341,8 @@ the initialization sweep, where the unit has one, done within the window.
 | agt_admit | `FLOWS=1024 CELLS=1024` | 340 | 2,048 | c3b8998 |
 | agt_cellbuf | `CELLS=1024` | 75 | 2,048 | c3b8998 |
 | agt_flowq | `FLOWS=1024 CELLS=1024` | 31 | 2,048 | c3b8998 |
-| agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | ca965b8 |
-| agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | 664f0b6 |
+| agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | 6c2c215 |
+| agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | b3b3e10 |
 | agt_pifo | `ENTRIES=32` | 9 | 256 | ec8d102 |
 | agt_pace | `FLOWS=1024` | 46 | 8,192 | c3b8998 |
 | agt_egress | none | 11 | 64 | c3b8998 |
@@ -362,7 +364,7 @@ are from their `make pnr` runs, and the others are the netlists of the
 | agt_admit | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_cellbuf | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_rank | ca965b8 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
-| agt_tiers | 664f0b6 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_tiers | b3b3e10 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_pace | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_csr | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 
