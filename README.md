@@ -194,10 +194,9 @@ Agouti-TM Synthesis and Timing, Section 7, gives the worst paths.
 | agt_egress | default | 22,051 | 0 | +261.9 ps | +261.9 ps | a49dee9 |
 | agt_csr | default | 55,893 | 128 | +857.6 ps | +857.6 ps | c3b8998 |
 
-The RTL of agt_egress is the same at the final commit as at a49dee9. The
-agt_tiers row predates the tier node scrubber change of d0be405, and after
-6c2c215 agt_rank changed only in its assertions, which synthesis does not
-read. No other unit's RTL changed after the commit of its row. The full-size
+The RTL of agt_egress is the same at the final commit as at a49dee9, and
+after 6c2c215 agt_rank changed only in its assertions, which synthesis does
+not read. No other unit's RTL changed after the commit of its row. The full-size
 `agt_top` is not measured in this release. A run was stopped in ABC after two
 hours, so the units are synthesized one by one.
 
