@@ -813,6 +813,25 @@ agt_csr     FLOWS=1024   49,315  8      +989.2      +989.2
             TIERS=4
 =========== ============ ======= ====== =========== =========== ==========================================
 
+agt_rank was synthesized again on 6c2c215, after the configuration write
+was made to hold requests in the cycle of the flow schedule write as well
+(Agouti-TM Design Review, row R31). Both runs below were made by
+``make synth UNIT=agt_rank`` with the parameters given, and no endpoint fails
+in either column. The change adds one state compare to ``o_req_ready``, and
+the differences against the ca965b8 rows are those of another ABC mapping
+of the same paths.
+
+=========== ============ ======= ====== =========== =========== ==========================================
+Unit        Parameters   Cells   Macros As mapped   Buffered    Worst path as mapped (start, end)
+=========== ============ ======= ====== =========== =========== ==========================================
+agt_rank    defaults     77,226  148    +407.9      +407.9      schedule memory read data to ``tag_span_r``
+agt_rank    FLOWS=1024   38,328  13     +608.8      +608.8
+            TIERS=4
+=========== ============ ======= ====== =========== =========== ==========================================
+
+The full run took 5 minutes 24 seconds with a peak of 0.8 GB, and the
+reduced run 2 minutes 53 seconds with a peak of 0.5 GB.
+
 
 The runs below did not give figures in this revision, and the cause is given
 for each.
