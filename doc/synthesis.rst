@@ -817,9 +817,9 @@ agt_rank was synthesized again on 6c2c215, after the configuration write
 was made to hold requests in the cycle of the flow schedule write as well
 (Agouti-TM Design Review, row R31). Both runs below were made by
 ``make synth UNIT=agt_rank`` with the parameters given, and no endpoint fails
-in either column. The change adds one state compare to ``o_req_ready``, and
-the differences against the ca965b8 rows are those of another ABC mapping
-of the same paths.
+in either column. The change adds one state compare to ``o_req_ready``. The
+worst path at the default size starts and ends where it did on ca965b8, with
+61.2 ps less slack, and the cause of that difference was not read.
 
 =========== ============ ======= ====== =========== =========== ==========================================
 Unit        Parameters   Cells   Macros As mapped   Buffered    Worst path as mapped (start, end)
