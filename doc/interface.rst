@@ -744,8 +744,11 @@ given below.
 * **FLOW_CFG of a flow with packets queued.** Packets already admitted keep the
   class and charge stored with them. New first beats are checked against the
   new entry. The flow enters its list with the new class and tier from its next
-  append on. Change a flow's class only after a flush of it has completed,
-  because until then a queued packet can be scheduled under the new class.
+  append on. A write that changes the class discards the flow's ``F_prev``, so
+  its first start tag in the new class is ``V[c]`` of that class, and a write
+  that keeps the class keeps ``F_prev``. Change a flow's class only after a
+  flush of it has completed, because until then a queued packet can be
+  scheduled under the new class.
 * **CLASS_CFG, tier weights, shaper and pool registers.** Take effect for
   decisions made from the cycle after the write.
 * **FLOW_COUNT, MTU.** Apply to first beats merged after the write.
