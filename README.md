@@ -250,6 +250,7 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_cellbuf_audit` | `CELLS=1024` | 63,502 / 0 | +816.4 / +1,566.0 | +17.4 / +21.2 | 0 | 0 / 0 | daf22b4 | yes |
 | `make pnr-agt_pace_shaper` | none | 54,043 / 0 | +184.5 / +621.5 | +43.3 / +34.4 | 0 | 0 / 0 | daf22b4 | yes |
 | `make pnr-agt_csr_stats` | none | 78,016 / 0 | +66.9 / +527.3 | +17.2 / +19.9 | 0 | 0 / 0 | daf22b4 | yes |
+| `make pnr-agt_tiers`, attempt 1 | `FLOWS=1024 TIERS=4` | 46,235 cells and 10 macros as synthesized | +81.2 after global routing / not reached | not reached | 6,837 after 3 of the iterations, stopped | not reached | b3b3e10 | no |
 
 The RTL of each passing target is unchanged from the commit of its run to
 the final commit. Between those commits the RTL changed only by the write
@@ -322,9 +323,23 @@ routing went from 9,295 violations to 0 in seven iterations. Its worst setup
 path at WC runs from the port `i_rd_counter` to `o_cnt_value`, also a path
 from input to output.
 
-The other targets, agt_rank, agt_tiers and agt_cellbuf_bank, have not been
-laid out on the RTL of this release. agt_rank has not been
-laid out since it gained the virtual time history.
+Attempt 1 of agt_tiers (b3b3e10, whose agt_tiers RTL is that of the final
+commit) ran alone on 8 threads with the common floorplan. Synthesis,
+placement, clock tree synthesis and global routing finished in 43 minutes,
+with a worst setup slack of +81.2 ps at WC after global routing. Detailed
+routing started at 27,564 violations after its first iteration, then 7,374
+and 6,837, about 25 minutes an iteration, with a router peak of 19.9 GB, and
+it was stopped in its fourth iteration after 87 minutes to free the machine
+for the full-size synthesis and the CI run. Most violations were end-of-line
+keep-out, end-of-line and short faults on M2, that is pin access. The
+attempt did not reach a result, so the next one needs a floorplan that eases
+pin access in the register files before it is run.
+
+agt_rank and agt_cellbuf_bank have not been laid out on the RTL of this
+release. agt_rank changed in this release to hold requests in the cycle of a
+flow schedule write (Agouti-TM Design Review, row R31), and its
+`make synth` and `make gate` runs on that RTL pass (Synthesis and Netlists
+below).
 
 ## Netlists
 
@@ -505,7 +520,7 @@ measured on.
 | agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
 | agt_admit layout | `make pnr-agt_admit` | pass | yes | daf22b4 |
 | agt_rank layout | `make pnr-agt_rank` | not run on the RTL of this release | no | |
-| agt_tiers layout | `make pnr-agt_tiers` | not run on the RTL of this release | no | |
+| agt_tiers layout | `make pnr-agt_tiers` | attempt 1 stopped in detailed routing at 6,837 violations after 87 minutes | no | b3b3e10 |
 | agt_pifo layout | `make pnr-agt_pifo` | pass on attempt 2; attempt 1 (abe9e35) failed on 90 slew violations | yes | ec8d102 |
 | agt_flowq layout | `make pnr-agt_flowq` | pass | yes | c3b8998 |
 | agt_ingress layout | `make pnr-agt_ingress` | pass | yes | daf22b4 |
