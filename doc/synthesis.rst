@@ -13,7 +13,7 @@ ASAP7 platform, at 400 MHz on the one clock ``i_clk``. One configuration
 every unit and every layout. The Makefile passes the design name, its
 parameters and the source list (``rtl/agt.f`` plus the two macro tiling
 modules) to the flow, so no per-unit copy exists. The floorplan settings of
-four layout targets differ from the common ones inside the same file, each
+five layout targets differ from the common ones inside the same file, each
 with its reason, as listed below.
 
 ================ ======================================= =========================================
@@ -31,6 +31,10 @@ agt_cellbuf_bank ``DIE_AREA`` 226.8 x 198.72,            the macro placer left f
                  ``syn/cellbuf_bank_macros.tcl``,        back of another, so two blocks of four
                  ports on the top and bottom edges       face 40 um channels, and the left and
                                                          right edges are macro backs
+agt_tiers        ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``  the pin-dense register files filled two
+                 1,                                      thirds of the core with a third of the
+                 ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``  cells abutting, and detailed routing
+                 1                                       converged slowly on M2 pin access
 others           ``CORE_UTILIZATION`` 40,                common settings
                  ``PLACE_DENSITY`` 0.55,
                  ``MACRO_PLACE_HALO`` 2 2

@@ -99,3 +99,13 @@ ifeq ($(SYN_DESIGN),agt_cellbuf_bank)
   export MACRO_PLACEMENT_TCL = $(SYN_ROOT)/syn/cellbuf_bank_macros.tcl
   export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
 endif
+
+# The tier register files are pin-dense AND-OR select logic. At the common
+# settings they were packed into two thirds of the core with a third of the
+# adjacent cell pairs abutting, and detailed routing converged slowly on M2
+# pin access, so every cell is padded by one site on each side instead of
+# enlarging the die, which would raise the router memory.
+ifeq ($(SYN_DESIGN),agt_tiers)
+  export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+  export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif

@@ -331,9 +331,11 @@ routing started at 27,564 violations after its first iteration, then 7,374
 and 6,837, about 25 minutes an iteration, with a router peak of 19.9 GB, and
 it was stopped in its fourth iteration after 87 minutes to free the machine
 for the full-size synthesis and the CI run. Most violations were end-of-line
-keep-out, end-of-line and short faults on M2, that is pin access. The
-attempt did not reach a result, so the next one needs a floorplan that eases
-pin access in the register files before it is run.
+keep-out, end-of-line and short faults on M2, that is pin access. Global
+routing had no overflow, and a read of the placement found the pin-dense
+AND-OR cells of the register files packed into two thirds of the core, with
+a third of the adjacent cells abutting. The next attempt pads every cell by
+one site on each side (`syn/config.mk`), which has not been run yet.
 
 agt_rank and agt_cellbuf_bank have not been laid out on the RTL of this
 release. agt_rank changed in this release to hold requests in the cycle of a
