@@ -962,14 +962,10 @@ module tb_rank;
       if (fvalid[flow] && (lag >= 2)) begin
         if (rec.valid) $fatal(1, "FAIL: flow %0d lag %0d laps not scrubbed", flow, lag);
         marked++;
-      end else if (rec.valid !== fvalid[flow]) begin
-        $fatal(1, "FAIL: flow %0d record valid %0b, expected %0b", flow, rec.valid, fvalid[flow]);
-      end else if (fvalid[flow] && ((rec.finish !== fext[flow][31:0])
-                                    || (rec.lap !== 16'(fext[flow] / LAP)))) begin
-        $fatal(1, "FAIL: flow %0d record %h/%h, expected %h/%h", flow, rec.finish, rec.lap,
-               fext[flow][31:0], 16'(fext[flow] / LAP));
+        checks++;
+      end else begin
+        check_record(flow);
       end
-      checks++;
     end
     $display("scrub check: %0d stale records marked", marked);
     if (marked == 0) $fatal(1, "FAIL: scrub check found no stale record to test");
