@@ -1092,8 +1092,10 @@ Netlist runs
 
 The ``make gate UNIT=<unit>`` runs of this release are listed below. Every
 netlist was written by ``make synth`` at the unit's ``make pnr`` parameters
-on the commit given. The control bits column gives the number of bits of the
-outputs of section 8.1 that the testbench checks.
+on the commit given, except that of agt_tiers, which is the synthesis step
+of its ``make pnr`` attempt 1 at the same parameters. The control bits column
+gives the number of bits of the outputs of section 8.1 that the testbench
+checks.
 
 ============= ========================== ============ ======== ======
 Unit          Parameters                 Control bits Commit   Result
@@ -1102,8 +1104,8 @@ agt_ingress   ``FLOWS=1024 CELLS=1024``  25           c3b8998  pass
 agt_admit     ``FLOWS=1024 CELLS=1024``  340          c3b8998  pass
 agt_cellbuf   ``CELLS=1024``             75           c3b8998  pass
 agt_flowq     ``FLOWS=1024 CELLS=1024``  31           c3b8998  pass
-agt_rank      ``FLOWS=1024 TIERS=4``     28           ca965b8  pass
-agt_tiers     ``FLOWS=1024 TIERS=4``     19           664f0b6  pass
+agt_rank      ``FLOWS=1024 TIERS=4``     28           6c2c215  pass
+agt_tiers     ``FLOWS=1024 TIERS=4``     19           b3b3e10  pass
 agt_pifo      ``ENTRIES=32``             9            ec8d102  pass
 agt_pace      ``FLOWS=1024``             46           c3b8998  pass
 agt_egress    none                       11           c3b8998  pass
@@ -1135,9 +1137,9 @@ agt_admit     c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5
                                                        checks, cycle 120,277
 agt_cellbuf   c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
-agt_rank      ca965b8  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+agt_rank      6c2c215  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
-agt_tiers     664f0b6  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+agt_tiers     b3b3e10  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
 agt_pace      c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
