@@ -889,6 +889,7 @@ Target                             Instances /      Setup WC / BC        Hold WC
 ``make pnr-agt_cellbuf_audit``     63,502 / 0       +816.4 / +1,566.0    +17.4 / +21.2     daf22b4  pass
 ``make pnr-agt_pace_shaper``       54,043 / 0       +184.5 / +621.5      +43.3 / +34.4     daf22b4  pass
 ``make pnr-agt_csr_stats``         78,016 / 0       +66.9 / +527.3       +17.2 / +19.9     daf22b4  pass
+``make pnr-agt_tiers``, attempt 1  not reached      +81.2 / not reached  not reached       b3b3e10  stopped
 ================================== ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
@@ -914,12 +915,14 @@ d0be405   tier node scrubber read dropped under an   ``agt_tiers_node.sv``      
 a9c212c   a 128-cycle history                        ``agt_rank_pkg.sv``,
                                                      ``agt_rank_vhist.sv``,
                                                      ``agt_rank_vtime.sv``
+6c2c215   requests held in the flow schedule write   ``agt_rank.sv``            agt_rank
+          cycle of a configuration write
 ========= ========================================== ========================== ================================
 
 The passing runs on a49dee9 and abe9e35 are of targets without macros.
 Every other passing run is on 1e79bb9 or later, the passing agt_pifo run is
 on ec8d102, and agt_rank and agt_tiers have not been laid out on the RTL of
-this release.
+this release (below).
 
 The ``make pnr-agt_cellbuf_links`` run on abe9e35 failed on 4 slew violations
 of up to 480 ps, on the one mapped write clock inverter that clock tree
@@ -989,8 +992,26 @@ of 11.9 GB. Detailed routing went from 9,295 violations to 0 in seven
 iterations. Its worst setup path at WC runs from the port ``i_rd_counter``
 to ``o_cnt_value``, also an input-to-output path.
 
-The targets agt_rank, agt_tiers and agt_cellbuf_bank have not been laid out
-on the RTL of this release.
+``make pnr-agt_tiers`` (attempt 1, b3b3e10, the agt_tiers RTL of the final
+commit) ran alone on 8 threads with the common floorplan. The setup figure
+in its row is the WC slack after global routing. Synthesis (46,235 cells,
+10 macros), placement, clock tree synthesis and global routing took
+43 minutes, and global routing had no overflow on any layer. Detailed routing
+left 27,564 violations after its first iteration, then 7,374 and 6,837, at
+about 25 minutes an iteration with a peak of 19.9 GB, and the run was stopped
+in the fourth iteration after 87 minutes, to free the machine for the
+full-size synthesis and the CI run. After the second iteration 4,305 of the
+7,374 violations were end-of-line keep-out faults on M2, 947 end-of-line
+faults on M2 and 473 shorts on M2, so pin access dominated. A read of the
+placement (``3_place.odb``) found the cells packed at a local density of
+about 0.5 over two thirds of the free core, holding 91% of the pins, with a
+third of the adjacent cell pairs abutting and the AND-OR cells of the tier
+register files carrying half of all pins. The next attempt pads every cell
+by one site on each side in global and detailed placement (section 1),
+which raises the uniform density from 0.40 to 0.48 within the same die.
+
+The targets agt_rank and agt_cellbuf_bank have not been laid out on the RTL
+of this release.
 
 The logic of the split parents and the 1,440-bit class table bus from
 ``agt_csr_regs`` are in no layout target (section 2.1).
