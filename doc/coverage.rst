@@ -367,6 +367,14 @@ top       \-      \-          \-      \-          \-       \-          none
 overall   99.9    1734/1735   99.9    760/761     99.4     998/1004
 ========= ======= =========== ======= =========== ======== =========== =========
 
+In the ``.ci/run`` of 862c4f3 every figure of the table was the same except
+those of agt_rank, 79 of 80 branches (98.8%), and the overall branch figure,
+999 of 1,004 (99.5%). The class change case of ``unit-rank`` delays a
+configuration access behind a same-flow stall, which reaches the else arm of
+``agt_rank.sv`` line 508 in the list of uncovered regions below. The other
+regions of that list stayed uncovered, the second one of ``agt_rank.sv`` now
+at line 522.
+
 Earlier full runs gave the overall figures below, and every unit passed in
 each. agt_rank had the lowest branch figure in each of them, 96.6% (56 of
 58) on a49dee9 and 96.8% (60 of 62) in the ``.ci/run`` of cdbe4cf and of

@@ -73,10 +73,10 @@ tools and calls it.
 | `make gate UNIT=NAME` | the unit's netlist in Icarus from X through reset, every control output checked, outside CI |
 | `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its netlist, outside CI |
 
-A whole `.ci/run` on a clean clone of ca965b8, with an empty HOME, passed
-with status 0 in 29 minutes on the 8-core, 24 GiB build machine. The run
-before it, on 004fc08, took 38 minutes with `make gate-top` runs of two
-jobs, two at a time, beside it for most of the time.
+A whole `.ci/run` on a clean clone of 862c4f3, with an empty HOME, passed
+with status 0 in 41 minutes on the 8-core, 24 GiB build machine, with the
+full-size `make synth` and two `make gate-top` runs beside it. The run
+before it, on ca965b8, took 29 minutes with nothing beside it.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
@@ -141,8 +141,9 @@ that reach each cover point.
 
 ## Measured results
 
-The figures below were measured on ca965b8 by the make target named in each
-row, within the whole `.ci/run` above, at the default size. The targets are
+The figures below were measured on 862c4f3 by the make target named in each
+row, within the whole `.ci/run` above, at the default size, and each equals
+its figure on ca965b8. The targets are
 the requirements' figures.
 
 | Figure | Target | Measured | Met | Make target (test) |
@@ -386,16 +387,16 @@ are from their `make pnr` runs, and the others are the netlists of the
 
 ## Verification
 
-The checks below were run in the whole `.ci/run` on ca965b8.
+The checks below were run in the whole `.ci/run` on 862c4f3.
 
 | Check | Make target | Result |
 |---|---|---|
 | Lint and elaboration | `make lint`, `make elab` | pass |
 | Unit testbenches (ten units, the cell audit, the RAM macro tilings and the scheduling models) | `make unit` | 48 of 48 runs pass (14 testbenches) |
 | Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 167 of 167 runs pass |
-| Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 97.5% of branches (agt_rank), and 99.9%, 99.9% and 99.4% overall |
+| Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 97.9% of branches (agt_admit), and 99.9%, 99.9% and 99.5% overall |
 | agt_pifo at 8 entries in 13 induction tasks, bmc to depth 8 and 12 covers, and its order under class table changes (`class_change`, bmc to depth 10). The free list at 16 and at 8 cells by induction, bmc to depth 22 and 6 covers. The same properties as SVA in Verilator | `make formal` | 22 of 22 jobs pass |
-| 30 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 27 killed by their unit tests, 3 proved equivalent by eqy, none waived. Rows M36 and M37, in the virtual time history, were added after this run and are each killed by `make mutant-M36` and `make mutant-M37` |
+| 32 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 29 killed by their unit tests, 3 proved equivalent by eqy, none waived |
 
 The tests and their checks are in the Agouti-TM Top-Level Verification Plan
 (Section 5) and Agouti-TM Scheduling Verification (Section 3). The formal
@@ -511,13 +512,13 @@ measured on.
 
 | Check | Make target | Result | Met | Commit |
 |---|---|---|---|---|
-| lint | `make lint` | pass | yes | ca965b8 |
-| elab | `make elab` | pass | yes | ca965b8 |
-| test | `make test` | unit 48 of 48 runs, top 167 of 167 runs, with every fairness test at 100% of packets within 1.47 us of exact WFQ | yes | ca965b8 |
-| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.5% of lines, blocks and branches | yes | ca965b8 |
-| formal | `make formal` | 22 of 22 jobs | yes | ca965b8 |
-| mutants | `make mutants` | 30 rows, 27 killed, 3 proved equivalent, none waived | yes | ca965b8 |
-| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 29 minutes | yes | ca965b8 |
+| lint | `make lint` | pass | yes | 862c4f3 |
+| elab | `make elab` | pass | yes | 862c4f3 |
+| test | `make test` | unit 48 of 48 runs, top 167 of 167 runs, with every fairness test at 100% of packets within 1.47 us of exact WFQ | yes | 862c4f3 |
+| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | 862c4f3 |
+| formal | `make formal` | 22 of 22 jobs | yes | 862c4f3 |
+| mutants | `make mutants` | 32 rows, 29 killed, 3 proved equivalent, none waived | yes | 862c4f3 |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 41 minutes with the full-size synthesis beside it | yes | 862c4f3 |
 | full-size synthesis and timing | `make synth` | not measured in this release | no | |
 | agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
 | agt_admit layout | `make pnr-agt_admit` | pass | yes | daf22b4 |
