@@ -1119,10 +1119,10 @@ taken from ``V`` of the time cycle brought that test to 100% on ca965b8
 A whole ``.ci/run`` of a clean clone of 862c4f3, after the agt_rank class
 change fix (Agouti-TM Design Review, row R31), passed with status 0 in
 41 minutes beside a full-size synthesis run. Every unit and top-level run
-passed again, and the top-level figures of the README did not change. The
-unit-rank counts below rose by the 114 checks of its class change case, to
-5,284 / 5,565 / 5,718 / 5,647, and the other rows were not compared line by
-line with that run.
+passed again, and the top-level figures of the README did not change. In
+that run the unit-rank counts rose by the 114 checks of its class change
+case, to 5,284 / 5,565 / 5,718 / 5,647 against the ca965b8 counts of the
+table below. The other rows were not compared line by line with that run.
 
 Every unit testbench passed on every seed, 48 runs in all. The figures that
 each log prints on its last lines are listed below, per seed in the order of
