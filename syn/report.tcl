@@ -53,7 +53,7 @@ proc pin_unit {pin} {
   if {[$pin is_top_level_port]} {
     return port
   }
-  set head [lindex [split [get_full_name $pin] /] 0]
+  set head [lindex [split [lindex [split [get_full_name $pin] /] 0] .] 0]
   if {[info exists ::is_unit($head)]} {
     return $head
   }
@@ -150,7 +150,10 @@ foreach inst [[ord::get_db_block] getInsts] {
 # -----------------------------------------------------------------------------
 # OpenROAD reads the netlist flat, and a cell of a kept module is named
 # <instance>/<cell>. Yosys flattens a module under the keep size into its
-# parent and ABC renames its gates, so only a kept module can count as a unit.
+# parent, where its flops and kept children keep the <instance>. prefix but
+# ABC renames its gates, so those gates count as the top's own. In agt_top
+# the wrapper modules of agt_ingress, agt_cellbuf, agt_pace and agt_csr are
+# flattened this way, while their kept children are not.
 # SYN_UNITS names the top-level instances that count as units in place of the
 # list below. A unit run names none by default and leaves the section out,
 # because most submodules of a unit fall under the keep size (agt_egress
@@ -167,8 +170,8 @@ if {[info exists ::env(SYN_UNITS)] && [string trim $::env(SYN_UNITS)] ne ""} {
 }
 
 foreach unit $units {
-  if {[llength [get_cells -quiet $unit/*]] == 0} {
-    error "report.tcl: unit $unit is not a kept module of $::env(DESIGN_NAME)"
+  if {[llength [get_cells -quiet $unit/*]] == 0 && [llength [get_cells -quiet $unit.*]] == 0} {
+    error "report.tcl: no cell of $::env(DESIGN_NAME) is named for unit $unit"
   }
   set is_unit($unit) 1
 }

@@ -1,8 +1,10 @@
 # Agouti-TM
 
 Agouti-TM is not yet signed off for release 1.0. Two sign-off checks are
-not met: the layout of 3 of the 22 layout targets (`make pnr`) and the
-full-size synthesis (`make synth`, not measured in this release).
+not met: the layout of 3 of the 22 layout targets (`make pnr`: agt_rank,
+agt_tiers and agt_cellbuf_bank) and the timing of the full-size synthesis
+(`make synth`), which was synthesized on this release's RTL but not yet
+timed.
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
@@ -198,8 +200,17 @@ Agouti-TM Synthesis and Timing, Section 7, gives the worst paths.
 The RTL of agt_egress is the same at the final commit as at a49dee9, and
 after 6c2c215 agt_rank changed only in its assertions, which synthesis does
 not read. No other unit's RTL changed after the commit of its row. The full-size
-`agt_top` is not measured in this release. A run was stopped in ABC after two
-hours, so the units are synthesized one by one.
+`agt_top` was synthesized by `make synth` on 6c2c215, whose RTL is that
+of the final commit for synthesis, into 1,019,948 standard cells and 1,442
+macros, in 88 minutes of Yosys and ABC with a peak of 3.9 GB, beside other
+runs. Its report step stopped with an error before any timing, because the
+crossing-path section of `syn/report.tcl` then took a unit to be a kept
+module, and the wrapper modules of agt_ingress, agt_cellbuf, agt_pace and
+agt_csr are flattened into the top. The section now names a cell's unit by
+its instance prefix, and its rerun on the same netlist was still going when
+these figures were written, so the full-size top is not timed in this
+release. Two earlier runs of the same commit were stopped in ABC to free
+memory for the agt_tiers layout router.
 
 ## Layout
 
@@ -338,8 +349,16 @@ AND-OR cells of the register files packed into two thirds of the core, with
 a third of the adjacent cells abutting. The next attempt pads every cell by
 one site on each side (`syn/config.mk`), which has not been run yet.
 
-agt_rank and agt_cellbuf_bank have not been laid out on the RTL of this
-release. agt_rank changed in this release to hold requests in the cycle of a
+Attempt 1 of agt_cellbuf_bank (89ce967) ran with its macros placed in two
+blocks that face 40 um channels (Agouti-TM Synthesis and Timing, Section 1),
+on 6 threads beside the full-size synthesis. Floorplan, placement, clock
+tree synthesis and global routing finished in 32 minutes. Detailed routing
+left 5,358 violations after its first iteration and was at 617 with 90% of
+the second done, with a router peak of 13.4 GB, when it was stopped at the
+end of the working time. It is the first run of this target that reached
+detailed routing alone with a floorplan of its own, and it has no result.
+
+agt_rank has not been laid out on the RTL of this release. agt_rank changed in this release to hold requests in the cycle of a
 flow schedule write (Agouti-TM Design Review, row R31), and its
 `make synth` and `make gate` runs on that RTL pass (Synthesis and Netlists
 below).
@@ -411,13 +430,15 @@ known issue loses, duplicates or corrupts a cell or a packet, breaks per-flow
 order, drops a lossless packet, or stops a port or the APB for good.
 
 - 19 of the 22 layout targets pass `make pnr`. agt_rank, agt_tiers and
-  agt_cellbuf_bank have not been laid out on the RTL of this release. The glue logic of the split units and the class table bus
+  agt_cellbuf_bank have no passing layout on the RTL of this release.
+  Attempt 1 of agt_tiers and of agt_cellbuf_bank were stopped in detailed
+  routing (Layout). The glue logic of the split units and the class table bus
   are in no layout target.
 - The tail group of agt_pifo takes its next-entry inputs through ports tied
   low, the pattern that left a mux with a constant select, unbuffered, in
   the head group before it was made a parameter. It caused no violation in
   `make pnr-agt_pifo`, and it was not changed.
-- The full-size top was not synthesized in this release.
+- The full-size top was synthesized but not timed in this release, so no path between two units has been timed (Synthesis).
 - Lists wait outside the PIFO when more than one list needs to enter in a
   slot, and the push is chosen among the popped list and four waiting lists
   by key alone. A list can be passed over in the slot after a list of an
@@ -519,7 +540,7 @@ measured on.
 | formal | `make formal` | 22 of 22 jobs | yes | 862c4f3 |
 | mutants | `make mutants` | 32 rows, 29 killed, 3 proved equivalent, none waived | yes | 862c4f3 |
 | whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 41 minutes with the full-size synthesis beside it | yes | 862c4f3 |
-| full-size synthesis and timing | `make synth` | not measured in this release | no | |
+| full-size synthesis and timing | `make synth` | synthesized, 1,019,948 cells and 1,442 macros; not timed | no | 6c2c215 |
 | agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
 | agt_admit layout | `make pnr-agt_admit` | pass | yes | daf22b4 |
 | agt_rank layout | `make pnr-agt_rank` | not run on the RTL of this release | no | |
@@ -527,7 +548,7 @@ measured on.
 | agt_pifo layout | `make pnr-agt_pifo` | pass on attempt 2; attempt 1 (abe9e35) failed on 90 slew violations | yes | ec8d102 |
 | agt_flowq layout | `make pnr-agt_flowq` | pass | yes | c3b8998 |
 | agt_ingress layout | `make pnr-agt_ingress` | pass | yes | daf22b4 |
-| agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | not run on the RTL of this release; one run stopped when memory ran out | no | |
+| agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | attempt 1 stopped in detailed routing at 617 violations, 90% through the second iteration | no | 89ce967 |
 | agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | pass | yes | daf22b4 |
 | agt_cellbuf_freelist layout | `make pnr-agt_cellbuf_freelist` | pass | yes | d094c25 |
 | agt_cellbuf_links layout | `make pnr-agt_cellbuf_links` | pass | yes | 1e79bb9 |
