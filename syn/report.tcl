@@ -186,12 +186,12 @@ if {[llength $units] > 0} {
 # output ports, meet the port budgets of the constraints and do not count.
 # The first step of a crossing path into a second unit is a net from a cell
 # outside that unit to a load inside it, so the loads of such nets are the
-# boundary pins. Every crossing path
-# goes through one, so the search with -through finds the worst crossing path
-# into each endpoint even where a path inside one unit is worse. It lists one
-# path per endpoint, so a second crossing path into the same endpoint is not
-# shown. Clock pins are not boundary pins, because the clock net reaches
-# every unit and carries no data path.
+# boundary pins. Every crossing path goes through one, so the search with
+# -through finds the worst crossing path into each endpoint even where a path
+# inside one unit is worse. It lists one path per endpoint, so a second
+# crossing path into the same endpoint is not shown. Clock pins are not
+# boundary pins, because the clock net reaches every unit and carries no data
+# path.
 set boundary_pins {}
 if {[llength $units] > 0} {
   foreach net [get_nets *] {
