@@ -35,9 +35,30 @@ proc worst_slack {corner delay} {
   return [format "%.1f" [lindex $rows 0 0]]
 }
 
-proc failing_count {corner delay} {
-  return [llength [find_timing_paths -path_delay $delay -corner $corner \
-                     -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]]
+# Endpoints with negative slack, each counted once. A path of zero slack
+# meets timing. Given the boundary pins, only paths between units count. The
+# search returns at most limit paths per group, so a search that reaches it
+# stops the report, because its count may be short.
+proc failing_count {corner delay {through {}}} {
+  set limit  1000000
+  set search [list -path_delay $delay -corner $corner -group_path_count $limit \
+                -endpoint_path_count 1 -slack_max 0]
+  set scope  ""
+  if {[llength $through] > 0} {
+    lappend search -through $through
+    set scope " between units"
+  }
+  set path_ends [find_timing_paths {*}$search]
+  if {[llength $path_ends] >= $limit} {
+    error "report.tcl: $limit or more $delay paths$scope fail at $corner"
+  }
+  set ends {}
+  foreach path_end $path_ends {
+    if {[get_property $path_end slack] < 0} {
+      dict set ends [get_full_name [get_property $path_end endpoint]] 1
+    }
+  }
+  return [dict size $ends]
 }
 
 proc path_table {channel rows} {
@@ -87,23 +108,6 @@ proc crossing_ends {corner delay count} {
     error "report.tcl: no $delay path between units at $corner"
   }
   return $rows
-}
-
-proc crossing_failing_count {corner delay} {
-  set limit 1000000
-  set path_ends [find_timing_paths -path_delay $delay -corner $corner \
-                   -through $::boundary_pins -group_path_count $limit \
-                   -endpoint_path_count 1 -slack_max 0]
-  if {[llength $path_ends] >= $limit} {
-    error "report.tcl: $limit or more $delay paths between units fail at $corner"
-  }
-  set ends {}
-  foreach path_end $path_ends {
-    if {[get_property $path_end slack] < 0} {
-      dict set ends [get_full_name [get_property $path_end endpoint]] 1
-    }
-  }
-  return [dict size $ends]
 }
 
 proc crossing_table {channel rows} {
@@ -233,7 +237,7 @@ report_checks -path_delay max -corner WC -group_path_count $detail \
 
 if {[llength $units] > 0} {
   set crossing_rows  [crossing_ends WC max $path_count]
-  set crossing_fails [crossing_failing_count WC max]
+  set crossing_fails [failing_count WC max $::boundary_pins]
 }
 
 # -----------------------------------------------------------------------------
@@ -262,7 +266,7 @@ if {$stage eq "synth"} {
 
   if {[llength $units] > 0} {
     set crossing_buffered_rows  [crossing_ends WC max $path_count]
-    set crossing_buffered_fails [crossing_failing_count WC max]
+    set crossing_buffered_fails [failing_count WC max $::boundary_pins]
   }
 }
 
