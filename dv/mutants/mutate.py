@@ -6,6 +6,8 @@
 from a fixed operator list and appends them to table.tsv. `one` applies a row
 to a copy of the tree, builds the row's unit test and runs its seeds, and
 `report` judges the rows; the Makefile runs `one` for every row as its own job.
+A row added by hand rather than by `draw` says "chosen" in its origin column,
+and the report counts it apart from the drawn rows.
 A mutant is killed when the test fails, including by its cycle watchdog. A
 build error or a wall-clock time-out is no kill. A row with a config in
 eqy/<id>.eqy is instead proved equivalent to the original by eqy, and an eqy
@@ -27,7 +29,8 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "table.tsv")
 EQY_DIR = os.path.join(HERE, "eqy")
 EQY_TIMEOUT = 1800
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "origin"]
+ORIGINS = ("drawn", "chosen")
 
 # Fixed operator list, in order: (name, pattern, replacement)
 OPERATORS = [
@@ -49,7 +52,8 @@ OPERATORS = [
 
 NOTE = ("# Deliberate test bugs. Each row is a one-line fault applied to a copy of the\n"
         "# tree by `make mutants`, never to the product. A row leaves only if it does\n"
-        "# not build or its line is gone, and later draws only add rows.\n")
+        "# not build or its line is gone, and later draws only add rows. A row\n"
+        "# whose origin is chosen was added by hand and is not part of a draw.\n")
 
 CONTROL = re.compile(r"\bif\b|\bcase\b|valid|ready|state|_en\b|&&|\|\||done|full|empty")
 
@@ -96,7 +100,12 @@ def read_table():
         return []
     with open(TABLE) as handle:
         lines = [line for line in handle if not line.startswith("#")]
-    return list(csv.DictReader(lines, delimiter="\t"))
+    rows = list(csv.DictReader(lines, delimiter="\t"))
+    for row in rows:
+        if row.get("origin") not in ORIGINS:
+            sys.exit(f"table.tsv: row {row.get('id')} has origin {row.get('origin')!r}, "
+                     f"not one of {', '.join(ORIGINS)}")
+    return rows
 
 
 def draw(args):
@@ -122,14 +131,15 @@ def draw(args):
         mutated = re.sub(pattern, replacement, text, count=1)
         rows.append({"id": f"M{next_id:02d}", "unit": unit, "kind": kind, "file": path,
                      "line": number, "old": text.strip(), "new": mutated.strip(),
-                     "test": f"unit-{unit}", "waiver": ""})
+                     "test": f"unit-{unit}", "waiver": "", "origin": "drawn"})
         next_id += 1
     with open(TABLE, "w", newline="") as handle:
         handle.write(NOTE)
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
-    print(f"table has {len(rows)} rows")
+    chosen = sum(1 for row in rows if row["origin"] == "chosen")
+    print(f"table has {len(rows)} rows, {len(rows) - chosen} drawn and {chosen} chosen")
 
 
 def seeds_of(work, unit):
@@ -247,6 +257,7 @@ def report(args):
         print("no mutant rows for the enabled units")
         return 1
     killed = survived = broken = 0
+    tally = {origin: [0, 0] for origin in ORIGINS}
     for row in rows_run:
         try:
             with open(os.path.join(args.build, row["id"] + ".outcome")) as handle:
@@ -256,10 +267,17 @@ def report(args):
         waived = bool(row["waiver"].strip())
         print(f"{row['id']} {row['unit']:8} {outcome:11} {'(waived) ' if waived else ''}"
               f"{row['file']}:{row['line']}")
-        killed += outcome in ("killed", "proved")
-        broken += outcome not in ("killed", "proved", "survived", "eqy-fail", "eqy-timeout")
-        survived += outcome in ("survived", "eqy-fail", "eqy-timeout") and not waived
+        row_killed = outcome in ("killed", "proved")
+        row_broken = outcome not in ("killed", "proved", "survived", "eqy-fail", "eqy-timeout")
+        row_survived = outcome in ("survived", "eqy-fail", "eqy-timeout") and not waived
+        killed += row_killed
+        broken += row_broken
+        survived += row_survived
+        tally[row["origin"]][0] += row_killed
+        tally[row["origin"]][1] += row_broken or row_survived
     waivers = sum(1 for row in read_table() if row["waiver"].strip())
+    for origin in ORIGINS:
+        print(f"{origin} rows: {tally[origin][0]} passed, {tally[origin][1]} failed")
     print(f"{killed} passed, {survived + broken} failed")
     return 0 if survived == 0 and broken == 0 and waivers <= 2 else 1
 

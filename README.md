@@ -415,7 +415,7 @@ The checks below were run in the whole `.ci/run` on 862c4f3.
 | Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 167 of 167 runs pass |
 | Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 97.9% of branches (agt_admit), and 99.9%, 99.9% and 99.5% overall |
 | agt_pifo at 8 entries in 13 induction tasks, bmc to depth 8 and 12 covers, and its order under class table changes (`class_change`, bmc to depth 10). The free list at 16 and at 8 cells by induction, bmc to depth 22 and 6 covers. The same properties as SVA in Verilator | `make formal` | 22 of 22 jobs pass |
-| 32 deliberate one-line RTL faults (`dv/mutants/table.tsv`) | `make mutants` | 29 killed by their unit tests, 3 proved equivalent by eqy, none waived |
+| 32 deliberate one-line RTL faults (`dv/mutants/table.tsv`), 30 drawn by the runner and 2 chosen by hand | `make mutants` | of the drawn rows 27 killed by their unit tests and 3 proved equivalent by eqy, both chosen rows killed, none waived |
 
 The tests and their checks are in the Agouti-TM Top-Level Verification Plan
 (Section 5) and Agouti-TM Scheduling Verification (Section 3). The formal
@@ -538,7 +538,7 @@ measured on.
 | test | `make test` | unit 48 of 48 runs, top 167 of 167 runs, with every fairness test at 100% of packets within 1.47 us of exact WFQ | yes | 862c4f3 |
 | coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | 862c4f3 |
 | formal | `make formal` | 22 of 22 jobs | yes | 862c4f3 |
-| mutants | `make mutants` | 32 rows, 29 killed, 3 proved equivalent, none waived | yes | 862c4f3 |
+| mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | 862c4f3 |
 | whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 41 minutes with the full-size synthesis beside it | yes | 862c4f3 |
 | full-size synthesis and timing | `make synth` | synthesized, 1,019,948 cells and 1,442 macros; not timed | no | 6c2c215 |
 | agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
