@@ -519,10 +519,10 @@ Results
 =======
 
 The figures below are the first runs of this release at the default size,
-each measured by the make target given. Every row predates later changes to
-its unit or to the RAM wrappers, and none of them holds for the RTL of this
-release. The runs on that RTL are in the last table of this section, and the
-agt_top row is from an earlier revision, as given below the table. The slack
+each measured by the make target given. Every unit row predates later changes to
+its unit or to the RAM wrappers, and none of those holds for the RTL of this
+release. The runs on that RTL are in the last table of this section, except
+the agt_top row, which is of this release, as given below the table. The slack
 is the worst setup slack at the WC corner before placement (section 6), and
 a cell count is standard cells after synthesis. The buffered column is an
 estimate.
@@ -549,9 +549,8 @@ agt_ingress   28,460    8      +442.0      +442.0        ``i_fatal`` to ``o_src_
                                                          (port to port)
 agt_egress    21,515    0      +204.6      +204.6        ``i_pop_ev`` to ``o_budget_ok``      ``make synth UNIT=agt_egress``
                                                          (port to port)
-agt_top       963,170   1,438  +299.9      +300.6        PIFO group 1 ``o_le`` flags to       ``make synth`` on the RTL of
-                                                         ``u_tiers.u_wait.entry_r``           52e99b9, not valid for this
-                                                                                              release
+agt_top       1,019,948 1,442  +270.5      +426.0        ``u_tiers`` ``pop_idx`` to the      ``make synth`` on bcc1935,
+                                                         node memory read address             the RTL of this release
 ============= ========= ====== =========== ============= ==================================== ================================
 
 The agt_rank and agt_csr rows were measured while the inverse weight table
@@ -695,21 +694,81 @@ pending table (``agt_ingress_pend``)          1,158     1,158     231
 total                                         139,596   28,468    4,692
 ============================================= ========= ========= =========
 
-The agt_top row was measured on an earlier revision, the RTL of 52e99b9,
-which is that of 16e4ea5 without the reset of the agt_cellbuf link read
-uncorrectable flag (82cce20). Since then 39 RTL files have changed, and the
-row is not valid for this release. The full-size top was not synthesized on
-the RTL of this release. In the run on 52e99b9 no endpoint fails setup at
-either corner. The worst path crosses two units, from the PIFO's comparison
-flags through the tiers push-back compare into a waiting-set entry. The run
-took 65 minutes in Yosys and ABC, peaking at 3.3 GB. The fast-corner hold
-figure before clock tree synthesis is -3.1 ps, at a RAM wrapper write
-register to its macro pin, as in the units. An earlier run, with the tiers
-record register files as binary multiplexers, the agt_ingress staging FIFOs
-in flops, the earlier lossless hold and every array at read latency 1, gave
-1,142,675 cells, 1,430 macros and +305.6 ps on the same path. The path from
-the admission request to the lossless hold and on into the agt_ingress merge
-is in the run on 52e99b9 and is not among its 20 worst endpoints.
+The agt_top row is the full-size top, synthesized and timed as one netlist
+on bcc1935, whose RTL is that of this release for synthesis (the agt_rank
+assertions added later are not read by synthesis). No endpoint fails setup
+in either column or at the fast corner (+732.5 ps). Yosys and ABC took 36
+minutes with a peak of 3.9 GB, the final synthesis step one minute at
+4.1 GB, and the report step 8 minutes. The fast-corner hold figure before
+clock tree synthesis is -3.1 ps, at a RAM wrapper write register to its
+macro pin, as in the units. The report found 29,538 boundary pins between
+the ten units and the top's own gates. The worst crossing setup path has
++445.2 ps in both columns, with no failing crossing endpoint, and the worst
+crossing hold path at the fast corner has +28.6 ps, from the agt_ingress
+admission request register to a read address pin of the agt_admit table.
+
+The 20 worst crossing setup paths as mapped are listed below, as the
+report gives them, with the common prefix
+``u_tiers/u_node/u_ram.g_macro.g_part[0].u_macro/`` shortened to
+``u_tiers/u_node/.../``. The four worst run from ``i_src_tvalid`` through
+the agt_ingress staging write arbiter and the top's own gates to
+``o_src_tready``. They are timed from port to port, within the 1,000 ps
+that the constraints leave such a path, because the arbiter grants a source
+in the cycle its beat is offered (``agt_ingress`` datasheet). The next 16
+start at one agt_rank register and end in the write group registers of the
+agt_tiers node memory.
+
+::
+
+       slack  from unit   to unit     startpoint                                                endpoint
+       445.2  port        port        i_src_tvalid[3]                                           o_src_tready[2]
+       457.9  port        port        i_src_tvalid[3]                                           o_src_tready[0]
+       488.7  port        port        i_src_tvalid[3]                                           o_src_tready[1]
+       491.5  port        port        i_src_tvalid[3]                                           o_src_tready[3]
+       754.9  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../wgrp_addr_r[28]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../wgrp_addr_r[29]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[301]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[302]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[303]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[304]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[305]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[306]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[307]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[308]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[309]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[310]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[311]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[312]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[313]$_DFFE_PP_/D
+       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[314]$_DFFE_PP_/D
+
+The 20 worst with high-fanout nets buffered are listed below. After the
+same four port-to-port paths, they run from the comparison flags of PIFO
+group 1 through the agt_tiers push-back compare into a waiting set entry.
+
+::
+
+       slack  from unit   to unit     startpoint                                                endpoint
+       445.2  port        port        i_src_tvalid[3]                                           o_src_tready[2]
+       457.9  port        port        i_src_tvalid[3]                                           o_src_tready[0]
+       488.7  port        port        i_src_tvalid[3]                                           o_src_tready[1]
+       491.5  port        port        i_src_tvalid[3]                                           o_src_tready[3]
+       782.5  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[38]$_DFFE_PP_/D
+       782.6  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[13]$_DFFE_PP_/D
+       782.6  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[19]$_DFFE_PP_/D
+       782.6  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[26]$_DFFE_PP_/D
+       782.6  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[34]$_DFFE_PP_/D
+       782.6  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[18]$_DFFE_PP_/D
+       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[29]$_DFFE_PP_/D
+       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[32]$_DFFE_PP_/D
+       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[33]$_DFFE_PP_/D
+       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[30]$_DFFE_PP_/D
+       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[20]$_DFFE_PP_/D
+       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[35]$_DFFE_PP_/D
+       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[9]$_DFFE_PP_/D
+       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[11]$_DFFE_PP_/D
+       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[37]$_DFFE_PP_/D
+       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[14]$_DFFE_PP_/D
 
 The total after the change counts the eight macros. The worst paths of
 agt_ingress run from ``i_fatal`` through the staging write arbiter to

@@ -1,10 +1,8 @@
 # Agouti-TM
 
-Agouti-TM is not yet signed off for release 1.0. Two sign-off checks are
+Agouti-TM is not yet signed off for release 1.0. One sign-off check is
 not met: the layout of 3 of the 22 layout targets (`make pnr`: agt_rank,
-agt_tiers and agt_cellbuf_bank) and the timing of the full-size synthesis
-(`make synth`), which was synthesized on this release's RTL but not yet
-timed.
+agt_tiers and agt_cellbuf_bank).
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
@@ -200,17 +198,14 @@ Agouti-TM Synthesis and Timing, Section 7, gives the worst paths.
 The RTL of agt_egress is the same at the final commit as at a49dee9, and
 after 6c2c215 agt_rank changed only in its assertions, which synthesis does
 not read. No other unit's RTL changed after the commit of its row. The full-size
-`agt_top` was synthesized by `make synth` on 6c2c215, whose RTL is that
-of the final commit for synthesis, into 1,019,948 standard cells and 1,442
-macros, in 88 minutes of Yosys and ABC with a peak of 3.9 GB, beside other
-runs. Its report step stopped with an error before any timing, because the
-crossing-path section of `syn/report.tcl` then took a unit to be a kept
-module, and the wrapper modules of agt_ingress, agt_cellbuf, agt_pace and
-agt_csr are flattened into the top. The section now names a cell's unit by
-its instance prefix, and its rerun on the same netlist was still going when
-these figures were written, so the full-size top is not timed in this
-release. Two earlier runs of the same commit were stopped in ABC to free
-memory for the agt_tiers layout router.
+`agt_top` was synthesized and timed as one netlist by `make synth` on
+bcc1935, whose RTL is that of the final commit for synthesis. It has
+1,019,948 standard cells and 1,442 macros, and its worst setup slack at
+the slow corner is +270.5 ps as mapped and +426.0 ps buffered, with no
+failing endpoint. Yosys and ABC took 36 minutes with a peak of 3.9 GB, and
+the timing report 8 minutes. The worst path between two units has
++445.2 ps as mapped, and Agouti-TM Synthesis and Timing, Section 7, lists
+the 20 worst.
 
 ## Layout
 
@@ -438,7 +433,6 @@ order, drops a lossless packet, or stops a port or the APB for good.
   low, the pattern that left a mux with a constant select, unbuffered, in
   the head group before it was made a parameter. It caused no violation in
   `make pnr-agt_pifo`, and it was not changed.
-- The full-size top was synthesized but not timed in this release, so no path between two units has been timed (Synthesis).
 - Lists wait outside the PIFO when more than one list needs to enter in a
   slot, and the push is chosen among the popped list and four waiting lists
   by key alone. A list can be passed over in the slot after a list of an
@@ -540,7 +534,7 @@ measured on.
 | formal | `make formal` | 22 of 22 jobs | yes | 862c4f3 |
 | mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | 862c4f3 |
 | whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 41 minutes with the full-size synthesis beside it | yes | 862c4f3 |
-| full-size synthesis and timing | `make synth` | synthesized, 1,019,948 cells and 1,442 macros; not timed | no | 6c2c215 |
+| full-size synthesis and timing | `make synth` | 1,019,948 cells and 1,442 macros, +270.5 ps as mapped, +426.0 ps buffered, no failing endpoint, paths between units +445.2 ps | yes | bcc1935 |
 | agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
 | agt_admit layout | `make pnr-agt_admit` | pass | yes | daf22b4 |
 | agt_rank layout | `make pnr-agt_rank` | not run on the RTL of this release | no | |
