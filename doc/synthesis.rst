@@ -710,13 +710,11 @@ admission request register to a read address pin of the agt_admit table.
 The 20 worst crossing setup paths as mapped are listed below, as the
 report gives them, with the common prefix
 ``u_tiers/u_node/u_ram.g_macro.g_part[0].u_macro/`` shortened to
-``u_tiers/u_node/.../``. The four worst run from ``i_src_tvalid`` through
-the agt_ingress staging write arbiter and the top's own gates to
-``o_src_tready``. They are timed from port to port, within the 1,000 ps
-that the constraints leave such a path, because the arbiter grants a source
-in the cycle its beat is offered (``agt_ingress`` datasheet). The next 16
-start at one agt_rank register and end in the write group registers of the
-agt_tiers node memory.
+``u_tiers/u_node/.../``. The four worst run from the ``i_src_tvalid``
+ports to the ``o_src_tready`` ports and are timed from port to port, within
+the 1,000 ps that the constraints leave such a path. The gates along them
+were not read from the path report. The next 16 start at one agt_rank
+register and end in the write group registers of the agt_tiers node memory.
 
 ::
 
@@ -743,8 +741,8 @@ agt_tiers node memory.
        755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[314]$_DFFE_PP_/D
 
 The 20 worst with high-fanout nets buffered are listed below. After the
-same four port-to-port paths, they run from the comparison flags of PIFO
-group 1 through the agt_tiers push-back compare into a waiting set entry.
+same four port-to-port paths, they run from the ``o_le`` flags of PIFO
+group 1 into entries of the agt_tiers waiting set.
 
 ::
 
