@@ -381,6 +381,7 @@ module tb_rank;
   // Output monitor and backpressure
   // ---------------------------------------------------------------------------
   bit     bp_enable;
+  bit     bp_hold;
   longint cycle;
 
   // Class busy, checked at the falling edges: a flow counts from two cycles
@@ -404,7 +405,7 @@ module tb_rank;
   // Ready is set first, then the transfer it allows at the next edge is checked
   always @(negedge clk) begin
     if (rst_n && init_done) check_busy();
-    app_ready   = bp_enable ? (rnd(10) < 7) : 1'b1;
+    app_ready   = bp_hold ? 1'b0 : bp_enable ? (rnd(10) < 7) : 1'b1;
     taken_class = '0;
     if (rst_n && app_valid && app_ready) begin
       tier_app_t exp_app;
@@ -1698,6 +1699,233 @@ module tb_rank;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed: a class that changes from ARRIVAL to START_TAG
+  // ---------------------------------------------------------------------------
+  // Records keep growing while the class has a time program, because V stands
+  // still. After the change to START_TAG a flow starts at F_prev, laps ahead
+  // of V, and its value is compared as a serial number against the start tag
+  // V of a fresh flow of the class. Both must lie in [V - 2^31, V + 2^30).
+  localparam int unsigned PROG_CLASS = 2;
+  localparam int unsigned PROG_TIER = 5;
+  localparam int unsigned PROG_LEN = 16383;
+  localparam int unsigned PROG_RANKS = 3;
+
+  int unsigned review_fails;
+
+  task automatic review_fail(input string text);
+    $display("FAIL: %s", text);
+    review_fails++;
+  endtask
+
+  task automatic test_program_change();
+    rank_prog_e  old_prog;
+    longint      v_class;
+    longint      ahead_value;
+    longint      fresh_value;
+    int unsigned last;
+    old_prog = class_cfg[PROG_CLASS].prog;
+    set_flow(FLOW_REACT, PROG_CLASS, PROG_TIER);
+    set_flow(FLOW_Z, PROG_CLASS, PROG_TIER);
+    set_weight(PROG_CLASS * MAX_TIERS + PROG_TIER, 16'hFFFF);
+
+    // Ranked under ARRIVAL, each append adds L x INV_WEIGHT to F_prev
+    for (int unsigned i = 0; i < PROG_RANKS; i++) begin
+      send_req(make_req(FLOW_REACT, PROG_LEN));
+      drain_outputs();
+      pop_all_inflight();
+    end
+    idle(4);
+
+    // The class is idle, so the program may change
+    if (class_busy[PROG_CLASS]) $fatal(1, "FAIL: program change case with class %0d busy",
+                                       PROG_CLASS);
+    class_cfg[PROG_CLASS].prog = RANK_START_TAG;
+    idle(2);
+    v_class = vext[PROG_CLASS];
+    send_req(make_req(FLOW_REACT, 64));
+    drain_outputs();
+    last = inflight.size() - 1;
+    ahead_value = inflight[last].value;
+    send_req(make_req(FLOW_Z, 64));
+    drain_outputs();
+    last = inflight.size() - 1;
+    fresh_value = inflight[last].value;
+    $display("program change: V %0h, start tags %0h (record %0d laps ahead) and %0h",
+             v_class, ahead_value, (ahead_value - v_class) / LAP, fresh_value);
+    if ((ahead_value < v_class - (64'd1 << 31)) || (ahead_value >= v_class + LAP)) begin
+      review_fail($sformatf(
+                  "program change: start tag %0h outside [V - 2^31, V + 2^30) of V %0h",
+                  ahead_value, v_class));
+    end
+    if ((ahead_value > fresh_value)
+        && serial_lt(ahead_value[31:0], fresh_value[31:0])) begin
+      review_fail($sformatf(
+                  "program change: start tag %0h serially before the fresh flow's %0h",
+                  ahead_value[31:0], fresh_value[31:0]));
+    end
+    checks++;
+    pop_all_inflight();
+    class_cfg[PROG_CLASS].prog = old_prog;
+    set_flow(FLOW_REACT, 7, 5);
+    set_flow(FLOW_Z, 7, 4);
+    set_weight(PROG_CLASS * MAX_TIERS + PROG_TIER, 1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: scrubber period under back-to-back requests
+  // ---------------------------------------------------------------------------
+  // Every record is made two laps stale, then requests of four flows come in
+  // every cycle, so that no write slot is free for a stale mark except after
+  // a forced visit. Every flow must still be visited within 2^SCRUB_W cycles.
+  localparam int unsigned SCRUB_CLASS = 7;
+  localparam int unsigned SCRUB_TIER = 2;
+  localparam int unsigned SCRUB_STREAM = 4;
+
+  longint      scrub_visit_q[$];
+  int unsigned scrub_marks;
+  bit          scrub_watch;
+
+  always @(posedge clk) begin
+    if (rst_n && scrub_watch) begin
+      if (dut.scrub_grant) scrub_visit_q.push_back(cycle);
+      if (dut.scrub_wr_grant) scrub_marks++;
+    end
+  end
+
+  task automatic test_scrub_period();
+    longint      pass;
+    longint      worst;
+    int unsigned sent;
+    for (int unsigned flow = 0; flow < FLOWS; flow++) begin
+      set_flow(flow, SCRUB_CLASS, SCRUB_TIER);
+    end
+    set_weight(SCRUB_CLASS * MAX_TIERS + SCRUB_TIER, 1);
+    for (int unsigned flow = 0; flow < FLOWS; flow++) begin
+      send_req(make_req(flow, 64));
+    end
+    drain_outputs();
+    pop_all_inflight();
+
+    // Three laps on, every record is stale
+    push_vtime(SCRUB_CLASS, vext[SCRUB_CLASS] + LAP - 1);
+    push_vtime(SCRUB_CLASS, vext[SCRUB_CLASS] + LAP - 1);
+    push_vtime(SCRUB_CLASS, vext[SCRUB_CLASS] + LAP - 1);
+
+    scrub_visit_q.delete();
+    scrub_marks = 0;
+    scrub_watch = 1'b1;
+    sent        = 0;
+    while (scrub_visit_q.size() < 2 * FLOWS) begin
+      send_req(make_req(sent % SCRUB_STREAM, 64));
+      sent++;
+      if (cycle > WATCHDOG) $fatal(1, "FAIL: scrubber period case stuck");
+    end
+    scrub_watch = 1'b0;
+    drain_outputs();
+    pop_all_inflight();
+
+    worst = 0;
+    for (int unsigned i = 0; i + FLOWS < scrub_visit_q.size(); i++) begin
+      pass  = scrub_visit_q[i+FLOWS] - scrub_visit_q[i];
+      worst = lmax(worst, pass);
+    end
+    $display("scrub period: %0d visits, %0d stale marks, longest pass %0d cycles, bound %0d",
+             scrub_visit_q.size(), scrub_marks, worst, 2 ** SCRUB_W);
+    if (scrub_marks == 0) $fatal(1, "FAIL: scrubber period case marked no record");
+    if (worst > 2 ** SCRUB_W) begin
+      review_fail($sformatf("scrub period: a flow waited %0d cycles between visits, bound %0d",
+                            worst, 2 ** SCRUB_W));
+    end
+    checks++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: first requests after the initialization sweep
+  // ---------------------------------------------------------------------------
+  // The first and last flows of the sweep hold a valid record in class 7
+  // before a reset. They are requested in the first cycles the unit is
+  // ready, and must be ranked in class 0, tier 0, from V.
+  task automatic test_init_first();
+    longint ready_cycle;
+    set_flow(0, 7, 3);
+    set_flow(FLOWS - 1, 7, 3);
+    send_req(make_req(0, 1000));
+    send_req(make_req(FLOWS - 1, 1000));
+    drain_outputs();
+    pop_all_inflight();
+
+    rst_n = 1'b0;
+    idle(2);
+    decided_q.delete();
+    sent_q.delete();
+    weight_wr_q.delete();
+    foreach (vext[c]) vext[c] = 0;
+    for (int unsigned f = 0; f < FLOWS; f++) begin
+      fvalid[f] = 1'b0;
+      busy[f]   = 1'b0;
+      m_cls[f]  = 0;
+      m_tier[f] = 0;
+    end
+    for (int unsigned l = 0; l < MAX_LISTS; l++) inv_weight[l] = WEIGHT_W'(1);
+    rst_n = 1'b1;
+    while (!req_ready) @(negedge clk);
+    ready_cycle = cycle;
+    send_req(make_req(FLOWS - 1, 100));
+    send_req(make_req(0, 100));
+    if (cycle != ready_cycle + 2) $fatal(1, "FAIL: first requests took %0d cycles",
+                                         cycle - ready_cycle);
+    drain_outputs();
+    foreach (inflight[i]) begin
+      if ((inflight[i].list != 0) || (inflight[i].value != 0)) begin
+        review_fail($sformatf("init: flow %0d ranked in list %0d at %0h", inflight[i].flow,
+                              inflight[i].list, inflight[i].value));
+      end
+    end
+    $display("init: flows %0d and 0 ranked in the first two ready cycles, %0d cycles after reset",
+             FLOWS - 1, ready_cycle - reset_cycle);
+    pop_all_inflight();
+    checks++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: output held back while requests and a class change wait
+  // ---------------------------------------------------------------------------
+  // The tier lists take nothing for 300 cycles. Requests of distinct flows
+  // are offered throughout and a FLOW_CFG write moves one of them. The write
+  // must be acked while the output is held, and every append must come out
+  // in order once it is released.
+  task automatic test_hold_output();
+    flow_cfg_t   rdata;
+    int unsigned taken;
+    set_flow(8, 1, 2);
+    set_flow(9, 1, 3);
+    bp_hold = 1'b1;
+    fork
+      begin
+        for (int unsigned i = 0; i < 12; i++) begin
+          send_req(make_req(i % 6 + 4, 100 + i));
+        end
+      end
+      begin
+        idle(20);
+        cfg_op(CFG_WRITE, 9, 5, 1, rdata);
+        m_cls[9]  = 5;
+        m_tier[9] = 1;
+        fvalid[9] = 1'b0;
+      end
+    join_any
+    idle(300);
+    taken = exp_popped;
+    if (expq.size() == 0) $fatal(1, "FAIL: hold case queued nothing");
+    bp_hold = 1'b0;
+    wait fork;
+    drain_outputs();
+    $display("hold: %0d appends released after 300 held cycles", exp_popped - taken);
+    pop_all_inflight();
+    checks++;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -1727,8 +1955,11 @@ module tb_rank;
     busy_cycles = 0;
     taken_class = '0;
     wraps_seen  = 0;
+    review_fails = 0;
+    scrub_watch = 1'b0;
     stalls_seen = 0;
     bp_enable   = 1'b0;
+    bp_hold     = 1'b0;
     rst_n       = 1'b0;
     req_valid   = 1'b0;
     req         = '0;
@@ -1807,6 +2038,10 @@ module tb_rank;
     test_vtime_reset();
     test_history_reset();
     test_class_change();
+    test_program_change();
+    test_scrub_period();
+    test_hold_output();
+    test_init_first();
 
     if (wraps_seen == 0) $fatal(1, "FAIL: no tag value crossed 2^32");
     if (busy_cycles == 0) $fatal(1, "FAIL: no class busy");
@@ -1814,6 +2049,7 @@ module tb_rank;
              wraps_seen, stalls_seen, cycle);
     $display("tb_rank: class busy checked in every cycle, %0d cycles with a busy class",
              busy_cycles);
+    if (review_fails != 0) $fatal(1, "FAIL: %0d review cases failed", review_fails);
     $display("PASS");
     $finish;
   end
