@@ -245,3 +245,8 @@ Nine faults found after the reviews are listed below.
      - medium
      - ``o_req_ready`` is also low in the cycle of the flow schedule write, so requests wait in the access and write cycles of a FLOW_CFG write. A request read after them takes the new class and the cleared record.
      - unit-rank (class change under requests: one request first offered 3 cycles before the write to 6 after it, and requests back to back, with the flow's record ahead of ``V`` of the new class), assertions ap_no_req_in_cfg and ap_clear_kept (agt_rank) in every simulation
+   * - R32
+     - Under ARRIVAL, PACING and CONSTANT the class's V stands still, but each append started at F_prev and added ``L x INV_WEIGHT`` to it, so the records of busy flows ran laps ahead of V. After a change to START_TAG such a flow's start tag was F_prev modulo 2^32, which a serial compare can put before V: three appends of 16,383 bytes at INV_WEIGHT 65,535 gave 0xBFFC4003 against V of 0 (unit-rank program change case before the fix). The flow was served ahead of the flows at V, and V did not move when it started, until its tags wrapped.
+     - medium
+     - The start tag is F_prev only under a tag program, read with the value in the tag stage, and V under the others, so every record stays within one ``L x INV_WEIGHT`` of V while V stands still.
+     - unit-rank (program change: three ranks near 2^30 under ARRIVAL, then START_TAG; the start tags of the flow and of a fresh flow in ``[V - 2^31, V + 2^30)`` and in serial order), the unit-rank model in every append

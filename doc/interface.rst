@@ -357,7 +357,11 @@ CONSTANT    4    CONST_VALUE[c]
 ``F_prev`` is the flow's finish tag from its previous packet, and ``F = S + L x
 INV_WEIGHT`` is stored as the new ``F_prev`` when the packet is ranked.
 ``max`` is taken in serial order. Tags are computed for every program, so a
-class can change program at any time.
+class can change program at any time. Under ARRIVAL, PACING and CONSTANT
+``S`` is ``V[c]`` itself: ``V[c]`` stands still there (below), so each
+``F_prev`` stays within one ``L x INV_WEIGHT`` of it, and a class that
+changes to a tag program finds its flows' tags in the range of Section
+"Virtual time".
 
 Virtual time
 ------------

@@ -236,6 +236,9 @@ record invalid                ``V``
 ``d`` is 0 or 1               serial maximum of ``F_prev`` and ``V``
 ============================= =====================================
 
+The tag stage keeps this choice only for a tag program, read with the class
+program in that stage, and takes ``V`` for the others.
+
 The serial compare is exact for ``d`` of 0 or 1 because the two values are
 then less than 2^31 apart. The lap count of ``F`` is the lap count of ``S``
 plus the boundaries crossed by the add.
@@ -265,8 +268,10 @@ cycles. The START_TAG range therefore spans more than 2^31 like the
 FINISH_TAG range, and two values more than 2^31 apart would be misordered by
 a serial compare. A stored ``F_prev`` lies in ``[V - 2^31, V + 2^31)`` while
 the flow is queued and below ``V + 2^30`` once its last packet was sent. For
-classes with another program ``V`` stands still, records keep growing and
-the lap sign keeps them ordered while they are less than 2^15 laps ahead.
+classes with another program ``V`` stands still and the start tag is ``V``,
+so every record of the class stays below ``V + 2^30``. A class that changes
+to a tag program therefore starts its flows within the ranges above
+(Agouti-TM Design Review, row R32).
 
 Scrubber
 --------
@@ -464,6 +469,23 @@ class busy                           in every cycle, equal to the classes of the
                                      requests taken two or more cycles before and not
                                      yet appended, and of the append taken in the cycle
                                      before
+program change                       a flow of an ARRIVAL class ranked three times at
+                                     ``L x INV_WEIGHT`` near 2^30 while ``V`` stands
+                                     still, then the class changed to START_TAG: the
+                                     flow's start tag and that of a fresh flow lie in
+                                     ``[V - 2^31, V + 2^30)``, and the fresh flow's is
+                                     not after the first flow's in serial order
+scrubber under full load             every record three laps stale, then requests in
+                                     every cycle: every flow is visited within
+                                     2^SCRUB_W cycles and stale records are marked
+output held                          the tier lists take nothing for 300 cycles while
+                                     requests and a FLOW_CFG write wait: the write is
+                                     acked during the hold and every append comes out
+                                     in order after it
+first requests after the sweep       the first and last flows hold valid class-7
+                                     records before a reset and are requested in the
+                                     first ready cycles: both are ranked in class 0,
+                                     tier 0, from ``V``
 ==================================== ====================================================
 
 The synthesis results below were measured on commit ca965b8, with the

@@ -82,5 +82,5 @@ bind agt_rank agt_rank_cover u_cover (
     .i_class_cfg       (i_class_cfg),
     .vtime             (vtime),
     .lap               (lap),
-    .i_finish_lap_ahead(tag_valid_r && (tag_finish_lap != tag_start_lap_r))
+    .i_finish_lap_ahead(tag_valid_r && (tag_finish_lap != tag_start_lap))
 );

@@ -139,8 +139,13 @@ module agt_rank
   logic        [   LIST_W-1:0]              tag_list_r;
   rank_prog_e                               tag_prog;
   logic        [  VALUE_W-1:0]              tag_const;
-  logic        [  VALUE_W-1:0]              tag_start_r;
-  logic        [    LAP_W-1:0]              tag_start_lap_r;
+  logic                                     tag_use_prev_r;
+  logic        [  VALUE_W-1:0]              tag_prev_r;
+  logic        [    LAP_W-1:0]              tag_prev_lap_r;
+  logic        [  VALUE_W-1:0]              tag_vtime_r;
+  logic        [    LAP_W-1:0]              tag_vlap_r;
+  logic        [  VALUE_W-1:0]              tag_start;
+  logic        [    LAP_W-1:0]              tag_start_lap;
   logic        [   SPAN_W-1:0]              tag_span_r;
   logic        [  VALUE_W-1:0]              tag_finish;
   logic        [    LAP_W-1:0]              tag_finish_lap;
@@ -421,14 +426,17 @@ module agt_rank
   end
 
   always_ff @(posedge i_clk) begin
-    tag_flow_r      <= FIDX_W'(look_req_r.flow);
-    tag_len_r       <= look_req_r.len;
-    tag_arrival_r   <= look_req_r.arrival;
-    tag_eligible_r  <= look_req_r.eligible;
-    tag_list_r      <= look_list;
-    tag_start_r     <= look_use_prev ? look_rec.finish : look_vtime;
-    tag_start_lap_r <= look_use_prev ? look_rec.lap : look_lap;
-    tag_span_r      <= SPAN_W'(look_req_r.len) * SPAN_W'(inv_weight[look_list]);
+    tag_flow_r     <= FIDX_W'(look_req_r.flow);
+    tag_len_r      <= look_req_r.len;
+    tag_arrival_r  <= look_req_r.arrival;
+    tag_eligible_r <= look_req_r.eligible;
+    tag_list_r     <= look_list;
+    tag_use_prev_r <= look_use_prev;
+    tag_prev_r     <= look_rec.finish;
+    tag_prev_lap_r <= look_rec.lap;
+    tag_vtime_r    <= look_vtime;
+    tag_vlap_r     <= look_lap;
+    tag_span_r     <= SPAN_W'(look_req_r.len) * SPAN_W'(inv_weight[look_list]);
   end
 
   // ---------------------------------------------------------------------------
@@ -440,9 +448,15 @@ module agt_rank
   assign tag_prog = i_class_cfg[tag_list_r[LIST_W-1-:CLASS_W]].prog;
   assign tag_const = i_class_cfg[tag_list_r[LIST_W-1-:CLASS_W]].const_value;
 
-  assign tag_finish = tag_start_r + VALUE_W'(tag_span_r);
-  assign tag_finish_lap = tag_start_lap_r + lap_step(
-      tag_start_r[VALUE_W-1-:QUARTER_W], tag_finish[VALUE_W-1-:QUARTER_W]
+  // Only a tag program starts at F_prev. V stands still under the others, so
+  // their records stay within one L x INV_WEIGHT of V, and a class that
+  // changes to a tag program finds no record laps ahead of V.
+  assign tag_start = (tag_use_prev_r && is_tag_prog(tag_prog)) ? tag_prev_r : tag_vtime_r;
+  assign tag_start_lap = (tag_use_prev_r && is_tag_prog(tag_prog)) ? tag_prev_lap_r : tag_vlap_r;
+
+  assign tag_finish = tag_start + VALUE_W'(tag_span_r);
+  assign tag_finish_lap = tag_start_lap + lap_step(
+      tag_start[VALUE_W-1-:QUARTER_W], tag_finish[VALUE_W-1-:QUARTER_W]
   );
 
   always_comb begin
@@ -450,7 +464,7 @@ module agt_rank
     tag_app.flow = FLOW_W'(tag_flow_r);
     tag_app.len  = tag_len_r;
     unique case (tag_prog)
-      RANK_START_TAG:  tag_app.value = tag_start_r;
+      RANK_START_TAG:  tag_app.value = tag_start;
       RANK_FINISH_TAG: tag_app.value = tag_finish;
       RANK_ARRIVAL:    tag_app.value = tag_arrival_r;
       RANK_PACING:     tag_app.value = tag_eligible_r;

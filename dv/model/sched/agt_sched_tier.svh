@@ -309,7 +309,7 @@ class agt_sched_tier;
     int     cls;
     cls = flow_class[flow];
     if (!fprev.exists(flow)) fprev[flow] = 0;
-    start  = max2(fprev[flow], v[cls]);
+    start  = tag_program(cls) ? max2(fprev[flow], v[cls]) : v[cls];
     finish = start + longint'(packet.length) * weight_of(flow);
     fprev[flow]      = finish;
     head_start[flow] = start;
@@ -505,8 +505,8 @@ class agt_sched_tier;
     time_lo  = (flow_pace[state.flow] != 0) ? due_of[state.queue[0].id] : state.queue[0].arrival;
     start_v_range(cls, time_lo, time_lo + merge_max, state.append_lo - 2, state.append_hi - 2, seen_lo,
                   seen_hi);
-    start_lo = max2(state.fprev_lo, seen_lo);
-    start_hi = max2(state.fprev_hi, seen_hi);
+    start_lo = tag_program(cls) ? max2(state.fprev_lo, seen_lo) : seen_lo;
+    start_hi = tag_program(cls) ? max2(state.fprev_hi, seen_hi) : seen_hi;
     case (class_rank[cls])
       RANK_START_TAG:  begin lo = start_lo;                 hi = start_hi; end
       RANK_FINISH_TAG: begin lo = start_lo + work;          hi = start_hi + work; end

@@ -102,7 +102,7 @@ class agt_sched_tier_run;
     list   = cfg.list_of(flow);
     seen   = time_v(cls, packet.arrival, cycle);
     if (!fprev.exists(flow)) fprev[flow] = 0;
-    start            = (fprev[flow] > seen) ? fprev[flow] : seen;
+    start            = (cfg.tag_program(cls) && fprev[flow] > seen) ? fprev[flow] : seen;
     fprev[flow]      = start + longint'(packet.length) * cfg.weight_of(flow);
     head_start[flow] = start;
     case (cfg.class_rank[cls])

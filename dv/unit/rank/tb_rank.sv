@@ -261,7 +261,13 @@ module tb_rank;
     exp_ext_q.push_back(0);
   endfunction
 
-  // One lookup: S = max(F_prev, V), F = S + L x inv_weight
+  // Only a tag program starts at F_prev
+  function automatic bit take_prev(int unsigned flow, int unsigned cls, longint v);
+    return fvalid[flow] && (fext[flow] > v) && (class_cfg[cls].prog inside {RANK_START_TAG, RANK_FINISH_TAG});
+  endfunction
+
+  // One lookup: S = max(F_prev, V) under a tag program and V under the
+  // others, F = S + L x inv_weight
   function automatic void model_look(input look_t l);
     int unsigned flow;
     int unsigned index;
@@ -279,12 +285,12 @@ module tb_rank;
     outcome.v_used    = v_used;
     outcome.had_prev  = fvalid[flow];
     outcome.f_prev    = fext[flow];
-    start             = (fvalid[flow] && (fext[flow] > v_used)) ? fext[flow] : v_used;
+    start             = take_prev(flow, l.cls, v_used) ? fext[flow] : v_used;
     outcome.start     = start;
     outcome.alt_start = start;
     if (l.has_alt) begin
       v_used            = v_at(l.look - l.alt_back, l.cls);
-      outcome.alt_start = (fvalid[flow] && (fext[flow] > v_used)) ? fext[flow] : v_used;
+      outcome.alt_start = take_prev(flow, l.cls, v_used) ? fext[flow] : v_used;
     end
     outcome_q.push_back(outcome);
     if (outcome_q.size() > 64) void'(outcome_q.pop_front());
@@ -1701,20 +1707,21 @@ module tb_rank;
   // ---------------------------------------------------------------------------
   // Directed: a class that changes from ARRIVAL to START_TAG
   // ---------------------------------------------------------------------------
-  // Records keep growing while the class has a time program, because V stands
-  // still. After the change to START_TAG a flow starts at F_prev, laps ahead
-  // of V, and its value is compared as a serial number against the start tag
-  // V of a fresh flow of the class. Both must lie in [V - 2^31, V + 2^30).
+  // V stands still while the class has a time program, and three appends of
+  // nearly 2^30 each would take a record three laps ahead of it if they
+  // started at F_prev. After the change to START_TAG the flow's start tag is
+  // compared as a serial number against the start tag V of a fresh flow of
+  // the class. Both must lie in [V - 2^31, V + 2^30).
   localparam int unsigned PROG_CLASS = 2;
   localparam int unsigned PROG_TIER = 5;
   localparam int unsigned PROG_LEN = 16383;
   localparam int unsigned PROG_RANKS = 3;
 
-  int unsigned review_fails;
+  int unsigned case_fails;
 
-  task automatic review_fail(input string text);
+  task automatic case_fail(input string text);
     $display("FAIL: %s", text);
-    review_fails++;
+    case_fails++;
   endtask
 
   task automatic test_program_change();
@@ -1728,7 +1735,7 @@ module tb_rank;
     set_flow(FLOW_Z, PROG_CLASS, PROG_TIER);
     set_weight(PROG_CLASS * MAX_TIERS + PROG_TIER, 16'hFFFF);
 
-    // Ranked under ARRIVAL, each append adds L x INV_WEIGHT to F_prev
+    // Ranked under ARRIVAL, each append starts at V
     for (int unsigned i = 0; i < PROG_RANKS; i++) begin
       send_req(make_req(FLOW_REACT, PROG_LEN));
       drain_outputs();
@@ -1752,14 +1759,14 @@ module tb_rank;
     fresh_value = inflight[last].value;
     $display("program change: V %0h, start tags %0h (record %0d laps ahead) and %0h",
              v_class, ahead_value, (ahead_value - v_class) / LAP, fresh_value);
-    if ((ahead_value < v_class - (64'd1 << 31)) || (ahead_value >= v_class + LAP)) begin
-      review_fail($sformatf(
+    if ((ahead_value < v_class - (longint'(1) << 31)) || (ahead_value >= v_class + LAP)) begin
+      case_fail($sformatf(
                   "program change: start tag %0h outside [V - 2^31, V + 2^30) of V %0h",
                   ahead_value, v_class));
     end
     if ((ahead_value > fresh_value)
         && serial_lt(ahead_value[31:0], fresh_value[31:0])) begin
-      review_fail($sformatf(
+      case_fail($sformatf(
                   "program change: start tag %0h serially before the fresh flow's %0h",
                   ahead_value[31:0], fresh_value[31:0]));
     end
@@ -1833,7 +1840,7 @@ module tb_rank;
              scrub_visit_q.size(), scrub_marks, worst, 2 ** SCRUB_W);
     if (scrub_marks == 0) $fatal(1, "FAIL: scrubber period case marked no record");
     if (worst > 2 ** SCRUB_W) begin
-      review_fail($sformatf("scrub period: a flow waited %0d cycles between visits, bound %0d",
+      case_fail($sformatf("scrub period: a flow waited %0d cycles between visits, bound %0d",
                             worst, 2 ** SCRUB_W));
     end
     checks++;
@@ -1877,7 +1884,7 @@ module tb_rank;
     drain_outputs();
     foreach (inflight[i]) begin
       if ((inflight[i].list != 0) || (inflight[i].value != 0)) begin
-        review_fail($sformatf("init: flow %0d ranked in list %0d at %0h", inflight[i].flow,
+        case_fail($sformatf("init: flow %0d ranked in list %0d at %0h", inflight[i].flow,
                               inflight[i].list, inflight[i].value));
       end
     end
@@ -1955,7 +1962,7 @@ module tb_rank;
     busy_cycles = 0;
     taken_class = '0;
     wraps_seen  = 0;
-    review_fails = 0;
+    case_fails = 0;
     scrub_watch = 1'b0;
     stalls_seen = 0;
     bp_enable   = 1'b0;
@@ -2049,7 +2056,7 @@ module tb_rank;
              wraps_seen, stalls_seen, cycle);
     $display("tb_rank: class busy checked in every cycle, %0d cycles with a busy class",
              busy_cycles);
-    if (review_fails != 0) $fatal(1, "FAIL: %0d review cases failed", review_fails);
+    if (case_fails != 0) $fatal(1, "FAIL: %0d directed cases failed", case_fails);
     $display("PASS");
     $finish;
   end

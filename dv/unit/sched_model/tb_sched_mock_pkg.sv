@@ -323,7 +323,8 @@ package tb_sched_mock_pkg;
       list   = cls * TIERS + flow_tier[flow];
       index  = flow_queue[flow][0];
       seen   = time_v(cls, (flow_pace[flow] != 0) ? packet_due[index] : packets[index].arrival);
-      start  = (flow_fprev[flow] > seen) ? flow_fprev[flow] : seen;
+      start  = (class_rank[cls] inside {RANK_START_TAG, RANK_FINISH_TAG} && flow_fprev[flow] > seen)
+               ? flow_fprev[flow] : seen;
       if (fault == 2 && flow_fprev[flow] < seen && int'(flow_fprev[flow] - seen) > 0)
         start = seen + int'(flow_fprev[flow] - seen);
       finish = start + longint'(packets[index].length) * inv_weight[cls][flow_tier[flow]];
