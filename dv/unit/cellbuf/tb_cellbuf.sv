@@ -179,6 +179,7 @@ module tb_cellbuf;
   int                       lrd_pct;
   int                       lrd_force;
   int                       free_force;
+  bit                       rd_stream_pending;
   beat_ref_t                rd_stream        [           $];
 
   // ---------------------------------------------------------------------------
@@ -555,7 +556,8 @@ module tb_cellbuf;
       end
       RD_STREAM: begin
         if (rd_stream.size() != 0) begin
-          if (!readable(rd_stream[0].cid, rd_stream[0].beat)) fail("stream beat not readable");
+          if (!rd_stream_pending && !readable(rd_stream[0].cid, rd_stream[0].beat))
+            fail("stream beat not readable");
           rd_cell = rd_stream[0].cid;
           rd_beat = rd_stream[0].beat;
           void'(rd_stream.pop_front());
@@ -741,6 +743,28 @@ module tb_cellbuf;
     end
   end
 
+  // Bank port collisions and write numbering wrap, sampled before the edge
+  int mon_collide;
+  int mon_pending_read [BANKS];
+  int mon_wrap_pending;
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      if (wr_valid && wr_ready && rd_valid && rd.cell_id == wr.cell_id && rd.beat == wr.beat)
+        mon_collide++;
+      if (32'(dut.u_data.wr_seq_r) < 4 && dut.u_data.oldest_age != '0) mon_wrap_pending++;
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_mon
+    always @(posedge clk) begin
+      if (rst_n && dut.u_data.bank_rd[bank] && dut.u_data.skid_valid[bank]
+          && dut.u_data.g_bank[bank].u_bank.skid_head.addr == ADDR_W'(rd.cell_id)) begin
+        mon_pending_read[bank]++;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Driver
   // ---------------------------------------------------------------------------
@@ -781,6 +805,7 @@ module tb_cellbuf;
     lrd_pct       = 0;
     lrd_force     = -1;
     free_force    = -1;
+    rd_stream_pending = 0;
   endtask
 
   task automatic cycles(input int count);
@@ -1058,6 +1083,20 @@ module tb_cellbuf;
     // An uncorrectable free-list entry loses its cell
     drop_phase();
     $display("tb_cellbuf: dropped entry done");
+
+    // The reset below clears the SECDED tallies, so they are checked here
+    if (corr_seen != corr_expected || fatal_seen != fatal_expected) begin
+      fail($sformatf("corr %0d/%0d fatal %0d/%0d before the last reset", corr_seen, corr_expected,
+                     fatal_seen, fatal_expected));
+    end
+
+    // Requests that meet, write numbering wrap and long walker packets
+    sweep_reset_phase();
+    collide_phase();
+    link_collide_phase();
+    seq_wrap_phase();
+    walker_long_phase();
+    walker_order_phase();
     if (errors == 0 && corr_seen == corr_expected && fatal_seen == fatal_expected) begin
       $display("tb_cellbuf: %0d writes, %0d reads, %0d egress frees, %0d walker frees", wr_count,
                rd_count, egress_frees, walk_frees);
@@ -1069,6 +1108,297 @@ module tb_cellbuf;
     end
     $finish;
   end
+
+  // ---------------------------------------------------------------------------
+  // Reset in the sweep
+  // ---------------------------------------------------------------------------
+  // A reset part way through the sweep restarts it, and the sweep then takes
+  // its full length again. Cells are then allocated and written for the
+  // phases that follow.
+  task automatic sweep_reset_phase();
+    int length;
+
+    knobs_off();
+    do_reset(3);
+    length = 0;
+    while (!init_done && length < CELLS / 2) begin
+      @(posedge clk);
+      length++;
+    end
+    if (init_done) fail("sweep done before the mid-sweep reset");
+    do_reset(1);
+    length = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      length++;
+      if (length > CELLS + 16) fail("sweep after a mid-sweep reset too long");
+    end
+    if (length < CELLS) fail($sformatf("sweep after a mid-sweep reset took %0d cycles", length));
+    $display("tb_cellbuf: sweep after a mid-sweep reset, init done %0d cycles after release",
+             length);
+
+    alloc_on = 1;
+    alloc_cap = 600;
+    alloc_writes = 1;
+    wr_pct = 100;
+    rd_mode = RD_RANDOM;
+    rd_pct = 30;
+    while (held.size() < 600) @(posedge clk);
+    alloc_on = 0;
+    rd_mode  = RD_OFF;
+    wait_quiet();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Beat read meets a write of the same beat
+  // ---------------------------------------------------------------------------
+  // Cycle t reads beat (c, b) while a new write of it is accepted, so the
+  // write waits in the skid FIFO. Cycle t+1 reads the beat again with the
+  // write still pending. Both return the old data. The write reaches the bank
+  // in t+2, and a read in t+3 returns the new data.
+  task automatic collide_phase();
+    int                cid;
+    int                beat;
+    int                bank;
+    int                rounds;
+    int                collide_before;
+    int                pending_before;
+    logic [DATA_W-1:0] old_data;
+
+    knobs_off();
+    wait_quiet();
+    rounds = 0;
+    foreach (held[idx]) begin
+      if (rounds < 16 && readable(held[idx], rounds % BANKS)) begin
+        cid = held[idx];
+        beat = rounds % BANKS;
+        bank = bank_of(cid, beat);
+        old_data = mem_data[key(cid, beat)];
+        collide_before = mon_collide;
+        pending_before = mon_pending_read[bank];
+        @(posedge clk);
+        wr_q.push_back('{cid: cid, beat: beat});
+        wr_q_pending[cid]++;
+        rd_stream.push_back('{cid: cid, beat: beat});
+        rd_stream.push_back('{cid: cid, beat: beat});
+        rd_stream_pending = 1;
+        rd_mode = RD_STREAM;
+        @(posedge clk);
+        if (rd_exp[$].data !== old_data) fail("model expects new data at the collision");
+        @(posedge clk);
+        rd_exp[$].data = old_data;
+        rd_mode = RD_OFF;
+        rd_stream_pending = 0;
+        cycles(2);
+        rd_stream.push_back('{cid: cid, beat: beat});
+        rd_mode = RD_STREAM;
+        while (rd_stream.size() != 0) @(posedge clk);
+        rd_mode = RD_OFF;
+        wait_quiet();
+        if (mon_collide != collide_before + 1) fail("read and write of one beat not in one cycle");
+        if (mon_pending_read[bank] != pending_before + 1)
+          fail("second read did not meet the write pending in the skid FIFO");
+        rounds++;
+      end
+    end
+    if (rounds < 16) fail($sformatf("only %0d beat collisions made", rounds));
+    $display("tb_cellbuf: %0d beat read and write collisions done", rounds);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Link read meets a link write of the same cell
+  // ---------------------------------------------------------------------------
+  // The read returns the old link, and a read in the next cycle the new one.
+  task automatic link_collide_phase();
+    int pick;
+    int cid;
+    int old_next;
+    int new_next;
+
+    knobs_off();
+    wait_quiet();
+    for (int round = 0; round < 16; round++) begin
+      pick = int'(urange(held.size()));
+      cid = held[pick];
+      if (!link_valid[cid]) begin
+        lwr_q.push_back('{cell_id: CELL_W'(cid), next: CELL_W'(urange(CELLS))});
+        link_valid[cid] = 1;
+        wait_quiet();
+      end
+      old_next = link_next[cid];
+      new_next = (old_next + 1 + int'(urange(CELLS - 1))) % CELLS;
+      @(posedge clk);
+      lwr_q.push_back('{cell_id: CELL_W'(cid), next: CELL_W'(new_next)});
+      lrd_force = cid;
+      @(posedge clk);
+      if (!link_wr_valid || !link_rd_valid || 32'(link_wr.cell_id) != cid
+          || 32'(link_rd_cell) != cid) begin
+        fail("link read and write of one cell not in one cycle");
+      end
+      link_exp[$].next = old_next;
+      lrd_force = cid;
+      wait_quiet();
+    end
+    $display("tb_cellbuf: link read and write collisions done");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Write numbering across its wrap
+  // ---------------------------------------------------------------------------
+  // Random writes against reads bring the write number close to 2^WR_SEQ_W.
+  // Then bank 0 is read in every cycle while two writes wait in its skid
+  // FIFO and writes to the other banks carry the number across the wrap.
+  // Random traffic then runs on past it. o_wr_done_seq and the read data are
+  // checked in every cycle by check_outputs.
+  task automatic push_cell_writes(input int skip_bank);
+    int pick;
+    int cid;
+    pick = int'(urange(held.size()));
+    cid  = held[pick];
+    for (int beat = 0; beat < BANKS; beat++) begin
+      if (bank_of(cid, beat) != skip_bank) begin
+        wr_q.push_back('{cid: cid, beat: beat});
+        wr_q_pending[cid]++;
+      end
+    end
+  endtask
+
+  task automatic seq_wrap_phase();
+    int wrap_before;
+    int cid;
+
+    knobs_off();
+    wait_quiet();
+    wrap_before = mon_wrap_pending;
+    wr_pct = 100;
+    rd_mode = RD_RANDOM;
+    rd_pct = 70;
+    while (wr_seq_next + wr_q.size() < SEQ_MOD - 24) begin
+      if (wr_q.size() < 32) push_cell_writes(-1);
+      @(posedge clk);
+    end
+    while (wr_q.size() != 0 || wr_cur_valid) @(posedge clk);
+
+    rd_mode = RD_BANK;
+    rd_bank_sel = 0;
+    @(posedge clk);
+    for (int count = 0; count < 2; count++) begin
+      cid = held[count];
+      wr_q.push_back('{cid: cid, beat: (BANKS - cid % BANKS) % BANKS});
+      wr_q_pending[cid]++;
+    end
+    while (wr_seq_next < SEQ_MOD + 24) begin
+      if (wr_q.size() < 8) push_cell_writes(0);
+      @(posedge clk);
+    end
+    rd_mode = RD_RANDOM;
+    while (wr_seq_next < SEQ_MOD + 4096) begin
+      if (wr_q.size() < 32) push_cell_writes(-1);
+      @(posedge clk);
+    end
+    rd_mode = RD_OFF;
+    wait_quiet();
+    if (mon_wrap_pending == wrap_before) fail("no skid entry pending across the write number wrap");
+    $display("tb_cellbuf: write numbering wrap done, %0d cycles with entries across the wrap",
+             mon_wrap_pending - wrap_before);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Walker packets of 64 and 127 cells on both ports at once
+  // ---------------------------------------------------------------------------
+  // 64 cells hold the largest packet of LEN_W bytes, and 127 is the largest
+  // count of the request. Both requests are raised in one cycle.
+  task automatic walker_long_phase();
+    pkt_t pkt[NUM_FREE_PKT];
+    int   sizes[NUM_FREE_PKT];
+
+    knobs_off();
+    wait_quiet();
+    sizes[0] = 64;
+    sizes[1] = (1 << PKT_CELLS_W) - 1;
+    if (held.size() < sizes[0] + sizes[1] + 8) fail("too few held cells for the long packets");
+    @(negedge clk);
+    for (int port = 0; port < NUM_FREE_PKT; port++) begin
+      pkt[port].cells.delete();
+      for (int cell_idx = 0; cell_idx < sizes[port]; cell_idx++) begin
+        pkt[port].cells.push_back(held[0]);
+        cell_state[held[0]] = CS_PKT;
+        held.delete(0);
+      end
+      for (int cell_idx = 0; cell_idx + 1 < sizes[port]; cell_idx++) begin
+        lwr_q.push_back('{cell_id: CELL_W'(pkt[port].cells[cell_idx]),
+                        next: CELL_W'(pkt[port].cells[cell_idx+1])});
+      end
+    end
+    @(posedge clk);
+    while (lwr_q.size() != 0) @(posedge clk);
+    @(negedge clk);
+    for (int port = 0; port < NUM_FREE_PKT; port++) pkt_ready_q[port].push_back(pkt[port]);
+    @(posedge clk);
+    wait_quiet();
+    check_owned();
+    $display("tb_cellbuf: walker packets of %0d and %0d cells done", sizes[0], sizes[1]);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Walker link read before its free
+  // ---------------------------------------------------------------------------
+  // With every cell held and the free list empty, a freed cell comes straight
+  // back from the list three cycles after its free, and the test then writes
+  // a new link for it. Egress link reads hold the walker off its first link
+  // read for 16 cycles. The walker must read the old link of the head cell,
+  // so it frees the head and then the cell the old link names.
+  task automatic walker_order_phase();
+    int   decoy;
+    int   head;
+    int   tail;
+    int   relinked;
+    pkt_t pkt;
+
+    knobs_off();
+    wait_quiet();
+    alloc_on = 1;
+    alloc_cap = CELLS;
+    while (free_q.size() != 0 || free_delay_cell.size() != 0) @(posedge clk);
+    cycles(8);
+    if (held.size() != CELLS || alloc_valid) fail("free list not empty for the walker order case");
+
+    decoy = held[0];
+    head  = held[1];
+    tail  = held[2];
+    @(negedge clk);
+    for (int count = 0; count < 3; count++) held.delete(0);
+    held.push_back(decoy);
+    lwr_q.push_back('{cell_id: CELL_W'(decoy), next: CELL_W'(decoy)});
+    link_valid[decoy] = 1;
+    lwr_q.push_back('{cell_id: CELL_W'(head), next: CELL_W'(tail)});
+    pkt.cells.delete();
+    pkt.cells.push_back(head);
+    pkt.cells.push_back(tail);
+    cell_state[head] = CS_PKT;
+    cell_state[tail] = CS_PKT;
+    @(posedge clk);
+    while (lwr_q.size() != 0) @(posedge clk);
+
+    @(negedge clk);
+    pkt_ready_q[0].push_back(pkt);
+    relinked = -1;
+    for (int count = 0; count < 64 && (count < 16 || walk_exp.size() != 0
+                                       || pkt_ready_q[0].size() != 0); count++) begin
+      @(posedge clk);
+      if (count < 16) lrd_force = decoy;
+      if (relinked < 0 && cell_state[head] == CS_HELD) begin
+        lwr_q.push_back('{cell_id: CELL_W'(head), next: CELL_W'(decoy)});
+        link_valid[head] = 1;
+        relinked = count;
+      end
+    end
+    if (walk_exp.size() != 0 || pkt_ready_q[0].size() != 0) fail("walker order case did not end");
+    if (relinked < 0) fail("freed head cell not reallocated and relinked");
+    alloc_on = 0;
+    wait_quiet();
+    $display("tb_cellbuf: walker order done, head relinked %0d cycles after the request", relinked);
+  endtask
 
   // ---------------------------------------------------------------------------
   // SECDED injection through the memory models
