@@ -748,11 +748,27 @@ module tb_cellbuf;
   int mon_pending_read [BANKS];
   int mon_wrap_pending;
 
+  // Two skid FIFO heads pending, one from before the write number wrap and
+  // one from after it
+  function automatic bit wrap_sides();
+    bit old_side;
+    bit new_side;
+    old_side = 0;
+    new_side = 0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (dut.u_data.skid_valid[bank]) begin
+        if (32'(dut.u_data.skid_seq[bank]) >= SEQ_MOD - 64) old_side = 1;
+        if (32'(dut.u_data.skid_seq[bank]) < 64) new_side = 1;
+      end
+    end
+    return old_side && new_side;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && init_done) begin
       if (wr_valid && wr_ready && rd_valid && rd.cell_id == wr.cell_id && rd.beat == wr.beat)
         mon_collide++;
-      if (32'(dut.u_data.wr_seq_r) < 4 && dut.u_data.oldest_age != '0) mon_wrap_pending++;
+      if (wrap_sides()) mon_wrap_pending++;
     end
   end
 
@@ -1246,17 +1262,19 @@ module tb_cellbuf;
   // Write numbering across its wrap
   // ---------------------------------------------------------------------------
   // Random writes against reads bring the write number close to 2^WR_SEQ_W.
-  // Then bank 0 is read in every cycle while two writes wait in its skid
-  // FIFO and writes to the other banks carry the number across the wrap.
-  // Random traffic then runs on past it. o_wr_done_seq and the read data are
-  // checked in every cycle by check_outputs.
-  task automatic push_cell_writes(input int skip_bank);
+  // Two writes to bank 0 then wait in its skid FIFO while bank 0 is read in
+  // every cycle and writes to banks 2 and 3 carry the number across the wrap.
+  // After the wrap, bank 1 is read in the cycle of each write to it, so that
+  // write waits one cycle beside a bank 0 write from before the wrap. Random
+  // traffic then runs on past it. o_wr_done_seq and the read data are checked
+  // in every cycle by check_outputs.
+  task automatic push_cell_writes(input bit [BANKS-1:0] allow);
     int pick;
     int cid;
     pick = int'(urange(held.size()));
     cid  = held[pick];
     for (int beat = 0; beat < BANKS; beat++) begin
-      if (bank_of(cid, beat) != skip_bank) begin
+      if (allow[bank_of(cid, beat)]) begin
         wr_q.push_back('{cid: cid, beat: beat});
         wr_q_pending[cid]++;
       end
@@ -1266,6 +1284,7 @@ module tb_cellbuf;
   task automatic seq_wrap_phase();
     int wrap_before;
     int cid;
+    int next_bank;
 
     knobs_off();
     wait_quiet();
@@ -1274,7 +1293,7 @@ module tb_cellbuf;
     rd_mode = RD_RANDOM;
     rd_pct = 70;
     while (wr_seq_next + wr_q.size() < SEQ_MOD - 24) begin
-      if (wr_q.size() < 32) push_cell_writes(-1);
+      if (wr_q.size() < 32) push_cell_writes('1);
       @(posedge clk);
     end
     while (wr_q.size() != 0 || wr_cur_valid) @(posedge clk);
@@ -1288,18 +1307,21 @@ module tb_cellbuf;
       wr_q_pending[cid]++;
     end
     while (wr_seq_next < SEQ_MOD + 24) begin
-      if (wr_q.size() < 8) push_cell_writes(0);
+      if (wr_q.size() < 2) push_cell_writes((wr_seq_next < SEQ_MOD) ? 4'b1100 : 4'b1110);
+      if (wr_cur_valid) next_bank = bank_of(int'(wr_cur.cell_id), int'(wr_cur.beat));
+      else next_bank = (wr_q.size() != 0) ? bank_of(wr_q[0].cid, wr_q[0].beat) : -1;
+      rd_bank_sel = (next_bank == 1) ? 1 : 0;
       @(posedge clk);
     end
     rd_mode = RD_RANDOM;
     while (wr_seq_next < SEQ_MOD + 4096) begin
-      if (wr_q.size() < 32) push_cell_writes(-1);
+      if (wr_q.size() < 32) push_cell_writes('1);
       @(posedge clk);
     end
     rd_mode = RD_OFF;
     wait_quiet();
-    if (mon_wrap_pending == wrap_before) fail("no skid entry pending across the write number wrap");
-    $display("tb_cellbuf: write numbering wrap done, %0d cycles with entries across the wrap",
+    if (mon_wrap_pending == wrap_before) fail("no skid FIFO heads pending on both sides of the wrap");
+    $display("tb_cellbuf: write numbering wrap done, %0d cycles with heads on both sides of it",
              mon_wrap_pending - wrap_before);
   endtask
 
