@@ -321,6 +321,18 @@ drain in which every cell is returned and then allocated once, and a
 double flip of a free-list entry whose cell is dropped, leaving
 ``o_free_count`` and the audit sum at ``CELLS - 1``.
 
+Six directed cases follow: a reset halfway through the sweep, which must
+start it over for its full length; a beat read and a new write of that beat
+in one cycle, read again one and three cycles later (old, old, new); a link
+read and a link write of one cell in one cycle (old, then new); more than
+65,536 writes, with bank 0 writes from before the wrap of the 16-bit write
+number waiting beside a bank 1 write from after it, so that
+``o_wr_done_seq`` is checked across the wrap; walker packets of 64 and 127
+cells on both ports in one cycle; and a walker held 16 cycles by egress link
+reads with the free list empty, whose freed head cell comes straight back and
+is relinked, so that the walker must free the cell named by the link it read
+before the free.
+
 ``tb_audit`` drives ``agt_cellbuf_audit`` alone at 1,024 cells against a
 model of the owned bits. Events hit four words most of the time, so the
 forwarding paths and a list write and an allocation of one cell in one cycle
@@ -339,7 +351,10 @@ allocation decided before the list write, list count not delayed) were each
 caught in ``tb_audit`` on seed 1, the first by the audit's own ownership
 assertion and the other two by the report checks.
 
-The ordering of a walker's link read before its free is not observable in
-this testbench, because a freed cell is not reallocated and relinked within
-the three cycles that the hazard needs. It is held by construction and by
-the ``ap_res_expected`` assertion only.
+Two faults planted in copies of the RTL outside the repository were caught
+by the new cases on all four seeds and passed every earlier phase: a walker
+that frees a cell without waiting for its link read (walker freed 191 cells,
+expected 193), and an oldest-write search that ignores the wrap (done number
+2, model 65,512). The testbench runs only at 8,192 cells: a copy at 1,024
+cells stalled in its nearly empty list phase, whose reads at 90% keep the
+traffic from draining, which is a limit of the sequence, not of the unit.
