@@ -143,7 +143,8 @@ that reach each cover point.
 
 The figures below were measured on 862c4f3 by the make target named in each
 row, within the whole `.ci/run` above, at the default size, and each equals
-its figure on ca965b8. The targets are
+its figure on ca965b8 except the lowest branch figure, which was 97.5%
+(agt_rank) on ca965b8. The targets are
 the requirements' figures.
 
 | Figure | Target | Measured | Met | Make target (test) |
@@ -158,7 +159,7 @@ the requirements' figures.
 | Pacing at the wheel horizon | within 640 ns of the due cycle | 6 of 6, none early, worst 42 cycles late, with flows filed 4,094, 4,095 and 4,096 slots ahead | yes | `make top` (sched_horizon) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 29.76, 20.14 and 60.02 Gb/s | yes, within 1% | `make top` (shaper) |
 | Initialization after reset | about 16,400 cycles | 16,391 cycles | yes | `make top` (smoke) |
-| Line and branch coverage of every unit (blocks for information) | 90% | lines 99.8% to 100%, blocks 99.5% to 100%, branches 97.5% to 100% | yes | `make coverage` |
+| Line and branch coverage of every unit (blocks for information) | 90% | lines 99.8% to 100%, blocks 99.5% to 100%, branches 97.9% to 100% | yes | `make coverage` |
 
 Exact WFQ serves equal finish tags by list and then by arrival, and the
 block's rank key breaks equal tags by list (Agouti-TM Scheduling
