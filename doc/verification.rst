@@ -39,6 +39,8 @@ pool tests          ``dv/tb/agt_tests_pools.svh``      lossless classes with poo
 hold tests          ``dv/tb/agt_tests_hold.svh``       lossless classes with every pool under one
                                                        MTU packet
 class table writes  ``dv/tb/agt_tests_classchg.svh``   CLASS_CFG writes under traffic
+scheduling changes  ``dv/tb/agt_tests_sched2.svh``     tier weights, shaper rates and a pause of
+                                                       paced flows changed under load
 cell window         ``dv/tb/agt_window.svh``           random traffic that keeps the charged cells
                                                        within a window
 register map test   ``dv/tb/agt_tests_regs.svh``       the register map through the C header
@@ -508,6 +510,30 @@ class_cfg_traffic      default  CLASS_CFG of every class written at random cycle
                                 pauses and the firmware sequence for a new PRIO. PSLVERR against
                                 the outcome the ports predict and against the read-back, BUSY,
                                 no loss under the cell window, the PIFO order assertion
+sched2_weight_change   default  three flows and a fourth, B, backlogged in one FINISH_TAG list with
+                                1,024 to 1,518-byte packets. B is moved by FLOW_CFG to a tier of
+                                its own with four times the weight, and that tier's INV_WEIGHT is
+                                then rewritten to half the weight of the others, both while B's
+                                packets wait. Each flow's share of the packets in each phase
+                                against its weight, within its share of 588 cycles of the line and
+                                one packet per flow at each end of the window. Three packets of
+                                the others between two of B in the list, and exactly six once
+                                the tags computed before the rewrite have left. No loss, in order
+sched2_shaper_change   default  a class at its maximum rate above a class without a shaper above a
+                                class at its minimum rate, all backlogged with 64 to 1,518 bytes.
+                                MAX_RATE and MIN_RATE are each rewritten up and down under the
+                                backlog. Wire bytes of both shaped classes in the window after each
+                                write and in the measured one against the rate, within the burst,
+                                the frames a bucket may go below zero and the decided work at each
+                                end of the window. The line full in every measured window, no loss
+sched2_pace_pause      default  eight flows paced at 2 Gb/s in a PACING class beside unpaced IMIX
+                                at 55% of the line, the paced class paused for 4,000 to 10,000
+                                cycles and released under load. At most the lead and two packets
+                                of the paused class after the pause, none from 512 cycles after it
+                                to the release, a resume within 1,200 cycles, pacing before the
+                                pause and from 3,000 cycles after the release against the 99%
+                                target, no paced packet more than 256 cycles early, the tier rules
+                                of the scheduling model, no loss
 ====================== ======== ===================================================================
 
 The cover points of the tests are listed below. Each is reached by the named
@@ -659,6 +685,10 @@ sched_wrap           flows 5 and 8 in tier 1, 6 and 9 in tier 0 and 7 in tier 2,
                      packets, the backlog sent at once
 sched_tie_start,     tiers 0 to 3, flows 20 to 27, PRIO 3, 512-byte packets, CONST_VALUE
 sched_tie_constant   0x12345, the two flows of a list sent together and 64 cycles between lists
+sched2_weight_change flows 40 to 42 and 43 (B), tiers 0 and 1, 1,024-byte packets
+sched2_shaper_change flows 300 to 331, maximum rates 30, 50 and 20 Gb/s, minimum rates 20, 10 and
+                     30 Gb/s
+sched2_pace_pause    paced flows 700 to 707, unpaced flows 800 to 815, a pause of 8,000 cycles
 ==================== =============================================================================
 
 The ranges that the other seeds draw from are listed below.
@@ -700,6 +730,13 @@ sched_tie_start,     the four tiers, the eight flows, PRIO, one       four lists
 sched_tie_constant   length of 512 to 1,518 bytes, CONST_VALUE, the   from the highest tier down, each flow
                      gaps between the first packets (64 to 256        listed before the next arrives
                      cycles)
+sched2_weight_change the four flows on four sources, the two tiers,   B alone in its list with packets queued
+                     one length of 1,024 to 1,518 bytes               at each rewrite
+sched2_shaper_change the flows, each maximum rate (10 to 50 Gb/s)     each rate rewritten while all three
+                     and minimum rate (10 to 30 Gb/s) in steps of 10, classes are backlogged
+                     each different from the one before
+sched2_pace_pause    the first flow of each group, the pause (4,000   a backlog of the paced class due during
+                     to 10,000 cycles)                                the pause
 ==================== ================================================ ==========================================
 
 The sources follow from the flow ids in the scheduling tests (flow modulo 4).
@@ -1154,6 +1191,10 @@ unit-sched_model 1, 7, 42       3 of 3 169 checks on every seed
 unit-tiers       1, 7, 42, 1234 4 of 4 no check count, 11,383 / 11,422 / 11,321 / 11,431
                                        decisions judged with 0 errors
 ================ ============== ====== ========================================================
+
+``sched2_weight_change``, ``sched2_shaper_change`` and ``sched2_pace_pause``
+were added after these runs and have not been run. Only a lint pass of the
+testbench with them has been made.
 
 The top-level suite ran 167 runs of 105 tests, and every run passed. The
 runs are listed below with the check count of the SUMMARY line of each log.

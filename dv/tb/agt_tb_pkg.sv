@@ -81,5 +81,6 @@ package agt_tb_pkg;
   `include "agt_tests_regs.svh"
   `include "agt_tests_hold.svh"
   `include "agt_tests_classchg.svh"
+  `include "agt_tests_sched2.svh"
 
 endpackage
