@@ -217,12 +217,14 @@ fits narrow arrays to its 64-bit word in two ways.
   column of mostly empty macros.
 
 The tilings at full size and at the ``make pnr`` size are listed below. The
-counts are a hand count of the macro cells in the elaborated top
-(``read_slang`` with ``AGT_ASAP7_MACROS``), made outside any make target, and
-no target checks them. Widths at the reduced size
-are smaller where a field holds a flow or cell index, so some arrays pack
-further there. The last column gives the ``READ_LATENCY`` of each array
-(section 4).
+counts are worked by hand, outside any make target, from the ``DEPTH`` and
+``WIDTH`` of each ``agt_ram_1p`` and ``agt_ram_1r1w`` instance in ``rtl/``
+(20 instances) and the tiling rule above, and no target checks them. An
+earlier count was read from the elaborated top (``read_slang`` with
+``AGT_ASAP7_MACROS``) before the virtual time history of agt_rank was added.
+Widths at the reduced size are smaller where a field holds a flow or cell
+index, so some arrays pack further there. The last column gives the
+``READ_LATENCY`` of each array (section 4).
 
 =============================== ================ ==================================== ============ ============== =======
 Array                           Depth x width    Tiling at full size                  Full size    ``make pnr``   Latency
@@ -236,6 +238,7 @@ flowq flow record               16384 x 35       one column                     
 admit flow table                16384 x 5        8 words per macro word               16           1              1
 rank flow tag                   16384 x 49       one column                           128          8              1
 rank flow schedule              16384 x 8        8 words per macro word               16           1              1
+rank virtual time history       128 x 256        four columns                         4            4              1
 pace flow time                  16384 x 45       one column                           128          8              1
 pace flow interval              16384 x 24       2 words per macro word               64           4              1
 pace wheel head                 16384 x 78       64-bit column, 14-bit remainder      128 + 32     8 + 2          1
@@ -246,19 +249,21 @@ tiers node                      16384 x 71       64-bit column, 7-bit remainder 
                                                  at 8 words per macro word
 tiers queue                     256 x 43         one column                           2            1              1
 csr flow bytes                  16384 x 48       one column                           128          8              2
-**Total**                                                                             **1,426**    **122**
+**Total**                                                                             **1,430**    **126**
 =============================== ================ ==================================== ============ ============== =======
 
-By the same hand count the full-size instance holds 256 SRAM macros and
-1,170 register-file macros, against 256 and 1,842 before packing and
-splitting, and the reduced one holds 32 and 90, against 32 and 161.
+By the same hand count the arrays of the table take 256 SRAM macros and
+1,174 register-file macros at full size, against 256 and 1,830 with one
+array word per macro word and no split, and 32 and 94 at the ``make pnr``
+size, against 32 and 165.
 
 The table leaves out two arrays. The agt_ingress staging RAM (64 x 512) is
 eight register-file macros at both sizes (section 7), and the four 128 x 64
 bit maps of ``agt_cellbuf_audit`` are one register-file macro each at full
-size and flops at the ``make pnr`` size. With them the totals are 1,438 and
-130, which equal the sums of the macro counts of the ``make synth`` unit runs
-on the RTL of this release (section 7).
+size and flops at the ``make pnr`` size. With them the totals are 1,442 and
+134. They equal the sums of the macro counts of the latest ``make synth``
+run of each unit at each size (section 7), and the full-size total equals
+the 1,442 macros of the ``agt_top`` run on bcc1935.
 
 The tiers queue RAM is at least 128 words deep at every size (``agt_tiers``
 datasheet, section 5), so at the ``make pnr`` size it is one macro and not
@@ -346,7 +351,7 @@ clock pins, and the half period separates the write from the next read of
 the same word.
 
 Three arrays use a read latency of 2: the four cell data banks, the flowq
-flow record and the csr flow byte counters, 512 of the 1,426 macros at full
+flow record and the csr flow byte counters, 512 of the 1,442 macros at full
 size. The flow record and flow byte reads are made one cycle earlier than
 before, and the data banks drop the register after their bank select, so no
 unit latency has changed. The arrays below stay at 1, and the reason is
