@@ -927,32 +927,34 @@ and tap cells, and slack is in picoseconds. A run passes when
 ``syn/check_pnr.py`` passes (section 2). Every passing run has no router
 violation and no slew or capacitance violation.
 
-================================== ================ ==================== ================= ======== ======
-Target                             Instances /      Setup WC / BC        Hold WC / BC      Commit   Result
-                                   macros
-================================== ================ ==================== ================= ======== ======
-``make pnr-agt_csr_flush``         377 / 0          +888.8 / +948.6      +50.9 / +41.2     a49dee9  pass
-``make pnr-agt_csr_cfg``           1,435 / 0        +1,307.3 / +1,540.3  +61.8 / +45.9     abe9e35  pass
-``make pnr-agt_cellbuf_walker``    969 / 0          +868.6 / +939.5      +53.9 / +43.0     abe9e35  pass
-``make pnr-agt_csr_apb``           3,367 / 0        +852.3 / +930.7      +71.1 / +48.4     abe9e35  pass
-``make pnr-agt_cellbuf_links``     6,496 / 4        +771.0 / +900.7      +84.1 / +22.0     1e79bb9  pass
-``make pnr-agt_csr_flow_bytes``    13,259 / 8       +833.7 / +929.0      +45.7 / +2.6      1e79bb9  pass
-``make pnr-agt_csr_errors``        9,706 / 0        +433.2 / +741.9      +47.6 / +37.1     1e79bb9  pass
-``make pnr-agt_pifo``              not recorded     +614.1 / +1,201.2    +65.1 / +44.3     abe9e35  fail
-``make pnr-agt_flowq``             42,616 / 14      +668.7 / +950.5      +58.2 / +26.4     c3b8998  pass
-``make pnr-agt_egress``            59,484 / 0       +162.1 / +611.7      +56.2 / +31.1     c3b8998  pass
-``make pnr-agt_pifo``              94,305 / 0       +605.7 / +1,216.0    +68.8 / +46.8     ec8d102  pass
-``make pnr-agt_cellbuf_freelist``  10,581 / 4       +730.6 / +882.1      +11.2 / +16.0     d094c25  pass
-``make pnr-agt_csr_regs``          41,386 / 0       +16.2 / +509.4       +27.5 / +21.0     9faf4fc  pass
-``make pnr-agt_pace_event``        41,991 / 12      +135.7 / +608.7      +61.8 / +28.1     9faf4fc  pass
-``make pnr-agt_pace_wheel``        83,242 / 28      +137.8 / +623.0      +76.4 / +40.0     9faf4fc  pass
-``make pnr-agt_admit``             64,688 / 1       +41.4 / +595.7       +80.7 / +41.2     daf22b4  pass
-``make pnr-agt_ingress``           81,225 / 8       +39.9 / +692.4       +76.0 / +46.7     daf22b4  pass
-``make pnr-agt_cellbuf_audit``     63,502 / 0       +816.4 / +1,566.0    +17.4 / +21.2     daf22b4  pass
-``make pnr-agt_pace_shaper``       54,043 / 0       +184.5 / +621.5      +43.3 / +34.4     daf22b4  pass
-``make pnr-agt_csr_stats``         78,016 / 0       +66.9 / +527.3       +17.2 / +19.9     daf22b4  pass
-``make pnr-agt_tiers``, attempt 1  not reached      +81.2 / not reached  not reached       b3b3e10  stopped
-================================== ================ ==================== ================= ======== ======
+========================================= ================ ==================== ================= ======== ======
+Target                                    Instances /      Setup WC / BC        Hold WC / BC      Commit   Result
+                                          macros
+========================================= ================ ==================== ================= ======== ======
+``make pnr-agt_csr_flush``                377 / 0          +888.8 / +948.6      +50.9 / +41.2     a49dee9  pass
+``make pnr-agt_csr_cfg``                  1,435 / 0        +1,307.3 / +1,540.3  +61.8 / +45.9     abe9e35  pass
+``make pnr-agt_cellbuf_walker``           969 / 0          +868.6 / +939.5      +53.9 / +43.0     abe9e35  pass
+``make pnr-agt_csr_apb``                  3,367 / 0        +852.3 / +930.7      +71.1 / +48.4     abe9e35  pass
+``make pnr-agt_cellbuf_links``            6,496 / 4        +771.0 / +900.7      +84.1 / +22.0     1e79bb9  pass
+``make pnr-agt_csr_flow_bytes``           13,259 / 8       +833.7 / +929.0      +45.7 / +2.6      1e79bb9  pass
+``make pnr-agt_csr_errors``               9,706 / 0        +433.2 / +741.9      +47.6 / +37.1     1e79bb9  pass
+``make pnr-agt_pifo``                     not recorded     +614.1 / +1,201.2    +65.1 / +44.3     abe9e35  fail
+``make pnr-agt_flowq``                    42,616 / 14      +668.7 / +950.5      +58.2 / +26.4     c3b8998  pass
+``make pnr-agt_egress``                   59,484 / 0       +162.1 / +611.7      +56.2 / +31.1     c3b8998  pass
+``make pnr-agt_pifo``                     94,305 / 0       +605.7 / +1,216.0    +68.8 / +46.8     ec8d102  pass
+``make pnr-agt_cellbuf_freelist``         10,581 / 4       +730.6 / +882.1      +11.2 / +16.0     d094c25  pass
+``make pnr-agt_csr_regs``                 41,386 / 0       +16.2 / +509.4       +27.5 / +21.0     9faf4fc  pass
+``make pnr-agt_pace_event``               41,991 / 12      +135.7 / +608.7      +61.8 / +28.1     9faf4fc  pass
+``make pnr-agt_pace_wheel``               83,242 / 28      +137.8 / +623.0      +76.4 / +40.0     9faf4fc  pass
+``make pnr-agt_admit``                    64,688 / 1       +41.4 / +595.7       +80.7 / +41.2     daf22b4  pass
+``make pnr-agt_ingress``                  81,225 / 8       +39.9 / +692.4       +76.0 / +46.7     daf22b4  pass
+``make pnr-agt_cellbuf_audit``            63,502 / 0       +816.4 / +1,566.0    +17.4 / +21.2     daf22b4  pass
+``make pnr-agt_pace_shaper``              54,043 / 0       +184.5 / +621.5      +43.3 / +34.4     daf22b4  pass
+``make pnr-agt_csr_stats``                78,016 / 0       +66.9 / +527.3       +17.2 / +19.9     daf22b4  pass
+``make pnr-agt_tiers``, attempt 1         not reached      +81.2 / not reached  not reached       b3b3e10  stopped
+``make pnr-agt_cellbuf_bank``, attempt 1  not recorded     not recorded /       not reached       89ce967  stopped
+                                                           not reached
+========================================= ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
 commit of its run. The RTL changes after a49dee9, the earliest commit of a
@@ -1072,8 +1074,19 @@ register files carrying half of all pins. The next attempt pads every cell
 by one site on each side in global and detailed placement (section 1),
 which raises the uniform density from 0.40 to 0.48 within the same die.
 
-The targets agt_rank and agt_cellbuf_bank have not been laid out on the RTL
-of this release.
+``make pnr-agt_cellbuf_bank`` (attempt 1, 89ce967, whose agt_cellbuf_bank
+RTL is that of the final commit) ran with the macros placed by
+``syn/cellbuf_bank_macros.tcl`` in two blocks that face 40 um channels
+(section 1), on 6 threads beside the full-size synthesis. Floorplan,
+placement, clock tree synthesis and global routing took 32 minutes. Detailed
+routing left 5,358 violations after its first iteration and was at 617, with
+90% of the second iteration done and a router peak of 13.4 GB, when the run
+was stopped at the end of the working time. It is the first run of this
+target that reached detailed routing alone with a floorplan of its own, and
+it has no result. The instance count and the setup slack after global
+routing were not recorded.
+
+The target agt_rank has not been laid out on the RTL of this release.
 
 The logic of the split parents and the 1,440-bit class table bus from
 ``agt_csr_regs`` are in no layout target (section 2.1).
