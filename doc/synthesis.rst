@@ -554,7 +554,7 @@ agt_ingress   28,460    8      +442.0      +442.0        ``i_fatal`` to ``o_src_
                                                          (port to port)
 agt_egress    21,515    0      +204.6      +204.6        ``i_pop_ev`` to ``o_budget_ok``      ``make synth UNIT=agt_egress``
                                                          (port to port)
-agt_top       1,019,948 1,442  +270.5      +426.0        ``u_tiers`` ``pop_idx`` to the      ``make synth`` on bcc1935,
+agt_top       1,019,948 1,442  +270.5      +426.0        ``u_tiers`` ``pop_idx`` to the       ``make synth`` on bcc1935,
                                                          node memory read address             the RTL of this release
 ============= ========= ====== =========== ============= ==================================== ================================
 
