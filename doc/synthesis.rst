@@ -527,7 +527,7 @@ The figures below are the first runs of this release at the default size,
 each measured by the make target given. Every unit row predates later changes to
 its unit or to the RAM wrappers, and none of those holds for the RTL of this
 release. The runs on that RTL are in the last table of this section, except
-the agt_top row, which is of this release, as given below the table. The slack
+the agt_top row, which is of bcc1935, as given below the table. The slack
 is the worst setup slack at the WC corner before placement (section 6), and
 a cell count is standard cells after synthesis. The buffered column is an
 estimate.
@@ -555,7 +555,7 @@ agt_ingress   28,460    8      +442.0      +442.0        ``i_fatal`` to ``o_src_
 agt_egress    21,515    0      +204.6      +204.6        ``i_pop_ev`` to ``o_budget_ok``      ``make synth UNIT=agt_egress``
                                                          (port to port)
 agt_top       1,019,948 1,442  +270.5      +426.0        ``u_tiers`` ``pop_idx`` to the       ``make synth`` on bcc1935,
-                                                         node memory read address             the RTL of this release
+                                                         node memory read address             before 175da96
 ============= ========= ====== =========== ============= ==================================== ================================
 
 The agt_rank and agt_csr rows were measured while the inverse weight table
@@ -700,8 +700,8 @@ total                                         139,596   28,468    4,692
 ============================================= ========= ========= =========
 
 The agt_top row is the full-size top, synthesized and timed as one netlist
-on bcc1935, whose RTL is that of this release for synthesis (the agt_rank
-assertions added later are not read by synthesis). No endpoint fails setup
+on bcc1935. Its RTL is that of the final commit except in agt_rank, whose
+start tag change of 175da96 came later. No endpoint fails setup
 in either column or at the fast corner (+732.5 ps). Yosys and ABC took 36
 minutes with a peak of 3.9 GB, the final synthesis step one minute at
 4.1 GB, and the report step 8 minutes. The fast-corner hold figure before
@@ -782,16 +782,21 @@ The units were synthesized again after the 1R1W macros moved to
 falling-edge writes and the wrappers gained their reset (section 4), and
 agt_rank, agt_csr, agt_tiers, agt_pifo and agt_egress again after the
 scheduling and weight table changes. The table below gives these runs, each
-with the commit it was measured on. Four later changes touch the RTL of these
-rows. The write clock inverter of 1e79bb9 (section 4.1) changed
+with the commit it was measured on. Later changes touch the RTL of these
+rows as listed below, and section 7.1 lists every RTL change with its files.
+The write clock inverter of 1e79bb9 (section 4.1) changed
 ``agt_ram_1r1w_macro`` after the runs of every unit with register-file
 macros, that is every unit but agt_pifo and agt_egress. The head group change
 of ec8d102 came after the agt_pifo row, and the tier node scrubber change of
-d0be405 (``agt_tiers_node.sv``) after both agt_tiers rows. The rows on
-a22dbd8 and a49dee9 also predate d72147e, which added assertions to both RAM
-macro wrappers inside ``ifndef SYNTHESIS`` and so changed nothing that
-synthesis reads. The runs after these changes are in the next table. The
-main table above keeps the earlier figures.
+d0be405 (``agt_tiers_node.sv``) after both agt_tiers rows. Both agt_rank rows
+predate the virtual time history of 3136760 (``agt_rank_vhist``, added to
+``rtl/agt.f``) and the rename of one of its assertions in a9c212c, the
+request hold of 6c2c215, the assertions of ae599ec and the start tag change
+of 175da96. The rows on a22dbd8 and a49dee9 also predate d72147e, which
+added assertions to both RAM macro wrappers inside ``ifndef SYNTHESIS`` and
+so changed nothing that synthesis reads. The runs after these changes,
+except 175da96, are in the next two tables. The main table above keeps the
+earlier figures.
 
 =========== ============ ======= ====== =========== =========== ====================================== ==========
 Unit        Parameters   Cells   Macros As mapped   Buffered    Worst path as mapped (start, end)      RTL
@@ -896,7 +901,10 @@ agt_rank    FLOWS=1024   38,328  13     +608.8      +608.8
 =========== ============ ======= ====== =========== =========== ==========================================
 
 The full run took 5 minutes 24 seconds with a peak of 0.8 GB, and the
-reduced run 2 minutes 53 seconds with a peak of 0.5 GB.
+reduced run 2 minutes 53 seconds with a peak of 0.5 GB. Both runs predate
+ae599ec, whose assertions synthesis does not read, and 175da96, which
+changes the start tag selection of the tag stage. No agt_rank run on
+175da96 is given in this document.
 
 
 The runs below did not give figures in this revision, and the cause is given
@@ -957,9 +965,9 @@ Target                                    Instances /      Setup WC / BC        
 ========================================= ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
-commit of its run. The RTL changes after a49dee9, the earliest commit of a
-passing run, are listed below with the layout targets whose design contains
-the changed modules.
+commit of its run. Every RTL change after a49dee9, the earliest commit of a
+passing run, is listed below (``git log -- rtl/``) with the layout targets
+whose design contains the changed modules.
 
 ========= ========================================== ========================== ================================
 Commit    Change                                     Files                      Layout targets
@@ -975,18 +983,26 @@ ec8d102   head group marked by a parameter           ``agt_pifo.sv``,           
                                                      ``agt_pifo_group.sv``
 d0be405   tier node scrubber read dropped under an   ``agt_tiers_node.sv``      agt_tiers
           append
-3136760   start tags from ``V`` of the time cycle,   ``agt_rank.sv``,           agt_rank
-a9c212c   a 128-cycle history                        ``agt_rank_pkg.sv``,
-                                                     ``agt_rank_vhist.sv``,
+3136760   start tags from ``V`` of the time cycle,   ``rtl/agt.f``,             agt_rank. ``rtl/agt.f`` is read
+          a 128-cycle history in the new             ``agt_rank.sv``,           by every target, but only
+          ``agt_rank_vhist``                         ``agt_rank_pkg.sv``,       agt_rank instantiates the added
+                                                     ``agt_rank_vhist.sv``,     module.
                                                      ``agt_rank_vtime.sv``
+a9c212c   a comment and an assertion name in the     ``agt_rank_vhist.sv``      agt_rank
+          history, no logic change
 6c2c215   requests held in the flow schedule write   ``agt_rank.sv``            agt_rank
           cycle of a configuration write
+ae599ec   class change assertions, inside            ``agt_rank.sv``            agt_rank
+          ``ifndef SYNTHESIS``
+175da96   start tag at ``F_prev`` only under a tag   ``agt_rank.sv``            agt_rank
+          program
 ========= ========================================== ========================== ================================
 
 The passing runs on a49dee9 and abe9e35 are of targets without macros.
-Every other passing run is on 1e79bb9 or later, the passing agt_pifo run is
-on ec8d102, and agt_rank and agt_tiers have not been laid out on the RTL of
-this release (below).
+Every other passing run is on 1e79bb9 or later, and the passing agt_pifo run
+is on ec8d102. agt_rank, agt_tiers and agt_cellbuf_bank have no passing
+layout on the RTL of this release (below). The only change after 89ce967,
+the commit of the agt_cellbuf_bank attempt, is 175da96.
 
 The ``make pnr-agt_cellbuf_links`` run on abe9e35 failed on 4 slew violations
 of up to 480 ps, on the one mapped write clock inverter that clock tree

@@ -196,11 +196,13 @@ Agouti-TM Synthesis and Timing, Section 7, gives the worst paths.
 | agt_egress | default | 22,051 | 0 | +261.9 ps | +261.9 ps | a49dee9 |
 | agt_csr | default | 55,893 | 128 | +857.6 ps | +857.6 ps | c3b8998 |
 
-The RTL of agt_egress is the same at the final commit as at a49dee9, and
-after 6c2c215 agt_rank changed only in its assertions, which synthesis does
-not read. No other unit's RTL changed after the commit of its row. The full-size
-`agt_top` was synthesized and timed as one netlist by `make synth` on
-bcc1935, whose RTL is that of the final commit for synthesis. It has
+The RTL of agt_egress is the same at the final commit as at a49dee9. After
+6c2c215 agt_rank changed in its assertions (ae599ec), which synthesis does
+not read, and in its start tag selection (175da96), which synthesis reads,
+so both agt_rank rows predate the final agt_rank RTL. No other unit's RTL
+changed after the commit of its row. The full-size `agt_top` was
+synthesized and timed as one netlist by `make synth` on bcc1935, whose RTL
+is that of the final commit except for the agt_rank change of 175da96. It has
 1,019,948 standard cells and 1,442 macros, and its worst setup slack at
 the slow corner is +270.5 ps as mapped and +426.0 ps buffered, with no
 failing endpoint. Yosys and ABC took 36 minutes with a peak of 3.9 GB, and
@@ -261,14 +263,23 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_tiers`, attempt 1 | `FLOWS=1024 TIERS=4` | 46,235 cells and 10 macros as synthesized | +81.2 after global routing / not reached | not reached | 6,837 after 3 of the iterations, stopped | not reached | b3b3e10 | no |
 
 The RTL of each passing target is unchanged from the commit of its run to
-the final commit. Between those commits the RTL changed only by the write
-clock inverter of 1e79bb9, which no target run before it holds, by the
-assertions of d72147e in the RAM macro wrappers, which synthesis does not
-read, and by the agt_rank start tag change of 0ae7faf, the agt_rank virtual
-time history of 3136760 and a9c212c, the agt_pifo head group change of
-ec8d102 and the agt_tiers scrubber change of d0be405, each of which touches
-no other target. The
-`make pnr-agt_cellbuf_links` run on abe9e35 failed on 4 slew violations of up
+the final commit. Between those commits (`git log -- rtl/` after a49dee9)
+the RTL changed only by the following, and Agouti-TM Synthesis and Timing,
+Section 7.1, lists the files of each:
+
+- 1e79bb9, the write clock inverter, in every target with register-file
+  macros, none of which had a passing run before it.
+- d72147e, assertions in the RAM macro wrappers of every target with
+  macros, which synthesis does not read.
+- ec8d102, the head group change, in agt_pifo only.
+- d0be405, the node scrubber change, in agt_tiers only.
+- 0ae7faf (start tag weight), 3136760 (virtual time history), a9c212c (a
+  comment and an assertion name), 6c2c215 (request hold), ae599ec
+  (assertions) and 175da96 (start tag at `F_prev` only under a tag
+  program), in agt_rank only. 3136760 also added `agt_rank_vhist.sv` to
+  `rtl/agt.f`, which every target reads, but only agt_rank instantiates it.
+
+The `make pnr-agt_cellbuf_links` run on abe9e35 failed on 4 slew violations of up
 to 480 ps at the one mapped write clock inverter that clock tree synthesis
 had copied per macro, which the inverter cell of each macro removed.
 
@@ -356,8 +367,9 @@ detailed routing alone with a floorplan of its own, and it has no result.
 
 agt_rank has not been laid out on the RTL of this release. agt_rank changed in this release to hold requests in the cycle of a
 flow schedule write (Agouti-TM Design Review, row R31), and its
-`make synth` and `make gate` runs on that RTL pass (Synthesis and Netlists
-below).
+`make synth` and `make gate` runs on that RTL (6c2c215) pass (Synthesis and
+Netlists below). The start tag change of 175da96 (row R32) came after those
+runs.
 
 ## Netlists
 
