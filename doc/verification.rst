@@ -577,7 +577,7 @@ MTU change between packets                               errors
 pause of the class at the PIFO head                      pause
 pause with the chosen work at the lead                   pause_budget
 blocked class sharing a priority with a time program     pause
-reset during a flush                                     reset
+reset during a flush                                     reset_in_flush
 FLOW_CFG write with packets queued                       reconfig
 class and port maximum rate                              shaper
 paced flow                                               pace
@@ -617,10 +617,11 @@ tag wraparound         sched_wrap        Four flows on tier weights 0x7FFF and 0
 pause of the class at  sched_pause       Class 1 (PRIO 6) holds 480 packets of 1,024 bytes and
 the PIFO head                            class 0 (PRIO 2) is offered the line rate. Class 1 is
                                          paused for 8,000 cycles. Its beats started during the
-                                         pause must be at most 256 plus one packet, class 0 must
-                                         fill the line during the pause, class 1 must resume within
-                                         1,200 cycles of the release and no class 0 packet may
-                                         start while class 1 is backlogged after it.
+                                         pause must be at most the lead of 16 beats plus two of
+                                         its largest packets (48 beats), class 0 must fill the
+                                         line during the pause, class 1 must resume within 1,200
+                                         cycles of the release and no class 0 packet may start
+                                         while class 1 is backlogged after it.
 flush mid-dequeue      flush_on_mac,     A DRAIN and a DISCARD flush while the flow's head packet
                        flush_in_fetch    is on the MAC port, held there and running, and while the
                                          head packet is chosen but not yet on the port. The chosen
@@ -1156,10 +1157,10 @@ taken from ``V`` of the time cycle brought that test to 100% on ca965b8
 A whole ``.ci/run`` of a clean clone of 862c4f3, after the agt_rank class
 change fix (Agouti-TM Design Review, row R31), passed with status 0 in
 41 minutes beside a full-size synthesis run. Every unit and top-level run
-passed again, and the top-level figures of the README did not change. In
-that run the unit-rank counts rose by the 114 checks of its class change
-case, to 5,284 / 5,565 / 5,718 / 5,647 against the ca965b8 counts of the
-table below. The other rows were not compared line by line with that run.
+passed again, and the top-level figures of Agouti-TM (Section "Measured
+results") did not change. In that run the unit-rank counts rose by the 114
+checks of its class change case, to 5,284 / 5,565 / 5,718 / 5,647 against
+the ca965b8 counts of the table below. The other rows were not compared line by line with that run.
 
 Every unit testbench passed on every seed, 48 runs in all. The figures that
 each log prints on its last lines are listed below, per seed in the order of
