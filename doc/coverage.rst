@@ -83,7 +83,7 @@ tilings (``pow2_floor``, ``group_rows``, ``lanes_for``, ``rows_for``,
 package ``agt_ram_pkg``) run only at elaboration. They were excluded while
 they sat in the wrapper modules, where Verilator placed run-time counters in
 their bodies. The ``sim`` kind names every ``ifndef SYNTHESIS`` block of the
-44 files listed with it. Most of these blocks hold only concurrent
+45 files listed with it. Most of these blocks hold only concurrent
 assertions, which carry no counter, and some also hold procedural helpers
 (shadow counts, ownership records, list occupancy vectors). The default arm
 of a case statement is excluded when it cannot be reached from reset,
@@ -92,7 +92,9 @@ that reaches it always takes another path first, or because no assignment
 can give the state register an unnamed encoding.
 
 The regions that the report of ``make coverage`` printed, measured on
-a49dee9 within a full ``make ci`` run, are counted below.
+a49dee9 within a full ``make ci`` run, are counted below. The file then
+listed 44 files with the ``sim`` kind, and the entry of
+``agt_rank_vhist.sv`` was added after it (8fb77fa).
 
 ========== ======= ==============
 Kind       Regions Points removed
@@ -537,8 +539,10 @@ at the horizon itself. Commit 3667e1e made ``sched_horizon`` file its three
 flows exactly 4,094, 4,095 and 4,096 slots ahead, and in the ``.ci/run`` of
 004fc08 and of ca965b8 its seed 1 reached ``pace:cp_horizon``.
 
-An earlier run, before the tests below were added, reached 113 points. The
-tests that reach the other six are listed below.
+An earlier run, before the tests below were added, reached 113 of the 119
+points, ``cellbuf:cp_skid_full_bank_2`` among them. The tests that reach the
+other six, the skid points of banks 0, 1 and 3 and the points of the last
+three rows, are listed below.
 
 =================================== ==========================================================
 Cover point                         Test that reaches it
