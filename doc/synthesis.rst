@@ -617,7 +617,7 @@ made at least 128 words deep, so it is one ``fakeregfile_128x64`` as at full
 size instead of a flop array. The push contest no longer compares the
 push-back key after the record multiplexer. The earliest waiting entry is
 compared with the first next value of every list from flops, and ``i_pop``
-only selects the result (``agt_tiers`` datasheet, section 2.2). The cell
+only selects the result (``agt_tiers`` datasheet, section 2.3). The cell
 counts per part are given below, read from ``synth_stat.txt``, where each
 macro counts as one cell.
 

@@ -22,7 +22,7 @@ slot, and one list alone is served in every slot.
 
 The unit is built from ``agt_tiers`` (record control, pop path, push
 register), ``agt_tiers_regfile`` (one flop register file per record data
-field, section 5), ``agt_tiers_node`` (node memory, SECDED, initialization
+field, section 6), ``agt_tiers_node`` (node memory, SECDED, initialization
 sweep, scrubber), ``agt_tiers_wait`` (set of four lists waiting to enter the
 PIFO, push contest) and ``agt_tiers_pushq`` (overflow queue of waiting lists
 in a RAM).
