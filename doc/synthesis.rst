@@ -64,8 +64,10 @@ Target                                                      Runs
 =========================================================== ====================================================
 
 Each run writes ``summary.txt`` (cell and macro count, worst slack per corner,
-the 20 worst setup endpoints, and for ``agt_top`` the paths between units of
-section 6.1), ``setup_paths_*.rpt`` and ``hold_paths_bc.rpt``
+the 5 worst setup endpoints as mapped, after synthesis also the 20 worst with
+high-fanout nets buffered, after layout the slew, capacitance and fanout
+violation counts, and for ``agt_top`` the paths between units of section
+6.1), ``setup_paths_*.rpt`` and ``hold_paths_bc.rpt``
 (the five worst paths in full), ``area.rpt`` and ``synth_stat.txt`` (Yosys
 cell statistics). ``make synth`` fails when the summary is not written.
 
@@ -80,7 +82,8 @@ count is the sum of 26,667 cells from ``make synth UNIT=agt_ingress`` on
 c3b8998 and 22,051 from ``make synth UNIT=agt_egress`` on a49dee9 (section 7).
 About 30,000 cells route in an hour on the build machines, and 60,000 take
 18 GB of the 24 GB of the machine, so no single layout run may be larger than
-about 50,000 cells. ``make pnr`` therefore lays out the units one by one,
+about 50,000 cells. Both figures come from ``make pnr`` runs before this
+release, whose units and commits were not recorded. ``make pnr`` therefore lays out the units one by one,
 each at the parameters that ``agt_top`` gives it at the reduced size. The
 units laid out whole are listed below.
 
@@ -115,9 +118,10 @@ agt_pace       ``FLOWS=1024``                     62,152   40     by submodule
 agt_csr        ``FLOWS=1024 CELLS=1024 TIERS=4``  49,832   8      by submodule
 ============== ================================== ======== ====== ====================================
 
-agt_csr is just under the limit after synthesis, but a layout adds cells (the
-agt_admit run grew from 20,941 cells after synthesis to 25,119 after the
-floorplan), so it is split as well. The four data banks of agt_cellbuf are one
+agt_csr is just under the limit after synthesis, but a layout adds cells.
+In ``make pnr-agt_admit`` runs before this release agt_admit had 20,941
+cells after synthesis (c16ba7b) and 25,119 after the floorplan (2eb6f8a), so
+agt_csr is split as well. The four data banks of agt_cellbuf are one
 module at one set of parameters, so one layout serves all four.
 
 The split targets are listed below. Each cell count and slack is from ``make
@@ -175,7 +179,8 @@ targets when one side has a register at the port. A path with logic on both
 sides is timed as a whole only by ``make synth`` of its unit. An example is
 the register read data, decoded in ``agt_csr_regs`` from the access register
 of ``agt_csr_apb`` and selected there into the read data register. agt_csr
-has +989.2 ps on its worst path as mapped.
+has +989.2 ps on its worst path as mapped (``make synth UNIT=agt_csr
+SYN_PARAMS="FLOWS=1024 CELLS=1024 TIERS=4"`` on c3b8998, section 7).
 
 After the flow, ``syn/report.tcl`` times the routed design with extracted
 parasitics and a propagated clock at both corners, and ``syn/check_pnr.py``

@@ -195,7 +195,9 @@ which more than four lists may wait is printed with the rule check's
 result. It is zero in every run with four lists or fewer (the rate, pause,
 wraparound, late-flow and corner cases, and ``sched_pacing``), 389 of 2,142
 in ``sched_pacing_mixed``, 2,825 of 3,420 in ``sched_pacing_overload`` and
-96% to 99.9% of the decisions of the fairness runs. In those runs a list
+96% to 99.9% of the decisions of the fairness runs. These counts were read
+from ``make top`` runs made with the bound of b9a4f32, and the commit of
+those runs was not recorded. In those runs a list
 passed over, or a tie served out of list order, is therefore not flagged.
 Blocked entries of a time-based program that keep their place behind a
 chosen value (interface specification, Section 6.3) are given that value as
