@@ -83,9 +83,9 @@ c3b8998 and 22,051 from ``make synth UNIT=agt_egress`` on a49dee9 (section 7).
 About 30,000 cells route in an hour on the build machines, and 60,000 take
 18 GB of the 24 GB of the machine, so no single layout run may be larger than
 about 50,000 cells. Both figures come from ``make pnr`` runs before this
-release, whose units and commits were not recorded. ``make pnr`` therefore lays out the units one by one,
-each at the parameters that ``agt_top`` gives it at the reduced size. The
-units laid out whole are listed below.
+release, whose units and commits were not recorded. ``make pnr`` therefore
+lays out the units one by one, each at the parameters that ``agt_top`` gives
+it at the reduced size. The units laid out whole are listed below.
 
 ============== ================================== ==================================
 Unit           Parameters                         ``make pnr`` target
@@ -121,8 +121,8 @@ agt_csr        ``FLOWS=1024 CELLS=1024 TIERS=4``  49,832   8      by submodule
 agt_csr is just under the limit after synthesis, but a layout adds cells.
 In ``make pnr-agt_admit`` runs before this release agt_admit had 20,941
 cells after synthesis (c16ba7b) and 25,119 after the floorplan (2eb6f8a), so
-agt_csr is split as well. The four data banks of agt_cellbuf are one
-module at one set of parameters, so one layout serves all four.
+agt_csr is split as well. The four data banks of agt_cellbuf are one module
+at one set of parameters, so one layout serves all four.
 
 The split targets are listed below. Each cell count and slack is from ``make
 synth UNIT=<submodule> SYN_PARAMS=...`` with the parameters of its target,

@@ -197,8 +197,8 @@ wraparound, late-flow and corner cases, and ``sched_pacing``), 389 of 2,142
 in ``sched_pacing_mixed``, 2,825 of 3,420 in ``sched_pacing_overload`` and
 96% to 99.9% of the decisions of the fairness runs. These counts were read
 from ``make top`` runs made with the bound of b9a4f32, and the commit of
-those runs was not recorded. In those runs a list
-passed over, or a tie served out of list order, is therefore not flagged.
+those runs was not recorded. In those runs a list passed over, or a tie
+served out of list order, is therefore not flagged.
 Blocked entries of a time-based program that keep their place behind a
 chosen value (interface specification, Section 6.3) are given that value as
 their upper bound.
