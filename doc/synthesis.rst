@@ -1063,7 +1063,8 @@ seven iterations. The worst setup path of each at WC starts at an input port
 (``i_class_cfg`` into the admission accounts, ``i_fatal`` into the staging
 RAM write registers). The netlists of both runs equal the c3b8998 netlists
 of the simulation runs (section 8) apart from the source paths in their
-attributes, and ``make gate`` passes on both.
+attributes. How they were compared is not recorded, and no make target
+compares netlists. ``make gate`` passes on both.
 ``make pnr-agt_cellbuf_audit`` ran beside agt_ingress on 4 threads, in 58
 minutes with a peak of 8.8 GB, and detailed routing went from 4,597
 violations to 0 in four iterations. ``make pnr-agt_pace_shaper`` ran on 8

@@ -66,7 +66,7 @@ tools and calls it.
 | `make unit-NAME` | one unit testbench, every seed |
 | `make top` | the top-level suite of `dv/tb/tests.list`, where a test in `dv/tb/known_fail.list` is reported but does not fail the target |
 | `make coverage` | line, block and branch coverage and the bound cover points, merged over the runs |
-| `make formal` | the SymbiYosys tasks and their simulation twins |
+| `make formal` | the SymbiYosys tasks of `FORMAL_JOBS`, which are every task of the two `.sby` files but `class_free` (run by hand, expected to fail), and the two simulation twins |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, and `make mutant-M07` runs one row |
 | `make synth UNIT=NAME` | synthesis and timing of one unit on ASAP7, outside CI |
 | `make pnr`, `make pnr-NAME` | layout of every target of `PNR_UNITS`, or of one, then the sign-off check, outside CI |
@@ -328,7 +328,8 @@ path of each at WC starts at an input port (`i_class_cfg` into the admission
 accounts, `i_fatal` into the staging RAM write registers), within the port
 delays of the unit constraints. The netlists of both runs equal those of the
 `make gate` and `make gate-top` runs below (c3b8998) apart from the source
-paths in their attributes, and `make gate` passes on both.
+paths in their attributes. How they were compared is not recorded, and no
+make target compares netlists. `make gate` passes on both.
 `make pnr-agt_cellbuf_audit` ran beside agt_ingress on 4 threads, in 58
 minutes with a peak of 8.8 GB, and detailed routing went from 4,597
 violations to 0 in four iterations. `make pnr-agt_pace_shaper` ran on 8
@@ -378,6 +379,8 @@ reset in Icarus. Each run below was made by `make gate UNIT=<unit>` on the
 netlist of `make synth UNIT=<unit>` at the parameters of its `make pnr`
 target, and passed, with every checked control bit known after reset and
 the initialization sweep, where the unit has one, done within the window.
+The agt_tiers netlist is the exception. It was written by the synthesis
+step of `make pnr-agt_tiers` attempt 1 on b3b3e10, at the same parameters.
 
 | Unit | Parameters | Control bits checked | Cycles checked | Netlist commit |
 |---|---|---|---|---|
