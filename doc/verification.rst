@@ -41,6 +41,8 @@ hold tests          ``dv/tb/agt_tests_hold.svh``       lossless classes with eve
 class table writes  ``dv/tb/agt_tests_classchg.svh``   CLASS_CFG writes under traffic
 scheduling changes  ``dv/tb/agt_tests_sched2.svh``     tier weights, shaper rates and a pause of
                                                        paced flows changed under load
+equal keys          ``dv/tb/agt_tests_sched3.svh``     twelve lists of one CONSTANT key served in
+                                                       turns, and keys made equal by a write
 cell window         ``dv/tb/agt_window.svh``           random traffic that keeps the charged cells
                                                        within a window
 register map test   ``dv/tb/agt_tests_regs.svh``       the register map through the C header
@@ -534,6 +536,21 @@ sched2_pace_pause      default  eight flows paced at 2 Gb/s in a PACING class be
                                 pause and from 3,000 cycles after the release against the 99%
                                 target, no paced packet more than 256 cycles early, the tier rules
                                 of the scheduling model, no loss
+sched3_const_turns     reduced  three CONSTANT classes of one priority and one CONST_VALUE, twelve
+                                lists of three flows, the twelve made non-empty in one burst of
+                                64-byte packets, once with the classes paused and once running,
+                                then kept backlogged with 512 to 1,518 bytes. Strict turns over
+                                24,000 cycles after each burst: at most 11 departures of the other
+                                lists before, between and after the services of each list, counts
+                                within one of each other, at least 20 services per list. Every list
+                                served within 2,000 cycles of the burst under traffic, the tier
+                                rules of the scheduling model, no loss, in order
+sched3_const_write     reduced  the same twelve lists with class A on a CONST_VALUE that precedes
+                                that of the other two. Only A's four lists served, in turns, for
+                                8,000 cycles, then A's CONST_VALUE written with the others' value
+                                under backlog. At most 28 packets of A after the write before the
+                                first of the others, then strict turns over all twelve lists as in
+                                ``sched3_const_turns``, no loss, in order
 ====================== ======== ===================================================================
 
 The cover points of the tests are listed below. Each is reached by the named
@@ -689,6 +706,11 @@ sched2_weight_change flows 40 to 42 and 43 (B), tiers 0 and 1, 1,024-byte packet
 sched2_shaper_change flows 300 to 331, maximum rates 30, 50 and 20 Gb/s, minimum rates 20, 10 and
                      30 Gb/s
 sched2_pace_pause    paced flows 700 to 707, unpaced flows 800 to 815, a pause of 8,000 cycles
+sched3_const_turns   classes 0 to 2 at PRIO 4, CONST_VALUE 0x5A5A, flows 100 to 135 (list ``k``
+                     holds flows ``100 + 3k`` to ``102 + 3k``), the lists made non-empty from
+                     list 11 down to list 0
+sched3_const_write   classes 0 (A), 1 and 2 at PRIO 4, CONST_VALUE 0x1000 for A and 0x2000 for the
+                     others, flows 100 to 135 as in ``sched3_const_turns``
 ==================== =============================================================================
 
 The ranges that the other seeds draw from are listed below.
@@ -737,6 +759,13 @@ sched2_shaper_change the flows, each maximum rate (10 to 50 Gb/s)     each rate 
                      each different from the one before
 sched2_pace_pause    the first flow of each group, the pause (4,000   a backlog of the paced class due during
                      to 10,000 cycles)                                the pause
+sched3_const_turns   the three classes, PRIO, CONST_VALUE, the 36     twelve lists of one key made non-empty
+                     flows (4 to FLOWS - 1) and the order in which    by 12 one-beat packets sent back to back,
+                     the lists are made non-empty                     paused and running
+sched3_const_write   the three classes, PRIO, the value of the        class A ahead of the others on value,
+                     others, the distance of A's value before it (1   then all twelve lists on one key
+                     to 2^31 - 1, so the two may lie across the
+                     wrap), the 36 flows
 ==================== ================================================ ==========================================
 
 The sources follow from the flow ids in the scheduling tests (flow modulo 4).
@@ -1130,6 +1159,82 @@ accepted PRIO or RANK change of a class with traffic. The scoreboard checks
 data, order and loss as in every test, and the PIFO order assertion of the
 design runs throughout.
 
+Equal keys over many lists
+--------------------------
+
+Lists of one key take turns (Interface Specification, Section 6.1), and the
+rule check of the scheduling model does not follow that order (Agouti-TM
+Scheduling Verification, Section 1.2). The tie tests keep to four lists, and
+in the fairness runs, whose tag programs give no two lists one key, more
+than four lists may wait at almost every decision and the rule check flags
+no list that is passed over. The ``sched3_*`` tests check the turns of more
+than four lists of one key directly. Both run at the reduced size, where
+three classes of four tiers give twelve lists. The three classes share one
+priority and the CONSTANT program, every list holds three flows, and every
+flow is topped up to four packets every 64 cycles. The packets are 512 to
+1,518 bytes long, except for the 64-byte packets of the bursts. Each class
+has a reserve of 300 cells, which holds the 288 cells that its twelve flows
+can queue, so no packet is dropped.
+
+The bound that both tests check follows from Section 6 of the Interface
+Specification. Lists of one key are served in the order in which they
+entered the PIFO (Section 6.1). A chosen list that still holds a flow enters
+again in the slot of its decision unless another list waits, and a list
+waits only when more than one list needs to enter in a slot (Section 6.3).
+Once every list is in the PIFO and every chosen list still holds a flow, the
+chosen list therefore goes behind the other ``K - 1`` lists of its key, and
+the lists are served in strict turns. In a window of departures, at most
+``K - 1`` packets of the other lists of the key may leave before the first
+service of a list, between two of its services and after its last, and the
+service counts of the lists differ by one at most. ``K`` is 12, or 4 for
+class A alone in the first part of ``sched3_const_write``. Every list must
+also be served at least 20 times in each window, which fails a window that
+is too short or a block that stops.
+
+The bound rests on one premise that the specification does not state. A
+served flow must be listed again before its list has served its two other
+flows, which takes ``2K`` decisions, at least 8. Once the lead is full, a
+decision of 512 bytes or more takes 17 cycles or more, so that is over 100
+cycles, against the 64 cycles that the rule check allows for a continuation
+(``cont_max``). A list that ran dry would enter again behind the others and
+show as a gap above the bound.
+
+``sched3_const_turns`` makes the twelve lists non-empty at once, twice. The
+first packet of the first flow of every list is 64 bytes, and the twelve are
+sent back to back, so they are merged one a cycle and the lists become
+non-empty two a slot. That is faster than the PIFO takes lists in, so more
+than four can wait (Section 6.3). The first burst comes with the three
+classes paused, so every list has entered when the pause ends, and the turns
+are checked from the release over 24,000 cycles. The second comes on the
+drained block with the classes running, so decisions are made while lists
+wait. The specification gives no order among waiting lists of one key, and
+no bound on how long a list beyond the first four waits when its key is not
+earlier. The waiting lists still drain. While no list runs dry, a list
+starts to wait only when another enters in its place, and one enters in
+every slot without a decision. At 512 bytes or more, once the 64-byte
+packets have left, at most one slot in eight carries a decision, so every
+list has entered within a few tens of cycles. The test requires every list
+to be served within 2,000 cycles of the burst and checks the turns over the
+24,000 cycles after that. The tier rules of the scheduling model are checked
+over the whole record.
+
+``sched3_const_write`` reaches one key by a write. Class A has a CONST_VALUE
+that precedes the value of the other two classes in serial order, and the
+twelve lists are loaded while the classes are paused. For the 8,000 cycles
+after the release no packet of the other classes may leave, and the four
+lists of A must take turns. CONST_VALUE of A is then written with the value
+of the others while every list is backlogged, and the traffic runs for
+24,000 cycles more. A flow is ranked with the CONST_VALUE read when it is
+ranked (Section 6.3), so after the write each flow of A holds at most one
+rank of the old value, 12 in all. At most 16 decisions wait for their first
+beat at any time (Section 6.2). At most 28 packets of A may therefore start
+after the write before the first packet of the other classes. The lists of
+the other classes entered the PIFO at the load, and the lists of A enter
+again behind them as their old ranks run out, so from that first packet all
+twelve lists hold one key and the turns are checked with ``K`` = 12. A
+block that gave the waiting entries of A the new value at once would also
+pass, so the test does not show which of the two the block does.
+
 Running
 =======
 
@@ -1194,7 +1299,8 @@ unit-tiers       1, 7, 42, 1234 4 of 4 no check count, 11,383 / 11,422 / 11,321 
 
 ``sched2_weight_change``, ``sched2_shaper_change`` and ``sched2_pace_pause``
 were added after these runs and have not been run. Only a lint pass of the
-testbench with them has been made.
+testbench with them has been made. The same holds for ``sched3_const_turns``
+and ``sched3_const_write``, which were added later still.
 
 The top-level suite ran 167 runs of 105 tests, and every run passed. The
 runs are listed below with the check count of the SUMMARY line of each log.
