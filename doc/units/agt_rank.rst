@@ -406,8 +406,11 @@ The model records ``V`` of every cycle since reset and computes each start
 tag in its lookup cycle by the rule of the interface specification, Section
 "Virtual time". The lookup cycle is the cycle after the accept, or the one
 after that when the request ahead was of the same flow, and the testbench
-checks in every cycle that the unit looks up exactly then. ``i_now`` starts
-between 100,000 and 150,000 cycles below 2^32, so it wraps during the run.
+checks in every cycle that the unit looks up exactly then. The program and
+``CONST_VALUE`` are taken in the cycle after the lookup, as the tag stage
+reads them, and the start tag, finish tag and value are redone when they
+changed in between. ``i_now`` starts between 100,000 and 150,000 cycles below
+2^32, so it wraps during the run.
 
 ==================================== ====================================================
 Test                                 Checks
@@ -475,6 +478,23 @@ program change                       a flow of an ARRIVAL class ranked three tim
                                      flow's start tag and that of a fresh flow lie in
                                      ``[V - 2^31, V + 2^30)``, and the fresh flow's is
                                      not after the first flow's in serial order
+program change at the tag stage      a class table change seen first by the tag stage
+                                     of a request, from START_TAG to ARRIVAL, ARRIVAL to
+                                     START_TAG, FINISH_TAG to CONSTANT and PACING to
+                                     FINISH_TAG, with the flow's record ahead of ``V``.
+                                     The class is idle in the lookup cycle, and the flow
+                                     is ranked under the new program, start tag and
+                                     record included. Two more changes are made one
+                                     cycle earlier and are seen by the lookup
+time program across a wrap           decisions taken under START_TAG start after the
+                                     class changed to ARRIVAL, so ``V`` crosses a lap
+                                     boundary and a multiple of 2^32 while two flows
+                                     are ranked back to back with same-flow stalls.
+                                     Every record must follow the ``V`` of its lookup,
+                                     a record one lap ahead of ``V`` must stay valid
+                                     for a scrubber period, and after a change back to
+                                     START_TAG the flow starts at ``F_prev`` in
+                                     ``[V, V + 2^30)``, not before a fresh flow at ``V``
 scrubber under full load             every record three laps stale, then requests in
                                      every cycle: every flow is visited within
                                      2^SCRUB_W cycles and stale records are marked

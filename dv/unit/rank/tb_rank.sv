@@ -266,6 +266,28 @@ module tb_rank;
     return fvalid[flow] && (fext[flow] > v) && (class_cfg[cls].prog inside {RANK_START_TAG, RANK_FINISH_TAG});
   endfunction
 
+  // Lookup waiting for its tag stage
+  typedef struct {
+    bit          valid;
+    longint      look;
+    longint      seq;
+    int unsigned flow;
+    int unsigned cls;
+    rank_req_t   req;
+    longint      span;
+    bit          had_prev;
+    longint      f_prev;
+    longint      v_used;
+    bit          has_alt;
+    longint      v_alt;
+    longint      start;
+    longint      finish;
+    longint      value;
+  } tag_look_t;
+
+  tag_look_t   tag_look;
+  int unsigned tag_refits;
+
   // One lookup: S = max(F_prev, V) under a tag program and V under the
   // others, F = S + L x inv_weight
   function automatic void model_look(input look_t l);
@@ -318,6 +340,62 @@ module tb_rank;
     if (tag_prog(l.cls) && (value >= (64'd1 << 32))) begin
       wraps_seen++;
     end
+
+    tag_look.valid    = 1'b1;
+    tag_look.look     = l.look;
+    tag_look.seq      = l.seq;
+    tag_look.flow     = flow;
+    tag_look.cls      = l.cls;
+    tag_look.req      = l.req;
+    tag_look.span     = longint'(l.req.len) * longint'(l.weight);
+    tag_look.had_prev = outcome.had_prev;
+    tag_look.f_prev   = outcome.f_prev;
+    tag_look.v_used   = outcome.v_used;
+    tag_look.has_alt  = l.has_alt;
+    tag_look.v_alt    = l.has_alt ? v_at(l.look - l.alt_back, l.cls) : outcome.v_used;
+    tag_look.start    = start;
+    tag_look.finish   = finish;
+    tag_look.value    = value;
+  endfunction
+
+  // Tag stage, one cycle after the lookup. The program and CONST_VALUE are
+  // read here, so a class table write that takes effect in this cycle
+  // ranks the flow under the new program. The lookup's result is redone
+  // with them when they differ.
+  function automatic void model_tag();
+    tag_look_t   t;
+    rank_prog_e  prog;
+    bit          use_prev;
+    longint      start;
+    longint      finish;
+    longint      value;
+    int          index;
+    t              = tag_look;
+    tag_look.valid = 1'b0;
+    prog           = class_cfg[t.cls].prog;
+    use_prev       = t.had_prev && (prog inside {RANK_START_TAG, RANK_FINISH_TAG});
+    start          = (use_prev && (t.f_prev > t.v_used)) ? t.f_prev : t.v_used;
+    finish         = start + t.span;
+    unique case (prog)
+      RANK_START_TAG:  value = start;
+      RANK_FINISH_TAG: value = finish;
+      RANK_ARRIVAL:    value = longint'(t.req.arrival);
+      RANK_PACING:     value = longint'(t.req.eligible);
+      default:         value = longint'(class_cfg[t.cls].const_value);
+    endcase
+    if ((start == t.start) && (finish == t.finish) && (value == t.value)) return;
+
+    tag_refits++;
+    if (fvalid[t.flow] && (fext[t.flow] == t.finish)) fext[t.flow] = finish;
+    index = int'(t.seq - exp_popped);
+    if ((index < 0) || (index >= expq.size()) || (expq[index].flow != FLOW_W'(t.flow))) begin
+      $fatal(1, "FAIL: testbench tag stage of flow %0d has no queued append", t.flow);
+    end
+    expq[index].value = value[31:0];
+    exp_ext_q[index]  = value;
+    outcome.start     = start;
+    outcome.alt_start = (use_prev && (t.f_prev > t.v_alt)) ? t.f_prev : t.v_alt;
+    if (outcome_q.size() != 0) outcome_q[$] = outcome;
   endfunction
 
   // Weight writes, kept to find the weight in force at a decision. A write
@@ -471,7 +549,8 @@ module tb_rank;
     bit model_look_now;
     bit dut_look_now;
     if (!rst_n) begin
-      in_reset = 1'b1;
+      in_reset       = 1'b1;
+      tag_look.valid = 1'b0;
     end else begin
       if (in_reset) reset_cycle = cycle;
       in_reset = 1'b0;
@@ -492,6 +571,7 @@ module tb_rank;
       if ((look_q.size() != 0) && (look_q[0].look < cycle)) begin
         $fatal(1, "FAIL: testbench lookup of cycle %0d missed", look_q[0].look);
       end
+      if (tag_look.valid && (tag_look.look == cycle - 1)) model_tag();
       if (model_look_now) model_look(look_q.pop_front());
     end
   end
@@ -1779,6 +1859,237 @@ module tb_rank;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed: program change at the tag stage of a request
+  // ---------------------------------------------------------------------------
+  // A CLASS_CFG write executed in the lookup cycle of a request finds the
+  // class idle and takes effect in the tag stage, where the program is read,
+  // so the request is ranked under the new program, start tag included. A
+  // write executed in the accept cycle is seen by the lookup as well. The
+  // flow's record is ahead of V, so the two programs give different start
+  // tags when one is a tag program.
+  localparam int unsigned EDGE_CLASS = 2;
+  localparam int unsigned EDGE_TIER = 6;
+  localparam int unsigned EDGE_LEN = 9000;
+  localparam int unsigned EDGE_WEIGHT = 1000;
+
+  int unsigned edge_cases;
+
+  task automatic edge_case(input rank_prog_e from_prog, input rank_prog_e to_prog,
+                           input bit in_tag_stage);
+    longint      f_prev;
+    longint      v_class;
+    longint      expect_start;
+    int unsigned refits_before;
+
+    class_cfg[EDGE_CLASS].prog = from_prog;
+    idle(2);
+    send_req(make_req(FLOW_X, EDGE_LEN));
+    drain_outputs();
+    pop_all_inflight();
+    idle(4);
+    if (!fvalid[FLOW_X] || (fext[FLOW_X] <= vext[EDGE_CLASS])) begin
+      $fatal(1, "FAIL: program edge case has no record ahead of V");
+    end
+    f_prev        = fext[FLOW_X];
+    v_class       = vext[EDGE_CLASS];
+    refits_before = tag_refits;
+
+    // The request is taken, and this is its lookup cycle
+    send_req(make_req(FLOW_X, 100));
+    if (!dut.look_valid_r || (dut.look_req_r.flow != FLOW_W'(FLOW_X))) begin
+      $fatal(1, "FAIL: program edge case missed the lookup cycle");
+    end
+    if (in_tag_stage) begin
+      if (class_busy[EDGE_CLASS]) $fatal(1, "FAIL: class busy in the lookup cycle");
+      @(negedge clk);
+      if (!dut.tag_valid_r || (32'(dut.tag_flow_r) != FLOW_X)) begin
+        $fatal(1, "FAIL: program edge case missed the tag stage");
+      end
+    end
+    class_cfg[EDGE_CLASS].prog = to_prog;
+    drain_outputs();
+
+    expect_start = (to_prog inside {RANK_START_TAG, RANK_FINISH_TAG}) ? f_prev : v_class;
+    if ((outcome.start != expect_start) || (fext[FLOW_X] != expect_start + 100 * EDGE_WEIGHT)) begin
+      case_fail($sformatf("program edge %s to %s: model start %0h, record %0h, expected start %0h",
+                          from_prog.name(), to_prog.name(), outcome.start, fext[FLOW_X],
+                          expect_start));
+    end
+    if (in_tag_stage && (tag_refits == refits_before)) begin
+      $fatal(1, "FAIL: program edge case %s to %s not seen only by the tag stage",
+             from_prog.name(), to_prog.name());
+    end
+    if (!in_tag_stage && (tag_refits != refits_before)) begin
+      $fatal(1, "FAIL: program edge case %s to %s not seen by the lookup", from_prog.name(),
+             to_prog.name());
+    end
+    idle(2);
+    check_record(FLOW_X);
+    pop_all_inflight();
+    edge_cases++;
+  endtask
+
+  task automatic test_program_edge();
+    rank_prog_e old_prog;
+    old_prog   = class_cfg[EDGE_CLASS].prog;
+    edge_cases = 0;
+    set_flow(FLOW_X, EDGE_CLASS, EDGE_TIER);
+    set_weight(EDGE_CLASS * MAX_TIERS + EDGE_TIER, EDGE_WEIGHT);
+    edge_case(RANK_START_TAG, RANK_ARRIVAL, 1'b1);
+    edge_case(RANK_ARRIVAL, RANK_START_TAG, 1'b1);
+    edge_case(RANK_FINISH_TAG, RANK_CONSTANT, 1'b1);
+    edge_case(RANK_PACING, RANK_FINISH_TAG, 1'b1);
+    edge_case(RANK_START_TAG, RANK_ARRIVAL, 1'b0);
+    edge_case(RANK_ARRIVAL, RANK_FINISH_TAG, 1'b0);
+    $display("program edge: %0d cases, %0d ranked under a program the lookup did not see",
+             edge_cases, tag_refits);
+    class_cfg[EDGE_CLASS].prog = old_prog;
+    set_weight(EDGE_CLASS * MAX_TIERS + EDGE_TIER, 1);
+    checks += edge_cases;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed: a time program while V moves across a wrap
+  // ---------------------------------------------------------------------------
+  // Decisions taken under START_TAG start after the class changed to
+  // ARRIVAL, so V moves, crosses a multiple of 2^32 and a lap boundary while
+  // two flows of the class are ranked back to back with same-flow stalls.
+  // Their records must follow V of each lookup, through the forwarding path,
+  // and the scrubber must leave them alone while V then stands still. After
+  // a change back to START_TAG the first flow starts at F_prev, in
+  // [V, V + 2^30) and not before a fresh flow at V in serial order.
+  localparam int unsigned WRAP_CLASS = 2;
+  localparam int unsigned WRAP_TIER_A = 1;
+  localparam int unsigned WRAP_TIER_B = 2;
+  localparam int unsigned WRAP_DECISIONS = 12;
+  localparam int unsigned WRAP_REQS = 40;
+
+  task automatic wrap_starts(input int unsigned count);
+    for (int unsigned i = 0; i < count; i++) begin
+      idle(2 + rnd(6));
+      send_refund(1'b0);
+      idle(rnd(3));
+      send_start();
+    end
+  endtask
+
+  task automatic test_nontag_wrap();
+    rank_prog_e  old_prog;
+    longint      target;
+    longint      first_v;
+    longint      lap_before;
+    longint      v_class;
+    longint      ahead_value;
+    longint      fresh_value;
+    int unsigned stalls_before;
+    int unsigned last;
+    entry_t      e;
+    old_prog = class_cfg[WRAP_CLASS].prog;
+    set_flow(FLOW_HAZ_A, WRAP_CLASS, WRAP_TIER_A);
+    set_flow(FLOW_HAZ_B, WRAP_CLASS, WRAP_TIER_B);
+    set_flow(FLOW_Y, WRAP_CLASS, WRAP_TIER_B);
+    set_weight(WRAP_CLASS * MAX_TIERS + WRAP_TIER_A, 60000);
+    set_weight(WRAP_CLASS * MAX_TIERS + WRAP_TIER_B, 30000);
+
+    // V of the class to half a lap before a multiple of 2^32
+    class_cfg[WRAP_CLASS].prog = RANK_START_TAG;
+    idle(2);
+    target = ((vext[WRAP_CLASS] >> 32) + 1) * (64'd1 << 32) - LAP / 2 - 400000;
+    while (vext[WRAP_CLASS] < target) begin
+      push_vtime(WRAP_CLASS, (target - vext[WRAP_CLASS] > LAP - 1) ? vext[WRAP_CLASS] + LAP - 1
+                                                                   : target);
+    end
+
+    // Decisions under START_TAG, the last ones past the wrap
+    first_v = vext[WRAP_CLASS];
+    for (int unsigned i = 0; i < WRAP_DECISIONS; i++) begin
+      e.flow  = FLOW_PUSHER;
+      e.list  = WRAP_CLASS * MAX_TIERS + 6;
+      e.len   = 0;
+      e.value = first_v + 1000 + 50000 * i;
+      if (i >= WRAP_DECISIONS / 2) e.value += LAP / 8 * (i - WRAP_DECISIONS / 2 + 1);
+      drive_pop(e);
+      @(negedge clk);
+      pop_valid = 1'b0;
+    end
+    if (decided_q[$].start < ((first_v >> 32) + 1) * (64'd1 << 32)) begin
+      $fatal(1, "FAIL: wrap case decisions end before the wrap");
+    end
+    idle(4);
+    class_cfg[WRAP_CLASS].prog = RANK_ARRIVAL;
+    idle(2);
+
+    // Requests while those packets start
+    stalls_before = stalls_seen;
+    lap_before    = vext[WRAP_CLASS] / LAP;
+    fork
+      wrap_starts(WRAP_DECISIONS);
+      begin
+        for (int unsigned i = 0; i < WRAP_REQS; i++) begin
+          send_req(make_req((i % 4 < 2) ? FLOW_HAZ_A : FLOW_HAZ_B, 1000 + rnd(15000)));
+          if (rnd(4) == 0) idle(1 + rnd(3));
+        end
+      end
+    join
+    drain_outputs();
+    pop_all_inflight();
+    idle(4);
+    if (stalls_seen == stalls_before) $fatal(1, "FAIL: wrap case never stalled");
+    if (vext[WRAP_CLASS] / LAP == lap_before) $fatal(1, "FAIL: wrap case V kept its lap");
+    if (vext[WRAP_CLASS] < ((first_v >> 32) + 1) * (64'd1 << 32)) begin
+      $fatal(1, "FAIL: wrap case V did not wrap");
+    end
+    $display("time program wrap: V %0h to %0h, %0d stalls, records %0h and %0h",
+             first_v, vext[WRAP_CLASS], stalls_seen - stalls_before, fext[FLOW_HAZ_A],
+             fext[FLOW_HAZ_B]);
+    check_record(FLOW_HAZ_A);
+    check_record(FLOW_HAZ_B);
+
+    // Records ahead of the final V, the first one in the next lap
+    send_req(make_req(FLOW_HAZ_A, 16000));
+    send_req(make_req(FLOW_HAZ_A, 16000));
+    send_req(make_req(FLOW_HAZ_B, 2000));
+    drain_outputs();
+    pop_all_inflight();
+    if ((fext[FLOW_HAZ_A] / LAP) == (vext[WRAP_CLASS] / LAP)) begin
+      $fatal(1, "FAIL: wrap case record %0h in the lap of V %0h", fext[FLOW_HAZ_A],
+             vext[WRAP_CLASS]);
+    end
+
+    // V stands still for a whole scrubber period
+    idle(2 ** SCRUB_W + 64);
+    check_record(FLOW_HAZ_A);
+    check_record(FLOW_HAZ_B);
+
+    // Back to START_TAG
+    class_cfg[WRAP_CLASS].prog = RANK_START_TAG;
+    idle(2);
+    v_class = vext[WRAP_CLASS];
+    send_req(make_req(FLOW_HAZ_A, 64));
+    drain_outputs();
+    last        = inflight.size() - 1;
+    ahead_value = inflight[last].value;
+    send_req(make_req(FLOW_Y, 64));
+    drain_outputs();
+    last        = inflight.size() - 1;
+    fresh_value = inflight[last].value;
+    $display("time program wrap: V %0h, start tags %0h and %0h", v_class, ahead_value, fresh_value);
+    if ((ahead_value < v_class) || (ahead_value >= v_class + LAP)) begin
+      case_fail($sformatf("time program wrap: start tag %0h outside [V, V + 2^30) of V %0h",
+                          ahead_value, v_class));
+    end
+    if (serial_lt(ahead_value[31:0], fresh_value[31:0])) begin
+      case_fail($sformatf("time program wrap: start tag %0h serially before the fresh flow's %0h",
+                          ahead_value[31:0], fresh_value[31:0]));
+    end
+    checks++;
+    pop_all_inflight();
+    class_cfg[WRAP_CLASS].prog = old_prog;
+    set_weight(WRAP_CLASS * MAX_TIERS + WRAP_TIER_A, 1);
+    set_weight(WRAP_CLASS * MAX_TIERS + WRAP_TIER_B, 1);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Directed: scrubber period under back-to-back requests
   // ---------------------------------------------------------------------------
   // Every record is made two laps stale, then requests of four flows come in
@@ -1963,6 +2274,7 @@ module tb_rank;
     taken_class = '0;
     wraps_seen  = 0;
     case_fails = 0;
+    tag_refits  = 0;
     scrub_watch = 1'b0;
     stalls_seen = 0;
     bp_enable   = 1'b0;
@@ -2046,6 +2358,8 @@ module tb_rank;
     test_history_reset();
     test_class_change();
     test_program_change();
+    test_program_edge();
+    test_nontag_wrap();
     test_scrub_period();
     test_hold_output();
     test_init_first();
