@@ -248,5 +248,5 @@ Nine faults found after the reviews are listed below.
    * - R32
      - Under ARRIVAL, PACING and CONSTANT the class's V stands still, but each append started at F_prev and added ``L x INV_WEIGHT`` to it, so the records of busy flows ran laps ahead of V. After a change to START_TAG such a flow's start tag was F_prev modulo 2^32, which a serial compare can put before V: three appends of 16,383 bytes at INV_WEIGHT 65,535 gave 0xBFFC4003 against V of 0 (unit-rank program change case before the fix). The flow was served ahead of the flows at V, and V did not move when it started, until its tags wrapped.
      - medium
-     - The start tag is F_prev only under a tag program, read with the value in the tag stage, and V under the others, so every record stays within one ``L x INV_WEIGHT`` of V while V stands still.
+     - The start tag is F_prev only under a tag program, with the program read in the tag stage, and V under the others, so every record stays within one ``L x INV_WEIGHT`` of V while V stands still.
      - unit-rank (program change: three ranks near 2^30 under ARRIVAL, then START_TAG; the start tags of the flow and of a fresh flow in ``[V - 2^31, V + 2^30)`` and in serial order), the unit-rank model in every append

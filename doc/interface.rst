@@ -358,10 +358,10 @@ CONSTANT    4    CONST_VALUE[c]
 INV_WEIGHT`` is stored as the new ``F_prev`` when the packet is ranked.
 ``max`` is taken in serial order. Tags are computed for every program, so a
 class can change program at any time. Under ARRIVAL, PACING and CONSTANT
-``S`` is ``V[c]`` itself: ``V[c]`` stands still there (below), so each
-``F_prev`` stays within one ``L x INV_WEIGHT`` of it, and a class that
-changes to a tag program finds its flows' tags in the range of Section
-"Virtual time".
+``S`` is ``V[c]`` itself. Packets chosen under these programs do not move
+``V[c]`` (below), so each ``F_prev`` stays within one ``L x INV_WEIGHT`` of
+it, and a class that changes to a tag program finds its flows' tags in the
+range of Section "Virtual time".
 
 Virtual time
 ------------

@@ -15,7 +15,8 @@ of weighted fair queueing (Tiered-Service Fair Queueing thesis, Section 3.3,
 equations 3.8 and 3.9), with the virtual time taken as the start tag of the
 packet last sent in the class, as it stood in the head packet's time cycle::
 
-   S = max(F_prev, V[c])            (serial order)
+   S = max(F_prev, V[c])            (serial order, START_TAG and FINISH_TAG)
+   S = V[c]                         (ARRIVAL, PACING and CONSTANT)
    F = S + L x INV_WEIGHT[c][t]
 
 ``F`` is stored as the flow's new ``F_prev`` at every append, whatever the
