@@ -41,6 +41,7 @@ hold tests          ``dv/tb/agt_tests_hold.svh``       lossless classes with eve
 class table writes  ``dv/tb/agt_tests_classchg.svh``   CLASS_CFG writes under traffic
 scheduling changes  ``dv/tb/agt_tests_sched2.svh``     tier weights, shaper rates and a pause of
                                                        paced flows changed under load
+program changes     ``dv/tb/agt_tests_sched3.svh``     rank program of a class changed under load
 cell window         ``dv/tb/agt_window.svh``           random traffic that keeps the charged cells
                                                        within a window
 register map test   ``dv/tb/agt_tests_regs.svh``       the register map through the C header
@@ -534,6 +535,38 @@ sched2_pace_pause      default  eight flows paced at 2 Gb/s in a PACING class be
                                 pause and from 3,000 cycles after the release against the 99%
                                 target, no paced packet more than 256 cycles early, the tier rules
                                 of the scheduling model, no loss
+sched3_prog_round      reduced  class 3 runs START_TAG, then FINISH_TAG, ARRIVAL, CONSTANT and
+                                PACING in turn with START_TAG again after each, between a shaped
+                                class above and a backlogged class below. Each phase loads four
+                                lists behind a pause. Writes of another program with ENABLE set
+                                and clear end in PSLVERR while the backlog waits, CLASS_CFG reads
+                                back unchanged with BUSY set. The firmware sequence then changes
+                                the program, a packet sent while ENABLE is clear is dropped with
+                                error 3, and the next load follows the accepted write at once. The
+                                departure order of every tag and CONSTANT phase equals the ideal
+                                tiered order from the V and F_prev that the earlier phases left,
+                                the tier rules of the scheduling model hold over the whole record
+                                with each program from its write on, no loss, in order
+sched3_prog_finish     reduced  the same steps with FINISH_TAG and START_TAG in turn over lists of
+                                inverse weights 16 to 256, so that each change finds records both
+                                ahead of V and behind it
+sched3_prog_stalled    default  class 3 under ARRIVAL, later CONSTANT, shaped to 10 to 15 Gb/s with
+                                3 to 7 packets of 8,192 to 9,216 bytes in each of four flows of
+                                inverse weight 0xFFFF, so that V stands still while the backlog
+                                leaves slowly. Writes of the next program are refused under the
+                                backlog with ENABLE set and clear, ENABLE is cleared under it, and
+                                the change to START_TAG, later FINISH_TAG, is made once the class
+                                is idle. The four flows and two fresh ones then leave in the ideal
+                                order, which holds each record one span ahead of V, the tier rules
+                                hold, no loss, in order
+sched3_prog_race       reduced  a write of START_TAG to the idle ARRIVAL class in 14 rounds, from
+                                80 cycles before a packet of flow P to 600 cycles after it. A write
+                                done before P's last beat is accepted. After an accepted write P
+                                is ranked under START_TAG and the round leaves in the ideal order,
+                                P's packet behind the lower tags of flows Q1 and Q2. After a
+                                refused one P's packet leaves first, as under ARRIVAL. Both
+                                outcomes and an acceptance during P's arrival are reached, the
+                                class goes back to ARRIVAL while idle, the tier rules hold, no loss
 ====================== ======== ===================================================================
 
 The cover points of the tests are listed below. Each is reached by the named
@@ -559,6 +592,9 @@ pool or MTU write refused for a lossless class           hold_tiny_pools_mtu
 new PRIO refused while the class is busy                 hold_tiny_pools_mtu, class_cfg_traffic
 CLASS_CFG write under traffic, any cycle                 class_cfg_traffic
 priority clash with a class in use, under traffic        class_cfg_traffic
+rank program changed in every direction under load       sched3_prog_round, sched3_prog_finish
+program write refused under a long backlog, V standing   sched3_prog_stalled
+program write against the ranking of a flow              sched3_prog_race
 every error code 1 to 9 on every source                  errors
 reset in mid-frame on source and MAC ports               reset, reset_first_cycle
 transfer requested on every port in every reset cycle    reset, reset_first_cycle
@@ -650,6 +686,30 @@ decision is therefore made, and because the head packet has 16 beats or more
 it spends the lead. The test expects that decision to be the flow's head
 packet and to see it sent.
 
+The ``sched3_prog`` tests change the program of class 3 only when the
+Interface Specification lets the write through (Section "Eligibility and order
+of choice") and check the refusal otherwise. A change keeps ``V`` and every
+``F_prev``, so each order check starts the ideal tiered order from the values
+that the phases before it left (``ideal_order()`` with its carry argument).
+Under ARRIVAL, PACING and CONSTANT the start tag is ``V`` itself, so the order
+after a change back to a tag program does not depend on how many packets left
+in between. The ideal order is exact here because every list of class 3 holds
+two flows with equal records, its packets have 16 beats or more and classes 1
+and 5 keep the wire busy, so a continuation is listed again before the next
+decision. ARRIVAL and PACING phases are left to the rule check, because the
+block ranks by the merge cycle, which the ports show only to within 48 cycles.
+The rule check is replayed with each accepted program from the cycle of its
+write. A cleared maximum rate of class 3 is replayed ``lead_max`` plus
+``rate_lag`` cycles after its write, because the model keeps no cycles for a
+maximum rate.
+
+An accepted CLASS_CFG write takes effect in the next cycle, and a flow whose
+program is read after it is ranked under the new one. Every load of
+``sched3_prog_round`` and ``sched3_prog_finish`` therefore follows the
+accepted write at once and is checked from its first packet, with no time to
+settle. ``sched3_prog_race`` checks the same bound at its edge, where the
+write meets the ranking of P's packet.
+
 Seeds of the directed tests
 ---------------------------
 
@@ -689,6 +749,17 @@ sched2_weight_change flows 40 to 42 and 43 (B), tiers 0 and 1, 1,024-byte packet
 sched2_shaper_change flows 300 to 331, maximum rates 30, 50 and 20 Gb/s, minimum rates 20, 10 and
                      30 Gb/s
 sched2_pace_pause    paced flows 700 to 707, unpaced flows 800 to 815, a pause of 8,000 cycles
+sched3_prog_round    FINISH_TAG, ARRIVAL, CONSTANT and PACING in that order, flows 40 to 47 in
+                     pairs in tiers 0 to 3 (inverse weights 64, 128, 256 and 64), lengths of
+                     1,024, 1,536, 2,048 and 1,280 bytes by list, 2 + (3 x phase + 2 x list)
+                     mod 5 packets a flow
+sched3_prog_finish   the flows, tiers, lengths and counts of sched3_prog_round, inverse weights
+                     16, 64, 256 and 64
+sched3_prog_stalled  X flows 60 to 63 in tiers 0 and 1 with 3, 5, 4 and 6 packets of 9,216
+                     bytes, Y flows 64 and 65 in tier 2 with 4,096 bytes, 10 Gb/s
+sched3_prog_race     P flow 103 in tier 1 (inverse weight 160), Q flows 40 and 41 in tier 0
+                     (64), writes started 80 cycles before P's packet, 600 after it, and from 30
+                     before to 102 after in steps of 12
 ==================== =============================================================================
 
 The ranges that the other seeds draw from are listed below.
@@ -737,6 +808,19 @@ sched2_shaper_change the flows, each maximum rate (10 to 50 Gb/s)     each rate 
                      each different from the one before
 sched2_pace_pause    the first flow of each group, the pause (4,000   a backlog of the paced class due during
                      to 10,000 cycles)                                the pause
+sched3_prog_round    the order of the other programs, the flows, the  every change made after a backlog behind
+                     tier of each list, inverse weights (16 to 256),  a pause, a fourth list with no record
+                     per phase the length of each list (1,024 to      from the second phase
+                     2,048 bytes) and its count (2 to 6)
+sched3_prog_finish   as sched3_prog_round                             as sched3_prog_round
+sched3_prog_stalled  the six flows, the three tiers, the X length     X packets leaving at the shaped rate
+                     (8,192 to 9,216 bytes), the Y length (2,048 to   with five or more queued at the
+                     4,096 bytes), the packets per X flow (3 to 7),   refusals, and X records one span ahead
+                     the rate (10 to 15 Gb/s)                         of V at each tag phase
+sched3_prog_race     P on source 3, Q1 and Q2, the two tiers, Q's     writes before P's packet, during its
+                     inverse weight (16 to 128) and P's (more than    arrival and long after it
+                     two and less than five times it), one shift of 0
+                     to 11 cycles for the offsets from 30 to 102
 ==================== ================================================ ==========================================
 
 The sources follow from the flow ids in the scheduling tests (flow modulo 4).
@@ -1195,6 +1279,15 @@ unit-tiers       1, 7, 42, 1234 4 of 4 no check count, 11,383 / 11,422 / 11,321 
 ``sched2_weight_change``, ``sched2_shaper_change`` and ``sched2_pace_pause``
 were added after these runs and have not been run. Only a lint pass of the
 testbench with them has been made.
+
+``sched3_prog_round``, ``sched3_prog_finish``, ``sched3_prog_stalled`` and
+``sched3_prog_race`` were added later still and have not been run either. The
+testbench with them passed the Verilator lint of the top level with the
+warning kinds it had before, and slang reported only the error it reported
+before, in ``agt_tests_regs.svh``. The scheduling model gained a carried ideal
+order and the PACING value of an unpaced flow with them, and ``make
+unit-sched_model`` on that tree printed PASS with 175 checks on seeds 1, 7
+and 42.
 
 The top-level suite ran 167 runs of 105 tests, and every run passed. The
 runs are listed below with the check count of the SUMMARY line of each log.

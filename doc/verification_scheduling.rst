@@ -68,6 +68,14 @@ flows of one packet length, because the block's continuation latency is then
 hidden behind the other flows of the list. Flows must start with ``F_prev``
 at or behind ``V``, as after reset.
 
+With its carry argument set, ``ideal_order()`` starts from the ``V`` and
+``F_prev`` that the previous call left instead of from reset, as a class does
+after a program change, and ``ideal_v_of()`` and ``ideal_fprev_of()`` return
+them. The packets of the call must then arrive after those of the previous
+call have all left, so that ``V`` stands still while they are ranked. A flow
+may then start ahead of ``V``, and ``ideal_v_binds`` still counts the
+continuations that found ``V`` past their ``F_prev``.
+
 The rule check (``arrive()``, ``pause()``, ``depart()``) replays the observed
 traffic and decides, for each departure, whether the choice was legal at the
 moment it was made. The exact cycle of a decision and of a list append is
@@ -107,8 +115,10 @@ to the wheel release window around its head packet's due cycle when it is
 paced. The due cycles come from the port events by the rule of the pacing
 measurement below, and the PACING program's value lies between the due
 cycle and ``merge_max`` cycles after it, because the block takes the merge
-cycle as the arrival. A continuation whose packet was queued before the
-decision keeps its exact place among the continuations of its list.
+cycle as the arrival. An unpaced flow is due at its arrival, so under PACING
+its value is taken as under ARRIVAL. A continuation whose packet was queued
+before the decision keeps its exact place among the continuations of its
+list.
 
 Start tags are carried as ranges. A flow is taken to be ranked two cycles
 before its append, so its ranking window is the append window moved two
@@ -573,7 +583,9 @@ Measurements        targets hit exactly and missed by one, window edges, pacing 
                     finish tags broken by list
 Ideal order         START_TAG, FINISH_TAG, ARRIVAL, CONSTANT and PRIO orders of three flows
                     worked by hand, with equal tags in list order and equal constants in
-                    turn, and an order and its start tags across 2^32
+                    turn, an order and its start tags across 2^32, and START_TAG, ARRIVAL
+                    and START_TAG again, each carried from the ``V`` and ``F_prev`` of the
+                    call before
 Timed run           a flow ranked between a decision and its first beat starts at the V
                     before it, and one ranked after it at the new V. Equal tags of two
                     lists in list order, equal constants in entry order
@@ -585,7 +597,8 @@ Rule check          hand sequences for each error kind and their legal twins (eq
                     paused class of a higher PRIO holds a list (allowed), and a class of
                     a higher PRIO passed over while a minimum rate is in force (not
                     judged), within ``rate_lag`` of its clearing (not judged), after it
-                    (an error) and after a clearing with no cycles (not judged)
+                    (an error) and after a clearing with no cycles (not judged), and
+                    unpaced flows under PACING ranked by arrival and out of it
 Scenarios           every scenario run on a cycle-stepped stand-in written from the
                     specification, which must pass, the wraparound and fairness scenarios
                     on a stand-in that serves by arrival, the wraparound scenario on one
@@ -604,6 +617,10 @@ Command                 Seeds  Checks   Result
 ======================= ====== ======== ========
 make unit-sched_model   3      155 each PASS
 ======================= ====== ======== ========
+
+The carried ideal order and the PACING rule check above were added later.
+``make unit-sched_model`` on the tree that added them printed PASS with 175
+checks on each of its seeds.
 
 The stand-in runs print the figures of a block that follows the
 specification with a short fixed latency. They are listed below for seed 1

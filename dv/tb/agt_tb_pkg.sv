@@ -82,5 +82,6 @@ package agt_tb_pkg;
   `include "agt_tests_hold.svh"
   `include "agt_tests_classchg.svh"
   `include "agt_tests_sched2.svh"
+  `include "agt_tests_sched3.svh"
 
 endpackage

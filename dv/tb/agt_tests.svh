@@ -1322,6 +1322,7 @@ task automatic run_test(string name, agt_env env);
       if (!found) run_hold_test(name, env, found);
       if (!found) run_classchg_test(name, env, found);
       if (!found) run_sched2_test(name, env, found);
+      if (!found) run_sched3_test(name, env, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
       return;
     end

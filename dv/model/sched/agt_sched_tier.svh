@@ -82,6 +82,11 @@ class agt_sched_tier;
   // its ranks in which V was ahead of the flow's F_prev
   longint ideal_start[$];
 
+  // V and F_prev left by the last ideal order, the start of the next one
+  // when it carries them
+  protected longint ideal_v[CLASSES];
+  protected longint ideal_fprev[int];
+
   // ---------------------------------------------------------------------------
   // Rule check state
   // ---------------------------------------------------------------------------
@@ -118,6 +123,7 @@ class agt_sched_tier;
   function new();
     foreach (inv_weight[c, t]) inv_weight[c][t] = 1;
     foreach (class_enable[c]) begin
+      ideal_v[c]        = 0;
       class_enable[c]   = 0;
       class_prio[c]     = 0;
       class_rank[c]     = RANK_START_TAG;
@@ -221,7 +227,12 @@ class agt_sched_tier;
   // same ranks while every continuation's F_prev is at or past V, and
   // ideal_v_binds counts the ranks where it was not. Without cycles the
   // order cannot tell which V the block took for those.
-  function void ideal_order(agt_sched_packet_t packets[$], ref int ids[$]);
+  //
+  // With carry set the order starts from the V and F_prev that the previous
+  // call left, as a class does after a program change, instead of from reset.
+  // The packets must then arrive after the previous ones have all left, so
+  // that V stands still while they are ranked.
+  function void ideal_order(agt_sched_packet_t packets[$], ref int ids[$], input bit carry = 0);
     longint v[CLASSES];
     longint fprev[int];
     longint head_start[int];
@@ -238,7 +249,12 @@ class agt_sched_tier;
     ids.delete();
     ideal_start.delete();
     ideal_v_binds = 0;
-    foreach (v[c]) v[c] = 0;
+    if (!carry) begin
+      foreach (ideal_v[c]) ideal_v[c] = 0;
+      ideal_fprev.delete();
+    end
+    foreach (v[c]) v[c] = ideal_v[c];
+    fprev = ideal_fprev;
     foreach (present[l]) present[l] = 0;
     entry_count = 0;
     foreach (packets[i]) key_q.push_back(packets[i].arrival);
@@ -290,6 +306,16 @@ class agt_sched_tier;
         end
       end
     end
+    foreach (v[c]) ideal_v[c] = v[c];
+    ideal_fprev = fprev;
+  endfunction
+
+  function longint ideal_v_of(int cls);
+    return ideal_v[cls];
+  endfunction
+
+  function longint ideal_fprev_of(int flow);
+    return ideal_fprev.exists(flow) ? ideal_fprev[flow] : 0;
   endfunction
 
   protected function bit ideal_before(int a, int b, ref longint key_value[LISTS], ref longint key_seq[LISTS]);
@@ -511,7 +537,7 @@ class agt_sched_tier;
       RANK_START_TAG:  begin lo = start_lo;                 hi = start_hi; end
       RANK_FINISH_TAG: begin lo = start_lo + work;          hi = start_hi + work; end
       RANK_ARRIVAL:    begin lo = state.queue[0].arrival;   hi = state.queue[0].arrival + merge_max; end
-      RANK_PACING:     begin lo = due_of[state.queue[0].id]; hi = lo + merge_max; end
+      RANK_PACING:     begin lo = time_lo;                  hi = lo + merge_max; end
       default:         begin lo = class_const[cls];         hi = class_const[cls]; end
     endcase
     hi = max2(hi, state.raise_hi);

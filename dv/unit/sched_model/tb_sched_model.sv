@@ -520,6 +520,53 @@ module tb_sched_model;
     check(model.ideal_start.size() == 18 && model.ideal_start[2] == 64'd301980672 &&
           model.ideal_start[4] == 64'd603970560 && model.ideal_start[17] == 64'd3321787392,
           "ideal order start tags");
+
+    // V and F_prev carried over program changes: flow 1 in tier 0 at weight
+    // 1, flow 2 in tier 1 at 1/4, flow 3 in tier 2 at 1, 100-byte packets
+    model = new();
+    model.set_class(0, 1, 0, RANK_START_TAG);
+    model.set_tier(0, 0, 1);
+    model.set_tier(0, 1, 4);
+    model.set_tier(0, 2, 1);
+    model.set_flow(1, 0, 0);
+    model.set_flow(2, 0, 1);
+    model.set_flow(3, 0, 2);
+    packet_q.delete();
+    packet_q.push_back(packet(11, 1, 100, 0));
+    packet_q.push_back(packet(21, 2, 100, 1));
+    packet_q.push_back(packet(12, 1, 100, 2));
+    model.ideal_order(packet_q, got);
+    expected = '{11, 21, 12};
+    check(same_order(got, expected) && model.ideal_v_of(0) == 100 && model.ideal_fprev_of(1) == 200 &&
+          model.ideal_fprev_of(2) == 400, {"ideal order before the carried phases:", show(got)});
+
+    // from V 100: flow 3 starts at V, flows 1 and 2 at their F_prev
+    packet_q.delete();
+    packet_q.push_back(packet(13, 1, 100, 10));
+    packet_q.push_back(packet(22, 2, 100, 11));
+    packet_q.push_back(packet(31, 3, 100, 12));
+    model.ideal_order(packet_q, got, 1);
+    expected = '{31, 13, 22};
+    check(same_order(got, expected) && model.ideal_start[0] == 100 && model.ideal_start[1] == 200 &&
+          model.ideal_start[2] == 400, {"ideal order carried from V and F_prev:", show(got)});
+
+    // ARRIVAL starts at V 400 and leaves V still
+    model.set_class(0, 1, 0, RANK_ARRIVAL);
+    packet_q.delete();
+    packet_q.push_back(packet(14, 1, 100, 20));
+    model.ideal_order(packet_q, got, 1);
+    check(model.ideal_start.size() == 1 && model.ideal_start[0] == 400 && model.ideal_v_of(0) == 400 &&
+          model.ideal_fprev_of(1) == 500, "ideal order of a time-based program from a carried V");
+
+    // back to START_TAG: flow 1's record is one span ahead of V, flow 3's behind
+    model.set_class(0, 1, 0, RANK_START_TAG);
+    packet_q.delete();
+    packet_q.push_back(packet(15, 1, 100, 30));
+    packet_q.push_back(packet(32, 3, 100, 31));
+    model.ideal_order(packet_q, got, 1);
+    expected = '{32, 15};
+    check(same_order(got, expected) && model.ideal_start[0] == 400 && model.ideal_start[1] == 500 &&
+          model.ideal_v_of(0) == 500, {"ideal order after a time-based program:", show(got)});
   endtask
 
   // ===========================================================================
@@ -597,6 +644,26 @@ module tb_sched_model;
     model.depart(31, 30);
     model.depart(12, 40);
     check(model.errors == 0 && model.judged == 3, "rule check rank legal");
+
+    // PACING ranks an unpaced flow by its arrival: flow 3's packet arrived at
+    // 50, ahead of flow 1's second packet at 100
+    for (int legal = 0; legal < 2; legal++) begin
+      model = narrow_model();
+      model.set_class(0, 1, 1, RANK_PACING);
+      model.arrive(packet(11, 1, 100, 0));
+      model.depart(11, 20);
+      model.arrive(packet(31, 3, 100, 50));
+      model.arrive(packet(12, 1, 100, 100));
+      if (legal == 1) begin
+        model.depart(31, 200);
+        model.depart(12, 210);
+        check(model.errors == 0 && model.judged == 3, "rule check PACING of unpaced flows legal");
+      end else begin
+        model.depart(12, 200);
+        model.depart(31, 210);
+        check(model.errors == 1 && model.errors_by_kind.exists("rank"), "rule check PACING of unpaced flows");
+      end
+    end
 
     // class 1 at PRIO 6 waits while class 0 is served
     model = narrow_model();
