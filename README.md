@@ -535,6 +535,20 @@ order, drops a lossless packet, or stops a port or the APB for good.
   appears more than once in its file, so the runner finds each by its line
   number alone. If such a line moves, the row reports its line as gone and
   `make mutants` fails until the row is updated.
+- The SECDED decoder (`agt_secded_dec`) corrects one flipped bit and reports
+  two, as an extended Hamming code does. A word with three or more flipped
+  bits can be miscorrected. Where such a word has odd parity and a syndrome
+  that names no bit of the codeword (19 to 31 for a 13-bit word), the
+  decoder reports a corrected error and changes no bit, although it could
+  report the word as uncorrectable. The decoder is shared by every memory
+  with a code, and it was not changed in this release.
+- A write into a cell buffer skid FIFO waits while its bank is read. A bank
+  read in every cycle would hold the write without bound. Egress reads a
+  bank in fewer than half the cycles, so the wait is bounded in the block,
+  and only the unit testbench can hold a bank busy for longer.
+- ECC injection into the link memory is not held off by the cell buffer
+  during the sweep after reset. The register block keeps injection disarmed
+  until INIT_DONE, so the block cannot inject during the sweep.
 
 ## Release sign-off
 
