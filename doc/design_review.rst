@@ -250,3 +250,8 @@ Nine faults found after the reviews are listed below.
      - medium
      - The start tag is F_prev only under a tag program, with the program read in the tag stage, and V under the others, so every record stays within one ``L x INV_WEIGHT`` of V while V stands still.
      - unit-rank (program change: three ranks near 2^30 under ARRIVAL, then START_TAG; the start tags of the flow and of a fresh flow in ``[V - 2^31, V + 2^30)`` and in serial order), the unit-rank model in every append
+   * - R34
+     - agt_rank_vhist tied the write enable of its history memory high through a port. Synthesis keeps the RAM wrapper as a module, so the constant was not folded, and the hold mux of every write register of the wrapper stayed in the netlist. One INVx2 fed 264 of them, and ``make pnr-agt_rank`` attempt 1 failed on 353 slew violations of up to 1,890 ps against 320 ps, all on that net, which the layout resizer saw as constant and did not buffer.
+     - medium
+     - The write enable is the reset net. The wrapper already writes nothing in reset, because its row enables are reset, so the memory is written exactly as before.
+     - ``make pnr-agt_rank`` attempt 2, unit-rank

@@ -178,8 +178,10 @@ The start tag takes ``V[c]`` as it was seen in the head packet's time cycle
 ``a``, not in the lookup cycle ``r``, as the interface specification,
 Section "Virtual time", requires. ``agt_rank_vhist`` keeps ``V`` of all eight
 classes for the last 128 cycles in a memory of 128 words of 256 bits. In
-every cycle the word at ``i_now[6:0]`` is written with ``V`` as a lookup in
-that cycle sees it.
+every cycle out of reset the word at ``i_now[6:0]`` is written with ``V`` as
+a lookup in that cycle sees it. The write enable is the reset net rather than
+a constant, so that no constant crosses the port of the RAM wrapper, which
+synthesis keeps as a module (Agouti-TM Design Review, row R34).
 
 The request's eligible time is taken as the time cycle. ``agt_pace`` sets it
 to the arrival time for a flow without pacing and to the due cycle for a

@@ -81,6 +81,11 @@ module agt_rank_vhist
   assign read_en   = i_accept || i_stall;
   assign read_addr = i_stall ? i_stall_addr : i_accept_time[HIST_ADDR_W-1:0];
 
+  // Written in every cycle out of reset, which the wrapper's reset of its
+  // row enables already gives. The enable is the reset net and not a
+  // constant, because synthesis keeps the wrapper as a module and does not
+  // fold a constant port, which left the hold muxes of its write registers
+  // on one unbuffered net.
   agt_ram_1r1w #(
       .DEPTH(HIST_DEPTH),
       .WIDTH(HIST_W)
@@ -90,7 +95,7 @@ module agt_rank_vhist
       .i_re   (read_en),
       .i_raddr(read_addr),
       .o_rdata(hist_rdata),
-      .i_we   (1'b1),
+      .i_we   (i_rst_n),
       .i_waddr(i_now[HIST_ADDR_W-1:0]),
       .i_wdata(i_vtime)
   );
