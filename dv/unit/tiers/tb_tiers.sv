@@ -2,16 +2,17 @@
 // tb_tiers.sv : tier list unit testbench with the PIFO
 // =============================================================================
 
-module tb_tiers;
+module tb_tiers #(
+    parameter int unsigned FLOWS           = 1024,
+    parameter int unsigned TIERS           = 4,
+    parameter int unsigned WATCHDOG_CYCLES = 400000
+);
 
   import agt_pkg::*;
   import agt_pifo_pkg::*;
 
-  localparam int unsigned FLOWS = 1024;
-  localparam int unsigned TIERS = 4;
   localparam int unsigned LISTS = NUM_CLASS * TIERS;
   localparam int unsigned CNT_W = $clog2(LISTS + 1);
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned AGE_LIMIT = 32'h4000_0000;
   localparam int unsigned SCRUB_WAIT = 8;
   localparam int unsigned AGED_CLASS = 5;
@@ -154,8 +155,10 @@ module tb_tiers;
     return 32'(list[LIST_W-1-:CLASS_W]) * TIERS + 32'(list[TIER_W-1:0]);
   endfunction
 
-  bit one_list_mode;
-  bit tie_mode;
+  bit          one_list_mode;
+  bit          tie_mode;
+  bit          const_mode;
+  logic [31:0] const_value;
 
   // A flow becomes head of line: queue its append
   function automatic void schedule_flow(input int unsigned flow);
@@ -169,6 +172,8 @@ module tb_tiers;
     entry.len  = LEN_W'($urandom_range(64, 9216));
     if (class_cfg[cls].prog == RANK_ARRIVAL) begin
       entry.value = now - 32'($urandom_range(0, 100));
+    end else if (const_mode) begin
+      entry.value = const_value;
     end else if (tie_mode) begin
       entry.value = 32'h7FFF_FFFF + 32'($urandom_range(0, 2));
     end else begin
@@ -504,6 +509,37 @@ module tb_tiers;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Turns among equal keys
+  // ---------------------------------------------------------------------------
+  // While turn_check is set, each decision counts for every list of TURN_CLASS
+  // that is not empty in the model and was not chosen. Lists of one CONSTANT
+  // value take turns, so none may be passed over in more than LISTS decisions
+  // in a row.
+  localparam int unsigned TURN_CLASS = 6;
+  localparam int unsigned TURN_WINDOW = 400;
+
+  bit          turn_check;
+  int unsigned turn_pops    [TIERS];
+  int unsigned turn_run     [TIERS];
+  int unsigned turn_run_max;
+
+  always @(posedge clk) begin
+    if (rst_n && turn_check && pop_valid) begin
+      for (int unsigned tier = 0; tier < TIERS; tier++) begin
+        int unsigned slot;
+        slot = TURN_CLASS * TIERS + tier;
+        if (list_slot(pop.list) == slot) begin
+          turn_pops[tier]++;
+          turn_run[tier] = 0;
+        end else if (model_list[slot].size() != 0) begin
+          turn_run[tier]++;
+          if (turn_run[tier] > turn_run_max) turn_run_max = turn_run[tier];
+        end
+      end
+    end
+  end
+
   // A scrubber write-back waits for SCRUB_WAIT cycles of appends and then holds
   // o_app_ready low for exactly one cycle
   bit          hold_check;
@@ -787,6 +823,9 @@ module tb_tiers;
     holds               = 0;
     one_list_mode       = 1'b0;
     tie_mode            = 1'b0;
+    const_mode          = 1'b0;
+    const_value         = '0;
+    turn_check          = 1'b0;
     check_order         = 1'b1;
     crowded_until       = 0;
     outside_max         = 0;
@@ -963,6 +1002,51 @@ module tb_tiers;
     ecc_cases    = 1'b0;
     direct_app   = 1'b0;
     class_paused = '0;
+
+    // Four lists of one CONSTANT value, each with four backlogged flows, are
+    // activated together, so that three of them wait in the set while the
+    // first is pushed back in every slot. They must take turns.
+    class_cfg[TURN_CLASS].prog = RANK_CONSTANT;
+    const_mode                 = 1'b1;
+    const_value                = 32'h0000_1000;
+    turn_run_max               = 0;
+    for (int tier = 0; tier < TIERS; tier++) begin
+      turn_pops[tier] = 0;
+      turn_run[tier]  = 0;
+    end
+    repeat (20) @(posedge clk);
+    load(TURN_CLASS, 4 * TIERS, NUM_CLASS, 40, 40);
+    repeat (50) @(posedge clk);
+    turn_check = 1'b1;
+    repeat (TURN_WINDOW) @(posedge clk);
+    turn_check = 1'b0;
+    for (int idx = 0; idx < 4; idx++) begin
+      if (u_dut.u_wait.valid_r[idx]) begin
+        $display("tb_tiers: equal CONSTANT values: waiting set entry %0d holds list %h", idx,
+                 u_dut.u_wait.entry_r[idx].list);
+      end
+    end
+    for (int tier = 0; tier < TIERS; tier++) begin
+      $display("tb_tiers: equal CONSTANT values: tier %0d popped %0d times", tier, turn_pops[tier]);
+    end
+    $display("tb_tiers: equal CONSTANT values: longest pass-over %0d decisions", turn_run_max);
+    for (int tier = 0; tier < TIERS; tier++) begin
+      if (turn_pops[tier] < TURN_WINDOW / (4 * TIERS)) begin
+        fail($sformatf(
+             "equal CONSTANT values: tier %0d popped %0d times in %0d decisions",
+             tier,
+             turn_pops[tier],
+             TURN_WINDOW / 2
+             ));
+      end
+    end
+    if (turn_run_max > LISTS) begin
+      fail($sformatf("equal CONSTANT values: a list passed over in %0d decisions in a row",
+                     turn_run_max));
+    end
+    wait_idle(20000);
+    const_mode                 = 1'b0;
+    class_cfg[TURN_CLASS].prog = RANK_START_TAG;
 
     $display("tb_tiers: %0d appends, %0d pops, %0d dequeues, %0d append stall cycles", appends,
              pops, deqs, app_stalls);
