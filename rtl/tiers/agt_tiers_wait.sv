@@ -64,7 +64,10 @@ module agt_tiers_wait
   // ---------------------------------------------------------------------------
   // Order of the waiting entries
   // ---------------------------------------------------------------------------
-  // Entry i goes before entry j when its key is earlier, or equal with i < j
+  // Entry i goes before entry j when its key is earlier, or equal and entry i
+  // is older, so that equal keys leave in turn. older_r[i][j] is set when
+  // entry i was written before entry j.
+  logic [DEPTH-1:0][DEPTH-1:0] older_r;
   logic [DEPTH-1:0][DEPTH-1:0] precedes;
   logic [DEPTH-1:0]            first_onehot;
   logic [DEPTH-1:0]            last_onehot;
@@ -73,14 +76,10 @@ module agt_tiers_wait
 
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      for (int unsigned j = 0; j < DEPTH; j++) begin
-        if (i < j) begin
-          precedes[i][j] = key_le(key[i], key[j]);
-        end else if (i > j) begin
-          precedes[i][j] = key_lt(key[i], key[j]);
-        end else begin
-          precedes[i][j] = 1'b0;
-        end
+      precedes[i][i] = 1'b0;
+      for (int unsigned j = i + 1; j < DEPTH; j++) begin
+        precedes[i][j] = key_lt(key[i], key[j]) || ((key[i] == key[j]) && older_r[i][j]);
+        precedes[j][i] = !precedes[i][j];
       end
     end
   end
@@ -168,9 +167,10 @@ module agt_tiers_wait
   assign o_stage_take    = fill_stage;
 
   // With the set full, the queue head is compared with the last entry once a
-  // slot, away from the contest. The later one goes to the end of the queue.
+  // slot, away from the contest. The later one goes to the end of the queue,
+  // and the head joins on an equal key, where the last entry is the youngest.
   assign rotate          = full && !i_slot_end && i_queue_valid;
-  assign rotate_in       = rotate && key_lt(full_key(queue_head), full_key(last_entry));
+  assign rotate_in       = rotate && key_le(full_key(queue_head), full_key(last_entry));
   assign o_queue_take    = fill_queue || rotate;
   assign o_queue_wr      = rotate;
   assign o_queue_wr_data = rotate_in ? last_entry : queue_head;
@@ -203,11 +203,51 @@ module agt_tiers_wait
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Age order
+  // ---------------------------------------------------------------------------
+  // An entry written with a list is younger than every other entry. A fill
+  // and a lost push-back can be written in one slot end, and the push-back is
+  // then the younger, as its list has just been served.
+  logic [DEPTH-1:0]            push_wr;
+  logic [DEPTH-1:0]            entry_wr;
+  logic [DEPTH-1:0][DEPTH-1:0] older_nxt;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      push_wr[i] = displace && first_onehot[i];
+      entry_wr[i] = push_wr[i] || (rotate_in && last_onehot[i])
+                    || (free_onehot[i] && (fill_queue || fill_stage));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      for (int unsigned j = 0; j < DEPTH; j++) begin
+        if (i == j) begin
+          older_nxt[i][j] = 1'b0;
+        end else if (entry_wr[j]) begin
+          older_nxt[i][j] = !entry_wr[i] || push_wr[j];
+        end else if (entry_wr[i]) begin
+          older_nxt[i][j] = 1'b0;
+        end else begin
+          older_nxt[i][j] = older_r[i][j];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        for (int unsigned j = 0; j < DEPTH; j++) begin
+          older_r[i][j] <= (i < j);
+        end
+      end
     end else begin
       valid_r <= valid_nxt;
+      older_r <= older_nxt;
     end
   end
 
@@ -244,8 +284,28 @@ module agt_tiers_wait
     load_late = load_late | (displace && key_lt(full_key(i_repush), full_key(o_load)));
   end
 
+  // The age order of the valid entries is strict: every pair is ordered one
+  // way and no three entries form a cycle
+  logic age_bad;
+
+  always_comb begin
+    age_bad = 1'b0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      for (int unsigned j = 0; j < DEPTH; j++) begin
+        if (i != j && valid_r[i] && valid_r[j]) begin
+          age_bad = age_bad | (older_r[i][j] == older_r[j][i]);
+          for (int unsigned k = 0; k < DEPTH; k++) begin
+            age_bad = age_bad | (valid_r[k] && older_r[i][j] && older_r[j][k] && older_r[k][i]);
+          end
+        end
+      end
+    end
+  end
+
   ap_one_entry_per_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !list_dup);
+  ap_age_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !age_bad);
   ap_first_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       first_onehot
