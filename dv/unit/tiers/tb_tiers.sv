@@ -363,8 +363,9 @@ module tb_tiers #(
   // CROWD_WINDOW cycles after, a list passed over is counted and not failed
   // unless it took part in the last push contest. A list passed over while the
   // push of the slot is of a paused class is counted too, because the push is
-  // chosen by key alone. No list may be passed over in more than LISTS
-  // decisions in a row.
+  // chosen by key alone. The longest run of decisions that pass over a list
+  // before it enters the PIFO array is reported. It has no bound beyond four
+  // waiting lists, where the compares below are checked instead.
   localparam int unsigned WAIT_LISTS = 4;
   localparam int unsigned ENTRY_LAG = 6;
   localparam int unsigned CROWD_WINDOW = 8;
@@ -426,10 +427,6 @@ module tb_tiers #(
             if (!key_lt(list_key(slot, order_value[slot][0]), chosen_key)) continue;
             passed_run[slot]++;
             if (passed_run[slot] > passed_run_max) passed_run_max = passed_run[slot];
-            if (passed_run[slot] > LISTS) begin
-              fail($sformatf(
-                   "list slot %0d passed over in %0d decisions in a row", slot, passed_run[slot]));
-            end
             if (push_valid && push_ineligible) begin
               order_behind_paused++;
             end else if (cycle < crowded_until && !compared[slot]) begin
@@ -510,31 +507,93 @@ module tb_tiers #(
   end
 
   // ---------------------------------------------------------------------------
+  // Compares beyond the four
+  // ---------------------------------------------------------------------------
+  // A list that becomes non-empty leaves the staging FIFO for the overflow
+  // queue or the waiting set within STAGE_SLOTS slots. A list written to the
+  // queue with N lists ahead of it reaches the queue head and is compared with
+  // the latest of the set, or fills a free place, in one of the next N + 1
+  // slots. Slots are counted by their ends.
+  localparam int unsigned STAGE_SLOTS = 4;
+
+  int unsigned slot_count;
+  int unsigned stage_since     [LISTS];
+  int unsigned queue_since     [LISTS];
+  int unsigned queue_ahead     [LISTS];
+  int unsigned stage_slots_max;
+  int unsigned queue_slack_min;
+  int unsigned queue_ahead_max;
+  int unsigned queue_compares;
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      int unsigned slot;
+      int unsigned waited;
+
+      // Queue head compared or taken
+      if (u_dut.u_wait.rotate || u_dut.u_wait.fill_queue) begin
+        slot   = list_slot(u_dut.queue_head.list);
+        waited = slot_count - queue_since[slot];
+        queue_compares++;
+        if (waited > queue_ahead[slot] + 1) begin
+          fail($sformatf(
+               "list slot %0d compared %0d slots after its queue write with %0d lists ahead",
+               slot,
+               waited,
+               queue_ahead[slot]
+               ));
+        end else if (queue_ahead[slot] + 1 - waited < queue_slack_min) begin
+          queue_slack_min = queue_ahead[slot] + 1 - waited;
+        end
+      end
+
+      // Staging head to the set or the queue
+      if (u_dut.u_wait.fill_stage || (u_dut.queue_wr && !u_dut.rotate_wr)) begin
+        slot   = list_slot(u_dut.stage_head.list);
+        waited = slot_count - stage_since[slot];
+        if (waited > stage_slots_max) stage_slots_max = waited;
+        if (waited > STAGE_SLOTS) begin
+          fail($sformatf("list slot %0d left the staging FIFO after %0d slots", slot, waited));
+        end
+      end
+
+      if (u_dut.stage_wr) stage_since[list_slot(app.list)] = slot_count;
+      if (u_dut.queue_wr) begin
+        slot              = list_slot(u_dut.queue_wr_data.list);
+        queue_since[slot] = slot_count;
+        queue_ahead[slot] = 32'(u_dut.queue_count) - 32'(u_dut.queue_take);
+        if (queue_ahead[slot] > queue_ahead_max) queue_ahead_max = queue_ahead[slot];
+      end
+      if (slot_end) slot_count++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Turns among equal keys
   // ---------------------------------------------------------------------------
-  // While turn_check is set, each decision counts for every list of TURN_CLASS
-  // that is not empty in the model and was not chosen. Lists of one CONSTANT
-  // value take turns, so none may be passed over in more than LISTS decisions
-  // in a row.
+  // While turn_check is set, each decision counts for every list of the
+  // classes in turn_classes that is not empty in the model and was not chosen.
+  // M lists of one key that are alone backlogged take turns, so none may be
+  // passed over in more than M - 1 decisions in a row.
   localparam int unsigned TURN_CLASS = 6;
   localparam int unsigned TURN_WINDOW = 400;
 
-  bit          turn_check;
-  int unsigned turn_pops    [TIERS];
-  int unsigned turn_run     [TIERS];
-  int unsigned turn_run_max;
+  bit                          turn_check;
+  logic        [NUM_CLASS-1:0] turn_classes;
+  int unsigned                 turn_pops    [LISTS];
+  int unsigned                 turn_run     [LISTS];
+  int unsigned                 turn_run_max;
 
   always @(posedge clk) begin
     if (rst_n && turn_check && pop_valid) begin
-      for (int unsigned tier = 0; tier < TIERS; tier++) begin
-        int unsigned slot;
-        slot = TURN_CLASS * TIERS + tier;
+      for (int unsigned slot = 0; slot < LISTS; slot++) begin
+        if (!turn_classes[slot/TIERS]) continue;
         if (list_slot(pop.list) == slot) begin
-          turn_pops[tier]++;
-          turn_run[tier] = 0;
+          turn_pops[slot]++;
+          turn_run[slot] = 0;
         end else if (model_list[slot].size() != 0) begin
-          turn_run[tier]++;
-          if (turn_run[tier] > turn_run_max) turn_run_max = turn_run[tier];
+          turn_run[slot]++;
+          if (turn_run[slot] > turn_run_max) turn_run_max = turn_run[slot];
         end
       end
     end
@@ -607,6 +666,84 @@ module tb_tiers #(
       flow               = (first + idx * step) % FLOWS;
       packets_left[flow] = $urandom_range(packets_min, packets_max);
       schedule_flow(flow);
+    end
+  endtask
+
+  // The lists of the given classes, all of priority TURN_CLASS and program
+  // CONSTANT with one value, each with four flows of the given packet count,
+  // are loaded together and must take turns
+  task automatic turn_case(input string what, input logic [NUM_CLASS-1:0] classes,
+                           input int unsigned packets);
+    int unsigned turn_lists;
+    int unsigned pops_min;
+    int unsigned pops_max;
+    int unsigned flows;
+
+    turn_lists = $countones(classes) * TIERS;
+    flows      = 4 * turn_lists;
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      if (classes[cls]) begin
+        class_cfg[cls].prio = 3'(TURN_CLASS);
+        class_cfg[cls].prog = RANK_CONSTANT;
+      end
+    end
+    const_mode   = 1'b1;
+    const_value  = 32'h0000_1000;
+    turn_classes = classes;
+    turn_run_max = 0;
+    for (int slot = 0; slot < LISTS; slot++) begin
+      turn_pops[slot] = 0;
+      turn_run[slot]  = 0;
+    end
+    repeat (20) @(posedge clk);
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      if (classes[cls]) load(cls, 4 * TIERS, NUM_CLASS, packets, packets);
+    end
+    repeat (50 + 2 * flows) @(posedge clk);
+    turn_check = 1'b1;
+    repeat (TURN_WINDOW) @(posedge clk);
+    turn_check = 1'b0;
+
+    for (int idx = 0; idx < 4; idx++) begin
+      if (u_dut.u_wait.valid_r[idx]) begin
+        $display("tb_tiers: %s: waiting set entry %0d holds list %h", what, idx,
+                 u_dut.u_wait.entry_r[idx].list);
+      end
+    end
+    pops_min = '1;
+    pops_max = 0;
+    for (int slot = 0; slot < LISTS; slot++) begin
+      if (!classes[slot/TIERS]) continue;
+      if (turn_pops[slot] < pops_min) pops_min = turn_pops[slot];
+      if (turn_pops[slot] > pops_max) pops_max = turn_pops[slot];
+      if (turn_pops[slot] < TURN_WINDOW / (4 * turn_lists)) begin
+        fail($sformatf(
+             "%s: list slot %0d popped %0d times in %0d decisions",
+             what,
+             slot,
+             turn_pops[slot],
+             TURN_WINDOW / 2
+             ));
+      end
+    end
+    $display("tb_tiers: %s: %0d lists popped %0d to %0d times, longest pass-over %0d decisions",
+             what, turn_lists, pops_min, pops_max, turn_run_max);
+    if (turn_run_max > turn_lists - 1) begin
+      fail($sformatf(
+           "%s: a list passed over in %0d decisions in a row, %0d lists take turns",
+           what,
+           turn_run_max,
+           turn_lists
+           ));
+    end
+
+    wait_idle(8 * flows * packets);
+    const_mode = 1'b0;
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      if (classes[cls]) begin
+        class_cfg[cls].prio = 3'(cls);
+        class_cfg[cls].prog = RANK_START_TAG;
+      end
     end
   endtask
 
@@ -826,6 +963,12 @@ module tb_tiers #(
     const_mode          = 1'b0;
     const_value         = '0;
     turn_check          = 1'b0;
+    turn_classes        = '0;
+    slot_count          = 0;
+    stage_slots_max     = 0;
+    queue_slack_min     = '1;
+    queue_ahead_max     = 0;
+    queue_compares      = 0;
     check_order         = 1'b1;
     crowded_until       = 0;
     outside_max         = 0;
@@ -889,9 +1032,9 @@ module tb_tiers #(
 
     // Values of three kinds only: equal tags leave in list order through the
     // push contest and the PIFO, equal CONSTANT values in turn
-    tie_mode           = 1'b1;
-    class_cfg[1].prog  = RANK_FINISH_TAG;
-    class_cfg[6].prog  = RANK_CONSTANT;
+    tie_mode          = 1'b1;
+    class_cfg[1].prog = RANK_FINISH_TAG;
+    class_cfg[6].prog = RANK_CONSTANT;
     repeat (20) @(posedge clk);
     load(0, FLOWS, 1, 1, 6);
     wait_idle(60000);
@@ -1003,50 +1146,19 @@ module tb_tiers #(
     direct_app   = 1'b0;
     class_paused = '0;
 
-    // Four lists of one CONSTANT value, each with four backlogged flows, are
-    // activated together, so that three of them wait in the set while the
-    // first is pushed back in every slot. They must take turns.
-    class_cfg[TURN_CLASS].prog = RANK_CONSTANT;
-    const_mode                 = 1'b1;
-    const_value                = 32'h0000_1000;
-    turn_run_max               = 0;
-    for (int tier = 0; tier < TIERS; tier++) begin
-      turn_pops[tier] = 0;
-      turn_run[tier]  = 0;
-    end
-    repeat (20) @(posedge clk);
-    load(TURN_CLASS, 4 * TIERS, NUM_CLASS, 40, 40);
-    repeat (50) @(posedge clk);
-    turn_check = 1'b1;
-    repeat (TURN_WINDOW) @(posedge clk);
-    turn_check = 1'b0;
-    for (int idx = 0; idx < 4; idx++) begin
-      if (u_dut.u_wait.valid_r[idx]) begin
-        $display("tb_tiers: equal CONSTANT values: waiting set entry %0d holds list %h", idx,
-                 u_dut.u_wait.entry_r[idx].list);
-      end
-    end
-    for (int tier = 0; tier < TIERS; tier++) begin
-      $display("tb_tiers: equal CONSTANT values: tier %0d popped %0d times", tier, turn_pops[tier]);
-    end
-    $display("tb_tiers: equal CONSTANT values: longest pass-over %0d decisions", turn_run_max);
-    for (int tier = 0; tier < TIERS; tier++) begin
-      if (turn_pops[tier] < TURN_WINDOW / (4 * TIERS)) begin
-        fail($sformatf(
-             "equal CONSTANT values: tier %0d popped %0d times in %0d decisions",
-             tier,
-             turn_pops[tier],
-             TURN_WINDOW / 2
-             ));
-      end
-    end
-    if (turn_run_max > LISTS) begin
-      fail($sformatf("equal CONSTANT values: a list passed over in %0d decisions in a row",
-                     turn_run_max));
-    end
-    wait_idle(20000);
-    const_mode                 = 1'b0;
-    class_cfg[TURN_CLASS].prog = RANK_START_TAG;
+    // The lists of one CONSTANT value, each with four backlogged flows, are
+    // activated together. With one class at four tiers, three of them wait in
+    // the set while the first is pushed back in every slot. With two classes
+    // of one priority, or at 32 tiers, the others pass through the queue and
+    // join the set on the equal key.
+    turn_case("equal CONSTANT values, one class", NUM_CLASS'(1 << TURN_CLASS), 40);
+    turn_case("equal CONSTANT values, two classes", NUM_CLASS'(3 << TURN_CLASS), 20);
+
+    $display("tb_tiers: beyond the four: %0d queue compares, at most %0d lists ahead",
+             queue_compares, queue_ahead_max);
+    $display("tb_tiers: beyond the four: at least %0d slots to spare, at most %0d in staging",
+             queue_slack_min, stage_slots_max);
+    if (queue_compares == 0) fail("no compare of the queue head");
 
     $display("tb_tiers: %0d appends, %0d pops, %0d dequeues, %0d append stall cycles", appends,
              pops, deqs, app_stalls);
