@@ -438,10 +438,12 @@ The PIFO takes in one list per decision slot. A list enters when it becomes
 non-empty, and the list just chosen enters again with the rank of its next
 flow if it has one. A list therefore waits outside the PIFO when more than one
 list needs to enter in a slot. In every slot, the list just chosen and up to
-four waiting lists are compared by key, and the earliest enters (a waiting
-list on equal keys). A chosen list that does not enter waits with the others.
-A list that becomes non-empty while no other list waits is compared from the
-first slot that ends two cycles or more after its append.
+four waiting lists are compared by key, and the earliest enters. Of equal
+keys a waiting list enters ahead of the list just chosen, and of two waiting
+lists the one that joined the four first. A chosen list that does not enter
+waits with the others, as the last to have joined them. Equal keys therefore
+take turns. A list that becomes non-empty while no other list waits is
+compared from the first slot that ends two cycles or more after its append.
 
 While at most four lists wait, no decision passes over a waiting list with an
 earlier key, with one exception. Keys are compared without regard to
@@ -451,13 +453,22 @@ class, entered in its place.
 
 More than four lists wait only when lists become non-empty faster than one per
 slot, for example when many flows become backlogged at once after reset. The
-lists beyond the first four wait in order of arrival. In every slot in which
-four lists wait, the first of the others is compared with the latest of the
-four, and the later of the two goes to the back of the order. Only a list
-beyond the four can be passed over, and only until it has joined the four. It
-is compared within ``N`` slots, where ``N`` is the number of lists ahead of it
-beyond the four, and it joins them if its key is earlier than the latest of
-them.
+lists beyond the first four wait in an order of their own, and a list that
+becomes non-empty joins the back of it within four slots of its append. In
+every slot in which four lists wait, the first of the others is compared with
+the latest of the four. Of equal keys the latest is the list that joined the
+four last. The first list joins the four if its key is not later than that of
+the latest, which then goes to the back of the order, and otherwise the first
+list goes to the back itself. A list with ``N`` lists ahead of it in the order
+is compared, or joins the four if fewer wait, in one of the next ``N + 1``
+slots. Only a list beyond the four can be passed over, and only until it has
+joined the four. There is no limit on the number of decisions that pass over
+it, because it goes to the back of the order again whenever the four are all
+earlier when it is compared.
+
+While the same ``M`` lists of one key are the only backlogged lists and are
+eligible, they are chosen in a fixed rotation once each has been chosen, each
+once in every ``M`` decisions.
 
 When several classes share a priority with a time-based program (ARRIVAL,
 PACING or CONSTANT) and one of them is blocked, the chosen entry's value is
