@@ -85,9 +85,9 @@ contest             a push-back or a set entry. The   phase B
                     earliest set entry by full key is
                     loaded into the push register,
                     the set entry on equal full keys.
-                    A push-back that
-                    loses takes the place of the
-                    entry that won.
+                    A push-back that loses takes the
+                    place of the entry that won, as
+                    the youngest entry.
 fill                a free place in the set. The      any cycle
                     queue head is taken, or the
                     staging head when the queue is
@@ -97,10 +97,25 @@ staging to queue    the staging head is not taken by  any cycle without a
 rotation            the set is full and the queue     phase A
                     head is valid. The head is
                     compared with the latest entry of
-                    the set, the earlier stays in the
-                    set and the later is written to
-                    the tail of the queue.
+                    the set. The head takes the
+                    latest entry's place if its key
+                    is not later, and the other of
+                    the two is written to the tail
+                    of the queue.
 =================== ================================= =========================
+
+The set keeps the age order of its entries in a 4 x 4 matrix of flops
+(``older_r``), and of two entries with equal full keys the older goes first.
+An entry written with a list by a fill, a rotation or a lost push-back
+becomes the youngest. A fill and a lost push-back can be written at one slot
+end, and the push-back is then the younger, because its list has just been
+served. The earliest entry is therefore the oldest of the earliest keys and
+the latest entry the youngest of the latest keys. A push-back that loses on
+an equal key goes behind the other waiting lists of that key, and while the
+queue holds lists the next rotation moves it to the queue tail, so lists of
+one key take turns through the set and the queue. The age bits add one
+AND-OR term after each pairwise compare of the set order, which starts from
+the entry flops.
 
 The pushed key is therefore never later than any entry left in the set, and
 with the PIFO's bypass a list that wins the contest can be popped in the very
@@ -109,7 +124,10 @@ every contest, and no decision passes over a waiting list with an earlier key.
 Keys are compared without the class flags, so a waiting list of a paused
 class with an earlier key wins the contest and the push-back it displaces
 misses one slot. Beyond four waiting lists the queue is not sorted, and a list
-in it is compared only when it reaches the head, at one rotation per slot.
+in it is compared only when it reaches the head, at one rotation per slot. A
+list written to the queue with ``N`` lists ahead of it reaches the head in one
+of the next ``N + 1`` slots. The staging head moves on in every cycle without
+a rotation, so a list leaves the 4-entry staging FIFO within four slots.
 
 The push-back key arrives late in the decision cycle, after the PIFO select
 and the record mux, so the contest is decided without comparing it. In every
@@ -121,8 +139,9 @@ like its next-flow valid bit, and only that select and the load mux follow
 (``{prio_inv, value, tie}``, with the list as ``tie`` for a class on a tag
 program), and the list of each comparator is a constant, so the compares cost
 one 35-bit comparator and one 8-bit compare per list. The order of the set and
-the rotation compare use the same full key. The tag flag of each class is
-registered from ``i_class_cfg``, as is the time flag.
+the rotation compare use the same full key, with the age order for equal
+keys. The tag flag of each class is registered from ``i_class_cfg``, as is
+the time flag.
 
 Every list has at most one entry in the PIFO, the push register, the set, the
 queue or the staging FIFO, so the queue never holds more than ``LISTS``
@@ -323,7 +342,9 @@ slot end, the dequeue FIFO has room for every pop, and the push and append
 handshakes are stable. The node module checks that the sweep sees no access,
 that a scrubber hold frees the write port and that a dropped scrubber read
 gives no report. The waiting set checks that it
-holds a list at most once, that its first and last selects are one-hot, that
+holds a list at most once, that the age order of its valid entries is strict
+(every pair ordered one way and no cycle of three), that its first and last
+selects are one-hot, that
 the pushed key is not later than any entry left in the set, that the contest
 result computed ahead of the pop equals a direct compare of the push-back
 with the earliest entry, that a push-back only comes at a slot end, and that
@@ -333,10 +354,11 @@ Verification
 ============
 
 ``dv/unit/tiers`` runs ``agt_tiers`` with ``agt_pifo`` at ``TIERS = 4`` and
-1,024 flows. A model of flow lists checks every pop event and dequeue request
-against the first flow appended to the list (flow, length, value and class),
-and after a dequeue the flow is appended again while it has packets, as the
-flow queue would. Every cycle the number of lists with a PIFO entry flag is
+1,024 flows. ``dv/unit/tiers32`` runs the same testbench at ``TIERS = 32``,
+with 256 lists and PIFO entries and 4,096 flows, on one seed. A model of flow
+lists checks every pop event and dequeue request against the first flow
+appended to the list (flow, length, value and class), and after a dequeue the
+flow is appended again while it has packets, as the flow queue would. Every cycle the number of lists with a PIFO entry flag is
 compared with the entries in the PIFO, the push register, the waiting set, the
 overflow queue and the staging FIFO.
 
@@ -348,8 +370,9 @@ The runs cover one list at peak (32 flows), two lists of one class, every list
 with appends in every cycle, dequeue back-pressure with append gaps and random
 pauses, every list with values of three kinds only (``0x7FFF_FFFF`` to
 ``0x8000_0001``) on START_TAG, FINISH_TAG and CONSTANT classes, so that equal
-tags meet in the push contest and the PIFO, and arrival values of a paused
-class through three jumps of the time base by more than ``2^30`` cycles.
+tags meet in the push contest and the PIFO, arrival values of a paused
+class through three jumps of the time base by more than ``2^30`` cycles, and
+lists of one CONSTANT value in one class and in two classes of one priority.
 
 Every run ends with eight SECDED cases on the node memory, injected through
 ``i_ecc_inject`` with class 0 paused, so that the case's list stays put until
@@ -388,8 +411,29 @@ It is counted instead of failed in two cases, which the specification
 allows. The first is a list that did not take part in the last push contest
 while more than four lists wait outside the PIFO array and the push register
 (and for 8 cycles after). The second is any list while the push of the slot
-belongs to a paused class. No list may be passed over in more than ``LISTS``
-decisions in a row. The results of ``make unit-tiers`` are below.
+belongs to a paused class.
+
+The specification bounds the wait of a list beyond the four by its compares
+and not by decisions (Interface Specification, Section 6.3), and the
+testbench checks those compares. A list that becomes non-empty must leave the
+staging FIFO within four slots of its append. A list written to the overflow
+queue with ``N`` lists ahead of it must reach the queue head, where it is
+compared with the latest set entry or fills a free place, in one of the next
+``N + 1`` slots. The number of decisions that pass over a list before it
+enters the PIFO array has no limit and is only reported. The longest such
+runs were 26 to 30 decisions at 32 lists and 704 at 256 lists.
+
+In the last two runs the lists of one class, and then of two classes of
+priority 6, have one CONSTANT value and four backlogged flows each, and are
+activated together. With one class at four tiers three lists wait in the set
+while the fourth is pushed back in every slot. With two classes, or at 32
+tiers, the others pass through the overflow queue and join the set on the
+equal key. From ``50 + 8 x M`` cycles after the loads, for ``M`` such lists,
+no list may go more than ``M - 1`` decisions without being chosen, and every
+list must be chosen at least ``100 / M`` times in the 200 decisions of the
+window (rounded down).
+
+The results of ``make unit-tiers`` are below.
 
 ======================================== ============ ======================
 Run                                      Seeds        Result
@@ -401,14 +445,25 @@ all lists, appends every cycle           same         500 pops in 1,000
                                                       cycles
 order of choice, first five runs         same         0 errors in 11,321 to
                                                       11,431 decisions
-decisions with an equal tag in another   same         1,427 to 1,552
+decisions with an equal tag in another   same         1,438 to 1,549
 list
-lists passed over while more than four   same         6,826 to 7,204, longest
+lists passed over while more than four   same         6,828 to 7,205, longest
 wait                                                  run 26 to 30 decisions
 lists passed over behind the push of a   same         13 to 43
 paused class
-class busy equal to the model            same         98,496 to 101,460
-                                                      cycles, 55,813 to 56,332
+queue head compares                      same         4,876 to 5,078, at most
+                                                      26 lists ahead, none
+                                                      later than ``N + 1``
+                                                      slots, at most 2 slots
+                                                      in staging
+equal CONSTANT values, one class         same         4 lists, 50 pops each,
+                                                      longest wait 3
+                                                      decisions
+equal CONSTANT values, two classes       same         8 lists, 25 pops each,
+                                                      longest wait 7
+                                                      decisions
+class busy equal to the model            same         101,148 to 104,102
+                                                      cycles, 58,381 to 58,896
                                                       of them with a busy class
 ECC, append in the scrubber read or      same         no report in any of the
 check cycle (four cases)                              four cases
@@ -418,7 +473,45 @@ ECC, node read by the refill             same         two reports
 ``tb_tiers`` overall                     same         pass
 ======================================== ============ ======================
 
+The results of ``make unit-tiers32`` are below. The run takes about 90
+seconds.
+
+======================================== ============ ======================
+Run                                      Seed         Result
+======================================== ============ ======================
+order of choice, first five runs         1            0 errors in 39,620
+                                                      decisions, at most 255
+                                                      lists outside
+decisions with an equal tag in another   1            73,677
+list
+lists passed over while more than four   1            551,160, longest run
+wait                                                  704 decisions
+lists passed over behind the push of a   1            10,620
+paused class
+queue head compares                      1            33,794, at most 250
+                                                      lists ahead, none later
+                                                      than ``N + 1`` slots, at
+                                                      most 3 slots in staging
+equal CONSTANT values, one class         1            32 lists, 6 or 7 pops
+                                                      each, longest wait 31
+                                                      decisions
+equal CONSTANT values, two classes       1            64 lists, 3 or 4 pops
+                                                      each, longest wait 63
+                                                      decisions
+class busy equal to the model            1            376,372 cycles, 220,173
+                                                      of them with a busy class
+ECC cases                                1            as at four tiers
+``tb_tiers32`` overall                   1            pass
+======================================== ============ ======================
+
 A copy of the unit with the list left out of the push contest compares (the
 push-back and the next value of every list with a zero tie) fails the order
 check of seed 1 at the first decision between equal tags, with assertions
 off, and fails ``ap_load_earliest`` with them on.
+
+Two copies of the waiting set were run on seed 1 of ``make unit-tiers``. With
+equal keys ordered by entry index, as before the age order, two of the four
+lists of the one-class case and four of the eight of the two-class case were
+never chosen in the window. With a rotation that lets the queue head join
+only on an earlier key, three of the eight lists of the two-class case were
+never chosen. Both copies fail the turn checks.
