@@ -250,3 +250,8 @@ Nine faults found after the reviews are listed below.
      - medium
      - The start tag is F_prev only under a tag program, read with the value in the tag stage, and V under the others, so every record stays within one ``L x INV_WEIGHT`` of V while V stands still.
      - unit-rank (program change: three ranks near 2^30 under ARRIVAL, then START_TAG; the start tags of the flow and of a fresh flow in ``[V - 2^31, V + 2^30)`` and in serial order), the unit-rank model in every append
+   * - R33
+     - Lists of one CONSTANT value wait in the agt_tiers waiting set. On equal keys the set entry with the lowest index won the push contest, and the push-back that lost took the winner's entry, so the same two lists were served in every slot and the others never (unit-tiers seed 1 before the fix: tiers 2 and 3 of class 6 popped 0 times in 200 decisions, and every seed failed). A list in the overflow queue joined the set only with a key earlier than the latest entry, so on an equal key it never joined.
+     - high
+     - The waiting set keeps the age order of its entries in a 4 x 4 matrix. On equal keys the oldest entry is the earliest and the youngest the latest, a push-back that loses becomes the youngest, and the queue head joins when its key is not later than the latest. The Interface Specification, Section 6.3, gives the turns and the joining rule.
+     - unit-tiers (one class and two classes of one priority with one CONSTANT value, no list waiting more than ``M - 1`` decisions for ``M`` lists, queue heads compared within ``N + 1`` slots), unit-tiers32 (the same at 32 tiers, with 32 and 64 lists), assertion ap_age_order (agt_tiers_wait) in every simulation
