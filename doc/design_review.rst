@@ -189,7 +189,7 @@ The cases of the second review are listed below.
 Faults found in verification
 ----------------------------
 
-Nine faults found after the reviews are listed below.
+Eleven faults found after the reviews are listed below.
 
 .. list-table::
    :header-rows: 1
