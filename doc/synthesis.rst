@@ -893,6 +893,28 @@ agt_rank    FLOWS=1024   38,328  13     +608.8      +608.8
 The full run took 5 minutes 24 seconds with a peak of 0.8 GB, and the
 reduced run 2 minutes 53 seconds with a peak of 0.5 GB.
 
+agt_tiers was synthesized again at the ``make pnr`` size on bdfbf22, after
+the waiting set gained the age order of its entries (Agouti-TM Design Review,
+row R33), by ``make synth UNIT=agt_tiers SYN_PARAMS="FLOWS=1024 TIERS=4"
+NUM_CORES=1``. The agt_tiers RTL of the runs on 664f0b6 and b3b3e10 is the
+same as before this change. The table below compares the runs, and no
+endpoint fails in either column.
+
+================================= ============= =============
+Figure                            664f0b6       bdfbf22
+================================= ============= =============
+standard cells                    46,225        46,585
+macros                            10            10
+worst setup slack, WC, as mapped  +527.4 ps     +532.2 ps
+worst setup slack, WC, buffered   +527.4 ps     +532.2 ps
+================================= ============= =============
+
+The waiting set module holds 4,160 of the cells. The worst path as mapped
+runs from the tag flag ``class_tag_r`` through the order of the waiting set,
+which now includes the age bits, and the compares of the earliest entry with
+the first next value of every list, to a waiting set entry. The run took
+1 minute 48 seconds with a peak of 0.6 GB.
+
 
 The runs below did not give figures in this revision, and the cause is given
 for each.
