@@ -570,7 +570,10 @@ A class, or the port, is never chosen while its maximum bucket less the
 charges of all earlier choices is below zero, so a maximum bucket goes below
 zero by at most one packet, and while that bucket holds less than the MTU plus
 20 bytes the class, or the port, is chosen at most once in two consecutive
-decision slots (four cycles).
+decision slots (four cycles). A maximum burst below the MTU plus 20 bytes
+therefore keeps the class, or the port, to every other slot, and where its
+packets are short enough that this is below its maximum rate it receives
+less than that rate.
 
 Registers
 =========

@@ -523,7 +523,9 @@ sched2_weight_change   default  three flows and a fourth, B, backlogged in one F
                                 the others between two of B in the list, and exactly six once
                                 the tags computed before the rewrite have left. No loss, in order
 sched2_shaper_change   default  a class at its maximum rate above a class without a shaper above a
-                                class at its minimum rate, all backlogged with 64 to 1,518 bytes.
+                                class at its minimum rate, all backlogged with 64 to 1,518 bytes
+                                under an MTU of 1,518, so that the maximum bucket of 4,096 bytes
+                                leaves the hold of Section 6.5 of the specification.
                                 MAX_RATE and MIN_RATE are each rewritten up and down under the
                                 backlog. Wire bytes of both shaped classes in the window after each
                                 write and in the measured one against the rate, within the burst,

@@ -356,6 +356,14 @@ endclass
 // first settling window is left out, because the classes are not yet
 // backlogged at its start.
 //
+// The MTU is set to the largest packet. A class whose maximum bucket holds
+// less than the MTU plus 20 bytes is chosen at most once in two slots, and
+// with the reset MTU of 9,216 a burst of 4,096 never leaves that state, which
+// kept class 2 near 46 Gb/s at a maximum of 50. With an MTU of 1,518 the
+// hold applies only below 1,538 bytes, and the longest gap between decision
+// slots, the lead and two frames, gains about 2,000 bytes at 50 Gb/s, less
+// than the 2,558 bytes above 1,538, so the bucket never reaches its burst.
+//
 // Seed 1 runs flows 300 to 331 and the maximum rates 30, 50 and 20 Gb/s
 // against the minimum rates 20, 10 and 30 Gb/s. Other seeds draw the flows
 // and each rate from 10 to 50 Gb/s (maximum) or 10 to 30 Gb/s (minimum), in
@@ -428,6 +436,7 @@ class agt_test_sched2_shaper_change extends agt_test_sched2;
 
     env.power_on();
     env.sb.no_drop = 1;
+    env.regs.set_mtu(MAX_LEN);
     env.regs.agt_class(.inst(1), .cls(SHAPED), .prio(6), .rank(START_TAG), .min_cells(256), .alpha_shift(1),
                        .max_gbps(real'(max_gbps[0])), .max_burst(BURST));
     env.regs.agt_class(.inst(1), .cls(FILLER), .prio(4), .rank(START_TAG), .min_cells(256), .alpha_shift(1));
