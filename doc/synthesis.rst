@@ -268,7 +268,7 @@ bit maps of ``agt_cellbuf_audit`` are one register-file macro each at full
 size and flops at the ``make pnr`` size. With them the totals are 1,442 and
 134. They equal the sums of the macro counts of the latest ``make synth``
 run of each unit at each size (section 7), and the full-size total equals
-the 1,442 macros of the ``agt_top`` run on bcc1935.
+the 1,442 macros of the ``agt_top`` run on 1d4fabb.
 
 The tiers queue RAM is at least 128 words deep at every size (``agt_tiers``
 datasheet, section 5), so at the ``make pnr`` size it is one macro and not
@@ -531,8 +531,9 @@ Results
 The figures below are the first runs of this release at the default size,
 each measured by the make target given. Every unit row predates later changes to
 its unit or to the RAM wrappers, and none of those holds for the RTL of this
-release. The runs on that RTL are in the last table of this section, except
-the agt_top row, which is of bcc1935, as given below the table. The slack
+release. Later runs of the units are in the tables at the end of this
+section. The agt_top row is the latest run of the full-size top, on 1d4fabb,
+as given below the table. The slack
 is the worst setup slack at the WC corner before placement (section 6), and
 a cell count is standard cells after synthesis. The buffered column is an
 estimate.
@@ -559,8 +560,8 @@ agt_ingress   28,460    8      +442.0      +442.0        ``i_fatal`` to ``o_src_
                                                          (port to port)
 agt_egress    21,515    0      +204.6      +204.6        ``i_pop_ev`` to ``o_budget_ok``      ``make synth UNIT=agt_egress``
                                                          (port to port)
-agt_top       1,019,948 1,442  +270.5      +426.0        ``u_tiers`` ``pop_idx`` to the       ``make synth`` on bcc1935,
-                                                         node memory read address             before 175da96
+agt_top       1,015,877 1,442  +294.5      +370.8        ``u_tiers`` ``pop_idx`` to the       ``make synth`` on 1d4fabb
+                                                         node memory read address
 ============= ========= ====== =========== ============= ==================================== ================================
 
 The agt_rank and agt_csr rows were measured while the inverse weight table
@@ -705,17 +706,28 @@ total                                         139,596   28,468    4,692
 ============================================= ========= ========= =========
 
 The agt_top row is the full-size top, synthesized and timed as one netlist
-on bcc1935. Its RTL is that of the final commit except in agt_rank, whose
-start tag change of 175da96 came later. No endpoint fails setup
-in either column or at the fast corner (+732.5 ps). Yosys and ABC took 36
-minutes with a peak of 3.9 GB, the final synthesis step one minute at
-4.1 GB, and the report step 8 minutes. The fast-corner hold figure before
-clock tree synthesis is -3.1 ps, at a RAM wrapper write register to its
-macro pin, as in the units. The report found 29,538 boundary pins between
-the ten units and the top's own gates. The worst crossing setup path has
-+445.2 ps in both columns, with no failing crossing endpoint, and the worst
-crossing hold path at the fast corner has +28.6 ps, from the agt_ingress
-admission request register to a read address pin of the agt_admit table.
+by ``make synth`` with ``NUM_CORES=2`` on 1d4fabb. Against the earlier run
+on bcc1935 its RTL adds the agt_rank start tag change of 175da96, the
+agt_rank history write enable of 6294e7c and the agt_tiers waiting set age
+order of 6de2efa. No commit after 1d4fabb changes ``rtl/``, so the run is of
+the final RTL. No endpoint fails setup in either column or at the fast
+corner (+773.9 ps). Yosys and ABC took 37 minutes with a peak of 3.8 GB,
+the final synthesis step 47 seconds at 4.1 GB, and the report step
+8 minutes. The worst path as mapped runs from ``pop_idx`` of agt_tiers to a
+read address pin of its node memory, as on bcc1935. With high-fanout nets
+buffered the worst path runs from the tag flag ``class_tag_r`` of agt_tiers
+to a waiting set entry. The fast-corner hold figure before clock tree
+synthesis is -3.1 ps, at a RAM wrapper address register of a cell data bank
+to its macro pin, as in the units. The report found 29,651 boundary pins
+between the ten units and the top's own gates. The worst crossing setup path
+has +542.0 ps in both columns, with no failing crossing endpoint, and the
+worst crossing hold path at the fast corner has +28.6 ps, from the
+agt_ingress admission request register to a read address pin of the
+agt_admit table.
+
+The run on bcc1935 gave 1,019,948 cells, +270.5 ps as mapped, +426.0 ps
+buffered and +445.2 ps on the worst crossing path, with the same 1,442
+macros. The causes of the differences were not read from the reports.
 
 The 20 worst crossing setup paths as mapped are listed below, as the
 report gives them, with the common prefix
@@ -729,54 +741,54 @@ register and end in the write group registers of the agt_tiers node memory.
 ::
 
        slack  from unit   to unit     startpoint                                                endpoint
-       445.2  port        port        i_src_tvalid[3]                                           o_src_tready[2]
-       457.9  port        port        i_src_tvalid[3]                                           o_src_tready[0]
-       488.7  port        port        i_src_tvalid[3]                                           o_src_tready[1]
-       491.5  port        port        i_src_tvalid[3]                                           o_src_tready[3]
-       754.9  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../wgrp_addr_r[28]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../wgrp_addr_r[29]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[301]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[302]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[303]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[304]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[305]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[306]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[307]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[308]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[309]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[310]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[311]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[312]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[313]$_DFFE_PP_/D
-       755.4  u_rank      u_tiers     u_rank/_28111_/Q                                          u_tiers/u_node/.../grp_line[314]$_DFFE_PP_/D
+       542.0  port        port        i_src_tvalid[3]                                           o_src_tready[0]
+       566.1  port        port        i_src_tvalid[3]                                           o_src_tready[2]
+       569.8  port        port        i_src_tvalid[3]                                           o_src_tready[1]
+       586.2  port        port        i_src_tvalid[3]                                           o_src_tready[3]
+       731.0  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../wgrp_addr_r[28]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../wgrp_addr_r[29]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../grp_line[301]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../grp_line[302]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../grp_line[303]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../grp_line[304]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../grp_line[305]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../grp_line[306]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../grp_line[307]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../grp_line[308]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../grp_line[309]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../grp_line[310]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../grp_line[311]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../grp_line[312]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../grp_line[313]$_DFFE_PP_/D
+       731.5  u_rank      u_tiers     u_rank/_28410_/Q                                          u_tiers/u_node/.../grp_line[314]$_DFFE_PP_/D
 
 The 20 worst with high-fanout nets buffered are listed below. After the
 same four port-to-port paths, they run from the ``o_le`` flags of PIFO
-group 1 into entries of the agt_tiers waiting set.
+group 9 into entries of the agt_tiers waiting set.
 
 ::
 
        slack  from unit   to unit     startpoint                                                endpoint
-       445.2  port        port        i_src_tvalid[3]                                           o_src_tready[2]
-       457.9  port        port        i_src_tvalid[3]                                           o_src_tready[0]
-       488.7  port        port        i_src_tvalid[3]                                           o_src_tready[1]
-       491.5  port        port        i_src_tvalid[3]                                           o_src_tready[3]
-       782.5  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[38]$_DFFE_PP_/D
-       782.6  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[13]$_DFFE_PP_/D
-       782.6  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[19]$_DFFE_PP_/D
-       782.6  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[26]$_DFFE_PP_/D
-       782.6  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[34]$_DFFE_PP_/D
-       782.6  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[18]$_DFFE_PP_/D
-       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[29]$_DFFE_PP_/D
-       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[32]$_DFFE_PP_/D
-       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[33]$_DFFE_PP_/D
-       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[30]$_DFFE_PP_/D
-       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[20]$_DFFE_PP_/D
-       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[35]$_DFFE_PP_/D
-       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[9]$_DFFE_PP_/D
-       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[11]$_DFFE_PP_/D
-       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[37]$_DFFE_PP_/D
-       782.7  u_pifo      u_tiers     u_pifo/g_grp[1].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[14]$_DFFE_PP_/D
+       542.0  port        port        i_src_tvalid[3]                                           o_src_tready[0]
+       566.1  port        port        i_src_tvalid[3]                                           o_src_tready[2]
+       569.8  port        port        i_src_tvalid[3]                                           o_src_tready[1]
+       586.2  port        port        i_src_tvalid[3]                                           o_src_tready[3]
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[35]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[36]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[34]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[27]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[33]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[23]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[16]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[17]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[19]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[21]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[22]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[24]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[25]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[28]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[29]$_DFFE_PP_/D
+       763.3  u_pifo      u_tiers     u_pifo/g_grp[9].u_group/o_le[7]$_DFFE_PP_/Q               u_tiers/u_wait/entry_r[30]$_DFFE_PP_/D
 
 The total after the change counts the eight macros. The worst paths of
 agt_ingress run from ``i_fatal`` through the staging write arbiter to
@@ -792,16 +804,20 @@ rows as listed below, and section 7.1 lists every RTL change with its files.
 The write clock inverter of 1e79bb9 (section 4.1) changed
 ``agt_ram_1r1w_macro`` after the runs of every unit with register-file
 macros, that is every unit but agt_pifo and agt_egress. The head group change
-of ec8d102 came after the agt_pifo row, and the tier node scrubber change of
-d0be405 (``agt_tiers_node.sv``) after both agt_tiers rows. Both agt_rank rows
+of ec8d102 came after the agt_pifo row. The tier node scrubber change of
+d0be405 (``agt_tiers_node.sv``) and the waiting set age order of 6de2efa
+(``agt_tiers_wait.sv``) came after both agt_tiers rows. Both agt_rank rows
 predate the virtual time history of 3136760 (``agt_rank_vhist``, added to
 ``rtl/agt.f``) and the rename of one of its assertions in a9c212c, the
-request hold of 6c2c215, the assertions of ae599ec and the start tag change
-of 175da96. The rows on a22dbd8 and a49dee9 also predate d72147e, which
-added assertions to both RAM macro wrappers inside ``ifndef SYNTHESIS`` and
-so changed nothing that synthesis reads. The runs after these changes,
-except 175da96, are in the next two tables. The main table above keeps the
-earlier figures.
+request hold of 6c2c215, the assertions of ae599ec, the start tag change
+of 175da96 (``agt_rank.sv``) and the history write enable of 6294e7c
+(``agt_rank_vhist.sv``). The rows on a22dbd8 and a49dee9 also predate
+d72147e, which added assertions to both RAM macro wrappers inside
+``ifndef SYNTHESIS`` and so changed nothing that synthesis reads. The runs
+after these changes are in the tables that follow, except that no agt_rank
+run follows 175da96 or 6294e7c and no full-size agt_tiers run follows
+6de2efa. Only the ``agt_top`` run on 1d4fabb includes those three changes.
+The main table above keeps the earlier figures.
 
 =========== ============ ======= ====== =========== =========== ====================================== ==========
 Unit        Parameters   Cells   Macros As mapped   Buffered    Worst path as mapped (start, end)      RTL
@@ -907,9 +923,13 @@ agt_rank    FLOWS=1024   38,328  13     +608.8      +608.8
 
 The full run took 5 minutes 24 seconds with a peak of 0.8 GB, and the
 reduced run 2 minutes 53 seconds with a peak of 0.5 GB. Both runs predate
-ae599ec, whose assertions synthesis does not read, and 175da96, which
-changes the start tag selection of the tag stage. No agt_rank run on
-175da96 is given in this document.
+ae599ec, whose assertions synthesis does not read, and two changes that
+synthesis reads. 175da96 changes the start tag selection of the tag stage,
+and 6294e7c drives the write enable of the virtual time history memory from
+the reset net instead of a constant. Both rows therefore predate the final
+agt_rank RTL. No ``make synth UNIT=agt_rank`` run on either commit is given
+in this document, and the ``agt_top`` run on 1d4fabb is the only run that
+includes them.
 
 agt_tiers was synthesized again at the ``make pnr`` size on bdfbf22, after
 the waiting set gained the age order of its entries (Agouti-TM Design Review,
