@@ -198,17 +198,25 @@ Agouti-TM Synthesis and Timing, Section 7, gives the worst paths.
 
 The RTL of agt_egress is the same at the final commit as at a49dee9. After
 6c2c215 agt_rank changed in its assertions (ae599ec), which synthesis does
-not read, and in its start tag selection (175da96), which synthesis reads,
-so both agt_rank rows predate the final agt_rank RTL. No other unit's RTL
-changed after the commit of its row. The full-size `agt_top` was
-synthesized and timed as one netlist by `make synth` on bcc1935, whose RTL
-is that of the final commit except for the agt_rank change of 175da96. It has
-1,019,948 standard cells and 1,442 macros, and its worst setup slack at
-the slow corner is +270.5 ps as mapped and +426.0 ps buffered, with no
-failing endpoint. Yosys and ABC took 36 minutes with a peak of 3.9 GB, and
-the timing report 8 minutes. The worst path between two units has
-+445.2 ps as mapped, and Agouti-TM Synthesis and Timing, Section 7, lists
-the 20 worst.
+not read, and in two places that synthesis reads: the start tag selection
+(175da96) and the write enable of the virtual time history, now the reset
+net instead of a constant (6294e7c). Both agt_rank rows therefore predate
+the final agt_rank RTL. After 664f0b6 agt_tiers changed in the age order of
+its waiting set (6de2efa), which synthesis reads, so the agt_tiers row
+predates the final agt_tiers RTL as well. Agouti-TM Synthesis and Timing,
+Section 7, gives a run of that change at the `make pnr` size. No other
+unit's RTL changed after the commit of its row.
+
+The full-size `agt_top` was synthesized and timed as one netlist by
+`make synth` on 1d4fabb, which includes 175da96, 6294e7c and 6de2efa. No
+commit after 1d4fabb changes `rtl/`. The top has 1,015,877 standard cells
+and 1,442 macros, and its worst setup slack at the slow corner is +294.5 ps
+as mapped and +370.8 ps buffered, with no failing endpoint. Yosys and ABC
+took 37 minutes with a peak of 3.8 GB, and the timing report 8 minutes. The
+worst path between two units has +542.0 ps in both columns, and Agouti-TM
+Synthesis and Timing, Section 7, lists the 20 worst. The earlier run on
+bcc1935, before those three changes, gave 1,019,948 cells, +270.5 ps as
+mapped, +426.0 ps buffered and +445.2 ps between units.
 
 ## Layout
 
@@ -564,7 +572,7 @@ measured on.
 | formal | `make formal` | 22 of 22 jobs | yes | 862c4f3 |
 | mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | 862c4f3 |
 | whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 41 minutes with the full-size synthesis beside it | yes | 862c4f3 |
-| full-size synthesis and timing | `make synth` | 1,019,948 cells and 1,442 macros, +270.5 ps as mapped, +426.0 ps buffered, no failing endpoint, paths between units +445.2 ps | yes | bcc1935 |
+| full-size synthesis and timing | `make synth` | 1,015,877 cells and 1,442 macros, +294.5 ps as mapped, +370.8 ps buffered, no failing endpoint, paths between units +542.0 ps | yes | 1d4fabb |
 | agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
 | agt_admit layout | `make pnr-agt_admit` | pass | yes | daf22b4 |
 | agt_rank layout | `make pnr-agt_rank` | not run on the RTL of this release | no | |
