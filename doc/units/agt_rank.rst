@@ -529,3 +529,10 @@ initialization done at cycle 1,023. Before the history, on c3b8998, the
 default size gave 73,952 cells and 144 macros, with a slack of +529.6 ps as
 mapped and of +597.6 ps buffered, from the tag memory read data to
 ``tag_span_r``.
+
+After ca965b8 the unit changed in three ways that synthesis reads: the
+request hold of 6c2c215, the start tag selection of 175da96 and the history
+write enable of 6294e7c. The figures above therefore predate the final RTL.
+Agouti-TM Synthesis and Timing, Section 7, gives the unit run on 6c2c215,
+and the full-size ``agt_top`` run on 1d4fabb given there is the only run
+that includes all three.
