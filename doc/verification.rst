@@ -543,7 +543,9 @@ sched3_const_turns     reduced  three CONSTANT classes of one priority and one C
                                 lists of three flows, the twelve made non-empty in one burst of
                                 64-byte packets, once with the classes paused and once running,
                                 then kept backlogged with 512 to 1,518 bytes. Strict turns over
-                                24,000 cycles after each burst: at most 11 departures of the other
+                                24,000 cycles from the release, or under traffic from the top-up
+                                after which the sources have taken every packet sent (within
+                                20,000 cycles of the burst): at most 11 departures of the other
                                 lists before, between and after the services of each list, counts
                                 within one of each other, at least 20 services per list. Every list
                                 served within 2,000 cycles of the burst under traffic, the tier
@@ -1288,9 +1290,11 @@ show as a gap above the bound.
 
 ``sched3_const_turns`` makes the twelve lists non-empty at once, twice. The
 first packet of the first flow of every list is 64 bytes, and the twelve are
-sent back to back, so they are merged one a cycle and the lists become
-non-empty two a slot. That is faster than the PIFO takes lists in, so more
-than four can wait (Section 6.3). The first burst comes with the three
+sent back to back, so they are merged one a cycle. They were meant to make
+the lists non-empty faster than the PIFO takes lists in, so that more than
+four wait (Section 6.3), but on seeds 1 and 2 the appends reached the tier
+lists one a slot and no more than one list waited outside the PIFO at a
+time, so the test does not reach the queue beyond the four. The first burst comes with the three
 classes paused, so every list has entered when the pause ends, and the turns
 are checked from the release over 24,000 cycles. The second comes on the
 drained block with the classes running, so decisions are made while lists
@@ -1301,8 +1305,11 @@ starts to wait only when another enters in its place, and one enters in
 every slot without a decision. At 512 bytes or more, once the 64-byte
 packets have left, at most one slot in eight carries a decision, so every
 list has entered within a few tens of cycles. The test requires every list
-to be served within 2,000 cycles of the burst and checks the turns over the
-24,000 cycles after that. The tier rules of the scheduling model are checked
+to be served within 2,000 cycles of the burst. The sources take the 132
+packets of the fill over about 4,500 cycles, and until then a list whose
+packets still wait at a source can run dry and enter again behind the
+others, so the turns are checked over the 24,000 cycles from the top-up
+after which every packet sent has been accepted. The tier rules of the scheduling model are checked
 over the whole record.
 
 ``sched3_const_write`` reaches one key by a write. Class A has a CONST_VALUE

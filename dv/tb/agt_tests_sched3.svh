@@ -110,9 +110,9 @@ class agt_test_sched3 extends agt_test_sched2;
   endtask
 
   // One 64-byte packet for the first flow of every list, back to back in the
-  // drawn order. The twelve merge one a cycle, so the lists become non-empty
-  // two a slot, faster than the PIFO takes them in, and more than four can
-  // wait at once.
+  // drawn order. The twelve merge one a cycle, but their appends were seen
+  // reaching the tier lists one every two cycles, one a slot, so on seeds 1
+  // and 2 no more than one list waited outside the PIFO at a time.
   task burst();
     agt_pkt first [$];
     foreach (order[i]) first.push_back(send_flow(flow_of(order[i], 0), BURST_LEN));
@@ -263,15 +263,19 @@ endclass
 // without a decision. At
 // 512 bytes or more, decisions come at most one in eight slots once the
 // 64-byte packets have left, so the waiting lists drain within a few tens of
-// cycles. Every list must be served within SETTLE cycles of the burst, and
-// the turns hold after that.
+// cycles. Every list must be served within SETTLE cycles of the burst. The
+// sources take the fill of 132 packets about 4,500 cycles after the burst,
+// and until then a list whose packets still wait at a source can run dry
+// and lose its place, so the turns are counted from the top-up after which
+// every packet sent has been accepted.
 //
 // Seed 1 runs classes 0 to 2 at PRIO 4 with CONST_VALUE 0x5A5A, flows 100 to
 // 135 and the lists activated from list 11 down. Other seeds draw the three
 // classes, PRIO, CONST_VALUE, the flows and the activation order.
 class agt_test_sched3_const_turns extends agt_test_sched3;
-  localparam int SETTLE  = 2000;
-  localparam int MEASURE = 24000;
+  localparam int SETTLE     = 2000;
+  localparam int MEASURE    = 24000;
+  localparam int FILL_LIMIT = 20000;
 
   int unsigned value = 32'h0000_5A5A;
 
@@ -279,11 +283,30 @@ class agt_test_sched3_const_turns extends agt_test_sched3;
     super.new(env);
   endfunction
 
+  function bit all_accepted();
+    foreach (flow_ids[i])
+      foreach (flow_pkts[flow_ids[i]][k]) if (flow_pkts[flow_ids[i]][k].t_last < 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Top-ups every 64 cycles until every packet sent has left its source
+  task top_up_until_accepted(output longint filled_at);
+    longint start = env.sys.cycle;
+    do begin
+      foreach (flow_ids[i])
+        while (waiting(flow_ids[i]) < DEPTH) void'(send_flow(flow_ids[i], env.rng.range(MIN_LEN, MAX_LEN)));
+      env.wait_cycles(64);
+    end while (!all_accepted() && env.sys.cycle - start < FILL_LIMIT);
+    tb_check(all_accepted(), $sformatf("fill not accepted by the sources %0d cycles after the burst", FILL_LIMIT));
+    filled_at = env.sys.cycle;
+    tb_info($sformatf("burst while running: fill accepted %0d cycles after the burst", filled_at - start));
+  endtask
+
   task body();
     int                               lists [$];
     agt_sched_pkg::agt_sched_packet_t packets [$];
     agt_sched_pkg::agt_sched_tier     model;
-    longint                           paused_at, released, stopped, burst_at, stop;
+    longint                           paused_at, released, stopped, burst_at, filled_at, stop;
     string                            name = "sched3_const_turns";
 
     if (env.seed != 1) begin
@@ -312,17 +335,18 @@ class agt_test_sched3_const_turns extends agt_test_sched3;
     wait_idle();
     env.wait_cycles(500);
 
-    // Burst with the classes running
+    // Burst with the classes running, turns counted once the fill is in
     burst_at = env.sys.cycle;
     burst();
-    keep_backlogged(flow_ids, MIN_LEN, MAX_LEN, DEPTH, SETTLE + MEASURE);
+    top_up_until_accepted(filled_at);
+    keep_backlogged(flow_ids, MIN_LEN, MAX_LEN, DEPTH, MEASURE);
     stop = env.sys.cycle;
     env.drain();
 
     check_delivery(flow_ids);
     check_turns("entered while paused", lists, released, stopped);
     check_served("burst while running", lists, burst_at, burst_at + SETTLE);
-    check_turns("burst while running", lists, burst_at + SETTLE, stop);
+    check_turns("burst while running", lists, filled_at, stop);
 
     // Tier rules, with the pause
     model = new();
