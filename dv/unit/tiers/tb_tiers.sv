@@ -578,26 +578,51 @@ module tb_tiers #(
   localparam int unsigned TURN_CLASS = 6;
   localparam int unsigned TURN_WINDOW = 400;
 
+  // Decisions for lists of the turn classes are counted on their own too, as
+  // turns of the key, for the cases in which lists of other classes are
+  // chosen in between.
   bit                          turn_check;
   logic        [NUM_CLASS-1:0] turn_classes;
-  int unsigned                 turn_pops    [LISTS];
-  int unsigned                 turn_run     [LISTS];
+  int unsigned                 turn_pops       [LISTS];
+  int unsigned                 turn_run        [LISTS];
   int unsigned                 turn_run_max;
+  int unsigned                 turn_key_pops;
+  int unsigned                 turn_key_run    [LISTS];
+  int unsigned                 turn_key_run_max;
 
   always @(posedge clk) begin
     if (rst_n && turn_check && pop_valid) begin
+      bit key_turn;
+      key_turn = turn_classes[pop.list[LIST_W-1-:CLASS_W]];
+      if (key_turn) turn_key_pops++;
       for (int unsigned slot = 0; slot < LISTS; slot++) begin
         if (!turn_classes[slot/TIERS]) continue;
         if (list_slot(pop.list) == slot) begin
           turn_pops[slot]++;
-          turn_run[slot] = 0;
+          turn_run[slot]     = 0;
+          turn_key_run[slot] = 0;
         end else if (model_list[slot].size() != 0) begin
           turn_run[slot]++;
           if (turn_run[slot] > turn_run_max) turn_run_max = turn_run[slot];
+          if (key_turn) begin
+            turn_key_run[slot]++;
+            if (turn_key_run[slot] > turn_key_run_max) turn_key_run_max = turn_key_run[slot];
+          end
         end
       end
     end
   end
+
+  function automatic void turn_clear();
+    turn_run_max     = 0;
+    turn_key_pops    = 0;
+    turn_key_run_max = 0;
+    for (int slot = 0; slot < LISTS; slot++) begin
+      turn_pops[slot]    = 0;
+      turn_run[slot]     = 0;
+      turn_key_run[slot] = 0;
+    end
+  endfunction
 
   // A scrubber write-back waits for SCRUB_WAIT cycles of appends and then holds
   // o_app_ready low for exactly one cycle
@@ -690,11 +715,7 @@ module tb_tiers #(
     const_mode   = 1'b1;
     const_value  = 32'h0000_1000;
     turn_classes = classes;
-    turn_run_max = 0;
-    for (int slot = 0; slot < LISTS; slot++) begin
-      turn_pops[slot] = 0;
-      turn_run[slot]  = 0;
-    end
+    turn_clear();
     repeat (20) @(posedge clk);
     for (int cls = 0; cls < NUM_CLASS; cls++) begin
       if (classes[cls]) load(cls, 4 * TIERS, NUM_CLASS, packets, packets);
@@ -738,6 +759,161 @@ module tb_tiers #(
     end
 
     wait_idle(8 * flows * packets);
+    const_mode = 1'b0;
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      if (classes[cls]) begin
+        class_cfg[cls].prio = 3'(cls);
+        class_cfg[cls].prog = RANK_START_TAG;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Equal keys between lists of an earlier key
+  // ---------------------------------------------------------------------------
+  // Eight lists of one CONSTANT value (tiers 0 to 3 of two classes of priority
+  // TURN_CLASS) share the slots with list {HIGH_CLASS, 0} at priority 7, whose
+  // key is always earlier. The high list takes the slots in one of three
+  // periodic patterns:
+  //   HIGH_PAUSED   always backlogged, its class paused for one slot in each
+  //                 period, as a shaper or a pause frame can do
+  //   HIGH_BURSTS   period - 1 one-packet flows appended at the start of each
+  //                 period
+  //   HIGH_SINGLES  one one-packet flow appended at the start of each period
+  // The lists of one key must still take turns in the decisions left to them.
+  // After HIGH_SETTLE such decisions per list, every list must be chosen in a
+  // window of HIGH_WINDOW decisions per list, and none may be passed over in
+  // more than M - 1 of them in a row for M lists.
+  typedef enum int {
+    HIGH_PAUSED,
+    HIGH_BURSTS,
+    HIGH_SINGLES
+  } high_e;
+
+  localparam int unsigned HIGH_CLASS = 7;
+  localparam int unsigned HIGH_FLOWS = 16;
+  localparam int unsigned HIGH_SETTLE = 4;
+  localparam int unsigned HIGH_WINDOW = 32;
+  localparam int unsigned HIGH_KEY_TIERS = 4;
+  localparam int unsigned HIGH_KEY_PACKETS = 24;
+
+  // Flow k of tier t in class cls
+  function automatic int unsigned tier_flow(input int unsigned cls, input int unsigned tier,
+                                            input int unsigned k);
+    return cls + NUM_CLASS * (tier + TIERS * k);
+  endfunction
+
+  // One slot of the pattern, driven at its end. A pause set at a slot end
+  // holds for the next slot.
+  task automatic high_slot(input high_e pattern, input int unsigned period,
+                           input int unsigned slot);
+    int unsigned flows;
+    @(negedge clk);
+    while (!slot_end) @(negedge clk);
+    flows = 0;
+    if (pattern == HIGH_PAUSED) begin
+      class_paused[HIGH_CLASS] = (slot % period == 0);
+    end else if (slot % period == 0) begin
+      flows = (pattern == HIGH_BURSTS) ? period - 1 : 1;
+    end
+    for (int unsigned k = 0; k < FLOWS / (NUM_CLASS * TIERS) && flows != 0; k++) begin
+      if (packets_left[tier_flow(HIGH_CLASS, 0, k)] == 0) begin
+        packets_left[tier_flow(HIGH_CLASS, 0, k)] = 1;
+        schedule_flow(tier_flow(HIGH_CLASS, 0, k));
+        flows--;
+      end
+    end
+  endtask
+
+  task automatic high_case(input high_e pattern, input int unsigned period);
+    string                      what;
+    logic       [NUM_CLASS-1:0] classes;
+    int unsigned                key_lists;
+    int unsigned                slot;
+    int unsigned                slot_limit;
+    string                      counts;
+
+    what      = $sformatf("%s, period %0d", pattern.name(), period);
+    classes   = NUM_CLASS'(3 << (TURN_CLASS - 1));
+    key_lists = 2 * HIGH_KEY_TIERS;
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      if (classes[cls]) begin
+        class_cfg[cls].prio = 3'(TURN_CLASS);
+        class_cfg[cls].prog = RANK_CONSTANT;
+      end
+    end
+    const_mode   = 1'b1;
+    const_value  = 32'h0000_2000;
+    turn_classes = classes;
+    turn_clear();
+    repeat (20) @(posedge clk);
+
+    // High list first, when always backlogged
+    if (pattern == HIGH_PAUSED) begin
+      for (int unsigned k = 0; k < HIGH_FLOWS; k++) begin
+        packets_left[tier_flow(HIGH_CLASS, 0, k)] =
+            (HIGH_SETTLE + HIGH_WINDOW) * key_lists * period / HIGH_FLOWS + 8;
+        schedule_flow(tier_flow(HIGH_CLASS, 0, k));
+      end
+      repeat (200) @(posedge clk);
+    end
+
+    // Lists of one key, four flows each
+    for (int unsigned k = 0; k < 4; k++) begin
+      for (int unsigned tier = 0; tier < HIGH_KEY_TIERS; tier++) begin
+        for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+          if (!classes[cls]) continue;
+          packets_left[tier_flow(cls, tier, k)] = HIGH_KEY_PACKETS;
+          schedule_flow(tier_flow(cls, tier, k));
+        end
+      end
+    end
+
+    // Settling turns, then the window
+    slot       = 0;
+    slot_limit = 4 * (HIGH_SETTLE + HIGH_WINDOW) * key_lists * period + 2000;
+    turn_check = 1'b1;
+    while (turn_key_pops < HIGH_SETTLE * key_lists && slot < slot_limit) begin
+      high_slot(pattern, period, slot);
+      slot++;
+    end
+    turn_clear();
+    while (turn_key_pops < HIGH_WINDOW * key_lists && slot < slot_limit) begin
+      high_slot(pattern, period, slot);
+      slot++;
+    end
+    turn_check   = 1'b0;
+    class_paused = '0;
+    if (slot >= slot_limit) begin
+      fail($sformatf("%s: %0d turns of the key in %0d slots", what, turn_key_pops, slot));
+    end
+
+    // Turns of each list in the window, every list still backlogged
+    counts = "";
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+      if (!classes[cls]) continue;
+      for (int unsigned tier = 0; tier < HIGH_KEY_TIERS; tier++) begin
+        int unsigned list;
+        int unsigned left;
+        list = cls * TIERS + tier;
+        left = 0;
+        for (int unsigned k = 0; k < 4; k++) left += packets_left[tier_flow(cls, tier, k)];
+        if (left == 0) fail($sformatf("%s: list slot %0d emptied in the window", what, list));
+        counts = {counts, $sformatf(" %0d", turn_pops[list])};
+        if (turn_pops[list] == 0) begin
+          fail($sformatf("%s: list slot %0d not chosen in %0d turns of its key", what, list,
+                         turn_key_pops));
+        end
+      end
+    end
+    $display("tb_tiers: %s: %0d lists chosen%s times in %0d turns of the key, longest pass-over %0d turns (%0d decisions)",
+             what, key_lists, counts, turn_key_pops, turn_key_run_max, turn_run_max);
+    if (turn_key_run_max > key_lists - 1) begin
+      fail($sformatf("%s: a list passed over in %0d turns of its key in a row, %0d lists take turns",
+                     what, turn_key_run_max, key_lists));
+    end
+
+    wait_idle(40 * (HIGH_SETTLE + HIGH_WINDOW) * key_lists * period + 20000);
     const_mode = 1'b0;
     for (int cls = 0; cls < NUM_CLASS; cls++) begin
       if (classes[cls]) begin
@@ -1153,6 +1329,14 @@ module tb_tiers #(
     // join the set on the equal key.
     turn_case("equal CONSTANT values, one class", NUM_CLASS'(1 << TURN_CLASS), 40);
     turn_case("equal CONSTANT values, two classes", NUM_CLASS'(3 << TURN_CLASS), 20);
+
+    // Lists of one key between lists of an earlier key, in periods of two to
+    // nine slots
+    for (int unsigned period = 2; period <= 9; period++) begin
+      high_case(HIGH_PAUSED, period);
+      high_case(HIGH_BURSTS, period);
+      high_case(HIGH_SINGLES, period);
+    end
 
     $display("tb_tiers: beyond the four: %0d queue compares, at most %0d lists ahead",
              queue_compares, queue_ahead_max);
