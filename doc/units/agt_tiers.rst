@@ -371,8 +371,10 @@ with appends in every cycle, dequeue back-pressure with append gaps and random
 pauses, every list with values of three kinds only (``0x7FFF_FFFF`` to
 ``0x8000_0001``) on START_TAG, FINISH_TAG and CONSTANT classes, so that equal
 tags meet in the push contest and the PIFO, arrival values of a paused
-class through three jumps of the time base by more than ``2^30`` cycles, and
-lists of one CONSTANT value in one class and in two classes of one priority.
+class through three jumps of the time base by more than ``2^30`` cycles,
+lists of one CONSTANT value in one class and in two classes of one priority,
+and lists of one CONSTANT value between the decisions of a list with an
+earlier key.
 
 Every run ends with eight SECDED cases on the node memory, injected through
 ``i_ecc_inject`` with class 0 paused, so that the case's list stays put until
@@ -423,7 +425,7 @@ compared with the latest set entry or fills a free place, in one of the next
 enters the PIFO array has no limit and is only reported. The longest such
 runs were 26 to 30 decisions at 32 lists and 704 at 256 lists.
 
-In the last two runs the lists of one class, and then of two classes of
+In two runs the lists of one class, and then of two classes of
 priority 6, have one CONSTANT value and four backlogged flows each, and are
 activated together. With one class at four tiers three lists wait in the set
 while the fourth is pushed back in every slot. With two classes, or at 32
@@ -432,6 +434,20 @@ equal key. From ``50 + 8 x M`` cycles after the loads, for ``M`` such lists,
 no list may go more than ``M - 1`` decisions without being chosen, and every
 list must be chosen at least ``100 / M`` times in the 200 decisions of the
 window (rounded down).
+
+In the last runs the eight lists of tiers 0 to 3 of classes 5 and 6, at
+priority 6 with one CONSTANT value and four backlogged flows each, share the
+slots with list ``{7, 0}`` at priority 7, whose key is always earlier. The
+list of class 7 takes the slots in one of three patterns, each run with
+periods of two to nine slots. In the first it is always backlogged and its
+class is paused for one slot in each period. In the second, one-packet flows
+one fewer than the period are appended to it at the start of each period,
+and in the third a single one-packet flow. After 32 decisions for the lists
+of priority 6, a window of 256 such decisions follows. Every list must be
+chosen in the window, and none may be passed over in more than 7 of these
+decisions in a row, because equal keys take turns (Interface Specification,
+Section 6.3). The runs fail these checks, as the table below shows, and are
+listed as a known issue.
 
 The results of ``make unit-tiers`` are below.
 
@@ -451,29 +467,50 @@ lists passed over while more than four   same         6,828 to 7,205, longest
 wait                                                  run 26 to 30 decisions
 lists passed over behind the push of a   same         13 to 43
 paused class
-queue head compares                      same         4,876 to 5,078, at most
-                                                      26 lists ahead, none
-                                                      later than ``N + 1``
-                                                      slots, at most 2 slots
-                                                      in staging
+queue head compares                      same         46,238 to 46,440, at
+                                                      most 26 lists ahead,
+                                                      none later than
+                                                      ``N + 1`` slots, at
+                                                      most 2 slots in staging
 equal CONSTANT values, one class         same         4 lists, 50 pops each,
                                                       longest wait 3
                                                       decisions
 equal CONSTANT values, two classes       same         8 lists, 25 pops each,
                                                       longest wait 7
                                                       decisions
-class busy equal to the model            same         101,148 to 104,102
-                                                      cycles, 58,381 to 58,896
-                                                      of them with a busy class
+equal keys behind a paused list of       same         fail, lists never
+priority 7, periods 2, 4, 6 and 8                     chosen in 256 decisions:
+                                                      2 (periods 2 and 6) or
+                                                      3 (periods 4 and 8)
+same, periods 3, 5, 7 and 9              same         32 choices each,
+                                                      longest wait 7
+equal keys behind bursts of an earlier   same         fail in periods 3 to 6,
+key                                                   8 and 9, 21 to 43
+                                                      choices per list,
+                                                      longest wait 8 to 11.
+                                                      Periods 2 and 7: 32
+                                                      each, longest wait 7
+equal keys behind single flows of an     same         fail in periods 3 to 6,
+earlier key                                           21 to 43 choices per
+                                                      list, longest wait 10
+                                                      or 11. Periods 2 and 7
+                                                      to 9: 32 each, longest
+                                                      wait 7
+class busy equal to the model            same         188,784 to 191,738
+                                                      cycles, 145,009 to
+                                                      145,524 of them with a
+                                                      busy class
 ECC, append in the scrubber read or      same         no report in any of the
 check cycle (four cases)                              four cases
 ECC, append in the cycle after the check same         one report
 ECC, no append (two cases)               same         one report in each
 ECC, node read by the refill             same         two reports
-``tb_tiers`` overall                     same         pass
+``tb_tiers`` overall                     same         fail, 24 errors, all
+                                                      from the equal-key runs
+                                                      behind priority 7
 ======================================== ============ ======================
 
-The results of ``make unit-tiers32`` are below. The run takes about 90
+The results of ``make unit-tiers32`` are below. The run takes about 105
 seconds.
 
 ======================================== ============ ======================
@@ -488,7 +525,7 @@ lists passed over while more than four   1            551,160, longest run
 wait                                                  704 decisions
 lists passed over behind the push of a   1            10,620
 paused class
-queue head compares                      1            33,794, at most 250
+queue head compares                      1            74,795, at most 250
                                                       lists ahead, none later
                                                       than ``N + 1`` slots, at
                                                       most 3 slots in staging
@@ -498,10 +535,14 @@ equal CONSTANT values, one class         1            32 lists, 6 or 7 pops
 equal CONSTANT values, two classes       1            64 lists, 3 or 4 pops
                                                       each, longest wait 63
                                                       decisions
-class busy equal to the model            1            376,372 cycles, 220,173
+equal keys behind priority 7, three      1            as at four tiers, with
+patterns                                              the same counts
+class busy equal to the model            1            463,296 cycles, 306,089
                                                       of them with a busy class
 ECC cases                                1            as at four tiers
-``tb_tiers32`` overall                   1            pass
+``tb_tiers32`` overall                   1            fail, 24 errors, all
+                                                      from the equal-key runs
+                                                      behind priority 7
 ======================================== ============ ======================
 
 A copy of the unit with the list left out of the push contest compares (the
