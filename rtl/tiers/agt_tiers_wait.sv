@@ -68,6 +68,7 @@ module agt_tiers_wait
   // is older, so that equal keys leave in turn. older_r[i][j] is set when
   // entry i was written before entry j.
   logic [DEPTH-1:0][DEPTH-1:0] older_r;
+  logic [DEPTH-1:0]            served_r;
   logic [DEPTH-1:0][DEPTH-1:0] precedes;
   logic [DEPTH-1:0]            first_onehot;
   logic [DEPTH-1:0]            last_onehot;
@@ -162,14 +163,29 @@ module agt_tiers_wait
   end
 
   // The queue is served ahead of the staging FIFO to keep arrival order
-  assign fill_queue      = any_free && i_queue_valid;
-  assign fill_stage      = any_free && !i_queue_valid && i_queue_empty && i_stage_valid;
-  assign o_stage_take    = fill_stage;
+  assign fill_queue   = any_free && i_queue_valid;
+  assign fill_stage   = any_free && !i_queue_valid && i_queue_empty && i_stage_valid;
+  assign o_stage_take = fill_stage;
 
   // With the set full, the queue head is compared with the last entry once a
-  // slot, away from the contest. The later one goes to the end of the queue,
-  // and the head joins on an equal key, where the last entry is the youngest.
-  assign rotate          = full && !i_slot_end && i_queue_valid;
+  // slot, away from the contest. The later one goes to the end of the queue.
+  // On an equal key the head joins only in place of a list served since it
+  // joined, and otherwise stays at the head. Swapping two unserved lists would
+  // let a ring of them pass through the set and the queue without a turn.
+  logic last_served;
+  logic head_equal;
+  logic queue_hold;
+
+  always_comb begin
+    last_served = 1'b0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      last_served = last_served | (last_onehot[i] && served_r[i]);
+    end
+  end
+
+  assign head_equal      = full_key(queue_head) == full_key(last_entry);
+  assign queue_hold      = full && !i_slot_end && i_queue_valid && head_equal && !last_served;
+  assign rotate          = full && !i_slot_end && i_queue_valid && !queue_hold;
   assign rotate_in       = rotate && key_le(full_key(queue_head), full_key(last_entry));
   assign o_queue_take    = fill_queue || rotate;
   assign o_queue_wr      = rotate;
@@ -212,12 +228,14 @@ module agt_tiers_wait
   logic [DEPTH-1:0]            push_wr;
   logic [DEPTH-1:0]            entry_wr;
   logic [DEPTH-1:0][DEPTH-1:0] older_nxt;
+  logic [DEPTH-1:0]            served_nxt;
 
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
       push_wr[i] = displace && first_onehot[i];
       entry_wr[i] = push_wr[i] || (rotate_in && last_onehot[i])
                     || (free_onehot[i] && (fill_queue || fill_stage));
+      served_nxt[i] = entry_wr[i] ? push_wr[i] : served_r[i];
     end
   end
 
@@ -239,15 +257,17 @@ module agt_tiers_wait
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
+      valid_r  <= '0;
+      served_r <= '0;
       for (int unsigned i = 0; i < DEPTH; i++) begin
         for (int unsigned j = 0; j < DEPTH; j++) begin
           older_r[i][j] <= (i < j);
         end
       end
     end else begin
-      valid_r <= valid_nxt;
-      older_r <= older_nxt;
+      valid_r  <= valid_nxt;
+      older_r  <= older_nxt;
+      served_r <= served_nxt;
     end
   end
 
@@ -320,6 +340,8 @@ module agt_tiers_wait
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_contest |-> i_slot_end);
   ap_repush_contest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_repush_valid |-> i_contest);
+  ap_equal_join_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rotate_in && head_equal |-> last_served);
   ap_fill_stage_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_stage |-> i_queue_empty);
   ap_first_ahead :

@@ -513,10 +513,15 @@ module tb_tiers #(
   // queue or the waiting set within STAGE_SLOTS slots. A list written to the
   // queue with N lists ahead of it reaches the queue head and is compared with
   // the latest of the set, or fills a free place, in one of the next N + 1
-  // slots. Slots are counted by their ends.
+  // slots in which the queue head is not held. Slots are counted by their
+  // ends. The head may be held only while its key equals that of the latest
+  // waiting list, the youngest of that key, and that list has not been chosen
+  // since it joined the set from the queue or the staging FIFO.
   localparam int unsigned STAGE_SLOTS = 4;
 
   int unsigned slot_count;
+  int unsigned open_count;
+  bit          slot_held;
   int unsigned stage_since     [LISTS];
   int unsigned queue_since     [LISTS];
   int unsigned queue_ahead     [LISTS];
@@ -524,6 +529,58 @@ module tb_tiers #(
   int unsigned queue_slack_min;
   int unsigned queue_ahead_max;
   int unsigned queue_compares;
+  int unsigned queue_holds;
+  int unsigned set_written     [LISTS];
+  bit          chosen_in_set   [LISTS];
+
+  // Joins of the set and choices, for the hold check. A push-back written in
+  // the same cycle as a fill is the younger.
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      if (pop_valid) chosen_in_set[list_slot(pop.list)] = 1'b1;
+      if (u_dut.u_wait.displace) set_written[list_slot(u_dut.repush.list)] = 2 * cycle + 1;
+      if (u_dut.u_wait.rotate_in || u_dut.u_wait.fill_queue) begin
+        set_written[list_slot(u_dut.queue_head.list)]   = 2 * cycle;
+        chosen_in_set[list_slot(u_dut.queue_head.list)] = 1'b0;
+      end
+      if (u_dut.u_wait.fill_stage) begin
+        set_written[list_slot(u_dut.stage_head.list)]   = 2 * cycle;
+        chosen_in_set[list_slot(u_dut.stage_head.list)] = 1'b0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && init_done && u_dut.u_wait.queue_hold) begin
+      pifo_key_t   head_key;
+      pifo_key_t   latest_key;
+      int unsigned latest;
+      bit          found;
+      head_key = key_of(u_dut.u_wait.queue_head,
+                        u_dut.class_tag_r[u_dut.u_wait.queue_head.list[LIST_W-1-:CLASS_W]]);
+      found    = 1'b0;
+      latest   = 0;
+      for (int unsigned idx = 0; idx < WAIT_LISTS; idx++) begin
+        pifo_key_t   key;
+        int unsigned slot;
+        if (!u_dut.u_wait.valid_r[idx]) continue;
+        key  = key_of(u_dut.u_wait.entry_r[idx],
+                      u_dut.class_tag_r[u_dut.u_wait.entry_r[idx].list[LIST_W-1-:CLASS_W]]);
+        slot = list_slot(u_dut.u_wait.entry_r[idx].list);
+        if (!found || key_lt(latest_key, key)
+            || (key == latest_key && set_written[slot] > set_written[latest])) begin
+          latest_key = key;
+          latest     = slot;
+          found      = 1'b1;
+        end
+      end
+      if (!found || head_key != latest_key || chosen_in_set[latest]) begin
+        fail($sformatf("queue head list slot %0d held against list slot %0d%s",
+                       list_slot(u_dut.u_wait.queue_head.list), latest,
+                       chosen_in_set[latest] ? ", chosen since it joined" : ", another key"));
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && init_done) begin
@@ -531,9 +588,13 @@ module tb_tiers #(
       int unsigned waited;
 
       // Queue head compared or taken
+      if (u_dut.u_wait.queue_hold) begin
+        slot_held = 1'b1;
+        queue_holds++;
+      end
       if (u_dut.u_wait.rotate || u_dut.u_wait.fill_queue) begin
         slot   = list_slot(u_dut.queue_head.list);
-        waited = slot_count - queue_since[slot];
+        waited = open_count - queue_since[slot];
         queue_compares++;
         if (waited > queue_ahead[slot] + 1) begin
           fail($sformatf(
@@ -560,11 +621,15 @@ module tb_tiers #(
       if (u_dut.stage_wr) stage_since[list_slot(app.list)] = slot_count;
       if (u_dut.queue_wr) begin
         slot              = list_slot(u_dut.queue_wr_data.list);
-        queue_since[slot] = slot_count;
+        queue_since[slot] = open_count;
         queue_ahead[slot] = 32'(u_dut.queue_count) - 32'(u_dut.queue_take);
         if (queue_ahead[slot] > queue_ahead_max) queue_ahead_max = queue_ahead[slot];
       end
-      if (slot_end) slot_count++;
+      if (slot_end) begin
+        slot_count++;
+        if (!slot_held) open_count++;
+        slot_held = 1'b0;
+      end
     end
   end
 
@@ -1141,6 +1206,9 @@ module tb_tiers #(
     turn_check          = 1'b0;
     turn_classes        = '0;
     slot_count          = 0;
+    open_count          = 0;
+    slot_held           = 1'b0;
+    queue_holds         = 0;
     stage_slots_max     = 0;
     queue_slack_min     = '1;
     queue_ahead_max     = 0;
@@ -1338,8 +1406,8 @@ module tb_tiers #(
       high_case(HIGH_SINGLES, period);
     end
 
-    $display("tb_tiers: beyond the four: %0d queue compares, at most %0d lists ahead",
-             queue_compares, queue_ahead_max);
+    $display("tb_tiers: beyond the four: %0d queue compares, at most %0d lists ahead, %0d cycles held",
+             queue_compares, queue_ahead_max, queue_holds);
     $display("tb_tiers: beyond the four: at least %0d slots to spare, at most %0d in staging",
              queue_slack_min, stage_slots_max);
     if (queue_compares == 0) fail("no compare of the queue head");
