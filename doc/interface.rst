@@ -457,18 +457,30 @@ lists beyond the first four wait in an order of their own, and a list that
 becomes non-empty joins the back of it within four slots of its append. In
 every slot in which four lists wait, the first of the others is compared with
 the latest of the four. Of equal keys the latest is the list that joined the
-four last. The first list joins the four if its key is not later than that of
-the latest, which then goes to the back of the order, and otherwise the first
-list goes to the back itself. A list with ``N`` lists ahead of it in the order
-is compared, or joins the four if fewer wait, in one of the next ``N + 1``
-slots. Only a list beyond the four can be passed over, and only until it has
-joined the four. There is no limit on the number of decisions that pass over
-it, because it goes to the back of the order again whenever the four are all
-earlier when it is compared.
+four last. The first list joins the four if its key is earlier than that of
+the latest, which then goes to the back of the order, and goes to the back
+itself if its key is later. On an equal key the first list joins in the same
+way only if the latest has been chosen since it joined the four. Otherwise
+the first list is held, and it is compared again in the next slot. A held
+list therefore waits for a decision of a list of its own key, and lists of
+one key join the four in the order in which they were chosen, whatever lists
+of earlier keys are chosen in between.
+
+A list with ``N`` lists ahead of it in the order is compared, or joins the
+four if fewer wait, in one of the next ``N + 1`` slots in which the first
+list is not held. Only a list beyond the four can be passed over, and only
+until it has joined the four. There is no limit on the number of decisions
+that pass over it, because it goes to the back of the order again whenever
+the four are all earlier when it is compared, and a list of an earlier key
+behind a held list waits with it.
 
 While the same ``M`` lists of one key are the only backlogged lists and are
 eligible, they are chosen in a fixed rotation once each has been chosen, each
-once in every ``M`` decisions.
+once in every ``M`` decisions. The rotation also holds while lists of
+earlier keys are chosen in between, unless such a list joins the four from
+beyond them. It then joins in place of the latest, and a latest list that has
+not been chosen since it joined the four goes to the back of the order
+without a turn.
 
 When several classes share a priority with a time-based program (ARRIVAL,
 PACING or CONSTANT) and one of them is blocked, the chosen entry's value is

@@ -94,14 +94,21 @@ fill                a free place in the set. The      any cycle
                     empty.
 staging to queue    the staging head is not taken by  any cycle without a
                     the set                           rotation
-rotation            the set is full and the queue     phase A
-                    head is valid. The head is
-                    compared with the latest entry of
-                    the set. The head takes the
+rotation            the set is full, the queue head   phase A
+                    is valid and not held. The head
+                    is compared with the latest entry
+                    of the set. The head takes the
                     latest entry's place if its key
-                    is not later, and the other of
-                    the two is written to the tail
-                    of the queue.
+                    is earlier, or equal and the
+                    latest entry is served, and the
+                    other of the two is written to
+                    the tail of the queue.
+hold                the set is full, the queue head   phase A
+                    is valid, its key equals that of
+                    the latest entry and the latest
+                    entry is not served. Nothing
+                    moves, and the head is compared
+                    again in the next slot.
 =================== ================================= =========================
 
 The set keeps the age order of its entries in a 4 x 4 matrix of flops
@@ -117,6 +124,21 @@ one key take turns through the set and the queue. The age bits add one
 AND-OR term after each pairwise compare of the set order, which starts from
 the entry flops.
 
+Each entry also has a served flag (``served_r``), which is set when the entry
+is written by a lost push-back and cleared when it is written by a fill or a
+rotation. A served entry holds a list that has been chosen since it joined
+the set. On an equal key the queue head replaces only a served latest entry,
+and otherwise it is held. Without the hold, a slot in which a list of an
+earlier key is popped and pushed back writes no entry, and the rotation then
+swaps the queue head with the list that the previous rotation brought in.
+That place of the set and the queue turn as a ring whose lists are never
+chosen, and with a periodic pattern of earlier keys some lists of the key
+wait without limit. With the hold the queue moves by one list per lost
+push-back of the key, so lists of one key pass through the set and the queue
+in the order in which they were chosen. The hold adds one full-key equality
+compare and the served flag of the latest entry to the rotation select, so
+the queue take and write now follow a key compare.
+
 The pushed key is therefore never later than any entry left in the set, and
 with the PIFO's bypass a list that wins the contest can be popped in the very
 next slot. While at most four lists wait, every waiting list takes part in
@@ -124,10 +146,13 @@ every contest, and no decision passes over a waiting list with an earlier key.
 Keys are compared without the class flags, so a waiting list of a paused
 class with an earlier key wins the contest and the push-back it displaces
 misses one slot. Beyond four waiting lists the queue is not sorted, and a list
-in it is compared only when it reaches the head, at one rotation per slot. A
-list written to the queue with ``N`` lists ahead of it reaches the head in one
-of the next ``N + 1`` slots. The staging head moves on in every cycle without
-a rotation, so a list leaves the 4-entry staging FIFO within four slots.
+in it is compared only when it reaches the head, at one rotation per slot
+without a hold. A list written to the queue with ``N`` lists ahead of it
+reaches the head in one of the next ``N + 1`` slots without a hold. A list of
+an earlier key behind a held head waits with it until a list of the held key
+is chosen and loses its push-back. The staging head moves on in every cycle
+without a rotation, so a list leaves the 4-entry staging FIFO within four
+slots.
 
 The push-back key arrives late in the decision cycle, after the PIFO select
 and the record mux, so the contest is decided without comparing it. In every
@@ -347,7 +372,8 @@ holds a list at most once, that the age order of its valid entries is strict
 selects are one-hot, that
 the pushed key is not later than any entry left in the set, that the contest
 result computed ahead of the pop equals a direct compare of the push-back
-with the earliest entry, that a push-back only comes at a slot end, and that
+with the earliest entry, that a push-back only comes at a slot end, that the
+queue head joins on an equal key only in place of a served entry, and that
 the staging FIFO is taken directly only when the queue is empty.
 
 Verification
@@ -421,9 +447,15 @@ testbench checks those compares. A list that becomes non-empty must leave the
 staging FIFO within four slots of its append. A list written to the overflow
 queue with ``N`` lists ahead of it must reach the queue head, where it is
 compared with the latest set entry or fills a free place, in one of the next
-``N + 1`` slots. The number of decisions that pass over a list before it
-enters the PIFO array has no limit and is only reported. The longest such
-runs were 26 to 30 decisions at 32 lists and 704 at 256 lists.
+``N + 1`` slots in which the queue head is not held. A slot with a hold in
+any of its cycles is not counted. In every cycle with a hold the testbench
+finds the latest set entry itself, as the youngest of the latest full keys
+by the cycle in which each list was written to the set, and fails the hold
+unless the head's full key equals that entry's and the entry's list has not
+been popped since a fill or a rotation wrote it. The number of decisions that
+pass over a list before it enters the PIFO array has no limit and is only
+reported. The longest such runs were 26 to 30 decisions at 32 lists and 704
+at 256 lists.
 
 In two runs the lists of one class, and then of two classes of
 priority 6, have one CONSTANT value and four backlogged flows each, and are
@@ -446,8 +478,7 @@ and in the third a single one-packet flow. After 32 decisions for the lists
 of priority 6, a window of 256 such decisions follows. Every list must be
 chosen in the window, and none may be passed over in more than 7 of these
 decisions in a row, because equal keys take turns (Interface Specification,
-Section 6.3). The runs fail these checks, as the table below shows, and are
-listed as a known issue.
+Section 6.3).
 
 The results of ``make unit-tiers`` are below.
 
@@ -467,34 +498,28 @@ lists passed over while more than four   same         6,828 to 7,205, longest
 wait                                                  run 26 to 30 decisions
 lists passed over behind the push of a   same         13 to 43
 paused class
-queue head compares                      same         46,238 to 46,440, at
+queue head compares                      same         23,847 to 24,049, at
                                                       most 26 lists ahead,
                                                       none later than
-                                                      ``N + 1`` slots, at
-                                                      most 2 slots in staging
+                                                      ``N + 1`` slots without
+                                                      a hold, 23,327 cycles
+                                                      held, no hold against
+                                                      its rule, at most 2
+                                                      slots in staging
 equal CONSTANT values, one class         same         4 lists, 50 pops each,
                                                       longest wait 3
                                                       decisions
 equal CONSTANT values, two classes       same         8 lists, 25 pops each,
                                                       longest wait 7
                                                       decisions
-equal keys behind a paused list of       same         fail, lists never
-priority 7, periods 2, 4, 6 and 8                     chosen in 256 decisions:
-                                                      2 (periods 2 and 6) or
-                                                      3 (periods 4 and 8)
-same, periods 3, 5, 7 and 9              same         32 choices each,
-                                                      longest wait 7
-equal keys behind bursts of an earlier   same         fail in periods 3 to 6,
-key                                                   8 and 9, 21 to 43
-                                                      choices per list,
-                                                      longest wait 8 to 11.
-                                                      Periods 2 and 7: 32
-                                                      each, longest wait 7
-equal keys behind single flows of an     same         fail in periods 3 to 6,
-earlier key                                           21 to 43 choices per
-                                                      list, longest wait 10
-                                                      or 11. Periods 2 and 7
-                                                      to 9: 32 each, longest
+equal keys behind a paused list of       same         periods 2 to 9: 32
+priority 7                                            choices each, longest
+                                                      wait 7
+equal keys behind bursts of an earlier   same         periods 2 to 9: 32
+key                                                   choices each, longest
+                                                      wait 7
+equal keys behind single flows of an     same         periods 2 to 9: 32
+earlier key                                           choices each, longest
                                                       wait 7
 class busy equal to the model            same         188,784 to 191,738
                                                       cycles, 145,009 to
@@ -505,12 +530,10 @@ check cycle (four cases)                              four cases
 ECC, append in the cycle after the check same         one report
 ECC, no append (two cases)               same         one report in each
 ECC, node read by the refill             same         two reports
-``tb_tiers`` overall                     same         fail, 24 errors, all
-                                                      from the equal-key runs
-                                                      behind priority 7
+``tb_tiers`` overall                     same         pass
 ======================================== ============ ======================
 
-The results of ``make unit-tiers32`` are below. The run takes about 105
+The results of ``make unit-tiers32`` are below. The run takes about 110
 seconds.
 
 ======================================== ============ ======================
@@ -519,15 +542,18 @@ Run                                      Seed         Result
 order of choice, first five runs         1            0 errors in 39,620
                                                       decisions, at most 255
                                                       lists outside
-decisions with an equal tag in another   1            73,677
+decisions with an equal tag in another   1            74,066
 list
-lists passed over while more than four   1            551,160, longest run
+lists passed over while more than four   1            552,277, longest run
 wait                                                  704 decisions
 lists passed over behind the push of a   1            10,620
 paused class
-queue head compares                      1            74,795, at most 250
+queue head compares                      1            52,693, at most 250
                                                       lists ahead, none later
-                                                      than ``N + 1`` slots, at
+                                                      than ``N + 1`` slots
+                                                      without a hold, 23,059
+                                                      cycles held, no hold
+                                                      against its rule, at
                                                       most 3 slots in staging
 equal CONSTANT values, one class         1            32 lists, 6 or 7 pops
                                                       each, longest wait 31
@@ -537,12 +563,10 @@ equal CONSTANT values, two classes       1            64 lists, 3 or 4 pops
                                                       decisions
 equal keys behind priority 7, three      1            as at four tiers, with
 patterns                                              the same counts
-class busy equal to the model            1            463,296 cycles, 306,089
+class busy equal to the model            1            463,286 cycles, 306,079
                                                       of them with a busy class
 ECC cases                                1            as at four tiers
-``tb_tiers32`` overall                   1            fail, 24 errors, all
-                                                      from the equal-key runs
-                                                      behind priority 7
+``tb_tiers32`` overall                   1            pass
 ======================================== ============ ======================
 
 A copy of the unit with the list left out of the push contest compares (the
@@ -556,3 +580,12 @@ lists of the one-class case and four of the eight of the two-class case were
 never chosen in the window. With a rotation that lets the queue head join
 only on an earlier key, three of the eight lists of the two-class case were
 never chosen. Both copies fail the turn checks.
+
+Without the hold (3b1a482), the runs beside the list of priority 7 fail on
+seed 1 of ``make unit-tiers``. Behind the paused list, two or three of the
+eight lists are never chosen in 256 decisions of their key at periods 2, 4, 6
+and 8, and behind bursts or single flows a list is chosen 21 to 43 times and
+waits up to 11 decisions. A copy that sends a held head to the queue tail
+instead of holding it was also run on seed 1. Two of the eight lists are never
+chosen behind the paused list at periods 3, 6 and 9, and behind bursts or
+single flows a list waits up to 10 decisions of its key.

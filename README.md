@@ -458,19 +458,6 @@ order, drops a lossless packet, or stops a port or the APB for good.
   The top-level rule check allows a pass-over wherever more than four lists
   may wait, without the specification's limit on how long, and in the
   fairness runs that is 96% to 99.9% of the decisions (`make top`).
-- Lists of one key beyond the four do not always take turns. In a slot in
-  which the popped list and the push are of an earlier key, the rotation
-  still puts the queue head in place of the latest waiting list of the key,
-  which is the list the previous rotation brought in. The youngest place of
-  the set and the overflow queue then turn as a ring without being served.
-  With eight lists of one CONSTANT value behind a list of priority 7 whose
-  class is paused for one slot in every 2, 4, 6 or 8 slots, two or three of
-  the eight are never chosen in 256 decisions of their key. Behind periodic
-  bursts or single flows of an earlier key, a list is chosen 21 to 43 times
-  in 256 decisions for eight lists and waits up to 11 of them. The cases are
-  in `dv/unit/tiers/tb_tiers.sv`, and `make unit-tiers` (every seed) and
-  `make unit-tiers32` fail on them. The `make unit` result above is of
-  862c4f3, before these cases.
 - A change of PRIO or RANK is refused while the class is busy, and a class
   with traffic is busy most of the time. Firmware must clear ENABLE, which
   drops the class's new packets with error 3, and wait until OCC_CELLS and
