@@ -461,10 +461,10 @@ four last. The first list joins the four if its key is earlier than that of
 the latest, which then goes to the back of the order, and goes to the back
 itself if its key is later. On an equal key the first list joins in the same
 way only if the latest has been chosen since it joined the four. Otherwise
-the first list is held, and it is compared again in the next slot. A held
-list therefore waits for a decision of a list of its own key, and lists of
-one key join the four in the order in which they were chosen, whatever lists
-of earlier keys are chosen in between.
+the first list is held, and it is compared again in the next slot. The hold
+ends when a list of that key is chosen and waits again, or when the latest of
+the four changes. Lists of one key therefore join the four in the order in
+which they were chosen, with the exception given below.
 
 A list with ``N`` lists ahead of it in the order is compared, or joins the
 four if fewer wait, in one of the next ``N + 1`` slots in which the first

@@ -933,6 +933,30 @@ which now includes the age bits, and the compares of the earliest entry with
 the first next value of every list, to a waiting set entry. The run took
 1 minute 48 seconds with a peak of 0.6 GB.
 
+The unit was synthesized again, by the same command, on 2d58b6c, which holds
+the queue head on an equal key until the latest waiting list has been served
+(Agouti-TM Design Review, row R33). A run on 3b1a482, whose agt_tiers RTL is
+that of bdfbf22, gave the figures of the bdfbf22 column again. The table
+below gives the new run, and no endpoint fails.
+
+================================= ============= =============
+Figure                            3b1a482       2d58b6c
+================================= ============= =============
+standard cells                    46,585        48,354
+macros                            10            10
+worst setup slack, WC, as mapped  +532.2 ps     +561.6 ps
+worst setup slack, WC, buffered   +532.2 ps     +561.6 ps
+================================= ============= =============
+
+The waiting set module holds 4,097 of the cells, 63 fewer than before. The
+six tier register files grew by 1,877 cells in all (``u_head``, ``u_next1``
+and ``u_next2`` from 5,413 to 5,897 cells each, the two value files from
+5,982 to 6,175 and ``u_tail`` from 2,486 to 2,525), although their RTL did
+not change, and the cause was not read. The worst path as mapped now runs from a waiting set
+entry through the set order to another waiting set entry, and no path through
+the hold or the queue take is among the five worst. The run took 1 minute 45
+seconds.
+
 
 The runs below did not give figures in this revision, and the cause is given
 for each.
