@@ -513,10 +513,15 @@ module tb_tiers #(
   // queue or the waiting set within STAGE_SLOTS slots. A list written to the
   // queue with N lists ahead of it reaches the queue head and is compared with
   // the latest of the set, or fills a free place, in one of the next N + 1
-  // slots. Slots are counted by their ends.
+  // slots in which the queue head is not held. Slots are counted by their
+  // ends. The head may be held only while its key equals that of the latest
+  // waiting list, the youngest of that key, and that list has not been chosen
+  // since it joined the set from the queue or the staging FIFO.
   localparam int unsigned STAGE_SLOTS = 4;
 
   int unsigned slot_count;
+  int unsigned open_count;
+  bit          slot_held;
   int unsigned stage_since     [LISTS];
   int unsigned queue_since     [LISTS];
   int unsigned queue_ahead     [LISTS];
@@ -524,6 +529,58 @@ module tb_tiers #(
   int unsigned queue_slack_min;
   int unsigned queue_ahead_max;
   int unsigned queue_compares;
+  int unsigned queue_holds;
+  int unsigned set_written     [LISTS];
+  bit          chosen_in_set   [LISTS];
+
+  // Joins of the set and choices, for the hold check. A push-back written in
+  // the same cycle as a fill is the younger.
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      if (pop_valid) chosen_in_set[list_slot(pop.list)] = 1'b1;
+      if (u_dut.u_wait.displace) set_written[list_slot(u_dut.repush.list)] = 2 * cycle + 1;
+      if (u_dut.u_wait.rotate_in || u_dut.u_wait.fill_queue) begin
+        set_written[list_slot(u_dut.queue_head.list)]   = 2 * cycle;
+        chosen_in_set[list_slot(u_dut.queue_head.list)] = 1'b0;
+      end
+      if (u_dut.u_wait.fill_stage) begin
+        set_written[list_slot(u_dut.stage_head.list)]   = 2 * cycle;
+        chosen_in_set[list_slot(u_dut.stage_head.list)] = 1'b0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && init_done && u_dut.u_wait.queue_hold) begin
+      pifo_key_t   head_key;
+      pifo_key_t   latest_key;
+      int unsigned latest;
+      bit          found;
+      head_key = key_of(u_dut.u_wait.queue_head,
+                        u_dut.class_tag_r[u_dut.u_wait.queue_head.list[LIST_W-1-:CLASS_W]]);
+      found    = 1'b0;
+      latest   = 0;
+      for (int unsigned idx = 0; idx < WAIT_LISTS; idx++) begin
+        pifo_key_t   key;
+        int unsigned slot;
+        if (!u_dut.u_wait.valid_r[idx]) continue;
+        key  = key_of(u_dut.u_wait.entry_r[idx],
+                      u_dut.class_tag_r[u_dut.u_wait.entry_r[idx].list[LIST_W-1-:CLASS_W]]);
+        slot = list_slot(u_dut.u_wait.entry_r[idx].list);
+        if (!found || key_lt(latest_key, key)
+            || (key == latest_key && set_written[slot] > set_written[latest])) begin
+          latest_key = key;
+          latest     = slot;
+          found      = 1'b1;
+        end
+      end
+      if (!found || head_key != latest_key || chosen_in_set[latest]) begin
+        fail($sformatf("queue head list slot %0d held against list slot %0d%s",
+                       list_slot(u_dut.u_wait.queue_head.list), latest,
+                       chosen_in_set[latest] ? ", chosen since it joined" : ", another key"));
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && init_done) begin
@@ -531,9 +588,13 @@ module tb_tiers #(
       int unsigned waited;
 
       // Queue head compared or taken
+      if (u_dut.u_wait.queue_hold) begin
+        slot_held = 1'b1;
+        queue_holds++;
+      end
       if (u_dut.u_wait.rotate || u_dut.u_wait.fill_queue) begin
         slot   = list_slot(u_dut.queue_head.list);
-        waited = slot_count - queue_since[slot];
+        waited = open_count - queue_since[slot];
         queue_compares++;
         if (waited > queue_ahead[slot] + 1) begin
           fail($sformatf(
@@ -560,11 +621,15 @@ module tb_tiers #(
       if (u_dut.stage_wr) stage_since[list_slot(app.list)] = slot_count;
       if (u_dut.queue_wr) begin
         slot              = list_slot(u_dut.queue_wr_data.list);
-        queue_since[slot] = slot_count;
+        queue_since[slot] = open_count;
         queue_ahead[slot] = 32'(u_dut.queue_count) - 32'(u_dut.queue_take);
         if (queue_ahead[slot] > queue_ahead_max) queue_ahead_max = queue_ahead[slot];
       end
-      if (slot_end) slot_count++;
+      if (slot_end) begin
+        slot_count++;
+        if (!slot_held) open_count++;
+        slot_held = 1'b0;
+      end
     end
   end
 
@@ -578,26 +643,51 @@ module tb_tiers #(
   localparam int unsigned TURN_CLASS = 6;
   localparam int unsigned TURN_WINDOW = 400;
 
+  // Decisions for lists of the turn classes are counted on their own too, as
+  // turns of the key, for the cases in which lists of other classes are
+  // chosen in between.
   bit                          turn_check;
   logic        [NUM_CLASS-1:0] turn_classes;
-  int unsigned                 turn_pops    [LISTS];
-  int unsigned                 turn_run     [LISTS];
+  int unsigned                 turn_pops       [LISTS];
+  int unsigned                 turn_run        [LISTS];
   int unsigned                 turn_run_max;
+  int unsigned                 turn_key_pops;
+  int unsigned                 turn_key_run    [LISTS];
+  int unsigned                 turn_key_run_max;
 
   always @(posedge clk) begin
     if (rst_n && turn_check && pop_valid) begin
+      bit key_turn;
+      key_turn = turn_classes[pop.list[LIST_W-1-:CLASS_W]];
+      if (key_turn) turn_key_pops++;
       for (int unsigned slot = 0; slot < LISTS; slot++) begin
         if (!turn_classes[slot/TIERS]) continue;
         if (list_slot(pop.list) == slot) begin
           turn_pops[slot]++;
-          turn_run[slot] = 0;
+          turn_run[slot]     = 0;
+          turn_key_run[slot] = 0;
         end else if (model_list[slot].size() != 0) begin
           turn_run[slot]++;
           if (turn_run[slot] > turn_run_max) turn_run_max = turn_run[slot];
+          if (key_turn) begin
+            turn_key_run[slot]++;
+            if (turn_key_run[slot] > turn_key_run_max) turn_key_run_max = turn_key_run[slot];
+          end
         end
       end
     end
   end
+
+  function automatic void turn_clear();
+    turn_run_max     = 0;
+    turn_key_pops    = 0;
+    turn_key_run_max = 0;
+    for (int slot = 0; slot < LISTS; slot++) begin
+      turn_pops[slot]    = 0;
+      turn_run[slot]     = 0;
+      turn_key_run[slot] = 0;
+    end
+  endfunction
 
   // A scrubber write-back waits for SCRUB_WAIT cycles of appends and then holds
   // o_app_ready low for exactly one cycle
@@ -690,11 +780,7 @@ module tb_tiers #(
     const_mode   = 1'b1;
     const_value  = 32'h0000_1000;
     turn_classes = classes;
-    turn_run_max = 0;
-    for (int slot = 0; slot < LISTS; slot++) begin
-      turn_pops[slot] = 0;
-      turn_run[slot]  = 0;
-    end
+    turn_clear();
     repeat (20) @(posedge clk);
     for (int cls = 0; cls < NUM_CLASS; cls++) begin
       if (classes[cls]) load(cls, 4 * TIERS, NUM_CLASS, packets, packets);
@@ -738,6 +824,161 @@ module tb_tiers #(
     end
 
     wait_idle(8 * flows * packets);
+    const_mode = 1'b0;
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      if (classes[cls]) begin
+        class_cfg[cls].prio = 3'(cls);
+        class_cfg[cls].prog = RANK_START_TAG;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Equal keys between lists of an earlier key
+  // ---------------------------------------------------------------------------
+  // Eight lists of one CONSTANT value (tiers 0 to 3 of two classes of priority
+  // TURN_CLASS) share the slots with list {HIGH_CLASS, 0} at priority 7, whose
+  // key is always earlier. The high list takes the slots in one of three
+  // periodic patterns:
+  //   HIGH_PAUSED   always backlogged, its class paused for one slot in each
+  //                 period, as a shaper or a pause frame can do
+  //   HIGH_BURSTS   period - 1 one-packet flows appended at the start of each
+  //                 period
+  //   HIGH_SINGLES  one one-packet flow appended at the start of each period
+  // The lists of one key must still take turns in the decisions left to them.
+  // After HIGH_SETTLE such decisions per list, every list must be chosen in a
+  // window of HIGH_WINDOW decisions per list, and none may be passed over in
+  // more than M - 1 of them in a row for M lists.
+  typedef enum int {
+    HIGH_PAUSED,
+    HIGH_BURSTS,
+    HIGH_SINGLES
+  } high_e;
+
+  localparam int unsigned HIGH_CLASS = 7;
+  localparam int unsigned HIGH_FLOWS = 16;
+  localparam int unsigned HIGH_SETTLE = 4;
+  localparam int unsigned HIGH_WINDOW = 32;
+  localparam int unsigned HIGH_KEY_TIERS = 4;
+  localparam int unsigned HIGH_KEY_PACKETS = 24;
+
+  // Flow k of tier t in class cls
+  function automatic int unsigned tier_flow(input int unsigned cls, input int unsigned tier,
+                                            input int unsigned k);
+    return cls + NUM_CLASS * (tier + TIERS * k);
+  endfunction
+
+  // One slot of the pattern, driven at its end. A pause set at a slot end
+  // holds for the next slot.
+  task automatic high_slot(input high_e pattern, input int unsigned period,
+                           input int unsigned slot);
+    int unsigned flows;
+    @(negedge clk);
+    while (!slot_end) @(negedge clk);
+    flows = 0;
+    if (pattern == HIGH_PAUSED) begin
+      class_paused[HIGH_CLASS] = (slot % period == 0);
+    end else if (slot % period == 0) begin
+      flows = (pattern == HIGH_BURSTS) ? period - 1 : 1;
+    end
+    for (int unsigned k = 0; k < FLOWS / (NUM_CLASS * TIERS) && flows != 0; k++) begin
+      if (packets_left[tier_flow(HIGH_CLASS, 0, k)] == 0) begin
+        packets_left[tier_flow(HIGH_CLASS, 0, k)] = 1;
+        schedule_flow(tier_flow(HIGH_CLASS, 0, k));
+        flows--;
+      end
+    end
+  endtask
+
+  task automatic high_case(input high_e pattern, input int unsigned period);
+    string                      what;
+    logic       [NUM_CLASS-1:0] classes;
+    int unsigned                key_lists;
+    int unsigned                slot;
+    int unsigned                slot_limit;
+    string                      counts;
+
+    what      = $sformatf("%s, period %0d", pattern.name(), period);
+    classes   = NUM_CLASS'(3 << (TURN_CLASS - 1));
+    key_lists = 2 * HIGH_KEY_TIERS;
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      if (classes[cls]) begin
+        class_cfg[cls].prio = 3'(TURN_CLASS);
+        class_cfg[cls].prog = RANK_CONSTANT;
+      end
+    end
+    const_mode   = 1'b1;
+    const_value  = 32'h0000_2000;
+    turn_classes = classes;
+    turn_clear();
+    repeat (20) @(posedge clk);
+
+    // High list first, when always backlogged
+    if (pattern == HIGH_PAUSED) begin
+      for (int unsigned k = 0; k < HIGH_FLOWS; k++) begin
+        packets_left[tier_flow(HIGH_CLASS, 0, k)] =
+            (HIGH_SETTLE + HIGH_WINDOW) * key_lists * period / HIGH_FLOWS + 8;
+        schedule_flow(tier_flow(HIGH_CLASS, 0, k));
+      end
+      repeat (200) @(posedge clk);
+    end
+
+    // Lists of one key, four flows each
+    for (int unsigned k = 0; k < 4; k++) begin
+      for (int unsigned tier = 0; tier < HIGH_KEY_TIERS; tier++) begin
+        for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+          if (!classes[cls]) continue;
+          packets_left[tier_flow(cls, tier, k)] = HIGH_KEY_PACKETS;
+          schedule_flow(tier_flow(cls, tier, k));
+        end
+      end
+    end
+
+    // Settling turns, then the window
+    slot       = 0;
+    slot_limit = 4 * (HIGH_SETTLE + HIGH_WINDOW) * key_lists * period + 2000;
+    turn_check = 1'b1;
+    while (turn_key_pops < HIGH_SETTLE * key_lists && slot < slot_limit) begin
+      high_slot(pattern, period, slot);
+      slot++;
+    end
+    turn_clear();
+    while (turn_key_pops < HIGH_WINDOW * key_lists && slot < slot_limit) begin
+      high_slot(pattern, period, slot);
+      slot++;
+    end
+    turn_check   = 1'b0;
+    class_paused = '0;
+    if (slot >= slot_limit) begin
+      fail($sformatf("%s: %0d turns of the key in %0d slots", what, turn_key_pops, slot));
+    end
+
+    // Turns of each list in the window, every list still backlogged
+    counts = "";
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+      if (!classes[cls]) continue;
+      for (int unsigned tier = 0; tier < HIGH_KEY_TIERS; tier++) begin
+        int unsigned list;
+        int unsigned left;
+        list = cls * TIERS + tier;
+        left = 0;
+        for (int unsigned k = 0; k < 4; k++) left += packets_left[tier_flow(cls, tier, k)];
+        if (left == 0) fail($sformatf("%s: list slot %0d emptied in the window", what, list));
+        counts = {counts, $sformatf(" %0d", turn_pops[list])};
+        if (turn_pops[list] == 0) begin
+          fail($sformatf("%s: list slot %0d not chosen in %0d turns of its key", what, list,
+                         turn_key_pops));
+        end
+      end
+    end
+    $display("tb_tiers: %s: %0d lists chosen%s times in %0d turns of the key, longest pass-over %0d turns (%0d decisions)",
+             what, key_lists, counts, turn_key_pops, turn_key_run_max, turn_run_max);
+    if (turn_key_run_max > key_lists - 1) begin
+      fail($sformatf("%s: a list passed over in %0d turns of its key in a row, %0d lists take turns",
+                     what, turn_key_run_max, key_lists));
+    end
+
+    wait_idle(40 * (HIGH_SETTLE + HIGH_WINDOW) * key_lists * period + 20000);
     const_mode = 1'b0;
     for (int cls = 0; cls < NUM_CLASS; cls++) begin
       if (classes[cls]) begin
@@ -965,6 +1206,9 @@ module tb_tiers #(
     turn_check          = 1'b0;
     turn_classes        = '0;
     slot_count          = 0;
+    open_count          = 0;
+    slot_held           = 1'b0;
+    queue_holds         = 0;
     stage_slots_max     = 0;
     queue_slack_min     = '1;
     queue_ahead_max     = 0;
@@ -1154,8 +1398,16 @@ module tb_tiers #(
     turn_case("equal CONSTANT values, one class", NUM_CLASS'(1 << TURN_CLASS), 40);
     turn_case("equal CONSTANT values, two classes", NUM_CLASS'(3 << TURN_CLASS), 20);
 
-    $display("tb_tiers: beyond the four: %0d queue compares, at most %0d lists ahead",
-             queue_compares, queue_ahead_max);
+    // Lists of one key between lists of an earlier key, in periods of two to
+    // nine slots
+    for (int unsigned period = 2; period <= 9; period++) begin
+      high_case(HIGH_PAUSED, period);
+      high_case(HIGH_BURSTS, period);
+      high_case(HIGH_SINGLES, period);
+    end
+
+    $display("tb_tiers: beyond the four: %0d queue compares, at most %0d lists ahead, %0d cycles held",
+             queue_compares, queue_ahead_max, queue_holds);
     $display("tb_tiers: beyond the four: at least %0d slots to spare, at most %0d in staging",
              queue_slack_min, stage_slots_max);
     if (queue_compares == 0) fail("no compare of the queue head");
