@@ -81,10 +81,6 @@ export MACRO_PLACE_HALO    ?= 2 2
 # data bank macros with their pins 4 um from the back of another, so they are
 # placed by script in two blocks whose pins face 40 um channels, on a fixed
 # die with the ports on the top and bottom edges clear of the macro backs.
-# After routing, the write data of those macros had -33.2 ps of hold slack
-# at BC, with the macro clock 42 ps later than that of the data registers,
-# and ten skid FIFO nets were up to 11% over the slew limit, so the bank
-# repairs hold with 50 ps and slew with 20% of margin.
 ifeq ($(SYN_DESIGN),agt_pifo)
   export CORE_UTILIZATION   = 25
   export PLACE_DENSITY      = 0.35
@@ -102,8 +98,6 @@ ifeq ($(SYN_DESIGN),agt_cellbuf_bank)
   export CORE_AREA           = 2.16 2.16 224.64 196.56
   export MACRO_PLACEMENT_TCL = $(SYN_ROOT)/syn/cellbuf_bank_macros.tcl
   export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
-  export HOLD_SLACK_MARGIN   = 50
-  export SLEW_MARGIN         = 20
 endif
 
 # The tier register files are pin-dense AND-OR select logic. At the common
