@@ -1,8 +1,10 @@
 # Agouti-TM
 
-Agouti-TM is not yet signed off for release 1.0. One sign-off check is
-not met: the layout of 3 of the 22 layout targets (`make pnr`: agt_rank,
-agt_tiers and agt_cellbuf_bank).
+Agouti-TM is not yet signed off for release 1.0. Two sign-off checks are
+not met: the layout of 3 of the 22 layout targets (`make pnr`: agt_rank and
+agt_cellbuf_bank fail after two attempts each, and agt_tiers has not been
+laid out on its final RTL), and the full-size synthesis (`make synth`),
+which was run before the last agt_tiers change.
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
@@ -203,13 +205,17 @@ not read, and in two places that synthesis reads: the start tag selection
 net instead of a constant (6294e7c). Both agt_rank rows therefore predate
 the final agt_rank RTL. After 664f0b6 agt_tiers changed in the age order of
 its waiting set (6de2efa), which synthesis reads, so the agt_tiers row
-predates the final agt_tiers RTL as well. Agouti-TM Synthesis and Timing,
-Section 7, gives a run of that change at the `make pnr` size. No other
+predates the final agt_tiers RTL as well, and so does the hold of an
+equal-key queue head (2d58b6c). Agouti-TM Synthesis and Timing, Section 7,
+gives runs of both changes at the `make pnr` size, the later one with 48,354
+cells, 10 macros and +561.6 ps as mapped
+(`make synth UNIT=agt_tiers SYN_PARAMS="FLOWS=1024 TIERS=4"`). No other
 unit's RTL changed after the commit of its row.
 
 The full-size `agt_top` was synthesized and timed as one netlist by
-`make synth` on 1d4fabb, which includes 175da96, 6294e7c and 6de2efa. No
-commit after 1d4fabb changes `rtl/`. The top has 1,015,877 standard cells
+`make synth` on 1d4fabb, which includes 175da96, 6294e7c and 6de2efa. The
+agt_tiers change of 2d58b6c came after it and has not been synthesized at
+the full size. The top has 1,015,877 standard cells
 and 1,442 macros, and its worst setup slack at the slow corner is +294.5 ps
 as mapped and +370.8 ps buffered, with no failing endpoint. Yosys and ABC
 took 37 minutes with a peak of 3.8 GB, and the timing report 8 minutes. The
@@ -269,6 +275,9 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_pace_shaper` | none | 54,043 / 0 | +184.5 / +621.5 | +43.3 / +34.4 | 0 | 0 / 0 | daf22b4 | yes |
 | `make pnr-agt_csr_stats` | none | 78,016 / 0 | +66.9 / +527.3 | +17.2 / +19.9 | 0 | 0 / 0 | daf22b4 | yes |
 | `make pnr-agt_tiers`, attempt 1 | `FLOWS=1024 TIERS=4` | 46,235 cells and 10 macros as synthesized | +81.2 after global routing / not reached | not reached | 6,837 after 3 of the iterations, stopped | not reached | b3b3e10 | no |
+| `make pnr-agt_rank`, attempt 1 | `FLOWS=1024 TIERS=4` | 105,483 / 13 | +186.4 / +1,018.8 | +12.8 / +9.1 | 0 after 7 iterations | 353 / 0 | 73de44b | no |
+| `make pnr-agt_cellbuf_bank`, attempt 2 | `CELLS=1024 SKID_DEPTH=4` | 90,459 / 8 | +882.7 / +1,266.4 | +13.5 / -33.2 | 0 after 5 iterations | 10 / 0 | 26c43ba | no |
+| `make pnr-agt_rank`, attempt 2 | `FLOWS=1024 TIERS=4` | 105,078 / 13 | +184.9 / +1,020.5 | +23.7 / +19.3 | 0 after 7 iterations | 43 / 0 | 1d4fabb | no |
 
 The RTL of each passing target is unchanged from the commit of its run to
 the final commit. Between those commits (`git log -- rtl/` after a49dee9)
@@ -286,6 +295,9 @@ Section 7.1, lists the files of each:
   (assertions) and 175da96 (start tag at `F_prev` only under a tag
   program), in agt_rank only. 3136760 also added `agt_rank_vhist.sv` to
   `rtl/agt.f`, which every target reads, but only agt_rank instantiates it.
+- 6294e7c, the history write enable, in agt_rank only, after its attempt 1.
+- 6de2efa (age order of equal keys) and 2d58b6c (hold of an equal-key
+  queue head), in agt_tiers only, after its attempt 1.
 
 The `make pnr-agt_cellbuf_links` run on abe9e35 failed on 4 slew violations of up
 to 480 ps at the one mapped write clock inverter that clock tree synthesis
@@ -374,11 +386,41 @@ the second done, with a router peak of 13.4 GB, when it was stopped at the
 end of the working time. It is the first run of this target that reached
 detailed routing alone with a floorplan of its own, and it has no result.
 
-agt_rank has not been laid out on the RTL of this release. agt_rank changed in this release to hold requests in the cycle of a
-flow schedule write (Agouti-TM Design Review, row R31), and its
-`make synth` and `make gate` runs on that RTL (6c2c215) pass (Synthesis and
-Netlists below). The start tag change of 175da96 (row R32) came after those
-runs.
+Attempt 1 of agt_rank (73de44b) ran alone on 8 threads in 41 minutes, and
+the machine's memory in use peaked at 15.0 GB. Every net was routed and
+detailed routing went from 9,247 violations to 0 in seven iterations, but
+353 slew violations of up to 1,890 ps against 320 ps remained, all on one
+net in the RAM wrapper of the virtual time history. agt_rank_vhist tied the
+wrapper's write enable high through a port, synthesis keeps the wrapper as a
+module, and an inverter of that constant drove the hold muxes of 264 write
+register bits, a net the resizer did not buffer. The enable is now the reset
+net, which writes the memory exactly as before (Agouti-TM Design Review, row
+R34, 6294e7c).
+
+Attempt 2 of agt_rank (1d4fabb, the final agt_rank RTL) ran alone on 8
+threads in 36 minutes, with the full-size timing report beside it and a
+machine peak of 20.9 GB. Detailed routing went from 9,082 violations to 0
+in seven iterations and the timing at both corners is met, but 43 slew
+violations remain, of up to 342.7 ps against 320 ps, at 38 gate inputs and
+five placement buffers. The worst setup path at WC runs from the port
+`i_class_cfg` to a tag memory write data register, +184.9 ps. No further
+attempt was made, so agt_rank is listed with this figure. The slew margin
+of the layout resizer (`SLEW_MARGIN`) was not tried on it. The netlist of
+attempt 2 passes `make gate` and `make gate-top` (Netlists).
+
+Attempt 2 of agt_cellbuf_bank (26c43ba, whose agt_cellbuf_bank RTL is that
+of the final commit) ran alone on 8 threads in 36 minutes, with the
+full-size synthesis beside it and a machine peak of 18.3 GB. Detailed
+routing went from 5,358 violations to 0 in five iterations and setup is met
+at both corners, but the hold slack at BC is -33.2 ps, at the write data
+pins of a data macro from the wrapper's write data registers, with the
+macro clock 42.5 ps later than that of the registers, and 10 slew
+violations of up to 354.5 ps against 320 ps remain in the skid FIFO. A
+third run with a hold repair margin of 50 ps and a slew margin of 20% for
+this target (bbead9d) stopped in clock tree synthesis, when the hold repair
+reached the flow's limit on inserted buffers after 4,121, and the margins
+were taken out again (3a63e4e). agt_cellbuf_bank is listed with the figures
+of attempt 2.
 
 ## Netlists
 
@@ -387,8 +429,10 @@ reset in Icarus. Each run below was made by `make gate UNIT=<unit>` on the
 netlist of `make synth UNIT=<unit>` at the parameters of its `make pnr`
 target, and passed, with every checked control bit known after reset and
 the initialization sweep, where the unit has one, done within the window.
-The agt_tiers netlist is the exception. It was written by the synthesis
-step of `make pnr-agt_tiers` attempt 1 on b3b3e10, at the same parameters.
+The agt_tiers and agt_rank netlists are the exceptions. They were written
+by the synthesis step of `make pnr-agt_tiers` attempt 1 on b3b3e10 and of
+`make pnr-agt_rank` attempt 2 on 1d4fabb, at the same parameters. The
+agt_tiers netlist predates the agt_tiers changes 6de2efa and 2d58b6c.
 
 | Unit | Parameters | Control bits checked | Cycles checked | Netlist commit |
 |---|---|---|---|---|
@@ -396,7 +440,7 @@ step of `make pnr-agt_tiers` attempt 1 on b3b3e10, at the same parameters.
 | agt_admit | `FLOWS=1024 CELLS=1024` | 340 | 2,048 | c3b8998 |
 | agt_cellbuf | `CELLS=1024` | 75 | 2,048 | c3b8998 |
 | agt_flowq | `FLOWS=1024 CELLS=1024` | 31 | 2,048 | c3b8998 |
-| agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | 6c2c215 |
+| agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | 1d4fabb |
 | agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | b3b3e10 |
 | agt_pifo | `ENTRIES=32` | 9 | 256 | ec8d102 |
 | agt_pace | `FLOWS=1024` | 46 | 8,192 | c3b8998 |
@@ -405,8 +449,8 @@ step of `make pnr-agt_tiers` attempt 1 on b3b3e10, at the same parameters.
 
 `make gate-top` runs a top-level test, with all of its checks, with one
 unit replaced by its netlist. It was run on the netlist of every unit, and
-every run below passed. The netlists of agt_flowq, agt_pifo and agt_egress
-are from their `make pnr` runs, and the others are the netlists of the
+every run below passed. The netlists of agt_flowq, agt_pifo, agt_egress
+and agt_rank are from their `make pnr` runs, and the others are the netlists of the
 `make gate` table above. The reduced-size netlists ran smoke with
 `TEST_SIZE=reduced`.
 
@@ -418,7 +462,7 @@ are from their `make pnr` runs, and the others are the netlists of the
 | agt_ingress | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_admit | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_cellbuf | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
-| agt_rank | 6c2c215 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_rank | 1d4fabb | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_tiers | b3b3e10 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_pace | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_csr | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
@@ -448,11 +492,29 @@ which keeps it from failing CI. No test is listed there in this release. No
 known issue loses, duplicates or corrupts a cell or a packet, breaks per-flow
 order, drops a lossless packet, or stops a port or the APB for good.
 
-- 19 of the 22 layout targets pass `make pnr`. agt_rank, agt_tiers and
-  agt_cellbuf_bank have no passing layout on the RTL of this release.
-  Attempt 1 of agt_tiers and of agt_cellbuf_bank were stopped in detailed
-  routing (Layout). The glue logic of the split units and the class table bus
-  are in no layout target.
+- 19 of the 22 layout targets pass `make pnr`. agt_rank fails on 43 slew
+  violations of up to 342.7 ps against 320 ps after two attempts, and
+  agt_cellbuf_bank on -33.2 ps of hold slack at BC and 10 slew violations
+  after two attempts and a third stopped in clock tree synthesis (Layout).
+  agt_tiers has not been laid out on its final RTL: its attempt 1 was
+  stopped in detailed routing, and the agt_tiers changes 6de2efa and
+  2d58b6c came after it. The glue logic of the split units and the class
+  table bus are in no layout target.
+- The full-size synthesis (`make synth`, 1d4fabb) predates the agt_tiers
+  change 2d58b6c, and the agt_tiers netlist of `make gate` and
+  `make gate-top` (b3b3e10) predates 6de2efa and 2d58b6c.
+- A list of one key beyond the four waits in the queue until a list of its
+  key that joined the four has been chosen (Interface Specification,
+  Section 6.3). A list of an earlier key behind it in the queue waits too,
+  and while lists of keys between the two are chosen, that wait has no
+  limit. A list of an earlier key that joins from the queue still sends the
+  latest of the four to the back of the queue even if it has not been
+  chosen, and a pattern of such joins could keep catching one list. Neither
+  case is driven by a test, and no bound on them was derived.
+- `sched3_const_turns` was meant to make more than four lists wait at once,
+  but on seeds 1 and 2 the lists entered the tier lists one a slot, so no
+  top-level test reaches the queue beyond the four with equal keys. The
+  unit testbench of agt_tiers does (`make unit-tiers`, `make unit-tiers32`).
 - The tail group of agt_pifo takes its next-entry inputs through ports tied
   low, the pattern that left a mux with a constant select, unbuffered, in
   the head group before it was made a parameter. It caused no violation in
@@ -572,15 +634,15 @@ measured on.
 | formal | `make formal` | 22 of 22 jobs | yes | 862c4f3 |
 | mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | 862c4f3 |
 | whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 41 minutes with the full-size synthesis beside it | yes | 862c4f3 |
-| full-size synthesis and timing | `make synth` | 1,015,877 cells and 1,442 macros, +294.5 ps as mapped, +370.8 ps buffered, no failing endpoint, paths between units +542.0 ps | yes | 1d4fabb |
+| full-size synthesis and timing | `make synth` | 1,015,877 cells and 1,442 macros, +294.5 ps as mapped, +370.8 ps buffered, no failing endpoint, paths between units +542.0 ps, before the agt_tiers change 2d58b6c | no | 1d4fabb |
 | agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
 | agt_admit layout | `make pnr-agt_admit` | pass | yes | daf22b4 |
-| agt_rank layout | `make pnr-agt_rank` | not run on the RTL of this release | no | |
-| agt_tiers layout | `make pnr-agt_tiers` | attempt 1 stopped in detailed routing at 6,837 violations after 87 minutes | no | b3b3e10 |
+| agt_rank layout | `make pnr-agt_rank` | fails on 43 slew violations after two attempts; attempt 1 (73de44b) failed on 353 | no | 1d4fabb |
+| agt_tiers layout | `make pnr-agt_tiers` | not run on the final agt_tiers RTL; attempt 1 stopped in detailed routing at 6,837 violations after 87 minutes | no | b3b3e10 |
 | agt_pifo layout | `make pnr-agt_pifo` | pass on attempt 2; attempt 1 (abe9e35) failed on 90 slew violations | yes | ec8d102 |
 | agt_flowq layout | `make pnr-agt_flowq` | pass | yes | c3b8998 |
 | agt_ingress layout | `make pnr-agt_ingress` | pass | yes | daf22b4 |
-| agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | attempt 1 stopped in detailed routing at 617 violations, 90% through the second iteration | no | 89ce967 |
+| agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | attempt 2 fails on -33.2 ps of hold at BC and 10 slew violations; attempt 1 (89ce967) stopped in detailed routing, a third run with repair margins stopped in clock tree synthesis | no | 26c43ba |
 | agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | pass | yes | daf22b4 |
 | agt_cellbuf_freelist layout | `make pnr-agt_cellbuf_freelist` | pass | yes | d094c25 |
 | agt_cellbuf_links layout | `make pnr-agt_cellbuf_links` | pass | yes | 1e79bb9 |
@@ -595,5 +657,5 @@ measured on.
 | agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
 | agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
-| netlist reset, ten units | `make gate UNIT=...` | pass for all ten | yes | c3b8998, agt_rank 6c2c215, agt_pifo ec8d102, agt_tiers b3b3e10 |
-| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each | yes | c3b8998, agt_rank 6c2c215, agt_pifo ec8d102, agt_tiers b3b3e10 |
+| netlist reset, ten units | `make gate UNIT=...` | pass for all ten, agt_tiers before its final RTL | no | c3b8998, agt_rank 1d4fabb, agt_pifo ec8d102, agt_tiers b3b3e10 |
+| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each, agt_tiers before its final RTL | no | c3b8998, agt_rank 1d4fabb, agt_pifo ec8d102, agt_tiers b3b3e10 |
