@@ -75,10 +75,10 @@ tools and calls it.
 | `make gate UNIT=NAME` | the unit's netlist in Icarus from X through reset, every control output checked, outside CI |
 | `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its netlist, outside CI |
 
-A whole `.ci/run` on a clean clone of 862c4f3, with an empty HOME, passed
-with status 0 in 41 minutes on the 8-core, 24 GiB build machine, with the
-full-size `make synth` and two `make gate-top` runs beside it. The run
-before it, on ca965b8, took 29 minutes with nothing beside it.
+A whole `.ci/run` on a clean clone of 3a63e4e, with an empty HOME, passed
+with status 0 in 19 minutes on the 8-core, 24 GiB build machine, with the
+full-size `make synth` and three netlist runs (`make gate`, `make gate-top`)
+beside it. Only documents changed after 3a63e4e.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
@@ -143,11 +143,10 @@ that reach each cover point.
 
 ## Measured results
 
-The figures below were measured on 862c4f3 by the make target named in each
+The figures below were measured on 3a63e4e by the make target named in each
 row, within the whole `.ci/run` above, at the default size, and each equals
-its figure on ca965b8 except the lowest branch figure, which was 97.5%
-(agt_rank) on ca965b8. The targets are
-the requirements' figures.
+its figure on the earlier run on 862c4f3. The targets are the requirements'
+figures.
 
 | Figure | Target | Measured | Met | Make target (test) |
 |---|---|---|---|---|
@@ -469,13 +468,13 @@ and agt_rank are from their `make pnr` runs, and the others are the netlists of 
 
 ## Verification
 
-The checks below were run in the whole `.ci/run` on 862c4f3.
+The checks below were run in the whole `.ci/run` on 3a63e4e.
 
 | Check | Make target | Result |
 |---|---|---|
 | Lint and elaboration | `make lint`, `make elab` | pass |
-| Unit testbenches (ten units, the cell audit, the RAM macro tilings and the scheduling models) | `make unit` | 48 of 48 runs pass (14 testbenches) |
-| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 167 of 167 runs pass |
+| Unit testbenches (ten units, agt_tiers also at 256 lists, the cell audit, the RAM macro tilings and the scheduling models) | `make unit` | 49 of 49 runs pass (15 testbenches) |
+| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 185 of 185 runs pass |
 | Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 97.9% of branches (agt_admit), and 99.9%, 99.9% and 99.5% overall |
 | agt_pifo at 8 entries in 13 induction tasks, bmc to depth 8 and 12 covers, and its order under class table changes (`class_change`, bmc to depth 10). The free list at 16 and at 8 cells by induction, bmc to depth 22 and 6 covers. The same properties as SVA in Verilator | `make formal` | 22 of 22 jobs pass |
 | 32 deliberate one-line RTL faults (`dv/mutants/table.tsv`), 30 drawn by the runner and 2 chosen by hand | `make mutants` | of the drawn rows 27 killed by their unit tests and 3 proved equivalent by eqy, both chosen rows killed, none waived |
@@ -627,13 +626,13 @@ measured on.
 
 | Check | Make target | Result | Met | Commit |
 |---|---|---|---|---|
-| lint | `make lint` | pass | yes | 862c4f3 |
-| elab | `make elab` | pass | yes | 862c4f3 |
-| test | `make test` | unit 48 of 48 runs, top 167 of 167 runs, with every fairness test at 100% of packets within 1.47 us of exact WFQ | yes | 862c4f3 |
-| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | 862c4f3 |
-| formal | `make formal` | 22 of 22 jobs | yes | 862c4f3 |
-| mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | 862c4f3 |
-| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 41 minutes with the full-size synthesis beside it | yes | 862c4f3 |
+| lint | `make lint` | pass | yes | 3a63e4e |
+| elab | `make elab` | pass | yes | 3a63e4e |
+| test | `make test` | unit 49 of 49 runs, top 185 of 185 runs, with every fairness test at 100% of packets within 1.47 us of exact WFQ | yes | 3a63e4e |
+| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | 3a63e4e |
+| formal | `make formal` | 22 of 22 jobs | yes | 3a63e4e |
+| mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | 3a63e4e |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 19 minutes with the full-size synthesis beside it | yes | 3a63e4e |
 | full-size synthesis and timing | `make synth` | 1,015,877 cells and 1,442 macros, +294.5 ps as mapped, +370.8 ps buffered, no failing endpoint, paths between units +542.0 ps, before the agt_tiers change 2d58b6c | no | 1d4fabb |
 | agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
 | agt_admit layout | `make pnr-agt_admit` | pass | yes | daf22b4 |
