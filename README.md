@@ -428,10 +428,9 @@ reset in Icarus. Each run below was made by `make gate UNIT=<unit>` on the
 netlist of `make synth UNIT=<unit>` at the parameters of its `make pnr`
 target, and passed, with every checked control bit known after reset and
 the initialization sweep, where the unit has one, done within the window.
-The agt_tiers and agt_rank netlists are the exceptions. They were written
-by the synthesis step of `make pnr-agt_tiers` attempt 1 on b3b3e10 and of
-`make pnr-agt_rank` attempt 2 on 1d4fabb, at the same parameters. The
-agt_tiers netlist predates the agt_tiers changes 6de2efa and 2d58b6c.
+The agt_rank netlist is the exception. It was written by the synthesis step
+of `make pnr-agt_rank` attempt 2 on 1d4fabb, at the same parameters. The
+agt_tiers netlist is of a68ea82, whose RTL is that of the final commit.
 
 | Unit | Parameters | Control bits checked | Cycles checked | Netlist commit |
 |---|---|---|---|---|
@@ -440,7 +439,7 @@ agt_tiers netlist predates the agt_tiers changes 6de2efa and 2d58b6c.
 | agt_cellbuf | `CELLS=1024` | 75 | 2,048 | c3b8998 |
 | agt_flowq | `FLOWS=1024 CELLS=1024` | 31 | 2,048 | c3b8998 |
 | agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | 1d4fabb |
-| agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | b3b3e10 |
+| agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | a68ea82 |
 | agt_pifo | `ENTRIES=32` | 9 | 256 | ec8d102 |
 | agt_pace | `FLOWS=1024` | 46 | 8,192 | c3b8998 |
 | agt_egress | none | 11 | 64 | c3b8998 |
@@ -462,7 +461,7 @@ and agt_rank are from their `make pnr` runs, and the others are the netlists of 
 | agt_admit | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_cellbuf | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_rank | 1d4fabb | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
-| agt_tiers | b3b3e10 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_tiers | a68ea82 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_pace | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_csr | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 
@@ -500,8 +499,7 @@ order, drops a lossless packet, or stops a port or the APB for good.
   2d58b6c came after it. The glue logic of the split units and the class
   table bus are in no layout target.
 - The full-size synthesis (`make synth`, 1d4fabb) predates the agt_tiers
-  change 2d58b6c, and the agt_tiers netlist of `make gate` and
-  `make gate-top` (b3b3e10) predates 6de2efa and 2d58b6c.
+  change 2d58b6c.
 - A list of one key beyond the four waits in the queue until a list of its
   key that joined the four has been chosen (Interface Specification,
   Section 6.3). A list of an earlier key behind it in the queue waits too,
@@ -656,5 +654,5 @@ measured on.
 | agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
 | agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
-| netlist reset, ten units | `make gate UNIT=...` | pass for all ten, agt_tiers before its final RTL | no | c3b8998, agt_rank 1d4fabb, agt_pifo ec8d102, agt_tiers b3b3e10 |
-| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each, agt_tiers before its final RTL | no | c3b8998, agt_rank 1d4fabb, agt_pifo ec8d102, agt_tiers b3b3e10 |
+| netlist reset, ten units | `make gate UNIT=...` | pass for all ten | yes | c3b8998, agt_rank 1d4fabb, agt_pifo ec8d102, agt_tiers a68ea82 |
+| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each | yes | c3b8998, agt_rank 1d4fabb, agt_pifo ec8d102, agt_tiers a68ea82 |
