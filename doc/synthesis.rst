@@ -709,8 +709,9 @@ The agt_top row is the full-size top, synthesized and timed as one netlist
 by ``make synth`` with ``NUM_CORES=2`` on 1d4fabb. Against the earlier run
 on bcc1935 its RTL adds the agt_rank start tag change of 175da96, the
 agt_rank history write enable of 6294e7c and the agt_tiers waiting set age
-order of 6de2efa. No commit after 1d4fabb changes ``rtl/``, so the run is of
-the final RTL. No endpoint fails setup in either column or at the fast
+order of 6de2efa. The run predates the agt_tiers queue head hold of
+2d58b6c (``agt_tiers_wait.sv``), the one later change to ``rtl/``, and the
+RTL of every other unit is that of the final commit. No endpoint fails setup in either column or at the fast
 corner (+773.9 ps). Yosys and ABC took 37 minutes with a peak of 3.8 GB,
 the final synthesis step 47 seconds at 4.1 GB, and the report step
 8 minutes. The worst path as mapped runs from ``pop_idx`` of agt_tiers to a
@@ -805,8 +806,9 @@ The write clock inverter of 1e79bb9 (section 4.1) changed
 ``agt_ram_1r1w_macro`` after the runs of every unit with register-file
 macros, that is every unit but agt_pifo and agt_egress. The head group change
 of ec8d102 came after the agt_pifo row. The tier node scrubber change of
-d0be405 (``agt_tiers_node.sv``) and the waiting set age order of 6de2efa
-(``agt_tiers_wait.sv``) came after both agt_tiers rows. Both agt_rank rows
+d0be405 (``agt_tiers_node.sv``), the waiting set age order of 6de2efa and
+the queue head hold of 2d58b6c (both ``agt_tiers_wait.sv``) came after both
+agt_tiers rows. Both agt_rank rows
 predate the virtual time history of 3136760 (``agt_rank_vhist``, added to
 ``rtl/agt.f``) and the rename of one of its assertions in a9c212c, the
 request hold of 6c2c215, the assertions of ae599ec, the start tag change
@@ -815,9 +817,11 @@ of 175da96 (``agt_rank.sv``) and the history write enable of 6294e7c
 d72147e, which added assertions to both RAM macro wrappers inside
 ``ifndef SYNTHESIS`` and so changed nothing that synthesis reads. The runs
 after these changes are in the tables that follow, except that no agt_rank
-run follows 175da96 or 6294e7c and no full-size agt_tiers run follows
-6de2efa. Only the ``agt_top`` run on 1d4fabb includes those three changes.
-The main table above keeps the earlier figures.
+synthesis run follows 175da96 or 6294e7c and no full-size agt_tiers run
+follows 6de2efa. Only the ``agt_top`` run on 1d4fabb includes those three
+changes, and no full-size run includes 2d58b6c, whose only synthesis is
+the reduced agt_tiers run given below. The main table above keeps the
+earlier figures.
 
 =========== ============ ======= ====== =========== =========== ====================================== ==========
 Unit        Parameters   Cells   Macros As mapped   Buffered    Worst path as mapped (start, end)      RTL
