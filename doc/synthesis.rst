@@ -932,8 +932,9 @@ synthesis reads. 175da96 changes the start tag selection of the tag stage,
 and 6294e7c drives the write enable of the virtual time history memory from
 the reset net instead of a constant. Both rows therefore predate the final
 agt_rank RTL. No ``make synth UNIT=agt_rank`` run on either commit is given
-in this document, and the ``agt_top`` run on 1d4fabb is the only run that
-includes them.
+in this document. The ``agt_top`` run on 1d4fabb and the synthesis step of
+``make pnr-agt_rank`` attempt 2 on the same commit (section 7.1) are the
+only runs that include both.
 
 agt_tiers was synthesized again at the ``make pnr`` size on bdfbf22, after
 the waiting set gained the age order of its entries (Agouti-TM Design Review,
@@ -1037,6 +1038,10 @@ Target                                    Instances /      Setup WC / BC        
 ``make pnr-agt_tiers``, attempt 1         not reached      +81.2 / not reached  not reached       b3b3e10  stopped
 ``make pnr-agt_cellbuf_bank``, attempt 1  not recorded     not recorded /       not reached       89ce967  stopped
                                                            not reached
+``make pnr-agt_rank``, attempt 1          105,483 / 13     +186.4 / +1,018.8    +12.8 / +9.1      73de44b  fail
+``make pnr-agt_rank``, attempt 2          105,078 / 13     +184.9 / +1,020.5    +23.7 / +19.3     1d4fabb  fail
+``make pnr-agt_cellbuf_bank``, attempt 2  90,459 / 8       +882.7 / +1,266.4    +13.5 / -33.2     26c43ba  fail
+``make pnr-agt_cellbuf_bank``, attempt 3  not reached      not reached          not reached       6e413e0  stopped
 ========================================= ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
@@ -1071,13 +1076,23 @@ ae599ec   class change assertions, inside            ``agt_rank.sv``            
           ``ifndef SYNTHESIS``
 175da96   start tag at ``F_prev`` only under a tag   ``agt_rank.sv``            agt_rank
           program
+6de2efa   waiting set entries of equal keys ordered  ``agt_tiers_wait.sv``      agt_tiers
+          by age
+6294e7c   history RAM written under the reset net    ``agt_rank_vhist.sv``      agt_rank
+          instead of a constant write enable
+2d58b6c   queue head held on a key equal to that of  ``agt_tiers_wait.sv``      agt_tiers
+          the latest waiting list
 ========= ========================================== ========================== ================================
 
 The passing runs on a49dee9 and abe9e35 are of targets without macros.
 Every other passing run is on 1e79bb9 or later, and the passing agt_pifo run
 is on ec8d102. agt_rank, agt_tiers and agt_cellbuf_bank have no passing
-layout on the RTL of this release (below). The only change after 89ce967,
-the commit of the agt_cellbuf_bank attempt, is 175da96.
+layout on the RTL of this release (below). No change after 89ce967, the
+commit of the first agt_cellbuf_bank attempt, touches agt_cellbuf_bank, so
+every attempt of that target is of its final RTL. The agt_rank RTL of
+attempt 2 on 1d4fabb is that of the final commit, and attempt 1 on 73de44b
+predates 6294e7c. The agt_tiers attempt on b3b3e10 predates 6de2efa and
+2d58b6c.
 
 The ``make pnr-agt_cellbuf_links`` run on abe9e35 failed on 4 slew violations
 of up to 480 ps, on the one mapped write clock inverter that clock tree
@@ -1148,8 +1163,8 @@ of 11.9 GB. Detailed routing went from 9,295 violations to 0 in seven
 iterations. Its worst setup path at WC runs from the port ``i_rd_counter``
 to ``o_cnt_value``, also an input-to-output path.
 
-``make pnr-agt_tiers`` (attempt 1, b3b3e10, the agt_tiers RTL of the final
-commit) ran alone on 8 threads with the common floorplan. The setup figure
+``make pnr-agt_tiers`` (attempt 1, b3b3e10, before the waiting set changes
+of 6de2efa and 2d58b6c) ran alone on 8 threads with the common floorplan. The setup figure
 in its row is the WC slack after global routing. Synthesis (46,235 cells,
 10 macros), placement, clock tree synthesis and global routing took
 43 minutes, and global routing had no overflow on any layer. Detailed routing
@@ -1178,7 +1193,48 @@ target that reached detailed routing alone with a floorplan of its own, and
 it has no result. The instance count and the setup slack after global
 routing were not recorded.
 
-The target agt_rank has not been laid out on the RTL of this release.
+``make pnr-agt_cellbuf_bank`` attempt 2 (26c43ba) ran on 8 threads in
+36 minutes, beside the full-size synthesis, and the memory in use on the
+machine peaked at 18.3 GB. Detailed routing went from 5,358 violations to 0
+in five iterations. The run fails the check on hold at BC and on slew, with
+no capacitance violation. The worst hold path, -33.2 ps, runs from a write
+data register of the wrapper to a write data pin of a ``fakeram7_256x256``
+macro, whose clock arrives 42.5 ps later than that of the register. The 10
+slew violations lie in the skid FIFO (``u_skid``), the worst at 354.5 ps
+against the 320 ps limit.
+
+``make pnr-agt_cellbuf_bank`` attempt 3 ran on 6e413e0 with
+``HOLD_SLACK_MARGIN`` 50 and ``SLEW_MARGIN`` 20 set for this design in
+``syn/config.mk`` (bbead9d, reverted by 3a63e4e). It stopped in clock tree
+synthesis with the error RSZ-0060 (maximum buffer count reached) after
+4,121 hold buffers had been inserted, and it has no result. The final
+configuration holds neither margin.
+
+``make pnr-agt_rank`` attempt 1 (73de44b) ran alone on 8 threads in
+41 minutes, and the memory in use on the machine peaked at 15.0 GB.
+Detailed routing went from 9,247 violations to 0 in seven iterations. The
+run fails the check on 353 slew violations, with no capacitance violation,
+all of them inside the tiling of the virtual time history RAM
+(``u_vhist/u_hist_ram``). ``agt_rank_vhist`` tied the write enable of its
+wrapper to 1'b1 through a port, and synthesis keeps the wrapper as a
+module, so the constant was not folded. In the routed netlist a tie-high
+cell drives one INVx2 cell, whose output net (``_0469_``) reaches the A1 or
+A2 pins of 263 AO21 hold muxes of the wrapper's write registers. These pins
+have slews of up to 1,890 ps against the 320 ps limit, and with the
+inverter output they make 264 of the violations. The other 89 are the A
+pins of AND2 cells on a second tie-high net of the same wrapper, at up to
+425 ps. Since 6294e7c the history is written under the reset net instead
+of a constant (Agouti-TM Design Review, row R34).
+
+``make pnr-agt_rank`` attempt 2 (1d4fabb) ran on 8 threads in 36 minutes,
+beside the full-size timing report, and the memory in use on the machine
+peaked at 20.9 GB. Detailed routing went from 9,082 violations to 0 in
+seven iterations. No violation remains in the history RAM. The run fails
+the check on 43 slew violations of up to 342.7 ps against the 320 ps limit,
+with no capacitance violation. All of them lie on one net, which an INVx11
+cell drives into the C pins of 38 OA211 gates and the A pins of five
+placement buffers. ``make gate UNIT=agt_rank`` and ``make gate-top
+UNIT=agt_rank`` pass on the netlist of this run (section 8.2).
 
 The logic of the split parents and the 1,440-bit class table bus from
 ``agt_csr_regs`` are in no layout target (section 2.1).
@@ -1280,8 +1336,9 @@ Netlist runs
 
 The ``make gate UNIT=<unit>`` runs of this release are listed below. Every
 netlist was written by ``make synth`` at the unit's ``make pnr`` parameters
-on the commit given, except that of agt_tiers, which is the synthesis step
-of its ``make pnr`` attempt 1 at the same parameters. The control bits column
+on the commit given, except those of agt_tiers and agt_rank, which are the
+synthesis steps of their ``make pnr`` attempts 1 and 2 at the same
+parameters. The control bits column
 gives the number of bits of the outputs of section 8.1 that the testbench
 checks.
 
@@ -1292,7 +1349,7 @@ agt_ingress   ``FLOWS=1024 CELLS=1024``  25           c3b8998  pass
 agt_admit     ``FLOWS=1024 CELLS=1024``  340          c3b8998  pass
 agt_cellbuf   ``CELLS=1024``             75           c3b8998  pass
 agt_flowq     ``FLOWS=1024 CELLS=1024``  31           c3b8998  pass
-agt_rank      ``FLOWS=1024 TIERS=4``     28           6c2c215  pass
+agt_rank      ``FLOWS=1024 TIERS=4``     28           1d4fabb  pass
 agt_tiers     ``FLOWS=1024 TIERS=4``     19           b3b3e10  pass
 agt_pifo      ``ENTRIES=32``             9            ec8d102  pass
 agt_pace      ``FLOWS=1024``             46           c3b8998  pass
@@ -1325,7 +1382,7 @@ agt_admit     c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5
                                                        checks, cycle 120,277
 agt_cellbuf   c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
-agt_rank      6c2c215  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+agt_rank      1d4fabb  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
 agt_tiers     b3b3e10  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
@@ -1339,6 +1396,9 @@ Each traffic run, and the agt_egress smoke run, ends at the same cycle with
 the same check count as the RTL run of the same test and seed in the
 ``.ci/run`` of cdbe4cf. Smoke at the reduced size is not in that suite, and
 every reduced netlist ends it at the same cycle with the same count.
+The agt_rank netlist of ``make synth`` on 6c2c215 passed the same
+``make gate`` and ``make gate-top`` runs before its rows were replaced by
+those of the attempt 2 netlist.
 
 The checks can fail on a netlist. A copy of the agt_csr netlist whose
 ``o_fatal`` flop lost its reset gate (an OA21 gate replaced by an OR2 gate)
