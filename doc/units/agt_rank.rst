@@ -533,6 +533,30 @@ mapped and of +597.6 ps buffered, from the tag memory read data to
 After ca965b8 the unit changed in three ways that synthesis reads: the
 request hold of 6c2c215, the start tag selection of 175da96 and the history
 write enable of 6294e7c. The figures above therefore predate the final RTL.
-Agouti-TM Synthesis and Timing, Section 7, gives the unit run on 6c2c215,
-and the full-size ``agt_top`` run on 1d4fabb given there is the only run
-that includes all three.
+Agouti-TM Synthesis and Timing, Section 7, gives the unit run on 6c2c215.
+The full-size ``agt_top`` run on 1d4fabb given there, and the synthesis step
+of the second layout attempt below, are the only runs that include all
+three.
+
+The unit has been laid out twice at ``FLOWS=1024 TIERS=4`` by
+``make pnr-agt_rank``, and neither attempt passes (Agouti-TM Synthesis and
+Timing, Section 7.1). The table below gives the figures after routing, with
+the slack at the WC and BC corners.
+
+========= ======== ========== ================== ============== =============== ======
+Attempt   Commit   Instances  Setup WC / BC      Hold WC / BC   Slew violations Result
+========= ======== ========== ================== ============== =============== ======
+1         73de44b  105,483    +186.4 / +1,018.8  +12.8 / +9.1   353             fail
+2         1d4fabb  105,078    +184.9 / +1,020.5  +23.7 / +19.3  43              fail
+========= ======== ========== ================== ============== =============== ======
+
+Attempt 1 failed on slew inside the history RAM tiling. The history tied
+the write enable of its wrapper to a constant through a port that synthesis
+keeps, and the constant reached the hold muxes of the wrapper's write
+registers on unbuffered nets, with slews up to 1,890 ps against 320 ps. The
+history has written under the reset net since 6294e7c (Agouti-TM Design
+Review, row R34). Attempt 2 has no violation in the history and fails on
+43 slews of up to 342.7 ps, all on one inverter net that drives 38 OA211
+gates and five placement buffers. ``make gate UNIT=agt_rank`` and the smoke
+and ``random_reduced`` (seed 5) runs of ``make gate-top UNIT=agt_rank`` pass
+on the netlist of attempt 2.
