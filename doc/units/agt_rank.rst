@@ -553,9 +553,9 @@ Attempt   Commit   Instances  Setup WC / BC      Hold WC / BC   Slew violations 
 Attempt 1 failed on slew inside the history RAM tiling. The history tied
 the write enable of its wrapper to a constant through a port that synthesis
 keeps, and the constant reached the hold muxes of the wrapper's write
-registers on unbuffered nets, with slews up to 1,890 ps against 320 ps. The
-history has written under the reset net since 6294e7c (Agouti-TM Design
-Review, row R34). Attempt 2 has no violation in the history and fails on
+registers on unbuffered nets, with slews up to 1,890 ps against 320 ps.
+Since 6294e7c the history RAM is written under the reset net (Agouti-TM
+Design Review, row R34). Attempt 2 has no violation in the history and fails on
 43 slews of up to 342.7 ps, all on one inverter net that drives 38 OA211
 gates and five placement buffers. ``make gate UNIT=agt_rank`` and the smoke
 and ``random_reduced`` (seed 5) runs of ``make gate-top UNIT=agt_rank`` pass
