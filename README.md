@@ -388,11 +388,12 @@ detailed routing alone with a floorplan of its own, and it has no result.
 Attempt 1 of agt_rank (73de44b) ran alone on 8 threads in 41 minutes, and
 the machine's memory in use peaked at 15.0 GB. Every net was routed and
 detailed routing went from 9,247 violations to 0 in seven iterations, but
-353 slew violations of up to 1,890 ps against 320 ps remained, all on one
-net in the RAM wrapper of the virtual time history. agt_rank_vhist tied the
-wrapper's write enable high through a port, synthesis keeps the wrapper as a
-module, and an inverter of that constant drove the hold muxes of 264 write
-register bits, a net the resizer did not buffer. The enable is now the reset
+353 slew violations of up to 1,890 ps against 320 ps remained, all in the
+RAM wrapper of the virtual time history. agt_rank_vhist tied the wrapper's
+write enable high through a port, and synthesis keeps the wrapper as a
+module. An inverter of that constant drove the hold muxes of 263 write
+register bits (264 violations, up to 1,890 ps), and a second tied net drove
+89 AND2 inputs (up to 425 ps), nets the resizer did not buffer. The enable is now the reset
 net, which writes the memory exactly as before (Agouti-TM Design Review, row
 R34, 6294e7c).
 
@@ -400,8 +401,9 @@ Attempt 2 of agt_rank (1d4fabb, the final agt_rank RTL) ran alone on 8
 threads in 36 minutes, with the full-size timing report beside it and a
 machine peak of 20.9 GB. Detailed routing went from 9,082 violations to 0
 in seven iterations and the timing at both corners is met, but 43 slew
-violations remain, of up to 342.7 ps against 320 ps, at 38 gate inputs and
-five placement buffers. The worst setup path at WC runs from the port
+violations remain, of up to 342.7 ps against 320 ps, all on one net that an
+INVx11 drives into 38 OA211 gates and five placement buffers. What the net
+carries was not read. The worst setup path at WC runs from the port
 `i_class_cfg` to a tag memory write data register, +184.9 ps. No further
 attempt was made, so agt_rank is listed with this figure. The slew margin
 of the layout resizer (`SLEW_MARGIN`) was not tried on it. The netlist of
