@@ -256,7 +256,7 @@ Eleven faults found after the reviews are listed below.
      - The waiting set keeps the age order of its entries in a 4 x 4 matrix. On equal keys the oldest entry is the earliest and the youngest the latest, a push-back that loses becomes the youngest, and the queue head joins when its key is earlier than the latest. Each entry also has a served flag, set when a lost push-back writes it. On an equal key the head joins only in place of a served latest entry and is otherwise held at the queue head, so the queue moves by one list per decision of the key and lists of one key join the set in the order in which they were chosen. The Interface Specification, Section 6.3, gives the turns, the joining rule, the hold and the compare bound over the slots without a hold. A copy that sends a held head to the queue tail instead still starves two lists at periods 3, 6 and 9.
      - unit-tiers (one class and two classes of one priority with one CONSTANT value, no list waiting more than ``M - 1`` decisions for ``M`` lists; eight lists of one key beside a list of priority 7 that is paused one slot per period, or takes bursts or single flows, for periods of 2 to 9 slots, every list chosen in 256 decisions of the key and none waiting more than 7 of them; queue heads compared within ``N + 1`` slots without a hold, and every hold checked against its rule), unit-tiers32 (the same at 32 tiers, with 32 and 64 lists in the first cases), assertions ap_age_order and ap_equal_join_served (agt_tiers_wait) in every simulation
    * - R34
-     - agt_rank_vhist tied the write enable of its history memory high through a port. Synthesis keeps the RAM wrapper as a module, so the constant was not folded, and the hold mux of every write register of the wrapper stayed in the netlist. One INVx2 fed 264 of them, and ``make pnr-agt_rank`` attempt 1 failed on 353 slew violations of up to 1,890 ps against 320 ps, all on that net, which the layout resizer saw as constant and did not buffer.
+     - agt_rank_vhist tied the write enable of its history memory high through a port. Synthesis keeps the RAM wrapper as a module, so the constant was not folded, and the hold mux of every write register of the wrapper stayed in the netlist. One INVx2 fed 263 of them, and a second tied net 89 AND2 inputs, and ``make pnr-agt_rank`` attempt 1 failed on 353 slew violations of up to 1,890 ps against 320 ps, all on those two nets, which the layout resizer saw as constant and did not buffer.
      - medium
      - The write enable is the reset net. The wrapper already writes nothing in reset, because its row enables are reset, so the memory is written exactly as before.
      - ``make pnr-agt_rank`` attempt 2, unit-rank
