@@ -1343,26 +1343,30 @@ reported but does not fail the target. A single run is started as
 Results
 =======
 
-The results below, up to the targeted runs, were measured on ca965b8 in a
-whole ``.ci/run`` of a clean clone, which passed with status 0 in 29 minutes
-on eight cores. The unit testbenches run through ``make unit`` and the
-top-level tests through ``make top``. The full runs before it, on a49dee9,
-cdbe4cf and 004fc08, each had one top-level failure, the known failure
-``sched_fairness_bimodal_onoff_64`` (99.7605% on 004fc08). The start tag
-taken from ``V`` of the time cycle brought that test to 100% on ca965b8
-(Agouti-TM Scheduling Verification, Section 5.2).
+The results below, up to the targeted runs, were measured on 3a63e4e in a
+whole ``.ci/run`` of a clean clone with an empty home folder, which passed in
+19 minutes on eight cores. The unit testbenches run through ``make unit`` and
+the top-level tests through ``make top``. In the same run the 22 formal jobs
+passed, 27 of the 30 drawn mutants and both chosen ones were killed and the
+other three proved equivalent, all 119 cover points were reached, and the
+coverage came to 99.9% of lines, 99.9% of blocks and 99.5% of branches.
 
-A whole ``.ci/run`` of a clean clone of 862c4f3, after the agt_rank class
-change fix (Agouti-TM Design Review, row R31), passed with status 0 in
-41 minutes beside a full-size synthesis run. Every unit and top-level run
-passed again, and the top-level figures of Agouti-TM (Section "Measured
-results") did not change. In that run the unit-rank counts rose by the 114
-checks of its class change case, to 5,284 / 5,565 / 5,718 / 5,647 against
-the ca965b8 counts of the table below. The other rows were not compared line by line with that run.
+The full runs on a49dee9, cdbe4cf and 004fc08 each had one top-level
+failure, the known failure ``sched_fairness_bimodal_onoff_64`` (99.7605% on
+004fc08). The start tag taken from ``V`` of the time cycle brought that test
+to 100% on ca965b8 (Agouti-TM Scheduling Verification, Section 5.2), and it
+passed again on 3a63e4e. The run on 862c4f3 passed as well. Against the
+ca965b8 run, the unit-rank counts rose from 5,170 / 5,451 / 5,604 / 5,533
+(5,284 / 5,565 / 5,718 / 5,647 on 862c4f3), and the cases behind the rise
+were not traced. unit-sched_model printed 175 checks instead of 169, as the
+tree that gave the model its carried ideal order did, and the three
+``class_cfg_traffic`` counts changed. Every other count of the tables below,
+and every performance figure, is the same as on ca965b8.
 
-Every unit testbench passed on every seed, 48 runs in all. The figures that
-each log prints on its last lines are listed below, per seed in the order of
-the seeds column. A testbench whose log prints no check count is marked so.
+Every unit testbench passed on every seed, 49 runs of 15 testbenches. The
+figures that each log prints on its last lines are listed below, per seed in
+the order of the seeds column. A testbench whose log prints no check count is
+marked so. ``unit-tiers32`` is ``unit-tiers`` built with 32 tiers.
 
 ================ ============== ====== ========================================================
 Testbench        Seeds          Passed Printed per seed
@@ -1385,27 +1389,35 @@ unit-ram         1, 7           2 of 2 no check count, 16 arrays per seed, 9,854
                                        reads per array, 0 errors
 unit-ram_model   1, 7           2 of 2 no check count, 16 arrays per seed, 9,898 to 15,130
                                        reads per array, 0 errors
-unit-rank        1, 7, 42, 1234 4 of 4 5,170 / 5,451 / 5,604 / 5,533 checks
-unit-sched_model 1, 7, 42       3 of 3 169 checks on every seed
+unit-rank        1, 7, 42, 1234 4 of 4 7,316 / 7,597 / 7,750 / 7,679 checks
+unit-sched_model 1, 7, 42       3 of 3 175 checks on every seed
 unit-tiers       1, 7, 42, 1234 4 of 4 no check count, 11,383 / 11,422 / 11,321 / 11,431
                                        decisions judged with 0 errors
+unit-tiers32     1              1 of 1 no check count, 39,620 decisions judged with 0
+                                       errors
 ================ ============== ====== ========================================================
 
-``sched2_weight_change``, ``sched2_shaper_change`` and ``sched2_pace_pause``
-were added after these runs and have not been run. Only a lint pass of the
-testbench with them has been made. The same holds for ``sched3_const_turns``
-and ``sched3_const_write``, which were added later still.
+The scheduling change tests ran on both of their seeds in this run and
+passed. In ``sched2_weight_change`` every gap between two packets of B held
+3 packets of A in the phase with one list, and 6 after the weight of B was
+rewritten. ``sched2_shaper_change`` kept both class rates within their
+allowed bytes after each write, and the port ran at 99.9967% to 100.0003% of
+the line. In ``sched2_pace_pause`` no
+beat of the paused class started after the pause, the class resumed 18 and 22
+cycles after the release (1,200 allowed), and every paced packet left within
+256 cycles of its due cycle.
 
-``sched3_prog_round``, ``sched3_prog_finish``, ``sched3_prog_stalled`` and
-``sched3_prog_race`` were added later still and have not been run either. The
-testbench with them passed the Verilator lint of the top level with the
-warning kinds it had before, and slang reported only the error it reported
-before, in ``agt_tests_regs.svh``. The scheduling model gained a carried ideal
-order and the PACING value of an unpaced flow with them, and ``make
-unit-sched_model`` on that tree printed PASS with 175 checks on seeds 1, 7
-and 42.
+The equal-key tests passed on both seeds as well. In ``sched3_const_turns``
+and ``sched3_const_write`` no list waited more than 11 departures among the
+twelve, and in ``sched3_const_write`` 14 and 13 packets of A started after
+the write before the first packet of the other classes, against the 28
+allowed. In the eight runs of ``sched3_prog_round``, ``sched3_prog_finish``,
+``sched3_prog_stalled`` and ``sched3_prog_race``, each of the 42 phases
+checked was sent in the ideal order of its program. ``sched3_prog_race``
+accepted the write in 8 of its 14 rounds, 4 and 5 of them with the write
+after the first beat of P.
 
-The top-level suite ran 167 runs of 105 tests, and every run passed. The
+The top-level suite ran 185 runs of 114 tests, and every run passed. The
 runs are listed below with the check count of the SUMMARY line of each log.
 The reduced build is the one with ``FLOWS=1024``, ``CELLS=1024`` and
 ``TIERS=4``.
@@ -1419,7 +1431,7 @@ case_1                          default 1, 2              2 of 2 182,864 / 183,0
 case_2                          default 1, 2              2 of 2 6,748 / 6,657
 case_3                          default 1, 2              2 of 2 179,244 / 173,061
 case_4                          default 1, 2              2 of 2 386,073 / 385,101
-class_cfg_traffic               default 1, 2, 3           3 of 3 647,609 / 668,531 / 656,554
+class_cfg_traffic               default 1, 2, 3           3 of 3 643,735 / 669,156 / 671,325
 ecc_after_fatal                 default 1                 1 of 1 59,972
 ecc_corr_0                      default 1, 2              2 of 2 219,033 / 209,684
 ecc_corr_1                      default 1, 2              2 of 2 136,871 / 112,078
@@ -1479,6 +1491,15 @@ regs_shared_max                 default 1                 1 of 1 30,181
 reset                           default 1, 2              2 of 2 243,902 / 246,902
 reset_first_cycle               default 1, 2              2 of 2 70,276 / 65,543
 reset_in_flush                  default 1, 2              2 of 2 14,679 / 13,376
+sched2_pace_pause               default 1, 2              2 of 2 86,408 / 88,164
+sched2_shaper_change            default 1, 2              2 of 2 359,387 / 359,235
+sched2_weight_change            default 1, 2              2 of 2 147,767 / 148,232
+sched3_const_turns              reduced 1, 2              2 of 2 162,818 / 161,830
+sched3_const_write              reduced 1, 2              2 of 2 97,466 / 97,267
+sched3_prog_finish              reduced 1, 2              2 of 2 56,924 / 59,599
+sched3_prog_race                reduced 1, 2              2 of 2 92,048 / 94,533
+sched3_prog_round               reduced 1, 2              2 of 2 120,608 / 126,461
+sched3_prog_stalled             default 1, 2              2 of 2 109,255 / 118,159
 sched_fairness_bimodal          default 1                 1 of 1 199,113
 sched_fairness_bimodal_onoff    default 1                 1 of 1 195,681
 sched_fairness_bimodal_onoff_64 default 1                 1 of 1 153,544
@@ -1537,7 +1558,7 @@ that run and seed 2 draws. After the change they were run one test at a time
 (``make top-<test>-seed<n>``), with ``case_4``, ``sched_tie_finish``,
 ``sched_horizon``, ``pools_over_promise``, ``ecc_corr_4``, ``ecc_fatal_4``,
 ``ecc_regs`` and ``smoke``, and every run passed, ``case_3`` seed 2 after the
-source fix above. In the run on ca965b8 seeds 1 and 2 differ in count and
+source fix above. In the runs on ca965b8 and 3a63e4e seeds 1 and 2 differ in count and
 final cycle in each of the eight tests, ``sched_horizon`` reaches
 ``pace:cp_horizon`` with flows filed 4,094, 4,095 and 4,096 slots ahead, and
 ``case_4`` judges 14,614 of its 40,829 decisions on rank on both seeds.
@@ -1766,8 +1787,8 @@ ending in cycles 136,190 and 116,465. Commit daf22b4 then changed the test to
 wait for its sources with the environment's bounded wait (``wait_sources``).
 ``make top-pools_over_promise-seed1`` and
 ``make top-pools_over_promise-seed2`` were run again on daf22b4 and passed
-with the same check counts and final cycles. In the ``.ci/run`` of ca965b8
-seed 1 gave the same count and seed 2 gave 195,101 checks, both ending in the
+with the same check counts and final cycles. In the ``.ci/run`` of ca965b8,
+and again in that of 3a63e4e, seed 1 gave the same count and seed 2 gave 195,101 checks, both ending in the
 same cycles as before. The cause of the 10 fewer checks was not looked
 into.
 
