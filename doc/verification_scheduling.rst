@@ -674,14 +674,15 @@ Results at the top level
 
 The scenarios run on the full-size top-level testbench through ``make top``
 with ``TOP_LIST`` naming the scheduling lines of ``dv/tb/tests.list``, each on
-every seed listed there. The fairness figures were measured on ca965b8 by
-``make top`` within a whole ``.ci/run``. The other figures of this section
-were measured on a49dee9 by ``make top`` within a full ``make ci`` run,
-except where a row names another run. Each is taken from the log of seed 1,
-or of seed 2 where a row names it.
+every seed listed there. The fairness, pacing and rate figures were
+measured on 3a63e4e by ``make top`` within a whole ``.ci/run``. The order
+figures of the tie scenarios and ``sched_wrap`` were measured on a49dee9 by
+``make top`` within a full ``make ci`` run. Each figure is taken from the log
+of seed 1, or of seed 2 where a row names it.
 
-In the ``.ci/run`` of ca965b8 every scheduling test passed on every seed, and
-the rule check raised no error in any scheduling run. The run on a49dee9
+In the ``.ci/run`` of 3a63e4e, as in that of ca965b8, every scheduling test
+passed on every seed, and the rule check raised no error in any scheduling
+run. The run on a49dee9
 ended with status 0, and every scheduling test passed on every seed except
 ``sched_fairness_bimodal_onoff_64``, which was then listed in
 ``dv/tb/known_fail.list``. The RTL of the rank unit changed after a49dee9
@@ -724,7 +725,8 @@ Fairness
 The fairness figures of the block and of the two timed runs of the tiered
 model on the block's arrivals are listed below, each against exact WFQ with
 equal finish tags served by list and then by arrival. They are from seed 1
-in the ``.ci/run`` of ca965b8 (``make top``).
+in the ``.ci/run`` of 3a63e4e (``make top``), and are the same as in that of
+ca965b8.
 
 =============================== ========= ============== =============
 Test                            Block     Model, no lead Model, budget
@@ -758,7 +760,7 @@ departure 7 of 15,876, and the worst packet leaves 7.5 cycles early and
 packets leaves 547.7 cycles early and 468.2 late. Its order still first
 leaves the budget run's at departure 2443, where the budget run sends packet
 2813 of flow 218 (list 30) and the block a packet of list 16. The cause of
-that difference was not traced on ca965b8.
+that difference was not traced.
 
 On a49dee9 ``sched_fairness_bimodal_onoff_64`` missed the target. The block
 scored 99.761% there (``make top``, seed 1), and 99.7605% in the ``.ci/run``
@@ -806,21 +808,21 @@ The start tag now takes ``V`` of the head packet's time cycle (Interface
 Specification, Section "Virtual time"), from a history of the last 128
 cycles of ``V`` in agt_rank (Agouti-TM Design Review, row R30). A delay of
 less than 128 cycles before a returning flow is ranked therefore no longer
-moves its start tag, and the test now meets its target, with 100% of 15,451 packets within 588 cycles on ca965b8
-(``make top``, seed 1). It is no longer listed in ``dv/tb/known_fail.list``.
+moves its start tag, and the test now meets its target, with 100% of
+15,451 packets within 588 cycles on ca965b8 and 3a63e4e (``make top``,
+seed 1). It is no longer listed in ``dv/tb/known_fail.list``.
 
 The rule check does not flag a list passed over in the fairness runs,
 because more than four lists may wait at almost every decision (2,145 of
 2,219 in ``sched_fairness_unimodal`` and 15,432 of 15,451 in
-``sched_fairness_bimodal_onoff_64`` on ca965b8). The tie scenarios keep to
+``sched_fairness_bimodal_onoff_64`` on 3a63e4e). The tie scenarios keep to
 four lists, so that their decisions are judged.
 
 Pacing and corner cases
 -----------------------
 
-The other scheduling figures are listed below, from the same run on
-a49dee9 except the ``sched_horizon`` row, which is from the ``.ci/run`` of
-004fc08.
+The other scheduling figures are listed below, from the ``.ci/run`` of
+3a63e4e.
 
 ====================== ==================================================== =========
 Scenario               Figure                                               Target
@@ -831,7 +833,7 @@ sched_pacing           100% of 2,277 packets within 256 cycles of the due   99%
 sched_pacing_mixed     100% of 434 packets, none early (worst 148 late),    99%
                        ideal wire 100% (worst 100 late)
 sched_pacing_overload  none of 415 packets more than 256 cycles early,      none early
-                       100% within 256 cycles (worst 142 late), ideal
+                       100% within 256 cycles (worst 150 late), ideal
                        wire 100% (worst 75 late)
 sched_horizon          6 of 6 within 256 cycles (none early, worst 42       100%
                        late), flows filed 4,094, 4,095 and 4,096 slots
@@ -845,19 +847,24 @@ sched_pause            32 beats of the paused class after the pause, 48     pass
 case_4                 class 1 (M) sent 624,960 bytes, 50.00 Gb/s, against  pass
                        a minimum of 625,000 less 17,980 allowed, seeds 1
                        and 2
-case_3                 1,020 light packets between X's two packets (1,020   pass
-                       to 1,024 expected), Y right after X, longest run of
-                       W1 and W2 four packets (four allowed), seeds 1 and 2
+case_3                 1,020 and 1,022 light packets between X's two        pass
+                       packets (1,020 to 1,024 expected), Y right after X,
+                       longest run of W1 and W2 four packets (four
+                       allowed), seeds 1 and 2
 sched_late_flow        late flow sent at place 6, WFQ place 4, seeds 1      pass
                        and 2
 ====================== ==================================================== =========
 
-The ``.ci/run`` of ca965b8 gave the same figures on seed 1 of every row but
-``sched_pacing_overload``, whose worst paced packet left 150 cycles late.
+The run on a49dee9 gave the same figures on seed 1 of every row but
+``sched_pacing_overload``, whose worst paced packet left 142 cycles late,
+and ``sched_horizon``, whose row was then taken from the ``.ci/run`` of
+004fc08. ``Y right after
+X`` in ``case_3`` is not printed in the logs of 3a63e4e and is kept from
+a49dee9.
 
 No paced packet leaves before its due cycle in any of the four pacing runs.
 In ``sched_pacing_overload`` the port is saturated by class 0, which the 99%
-target does not cover. The paced packets then leave up to 142 cycles late
+target does not cover. The paced packets then leave up to 150 cycles late
 behind class 0 work decided ahead of them within the lead. With the earlier
 budget of 176 beats they left up to 353 cycles late.
 
