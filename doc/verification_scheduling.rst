@@ -858,9 +858,8 @@ sched_late_flow        late flow sent at place 6, WFQ place 4, seeds 1      pass
 The run on a49dee9 gave the same figures on seed 1 of every row but
 ``sched_pacing_overload``, whose worst paced packet left 142 cycles late,
 and ``sched_horizon``, whose row was then taken from the ``.ci/run`` of
-004fc08. ``Y right after
-X`` in ``case_3`` is not printed in the logs of 3a63e4e and is kept from
-a49dee9.
+004fc08. The logs of 3a63e4e do not print whether Y left right after X in
+``case_3``, so that part of its row is kept from a49dee9.
 
 No paced packet leaves before its due cycle in any of the four pacing runs.
 In ``sched_pacing_overload`` the port is saturated by class 0, which the 99%
