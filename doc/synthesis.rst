@@ -532,8 +532,8 @@ The figures below are the first runs of this release at the default size,
 each measured by the make target given. Every unit row predates later changes to
 its unit or to the RAM wrappers, and none of those holds for the RTL of this
 release. Later runs of the units are in the tables at the end of this
-section. The agt_top row is the latest run of the full-size top, on 1d4fabb,
-as given below the table. The slack
+section. The agt_top row is the run of the full-size top on 1d4fabb, as
+given below the table. A later run on the final RTL is given after it. The slack
 is the worst setup slack at the WC corner before placement (section 6), and
 a cell count is standard cells after synthesis. The buffered column is an
 estimate.
@@ -704,6 +704,18 @@ completion queue (``agt_ingress_cq``)         5,027     5,081     1,040
 pending table (``agt_ingress_pend``)          1,158     1,158     231
 total                                         139,596   28,468    4,692
 ============================================= ========= ========= =========
+
+The full-size top was synthesized and timed again by ``make synth`` with
+``NUM_CORES=1`` on 3a63e4e, whose RTL is that of the final commit, beside a
+whole CI run. It has 1,015,122 standard cells and 1,442 macros. The worst
+setup slack at WC is +280.8 ps as mapped, from the same ``pop_idx``
+register to the node memory read address, and +466.9 ps buffered, +773.9 ps
+at the fast corner, with no failing endpoint. The report found 29,639
+boundary pins, the worst crossing setup path has +542.0 ps in both columns
+and the worst crossing hold path +28.6 ps, from agt_ingress to agt_admit as
+before. Yosys and ABC took 36 minutes with a peak of 3.8 GB. The worst paths
+of this run were not read beyond its summary, and the lists below are of the
+run on 1d4fabb.
 
 The agt_top row is the full-size top, synthesized and timed as one netlist
 by ``make synth`` with ``NUM_CORES=2`` on 1d4fabb. Against the earlier run

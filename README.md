@@ -1,10 +1,9 @@
 # Agouti-TM
 
-Agouti-TM is not yet signed off for release 1.0. Two sign-off checks are
-not met: the layout of 3 of the 22 layout targets (`make pnr`: agt_rank and
+Agouti-TM is not yet signed off for release 1.0. One sign-off check is not
+met: the layout of 3 of the 22 layout targets (`make pnr`). agt_rank and
 agt_cellbuf_bank fail after two attempts each, and agt_tiers has not been
-laid out on its final RTL), and the full-size synthesis (`make synth`),
-which was run before the last agt_tiers change.
+laid out on its final RTL.
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
@@ -212,16 +211,18 @@ cells, 10 macros and +561.6 ps as mapped
 unit's RTL changed after the commit of its row.
 
 The full-size `agt_top` was synthesized and timed as one netlist by
-`make synth` on 1d4fabb, which includes 175da96, 6294e7c and 6de2efa. The
-agt_tiers change of 2d58b6c came after it and has not been synthesized at
-the full size. The top has 1,015,877 standard cells
-and 1,442 macros, and its worst setup slack at the slow corner is +294.5 ps
-as mapped and +370.8 ps buffered, with no failing endpoint. Yosys and ABC
-took 37 minutes with a peak of 3.8 GB, and the timing report 8 minutes. The
-worst path between two units has +542.0 ps in both columns, and Agouti-TM
-Synthesis and Timing, Section 7, lists the 20 worst. The earlier run on
-bcc1935, before those three changes, gave 1,019,948 cells, +270.5 ps as
-mapped, +426.0 ps buffered and +445.2 ps between units.
+`make synth` on 3a63e4e, whose RTL is that of the final commit. It has
+1,015,122 standard cells and 1,442 macros, and its worst setup slack at the
+slow corner is +280.8 ps as mapped and +466.9 ps buffered, with no failing
+endpoint. The worst path between two units has +542.0 ps in both columns
+and the worst crossing hold path +28.6 ps. Yosys and ABC took 36 minutes
+with a peak of 3.8 GB, beside the CI run, and the timing report 8 minutes.
+Agouti-TM Synthesis and Timing, Section 7, gives in full the run before it,
+on 1d4fabb, before the agt_tiers change of 2d58b6c: 1,015,877 cells,
++294.5 ps as mapped, +370.8 ps buffered and +542.0 ps between units, with
+its 20 worst paths between units. The run on bcc1935, before 175da96,
+6294e7c and 6de2efa, gave 1,019,948 cells, +270.5 ps as mapped, +426.0 ps
+buffered and +445.2 ps between units.
 
 ## Layout
 
@@ -500,8 +501,6 @@ order, drops a lossless packet, or stops a port or the APB for good.
   stopped in detailed routing, and the agt_tiers changes 6de2efa and
   2d58b6c came after it. The glue logic of the split units and the class
   table bus are in no layout target.
-- The full-size synthesis (`make synth`, 1d4fabb) predates the agt_tiers
-  change 2d58b6c.
 - A list of one key beyond the four waits in the queue until a list of its
   key that joined the four has been chosen (Interface Specification,
   Section 6.3). A list of an earlier key behind it in the queue waits too,
@@ -633,7 +632,7 @@ measured on.
 | formal | `make formal` | 22 of 22 jobs | yes | 3a63e4e |
 | mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | 3a63e4e |
 | whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 19 minutes with the full-size synthesis beside it | yes | 3a63e4e |
-| full-size synthesis and timing | `make synth` | 1,015,877 cells and 1,442 macros, +294.5 ps as mapped, +370.8 ps buffered, no failing endpoint, paths between units +542.0 ps, before the agt_tiers change 2d58b6c | no | 1d4fabb |
+| full-size synthesis and timing | `make synth` | 1,015,122 cells and 1,442 macros, +280.8 ps as mapped, +466.9 ps buffered, no failing endpoint, paths between units +542.0 ps | yes | 3a63e4e |
 | agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
 | agt_admit layout | `make pnr-agt_admit` | pass | yes | daf22b4 |
 | agt_rank layout | `make pnr-agt_rank` | fails on 43 slew violations after two attempts; attempt 1 (73de44b) failed on 353 | no | 1d4fabb |
