@@ -138,7 +138,7 @@ The findings on budgets are listed below.
    * - R16
      - The full-size PIFO does not place and route in the machine's memory.
      - high
-     - make pnr lays out the units at 1,024 flows, 1,024 cells and 4 tiers per class, which gives a 32-entry PIFO. Each unit is synthesized and timed at full size, and the full-size top is synthesized and timed as one netlist by make synth on 1d4fabb.
+     - make pnr lays out the units at 1,024 flows, 1,024 cells and 4 tiers per class, which gives a 32-entry PIFO. Each unit is synthesized and timed at full size, and the full-size top is synthesized and timed as one netlist by make synth on 3a63e4e.
      - make synth of every unit and the make pnr runs, given with the revision of each in the Synthesis and Layout sections of Agouti-TM, whose figures are not repeated here
    * - R17
      - Appends and pops need 1.5 reads and writes per cycle of one 1R1W list-record memory.
