@@ -759,6 +759,31 @@ module tb_tiers #(
     end
   endtask
 
+  // Classes of one CONSTANT value at the turn priority, and back
+  task automatic const_setup(input logic [NUM_CLASS-1:0] classes, input logic [31:0] value);
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      if (classes[cls]) begin
+        class_cfg[cls].prio = 3'(TURN_CLASS);
+        class_cfg[cls].prog = RANK_CONSTANT;
+      end
+    end
+    const_mode   = 1'b1;
+    const_value  = value;
+    turn_classes = classes;
+    turn_clear();
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic const_restore(input logic [NUM_CLASS-1:0] classes);
+    const_mode = 1'b0;
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      if (classes[cls]) begin
+        class_cfg[cls].prio = 3'(cls);
+        class_cfg[cls].prog = RANK_START_TAG;
+      end
+    end
+  endtask
+
   // The lists of the given classes, all of priority TURN_CLASS and program
   // CONSTANT with one value, each with four flows of the given packet count,
   // are loaded together and must take turns
@@ -771,17 +796,7 @@ module tb_tiers #(
 
     turn_lists = $countones(classes) * TIERS;
     flows      = 4 * turn_lists;
-    for (int cls = 0; cls < NUM_CLASS; cls++) begin
-      if (classes[cls]) begin
-        class_cfg[cls].prio = 3'(TURN_CLASS);
-        class_cfg[cls].prog = RANK_CONSTANT;
-      end
-    end
-    const_mode   = 1'b1;
-    const_value  = 32'h0000_1000;
-    turn_classes = classes;
-    turn_clear();
-    repeat (20) @(posedge clk);
+    const_setup(classes, 32'h0000_1000);
     for (int cls = 0; cls < NUM_CLASS; cls++) begin
       if (classes[cls]) load(cls, 4 * TIERS, NUM_CLASS, packets, packets);
     end
@@ -824,13 +839,7 @@ module tb_tiers #(
     end
 
     wait_idle(8 * flows * packets);
-    const_mode = 1'b0;
-    for (int cls = 0; cls < NUM_CLASS; cls++) begin
-      if (classes[cls]) begin
-        class_cfg[cls].prio = 3'(cls);
-        class_cfg[cls].prog = RANK_START_TAG;
-      end
-    end
+    const_restore(classes);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -901,17 +910,7 @@ module tb_tiers #(
     what      = $sformatf("%s, period %0d", pattern.name(), period);
     classes   = NUM_CLASS'(3 << (TURN_CLASS - 1));
     key_lists = 2 * HIGH_KEY_TIERS;
-    for (int cls = 0; cls < NUM_CLASS; cls++) begin
-      if (classes[cls]) begin
-        class_cfg[cls].prio = 3'(TURN_CLASS);
-        class_cfg[cls].prog = RANK_CONSTANT;
-      end
-    end
-    const_mode   = 1'b1;
-    const_value  = 32'h0000_2000;
-    turn_classes = classes;
-    turn_clear();
-    repeat (20) @(posedge clk);
+    const_setup(classes, 32'h0000_2000);
 
     // High list first, when always backlogged
     if (pattern == HIGH_PAUSED) begin
@@ -979,13 +978,7 @@ module tb_tiers #(
     end
 
     wait_idle(40 * (HIGH_SETTLE + HIGH_WINDOW) * key_lists * period + 20000);
-    const_mode = 1'b0;
-    for (int cls = 0; cls < NUM_CLASS; cls++) begin
-      if (classes[cls]) begin
-        class_cfg[cls].prio = 3'(cls);
-        class_cfg[cls].prog = RANK_START_TAG;
-      end
-    end
+    const_restore(classes);
   endtask
 
   // ---------------------------------------------------------------------------
