@@ -173,6 +173,7 @@ module tb_admit;
   int unsigned cov_short_pass;
   int unsigned cov_mtu_held;
   int unsigned cov_window;
+  int unsigned cov_disabled;
 
   // State at the start of the next cycle, for rules that use registered state
   bit          stage1_touch;
@@ -296,11 +297,16 @@ module tb_admit;
     return (res_base_m[c] - rc >= n) || (hdrm_base_m[c] - rc >= n) || (free_base_m - ra >= n);
   endfunction
 
+  // Only an enabled lossless class is held for room
+  function automatic bit held_class(input int c);
+    return class_cfg[c].lossless && class_cfg[c].enable;
+  endfunction
+
   // Hold of the staged first beat of source s in this cycle
   function automatic bit hold_exp(input int s);
     int c;
     c = stage_cls[s];
-    if (!class_cfg[c].lossless) return 0;
+    if (!held_class(c)) return 0;
     if (stage_fresh[s]) return 1;
     if (stage_len[s] == 0 || int'(stage_len[s]) > mtu_base_m) return 0;
     return !pool_room(s);
@@ -342,8 +348,8 @@ module tb_admit;
         for (int s = 0; s < NUM_SRC; s++) begin
           if (xoff[s][c] != xoff_m[s][c])
             fail($sformatf("xoff[%0d][%0d] %0b model %0b", s, c, xoff[s][c], xoff_m[s][c]));
-          if (check_hold && !class_cfg[c].lossless && hold[s][c])
-            fail($sformatf("hold[%0d][%0d] set for a lossy class", s, c));
+          if (check_hold && !held_class(c) && hold[s][c])
+            fail($sformatf("hold[%0d][%0d] set for a lossy or disabled class", s, c));
           if (xoff_ev[s][c] != xoff_ev_exp[s][c]) fail($sformatf("xoff event [%0d][%0d]", s, c));
         end
       end
@@ -365,7 +371,8 @@ module tb_admit;
                  stage_len[s],
                  stage_fresh[s]
                  ));
-          if (class_cfg[c].lossless) begin
+          if (class_cfg[c].lossless && !class_cfg[c].enable && !h) cov_disabled++;
+          if (held_class(c)) begin
             if (h && !stage_fresh[s]) cov_hold++;
             if (h && stage_fresh[s]) cov_fresh++;
             if (!h && !stage_fresh[s] && !pool_room(s)) cov_exempt++;
@@ -1063,6 +1070,58 @@ module tb_admit;
     end
   endtask
 
+  // A lossless class with ENABLE clear is not held for room: its first beats
+  // are merged and dropped with ERR_CLASS_DISABLED, and the source goes on.
+  // First with pools under one MTU packet from the start, then with an MTU
+  // packet already held when ENABLE is cleared.
+  task automatic disabled_lossless_phase();
+    int lc;
+    int lossy;
+    int errs;
+    lc    = 3;
+    lossy = 1;
+    mtu   = 9216;
+    set_pools(lc, 0, 0, 20);
+    check_hold              = 0;
+    class_cfg[lc].enable    = 1'b0;
+    idle(2);
+    check_hold = 1;
+    rel_on     = 1;
+    rel_rate   = 30;
+    errs       = cov_err[ERR_CLASS_DISABLED];
+    directed_q.push_back(lossless_req(0, lc, lc, 9216));
+    for (int k = 0; k < 4; k++) directed_q.push_back(lossless_req(0, lossy, lossy, 100));
+    idle(40);
+    if (stq[0].size() != 0 || directed_q.size() != 0)
+      fail($sformatf("source 0 held behind a disabled lossless class, %0d staged", stq[0].size()));
+    if (cov_err[ERR_CLASS_DISABLED] != errs + 1)
+      fail($sformatf("%0d drops for a disabled class, 1 expected",
+                     cov_err[ERR_CLASS_DISABLED] - errs));
+    drain();
+    check_empty("disabled lossless class");
+
+    // Held for room, then released by clearing ENABLE
+    check_hold           = 0;
+    class_cfg[lc].enable = 1'b1;
+    class_cfg[lc].min_cells = 8;
+    idle(2);
+    check_hold = 1;
+    errs       = cov_err[ERR_CLASS_DISABLED];
+    directed_q.push_back(lossless_req(0, lc, lc, 9216));
+    idle(30);
+    if (stq[0].size() != 1 || !hold[0][lc]) fail("MTU packet not held with pools under its size");
+    class_cfg[lc].enable = 1'b0;
+    idle(8);
+    if (stq[0].size() != 0)
+      fail("held first beat not merged after its class was disabled");
+    if (cov_err[ERR_CLASS_DISABLED] != errs + 1)
+      fail("held first beat not dropped for a disabled class");
+    drain();
+    check_empty("lossless class disabled while held");
+    class_cfg[lc].enable = 1'b1;
+    idle(4);
+  endtask
+
   // Limits lowered under traffic: requests already past the hold find no
   // room, are charged beyond the threshold and are not dropped
   task automatic lower_limits_phase();
@@ -1172,6 +1231,9 @@ module tb_admit;
     for (int f = 0; f < 6; f++) check_read(rnd(0, FLOWS - 1));
     check_hold = 1;
 
+    $display("cycle %0d: disabled lossless class", cycle);
+    disabled_lossless_phase();
+
     // Random traffic at several alpha values
     for (int variant = 0; variant < 5; variant++) begin
       flow_cfg_t rd;
@@ -1243,6 +1305,7 @@ module tb_admit;
     if (cov_short_pass == 0) fail("no short packet passed beside a held MTU packet");
     if (cov_mtu_held == 0) fail("no MTU packet held by pools under its size");
     if (cov_window != 3) fail($sformatf("%0d of 3 window cases passed", cov_window));
+    if (cov_disabled == 0) fail("no unheld first beat of a disabled lossless class");
     if (cov_rel_with_dec == 0) fail("no release in a decision cycle");
     if (cov_jumbo_beyond == 0) fail("no jumbo beyond the threshold");
     $display(
