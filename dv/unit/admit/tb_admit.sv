@@ -174,6 +174,7 @@ module tb_admit;
   int unsigned cov_mtu_held;
   int unsigned cov_window;
   int unsigned cov_disabled;
+  int unsigned cov_xon_equal;
 
   // State at the start of the next cycle, for rules that use registered state
   bit          stage1_touch;
@@ -478,10 +479,14 @@ module tb_admit;
         end
       end
       for (int c = 0; c < NUM_CLASS; c++) begin
+        bit own_charge;
         // A shared charge in this cycle voids the lagged threshold test, so
         // XON is never granted on counters the charge has already overtaken.
+        // The zero test is voided only by a charge of the class itself.
+        own_charge = shared_charge && (stage1_req.desc.cls == c);
         xon_ok_m[c] = !class_cfg[c].lossless ||
-            (!shared_charge && (shr_prev[c] + class_cfg[c].xon_offset <= thr_prev[c]));
+            (!shared_charge && (shr_prev[c] + class_cfg[c].xon_offset <= thr_prev[c])) ||
+            (!own_charge && (shr_prev[c] == 0));
       end
       xoff_ev_exp = xoff_ev_m;
       snapshot();
@@ -896,9 +901,7 @@ module tb_admit;
       class_cfg[lc].lossless   = 1'b1;
       class_cfg[lc].min_cells  = CELL_CNT_W'(cases[i].min);
       class_cfg[lc].hdrm_cells = CELL_CNT_W'(cases[i].hdrm);
-      // XON needs the offset under the threshold, which is the free shared
-      // pool at alpha 0
-      class_cfg[lc].xon_offset = CELL_CNT_W'(rnd(0, cases[i].shared < 4 ? cases[i].shared : 4));
+      class_cfg[lc].xon_offset = CELL_CNT_W'(rnd(0, 40));
       shared_cells             = CELL_CNT_W'(cases[i].shared);
       idle(4);
       check_hold      = 1;
@@ -1070,6 +1073,74 @@ module tb_admit;
     end
   endtask
 
+  // XOFF release. With no shared pool and an offset of 1 the threshold test
+  // never passes, and XOFF goes once the class has drained. With a shared
+  // pool of 10 cells and an offset of 4, XOFF goes when the class's shared
+  // cells plus the offset equal the threshold (3 + 4 = 10 - 3).
+  task automatic xon_phase();
+    int lc;
+    int guard;
+    adm_charge_t kept[$];
+    lc = 3;
+    mtu = 9216;
+    set_pools(lc, 40, 100, 0);
+    class_cfg[lc].xon_offset = 1;
+    cls_only  = lc;
+    len_fixed = 256;
+    rel_on    = 0;
+    guard     = 0;
+    while (!xoff[0][lc] && guard < 100) begin
+      send_one(0);
+      idle(4);
+      guard++;
+    end
+    send_one(0);
+    idle(8);
+    if (!xoff[0][lc] || hdrm_m[lc] != 2)
+      fail($sformatf("XOFF %0b with %0d headroom cells, set with 2 expected", xoff[0][lc],
+                     hdrm_m[lc]));
+    drain();
+    idle(20);
+    if (xoff[0][lc]) fail("XOFF not released with the class drained and no shared pool");
+    check_empty("XOFF with no shared pool");
+
+    set_pools(lc, 0, 100, 10);
+    class_cfg[lc].xon_offset = 4;
+    rel_on = 0;
+    guard  = 0;
+    while (!xoff[0][lc] && guard < 100) begin
+      send_one(0);
+      idle(4);
+      guard++;
+    end
+    idle(8);
+    if (shr_m[lc] != 5 || hdrm_m[lc] != 1)
+      fail($sformatf("%0d shared and %0d headroom cells at XOFF, 5 and 1 expected", shr_m[lc],
+                     hdrm_m[lc]));
+    // Headroom first, then the shared cells one at a time
+    foreach (held_q[i]) if (held_q[i].pool != POOL_HEADROOM) kept.push_back(held_q[i]);
+    held_q = held_q.find(x) with (x.pool == POOL_HEADROOM);
+    rel_on   = 1;
+    rel_rate = 100;
+    idle(10);
+    while (kept.size() > 0) begin
+      if (!xoff[0][lc]) fail($sformatf("XOFF released at %0d shared cells", shr_m[lc]));
+      held_q.push_back(kept.pop_front());
+      idle(10);
+      if (shr_m[lc] == 3) begin
+        if (xoff[0][lc]) fail("XOFF not released at 3 shared cells, offset 4, threshold 7");
+        else cov_xon_equal++;
+        held_q = {held_q, kept};
+        kept.delete();
+      end
+    end
+    drain();
+    check_empty("XOFF at equality");
+    cls_only  = -1;
+    len_fixed = 0;
+    src_only  = -1;
+  endtask
+
   // A lossless class with ENABLE clear is not held for room: its first beats
   // are merged and dropped with ERR_CLASS_DISABLED, and the source goes on.
   // First with pools under one MTU packet from the start, then with an MTU
@@ -1231,6 +1302,8 @@ module tb_admit;
     for (int f = 0; f < 6; f++) check_read(rnd(0, FLOWS - 1));
     check_hold = 1;
 
+    $display("cycle %0d: XOFF release", cycle);
+    xon_phase();
     $display("cycle %0d: disabled lossless class", cycle);
     disabled_lossless_phase();
 
@@ -1240,10 +1313,6 @@ module tb_admit;
       check_hold = 0;
       set_classes(variant);
       shared_cells = CELL_CNT_W'(rnd(150, 900));
-      // An offset above the empty threshold would keep XOFF set for good
-      for (int c = 0; c < NUM_CLASS; c++)
-      if (int'(class_cfg[c].xon_offset) > (int'(shared_cells) >> class_cfg[c].alpha_shift))
-        class_cfg[c].xon_offset = CELL_CNT_W'(int'(shared_cells) >> class_cfg[c].alpha_shift);
       mtu = LEN_W'(variant == 4 ? 9216 : 2048);
       idle(4);
       check_hold = 1;
@@ -1306,6 +1375,7 @@ module tb_admit;
     if (cov_mtu_held == 0) fail("no MTU packet held by pools under its size");
     if (cov_window != 3) fail($sformatf("%0d of 3 window cases passed", cov_window));
     if (cov_disabled == 0) fail("no unheld first beat of a disabled lossless class");
+    if (cov_xon_equal == 0) fail("no XON at the threshold");
     if (cov_rel_with_dec == 0) fail("no release in a decision cycle");
     if (cov_jumbo_beyond == 0) fail("no jumbo beyond the threshold");
     $display(
