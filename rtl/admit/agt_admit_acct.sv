@@ -463,7 +463,8 @@ module agt_admit_acct
   always_comb begin
     for (int s = 0; s < NUM_SRC; s++) begin
       for (int c = 0; c < NUM_CLASS; c++) begin
-        hold[s][c] = hold_all_r || (i_class_cfg[c].lossless && !(known_r[s] && room[s]));
+        hold[s][c] = hold_all_r ||
+            (i_class_cfg[c].lossless && i_class_cfg[c].enable && !(known_r[s] && room[s]));
       end
     end
   end
@@ -512,8 +513,9 @@ module agt_admit_acct
   ));
   ap_rel_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel |-> (rel_sel.cells != '0));
-  // A lossless packet finds room in a pool unless a limit was lowered, or the
-  // MTU raised, within the last HOLD_AHEAD cycles
+  // A lossless packet finds room in a pool unless a limit was lowered, the
+  // MTU raised, or LOSSLESS or ENABLE changed, within the last HOLD_AHEAD
+  // cycles
   localparam int unsigned HOLD_AHEAD = 4;
 
   class_cfg_t [ NUM_CLASS-1:0] cfg_seen_r;
@@ -528,7 +530,8 @@ module agt_admit_acct
     for (int c = 0; c < NUM_CLASS; c++) begin
       lowered = lowered || (i_class_cfg[c].min_cells < cfg_seen_r[c].min_cells) ||
           (i_class_cfg[c].hdrm_cells < cfg_seen_r[c].hdrm_cells) ||
-          (i_class_cfg[c].lossless != cfg_seen_r[c].lossless);
+          (i_class_cfg[c].lossless != cfg_seen_r[c].lossless) ||
+          (i_class_cfg[c].enable != cfg_seen_r[c].enable);
     end
   end
 
