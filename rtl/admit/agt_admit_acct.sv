@@ -288,8 +288,11 @@ module agt_admit_acct
   // The XON threshold test is registered, so it lags the counters by a cycle.
   // A shared charge can push a class back over its threshold in that cycle,
   // so the test is voided after any shared charge to keep XON from coming
-  // early. The headroom-empty test uses the live counter, so XOFF never drops
-  // while the source still holds headroom cells.
+  // early. The zero-occupancy test is voided only by a charge of the class
+  // itself, because other classes cannot raise its count. It releases a
+  // class whose XON_OFFSET is above the threshold of an empty pool. The
+  // headroom-empty test uses the live counter, so XOFF never drops while the
+  // source still holds headroom cells.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       xoff_r    <= '0;
@@ -299,9 +302,14 @@ module agt_admit_acct
       for (int c = 0; c < NUM_CLASS; c++) begin
         logic [SUM_W-1:0] xon_level;
         logic [SUM_W-1:0] xon_limit;
+        logic             shr_empty;
+        logic             chg_own;
         xon_level = SUM_W'(shr_occ_r[c]) + SUM_W'(i_class_cfg[c].xon_offset);
         xon_limit = SUM_W'(dyn_threshold(free_r, i_class_cfg[c].alpha_shift));
-        xon_ok_r[c] <= !i_class_cfg[c].lossless || (!chg_shared && (xon_level <= xon_limit));
+        shr_empty = (shr_occ_r[c] == '0);
+        chg_own   = chg_shared && (i_dec_cls == CLASS_W'(c));
+        xon_ok_r[c] <= !i_class_cfg[c].lossless || (!chg_shared && (xon_level <= xon_limit)) ||
+            (!chg_own && shr_empty);
         for (int s = 0; s < NUM_SRC; s++) begin
           logic set;
           logic clr;
