@@ -221,11 +221,15 @@ order:
 
 Once XOFF is set for source ``s`` and class ``c``, a packet of that pair
 tries the headroom first, and then the reserve, the shared pool and the cells
-beyond the threshold in the order above. XOFF is released when the pair's headroom charge
-is zero and the class's shared occupancy is below its threshold by
-``XON_OFFSET[c]`` cells. After XOFF is set, a source can still deliver its 8
-staged beats, the 32 beats it may send before it reacts, and the beat merged
-in the deciding cycle. Each of these 41 beats can start a packet of one cell,
+beyond the threshold in the order above. XOFF is released when the pair's
+headroom charge is zero and the class's shared occupancy is zero, or when
+the headroom charge is zero and the shared occupancy plus ``XON_OFFSET[c]``
+is at most ``free_shared >> ALPHA_SHIFT[c]``. The shared occupancy and
+``free_shared`` are those of the previous cycle. A shared-pool charge of any
+class makes the threshold test fail in the next cycle, and one of class
+``c`` makes the zero test fail. After XOFF is set, a source can still
+deliver its 8 staged beats, the 32 beats it may send before it reacts, and
+the beat merged in the deciding cycle. Each of these 41 beats can start a packet of one cell,
 and the last can start a packet of MTU size, so the headroom needed per source
 and class is ``41 + ceil(MTU/256)`` cells (77 cells at an MTU of 9,216).
 ``HDRM_CELLS`` is the class total over the four sources, so a class that must
@@ -241,9 +245,9 @@ decided before admission, because a first beat is admitted two cycles after
 it is merged, behind up to three earlier first beats that are not yet
 decided. The hold of source ``s`` follows the first beat at the head of that
 source's staging. Let the beat have class ``c`` and length ``L``, and let
-``n = ceil(L/256)``. If ``c`` is lossless and ``L`` is 1 to the MTU register,
-the beat is merged in cycle ``m`` only while one of the values below is at
-least ``n``:
+``n = ceil(L/256)``. If ``c`` is lossless and enabled and ``L`` is 1 to the
+MTU register, the beat is merged in cycle ``m`` only while one of the values
+below is at least ``n``:
 
 * ``MIN_CELLS[c]`` minus the class's reserve occupancy,
 * ``HDRM_CELLS[c]`` minus the class's headroom occupancy (HDRM_USED),
@@ -257,14 +261,19 @@ of cycle ``m-1``, so a release applied in cycle ``m-1`` or later is not yet
 seen. A pending packet counts with ``ceil(length/256)`` cells whatever its
 checks find, except the packet merged in cycle ``m-3``, which is left out if
 it fails a descriptor check, because that check is made in cycle ``m-1``.
-The limits and the MTU register are read in cycle ``m-1``, and SHARED_CELLS
-in cycle ``m-2``.
+The limits and the MTU register are read in cycle ``m-1``, SHARED_CELLS
+in cycle ``m-2``, and LOSSLESS and ENABLE in cycle ``m``.
 
-A first beat of a lossy class is never held for room. Neither is a lossless
-first beat whose length is 0 or above the MTU register. It is merged as soon
-as its turn comes and dropped with error 6 (or an earlier error), so it takes
-no cell. The hold of cycle ``m`` is prepared in cycle ``m-1`` from the beats
-then in the staging, so a lossless first beat that the source transferred in
+A first beat of a lossy class is never held for room. Neither is a first
+beat of a class with ENABLE clear, nor a lossless first beat whose length is
+0 or above the MTU register. These are the descriptor errors that the hold
+can see before the merge. Such a beat is merged as soon as its turn comes and
+dropped with error 3 or 6 (or an earlier error), so it takes no cell. The
+checks on the flow (errors 1, 2, 4 and 5) are made only after the merge, so
+a lossless first beat that fails one of them is held like any other until a
+pool has room for it, and is then dropped without taking a cell. The hold of
+cycle ``m`` is prepared in cycle ``m-1`` from the beats then in the staging,
+so a first beat of an enabled lossless class that the source transferred in
 cycle ``m-1`` is held in cycle ``m`` whatever its length and the pools. The
 earliest merge of a lossless first beat is therefore two cycles after its
 transfer, one cycle later than for a lossy first beat. While a flow table
@@ -278,8 +287,9 @@ meanwhile, each under its own hold. The hold ends when the pending packets
 are decided or releases open a pool. A packet whose ``n`` exceeds
 ``MIN_CELLS[c]``, ``HDRM_CELLS[c]`` and ``SHARED_CELLS`` alike cannot be
 merged even into empty pools, and its source stays held until the firmware
-raises one of these limits to ``n`` or more, or lowers the MTU register
-below ``L`` so that the packet becomes a length error. A lossless class that
+raises one of these limits to ``n`` or more, lowers the MTU register below
+``L`` so that the packet becomes a length error, or clears the class's
+LOSSLESS or ENABLE bit. A lossless class that
 receives packets of MTU size therefore needs one pool of at least
 ``ceil(MTU/256)`` cells (36 cells at an MTU of 9,216).
 

@@ -79,8 +79,9 @@ or above ``ecn_cells``.
 A lossless class tries reserve, shared, headroom and beyond, in that order.
 While XOFF is set for ``(s, c)`` it tries headroom first. A lossless packet is
 never marked and never dropped for congestion. The hold leaves a fitting pool
-for every lossless request, so beyond fits unless a limit was lowered, or the
-MTU raised, while the request was in flight. The packet is then charged to
+for every lossless request, so beyond fits unless a limit was lowered, the
+MTU raised, or the class's ``lossless`` or ``enable`` bit changed, while the
+request was in flight. The packet is then charged to
 ``POOL_BEYOND`` all the same, and the free shared count goes below zero until
 the charge is released. Shared and beyond charges both count in the class
 shared cells and in the shared cells in use.
@@ -128,10 +129,14 @@ source and class while it is set. ``o_xoff_ev[s][c]`` pulses in the cycle
 after XOFF goes from low to high.
 
 XOFF is cleared when the source's headroom charge for the class is zero and
-the class shared cells plus ``xon_offset`` are at most ``T(c)``. The
-threshold test uses the counters of the previous cycle and is void in any
-cycle after a shared or beyond charge, so XON is never granted on counters
-that the charge has overtaken. The headroom test uses the current counters. A set in the same cycle wins over a clear.
+either the class shared cells are zero or the class shared cells plus
+``xon_offset`` are at most ``T(c)``. Both shared tests use the counters of
+the previous cycle. The threshold test is void in any cycle after a shared or
+beyond charge of any class, and the zero test in any cycle after one of the
+class itself, so XON is never granted on counters that the charge has
+overtaken. The zero test releases a class whose ``xon_offset`` is above
+``T(c)`` of an empty pool. The headroom test uses the current counters. A set
+in the same cycle wins over a clear.
 
 ``o_src_xoff`` is the XOFF state ORed with all ones while ``i_init_done`` is
 low or ``i_fatal`` is high.
@@ -201,29 +206,33 @@ the class of the beat, whether the beat was in the staging in cycle ``m-1``
 (known), and whether its length is 0 or above ``i_mtu`` of cycle ``m-1``
 (exempt).
 
-In cycle ``m`` the request then valid on ``i_adm_req`` (merged in ``m-1``)
-is compared as a length against the registered rooms. A room of ``r`` cells
-keeps a request of ``L`` bytes when ``L <= 256 × r``. The reserve and
-headroom rooms count the request only when its class equals the stored class,
-and the free room counts any request. ``o_adm_hold[s][c]`` is set for a
-lossless class ``c`` unless the staged beat is known and either exempt or
-kept by one of the three rooms. A beat that reached the staging in cycle
-``m-1`` is not known, so a lossless first beat is held in the cycle after its
-transfer. ``agt_ingress`` reads only the bit of the head beat's class. The
-other bits of a source carry the same test. Bits of lossy classes are clear.
-All bits of ``o_adm_hold`` are also set while a configuration access waits
-for a table read cycle (see Configuration access).
+In cycle ``m`` the request then valid on ``i_adm_req`` (merged in ``m-1``) is
+compared as a length against the registered rooms. A room of ``r`` cells keeps
+a request of ``L`` bytes when ``L <= 256 × r``. The reserve and headroom rooms
+count the request only when its class equals the stored class, and the free
+room counts any request. ``o_adm_hold[s][c]`` is set for a class ``c`` with
+``lossless`` and ``enable`` both set in cycle ``m``, unless the staged beat is
+known and either exempt or kept by one of the three rooms. A beat that reached
+the staging in cycle ``m-1`` is not known, so a first beat of an enabled
+lossless class is held in the cycle after its transfer. ``agt_ingress`` reads
+only the bit of the head beat's class. The other bits of a source carry the
+same test. Bits of lossy and disabled classes are clear. All bits of
+``o_adm_hold`` are also set while a configuration access waits for a table
+read cycle (see Configuration access).
 
 A pending request is taken off every pool it could be charged to, so at most
 one pool loses its cells in fact. A pending request counts with
 ``ceil(len/256)`` cells even when it fails its checks in cycle ``m`` or
 ``m+1``, and up to 64 cells for a length above ``i_mtu``. Releases applied
-from cycle ``m-1`` on are not counted. An exempt beat is never held for room,
-because check 6 (or an earlier check) drops it and it takes no cell. A beat
-whose cells exceed ``min_cells``, ``hdrm_cells`` and ``i_shared_cells`` of
-its class alike is held with every pool empty, and its source stays held
-until one of these limits is raised to its cells or ``i_mtu`` is lowered
-under its length.
+from cycle ``m-1`` on are not counted. A beat of a disabled class and an
+exempt beat are never held for room, because check 3 or check 6 (or an
+earlier check) drops them and they take no cell. Checks 1, 2, 4 and 5 need
+the flow id or the table entry, which the hold does not see, so a beat that
+fails only one of them is held like any other. A beat whose cells exceed
+``min_cells``, ``hdrm_cells`` and ``i_shared_cells`` of its class alike is
+held with every pool empty, and its source stays held until one of these
+limits is raised to its cells, ``i_mtu`` is lowered under its length or the
+class's ``lossless`` or ``enable`` bit is cleared.
 
 The path from ``i_adm_req_valid`` and ``i_adm_req`` to ``o_adm_hold`` is
 combinational: per source one class compare, three 6-bit compares on the
@@ -235,8 +244,9 @@ one without, so that it passes only two multiplexers before the register.
 
 The guarantee assumes that ``agt_ingress`` requests a first beat in the cycle
 after its merge, never merges a first beat whose bit is set and presents its
-staging and pops as above, and that no limit is lowered, nor the MTU raised,
-while lossless requests are in flight. After such a change a lossless request
+staging and pops as above, and that no limit is lowered, the MTU raised, or
+a class's ``lossless`` or ``enable`` bit changed while lossless requests are
+in flight. After such a change a lossless request
 can find no pool and is charged to ``POOL_BEYOND`` (Pool choice). The
 assertion ``ap_lossless_room`` checks that every lossless decision finds a
 pool unless such a change came within the four cycles before it.
@@ -349,13 +359,27 @@ ingress would: first beats are transferred into a source's staging, at most
 one per cycle, merged round-robin from the heads whose hold is clear, and
 requested in the next cycle. It drives the staged beat ports and the pop from
 that staging, with scripted flow table contents, random lengths and errors,
-and releases from all three requesters with random rates. Its model is
-written from the rules of the specification and checks every response,
-``o_occ``, ``o_src_xoff``, ``o_xoff_ev`` and, in every cycle, the hold bit of
-each staged head and of every lossy class. It fails any lossless request that
-finds no pool with room. It runs five class configurations with alpha values
-0 to 4, flush set, read and clear under traffic, a jumbo packet from every
+and releases from all three requesters with random rates. Its model is written
+from the rules of the specification and checks every response, ``o_occ``,
+``o_src_xoff``, ``o_xoff_ev`` and, in every cycle, the hold bit of each staged
+head and of every lossy or disabled class. It fails any lossless request that
+finds no pool with room. It runs five class configurations with alpha values 0
+to 4, flush set, read and clear under traffic, a jumbo packet from every
 source with lossless headroom exactly full, and jumbo traffic into the hold.
+
+Two directed phases come first. One fills the reserve of a lossless class
+with no shared pool and an ``xon_offset`` of 1 until XOFF is set and the
+headroom holds 2 cells, and XOFF must be released once the class has
+drained. With a 10-cell shared pool and an offset of 4, the headroom and
+then the shared cells are released one at a time, and XOFF must stay set at
+4 shared cells and be released at 3, where the shared cells plus the offset
+equal ``T(c)``. The other phase disables a lossless class with pools under
+one MTU packet. An MTU packet of that class and four lossy packets behind it
+on the same source must be merged within 40 cycles with one
+``ERR_CLASS_DISABLED`` drop, and an MTU packet held for room must be merged
+and dropped within 8 cycles of the class being disabled. The random phases
+draw ``xon_offset`` up to 30 cells and the small-pool phase up to 40,
+whatever the threshold.
 
 The small-pool phase runs a lossless class at an MTU of 9,216 bytes (36 cells)
 with the pool sizes below, first alone with packets no longer than the
@@ -384,21 +408,22 @@ keep being admitted. Then either the reserve is raised to 36 cells and the
 packet must be admitted, or the MTU is lowered to 9,215 bytes and the packet
 must be merged and dropped with ``ERR_LENGTH``.
 
-Three directed phases follow. With a reserve of 40 cells of which 30 are
-taken, an MTU packet on source 0 must stay held while a 2-cell packet on
-source 1 is merged. With a reserve of 8 cells, a packet of 8 cells with an
-invalid flow, and then one of 2,100 bytes against an MTU of 2,048, is merged
-ahead of a 1-cell packet, which must be merged exactly three cycles later.
-When the 8-cell packet is valid instead, the 1-cell packet must be merged
-exactly two cycles after the release of the first is applied. A last phase
-lowers the reserve, headroom and shared pool under lossless jumbo traffic in
-a cycle with two requests in flight, and expects those requests to be charged
-beyond the threshold and none to be dropped. Every counter and XOFF bit must
-be back to zero after each phase and case, and every error code, pool, CE
-mark, congestion drop, XOFF/XON cycle, hold, hold of a newly staged beat,
-exempt beat, pop with a beat behind the head, short packet passed beside a
-held MTU packet, charge after a lowered limit and same-cycle release must
-have occurred.
+Three directed phases follow the small-pool phase. With a reserve of 40 cells
+of which 30 are taken, an MTU packet on source 0 must stay held while a 2-cell
+packet on source 1 is merged. With a reserve of 8 cells, a packet of 8 cells
+with an invalid flow, and then one of 2,100 bytes against an MTU of 2,048, is
+merged ahead of a 1-cell packet, which must be merged exactly three cycles
+later. When the 8-cell packet is valid instead, the 1-cell packet must be
+merged exactly two cycles after the release of the first is applied. A last
+phase lowers the reserve, headroom and shared pool under lossless jumbo
+traffic in a cycle with two requests in flight, and expects those requests to
+be charged beyond the threshold and none to be dropped. Every counter and XOFF
+bit must be back to zero after each phase and case, and every error code,
+pool, CE mark, congestion drop, XOFF/XON cycle, hold, hold of a newly staged
+beat, exempt beat, unheld beat of a disabled lossless class, XON at the
+threshold, pop with a beat behind the head, short packet passed beside a held
+MTU packet, charge after a lowered limit and same-cycle release must have
+occurred.
 
 Three faults were put by hand into copies of ``agt_admit_acct``: the request
 of the cycle left out of the room test, the known flag ignored, and the
