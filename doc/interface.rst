@@ -705,11 +705,14 @@ Address   Name              Type Fields
 0x00018   SHARED_CELLS      RW   [13:0] shared pool size, reset CELLS; a larger value is stored as CELLS
 0x0001C   PORT_MAX_RATE     RW   [19:0] bytes per cycle, 8.12, reset 0 (no limit)
 0x00020   PORT_MAX_BURST    RW   [19:0] bytes, reset 0
-0x00024   FLUSH_CTRL        WO   [13:0] flow, [16] mode (0 discard, 1 drain); starts a flush
+0x00024   FLUSH_CTRL        WO   [13:0] flow, [16] mode (0 discard, 1 drain); a write starts a
+                                 flush, and a read returns 0 without PSLVERR
 0x00028   ECC_CORR_COUNT    RO   [31:0] corrected single-bit errors, saturating
 0x0002C   FREE_CELLS        RO   [13:0] cells in the free list
 0x00030   SHARED_USED       RO   [13:0] shared-pool cells in use
-0x00034   TIME              RO   [31:0] cycle counter
+0x00034   TIME              RO   [31:0] cycle count, 0 in the first cycle in which ``i_rst_n`` is
+                                 high and one more in every later cycle; a read returns the
+                                 count of the cycle before its PREADY
 0x00044   ERR_COUNT[e]      RO   at 0x00040 + 4e, e = 1 to 9: error drops of code e
 0x00080   ECC_FATAL_COUNT   RO   [31:0] uncorrectable errors, saturating
 0x00084   ECC_INJECT        RW   error injection, Section 7.9
@@ -789,7 +792,9 @@ class       0x10   PKTS_OUT: packets sent without abort
 class       0x18   BYTES_OUT: their lengths
 class       0x20   DROPS: packets dropped for congestion
 class       0x28   CE_MARKS: packets queued with the CE mark
-class       0x30   XOFF_EVENTS: XOFF assertions, all sources
+class       0x30   XOFF_EVENTS: XOFF bits of the class set by the admission rules
+                   (Section 5.3), all sources, not counting the all ones of
+                   initialization and the fatal state
 source      0x00   PKTS_IN: packets queued to a flow
 source      0x08   BYTES_IN: their lengths
 source      0x10   DROPS: packets dropped for congestion
@@ -812,9 +817,12 @@ Offset Name           Type Fields
 ====== ============== ==== ================================================================
 
 A write of PACE_INTERVAL is held and takes effect with the next FLOW_CFG write,
-which writes VALID, CLASS, TIER and the held interval together. A flow is
-configured by writing PACE_INTERVAL, then FLOW_CFG. Flows are invalid after
-reset.
+which writes VALID, CLASS, TIER and the held interval together. The held
+interval is one register for all flows, zero after reset, and is kept after
+the FLOW_CFG write, so every FLOW_CFG write, of any flow, takes the interval
+last written to any PACE_INTERVAL. A read of PACE_INTERVAL returns the
+flow's stored interval. A flow is configured by writing PACE_INTERVAL, then
+FLOW_CFG. Flows are invalid after reset.
 
 Flush
 -----
