@@ -188,6 +188,9 @@ Code Error             Condition
 9    keep              TKEEP against the rule of Section 3.2
 ==== ================= ==============================================================
 
+When one beat breaks more than one of the rules of errors 7 to 9, the lowest
+code names the error.
+
 Every error drop counts in the source's ERR_DROPS counter and in the global
 ERR_COUNT register of its code.
 
@@ -294,8 +297,9 @@ receives packets of MTU size therefore needs one pool of at least
 ``ceil(MTU/256)`` cells (36 cells at an MTU of 9,216).
 
 A lossy ECN-capable packet that is admitted while the class occupancy (all
-pools) is at or above ``ECN_CELLS[c]`` is CE-marked: ``o_mac_tuser[3]`` is set
-on its beats and it counts in the class's CE_MARKS counter.
+pools), taken before the packet's own charge, is at or above ``ECN_CELLS[c]``
+is CE-marked: ``o_mac_tuser[3]`` is set on its beats and it counts in the
+class's CE_MARKS counter.
 
 The firmware computes ``SHARED_CELLS`` as ``CELLS - sum(MIN_CELLS) -
 sum(HDRM_CELLS)`` and writes it. It must keep ``sum(MIN_CELLS) +
@@ -336,11 +340,12 @@ backlogged and sits in exactly one place: the list ``{class, tier}``, the
 pacing wheel, or in transit between them. A flow is appended at the tail of its
 list when it becomes head-of-line: when its first packet arrives at an empty
 flow (activation), when its head packet departs and packets are left
-(continuation), or when the wheel releases it. Each list is served in FIFO
-order of its flows, one packet per visit. Every non-empty list has one entry,
-with the rank of the list's head flow, which is held in the PIFO or waits to
-enter it (Section 6.3). Each decision sends the head packet of the head flow of
-the list with the earliest eligible rank.
+(continuation), or when the wheel releases it. Continuations of unpaced flows
+are appended to their lists in the order of their decisions. Each list is
+served in FIFO order of its flows, one packet per visit. Every non-empty list
+has one entry, with the rank of the list's head flow, which is held in the
+PIFO or waits to enter it (Section 6.3). Each decision sends the head packet
+of the head flow of the list with the earliest eligible rank.
 
 A rank is the key ``{7 - PRIO[c], value, tie}``. Keys compare first by the
 priority part (a larger PRIO is served first), then by the 32-bit value as a
