@@ -854,7 +854,12 @@ keep their service during a flush. The flush completes once the flow has no
 queued packet, no packet is still arriving for it, and the flow has left the
 scheduler, so that a flow may safely be given a new class after its flush is
 done. A DISCARD flush of a flow whose class is paused completes only after
-the pause ends.
+the pause ends. A flow waiting in the pacing wheel leaves the scheduler only
+when the wheel releases it, up to its head packet's due cycle, so a flush of
+it completes only after that release. The due cycle can come about
+``L x PACE_INTERVAL / 4096`` cycles after the decision of the flow's previous
+packet of ``L`` bytes (94 ms at the largest PACE_INTERVAL and ``L`` of 9,216
+bytes), and FLUSH_CTRL writes are refused until the flush completes.
 
 While a DISCARD flush runs, the flow can still be chosen. Each packet queued
 when FLUSH_CTRL is written is then either sent or freed, and which of them are
