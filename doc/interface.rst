@@ -674,6 +674,22 @@ therefore keeps the class, or the port, to every other slot, and where its
 packets are short enough that this is below its maximum rate it receives
 less than that rate.
 
+The rate is added in full every cycle and charges are whole bytes, so no
+credit is lost to rounding. A backlogged class, or the port, held back by
+nothing but its maximum bucket is chosen for exactly ``MAX_RATE`` bytes per
+cycle over the long run, counting ``length + 20`` per packet, and over any
+``T`` cycles for ``MAX_RATE x T`` bytes within ``MAX_BURST`` plus the MTU plus
+20 bytes either way (PORT_MAX_RATE and PORT_MAX_BURST for the port).
+
+A minimum bucket is charged for every packet of its class, also those chosen
+without the preference, down to a floor of -2^20 bytes below which charges
+are not applied. A class served above its minimum rate therefore carries up
+to 2^20 bytes below zero before it is under its minimum again. A backlogged
+class that is eligible, while the minimum rates of all classes fit within
+the port, is chosen for at least ``MIN_RATE`` bytes per cycle over the long
+run, and over any ``T`` cycles for at least ``MIN_RATE x T`` bytes less 2^20
+bytes, ``MIN_BURST``, the MTU and 20 bytes.
+
 Registers
 =========
 
