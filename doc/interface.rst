@@ -1027,8 +1027,10 @@ gated with ``i_rst_n``.
 Initialization
 --------------
 
-After reset the block clears its tables and fills its free list. This takes
-about 16,400 cycles at the default size. STATUS.INIT_DONE is then set.
+After reset the block clears its tables and fills its free list. The tables
+are swept at the same time, one entry of each per cycle, and STATUS.INIT_DONE
+is set in the cycle in which TIME reads ``max(FLOWS, CELLS, WHEEL_SLOTS) + 1``
+(16,385 at the default size and 4,097 at the reduced size).
 Until it is set, ``o_src_tready`` is low, ``o_src_xoff`` is all ones,
 ``o_mac_tvalid`` is low, register accesses complete, and flow table and flow
 counter accesses wait with PREADY low.
