@@ -645,10 +645,14 @@ than those above by the merge delay. The PACING program uses the block's
 value.
 
 Departure is the first MAC beat: the cycle in which ``o_mac_tvalid`` and
-``i_mac_tready`` are high on the packet's first beat. Below saturation, at
-least 99% of paced packets depart within 256 cycles (640 ns) of their due
-cycle, before or after. At any load, no paced packet departs more than 256
-cycles before its due cycle.
+``i_mac_tready`` are high on the packet's first beat. Below saturation, that
+is while the port carries less than its line rate, at least 99% of paced
+packets depart within 256 cycles (640 ns) of their due cycle, before or after.
+Beside lower-priority traffic of up to 1,518-byte packets that fills the
+port, the same figure holds for a paced class on the PACING program, and it
+is not specified for the other programs (measured by ``make top``, tests
+sched_pacing_mixed and sched_pacing_overload). At any load, no paced packet
+departs more than 256 cycles before its due cycle.
 
 A paced flow that becomes head-of-line ahead of its due cycle waits in the
 pacing wheel and is appended to its list early enough to cover the delay from
@@ -1247,8 +1251,9 @@ Egress rate, backlogged, 64 B to 9,216 B packets  99.9% of 100 GbE line rate,
 Decisions                                         one every two cycles
 Latency in an idle instance, last ingress beat    48 cycles at most
 to first egress beat
-Pacing, below saturation                          99% of paced packets leave within
-                                                  640 ns of their eligible time
+Pacing, port below its line rate, or beside       99% of paced packets leave within
+lower-priority traffic under the PACING program   640 ns of their eligible time
+(Section 6.4)
 Fairness, flows on tier weights                   99.9% of packets leave within
                                                   1.47 us of exact WFQ
 ================================================= ==================================
