@@ -637,6 +637,8 @@ module tb_csr;
         if (wr) begin
           if (word == 0 && !class_cfg_ok(idx, wd)) begin
             err = 1'b1;
+          end else if (word == 5 && wd[31]) begin
+            err = 1'b1;
           end else if (!lossless_fit_ok(1'b0, idx, word, wd)) begin
             err = 1'b1;
           end else begin
@@ -1521,6 +1523,68 @@ module tb_csr;
     end
   endtask
 
+  // CONST_VALUE refuses a value with bit 31 set and keeps the old value. The
+  // directed cases state their own outcome, which must also be the model's.
+  task automatic const_case(input int c, input logic [31:0] wd, input bit ok);
+    logic [31:0] old_value;
+    bit          exp_err;
+    bit          chk;
+    logic [31:0] exp_rd;
+    logic [31:0] rd;
+    bit          err;
+    int unsigned waits;
+    old_value = m_class[c][5];
+    model_access(1'b1, class_addr(c, 5), wd, 4'hF, exp_err, chk, exp_rd);
+    if (exp_err == ok) begin
+      fail($sformatf("CONST_VALUE model disagrees on class %0d data %08h", c, wd));
+    end
+    apb(1'b1, class_addr(c, 5), wd, 4'hF, rd, err, waits);
+    checks++;
+    if (err !== !ok) begin
+      fail($sformatf("CONST_VALUE write %08h to class %0d: PSLVERR %0d expected %0d", wd, c, err,
+                     !ok));
+    end
+    apb(1'b0, class_addr(c, 5), '0, 4'h0, rd, err, waits);
+    checks++;
+    if (err !== 1'b0) begin
+      fail($sformatf("CONST_VALUE read of class %0d refused", c));
+    end
+    check32($sformatf("CONST_VALUE of class %0d after writing %08h", c, wd), rd,
+            ok ? wd : old_value);
+  endtask
+
+  task automatic test_const_value();
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      class_case(c, class_word(0, 0, 0), 1'b1);
+    end
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      const_case(c, 32'h7FFF_FFFF, 1'b1);
+      const_case(c, 32'h8000_0000, 1'b0);
+      const_case(c, 32'hC000_0000, 1'b0);
+      const_case(c, 32'hFFFF_FFFF, 1'b0);
+      const_case(c, 32'h0000_0000, 1'b1);
+      const_case(c, 32'h8000_0000, 1'b0);
+      const_case(c, 32'hFFFF_FFFF, 1'b0);
+      const_case(c, 32'(c) << 28, 1'b1);
+    end
+    // An enabled busy CONSTANT class refuses the same values
+    class_case(4, class_word(1, 6, RANK_CONSTANT), 1'b1);
+    class_busy = 8'b0001_0000;
+    const_case(4, 32'hC000_0000, 1'b0);
+    const_case(4, 32'h6000_0000, 1'b1);
+    const_case(4, 32'h8000_0001, 1'b0);
+    class_busy = '0;
+    // Random values with bit 31 set in half of them
+    for (int k = 0; k < 40; k++) begin
+      logic [31:0] wd;
+      wd = $urandom;
+      const_case(rnd(NUM_CLASS), wd, !wd[31]);
+    end
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      class_case(c, class_word(0, 0, 0), 1'b1);
+    end
+  endtask
+
   // Busy classes keep their priority and program and count in the sharing
   // rule. Busy changes only between accesses, at a falling edge.
   task automatic test_class_busy();
@@ -2232,6 +2296,7 @@ module tb_csr;
     test_read_write();
     test_errors();
     test_class_rule();
+    test_const_value();
     test_class_busy();
     test_lossless_fit();
     test_flow_table(150);
