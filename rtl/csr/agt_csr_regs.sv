@@ -81,6 +81,7 @@ module agt_csr_regs
   logic       [    WORD_W-1:0] word;
   logic       [APB_DATA_W-1:0] wdata;
   logic                        class_refused;
+  logic                        const_refused;
   logic                        flush_refused;
   logic                        fit_refused;
   logic                        wr_ok;
@@ -186,6 +187,8 @@ module agt_csr_regs
     end
   end
 
+  // CONSTANT values stay below 2^31, where serial order is a total order
+  assign const_refused = wdata[VALUE_W-1];
   assign flush_refused = i_flush_busy;
 
   always_comb begin
@@ -193,6 +196,8 @@ module agt_csr_regs
     if (i_req_valid && i_req.write) begin
       if (i_req.region == RGN_CLASS && word == C_CFG) begin
         o_err = class_refused;
+      end else if (i_req.region == RGN_CLASS && word == C_CONST_VALUE) begin
+        o_err = const_refused;
       end else if (rd_global && word == G_FLUSH_CTRL) begin
         o_err = flush_refused;
       end
@@ -509,6 +514,10 @@ module agt_csr_regs
           class_r[c].prog == class_r[d].prog &&
           class_r[c].prog != RANK_START_TAG && class_r[c].prog != RANK_FINISH_TAG);
     end
+  end
+  for (genvar c = 0; c < NUM_CLASS; c++) begin : g_const_check
+    ap_const_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !class_r[c].const_value[VALUE_W-1]);
   end
   for (genvar c = 0; c < NUM_CLASS; c++) begin : g_busy_check
     ap_busy_keeps_order :
