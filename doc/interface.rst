@@ -374,7 +374,7 @@ START_TAG   0    start tag ``S = max(F_prev, V[c])``, ``V[c]`` of the time cycle
 FINISH_TAG  1    finish tag ``F = S + L x INV_WEIGHT[c][t]``
 ARRIVAL     2    the cycle time at which the head packet's last beat was merged
 PACING      3    the head packet's due cycle (Section 6.4)
-CONSTANT    4    CONST_VALUE[c]
+CONSTANT    4    CONST_VALUE[c], at most 2^31 - 1 (Section 6.3)
 =========== ==== ==================================================================
 
 ``F_prev`` is the flow's finish tag from its previous packet, and ``F = S + L x
@@ -574,13 +574,19 @@ PACING or CONSTANT) and one of them is blocked, the chosen entry's value is
 copied to the blocked entries of that priority ahead of it, so that they keep
 their place.
 
-A class's configuration must keep values comparable. A class is in use while
-it is enabled or busy. A CLASS_CFG write is refused (PSLVERR, no change) if
-after it two classes in use would share a priority with different programs,
-or two classes in use with a tag program (START_TAG or FINISH_TAG) would share
-a priority. A CLASS_CFG write that changes PRIO or RANK of a busy class is
-refused too, because the entries of its lists keep the priority they were
-pushed with and would be compared under the new program.
+A class's configuration must keep values comparable. The values of one
+priority must lie in one range of fewer than 2^31 consecutive values, because
+serial order is a total order only within such a range. The refusals below
+and the age limit of time values (end of this section) keep them so. A class is in use while it is enabled or busy. A CLASS_CFG
+write is refused (PSLVERR, no change) if after it two classes in use would
+share a priority with different programs, or two classes in use with a tag
+program (START_TAG or FINISH_TAG) would share a priority. A CLASS_CFG write
+that changes PRIO or RANK of a busy class is refused too, because the entries
+of its lists keep the priority they were pushed with and would be compared
+under the new program. A CONST_VALUE write with bit 31 set is refused
+(PSLVERR, no change), so CONSTANT values lie in 0 to 2^31 - 1, where serial
+order is the unsigned order. CONST_VALUE can be changed at any time, also
+while the class is busy.
 
 A class is busy while one of its lists is not empty, or a flow of the class
 is being ranked or waits to be appended to one of them. A flow is ranked in
@@ -711,6 +717,7 @@ An access ends with PSLVERR, and a write then changes nothing, when:
 * a table index is out of range (a flow at or above FLOWS, a tier at or above
   TIERS);
 * a CLASS_CFG write is refused (Section 6.3) or names a program above 4;
+* a CONST_VALUE write has bit 31 set (Section 6.3);
 * a CLASS_CFG, MIN_CELLS, HDRM_CELLS, SHARED_CELLS or MTU write would leave a
   lossless class without a pool for a packet of MTU size (Section 5.3);
 * a FLOW_CFG write names a tier at or above TIERS;
@@ -790,7 +797,8 @@ Offset Name         Type Fields
 0x08   HDRM_CELLS   RW   [13:0] headroom, cells
 0x0C   ECN_CELLS    RW   [13:0] CE-mark threshold, cells, reset 0x3FFF
 0x10   XON_OFFSET   RW   [13:0] cells
-0x14   CONST_VALUE  RW   [31:0] value of the CONSTANT program
+0x14   CONST_VALUE  RW   [31:0] value of the CONSTANT program, a write with bit 31 set
+                         is refused (Section 6.3)
 0x18   MIN_RATE     RW   [19:0] bytes per cycle, 8.12, 0 for none
 0x1C   MIN_BURST    RW   [19:0] bytes
 0x20   MAX_RATE     RW   [19:0] bytes per cycle, 8.12, 0 for no limit

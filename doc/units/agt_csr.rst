@@ -87,6 +87,7 @@ flow at or above FLOWS                               flow table, flow counters,
                                                      FLUSH_CTRL write
 FLOW_CFG write with TIER at or above TIERS           flow table
 CLASS_CFG write refused (Section 4.1)                class table
+CONST_VALUE write with bit 31 set (Section 4.1)      class table
 write that leaves an enabled lossless class without  CLASS_CFG, MIN_CELLS, HDRM_CELLS,
 a pool for a packet of MTU size (Section 4.1)        SHARED_CELLS, MTU
 FLUSH_CTRL write while STATUS.FLUSH_BUSY is set      FLUSH_CTRL
@@ -128,6 +129,12 @@ with busy in place of enabled is therefore not an invariant of the table: a
 disabled class can become busy again while a packet of it is still queued.
 Disabling a busy class is accepted. CLASS_CFG bit 16 reads ``i_class_busy`` of
 the class and is ignored on a write.
+
+A CONST_VALUE write with bit 31 set is refused. CONSTANT values then lie in 0
+to 2^31 - 1, where the serial order of ``agt_pifo`` and ``agt_tiers`` is the
+unsigned order and is total, so CONSTANT classes that share a priority can be
+given any accepted values and changed at any time. The check is bit 31 of
+PWDATA alone, with no dependence on the class state.
 
 A write to CLASS_CFG, MIN_CELLS, HDRM_CELLS, SHARED_CELLS or MTU is refused
 when after it an enabled lossless class would have MIN_CELLS, HDRM_CELLS and
@@ -421,6 +428,10 @@ errors                         read-only writes, map holes, unaligned addresses,
 class rule                     tag classes on one priority, different programs on one
                                priority, programs above 4, several ARRIVAL classes on one
                                priority accepted, 300 random CLASS_CFG writes
+CONST_VALUE                    0x80000000, 0xC0000000 and 0xFFFFFFFF refused with the old value
+                               read back, 0x00000000 and 0x7FFFFFFF accepted and read back, on
+                               every class and on an enabled busy CONSTANT class, 40 random
+                               values
 class busy                     PRIO and RANK of a busy class refused, enable, lossless and
                                alpha accepted, a disabled busy class against enabled
                                classes and tag programs, BUSY read back, changes accepted
