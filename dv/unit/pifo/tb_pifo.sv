@@ -31,6 +31,80 @@ module tb_pifo;
       .o_errors(small_errors)
   );
 
+  // ---------------------------------------------------------------------------
+  // One-cycle resets
+  // ---------------------------------------------------------------------------
+  // Small units idle after a single reset edge from random power-up state,
+  // with the assertions on. Each starts in phase A or B at random.
+  localparam int unsigned RESET_UNITS = 16;
+  localparam int unsigned RESET_CYCLES = 64;
+
+  logic                               quick_rst_n;
+  logic        [RESET_UNITS-1:0]      quick_pop_valid;
+  logic        [RESET_UNITS-1:0]      quick_push_ready;
+  logic        [RESET_UNITS-1:0][3:0] quick_count;
+  logic        [RESET_UNITS-1:0]      quick_phase;
+  logic        [RESET_UNITS-1:0]      quick_phase_b;
+  int unsigned                        quick_errors;
+  logic                               quick_done;
+
+  for (genvar unit = 0; unit < RESET_UNITS; unit++) begin : g_quick
+    /* verilator lint_off PINCONNECTEMPTY */
+    agt_pifo #(
+        .ENTRIES(8)
+    ) u_quick (
+        .i_clk            (clk),
+        .i_rst_n          (quick_rst_n),
+        .i_now            ('0),
+        .i_push_valid     (1'b0),
+        .i_push           ('0),
+        .o_push_ready     (quick_push_ready[unit]),
+        .o_pop_valid      (quick_pop_valid[unit]),
+        .o_pop            (),
+        .i_pop_ready      (1'b1),
+        .o_slot_end       (),
+        .i_class_paused   ('0),
+        .i_class_over_max ('0),
+        .i_class_under_min('0),
+        .i_port_over_max  (1'b0),
+        .i_class_max_short('0),
+        .i_class_max_near ('0),
+        .i_port_max_short (1'b0),
+        .i_port_max_near  (1'b0),
+        .i_budget_ok      (1'b1),
+        .i_budget_near    (1'b0),
+        .i_class_cfg      ('0),
+        .o_count          (quick_count[unit])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign quick_phase[unit] = (u_quick.phase_r == agt_pifo_pkg::PHASE_B);
+  end
+
+  initial begin
+    quick_rst_n  = 1'b0;
+    quick_done   = 1'b0;
+    quick_errors = 0;
+    #1;
+    quick_phase_b = quick_phase;
+    @(negedge clk);
+    quick_rst_n = 1'b1;
+    repeat (RESET_CYCLES) begin
+      @(negedge clk);
+      if (quick_pop_valid != '0 || quick_push_ready != '0 || quick_count != '0) begin
+        quick_errors++;
+        $display("FAIL tb_pifo: activity after a one-cycle reset, pops %b, pushes %b",
+                 quick_pop_valid, quick_push_ready);
+      end
+    end
+    $display("tb_pifo: %0d units after a one-cycle reset, %0d reset in phase B", RESET_UNITS,
+             $countones(quick_phase_b));
+    quick_done = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clock and verdict
+  // ---------------------------------------------------------------------------
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -46,7 +120,7 @@ module tb_pifo;
     cycles = 0;
     // Done flags start from random values, so look only after the first edge
     @(posedge clk);
-    while (!(full_done === 1'b1 && small_done === 1'b1)) begin
+    while (!(full_done === 1'b1 && small_done === 1'b1 && quick_done === 1'b1)) begin
       @(posedge clk);
       cycles++;
       if (cycles > WATCHDOG_CYCLES) begin
@@ -54,8 +128,8 @@ module tb_pifo;
         $fatal(1);
       end
     end
-    if (full_errors != 0 || small_errors != 0) begin
-      $display("FAIL tb_pifo: %0d + %0d errors", full_errors, small_errors);
+    if (full_errors != 0 || small_errors != 0 || quick_errors != 0) begin
+      $display("FAIL tb_pifo: %0d + %0d + %0d errors", full_errors, small_errors, quick_errors);
       $fatal(1);
     end
     $display("PASS tb_pifo seed %0d", seed);

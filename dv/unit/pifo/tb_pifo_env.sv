@@ -923,7 +923,8 @@ module tb_pifo_env
     random_config(1'b1);
     model_time = '0;
     model_tag  = '0;
-    repeat (4) @(negedge i_clk);
+    // One reset edge only, from the random power-up state
+    @(negedge i_clk);
     rst_n = 1'b1;
 
     // The first slot runs on the reset state of the sampled inputs
