@@ -158,8 +158,10 @@ module agt_pifo_group
   logic [SIZE-1:0] pop_onehot_r;
   logic [SIZE-1:0] raise_ok_r;
 
+  // Loaded in reset as well, so that a reset in phase B leaves no power-up
+  // value in them for the first phase A
   always_ff @(posedge i_clk) begin
-    if (i_load) begin
+    if (i_load || !i_rst_n) begin
       o_le         <= le;
       o_pop_before <= pop_before;
       stale_r      <= stale;
