@@ -149,7 +149,9 @@ module agt_cellbuf_data
       32'(wr_seq_r) << 16, 32'(done_seq_r) << 16
   ));
   ap_done_mono :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !serial_lt(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> !serial_lt(
       32'(done_seq_r) << 16, 32'($past(done_seq_r)) << 16
   ));
 `endif
