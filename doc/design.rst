@@ -88,8 +88,10 @@ write of the read's own cycle lands after the read. The one-port arrays are
 tiled from ``fakeram7`` SRAM macros on the rising edge only.
 
 The write enables and read valid bits of the wrappers are reset by
-``i_rst_n``, which every instance connects. The data registers and the
-arrays are not, and every user writes a word before it reads it.
+``i_rst_n``, which every instance connects, and a write offered while
+``i_rst_n`` is low is never stored, in the tilings and in the behavioral
+models alike. The data registers and the arrays are not reset, and every user
+writes a word before it reads it.
 
 The shapes of the tilings (words per macro word, rows, columns and the rows
 of each write and read group) are computed by the functions of

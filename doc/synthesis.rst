@@ -317,6 +317,18 @@ Read data (both)      both      The row and lane selects are registered one-hot,
                                 AND-OR over the rows.
 ===================== ========= ======================================================================
 
+A write offered while ``i_rst_n`` is low is not stored by either wrapper, at
+either latency, tiled or modelled. At ``READ_LATENCY`` 1 the write enable of
+the one-port tiling and of both behavioral models is gated with ``i_rst_n``,
+and the row write enables of the 1R1W tiling are reset. At 2 the write enable
+registers of both tilings are reset, so a write of the reset cycles never
+reaches the macros. In the 1R1W tiling at ``READ_LATENCY`` 2, a write offered
+in the cycle just before reset is still in its pending register when reset
+arrives and is lost, and ``make unit-ram`` reports it as a known issue.
+``o_rdata`` is undefined from reset until the first read after it returns,
+because the read data and read select registers of the tilings and the
+models are not reset.
+
 At ``READ_LATENCY`` 1 the read address is gated per group, so its nets are
 short, but the path from the user's address logic through the gate to the
 macro still runs in the cycle of the request. At 2 that path ends at the

@@ -53,7 +53,7 @@ module agt_ram_1p #(
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_req && i_we) begin
+      if (i_req && i_we && i_rst_n) begin
         mem_r[i_addr] <= i_wdata;
       end
       if (i_req && !i_we) begin

@@ -125,11 +125,11 @@ module agt_ram_1p_macro
       if (GRPS > 1) begin : g_gate
         assign grp_addr[grp]  = i_addr[MACRO_A-1:0] & {MACRO_A{grp_en[grp]}};
         assign grp_wdata[grp] = wdata_wide & {LINE_W{grp_en[grp]}};
-        assign grp_we[grp]    = i_we && grp_en[grp];
+        assign grp_we[grp]    = i_we && i_rst_n && grp_en[grp];
       end else begin : g_pass
         assign grp_addr[grp]  = i_addr[MACRO_A-1:0];
         assign grp_wdata[grp] = wdata_wide;
-        assign grp_we[grp]    = i_we;
+        assign grp_we[grp]    = i_we && i_rst_n;
       end
     end
 

@@ -13,10 +13,7 @@ module agt_ram_1r1w #(
     localparam int unsigned ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
-    // The behavioral model at read latency 1 holds no control state.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic              i_rst_n,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              i_re,
     input  logic [ADDR_W-1:0] i_raddr,
     output logic [ WIDTH-1:0] o_rdata,
@@ -83,7 +80,7 @@ module agt_ram_1r1w #(
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_we) begin
+      if (i_we && i_rst_n) begin
         mem_r[i_waddr] <= i_wdata;
       end
       if (i_re) begin
