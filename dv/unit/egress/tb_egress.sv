@@ -50,6 +50,9 @@ module tb_egress;
   } deq_plan_t;
 
   localparam int DEQ_DELAY = 3;
+  // Pop event to the descriptor on the decision port through agt_flowq, less
+  // the cycle the driver takes to present a handed-over descriptor
+  localparam int FLOWQ_DELAY = 4;
 
   // ---------------------------------------------------------------------------
   // Clock and design
@@ -194,6 +197,7 @@ module tb_egress;
   int                        empty_pct;
   int                        stale_pct;
   bit                        mac_hold;
+  int                        deq_delay;
 
   // ---------------------------------------------------------------------------
   // Model state
@@ -403,7 +407,7 @@ module tb_egress;
       int charged;
       if (pend_q.size() != 0 && urange(100) < empty_pct) begin
         charged = (urange(8) == 0) ? 1 + int'(urange(16383)) : 1 + int'(urange(2000));
-        refund_plan.push_back('{due: cycle + DEQ_DELAY, charged: charged, actual: 0});
+        refund_plan.push_back('{due: cycle + deq_delay, charged: charged, actual: 0});
         pop_ev_valid = 1;
         empty_pops++;
       end else if (pend_q.size() != 0) begin
@@ -411,7 +415,7 @@ module tb_egress;
         id = pend_q.pop_front();
         charged = pkts[id].len;
         if (urange(100) < stale_pct) charged = 1 + int'(urange(9216));
-        deq_q.push_back('{due: cycle + DEQ_DELAY, id: id, charged: charged});
+        deq_q.push_back('{due: cycle + deq_delay, id: id, charged: charged});
         pop_ev_valid = 1;
       end
       if (pop_ev_valid) begin
@@ -736,6 +740,7 @@ module tb_egress;
     empty_pct = 0;
     stale_pct = 0;
     mac_hold = 0;
+    deq_delay = DEQ_DELAY;
   endtask
 
   // Back-to-back packets of one length with the MAC always ready: every
@@ -760,6 +765,33 @@ module tb_egress;
       fail($sformatf("%0d-byte packets: %0d beats in %0d cycles", len, beats, stop - start + 1));
     end
     $display("tb_egress: %0d-byte packets, %0d beats in %0d cycles", len, beats, stop - start + 1);
+  endtask
+
+  // Packets of one length decided at the scheduler's slot timing from the
+  // budget flags, with the descriptor handed over as late as the dequeue of
+  // agt_flowq does it. The lead must cover that path, so the MAC, ready in
+  // every cycle, carries a beat in every cycle from the third packet on.
+  task automatic lead_sweep(input int len, input int count);
+    int     first_id;
+    longint start;
+    longint stop;
+    longint beats;
+    knobs_default();
+    sched_slots = 1;
+    deq_delay   = FLOWQ_DELAY;
+    first_id    = pkt_next;
+    for (int idx = 0; idx < count; idx++) make_pkt(len, -1);
+    wait_idle();
+    start = first_cycle_of.exists(first_id + 2) ? first_cycle_of[first_id+2] : -1;
+    stop  = last_cycle_of.exists(first_id + count - 3) ? last_cycle_of[first_id+count-3] : -1;
+    if (start < 0 || stop < 0) fail("lead sweep packets missing");
+    beats = longint'(count - 4) * beats_of(len);
+    if (stop - start + 1 != beats) begin
+      fail($sformatf("%0d-byte packets at slot timing: %0d beats in %0d cycles", len, beats,
+                     stop - start + 1));
+    end
+    $display("tb_egress: %0d-byte packets at slot timing, %0d beats in %0d cycles", len, beats,
+             stop - start + 1);
   endtask
 
   task automatic do_reset();
@@ -808,6 +840,10 @@ module tb_egress;
 
     // 65-byte packets at one decision every two cycles still fill the wire
     sweep(65, 200, 1);
+
+    // Decisions from the budget flags over the full decision path
+    lengths = '{129, 257, 512, 1024, 1518, 9216};
+    foreach (lengths[idx]) lead_sweep(lengths[idx], (lengths[idx] > 2000) ? 12 : 60);
 
     // Random lengths with MAC and release backpressure
     knobs_default();
