@@ -112,10 +112,10 @@ package agt_pkg;
   localparam int unsigned ECC_ADDR_W = 14;
 
   // Egress lead in beats: a pop is allowed while fewer decided beats are
-  // unsent. It covers the 17 cycles from the count falling below it to the
-  // chosen packet's first MAC beat at one beat per cycle, the bus rate that
-  // two-beat packets need for one decision every two cycles.
-  localparam int unsigned BUDGET_LEAD = 16;
+  // unsent. It covers the 17 cycles from a sent beat to the first MAC beat of
+  // the packet chosen after it at one beat per cycle, with three beats to
+  // spare for a later dequeue slot.
+  localparam int unsigned BUDGET_LEAD = 20;
   localparam int unsigned BUDGET_W = 11;
 
   // ---------------------------------------------------------------------------

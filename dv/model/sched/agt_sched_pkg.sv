@@ -11,7 +11,7 @@ package agt_sched_pkg;
   localparam int  LISTS              = CLASSES * TIERS;
   localparam int  MTU_RESET          = 9216;
   localparam int  MTU_BEATS          = (MTU_RESET + 63) / 64;
-  localparam int  BUDGET_BEATS       = 16;  // lead, BUDGET_LEAD of agt_pkg
+  localparam int  BUDGET_BEATS       = 20;  // lead, BUDGET_LEAD of agt_pkg
   localparam int  V_LATENCY          = 2;   // first beat to the first rank that sees its V
   localparam int  V_HISTORY          = 128; // cycles of V kept for the time cycle
   localparam int  V_LAP_BITS         = 30;  // lap of V within which the time cycle counts
