@@ -213,11 +213,12 @@ falls by one for every beat sent on the MAC port, and is corrected at every
 refund by ``ceil(charged_len/64) - ceil(actual_len/64)``, which is zero for a
 normal dequeue and the whole charge for an empty pop. A pop event counts in
 the flags of its own cycle. ``o_budget_ok`` is high while the count is below
-the lead, ``BUDGET_LEAD``, and ``o_budget_near`` while it is at least
-``BUDGET_LEAD - 1``. The PIFO holds the slot after a pop made while the near
-flag is high, so a pop whose charge has not yet reached the flags is taken as
-one beat. The lead covers the path from a decision to its first MAC beat, not
-a packet of MTU size, and the count passes it by at most two packets.
+the lead, ``BUDGET_LEAD`` (20 beats), and ``o_budget_near`` while it is at
+least ``BUDGET_LEAD - 1``. The PIFO holds the slot after a pop made while the
+near flag is high, so a pop whose charge has not yet reached the flags is
+taken as one beat. The lead covers the 17 cycles from a sent beat to the first
+MAC beat of the packet chosen after it, with three beats to spare, and not a
+packet of MTU size. The count passes it by at most two packets.
 
 Scheduling path
 ===============
@@ -269,9 +270,9 @@ Virtual time
 
 The virtual time of a class moves when a packet starts on the MAC port, not
 at the pop. ``agt_rank`` turns every pop event into a start tag record and
-keeps the records in decision order in two queues of 16 entries. The first
-is read by the refunds of ``agt_flowq``, one per dequeue in dequeue order,
-and drops the record of an empty dequeue. The second is read by
+keeps the records in decision order in two queues of 20 entries, one per
+beat of the lead. The first is read by the refunds of ``agt_flowq``, one per
+dequeue in dequeue order, and drops the record of an empty dequeue. The second is read by
 ``o_pkt_start`` of ``agt_egress``, a one-cycle pulse in the cycle after each
 packet's first beat leaves, and the record read moves ``V`` of its class
 forward. Packets start in the order of the dequeues that found one, so each

@@ -140,16 +140,16 @@ uncorrectable memory error (Section 8.3).
 ``c``. It acts at packet boundaries. Work already chosen is still sent.
 
 The scheduler decides only as far ahead as the MAC port needs. A packet is
-chosen only while fewer than 16 beats of chosen packets (the lead) are still
+chosen only while fewer than 20 beats of chosen packets (the lead) are still
 to be sent on the MAC port, where the packet chosen in the previous decision
 slot counts as one beat, because its length is counted only after the next
 decision. The lead covers the time from a decision to its packet's first beat
 on the MAC port, during which the port must not run dry, and it does not
 depend on the MTU. One chosen packet of MTU size can still take the chosen
 work to the lead plus ``ceil(MTU/64)`` beats. After the pause is asserted a
-class can therefore send at most the packet in flight, plus 16 beats, plus
-two packets. With 64-byte packets that is 18 frames after the one in flight,
-and at an MTU of 9,216 at most 304 beats.
+class can therefore send at most the packet in flight, plus 20 beats, plus
+two packets. With 64-byte packets that is 22 frames after the one in flight,
+and at an MTU of 9,216 at most 308 beats.
 
 Packet path
 ===========
@@ -431,15 +431,15 @@ before its due cycle (Section 6.4) therefore takes the ``V[c]`` of ``r``.
 changes the start tag only when ``F_prev`` precedes the ``V[c]`` of ``r``.
 
 The start tag of every decision is held, in decision order, until its packet
-starts or its dequeue finds the flow empty. The block holds 16 start tags,
-one per beat of the lead. A decision is made only while fewer than 16 beats
+starts or its dequeue finds the flow empty. The block holds 20 start tags,
+one per beat of the lead. A decision is made only while fewer than 20 beats
 of chosen packets are still to be sent, with the packet of the previous slot
 counted as one beat (Section 4). Every chosen packet that has not started has
 at least one beat still to be sent, and an empty decision counts with its
-charged length until its dequeue ends, so at most 16 decisions wait for their
+charged length until its dequeue ends, so at most 20 decisions wait for their
 first beat. A start tag is taken in five cycles or more after its decision
 and released no later than the cycle in which the lead stops counting its
-decision, so the held tags never outnumber the waiting decisions and the 16
+decision, so the held tags never outnumber the waiting decisions and the 20
 entries cannot overflow. An assertion checks this bound. Reset sets every
 ``V`` to zero and clears the held start tags. In the fatal state the start
 tags of decisions that will not start stay held until reset.

@@ -126,7 +126,7 @@ Beat budget
 
 The budget counts the beats that have been decided but not yet sent, and it
 lets the scheduler decide while the count is below the lead,
-``BUDGET_LEAD`` (16) beats. The count is zero after reset and changes as
+``BUDGET_LEAD`` (20) beats. The count is zero after reset and changes as
 below.
 
 ================================ ============================================
@@ -162,33 +162,41 @@ slot is taken as one beat. The count stays below ``BUDGET_LEAD - 1`` plus two
 of the largest charges (``2 x 256`` beats at ``LEN_W`` = 14), and an assertion
 checks that range.
 
-The lead must keep the MAC port busy from the cycle the count falls below it
-to the first beat of the packet chosen then. That path is about 17 cycles: one
-cycle for a sent beat to reach the count, up to one cycle to the PIFO's
-sampling cycle, two cycles to the decision of the next slot, and about 13
-cycles from the decision to the packet's first beat (two to the pop event,
-five through the dequeue in ``agt_flowq``, two through the decision queue and
-the fetch, and four from the read to the MAC port). A 100 GbE MAC port drains
-the most beats per cycle with 65-byte frames, two beats for 85 bytes on the
-wire or 0.735 beats per cycle, where 64-byte frames drain 0.372 and frames of
-9,216 bytes 0.487. The path therefore takes 13 beats at 100 GbE. Two-beat
-packets decided every two cycles need one beat per cycle, the bus rate, and
-there the path takes 16 beats, the decision of the previous slot making up for
-the last one.
+The lead must keep the MAC port busy from a sent beat that brings the count
+below it to the first beat of the packet chosen then. That beat leaves
+``BUDGET_LEAD - 1`` beats to send, and the path from it takes the cycles
+listed below.
 
-The lead is the smallest value that meets both figures of the top-level
-suite (``make top``). Every throughput sweep (64 to 9,216 bytes and the mixed
-profile, 2,000 backlogged flows, 200 Gb/s offered) stays at or above 99.9% of
-line rate from a lead of 13 beats, and at 12 ``throughput_65`` gives 95.19%.
-The decision-rate tests, whose MAC takes a beat in every cycle, reach one
-decision every two cycles from 16 beats, and at 15 and 13 beats
-``sched_rate_65_one`` gives 0.4445 and 0.3889 decisions per cycle. The runs
-at 13 beats used a build with ``BUDGET_LEAD`` at 13, and those at 12, 14 and
-15 beats a copy of the design whose lead was set at run time. The lead has no
-margin against a longer decision path.
+======================================================= ======
+Step                                                    Cycles
+======================================================= ======
+sent beat to the count (``credit_r``)                   1
+count to the PIFO's sampling cycle                      0 or 1
+sampling cycle to the decision of the next slot         2
+decision to the pop event of ``agt_tiers``              2
+dequeue in ``agt_flowq`` to ``o_egr_valid``             5
+decision queue and fetch to the first read              2
+read to the MAC port                                    4
+total                                                   17
+======================================================= ======
+
+The path does not depend on the packet length or on the number of lists.
+``agt_tiers`` serves one list alone in every slot, and the fetch starts a
+packet, of any number of cells, in the cycle after the last beat of the
+packet before it is issued. With the MAC ready in every cycle the port takes
+one beat per cycle, so the lead must be at least 17 beats. It is 20 beats,
+which leaves three beats for a dequeue that ``agt_flowq`` takes in its next
+slot or for any other cycle added to the path. The decision queue holds four
+descriptors. It never limits the rate, because while it is full the fetch
+already has four packets and more descriptors wait in ``agt_flowq``.
+
+``tb_egress`` decides packets of 129 to 9,216 bytes from the flags at the
+PIFO's slot timing and hands each descriptor over in the cycle the path
+above gives, and the MAC carries a beat in every cycle (``make
+unit-egress``).
 
 After a pause, a class can start at most ``BUDGET_LEAD`` beats and two packets
-beyond the packet in flight (304 beats at an MTU of 9,216, and 18 frames of 64
+beyond the packet in flight (308 beats at an MTU of 9,216, and 22 frames of 64
 bytes). A paced packet waits behind at most the same work. The count is an
 11-bit signed value, and assertions check that it never wraps.
 
@@ -290,7 +298,10 @@ The sequence covers a descriptor in the first cycle after reset;
 back-to-back 64, 65, 129, 256, 1,518 and 9,216-byte packets with the MAC
 always ready, where every cycle from the third to the third-last packet must
 carry a beat; 65-byte packets at one decision every two cycles, which must
-also leave no idle cycle; 300 packets of random length under random MAC and
+also leave no idle cycle; packets of one length from 129 to 9,216 bytes
+decided from the flags at the PIFO's slot timing, with each descriptor on
+the decision port seven cycles after its decision as ``agt_flowq`` gives it,
+which must leave no idle cycle from the third packet on; 300 packets of random length under random MAC and
 release backpressure; a held release port that fills the release FIFO; 400
 packets of up to 3,000 bytes with the budget held near the lead, with the
 scheduler deciding at the PIFO's slot timing, so that the near hold acts;

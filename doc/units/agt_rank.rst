@@ -136,7 +136,7 @@ tag program at the pop, and the start tag. For a START_TAG class the tag is
 the popped value, and for a FINISH_TAG class it is the popped value minus
 ``L x INV_WEIGHT[list]``, with the weight in force at the decision. The
 record passes through two queues in order, both ``agt_fifo`` of
-``START_DEPTH`` (16) entries, as below.
+``START_DEPTH`` (20) entries, as below.
 
 ============= ============================= ====================================
 Queue         Written                       Read
@@ -166,7 +166,7 @@ two low bits always equal bits 31 and 30 of ``V``.
 
 Both queues are cleared by reset. In the fatal state the records of decisions
 whose packets never start stay queued until reset. The interface
-specification, Section "Virtual time", shows that at most 16 decisions wait
+specification, Section "Virtual time", shows that at most 20 decisions wait
 for their first beat. Assertions check that the two queues together hold no
 more, that neither is written full, and that every refund and every packet
 start finds a record.
@@ -462,7 +462,7 @@ start tag queues                     20,000 cycles of pops, refunds and packet s
                                      refund in five empty; start tags behind and ahead
                                      of ``V``; a class switched between START_TAG and
                                      ARRIVAL and weights changed while records wait;
-                                     both queues filled to 16 records together
+                                     both queues filled to ``START_DEPTH`` records together
 time cycle history                   ``V`` moves in nearly every cycle. Fresh flows of a
                                      START_TAG class have time cycles 0, 1, 2, 64, 127,
                                      128 and 129 cycles before the lookup and 1 and 24
