@@ -403,6 +403,7 @@ package agt_model_pkg;
     int hdrm_cells [NUM_CLASS];
     int ecn_cells  [NUM_CLASS];
     int xon_offset [NUM_CLASS];
+    int unsigned const_value [NUM_CLASS];
 
     bit flow_valid [];
     int flow_cls   [];
@@ -434,6 +435,7 @@ package agt_model_pkg;
         hdrm_cells[c] = 0;
         ecn_cells[c]  = ECN_RESET;
         xon_offset[c] = 0;
+        const_value[c] = 0;
       end
       for (int f = 0; f < MAX_FLOWS; f++) begin
         flow_valid[f] = 0;
@@ -467,6 +469,12 @@ package agt_model_pkg;
         if (rank_new == START_TAG || rank_new == FINISH_TAG) return 1;
       end
       return 0;
+    endfunction
+
+    // CONSTANT values lie in 0 to 2^31 - 1, so a write with bit 31 set is
+    // refused and the class keeps its value
+    function bit const_value_refused(logic [31:0] value);
+      return value[31];
     endfunction
 
     // First failing descriptor check, 0 when the packet passes

@@ -126,7 +126,7 @@ class agt_regs;
     write(base + CLS_HDRM_CELLS,  hdrm_cells);
     write(base + CLS_ECN_CELLS,   ecn_cells);
     write(base + CLS_XON_OFFSET,  xon_offset);
-    write(base + CLS_CONST_VALUE, const_value);
+    const_value_write(cls, const_value);
     write(base + CLS_MIN_RATE,    gbps_to_rate(min_gbps));
     write(base + CLS_MIN_BURST,   min_burst);
     write(base + CLS_MAX_RATE,    gbps_to_rate(max_gbps));
@@ -149,6 +149,13 @@ class agt_regs;
       cfg.shared_cells = cfg.shared_formula();
       write(REG_SHARED_CELLS, cfg.shared_cells);
     end
+  endtask
+
+  // A value with bit 31 set is refused and leaves the register unchanged
+  task const_value_write(int cls, logic [31:0] value);
+    bit refused = cfg.const_value_refused(value);
+    write(CLASS_BASE + BLOCK_STRIDE * cls + CLS_CONST_VALUE, value, refused);
+    if (!refused) cfg.const_value[cls] = value;
   endtask
 
   task agt_tier(int inst = 1, int cls = 0, int tier = 0, int inv_weight = 1);

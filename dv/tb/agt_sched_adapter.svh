@@ -45,7 +45,7 @@ class agt_tb_sched_env extends agt_sched_pkg::agt_sched_env;
     tb.regs.write(base + CLS_HDRM_CELLS,  hdrm_cells);
     tb.regs.write(base + CLS_ECN_CELLS,   ECN_RESET);
     tb.regs.write(base + CLS_XON_OFFSET,  xon_offset);
-    tb.regs.write(base + CLS_CONST_VALUE, const_value[31:0]);
+    tb.regs.const_value_write(cls, const_value[31:0]);
     tb.regs.write(base + CLS_MIN_RATE,    min_rate);
     tb.regs.write(base + CLS_MIN_BURST,   (min_rate != 0) ? MIN_BURST_BYTES : 0);
     tb.regs.write(base + CLS_MAX_RATE,    max_rate);
@@ -89,10 +89,11 @@ class agt_tb_sched_env extends agt_sched_pkg::agt_sched_env;
     logic [31:0] rdata;
     int          cls;
     tb.apb.access(1, address, data, 4'hF, rdata, pslverr);
-    if (pslverr || address < CLASS_BASE || address >= CLASS_BASE + BLOCK_STRIDE * NUM_CLASS ||
-        (address - CLASS_BASE) % BLOCK_STRIDE != CLS_CFG)
+    if (pslverr || address < CLASS_BASE || address >= CLASS_BASE + BLOCK_STRIDE * NUM_CLASS)
       return;
     cls = (address - CLASS_BASE) / BLOCK_STRIDE;
+    if ((address - CLASS_BASE) % BLOCK_STRIDE == CLS_CONST_VALUE) tb.cfg.const_value[cls] = data;
+    if ((address - CLASS_BASE) % BLOCK_STRIDE != CLS_CFG) return;
     tb.cfg.cls_enable[cls] = data[0];
     tb.cfg.prio[cls]       = data[3:1];
     tb.cfg.lossless[cls]   = data[4];

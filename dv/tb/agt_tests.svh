@@ -158,7 +158,7 @@ class agt_test_random extends agt_test;
                          .rank(programs[rng.range(0, 3)]), .min_cells(rng.range(0, 64)),
                          .hdrm_cells(lossless ? 188 : 0), .alpha_shift(rng.range(0, 4)),
                          .ecn_cells(rng.range(20, 1500)), .xon_offset(rng.range(2, 16)),
-                         .const_value(rng.next()));
+                         .const_value(rng.next() & 'h7FFF_FFFF));
     end
     tiers = rng.range(1, env.cfg.tiers);
     for (int c = 0; c < num_classes; c++)
@@ -934,8 +934,10 @@ class agt_test_apb extends agt_test;
     env.regs.write(REG_MTU, 'hFFFF_0000 | 4000);
     env.regs.check_reg(REG_MTU, '1, 4000, "MTU with unused bits written");
     env.regs.set_mtu(MTU_RESET);
-    env.regs.write(CLASS_BASE + CLS_CONST_VALUE, 'hDEAD_BEEF);
-    env.regs.check_reg(CLASS_BASE + CLS_CONST_VALUE, '1, 'hDEAD_BEEF, "CONST_VALUE");
+    env.regs.const_value_write(0, 'h5EAD_BEEF);
+    env.regs.check_reg(CLASS_BASE + CLS_CONST_VALUE, '1, 'h5EAD_BEEF, "CONST_VALUE");
+    env.regs.const_value_write(0, 'hDEAD_BEEF);
+    env.regs.check_reg(CLASS_BASE + CLS_CONST_VALUE, '1, 'h5EAD_BEEF, "CONST_VALUE after a refused write");
     env.regs.write(CLASS_BASE + CLS_MAX_RATE, 'hFFFF_FFFF);
     env.regs.check_reg(CLASS_BASE + CLS_MAX_RATE, '1, 'hF_FFFF, "MAX_RATE");
     env.regs.write(CLASS_BASE + CLS_MAX_RATE, 0);

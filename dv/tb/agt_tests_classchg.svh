@@ -416,7 +416,8 @@ class agt_test_class_cfg_traffic extends agt_test;
       end while (env.cfg.class_cfg_refused(c, enable, prio, rank));
       env.regs.agt_class(.inst(1), .cls(c), .prio(prio), .lossless(0), .rank(agt_rank_e'(rank)),
                          .min_cells((c < TRAFFIC_CLASSES) ? reserve : 0), .hdrm_cells(0),
-                         .alpha_shift(rng.range(0, 15)), .const_value(rng.next()), .enable(enable));
+                         .alpha_shift(rng.range(0, 15)), .const_value(rng.next() & 'h7FFF_FFFF),
+                         .enable(enable));
       if (c < TRAFFIC_CLASSES) window.class_cells[c] = reserve;
       else window.active[c] = 0;
     end

@@ -592,12 +592,12 @@ class agt_test_over_promise extends agt_test;
     for (int c = 0; c < FIRST_LOSSLESS; c++)
       env.regs.agt_class(.inst(1), .cls(c), .prio(prio[c]), .rank(programs[env.rng.range(0, 3)]),
                          .min_cells(lossy_reserve), .alpha_shift(env.rng.range(0, 3)),
-                         .const_value(env.rng.next()), .update_shared(0));
+                         .const_value(env.rng.next() & 'h7FFF_FFFF), .update_shared(0));
     for (int c = FIRST_LOSSLESS; c < TRAFFIC_CLASSES; c++)
       env.regs.agt_class(.inst(1), .cls(c), .prio(prio[c]), .lossless(1), .rank(programs[env.rng.range(0, 3)]),
                          .min_cells(env.rng.range(8, 128)), .hdrm_cells(headroom),
                          .alpha_shift(env.rng.range(0, 2)), .xon_offset(env.rng.range(4, 16)),
-                         .const_value(env.rng.next()), .update_shared(0));
+                         .const_value(env.rng.next() & 'h7FFF_FFFF), .update_shared(0));
 
     // SHARED_CELLS as firmware that left the pools out of the sum
     shared = env.rng.range(env.cfg.cells / 2, env.cfg.cells);

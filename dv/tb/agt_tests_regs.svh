@@ -444,11 +444,12 @@ class agt_test_regs extends agt_test;
   // A write the specification refuses: a CLASS_CFG program above 4, a clash
   // of priorities or a new PRIO or RANK on a busy class, a pool or MTU write
   // that leaves a lossless class without a pool for an MTU packet, a
-  // FLOW_CFG tier at or above TIERS, an ECC_INJECT arming with fields out of
-  // range
+  // CONST_VALUE with bit 31 set, a FLOW_CFG tier at or above TIERS, an
+  // ECC_INJECT arming with fields out of range
   function bit refused(agt_reg_spec r, logic [31:0] data);
     if (lossless_unfit(r, data)) return 1;
     if (r.name == "CLASS_CFG") return class_refused(r.index, data[0], data[3:1], data[7:5]);
+    if (r.name == "CONST_VALUE") return env.cfg.const_value_refused(data);
     if (r.name == "FLOW_CFG") return data[8:4] >= env.cfg.tiers;
     if (r.name == "ECC_INJECT") return inject_refused(data, 0);
     return 0;
@@ -538,6 +539,8 @@ class agt_test_regs extends agt_test;
   // checkerboard 0xAAAAAAAA names program 5 and is refused.
   // MTU takes 0x3F00 in the all-ones word, and SHARED_CELLS keeps below
   // CELLS. regs_mtu_max and regs_shared_max write the field maximum of each.
+  // CONST_VALUE refuses all ones and 0xAAAAAAAA, so each is written again
+  // with bit 31 clear to set the other bits.
   task check_read_write();
     logic [31:0] patterns [3] = '{32'hFFFF_FFFF, 32'h5555_5555, 32'hAAAA_AAAA};
     foreach (map[i]) begin
@@ -550,6 +553,10 @@ class agt_test_regs extends agt_test;
         if (r.name == "ECC_INJECT" && k == 0) data[31] = 0;
         if (r.name == "MTU" && k == 0) data = 32'hFFFF_FF00;
         if (r.name == "SHARED_CELLS" && (data & 32'h3FFF) > env.cfg.cells) data &= ~32'h3FFF | 32'(env.cfg.cells - 1);
+        if (r.name == "CONST_VALUE" && data[31]) begin
+          write_rw(r, data, $sformatf("after a refused write of 0x%08h", data));
+          data[31] = 1'b0;
+        end
         write_rw(r, data, $sformatf("after writing 0x%08h", data));
       end
       write_rw(r, r.reset_word(), "after writing the reset value back");

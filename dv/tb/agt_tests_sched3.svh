@@ -311,7 +311,7 @@ class agt_test_sched3_const_turns extends agt_test_sched3;
 
     if (env.seed != 1) begin
       draw_group();
-      value = 32'(env.rng.next());
+      value = 32'(env.rng.next() & 'h7FFF_FFFF);
     end
     tb_info($sformatf("%s, CONST_VALUE 0x%08h", group_text(), value));
     tb_info(flows_text());
@@ -366,11 +366,11 @@ endclass
 // -----------------------------------------------------------------------------
 // sched3_const_write: equal keys reached by a CONST_VALUE write under load
 // -----------------------------------------------------------------------------
-// Class A (the first of the three) holds a CONST_VALUE that precedes the
-// value of the other two in serial order. All twelve lists are loaded with the
-// classes paused and kept four packets deep after the release, so only the
-// four lists of A may be served, in turns among themselves. CONST_VALUE of A
-// is then written with the value of the other two.
+// Class A (the first of the three) holds a CONST_VALUE below the value of
+// the other two. All twelve lists are loaded with the classes paused and kept
+// four packets deep after the release, so only the four lists of A may be
+// served, in turns among themselves. CONST_VALUE of A is then written with
+// the value of the other two.
 //
 // CONST_VALUE is read when a flow is ranked (Interface Specification,
 // Section 6.3), so after the write at most one old rank per flow of A, 12 in
@@ -380,9 +380,9 @@ endclass
 // first departure of B or C all twelve lists hold one key and take turns.
 //
 // Seed 1 runs classes 0 (A), 1 and 2 at PRIO 4, values 0x1000 and 0x2000 and
-// flows 100 to 135. Other seeds draw the classes, PRIO, the value of B and C,
-// the distance of A's value before it (1 to 2^31 - 1, so that the two may lie
-// on either side of the wrap) and the flows.
+// flows 100 to 135. Other seeds draw the classes, PRIO, the value of B and C
+// (1 to 2^31 - 1), the distance of A's value below it (1 to that value) and
+// the flows.
 class agt_test_sched3_const_write extends agt_test_sched3;
   localparam int BEFORE = 8000;
   localparam int AFTER  = 24000;
@@ -406,8 +406,8 @@ class agt_test_sched3_const_write extends agt_test_sched3;
 
     if (env.seed != 1) begin
       draw_group();
-      late_value  = 32'(env.rng.next());
-      early_value = late_value - 32'(env.rng.range(1, 32'h7FFF_FFFF));
+      late_value  = 32'(env.rng.range(1, 32'h7FFF_FFFF));
+      early_value = late_value - 32'(env.rng.range(1, int'(late_value)));
     end
     tb_info($sformatf("%s, CONST_VALUE 0x%08h for class %0d and 0x%08h for the others", group_text(), early_value,
                       classes[0], late_value));
@@ -432,7 +432,7 @@ class agt_test_sched3_const_write extends agt_test_sched3;
 
     // Class A takes the value of the others
     write_start = env.sys.cycle;
-    env.regs.write(CLASS_BASE + BLOCK_STRIDE * classes[0] + CLS_CONST_VALUE, late_value);
+    env.regs.const_value_write(classes[0], late_value);
     write_end = env.sys.cycle;
     keep_backlogged(flow_ids, MIN_LEN, MAX_LEN, DEPTH, AFTER);
     stop = env.sys.cycle;
@@ -500,8 +500,9 @@ endclass
 // to 7 at PRIO 4, flows 100 to 147 for C in tiers 0 to 2, flow 90 for B in
 // tier 0, flows from 200 up in class and tier order for D and the later
 // classes, and the burst in that order from class 3, D last. Other seeds draw the classes, PRIO, a base
-// added to every value (the values may wrap), the flows, the tiers of B and
-// C and the order within each class of the burst.
+// added to every value (0 to 2^31 - 17, so every value stays below 2^31),
+// the flows, the tiers of B and C and the order within each class of the
+// burst.
 class agt_test_sched3_wait_bound extends agt_test_sched2;
   localparam int C_LISTS       = 3;
   localparam int C_FLOWS       = 16;
@@ -569,7 +570,7 @@ class agt_test_sched3_wait_bound extends agt_test_sched2;
     shuffle(pool);
     foreach (classes[i]) classes[i] = pool[i];
     prio = env.rng.range(0, 7);
-    base = 32'(env.rng.next());
+    base = 32'(env.rng.range(0, 32'h7FFF_FFFF - 16));
     for (int t = 0; t < env.cfg.tiers; t++) tiers.push_back(t);
     shuffle(tiers);
     foreach (c_tiers[i]) c_tiers[i] = tiers[i];

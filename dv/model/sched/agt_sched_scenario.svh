@@ -1255,9 +1255,9 @@ endclass
 // Seed 1 runs tiers 0 to 3, flows 20 to 27, PRIO 3, 512-byte packets and
 // CONSTANT value 0x12345, and sends the two flows of a list together.
 // Other seeds draw the tiers, the flow ids, the PRIO, the packet length (512
-// to 1,518 bytes), the CONSTANT value and the gaps between the flows. They send
-// one flow at a time, so that each list holds its flows in arrival order
-// whatever sources the flows use.
+// to 1,518 bytes), the CONSTANT value (0 to 2^31 - 1) and the gaps between
+// the flows. They send one flow at a time, so that each list holds its flows
+// in arrival order whatever sources the flows use.
 class agt_sched_tie_test extends agt_sched_scenario;
   int rank;
   int lists       = 4;
@@ -1294,7 +1294,7 @@ class agt_sched_tie_test extends agt_sched_scenario;
       tier_ids.sort();
       draw_distinct(lists * per_list, 1, 1000, flow_ids);
       length      = rng.range(512, 1518);
-      const_value = int'(rng.next());
+      const_value = int'(rng.next() & 'h7FFF_FFFF);
       prio        = rng.range(0, 7);
     end
     $display("[sched] %-28s tiers%s, PRIO %0d, %0d bytes, CONSTANT value 0x%08h", name, ids_text(tier_ids), prio,
