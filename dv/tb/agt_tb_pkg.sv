@@ -84,5 +84,6 @@ package agt_tb_pkg;
   `include "agt_tests_sched2.svh"
   `include "agt_tests_sched3.svh"
   `include "agt_tests_prog.svh"
+  `include "agt_tests_backlog.svh"
 
 endpackage
