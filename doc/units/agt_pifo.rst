@@ -166,8 +166,7 @@ valid_r, count_r   empty            end of every phase B
 phase_r            phase A          every cycle
 slot inputs        0 (no pop, no    end of every phase B
                    eligible class)
-group results      none             end of every phase A and in every
-                                    reset cycle
+group results      0                end of every phase A
 selection          found bits 0     end of every phase A
 ================== ================ =============================================
 

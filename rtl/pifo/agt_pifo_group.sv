@@ -158,10 +158,16 @@ module agt_pifo_group
   logic [SIZE-1:0] pop_onehot_r;
   logic [SIZE-1:0] raise_ok_r;
 
-  // Loaded in reset as well, so that a reset in phase B leaves no power-up
-  // value in them for the first phase A
+  // Reset as well as loaded, because a reset cycle can fall in phase B and
+  // the first slot after it reads them before phase A loads them
   always_ff @(posedge i_clk) begin
-    if (i_load || !i_rst_n) begin
+    if (!i_rst_n) begin
+      o_le         <= '0;
+      o_pop_before <= '0;
+      stale_r      <= '0;
+      pop_onehot_r <= '0;
+      raise_ok_r   <= '0;
+    end else if (i_load) begin
       o_le         <= le;
       o_pop_before <= pop_before;
       stale_r      <= stale;
