@@ -85,5 +85,6 @@ package agt_tb_pkg;
   `include "agt_tests_sched3.svh"
   `include "agt_tests_prog.svh"
   `include "agt_tests_backlog.svh"
+  `include "agt_tests_holdrel.svh"
 
 endpackage
