@@ -374,6 +374,12 @@ reset                  default  three resets at random points of the traffic. Th
 reset_first_cycle      default  four resets of 1 to 6 cycles in mid-frame with a request on every
                                 port in every reset cycle, and no transfer in any of them, the
                                 first cycle included, then traffic and the end-of-test checks
+reset_one_cycle        default  power-up with random state and ``i_rst_n`` low at the first rising
+                                edge only, with the RTL assertions on, then traffic and the
+                                end-of-test checks. A second one-cycle reset comes at a random
+                                point of further traffic, followed by traffic and the checks
+                                again. No assertion may fire and no transfer may complete in a
+                                reset cycle
 regs                   default  every register of the map addressed through ``sw/agt_regs.h``
                                 (offsets, shifts and masks compared with the map first): reset
                                 values and unused bits, refused writes to read-only registers
@@ -508,6 +514,24 @@ hold_tiny_pools_mtu    default  the same pools at an MTU of 9,216 bytes. Writes 
                                 the first round class 2 is paused at the MAC, BUSY reads 1, and
                                 a CLASS_CFG write with a new PRIO is refused, then accepted once
                                 BUSY reads 0. Every packet sent, none dropped
+hold_disabled_lossless default  class 0 enabled lossless with a reserve of 36 cells beside lossy
+                                class 1, then class 0 disabled with LOSSLESS left set and its
+                                reserve and SHARED_CELLS written 0 and 20, every write accepted.
+                                Source 0 sends a 9,216-byte packet of class 0 and four 100-byte
+                                packets of class 1. The class 0 packet is dropped with error 3 and
+                                counted in ERR_COUNT[3] and the source's ERR_DROPS, and the class
+                                1 packets are sent within 400 cycles. Their 152 source beats at
+                                one per cycle, the 48-cycle latency target and four frames at
+                                line rate come to about 220 cycles
+xon_empty_pool         default  lossless class 0 paused, one-cell packets from source 0 until its
+                                XOFF rises, which must be on the packet the pool rules give, and
+                                one more. The pause is then lifted, every packet is sent, XOFF
+                                must fall within 150 cycles of the last MAC beat of the class, and
+                                eight more packets of class 0 must leave within 2,000 cycles. Three
+                                settings run from reset: a reserve of 40 cells with SHARED_CELLS 0
+                                and XON_OFFSET 1, SHARED_CELLS 136 and ALPHA_SHIFT 3 with
+                                XON_OFFSET 60, and the same pool with XON_OFFSET 17, which equals
+                                the threshold of the empty shared pool. The headroom is 100 cells
 class_cfg_traffic      default  CLASS_CFG of every class written at random cycles under traffic on
                                 five classes with tag and time-based programs, with new PRIO,
                                 RANK and ALPHA_SHIFT, clashes of priority, programs above 4,
