@@ -532,11 +532,11 @@ package agt_model_pkg;
     // the cells of the packets merged in the three cycles before it that may
     // be charged to class c (pending_own) or only to the shared pool
     // (pending_other). The beat waits unless one pool has room for its own
-    // cells. A lossy beat, or one whose length fails the descriptor check,
-    // is never held.
+    // cells. A lossy beat, a beat of a disabled class, or one whose length
+    // fails the descriptor check, is never held.
     function bit held(int c, int len, int pending_own = 0, int pending_other = 0);
       int n = cells_of(len);
-      if (!cfg.lossless[c] || len == 0 || len > cfg.mtu) return 0;
+      if (!cfg.lossless[c] || !cfg.cls_enable[c] || len == 0 || len > cfg.mtu) return 0;
       return cfg.min_cells[c] - reserve_occ[c] - pending_own < n &&
              cfg.hdrm_cells[c] - hdrm_used[c] - pending_own < n &&
              cfg.shared_cells - shared_used - pending_own - pending_other < n;
@@ -547,7 +547,7 @@ package agt_model_pkg;
     // is lowered below its length
     function bit never_fits(int c, int len);
       int n = cells_of(len);
-      if (!cfg.lossless[c] || len == 0 || len > cfg.mtu) return 0;
+      if (!cfg.lossless[c] || !cfg.cls_enable[c] || len == 0 || len > cfg.mtu) return 0;
       return n > cfg.min_cells[c] && n > cfg.hdrm_cells[c] && n > cfg.shared_cells;
     endfunction
 
@@ -620,7 +620,7 @@ package agt_model_pkg;
       for (int c = 0; c < NUM_CLASS; c++)
         for (int s = 0; s < NUM_SRC; s++)
           if (xoff[s][c] && hdrm_src[s][c] == 0 &&
-              shared_occ[c] + cfg.xon_offset[c] < threshold(c))
+              (shared_occ[c] == 0 || shared_occ[c] + cfg.xon_offset[c] <= threshold(c)))
             xoff[s][c] = 0;
     endfunction
   endclass
