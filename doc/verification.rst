@@ -218,7 +218,7 @@ admission, pools, XOFF             exact    in ``admission`` and the first part 
                                             the class is paused and packets arrive one at a time
 XOFF only on lossless classes      exact    every cycle after initialization
 pause bound                        rule     after a pause rises, the frames of the class that start later,
-                                            less the two largest, are at most the lead of 16 beats
+                                            less the two largest, are at most the lead of 20 beats
 DISCARD flush, paused class        exact    no packet queued before the flush is sent
 DISCARD flush, running class       rule     any queued packet may be sent or discarded, in order
 DISCARD flush, MAC held            exact    the frame on the MAC port is sent whole, the packets sent are
@@ -443,7 +443,7 @@ pause_budget           default  the MAC held 2 to 8 beats before the end of a he
                                 lead, then the class paused and the MAC released. The packets
                                 sent after the pause, less the two largest, fit in the lead, and
                                 the rest is sent after it
-flush_in_fetch         default  DISCARD, DRAIN and DISCARD of a flow whose head packet of 1,024
+flush_in_fetch         default  DISCARD, DRAIN and DISCARD of a flow whose head packet of 1,280
                                 bytes or more was chosen behind a long packet of a higher class
                                 held on the MAC 2 to 8 beats before its end, with five more
                                 packets of the flow queued. The chosen head packet is sent,
@@ -726,8 +726,8 @@ tag wraparound         sched_wrap        Four flows on tier weights 0x7FFF and 0
 pause of the class at  sched_pause       Class 1 (PRIO 6) holds 480 packets of 1,024 bytes and
 the PIFO head                            class 0 (PRIO 2) is offered the line rate. Class 1 is
                                          paused for 8,000 cycles. Its beats started during the
-                                         pause must be at most the lead of 16 beats plus two of
-                                         its largest packets (48 beats), class 0 must fill the
+                                         pause must be at most the lead of 20 beats plus two of
+                                         its largest packets (52 beats), class 0 must fill the
                                          line during the pause, class 1 must resume within 1,200
                                          cycles of the release and no class 0 packet may start
                                          while class 1 is backlogged after it.
@@ -755,8 +755,8 @@ In ``flush_on_mac`` and ``flush_in_fetch`` the MAC holds ``i_mac_tready`` low
 for 600 cycles before the flush and 1,000 cycles after it, so the chosen work
 is fixed when the flush arrives and no decision can follow it. In
 ``flush_in_fetch`` the held packet has 2 to 8 beats left, which is below the
-lead of Section 4 of the Interface Specification (16 beats). One more
-decision is therefore made, and because the head packet has 16 beats or more
+lead of Section 4 of the Interface Specification (20 beats). One more
+decision is therefore made, and because the head packet has 20 beats or more
 it spends the lead. The test expects that decision to be the flow's head
 packet and to see it sent.
 
@@ -768,7 +768,7 @@ that the phases before it left (``ideal_order()`` with its carry argument).
 Under ARRIVAL, PACING and CONSTANT the start tag is ``V`` itself, so the order
 after a change back to a tag program does not depend on how many packets left
 in between. The ideal order is exact here because every list of class 3 holds
-two flows with equal records, its packets have 16 beats or more and classes 1
+two flows with equal records, its packets have 20 beats or more and classes 1
 and 5 keep the wire busy, so a continuation is listed again before the next
 decision. ARRIVAL and PACING phases are left to the rule check, because the
 block ranks by the merge cycle, which the ports show only to within 48 cycles.
@@ -834,7 +834,7 @@ sched3_wait_bound    class ``k`` with CONST_VALUE 7, 8, 10, 12, 13, 14, 15 and 1
                      class 7 and class 2 (D) last, each in tier order
 sched3_prog_round    FINISH_TAG, ARRIVAL, CONSTANT and PACING in that order, flows 40 to 47 in
                      pairs in tiers 0 to 3 (inverse weights 64, 128, 256 and 64), lengths of
-                     1,024, 1,536, 2,048 and 1,280 bytes by list, 2 + (3 x phase + 2 x list)
+                     1,344, 1,536, 2,048 and 1,280 bytes by list, 2 + (3 x phase + 2 x list)
                      mod 5 packets a flow
 sched3_prog_finish   the flows, tiers, lengths and counts of sched3_prog_round, inverse weights
                      16, 64, 256 and 64
@@ -866,7 +866,7 @@ case_3               the eight flows, with R1, R2, W1 and W2 on four  X's second
 flush_in_fetch       the two flows, their tiers and sources, the      the flow's head packet chosen and waiting
                      beats left on the held MAC (2 to 8), the held    in the egress fetch with the lead spent
                      packet (2,048 to 9,216 bytes), the head packet   when the flush comes
-                     (1,024 to 9,216) and the five behind it (64 to
+                     (1,280 to 9,216) and the five behind it (64 to
                      9,216)
 pause_budget         the flow, its tier, the order of the three       the chosen work at the lead when the
                      rounds, per round the source, the head packet    pause rises, with one-beat, jumbo and

@@ -123,7 +123,7 @@ before the decision keeps its exact place among the continuations of its
 list.
 
 A decision is also no earlier than the first cycle at which the packets of
-the record chosen before it leave fewer than 16 beats to be sent, the packet
+the record chosen before it leave fewer than 20 beats to be sent, the packet
 just before it counted as one beat (Interface Specification, Section 4). A
 packet whose first beat is later than a cycle has all its beats to send
 then, and one whose last beat is later has at least one. Packets outside the
@@ -492,7 +492,7 @@ Scenario                                  Checks
                                           ideal order, and must restart at V with at most three packets going
                                           ahead of it.
 ``agt_sched_pause_test``                  Class 1 (PRIO 6) preloaded, class 0 (PRIO 2) at line rate, class 1
-                                          paused for 8,000 cycles. Class 1 starts at most 16 beats plus two
+                                          paused for 8,000 cycles. Class 1 starts at most 20 beats plus two
                                           of its packets after the pause, class 0 fills the line during it, class 1
                                           resumes within 1,200 cycles (the decided class 0 work takes about
                                           600) and then holds the line.

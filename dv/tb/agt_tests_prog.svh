@@ -8,7 +8,7 @@
 // Class 3 (PRIO 4) changes program. Class 5 (PRIO 6, START_TAG, at most
 // 25 Gb/s) and class 1 (PRIO 1, FINISH_TAG) are kept backlogged with 64 to
 // 1,518 bytes from flows off source 3, so the wire never runs dry. Class 3
-// sends 16 beats or more a packet, so each of its decisions fills the lead
+// sends 20 beats or more a packet, so each of its decisions fills the lead
 // and the next comes a packet time later, when a continuation is listed
 // again. A class 3 backlog loaded behind a pause then leaves in the ideal
 // tiered order of its program.
@@ -434,7 +434,7 @@ class agt_test_sched3_prog_phases extends agt_test_prog;
   int    flows [$];
   int    tiers [$] = '{0, 1, 2, 3};
   int    invs [$];
-  int    lengths [$] = '{1024, 1536, 2048, 1280};
+  int    lengths [$] = '{1344, 1536, 2048, 1280};
 
   function new(agt_env env, string test_name);
     super.new(env);
@@ -523,7 +523,7 @@ class agt_test_sched3_prog_phases extends agt_test_prog;
       // Backlog behind the pause
       for (int l = 0; l < LISTS; l++) begin
         int count  = count_of(phase, l);
-        int length = (env.seed == 1) ? lengths[l] : env.rng.range(1024, 2048);
+        int length = (env.seed == 1) ? lengths[l] : env.rng.range(1280, 2048);
         counts.push_back(count);
         counts.push_back(count);
         phase_lengths.push_back(length);

@@ -192,7 +192,7 @@ endclass
 // -----------------------------------------------------------------------------
 // A long packet of a higher class is held on the MAC 2 to 8 beats before its
 // end. Those beats leave the lead open for one more decision, which goes to
-// the flow's head packet of 16 beats or more, and the lead is then spent, so
+// the flow's head packet of 20 beats or more, and the lead is then spent, so
 // the head waits in the egress fetch with the rest of its flow queued behind
 // it when the flush comes. Seed 1 runs flow 400 in tier 2 on source 0 behind
 // flow 401 in tier 0 on source 2, a 9,216-byte packet held 4 beats before its
@@ -217,7 +217,7 @@ class agt_test_flush_in_fetch extends agt_test_ras;
 
     ahead = env.send(seeded(2, 0, NUM_SRC - 1), ahead_flow, 1, ahead_len, 0);
     hold_on_mac(ahead, beats_of(ahead_len) - left);
-    queued.push_back(env.send(source, flow, 0, seeded(JUMBO, 1024, JUMBO), 0));
+    queued.push_back(env.send(source, flow, 0, seeded(JUMBO, 1280, JUMBO), 0));
     for (int i = 1; i < 6; i++) queued.push_back(env.send(source, flow, 0, seeded(JUMBO - 64 * i, 64, JUMBO), 0));
     foreach (queued[i]) wait_accepted(queued[i]);
     env.wait_cycles(600);
