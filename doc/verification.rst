@@ -895,17 +895,16 @@ sched3_const_turns   the three classes, PRIO, CONST_VALUE, the 36     twelve lis
                      flows (4 to FLOWS - 1) and the order in which    by 12 one-beat packets sent back to back,
                      the lists are made non-empty                     paused and running
 sched3_const_write   the three classes, PRIO, the value of the        class A ahead of the others on value,
-                     others, the distance of A's value before it (1   then all twelve lists on one key
-                     to 2^31 - 1, so the two may lie across the
-                     wrap), the 36 flows
+                     others (1 to 2^31 - 1), A's value below it, the  then all twelve lists on one key
+                     36 flows
 sched3_wait_bound    the class of each value, PRIO, a base added to   a queue beyond the four ahead of B while
-                     every value (so the values may lie across the    C is chosen in every slot
-                     wrap), the flows (4 to FLOWS - 1), the tiers of
-                     B and C, the order within each class of the
-                     burst
+                     every value (0 to 2^31 - 17, so every value      C is chosen in every slot
+                     stays below 2^31), the flows (4 to FLOWS - 1),
+                     the tiers of B and C, the order within each
+                     class of the burst
 sched3_prog_round    the order of the other programs, the flows, the  every change made after a backlog behind
                      tier of each list, inverse weights (16 to 256),  a pause, a fourth list with no record
-                     per phase the length of each list (1,024 to      from the second phase
+                     per phase the length of each list (1,280 to      from the second phase
                      2,048 bytes) and its count (2 to 6)
 sched3_prog_finish   as sched3_prog_round                             as sched3_prog_round
 sched3_prog_stalled  the six flows, the three tiers, the X length     X packets leaving at the shaped rate
