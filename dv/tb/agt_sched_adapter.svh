@@ -170,6 +170,7 @@ class agt_tb_sched_env extends agt_sched_pkg::agt_sched_env;
 endclass
 
 `include "agt_sched_cases.svh"
+`include "agt_sched_bursty.svh"
 
 // -----------------------------------------------------------------------------
 // Scenario selection
@@ -180,6 +181,7 @@ task automatic run_sched_test(string name, agt_env env, output bit found);
   string                             shapes[6] = '{"uniform", "triangle", "increasing",
                                                    "decreasing", "unimodal", "bimodal"};
   string                             suffixes[4] = '{"", "_onoff", "_64", "_onoff_64"};
+  string                             bursty[2]   = '{"_bursty", "_bursty_64"};
   agt_tb_sched_env                   handle;
   agt_sched_pkg::agt_sched_scenario  scenario;
 
@@ -217,6 +219,20 @@ task automatic run_sched_test(string name, agt_env env, output bit found);
             found    = 1'b1;
           end
         end
+        foreach (bursty[x]) begin
+          if (name == {"sched_fairness_", shapes[s], bursty[x]}) begin
+            agt_sched_bursty_test t;
+            t = new(name, handle, agt_sched_pkg::agt_sched_dist_e'(s), 0, (x == 0) ? 1024 : 64, env.seed);
+            scenario = t;
+            found    = 1'b1;
+          end
+        end
+      end
+      if (name == "sched_fairness_narrow_bursty") begin
+        agt_sched_bursty_test t;
+        t = new(name, handle, agt_sched_pkg::DIST_UNIFORM, 1, 1024, env.seed);
+        scenario = t;
+        found    = 1'b1;
       end
     end
   endcase
