@@ -1265,3 +1265,11 @@ lower-priority traffic under the PACING program   640 ns of their eligible time
 Fairness, flows on tier weights                   99.9% of packets leave within
                                                   1.47 us of exact WFQ
 ================================================= ==================================
+
+The fairness target is met by flows that stay backlogged and by flows that
+go on and off for thousands of cycles. It is missed by flows that empty and
+come back every few packets, where 33.7% to 62.5% of 1,024-byte packets and
+99.10% to 100% of 64-byte packets leave within 1.47 us of exact WFQ
+(``make top``, tests ``sched_fairness_<shape>_bursty``,
+``sched_fairness_narrow_bursty`` and ``sched_fairness_<shape>_bursty_64``,
+Agouti-TM Scheduling Verification, Section "Fairness").

@@ -723,6 +723,16 @@ tag wraparound         sched_wrap        Four flows on tier weights 0x7FFF and 0
                                          order up to the fifth flow's return, at most three packets
                                          may start ahead of it once it has arrived, and the tier
                                          rules must hold.
+flows that empty and   sched_fairness\_  128 flows of one lossy FINISH_TAG class on 32 p-median
+come back              <shape>_bursty,   tiers send bursts of 1 to 24 packets of 1,024 bytes, at
+                       sched_fairness\_  most three queued, and go idle for up to 30,000 cycles
+                       narrow_bursty,    after half the bursts, until 1,300 packets have left. The
+                       sched_fairness\_  ``_64`` tests send 64-byte packets, idle for up to 3,000
+                       <shape>_bursty_64 cycles, until 6,000 have left. At least 99.9% of packets
+                                         must start within 588 cycles of their start in exact WFQ,
+                                         and the tier rules must hold. Ten of the thirteen tests
+                                         miss the target (Agouti-TM Scheduling Verification,
+                                         Section "Fairness") and are known failures.
 pause of the class at  sched_pause       Class 1 (PRIO 6) holds 480 packets of 1,024 bytes and
 the PIFO head                            class 0 (PRIO 2) is offered the line rate. Class 1 is
                                          paused for 8,000 cycles. Its beats started during the

@@ -629,6 +629,14 @@ The ranges of ``case_2`` and ``case_3`` above are drawn on every seed but 1.
 Seed 1 runs their hand-written stimulus, which the Top-Level Verification
 Plan lists (Section "Seeds of the directed tests").
 
+The bursty fairness tests (``sched_fairness_<shape>_bursty``,
+``sched_fairness_narrow_bursty`` and ``sched_fairness_<shape>_bursty_64``)
+run from ``dv/tb/agt_sched_bursty.svh`` on the fairness scenario of the
+model, because they follow each packet's fate in the testbench and a packet
+dropped at ingress leaves the flow's three places free. Their traffic and
+figures are given in Section "Fairness". The fairness figure must reach
+99.9%, and the tier rules must hold.
+
 Self-test
 =========
 
@@ -908,11 +916,17 @@ order instead.
 Fairness
 --------
 
-The fairness figures of the block and of the two timed runs of the tiered
-model on the block's arrivals are listed below, each against exact WFQ with
-equal finish tags served by list and then by arrival. They are from seed 1
-in the ``.ci/run`` of 3a63e4e (``make top``), and are the same as in that of
-ca965b8.
+The fairness target holds for flows that stay backlogged and for flows
+that go on and off for thousands of cycles, and it is missed on flows that
+empty and come back every few packets. The figures below are each against
+exact WFQ with equal finish tags served by list and then by arrival.
+
+In the backlogged and on-and-off sets every flow is loaded four packets
+deep while its class is held and topped up every 64 cycles, so a flow is
+seldom emptied while its class is busy. The block's figures and those of the
+two timed runs of the tiered model on the block's arrivals are listed below,
+taken at the last beat. They are from seed 1 in the ``.ci/run`` of 3a63e4e
+(``make top``).
 
 =============================== ========= ============== =============
 Test                            Block     Model, no lead Model, budget
@@ -946,66 +960,79 @@ departure 7 of 15,876, and the worst packet leaves 7.5 cycles early and
 packets leaves 547.7 cycles early and 468.2 late. Its order still first
 leaves the budget run's at departure 2443, where the budget run sends packet
 2813 of flow 218 (list 30) and the block a packet of list 16. The cause of
-that difference was not traced.
+that difference was not traced. With the waiting rule of the rule check,
+every decision of ``sched_fairness_uniform`` and 2,333 of the 15,451 of
+``sched_fairness_bimodal_onoff_64`` are judged on the waiting rule, and no
+list was passed over beyond its case (Section "Waiting lists"). The other
+twelve of these tests were not run with that check.
 
-On a49dee9 ``sched_fairness_bimodal_onoff_64`` missed the target. The block
-scored 99.761% there (``make top``, seed 1), and 99.7605% in the ``.ci/run``
-of 004fc08, where the test was a known failure. On a49dee9 37 of 15,451
-packets missed, all early, and the worst was 751 cycles early (packet 12960
-of flow 23, list 3). Every miss was a packet of the four lists of lowest
-weight, 0 (1/752), 1 (1/484), 3 (1/349) and 5 (1/293), that had been queued
-for 2,174 to 11,756 cycles. Each had the same rank value in the block and in
-the budget run, and the block sent it 162 to 264 cycles sooner than the run,
-because its ``V`` ran ahead of the run's. The lead was 2,474 on average from
-cycle 31,000 on and up to 4,736, with ``V`` moving about 17.8 a cycle. A
-flow back from idle started at ``V``, so its tags were later in the block,
-and the queued flows of low weight went ahead of it.
+In the bursty sets 128 flows of one lossy FINISH_TAG class take 32 tiers
+chosen by the p-median program, with INV_WEIGHT the rounded value of 64 x
+(largest tier rate) / (tier rate). Each flow sends bursts of 1 to 24
+packets, keeps at most three of them queued and not yet sent, and is topped
+up every 100 cycles. Once the last packet of a burst is queued the flow
+stays idle, with probability one half, for up to 30,000 cycles. New packets
+stop once 1,300 packets have left, and every packet that left counts. The
+``_64`` tests use 64-byte packets, 6,000 packets, top-ups every 20 cycles
+and idle times up to 3,000 cycles, and ``sched_fairness_narrow_bursty``
+draws every rate from 1 to 2, so that every weight is within 2:1. Departure
+is the first MAC beat, against the start of the packet in exact WFQ. The
+tiered discipline is run on the same arrivals without a pipeline, deciding
+in the cycle the wire is free, and with the 16-beat lead. Only the block's
+figure is checked.
 
-The cause was the delay before a flow was ranked, because the start tag then
-took ``V`` of the ranking cycle. The block ranked a flow that a packet
-activated 23 to 103 cycles after the packet's last beat at its source port
-(median 41, over 1,058 activations), and a continuing flow 17 to 19 cycles
-after its decision (3 to the dequeue and 14 to 16 from it). The budget run
-ranked both in the same cycle. The first case was packet 2588 of flow 218
-(list 30, 1/68), back from idle with its last beat in cycle 28,317. The
-budget run ranked it in that cycle at ``V`` 52,224. The block ranked it in
-cycle 28,348, after ``V`` moved to 53,248 in cycle 28,330, so the flow's next
-tags were all 1,024 later. The order first differed at departure 2443 of
-15,451. The budget run sent the flow's packet 2813 at finish tag 82,688
-ahead of list 16 at 82,944, and the block held it at 83,712 behind list 16.
-The interface specification bounds neither delay. On the same record the
-budget run with every activation 23 cycles late scored 99.761% (worst 716
-early), and with 41 cycles 99.541%. With each activation in the cycle in
-which the block ranked it and 17-cycle continuations it scored 99.664%,
-while 17-cycle continuations alone left it at 100%. The entry rule of the
-interface specification (Section 6.3) played no part. The overflow queue of
-``agt_tiers`` was empty at every decision, no more than three lists waited,
-and each of the 10 decisions that passed over a waiting list with an earlier
-key came 2 or 3 cycles after that list's append, before its first compare.
-The block kept the specification of that revision, and the budget run
-assumed ranking with no delay, which that specification did not promise.
-These figures come from analyses run by hand on a49dee9, and no make target
-reproduces them. The trace of seed 1 was printed by a copy of the testbench
-with printing added, and the delayed budget runs replayed the block's record
-through the model with its activation and continuation latency settings
-changed.
+The bursty figures are listed below, each from one run of ``make
+top-<test>-seed<N> JOBS=2`` on the RTL of aedc511, seed 1 for the 1,024-byte tests and
+seed 2 for the 64-byte tests. Worst early and late are the block's, in
+cycles against exact WFQ, and the time is the CPU time of the run.
 
-The start tag now takes ``V`` of the head packet's time cycle (Interface
-Specification, Section "Virtual time"), from a history of the last 128
-cycles of ``V`` in agt_rank (Agouti-TM Design Review, row R30). A delay of
-less than 128 cycles before a returning flow is ranked therefore no longer
-moves its start tag, and the test now meets its target, with 100% of
-15,451 packets within 588 cycles on ca965b8 and 3a63e4e (``make top``,
-seed 1). It is no longer listed in ``dv/tb/known_fail.list``.
+=================================== ======= ============= ========== ====== ====== =====
+Test                                Block   Discipline,   Discipline Worst  Worst  CPU
+                                            no pipeline   with lead  early  late   time
+=================================== ======= ============= ========== ====== ====== =====
+sched_fairness_uniform_bursty       56.52%  55.68%        58.02%     2,134  4,280  18 s
+sched_fairness_triangle_bursty      43.77%  47.60%        40.05%     2,134  4,114  18 s
+sched_fairness_increasing_bursty    35.78%  47.23%        43.61%     2,334  2,777  17 s
+sched_fairness_decreasing_bursty    62.51%  61.06%        57.63%     4,238  2,476  16 s
+sched_fairness_unimodal_bursty      45.03%  40.60%        41.80%     1,834  3,445  16 s
+sched_fairness_bimodal_bursty       49.12%  51.18%        53.53%     2,168  3,879  16 s
+sched_fairness_narrow_bursty        33.72%  32.99%        37.70%     2,267  3,045  14 s
+sched_fairness_uniform_bursty_64    99.34%  100%          100%       1,406  325    10 s
+sched_fairness_triangle_bursty_64   99.98%  100%          100%       595    379    9 s
+sched_fairness_increasing_bursty_64 100%    100%          100%       388    365    9 s
+sched_fairness_decreasing_bursty_64 99.10%  100%          99.91%     5,476  475    9 s
+sched_fairness_unimodal_bursty_64   99.98%  100%          100%       783    357    9 s
+sched_fairness_bimodal_bursty_64    99.81%  100%          100%       694    446    10 s
+=================================== ======= ============= ========== ====== ====== =====
 
-With the check of e39b99c, every decision of ``sched_fairness_uniform`` and
-2,333 of the 15,451 of ``sched_fairness_bimodal_onoff_64`` are judged on the
-waiting rule, and no list was passed over beyond its case (Section "Waiting
-lists"). The check before it allowed a pass-over wherever more than four
-lists may wait, which was 96% to 99.9% of the decisions of the fairness runs
-(2,145 of 2,219 in ``sched_fairness_unimodal`` and 15,432 of 15,451 in
-``sched_fairness_bimodal_onoff_64`` on 3a63e4e). The other twelve fairness
-runs were not run with the new check.
+Ten of the thirteen tests miss the target and are listed in
+``dv/tb/known_fail.list``. The rule check raised no error in any of them.
+At 1,024 bytes the discipline without a pipeline scores about as low as the
+block, so the miss comes from the discipline and not from the pipeline. A
+flow that comes back starts at ``V``, the start tag of the packet last
+sent, which can lie far from the GPS virtual time, and one FIFO per tier
+keeps it behind a tier-mate with a later tag.
+
+At 64 bytes the discipline without a pipeline scores 100% and the block
+differs from it by up to 1,432 cycles (uniform), 665 (triangle), 541
+(increasing), 5,157 (decreasing), 1,039 (unimodal) and 646 (bimodal). Lists
+become non-empty there faster than one per slot, so lists wait outside the
+PIFO in all but a few decisions, and a decision may pass over a waiting list
+with an earlier key within ``B`` slots (Interface Specification, Section
+"Eligibility and order of choice"). In ``sched_fairness_decreasing_bursty_64``
+the largest differences fall in the first 400 cycles of traffic, while the
+128 flows activate at once, where the block sends packets of list 1 (1/1736)
+within about 100 cycles of their arrival and 2,000 to 5,000 cycles ahead of
+the discipline. In ``sched_fairness_bimodal_bursty_64`` flows 22 and 85 of
+list 1 are backlogged for the whole run and sit in their list in the order
+22, 85, although every tag of flow 22 is 3,008 later than the matching tag
+of flow 85. They leave back to back in each round, in the block and in the
+discipline alike, because the list is served in FIFO order of its flows and
+the key of the list is the tag of its head flow (Interface Specification,
+Section "Lists and ranks"). The block sends each pair about 600 cycles
+(flow 22) and 170 cycles (flow 85) ahead of the discipline. The rule check
+judged every decision of these runs on rank and found no violation, but
+the cause of the shift was not traced further.
 
 Pacing and corner cases
 -----------------------
