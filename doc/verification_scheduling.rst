@@ -978,7 +978,8 @@ and idle times up to 3,000 cycles, and ``sched_fairness_narrow_bursty``
 draws every rate from 1 to 2, so that every weight is within 2:1. Departure
 is the first MAC beat, against the start of the packet in exact WFQ. The
 tiered discipline is run on the same arrivals without a pipeline, deciding
-in the cycle the wire is free, and with the 16-beat lead. Only the block's
+in the cycle the wire is free, and with the lead of the model (16 beats on
+aedc511). Only the block's
 figure is checked.
 
 The bursty figures are listed below, each from one run of ``make
