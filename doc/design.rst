@@ -105,7 +105,8 @@ Initialization
 --------------
 
 Each unit with a memory that needs a known state runs its own sweep after
-reset and raises ``o_init_done``. ``agt_csr`` ANDs the six sweep flags into
+reset and raises ``o_init_done``. ``agt_csr`` ANDs the six sweep flags of
+the other units and that of its own per-flow byte counters into
 ``init_done``. Until it is set, ``agt_ingress`` holds ``o_src_tready`` low,
 ``agt_admit`` drives ``o_src_xoff`` to all ones, and flow table accesses on
 APB wait with PREADY low.

@@ -335,7 +335,8 @@ Output
 
 A packet is sent on the MAC port with its data, length and class as received,
 and with the CE mark decided at admission. Back-to-back packets leave with no
-idle cycle between them while the MAC is ready and work is queued.
+idle cycle between them while the MAC is ready and work is queued, apart from
+the waits before a last beat of Section 4.
 
 Scheduling
 ==========
