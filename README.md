@@ -1,9 +1,12 @@
 # Agouti-TM
 
-Agouti-TM is not yet signed off for release 1.0. One sign-off check is not
-met: agt_tiers, 1 of the 22 layout targets (`make pnr`), has not been laid
-out on its final RTL. A list waiting to enter the PIFO can still be passed
-over without limit by periodic bursts of earlier keys (Known issues).
+Agouti-TM is not yet signed off for release 1.0. Six layout targets
+(agt_admit, agt_csr_regs, agt_pifo, agt_egress, agt_rank and
+agt_cellbuf_audit) changed RTL after their passing `make pnr` runs, and agt_tiers has not been laid out on its
+final RTL (Layout). The fairness target is missed by flows that empty and
+come back every few packets, and a list waiting to enter the PIFO can still
+be passed over without limit by periodic bursts of earlier keys (Known
+issues).
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
@@ -95,7 +98,10 @@ that reach each cover point.
 - Whole-packet admission with class reserves, a shared pool under dynamic
   thresholds, drops and CE marks, lossless classes with a headroom pool charged per source,
   XOFF/XON and a source hold sized to each staged packet's own cells, and one
-  release port for every way a packet leaves.
+  release port for every way a packet leaves. The hold leaves first beats of
+  lossy and disabled classes alone, and XOFF is released once the class's
+  shared occupancy is zero or within XON_OFFSET of its threshold
+  (Section 5.3).
 - 8,192-cell buffer in four single-port banks with write skid FIFOs, a free
   list with 16-cell prefetch, SECDED cell links, a packet-free walker and a
   cell ownership audit that never stalls the packet path.
@@ -104,7 +110,7 @@ that reach each cover point.
   flushes that use only spare slots.
 - Per-class virtual time `V` that moves when a packet's first beat is
   accepted on the MAC port. Start tags wait in decision order in two queues
-  of 16, and a decision that never reaches the wire does not move `V`. A
+  of 20, and a decision that never reaches the wire does not move `V`. A
   flow starts from `V` of its head packet's arrival or due cycle, kept for
   the last 128 cycles, so the delay before ranking does not shift its tags
   (Interface Specification, Section 6.2).
@@ -119,14 +125,15 @@ that reach each cover point.
   value of a write for two cycles.
 - Per-flow pacing on a 4,096-slot wheel with a parking list, class minimum
   and maximum shapers and a port shaper.
-- Egress with next-packet prefetch, a lead of 16 beats (Section 4), MAC pause
+- Egress with next-packet prefetch, a lead of 20 beats (Section 4), MAC pause
   handled by the scheduler, a packet start pulse for `V`, and the abort bit
   on an uncorrectable link.
 - APB4 registers, class and tier tables, a flow table with three copies,
   class, source, error and per-flow byte counters, interrupt, and the C
   header `sw/agt_regs.h`. A CLASS_CFG write that changes PRIO or RANK of a
-  busy class is refused with PSLVERR, and so is any write that leaves a
-  lossless class without a pool of one MTU packet (Sections 5.3 and 6.3).
+  busy class is refused with PSLVERR, and so is a CONST_VALUE of 2^31 or
+  more and any write that leaves a lossless class without a pool of one MTU
+  packet (Sections 5.3 and 6.3).
 - One synchronous reset, with every source TREADY, MAC TVALID, APB PREADY
   and the interrupt low in every cycle of it, the first included.
 - SECDED on seven memories, a one-shot injection of one or two bit flips,
@@ -136,8 +143,9 @@ that reach each cover point.
 - RAM wrappers for every array over 4,096 bits, with read latency 1 or 2.
   The 1R1W register-file macros are read on the rising edge and written on
   the falling edge from registers, each through its own write clock inverter
-  (`agt_clk_inv`). Every wrapper has `i_rst_n` and resets its control state
-  (Agouti-TM Microarchitecture, Section 2.3). The simulation builds use the
+  (`agt_clk_inv`). Every wrapper has `i_rst_n`, resets its control state and
+  stores no write offered while `i_rst_n` is low (Agouti-TM
+  Microarchitecture, Section 2.3). The simulation builds use the
   behavioural array of each wrapper, so the macro tiling runs in
   `make unit-ram` and in the netlists only.
 
@@ -211,7 +219,20 @@ peak of 2.6 GB. Its worst path as mapped runs from the pop index to the node
 memory read address, and with the high-fanout nets buffered from a waiting
 set entry to the push register. At the `make pnr` size the same RTL gives
 50,651 cells, 10 macros and +458.5 ps
-(`make synth UNIT=agt_tiers SYN_PARAMS="FLOWS=1024 TIERS=4"`). No other
+(`make synth UNIT=agt_tiers SYN_PARAMS="FLOWS=1024 TIERS=4"`).
+
+Five units changed RTL after the commit of their rows, and none of these
+rows was measured again: agt_admit (9de6245, the source hold of a disabled
+class, and 3cd869c, the XOFF release at zero occupancy), agt_csr (c7537d8,
+the CONST_VALUE refusal in agt_csr_regs), agt_pifo (188476d, the group stage
+registers reset), agt_egress (4dbb0b7, `BUDGET_LEAD` 20 in agt_egress_budget)
+and agt_rank (4dbb0b7, the start tag queues of 20 entries, `START_DEPTH`).
+The RAM wrapper change 4f49011 gates the write of the behavioural 1R1W model
+with `i_rst_n`, which synthesis uses for arrays of 4,096 bits or fewer. Of
+the units of the table only agt_cellbuf_audit at the `make pnr` size
+(`CELLS=1024`, 1,024 bits) has such an array. The same change touches the
+read latency 1 path of `agt_ram_1p_macro` and the behavioural 1P model,
+which no synthesized unit uses, and 09f99b0 changed an assertion. No other
 unit's RTL changed after the commit of its row.
 
 The full-size `agt_top` was synthesized and timed as one netlist by
@@ -556,13 +577,30 @@ the coverage method and exclusions in Agouti-TM RTL Coverage.
 ## Known issues
 
 Each failing test stays in the suite and is listed in `dv/tb/known_fail.list`,
-which keeps it from failing CI. No test is listed there in this release. No
-known issue loses, duplicates or corrupts a cell or a packet, breaks per-flow
-order, drops a lossless packet, or stops a port or the APB for good.
+which keeps it from failing CI. The ten fairness tests below are listed
+there. No known issue loses, duplicates or corrupts a cell or a packet,
+breaks per-flow order, drops a lossless packet, or stops a port or the APB
+for good.
 
-- 21 of the 22 layout targets pass `make pnr`. agt_tiers has not been laid
-  out on its final RTL: its attempt 1 was stopped in detailed routing, and
-  the agt_tiers changes 6de2efa, 2d58b6c and f969042 came after it. The glue
+- The fairness target (99.9% of packets within 1.47 us of their departure in
+  exact WFQ) is missed by flows that empty and come back every few packets.
+  In the `sched_fairness_*_bursty` tests of `make top` (128 flows of one
+  FINISH_TAG class on 32 p-median tiers, bursts of 1 to 24 packets, at most
+  three queued per flow, idle times of up to 30,000 cycles) the block gives
+  33.7% to 62.5% at 1,024 bytes, in all seven weight sets. The tiered
+  discipline of the specification without a pipeline gives 33.0% to 61.1% on
+  the same arrivals, so the miss comes from the discipline (a flow back from
+  idle starts at `V` and waits in its tier FIFO behind later tags), which the
+  specification keeps. At 64 bytes (`*_bursty_64`, idle times of up to 3,000
+  cycles) the block gives 99.10% to 100%, and three of six weight sets miss.
+  There the discipline without a pipeline gives 100%, and the block departs
+  from it by up to 5,157 cycles without breaking a rule of the rule check.
+  That difference was not traced to its cause. Agouti-TM Scheduling
+  Verification gives every figure.
+- agt_admit, agt_csr_regs, agt_pifo, agt_egress, agt_rank and
+  agt_cellbuf_audit changed RTL after their passing layouts (Layout), and agt_tiers has not been laid out
+  on its final RTL: its attempt 1 was stopped in detailed routing, and the
+  agt_tiers changes 6de2efa, 2d58b6c and f969042 came after it. The glue
   logic of the split units and the class table bus are in no layout target.
 - A waiting list is passed over only within `LISTS - 1` slots of the later
   of the slot in which it began to wait and its last lost rotation
@@ -671,7 +709,29 @@ order, drops a lossless packet, or stops a port or the APB for good.
   and charges are not released until reset, which the fatal state requires.
 - A lossless first beat is held until one pool of its class has room for its
   own packet after the pending ones, so it merges two cycles after its
-  transfer at the earliest, one cycle later than a lossy one.
+  transfer at the earliest, one cycle later than a lossy one. A first beat
+  that will fail a descriptor check other than errors 3 and 6 (a flow out of
+  range, for example) is held like any other and then dropped, because those
+  checks need the flow table, which is read after the merge.
+- A shared-pool charge of any class voids the XON threshold test of every
+  class for a cycle. While other classes charge the shared pool in every
+  cycle, a lossless class with shared cells in use keeps its XOFF until its
+  shared occupancy falls to zero. No test drives such a load.
+- `o_mac_tvalid` can be low between two beats of one packet while the egress
+  queue of admission charges to release is full (Interface Specification,
+  Section 4). This was found by reading the RTL, no test fills that queue,
+  and a MAC that cannot take a gap inside a frame would underrun.
+- The refusal of CONST_VALUE at 2^31 or more keeps CONSTANT values
+  comparable. FINISH_TAG values of one class stay within 2^31 of each other
+  only by the limits of the length and INV_WEIGHT fields (about 2^31 less
+  227,838 at a 16,383-byte MTU and INV_WEIGHT 0xFFFF, worked out by hand).
+  No proof or test covers that margin.
+- The 1R1W RAM tiling at read latency 2 drops a write requested in the cycle
+  before a reset, because the reset clears its write enable register before
+  the falling-edge write. `make unit-ram` reports it as a known issue and does
+  not fail. Every memory whose state matters after reset is swept by its unit
+  (Agouti-TM Microarchitecture, Initialization), so by that reasoning the
+  block is not affected. No top-level test drives it.
 - When MIN_CELLS, HDRM_CELLS and SHARED_CELLS together promise more than
   CELLS, a firmware error that the specification names, admitted packets can
   wait for a free cell, and every source waits behind them until stored
