@@ -1084,9 +1084,11 @@ Target                                    Instances /      Setup WC / BC        
 ========================================= ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
-commit of its run. Every RTL change after a49dee9, the earliest commit of a
-passing run, is listed below (``git log -- rtl/``) with the layout targets
-whose design contains the changed modules.
+commit of its run, except agt_admit, agt_csr_regs, agt_pifo, agt_egress,
+agt_rank and agt_cellbuf_audit, whose RTL changed by the last six rows of the
+table below and which have not been laid out again. Every RTL change after
+a49dee9, the earliest commit of a passing run, is listed below (``git log --
+rtl/``) with the layout targets whose design contains the changed modules.
 
 ========= ========================================== ========================== ================================
 Commit    Change                                     Files                      Layout targets
@@ -1125,6 +1127,15 @@ f969042   order stamp of waiting lists in place of   ``agt_tiers.sv``,          
           the queue head hold                        ``agt_tiers_wait.sv``,
                                                      ``agt_tiers_pushq.sv``,
                                                      ``agt_tiers_pkg.sv``
+9de6245   source hold only for classes with LOSSLESS ``agt_admit_acct.sv``      agt_admit
+          and ENABLE set
+3cd869c   XOFF released at zero shared occupancy     ``agt_admit_acct.sv``      agt_admit
+c7537d8   CONST_VALUE with bit 31 set refused        ``agt_csr_regs.sv``        agt_csr_regs
+4f49011   write offered in reset not stored, in the  ``agt_ram_1p.sv``,         agt_cellbuf_audit (its 1,024-bit
+          behavioural models and the 1P tiling at    ``agt_ram_1r1w.sv``,       array uses the 1R1W model)
+          read latency 1                             ``agt_ram_1p_macro.sv``
+4dbb0b7   lead of 20 beats, start tag queues of 20   ``agt_pkg.sv``             agt_egress, agt_rank
+188476d   group stage registers reset                ``agt_pifo_group.sv``      agt_pifo
 ========= ========================================== ========================== ================================
 
 The passing runs on a49dee9 and abe9e35 are of targets without macros.
