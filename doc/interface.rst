@@ -1269,8 +1269,8 @@ Fairness, flows on tier weights                   99.9% of packets leave within
 
 The fairness target is met by flows that stay backlogged and by flows that
 go on and off for thousands of cycles. It is missed by flows that empty and
-come back every few packets, where 33.7% to 62.5% of 1,024-byte packets and
-99.10% to 100% of 64-byte packets leave within 1.47 us of exact WFQ
+come back every few packets, where 35.6% to 62.5% of 1,024-byte packets and
+98.9% to 100% of 64-byte packets leave within 1.47 us of exact WFQ
 (``make top``, tests ``sched_fairness_<shape>_bursty``,
 ``sched_fairness_narrow_bursty`` and ``sched_fairness_<shape>_bursty_64``,
 Agouti-TM Scheduling Verification, Section "Fairness").

@@ -978,33 +978,34 @@ and idle times up to 3,000 cycles, and ``sched_fairness_narrow_bursty``
 draws every rate from 1 to 2, so that every weight is within 2:1. Departure
 is the first MAC beat, against the start of the packet in exact WFQ. The
 tiered discipline is run on the same arrivals without a pipeline, deciding
-in the cycle the wire is free, and with the lead of the model (16 beats on
-aedc511). Only the block's
-figure is checked.
+in the cycle the wire is free, and with the lead of the model. Only the
+block's figure is checked.
 
-The bursty figures are listed below, each from one run of ``make
-top-<test>-seed<N> JOBS=2`` on the RTL of aedc511, seed 1 for the 1,024-byte tests and
-seed 2 for the 64-byte tests. Worst early and late are the block's, in
-cycles against exact WFQ, and the time is the CPU time of the run.
+The bursty figures are listed below, each from one run in the ``.ci/run``
+(``make top``) on f0ac138, whose RTL is that of the final commit, seed 1 for
+the 1,024-byte tests and seed 2 for the 64-byte tests. Worst early and late
+are the block's, in cycles against exact WFQ, and the lead of the discipline
+is the specification's 20 beats. The thirteen runs took about 170 s of CPU
+time together.
 
-=================================== ======= ============= ========== ====== ====== =====
-Test                                Block   Discipline,   Discipline Worst  Worst  CPU
-                                            no pipeline   with lead  early  late   time
-=================================== ======= ============= ========== ====== ====== =====
-sched_fairness_uniform_bursty       56.52%  55.68%        58.02%     2,134  4,280  18 s
-sched_fairness_triangle_bursty      43.77%  47.60%        40.05%     2,134  4,114  18 s
-sched_fairness_increasing_bursty    35.78%  47.23%        43.61%     2,334  2,777  17 s
-sched_fairness_decreasing_bursty    62.51%  61.06%        57.63%     4,238  2,476  16 s
-sched_fairness_unimodal_bursty      45.03%  40.60%        41.80%     1,834  3,445  16 s
-sched_fairness_bimodal_bursty       49.12%  51.18%        53.53%     2,168  3,879  16 s
-sched_fairness_narrow_bursty        33.72%  32.99%        37.70%     2,267  3,045  14 s
-sched_fairness_uniform_bursty_64    99.34%  100%          100%       1,406  325    10 s
-sched_fairness_triangle_bursty_64   99.98%  100%          100%       595    379    9 s
-sched_fairness_increasing_bursty_64 100%    100%          100%       388    365    9 s
-sched_fairness_decreasing_bursty_64 99.10%  100%          99.91%     5,476  475    9 s
-sched_fairness_unimodal_bursty_64   99.98%  100%          100%       783    357    9 s
-sched_fairness_bimodal_bursty_64    99.81%  100%          100%       694    446    10 s
-=================================== ======= ============= ========== ====== ====== =====
+=================================== ======= ============= ========== ====== ======
+Test                                Block   Discipline,   Discipline Worst  Worst
+                                            no pipeline   with lead  early  late
+=================================== ======= ============= ========== ====== ======
+sched_fairness_uniform_bursty       53.17%  52.08%        54.80%     2,101  4,180
+sched_fairness_triangle_bursty      43.08%  45.92%        43.20%     2,301  4,013
+sched_fairness_increasing_bursty    38.09%  45.67%        38.51%     2,167  3,011
+sched_fairness_decreasing_bursty    62.51%  61.06%        58.59%     4,238  2,409
+sched_fairness_unimodal_bursty      43.65%  41.07%        47.12%     2,335  3,111
+sched_fairness_bimodal_bursty       57.91%  53.04%        50.93%     1,767  3,746
+sched_fairness_narrow_bursty        35.63%  33.95%        34.61%     2,368  3,345
+sched_fairness_uniform_bursty_64    99.34%  100%          100%       1,366  327
+sched_fairness_triangle_bursty_64   100%    100%          100%       587    521
+sched_fairness_increasing_bursty_64 100%    100%          100%       358    368
+sched_fairness_decreasing_bursty_64 98.91%  100%          99.91%     5,487  2,556
+sched_fairness_unimodal_bursty_64   99.98%  100%          100%       783    354
+sched_fairness_bimodal_bursty_64    99.81%  100%          100%       777    575
+=================================== ======= ============= ========== ====== ======
 
 Ten of the thirteen tests miss the target and are listed in
 ``dv/tb/known_fail.list``. The rule check raised no error in any of them.
@@ -1015,22 +1016,25 @@ sent, which can lie far from the GPS virtual time, and one FIFO per tier
 keeps it behind a tier-mate with a later tag.
 
 At 64 bytes the discipline without a pipeline scores 100% and the block
-differs from it by up to 1,432 cycles (uniform), 665 (triangle), 541
-(increasing), 5,157 (decreasing), 1,039 (unimodal) and 646 (bimodal). Lists
+differs from it by up to 1,415 cycles (uniform), 644 (triangle), 512
+(increasing), 5,189 (decreasing), 1,028 (unimodal) and 716 (bimodal). Lists
 become non-empty there faster than one per slot, so lists wait outside the
 PIFO in all but a few decisions, and a decision may pass over a waiting list
 with an earlier key within ``B`` slots (Interface Specification, Section
 "Eligibility and order of choice"). In ``sched_fairness_decreasing_bursty_64``
 the largest differences fall in the first 400 cycles of traffic, while the
 128 flows activate at once, where the block sends packets of list 1 (1/1736)
-within about 100 cycles of their arrival and 2,000 to 5,000 cycles ahead of
-the discipline. In ``sched_fairness_bimodal_bursty_64`` flows 22 and 85 of
-list 1 are backlogged for the whole run and sit in their list in the order
+within about 125 cycles of their arrival and up to 5,189 cycles ahead of
+the discipline. In ``sched_fairness_bimodal_bursty_64`` the largest
+difference is packet 84 of flow 22 in list 1, 716 cycles ahead of the
+discipline. A trace of that run on the RTL before the 20-beat lead (aedc511)
+found flows 22 and 85 of
+list 1 backlogged for the whole run and sitting in their list in the order
 22, 85, although every tag of flow 22 is 3,008 later than the matching tag
 of flow 85. They leave back to back in each round, in the block and in the
 discipline alike, because the list is served in FIFO order of its flows and
 the key of the list is the tag of its head flow (Interface Specification,
-Section "Lists and ranks"). The block sends each pair about 600 cycles
+Section "Lists and ranks"). The block sent each pair about 600 cycles
 (flow 22) and 170 cycles (flow 85) ahead of the discipline. The rule check
 judged every decision of these runs on rank and found no violation, but
 the cause of the shift was not traced further.

@@ -308,9 +308,16 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_cellbuf_bank`, attempt 3 | `CELLS=1024 SKID_DEPTH=4` | 89,104 / 8 | +796.5 / +1,278.2 | +61.8 / +29.4 | 0 after 5 iterations | 0 / 0 | 3db754a | yes |
 | `make pnr-agt_rank`, attempt 2 | `FLOWS=1024 TIERS=4` | 105,078 / 13 | +184.9 / +1,020.5 | +23.7 / +19.3 | 0 after 7 iterations | 43 / 0 | 1d4fabb | no |
 | `make pnr-agt_rank`, attempt 3 | `FLOWS=1024 TIERS=4` | 105,080 / 13 | +202.3 / +1,026.0 | +20.0 / +18.2 | 0 after 5 iterations | 0 / 0 | df21fab | yes |
+| `make pnr-agt_csr_regs` | `FLOWS=1024 CELLS=1024 TIERS=4` | 42,382 / 0 | +58.2 / +532.3 | +27.5 / +21.0 | 0 after 4 iterations | 0 / 0 | 75d3605 | yes |
+| `make pnr-agt_egress` | none | 59,667 / 0 | +265.4 / +665.2 | +54.9 / +28.7 | 0 after 3 iterations | 0 / 0 | 75d3605 | yes |
 
-The RTL of each passing target is unchanged from the commit of its run to
-the final commit. Between those commits (`git log -- rtl/` after a49dee9)
+The RTL of 75d3605 is that of the final commit. agt_csr_regs and agt_egress
+ran side by side on 4 threads each, in 27 and 32 minutes, with peaks of 6.7
+and 8.5 GB, beside the full-size synthesis. The RTL of agt_admit, agt_pifo,
+agt_rank and agt_cellbuf_audit changed after their passing runs (Synthesis),
+and they have not been laid out on the final RTL. The RTL of every other
+passing target is unchanged from the commit of its run to the final commit.
+Between a49dee9 and the repairs listed under Synthesis (`git log -- rtl/`)
 the RTL changed only by the following, and Agouti-TM Synthesis and Timing,
 Section 7.1, lists the files of each:
 
@@ -587,14 +594,14 @@ for good.
   In the `sched_fairness_*_bursty` tests of `make top` (128 flows of one
   FINISH_TAG class on 32 p-median tiers, bursts of 1 to 24 packets, at most
   three queued per flow, idle times of up to 30,000 cycles) the block gives
-  33.7% to 62.5% at 1,024 bytes, in all seven weight sets. The tiered
-  discipline of the specification without a pipeline gives 33.0% to 61.1% on
+  35.6% to 62.5% at 1,024 bytes, in all seven weight sets. The tiered
+  discipline of the specification without a pipeline gives 34.0% to 61.1% on
   the same arrivals, so the miss comes from the discipline (a flow back from
   idle starts at `V` and waits in its tier FIFO behind later tags), which the
   specification keeps. At 64 bytes (`*_bursty_64`, idle times of up to 3,000
-  cycles) the block gives 99.10% to 100%, and three of six weight sets miss.
+  cycles) the block gives 98.91% to 100%, and three of six weight sets miss.
   There the discipline without a pipeline gives 100%, and the block departs
-  from it by up to 5,157 cycles without breaking a rule of the rule check.
+  from it by up to 5,189 cycles without breaking a rule of the rule check.
   That difference was not traced to its cause. Agouti-TM Scheduling
   Verification gives every figure.
 - agt_admit, agt_csr_regs, agt_pifo, agt_egress, agt_rank and
