@@ -77,11 +77,12 @@ tools and calls it.
 | `make gate UNIT=NAME` | the unit's netlist in Icarus from X through reset, every control output checked, outside CI |
 | `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its netlist, outside CI |
 
-A whole `.ci/run` on a clean clone of b81c6f3, with an empty HOME, passed
-with status 0 in 21 minutes on the 8-core, 24 GiB build machine, alone. Only
-documents and a Makefile comment changed after b81c6f3. The run before it,
-on ef6aa91, failed only on the agt_csr unit testbench, whose file list
-compiled the tiers package ahead of the PIFO package that it now uses.
+A whole `.ci/run` on a clean clone of f0ac138, with an empty HOME, passed
+with status 0 in 29 minutes on the 8-core, 24 GiB build machine, beside the
+full-size synthesis, two netlist runs and the first stages of two layouts.
+After f0ac138 only documents and the reasons in `dv/tb/known_fail.list`
+changed. Every figure of this README that names no other commit comes from
+that run.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
@@ -151,38 +152,30 @@ that reach each cover point.
 
 ## Measured results
 
-The figures below were measured on 3a63e4e by the make target named in each
-row, within a whole `.ci/run`, at the default size, and each equals its
-figure on the earlier run on 862c4f3. The targets are the requirements'
-figures. The order stamp of agt_tiers (f969042) came after 3a63e4e. Every
-test of the table passed, with its target checked, in the `.ci/run` on
-b81c6f3. Of that run only the fairness figures were read: each of the 14
-fairness tests gave 100% of packets within 1.47 us of exact WFQ.
+The figures below were measured in the `.ci/run` on f0ac138 by the make
+target named in each row, at the default size. The targets are the
+requirements' figures.
 
 | Figure | Target | Measured | Met | Make target (test) |
 |---|---|---|---|---|
 | Idle latency, last ingress beat to first egress beat | 48 cycles | 42 cycles | yes | `make top` (latency) |
-| Egress rate, 2,000 backlogged flows, 200 Gb/s offered, 64 to 9,216 bytes and mixed | 99.9% of line rate | 99.998% to 100.004% | yes | `make top` (throughput_*) |
+| Egress rate, 2,000 backlogged flows, 200 Gb/s offered, 64 to 9,216 bytes and mixed | 99.9% of line rate | 99.998% to 100.005% | yes | `make top` (throughput_*) |
 | Decisions, 64 and 65 bytes, one list and two | one per 2 cycles | 0.5000 per cycle | yes | `make top` (sched_rate_*) |
-| Fairness, 1,024-byte packets, six weight sets, backlogged and idle-and-reactivating (12 tests) | 99.9% within 1.47 us of exact WFQ | 100% in each, worst 22.2 cycles early and 45.6 late backlogged, 456.5 early and 446.2 late reactivating | 12 of 12 | `make top` (sched_fairness_*) |
-| Fairness, 64-byte packets | 99.9% within 1.47 us of exact WFQ | 100% in each, worst 7.5 cycles early and 431.4 late (decreasing, backlogged), 547.7 early and 468.2 late (bimodal, idle and reactivating) | 2 of 2 | `make top` (sched_fairness_*_64) |
-| Work sent after a pause, beyond the packet in flight and two packets | the lead, 16 beats | within it | yes | `make top` (pause_budget, pause, sched_pause) |
-| Pacing below saturation | 99% within 640 ns of the due cycle | 100%, none early, worst 237 cycles late, and 100% beside unpaced traffic | yes | `make top` (sched_pacing, sched_pacing_mixed) |
+| Fairness, 1,024-byte packets, six weight sets, flows backlogged, and flows on and off for 2,000 to 8,000 cycles (12 tests) | 99.9% within 1.47 us of exact WFQ | 100% in each, worst 22.2 cycles early and 45.6 late backlogged, 456.5 early and 446.2 late on and off | 12 of 12 | `make top` (sched_fairness_*) |
+| Fairness, 64-byte packets, decreasing backlogged and bimodal on and off | 99.9% within 1.47 us of exact WFQ | 100% in each, worst 7.5 cycles early and 431.4 late (decreasing), 545.0 early and 468.2 late (bimodal) | 2 of 2 | `make top` (sched_fairness_*_64) |
+| Fairness, flows that empty and come back every few packets, 1,024 bytes, seven weight sets | 99.9% within 1.47 us of exact WFQ | 35.6% to 62.5% (the tiered discipline without a pipeline 34.0% to 61.1%) | no, 0 of 7 | `make top` (sched_fairness_*_bursty) |
+| Fairness, flows that empty and come back every few packets, 64 bytes, six weight sets | 99.9% within 1.47 us of exact WFQ | 98.91% to 100% (the discipline without a pipeline 100%) | no, 3 of 6 | `make top` (sched_fairness_*_bursty_64) |
+| Work sent after a pause, beyond the packet in flight and two packets | the lead, 20 beats | within it (sched_pause 32 beats of 52 allowed) | yes | `make top` (pause_budget, pause, sched_pause) |
+| Back-to-back packets with the MAC ready in every cycle, 65 to 9,216 bytes | no idle cycle | none | yes | `make top` (back_to_back_*) |
+| Pacing, port below its line rate | 99% within 640 ns of the due cycle | 100%, none early, worst 237 cycles late, and 100% beside unpaced traffic (worst 148 late) | yes | `make top` (sched_pacing, sched_pacing_mixed) |
 | Pacing at the wheel horizon | within 640 ns of the due cycle | 6 of 6, none early, worst 42 cycles late, with flows filed 4,094, 4,095 and 4,096 slots ahead | yes | `make top` (sched_horizon) |
-| Class and port maximum rates | 30, 20 and 60 Gb/s set | 29.76, 20.14 and 60.02 Gb/s | yes, within 1% | `make top` (shaper) |
-| Initialization after reset | about 16,400 cycles | 16,391 cycles | yes | `make top` (smoke) |
+| Class and port maximum rates | 30, 20 and 60 Gb/s set | 29.76, 20.14 and 60.07 Gb/s | yes, within 1% | `make top` (shaper) |
+| Initialization after reset, to the end of the first STATUS read that sees INIT_DONE | INIT_DONE when TIME reads 16,385 (Section 8.2) | 16,391 cycles | yes | `make top` (smoke) |
 | Line and branch coverage of every unit (blocks for information) | 90% | lines 99.8% to 100%, blocks 99.5% to 100%, branches 97.9% to 100% | yes | `make coverage` |
 
 Exact WFQ serves equal finish tags by list and then by arrival, and the
 block's rank key breaks equal tags by list (Agouti-TM Scheduling
-Verification, Section 1.1). Before this release's scheduling changes the
-64-byte idle-and-reactivating figure was 99.54% (`make top` on an earlier
-revision). Two of them (`V` moved at packet start, one order for equal
-ranks) raised it to 99.76% (`make top` on 004fc08), short of the target,
-because a flow back from idle started at `V` of the cycle in which it was
-ranked, tens of cycles after its packet arrived. The start tag now takes `V`
-of the head packet's time cycle (Interface Specification, Section "Virtual
-time"), and with that rule the figure is 100% on ca965b8.
+Verification, Section 1.1).
 
 ## Synthesis
 
@@ -565,13 +558,13 @@ and agt_rank are from their `make pnr` runs, and the others are the netlists of 
 
 ## Verification
 
-The checks below were run in the whole `.ci/run` on b81c6f3.
+The checks below were run in the whole `.ci/run` on f0ac138.
 
 | Check | Make target | Result |
 |---|---|---|
 | Lint and elaboration | `make lint`, `make elab` | pass |
 | Unit testbenches (ten units, agt_tiers also at 256 lists, the cell audit, the RAM macro tilings and the scheduling models) | `make unit` | 49 of 49 runs pass (15 testbenches) |
-| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 189 of 189 runs pass |
+| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 212 of 222 runs pass, and the other 10 are the known failures of `dv/tb/known_fail.list` (bursty fairness) |
 | Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 97.9% of branches (agt_admit), and 99.9%, 99.9% and 99.5% overall |
 | agt_pifo at 8 entries in 13 induction tasks, bmc to depth 8 and 12 covers, and its order under class table changes (`class_change`, bmc to depth 10). The free list at 16 and at 8 cells by induction, bmc to depth 22 and 6 covers. The same properties as SVA in Verilator | `make formal` | 22 of 22 jobs pass |
 | 32 deliberate one-line RTL faults (`dv/mutants/table.tsv`), 30 drawn by the runner and 2 chosen by hand | `make mutants` | of the drawn rows 27 killed by their unit tests and 3 proved equivalent by eqy, both chosen rows killed, none waived |
@@ -647,11 +640,11 @@ for good.
   list whose clock may have restarted, because four other lists of earlier
   or equal keys were non-empty while more than four lists may have waited,
   is not judged for `LISTS - 1` slots. In `sched_fairness_bimodal_onoff_64`
-  that leaves 8,674 of its 15,451 decisions open, and 2,333 are judged on
-  the waiting rule. Every other fairness run judges all of its decisions on
-  the waiting rule but `sched_fairness_decreasing_64` (15,666 of 15,876), in
-  the `.ci/run` on b81c6f3 (Agouti-TM Scheduling Verification, results at
-  the top level).
+  2,361 of its 15,451 decisions are judged on the waiting rule, and in
+  `sched_fairness_decreasing_64` 15,674 of 15,876. The other twelve backlogged
+  and on-and-off fairness runs judge all of their decisions on it, and the
+  bursty runs only 97 to 164 of 1,655 to 6,359, in the `.ci/run` on f0ac138.
+  Every decision of every fairness run is judged on rank.
 - A change of PRIO or RANK is refused while the class is busy, and a class
   with traffic is busy most of the time. Firmware must clear ENABLE, which
   drops the class's new packets with error 3, and wait until OCC_CELLS and
@@ -773,23 +766,23 @@ measured on.
 
 | Check | Make target | Result | Met | Commit |
 |---|---|---|---|---|
-| lint | `make lint` | pass | yes | b81c6f3 |
-| elab | `make elab` | pass | yes | b81c6f3 |
-| test | `make test` | unit 49 of 49 runs, top 189 of 189 runs, with every fairness test at 100% of packets within 1.47 us of exact WFQ | yes | b81c6f3 |
-| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | b81c6f3 |
-| formal | `make formal` | 22 of 22 jobs | yes | b81c6f3 |
-| mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | b81c6f3 |
-| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 21 minutes | yes | b81c6f3 |
+| lint | `make lint` | pass | yes | f0ac138 |
+| elab | `make elab` | pass | yes | f0ac138 |
+| test | `make test` | unit 49 of 49 runs, top 212 of 222 runs; the other 10 are the bursty fairness tests, which miss the fairness target (Known issues) | no | f0ac138 |
+| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | f0ac138 |
+| formal | `make formal` | 22 of 22 jobs | yes | f0ac138 |
+| mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | f0ac138 |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 29 minutes | yes | f0ac138 |
 | full-size synthesis and timing | `make synth` | 1,027,756 cells and 1,442 macros, +294.4 ps as mapped, +299.1 ps buffered, no failing endpoint, paths between units +542.0 ps | yes | 034f571 |
-| agt_egress layout | `make pnr-agt_egress` | pass | yes | c3b8998 |
-| agt_admit layout | `make pnr-agt_admit` | pass | yes | daf22b4 |
-| agt_rank layout | `make pnr-agt_rank` | pass on attempt 3; attempts 1 (73de44b) and 2 (1d4fabb) failed on 353 and 43 slew violations | yes | df21fab |
+| agt_egress layout | `make pnr-agt_egress` | pass on the final RTL | yes | 75d3605 |
+| agt_admit layout | `make pnr-agt_admit` | pass on daf22b4, not laid out on the final RTL | no | daf22b4 |
+| agt_rank layout | `make pnr-agt_rank` | pass on attempt 3 (df21fab), not laid out on the final RTL; attempts 1 (73de44b) and 2 (1d4fabb) failed on 353 and 43 slew violations | no | df21fab |
 | agt_tiers layout | `make pnr-agt_tiers` | not run to the end on the final agt_tiers RTL; a padded run on 984966a was stopped in detailed routing at 6,672 violations after two iterations, and attempt 1 (b3b3e10) at 6,837 after three | no | 984966a |
-| agt_pifo layout | `make pnr-agt_pifo` | pass on attempt 2; attempt 1 (abe9e35) failed on 90 slew violations | yes | ec8d102 |
+| agt_pifo layout | `make pnr-agt_pifo` | pass on attempt 2 (ec8d102), not laid out on the final RTL; attempt 1 (abe9e35) failed on 90 slew violations | no | ec8d102 |
 | agt_flowq layout | `make pnr-agt_flowq` | pass | yes | c3b8998 |
 | agt_ingress layout | `make pnr-agt_ingress` | pass | yes | daf22b4 |
 | agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | pass on attempt 3; attempt 2 (26c43ba) failed on -33.2 ps of hold at BC and 10 slew violations | yes | 3db754a |
-| agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | pass | yes | daf22b4 |
+| agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | pass on daf22b4, not laid out on the final RTL | no | daf22b4 |
 | agt_cellbuf_freelist layout | `make pnr-agt_cellbuf_freelist` | pass | yes | d094c25 |
 | agt_cellbuf_links layout | `make pnr-agt_cellbuf_links` | pass | yes | 1e79bb9 |
 | agt_cellbuf_walker layout | `make pnr-agt_cellbuf_walker` | pass | yes | abe9e35 |
@@ -797,7 +790,7 @@ measured on.
 | agt_pace_wheel layout | `make pnr-agt_pace_wheel` | pass | yes | 9faf4fc |
 | agt_pace_shaper layout | `make pnr-agt_pace_shaper` | pass | yes | daf22b4 |
 | agt_csr_stats layout | `make pnr-agt_csr_stats` | pass | yes | daf22b4 |
-| agt_csr_regs layout | `make pnr-agt_csr_regs` | pass | yes | 9faf4fc |
+| agt_csr_regs layout | `make pnr-agt_csr_regs` | pass on the final RTL | yes | 75d3605 |
 | agt_csr_errors layout | `make pnr-agt_csr_errors` | pass | yes | 1e79bb9 |
 | agt_csr_flow_bytes layout | `make pnr-agt_csr_flow_bytes` | pass | yes | 1e79bb9 |
 | agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
