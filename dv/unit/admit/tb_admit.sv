@@ -795,6 +795,17 @@ module tb_admit;
     traffic_on = 0;
   endtask
 
+  // Requests from source 0 until its XOFF of class cls is set
+  task automatic send_until_xoff(input int cls);
+    int guard;
+    guard = 0;
+    while (!xoff[0][cls] && guard < 100) begin
+      send_one(0);
+      idle(4);
+      guard++;
+    end
+  endtask
+
   // Jumbo packets from every source with lossless headroom exactly full
   task automatic jumbo_phase();
     int lc;
@@ -1079,7 +1090,6 @@ module tb_admit;
   // cells plus the offset equal the threshold (3 + 4 = 10 - 3).
   task automatic xon_phase();
     int lc;
-    int guard;
     adm_charge_t kept[$];
     lc = 3;
     mtu = 9216;
@@ -1088,12 +1098,7 @@ module tb_admit;
     cls_only  = lc;
     len_fixed = 256;
     rel_on    = 0;
-    guard     = 0;
-    while (!xoff[0][lc] && guard < 100) begin
-      send_one(0);
-      idle(4);
-      guard++;
-    end
+    send_until_xoff(lc);
     send_one(0);
     idle(8);
     if (!xoff[0][lc] || hdrm_m[lc] != 2)
@@ -1107,12 +1112,7 @@ module tb_admit;
     set_pools(lc, 0, 100, 10);
     class_cfg[lc].xon_offset = 4;
     rel_on = 0;
-    guard  = 0;
-    while (!xoff[0][lc] && guard < 100) begin
-      send_one(0);
-      idle(4);
-      guard++;
-    end
+    send_until_xoff(lc);
     idle(8);
     if (shr_m[lc] != 5 || hdrm_m[lc] != 1)
       fail($sformatf("%0d shared and %0d headroom cells at XOFF, 5 and 1 expected", shr_m[lc],
