@@ -80,9 +80,10 @@ tools and calls it.
 A whole `.ci/run` on a clean clone of f0ac138, with an empty HOME, passed
 with status 0 in 29 minutes on the 8-core, 24 GiB build machine, beside the
 full-size synthesis, two netlist runs and the first stages of two layouts.
-After f0ac138 only documents and the reasons in `dv/tb/known_fail.list`
-changed. Every figure of this README that names no other commit comes from
-that run.
+After f0ac138 only documents, the reasons in `dv/tb/known_fail.list` and
+one task of the agt_admit unit testbench changed (3ad23a7, after which
+`make unit-admit` passed on its three seeds). Every figure of this README
+that names no other commit comes from that run.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
