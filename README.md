@@ -1,8 +1,8 @@
 # Agouti-TM
 
-Agouti-TM is not yet signed off for release 1.0. Six layout targets
-(agt_admit, agt_csr_regs, agt_pifo, agt_egress, agt_rank and
-agt_cellbuf_audit) changed RTL after their passing `make pnr` runs, and agt_tiers has not been laid out on its
+Agouti-TM is not yet signed off for release 1.0. Three layout targets
+(agt_admit, agt_pifo and agt_rank) changed RTL after their passing
+`make pnr` runs, and agt_tiers has not been laid out on its
 final RTL (Layout). The fairness target is missed by flows that empty and
 come back every few packets, and a list waiting to enter the PIFO can still
 be passed over without limit by periodic bursts of earlier keys (Known
@@ -304,12 +304,14 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_rank`, attempt 3 | `FLOWS=1024 TIERS=4` | 105,080 / 13 | +202.3 / +1,026.0 | +20.0 / +18.2 | 0 after 5 iterations | 0 / 0 | df21fab | yes |
 | `make pnr-agt_csr_regs` | `FLOWS=1024 CELLS=1024 TIERS=4` | 42,382 / 0 | +58.2 / +532.3 | +27.5 / +21.0 | 0 after 4 iterations | 0 / 0 | 75d3605 | yes |
 | `make pnr-agt_egress` | none | 59,667 / 0 | +265.4 / +665.2 | +54.9 / +28.7 | 0 after 3 iterations | 0 / 0 | 75d3605 | yes |
+| `make pnr-agt_cellbuf_audit` | `CELLS=1024` | 63,531 / 0 | +635.9 / +1,310.7 | +14.4 / +18.2 | 0 after 5 iterations | 0 / 0 | 75d3605 | yes |
 
 The RTL of 75d3605 is that of the final commit. agt_csr_regs and agt_egress
 ran side by side on 4 threads each, in 27 and 32 minutes, with peaks of 6.7
-and 8.5 GB, beside the full-size synthesis. The RTL of agt_admit, agt_pifo,
-agt_rank and agt_cellbuf_audit changed after their passing runs (Synthesis),
-and they have not been laid out on the final RTL. The RTL of every other
+and 8.5 GB, beside the full-size synthesis. agt_cellbuf_audit ran beside
+agt_admit on 4 threads in 41 minutes with a peak of 8.8 GB. The RTL of
+agt_admit, agt_pifo and agt_rank changed after their passing runs
+(Synthesis), and they have not been laid out on the final RTL. The RTL of every other
 passing target is unchanged from the commit of its run to the final commit.
 Between a49dee9 and the repairs listed under Synthesis (`git log -- rtl/`)
 the RTL changed only by the following, and Agouti-TM Synthesis and Timing,
@@ -603,8 +605,8 @@ for good.
   from it by up to 5,189 cycles without breaking a rule of the rule check.
   That difference was not traced to its cause. Agouti-TM Scheduling
   Verification gives every figure.
-- agt_admit, agt_csr_regs, agt_pifo, agt_egress, agt_rank and
-  agt_cellbuf_audit changed RTL after their passing layouts (Layout), and agt_tiers has not been laid out
+- agt_admit, agt_pifo and agt_rank changed RTL after their passing layouts
+  (Layout), and agt_tiers has not been laid out
   on its final RTL: its attempt 1 was stopped in detailed routing, and the
   agt_tiers changes 6de2efa, 2d58b6c and f969042 came after it. The glue
   logic of the split units and the class table bus are in no layout target.
@@ -788,7 +790,7 @@ measured on.
 | agt_flowq layout | `make pnr-agt_flowq` | pass | yes | c3b8998 |
 | agt_ingress layout | `make pnr-agt_ingress` | pass | yes | daf22b4 |
 | agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | pass on attempt 3; attempt 2 (26c43ba) failed on -33.2 ps of hold at BC and 10 slew violations | yes | 3db754a |
-| agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | pass on daf22b4, not laid out on the final RTL | no | daf22b4 |
+| agt_cellbuf_audit layout | `make pnr-agt_cellbuf_audit` | pass on the final RTL | yes | 75d3605 |
 | agt_cellbuf_freelist layout | `make pnr-agt_cellbuf_freelist` | pass | yes | d094c25 |
 | agt_cellbuf_links layout | `make pnr-agt_cellbuf_links` | pass | yes | 1e79bb9 |
 | agt_cellbuf_walker layout | `make pnr-agt_cellbuf_walker` | pass | yes | abe9e35 |
