@@ -1081,12 +1081,18 @@ Target                                    Instances /      Setup WC / BC        
 ``make pnr-agt_rank``, attempt 3          105,080 / 13     +202.3 / +1,026.0    +20.0 / +18.2     df21fab  pass
 ``make pnr-agt_cellbuf_bank``, attempt 3  89,104 / 8       +796.5 / +1,278.2    +61.8 / +29.4     3db754a  pass
 ``make pnr-agt_tiers``, padded            50,311 placed    +21.4 / not reached  not reached       984966a  stopped
+``make pnr-agt_csr_regs``                 42,382 / 0       +58.2 / +532.3       +27.5 / +21.0     75d3605  pass
+``make pnr-agt_egress``                   59,667 / 0       +265.4 / +665.2      +54.9 / +28.7     75d3605  pass
+``make pnr-agt_cellbuf_audit``            63,531 / 0       +635.9 / +1,310.7    +14.4 / +18.2     75d3605  pass
+``make pnr-agt_admit``                    66,253 / 1       +24.8 / +581.3       +63.1 / +27.5     75d3605  pass
 ========================================= ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
-commit of its run, except agt_admit, agt_csr_regs, agt_pifo, agt_egress,
-agt_rank and agt_cellbuf_audit, whose RTL changed by the last six rows of the
-table below and which have not been laid out again. Every RTL change after
+commit of its run, except agt_pifo and agt_rank, whose RTL changed by the
+last rows of the table below and which have not been laid out again.
+agt_admit, agt_csr_regs, agt_egress and agt_cellbuf_audit, whose RTL changed
+by the same rows, were laid out again on 75d3605, whose RTL is that of the
+final commit. Every RTL change after
 a49dee9, the earliest commit of a passing run, is listed below (``git log --
 rtl/``) with the layout targets whose design contains the changed modules.
 

@@ -1,8 +1,7 @@
 # Agouti-TM
 
-Agouti-TM is not yet signed off for release 1.0. Three layout targets
-(agt_admit, agt_pifo and agt_rank) changed RTL after their passing
-`make pnr` runs, and agt_tiers has not been laid out on its
+Agouti-TM is not yet signed off for release 1.0. Two layout targets
+(agt_pifo and agt_rank) changed RTL after their passing `make pnr` runs, and agt_tiers has not been laid out on its
 final RTL (Layout). The fairness target is missed by flows that empty and
 come back every few packets, and a list waiting to enter the PIFO can still
 be passed over without limit by periodic bursts of earlier keys (Known
@@ -305,13 +304,15 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_csr_regs` | `FLOWS=1024 CELLS=1024 TIERS=4` | 42,382 / 0 | +58.2 / +532.3 | +27.5 / +21.0 | 0 after 4 iterations | 0 / 0 | 75d3605 | yes |
 | `make pnr-agt_egress` | none | 59,667 / 0 | +265.4 / +665.2 | +54.9 / +28.7 | 0 after 3 iterations | 0 / 0 | 75d3605 | yes |
 | `make pnr-agt_cellbuf_audit` | `CELLS=1024` | 63,531 / 0 | +635.9 / +1,310.7 | +14.4 / +18.2 | 0 after 5 iterations | 0 / 0 | 75d3605 | yes |
+| `make pnr-agt_admit` | `FLOWS=1024 CELLS=1024` | 66,253 / 1 | +24.8 / +581.3 | +63.1 / +27.5 | 0 after 7 iterations | 0 / 0 | 75d3605 | yes |
 
 The RTL of 75d3605 is that of the final commit. agt_csr_regs and agt_egress
 ran side by side on 4 threads each, in 27 and 32 minutes, with peaks of 6.7
-and 8.5 GB, beside the full-size synthesis. agt_cellbuf_audit ran beside
-agt_admit on 4 threads in 41 minutes with a peak of 8.8 GB. The RTL of
-agt_admit, agt_pifo and agt_rank changed after their passing runs
-(Synthesis), and they have not been laid out on the final RTL. The RTL of every other
+and 8.5 GB, beside the full-size synthesis. agt_cellbuf_audit and agt_admit
+ran side by side on 4 threads each, in 41 and 47 minutes, with peaks of 8.8
+and 9.1 GB. The worst setup path of agt_admit at WC still starts at the
+`i_class_cfg` port. The RTL of agt_pifo and agt_rank changed after their
+passing runs (Synthesis), and they have not been laid out on the final RTL. The RTL of every other
 passing target is unchanged from the commit of its run to the final commit.
 Between a49dee9 and the repairs listed under Synthesis (`git log -- rtl/`)
 the RTL changed only by the following, and Agouti-TM Synthesis and Timing,
@@ -605,8 +606,7 @@ for good.
   from it by up to 5,189 cycles without breaking a rule of the rule check.
   That difference was not traced to its cause. Agouti-TM Scheduling
   Verification gives every figure.
-- agt_admit, agt_pifo and agt_rank changed RTL after their passing layouts
-  (Layout), and agt_tiers has not been laid out
+- agt_pifo and agt_rank changed RTL after their passing layouts (Layout), and agt_tiers has not been laid out
   on its final RTL: its attempt 1 was stopped in detailed routing, and the
   agt_tiers changes 6de2efa, 2d58b6c and f969042 came after it. The glue
   logic of the split units and the class table bus are in no layout target.
@@ -783,7 +783,7 @@ measured on.
 | whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 29 minutes | yes | f0ac138 |
 | full-size synthesis and timing | `make synth` | 1,027,756 cells and 1,442 macros, +294.4 ps as mapped, +299.1 ps buffered, no failing endpoint, paths between units +542.0 ps | yes | 034f571 |
 | agt_egress layout | `make pnr-agt_egress` | pass on the final RTL | yes | 75d3605 |
-| agt_admit layout | `make pnr-agt_admit` | pass on daf22b4, not laid out on the final RTL | no | daf22b4 |
+| agt_admit layout | `make pnr-agt_admit` | pass on the final RTL | yes | 75d3605 |
 | agt_rank layout | `make pnr-agt_rank` | pass on attempt 3 (df21fab), not laid out on the final RTL; attempts 1 (73de44b) and 2 (1d4fabb) failed on 353 and 43 slew violations | no | df21fab |
 | agt_tiers layout | `make pnr-agt_tiers` | not run to the end on the final agt_tiers RTL; a padded run on 984966a was stopped in detailed routing at 6,672 violations after two iterations, and attempt 1 (b3b3e10) at 6,837 after three | no | 984966a |
 | agt_pifo layout | `make pnr-agt_pifo` | pass on attempt 2 (ec8d102), not laid out on the final RTL; attempt 1 (abe9e35) failed on 90 slew violations | no | ec8d102 |
