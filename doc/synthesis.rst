@@ -718,8 +718,22 @@ total                                         139,596   28,468    4,692
 ============================================= ========= ========= =========
 
 The full-size top was synthesized and timed by ``make synth`` with
-``NUM_CORES=2`` on 034f571, whose RTL is that of the final commit, after the
-order stamp of the agt_tiers waiting lists (f969042). It has 1,027,756
+``NUM_CORES=2`` on 75d3605, whose RTL is that of the final commit. It has
+1,016,478 standard cells and 1,442 macros. The worst setup slack at WC is
++304.7 ps as mapped and buffered, from a waiting set entry of agt_tiers to
+another entry of the set, +773.9 ps at the fast corner, with no failing
+endpoint. The worst crossing setup path has +542.0 ps in both columns and
+the worst crossing hold path +28.6 ps, from agt_ingress to agt_admit. The
+worst hold slack at BC is -3.1 ps with ideal clocks. Yosys and ABC took 48
+minutes with a peak of 3.8 GB beside two layouts and a CI run, and the
+report step 14 minutes with a peak of 8.8 GB. The ``unit_paths.txt`` of
+this run was not compared with the unit datasheets, which give that of the
+run on 034f571.
+
+The run before it, on 034f571, before the repairs of the admission hold,
+the XON release, the CONST_VALUE refusal, the lead and the PIFO stage
+reset, followed the order stamp of the agt_tiers waiting lists (f969042). It
+has 1,027,756
 standard cells and 1,442 macros. The worst setup slack at WC is +294.4 ps as
 mapped, from ``pop_idx`` of agt_tiers to the node memory read address, and
 +299.1 ps buffered, from a waiting set entry to an order stamp register of the

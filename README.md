@@ -229,20 +229,22 @@ which no synthesized unit uses, and 09f99b0 changed an assertion. No other
 unit's RTL changed after the commit of its row.
 
 The full-size `agt_top` was synthesized and timed as one netlist by
-`make synth` on 034f571, whose RTL is that of the final commit. It has
-1,027,756 standard cells and 1,442 macros, and its worst setup slack at the
-slow corner is +294.4 ps as mapped and +299.1 ps buffered, with no failing
-endpoint. The worst path as mapped runs from the pop index of agt_tiers to its
-node memory read address, and the worst buffered path from a waiting set entry
-of agt_tiers to an order stamp register of the set. The worst path between two
+`make synth` on 75d3605, whose RTL is that of the final commit. It has
+1,016,478 standard cells and 1,442 macros, and its worst setup slack at the
+slow corner is +304.7 ps as mapped and buffered, with no failing endpoint,
+and +773.9 ps at the fast corner. The worst path runs from a waiting set
+entry of agt_tiers to another entry of the set. The worst path between two
 units has +542.0 ps in both columns, from `i_src_tvalid` to `o_src_tready`
-through agt_ingress, and the worst crossing hold path +28.6 ps. Yosys and ABC
-took 32 minutes with a peak of 3.9 GB, beside a layout run, and the timing
-report 15 minutes, of which about 6 list the worst slack of every
-input-to-output path through each unit (`unit_paths.txt`, given in each unit
-datasheet). The run on 3a63e4e, before the order stamp of agt_tiers, gave
-1,015,122 cells, +280.8 ps as mapped, +466.9 ps buffered and +542.0 ps between
-units. Agouti-TM Synthesis and Timing, Section 7, gives the run on 1d4fabb in
+through agt_ingress, and the worst crossing hold path +28.6 ps. The worst
+hold slack at the fast corner is -3.1 ps on this netlist with ideal clocks,
+before clock tree synthesis, as in the unit runs of Agouti-TM Synthesis and
+Timing. Yosys and ABC took 48 minutes with a peak of 3.8 GB, beside two
+layouts and a CI run, and the timing report 14 minutes with a peak of
+8.8 GB. The report lists the worst slack of every input-to-output path
+through each unit (`unit_paths.txt`, given in each unit datasheet from the
+run on 034f571). The run on 034f571, before the repairs listed above, gave
+1,027,756 cells, +294.4 ps as mapped, +299.1 ps buffered and +542.0 ps
+between units. Agouti-TM Synthesis and Timing, Section 7, gives the run on 1d4fabb in
 full, with its 20 worst paths between units.
 
 ## Layout
@@ -781,7 +783,7 @@ measured on.
 | formal | `make formal` | 22 of 22 jobs | yes | f0ac138 |
 | mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | f0ac138 |
 | whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 29 minutes | yes | f0ac138 |
-| full-size synthesis and timing | `make synth` | 1,027,756 cells and 1,442 macros, +294.4 ps as mapped, +299.1 ps buffered, no failing endpoint, paths between units +542.0 ps | yes | 034f571 |
+| full-size synthesis and timing | `make synth` | 1,016,478 cells and 1,442 macros, +304.7 ps as mapped and buffered, no failing endpoint, paths between units +542.0 ps | yes | 75d3605 |
 | agt_egress layout | `make pnr-agt_egress` | pass on the final RTL | yes | 75d3605 |
 | agt_admit layout | `make pnr-agt_admit` | pass on the final RTL | yes | 75d3605 |
 | agt_rank layout | `make pnr-agt_rank` | pass on attempt 3 (df21fab), not laid out on the final RTL; attempts 1 (73de44b) and 2 (1d4fabb) failed on 353 and 43 slew violations | no | df21fab |
