@@ -527,16 +527,16 @@ target, and passed, with every checked control bit known after reset and
 the initialization sweep, where the unit has one, done within the window.
 The agt_rank netlist is that of `make pnr-agt_rank` attempt 3 (df21fab). The
 agt_tiers netlist is of f969042, the order stamp, whose RTL is that of the
-final commit. The agt_egress netlist is that of `make pnr-agt_egress` on
-75d3605 and the agt_csr netlist that of `make synth UNIT=agt_csr` on 75d3605,
-both of the final RTL. The netlists of agt_admit, agt_rank, agt_pifo and
-agt_cellbuf (its audit) predate the final RTL of those units (Synthesis).
+final commit. The agt_egress and agt_admit netlists are those of their
+`make pnr` runs on 75d3605, and the agt_csr and agt_cellbuf netlists those of
+`make synth` on 75d3605, all of the final RTL. The netlists of agt_rank and
+agt_pifo predate the final RTL of those units (Synthesis).
 
 | Unit | Parameters | Control bits checked | Cycles checked | Netlist commit |
 |---|---|---|---|---|
 | agt_ingress | `FLOWS=1024 CELLS=1024` | 25 | 256 | c3b8998 |
-| agt_admit | `FLOWS=1024 CELLS=1024` | 340 | 2,048 | c3b8998 |
-| agt_cellbuf | `CELLS=1024` | 75 | 2,048 | c3b8998 |
+| agt_admit | `FLOWS=1024 CELLS=1024` | 340 | 2,048 | 75d3605 |
+| agt_cellbuf | `CELLS=1024` | 75 | 2,048 | 75d3605 |
 | agt_flowq | `FLOWS=1024 CELLS=1024` | 31 | 2,048 | c3b8998 |
 | agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | df21fab |
 | agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | f969042 |
@@ -548,8 +548,10 @@ agt_cellbuf (its audit) predate the final RTL of those units (Synthesis).
 `make gate-top` runs a top-level test, with all of its checks, with one
 unit replaced by its netlist. It was run on the netlist of every unit, and
 every run below passed. The netlists of agt_flowq, agt_pifo, agt_egress
-and agt_rank are from their `make pnr` runs, agt_csr_regs from its
-`make pnr` run on 75d3605 in place of the whole agt_csr, and the others are
+and agt_rank are from their `make pnr` runs, agt_admit from its `make pnr`
+run on 75d3605, agt_csr_regs and agt_cellbuf_audit from their `make pnr`
+runs on 75d3605 in place of the whole agt_csr and agt_cellbuf, and the
+others are
 the netlists of the `make gate` table above. The reduced-size netlists ran
 smoke with `TEST_SIZE=reduced`. The traffic runs on 75d3605 used the
 testbench of that commit, so their counts differ from the older rows.
@@ -560,8 +562,8 @@ testbench of that commit, so their counts differ from the older rows.
 | agt_pifo | ec8d102 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_egress | 75d3605 | pass, 7,302 checks, cycle 19,356 | `throughput_mixed`: pass, 314,619 checks, 100.005% of line rate |
 | agt_ingress | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
-| agt_admit | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
-| agt_cellbuf | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_admit | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
+| agt_cellbuf_audit | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
 | agt_rank | df21fab | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_tiers | f969042 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_pace | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
@@ -806,5 +808,5 @@ measured on.
 | agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
 | agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
-| netlist reset, ten units | `make gate UNIT=...` | pass for all ten; agt_admit, agt_rank, agt_pifo and agt_cellbuf on netlists before the final RTL | no | c3b8998, agt_rank df21fab, agt_pifo ec8d102, agt_tiers f969042, agt_egress and agt_csr 75d3605 |
-| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each; agt_admit, agt_rank, agt_pifo and agt_cellbuf on netlists before the final RTL | no | c3b8998, agt_rank df21fab, agt_pifo ec8d102, agt_tiers f969042, agt_egress and agt_csr_regs 75d3605 |
+| netlist reset, ten units | `make gate UNIT=...` | pass for all ten; agt_rank and agt_pifo on netlists before the final RTL | no | c3b8998, agt_rank df21fab, agt_pifo ec8d102, agt_tiers f969042, agt_egress, agt_admit, agt_cellbuf and agt_csr 75d3605 |
+| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each; agt_rank and agt_pifo on netlists before the final RTL | no | c3b8998, agt_rank df21fab, agt_pifo ec8d102, agt_tiers f969042, agt_egress, agt_admit, agt_csr_regs and agt_cellbuf_audit 75d3605 |
