@@ -1,11 +1,11 @@
 # Agouti-TM
 
-Agouti-TM is not yet signed off for release 1.0. Two layout targets
-(agt_pifo and agt_rank) changed RTL after their passing `make pnr` runs, and agt_tiers has not been laid out on its
-final RTL (Layout). The fairness target is missed by flows that empty and
-come back every few packets, and a list waiting to enter the PIFO can still
-be passed over without limit by periodic bursts of earlier keys (Known
-issues).
+Agouti-TM is not yet signed off for release 1.0. Two layout targets,
+agt_pifo and agt_rank, changed RTL after their passing `make pnr` runs, and
+agt_tiers has not been laid out on its final RTL (Layout). The fairness
+target is missed by flows that empty and come back every few packets, and a
+list waiting to enter the PIFO can still be passed over without limit by
+periodic bursts of earlier keys (Known issues).
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
