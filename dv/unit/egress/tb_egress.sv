@@ -743,28 +743,37 @@ module tb_egress;
     deq_delay = DEQ_DELAY;
   endtask
 
-  // Back-to-back packets of one length with the MAC always ready: every
-  // cycle from the first beat of the third packet to the last beat of the
-  // third from last carries a beat.
-  task automatic sweep(input int len, input int count, input int gap);
-    int     first_id;
+  // Every cycle from the first beat of the third packet from first_id to the
+  // last beat of the third from last carries a beat
+  task automatic check_back_to_back(input int first_id, input int len, input int count,
+                                    input string what);
     longint start;
     longint stop;
     longint beats;
+    string  timing;
+    timing = (what == "sweep") ? "" : " at slot timing";
+    start = first_cycle_of.exists(first_id + 2) ? first_cycle_of[first_id+2] : -1;
+    stop  = last_cycle_of.exists(first_id + count - 3) ? last_cycle_of[first_id+count-3] : -1;
+    if (start < 0 || stop < 0) fail($sformatf("%s packets missing", what));
+    beats = longint'(count - 4) * beats_of(len);
+    if (stop - start + 1 != beats) begin
+      fail($sformatf("%0d-byte packets%s: %0d beats in %0d cycles", len, timing, beats,
+                     stop - start + 1));
+    end
+    $display("tb_egress: %0d-byte packets%s, %0d beats in %0d cycles", len, timing, beats,
+             stop - start + 1);
+  endtask
+
+  // Back-to-back packets of one length with the MAC always ready
+  task automatic sweep(input int len, input int count, input int gap);
+    int first_id;
     knobs_default();
     desc_gap = gap;
     pop_gap  = gap;
     first_id = pkt_next;
     for (int idx = 0; idx < count; idx++) make_pkt(len, -1);
     wait_idle();
-    start = first_cycle_of.exists(first_id + 2) ? first_cycle_of[first_id+2] : -1;
-    stop  = last_cycle_of.exists(first_id + count - 3) ? last_cycle_of[first_id+count-3] : -1;
-    if (start < 0 || stop < 0) fail("sweep packets missing");
-    beats = longint'(count - 4) * beats_of(len);
-    if (stop - start + 1 != beats) begin
-      fail($sformatf("%0d-byte packets: %0d beats in %0d cycles", len, beats, stop - start + 1));
-    end
-    $display("tb_egress: %0d-byte packets, %0d beats in %0d cycles", len, beats, stop - start + 1);
+    check_back_to_back(first_id, len, count, "sweep");
   endtask
 
   // Packets of one length decided at the scheduler's slot timing from the
@@ -772,26 +781,14 @@ module tb_egress;
   // agt_flowq does it. The lead must cover that path, so the MAC, ready in
   // every cycle, carries a beat in every cycle from the third packet on.
   task automatic lead_sweep(input int len, input int count);
-    int     first_id;
-    longint start;
-    longint stop;
-    longint beats;
+    int first_id;
     knobs_default();
     sched_slots = 1;
     deq_delay   = FLOWQ_DELAY;
     first_id    = pkt_next;
     for (int idx = 0; idx < count; idx++) make_pkt(len, -1);
     wait_idle();
-    start = first_cycle_of.exists(first_id + 2) ? first_cycle_of[first_id+2] : -1;
-    stop  = last_cycle_of.exists(first_id + count - 3) ? last_cycle_of[first_id+count-3] : -1;
-    if (start < 0 || stop < 0) fail("lead sweep packets missing");
-    beats = longint'(count - 4) * beats_of(len);
-    if (stop - start + 1 != beats) begin
-      fail($sformatf("%0d-byte packets at slot timing: %0d beats in %0d cycles", len, beats,
-                     stop - start + 1));
-    end
-    $display("tb_egress: %0d-byte packets at slot timing, %0d beats in %0d cycles", len, beats,
-             stop - start + 1);
+    check_back_to_back(first_id, len, count, "lead sweep");
   endtask
 
   task automatic do_reset();
