@@ -80,8 +80,8 @@ A whole `.ci/run` on a clean clone of f0ac138, with an empty HOME, passed
 with status 0 in 29 minutes on the 8-core, 24 GiB build machine, beside the
 full-size synthesis, two netlist runs and the first stages of two layouts.
 After f0ac138 only documents, the reasons in `dv/tb/known_fail.list` and
-one task of the agt_admit unit testbench changed (3ad23a7, after which
-`make unit-admit` passed on its three seeds). Every figure of this README
+one task each of the agt_admit and agt_egress unit testbenches changed, after
+which `make unit-admit` and `make unit-egress` passed on every seed. Every figure of this README
 that names no other commit comes from that run.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
