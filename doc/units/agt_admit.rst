@@ -340,11 +340,11 @@ listed below, from the full-size ``make synth`` of ``agt_top``
 =================== ============== ============== ============= =======
 Input               Output         As mapped (ps) Buffered (ps) Commit
 =================== ============== ============== ============= =======
-``i_adm_req_valid`` ``o_adm_hold`` +1,290.7       +1,290.7      034f571
-``i_adm_req``       ``o_adm_hold`` +1,040.6       +1,040.6      034f571
-``i_class_cfg``     ``o_adm_hold`` +1,612.2       +1,612.2      034f571
-``i_init_done``     ``o_src_xoff`` +1,519.9       +1,519.9      034f571
-``i_fatal``         ``o_src_xoff`` +1,503.2       +1,503.2      034f571
+``i_adm_req_valid`` ``o_adm_hold`` +1,362.0       +1,362.0      75d3605
+``i_adm_req``       ``o_adm_hold`` +1,064.7       +1,064.7      75d3605
+``i_class_cfg``     ``o_adm_hold`` +1,600.3       +1,600.3      75d3605
+``i_init_done``     ``o_src_xoff`` +1,520.3       +1,520.3      75d3605
+``i_fatal``         ``o_src_xoff`` +1,503.1       +1,503.1      75d3605
 =================== ============== ============== ============= =======
 
 The worst path of ``i_adm_req`` to ``o_adm_hold`` starts at the admission

@@ -388,8 +388,8 @@ listed below, from the full-size ``make synth`` of ``agt_top``
 =========== ================ ============== ============= =======
 Input       Output           As mapped (ps) Buffered (ps) Commit
 =========== ================ ============== ============= =======
-``i_rst_n`` ``o_apb_pready`` not timed      not timed     034f571
-``i_rst_n`` ``o_irq``        not timed      not timed     034f571
+``i_rst_n`` ``o_apb_pready`` not timed      not timed     75d3605
+``i_rst_n`` ``o_irq``        not timed      not timed     75d3605
 =========== ================ ============== ============= =======
 
 Paths from ``i_rst_n`` are left out of that report, because the reset is one

@@ -251,13 +251,13 @@ listed below, from the full-size ``make synth`` of ``agt_top``
 ================== ================= ============== ============= =======
 Input              Output            As mapped (ps) Buffered (ps) Commit
 ================== ================= ============== ============= =======
-``i_pop_ev_valid`` ``o_budget_ok``   +1,660.0       +1,660.0      034f571
-``i_pop_ev_valid`` ``o_budget_near`` +1,677.3       +1,677.3      034f571
-``i_pop_ev``       ``o_budget_ok``   +1,648.3       +1,648.3      034f571
-``i_pop_ev``       ``o_budget_near`` +1,662.9       +1,662.9      034f571
-``i_rst_n``        ``o_egr_ready``   not timed      not timed     034f571
-``i_rst_n``        ``o_rel_valid``   not timed      not timed     034f571
-``i_rst_n``        ``o_mac_tvalid``  not timed      not timed     034f571
+``i_pop_ev_valid`` ``o_budget_ok``   +1,558.1       +1,558.1      75d3605
+``i_pop_ev_valid`` ``o_budget_near`` +1,566.2       +1,566.2      75d3605
+``i_pop_ev``       ``o_budget_ok``   +1,539.8       +1,539.8      75d3605
+``i_pop_ev``       ``o_budget_near`` +1,547.8       +1,547.8      75d3605
+``i_rst_n``        ``o_egr_ready``   not timed      not timed     75d3605
+``i_rst_n``        ``o_rel_valid``   not timed      not timed     75d3605
+``i_rst_n``        ``o_mac_tvalid``  not timed      not timed     75d3605
 ================== ================= ============== ============= =======
 
 The budget flag paths start at the pop event registers of ``agt_tiers`` and

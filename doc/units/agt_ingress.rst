@@ -242,15 +242,15 @@ listed below, from the full-size ``make synth`` of ``agt_top``
 ==================== ================ ============== ============= =======
 Input                Output           As mapped (ps) Buffered (ps) Commit
 ==================== ================ ============== ============= =======
-``i_src_tvalid``     ``o_src_tready`` +542.0         +542.0        034f571
-``i_init_done``      ``o_src_tready`` +1,120.6       +1,120.6      034f571
-``i_fatal``          ``o_src_tready`` +1,109.8       +1,109.8      034f571
-``i_adm_hold``       ``o_stage_pop``  +1,040.6       +1,040.6      034f571
-``i_alloc_valid``    ``o_alloc_take`` +1,526.6       +1,535.4      034f571
-``i_cb_wr_ready``    ``o_alloc_take`` +1,413.8       +1,422.6      034f571
-``i_cb_wr_done_seq`` ``o_enq_valid``  +1,620.4       +1,621.8      034f571
-``i_cb_wr_done_seq`` ``o_free_valid`` +1,841.6       +1,841.6      034f571
-``i_cb_wr_done_seq`` ``o_rel_valid``  +1,758.1       +1,758.1      034f571
+``i_src_tvalid``     ``o_src_tready`` +542.0         +542.0        75d3605
+``i_init_done``      ``o_src_tready`` +1,121.0       +1,121.0      75d3605
+``i_fatal``          ``o_src_tready`` +1,109.7       +1,109.7      75d3605
+``i_adm_hold``       ``o_stage_pop``  +1,064.7       +1,064.7      75d3605
+``i_alloc_valid``    ``o_alloc_take`` +1,525.5       +1,535.4      75d3605
+``i_cb_wr_ready``    ``o_alloc_take`` +1,412.7       +1,422.6      75d3605
+``i_cb_wr_done_seq`` ``o_enq_valid``  +1,620.4       +1,621.8      75d3605
+``i_cb_wr_done_seq`` ``o_free_valid`` +1,841.6       +1,841.6      75d3605
+``i_cb_wr_done_seq`` ``o_rel_valid``  +1,758.1       +1,758.1      75d3605
 ==================== ================ ============== ============= =======
 
 The path from ``i_src_tvalid`` to ``o_src_tready`` is the worst path between

@@ -365,26 +365,29 @@ listed below, from the full-size ``make synth`` of ``agt_top``
 ================== ===================== ============== ============= =======
 Input              Output                As mapped (ps) Buffered (ps) Commit
 ================== ===================== ============== ============= =======
-``i_pop_ev_valid`` ``o_class_max_short`` +1,785.8       +1,787.8      034f571
-``i_pop_ev_valid`` ``o_class_max_near``  +1,838.1       +1,840.1      034f571
-``i_pop_ev_valid`` ``o_port_max_short``  +1,881.1       +1,881.1      034f571
-``i_pop_ev_valid`` ``o_port_max_near``   +1,880.6       +1,880.6      034f571
-``i_pop_ev``       ``o_class_max_short`` +1,711.2       +1,723.7      034f571
-``i_pop_ev``       ``o_class_max_near``  +1,733.4       +1,733.4      034f571
-``i_pop_ev``       ``o_port_max_short``  +1,770.7       +1,770.7      034f571
-``i_pop_ev``       ``o_port_max_near``   +1,800.0       +1,800.0      034f571
-``i_class_cfg``    ``o_class_over_max``  +1,937.1       +1,937.1      034f571
-``i_class_cfg``    ``o_class_under_min`` +1,943.1       +1,943.1      034f571
-``i_class_cfg``    ``o_class_max_short`` +1,857.3       +1,857.3      034f571
-``i_class_cfg``    ``o_class_max_near``  +1,885.5       +1,885.5      034f571
-``i_port_cfg``     ``o_port_over_max``   +1,993.2       +1,993.2      034f571
-``i_port_cfg``     ``o_port_max_short``  +1,906.8       +1,906.8      034f571
-``i_port_cfg``     ``o_port_max_near``   +1,902.1       +1,902.1      034f571
+``i_pop_ev_valid`` ``o_class_max_short`` +1,783.9       +1,784.1      75d3605
+``i_pop_ev_valid`` ``o_class_max_near``  +1,836.3       +1,836.4      75d3605
+``i_pop_ev_valid`` ``o_port_max_short``  +1,877.4       +1,877.4      75d3605
+``i_pop_ev_valid`` ``o_port_max_near``   +1,876.9       +1,877.0      75d3605
+``i_pop_ev``       ``o_class_max_short`` +1,708.5       +1,736.9      75d3605
+``i_pop_ev``       ``o_class_max_near``  +1,733.2       +1,733.3      75d3605
+``i_pop_ev``       ``o_port_max_short``  +1,770.6       +1,770.6      75d3605
+``i_pop_ev``       ``o_port_max_near``   +1,799.9       +1,799.9      75d3605
+``i_class_cfg``    ``o_class_over_max``  +1,936.7       +1,936.7      75d3605
+``i_class_cfg``    ``o_class_under_min`` +1,943.6       +1,943.6      75d3605
+``i_class_cfg``    ``o_class_max_short`` +1,858.0       +1,858.1      75d3605
+``i_class_cfg``    ``o_class_max_near``  +1,884.7       +1,884.8      75d3605
+``i_port_cfg``     ``o_port_over_max``   +1,993.3       +1,993.3      75d3605
+``i_port_cfg``     ``o_port_max_short``  +1,906.9       +1,906.9      75d3605
+``i_port_cfg``     ``o_port_max_near``   +1,902.1       +1,902.1      75d3605
 ================== ===================== ============== ============= =======
 
 The pop event paths start at the pop event registers of ``agt_tiers``, the
 configuration paths at the table registers of ``agt_csr``, and all of them end
-at eligibility and pop registers of ``agt_pifo``.
+at eligibility and pop registers of ``agt_pifo``. Synthesis merges the list
+bits of the pop event register with the refill index register of
+``agt_tiers``, which holds the same bits, so the worst path of ``i_pop_ev`` to
+``o_class_max_short`` starts at ``refill_idx_r`` in ``unit_paths.txt``.
 
 Verification
 ============
