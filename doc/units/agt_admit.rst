@@ -331,7 +331,8 @@ and by a search of the fan-out of every input port through the RTL, flattened
 and mapped to single-bit gates by Yosys and cut at flops and RAM macros, at
 that size and at the default size. The gate search takes every gate input to
 reach its output, so it misses no pair, and the three searches give the same
-pairs.
+pairs. The gate search at the reduced size, repeated on the RTL of 75d3605,
+gives the same five pairs.
 
 The worst setup slack at the slow corner of the paths through each pair is
 listed below, from the full-size ``make synth`` of ``agt_top``

@@ -291,7 +291,11 @@ An OpenSTA search from every input port on the netlist of ``make synth
 UNIT=agt_cellbuf SYN_PARAMS="CELLS=1024"`` and a search through the RTL in
 Yosys gates, at that size and at the default size, both on commit df21fab
 (whose agt_cellbuf RTL is that of 034f571), find no input port of agt_cellbuf
-that reaches an output port without a register between.
+that reaches an output port without a register between. No search was
+repeated on 75d3605. For this unit its RTL differs only in an assertion of
+``agt_cellbuf_data``, which synthesis leaves out, and in the RAM wrappers,
+which gate their write enable with ``i_rst_n``. That gate ends at the memory,
+so the unit still has no such path.
 
 Verification
 ============

@@ -379,7 +379,12 @@ TIERS=4"``, and by a search of the fan-out of every input port through the
 RTL, flattened and mapped to single-bit gates by Yosys and cut at flops and
 RAM macros, at that size and at the default size. The gate search takes every
 gate input to reach its output, so it misses no pair, and the three searches
-give the same pairs.
+give the same pairs. No search was repeated on 75d3605. For this unit its RTL
+differs in the refusal of a CONST_VALUE write with bit 31 set and in the RAM
+wrappers, which gate their write enable with ``i_rst_n``. The refusal reads
+the registered APB request and feeds only registers, and the write enable
+gate ends at the memory. Neither adds a path between ports, so the pairs are
+the same.
 
 The worst setup slack at the slow corner of the paths through each pair is
 listed below, from the full-size ``make synth`` of ``agt_top``

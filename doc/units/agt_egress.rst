@@ -242,7 +242,10 @@ fan-out of every input port through the RTL, flattened and mapped to
 single-bit gates by Yosys and cut at flops and RAM macros, at the default
 size, which is also the size of its layout. The gate search takes every gate
 input to reach its output, so it misses no pair, and the two searches give the
-same pairs.
+same pairs. No search was repeated on 75d3605. For this unit its RTL differs
+only in the egress lead (``BUDGET_LEAD``), 20 beats in place of 16, which is
+the constant that the budget flags compare the unsent count with. The count
+is formed from the same inputs, so the pairs are the same.
 
 The worst setup slack at the slow corner of the paths through each pair is
 listed below, from the full-size ``make synth`` of ``agt_top``

@@ -356,7 +356,10 @@ and by a search of the fan-out of every input port through the RTL, flattened
 and mapped to single-bit gates by Yosys and cut at flops and RAM macros, at
 that size and at the default size. The gate search takes every gate input to
 reach its output, so it misses no pair, and the three searches give the same
-pairs.
+pairs. No search was repeated on 75d3605. For this unit its RTL differs only
+in the RAM wrappers, which gate their write enable with ``i_rst_n``. That gate
+ends at the memory, so it adds no path between ports and the pairs are the
+same.
 
 The worst setup slack at the slow corner of the paths through each pair is
 listed below, from the full-size ``make synth`` of ``agt_top``

@@ -201,7 +201,10 @@ An OpenSTA search from every input port on the netlist of ``make synth
 UNIT=agt_pifo SYN_PARAMS="ENTRIES=32"`` and a search through the RTL in Yosys
 gates, at that size and at the default size, both on commit df21fab (whose
 agt_pifo RTL is that of 034f571), find no input port of agt_pifo that reaches
-an output port without a register between.
+an output port without a register between. No search was repeated on 75d3605.
+For this unit its RTL differs only in the reset of the group stage registers,
+which adds paths from ``i_rst_n`` to those registers alone, so the unit still
+has no such path.
 
 Verification
 ============

@@ -402,7 +402,12 @@ An OpenSTA search from every input port on the netlist of ``make synth
 UNIT=agt_rank SYN_PARAMS="FLOWS=1024 TIERS=4"`` and a search through the RTL
 in Yosys gates, at that size and at the default size, both on commit df21fab
 (whose agt_rank RTL is that of 034f571), find no input port of agt_rank that
-reaches an output port without a register between.
+reaches an output port without a register between. No search was repeated on
+75d3605. For this unit its RTL differs only in the RAM wrappers, which gate
+their write enable with ``i_rst_n``, and in the depth of the two start tag
+FIFOs, which follows the egress lead from 16 to 20 entries. The write enable
+gate ends at the memory, and the FIFOs take their inputs into registers and
+drive their outputs from registers, so the unit still has no such path.
 
 Verification
 ============

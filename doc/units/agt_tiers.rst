@@ -410,7 +410,10 @@ An OpenSTA search from every input port on the netlist of ``make synth
 UNIT=agt_tiers SYN_PARAMS="FLOWS=1024 TIERS=4"`` and a search through the RTL
 in Yosys gates, at that size and at the default size, both on commit f969042
 (whose agt_tiers RTL is that of 034f571), find no input port of agt_tiers that
-reaches an output port without a register between.
+reaches an output port without a register between. No search was repeated on
+75d3605. For this unit its RTL differs only in the RAM wrappers, which gate
+their write enable with ``i_rst_n``. That gate ends at the memory, so the unit
+still has no such path.
 
 Verification
 ============
