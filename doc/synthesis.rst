@@ -726,9 +726,12 @@ endpoint. The worst crossing setup path has +542.0 ps in both columns and
 the worst crossing hold path +28.6 ps, from agt_ingress to agt_admit. The
 worst hold slack at BC is -3.1 ps with ideal clocks. Yosys and ABC took 48
 minutes with a peak of 3.8 GB beside two layouts and a CI run, and the
-report step 14 minutes with a peak of 8.8 GB. The ``unit_paths.txt`` of
-this run was not compared with the unit datasheets, which give that of the
-run on 034f571.
+report step 14 minutes with a peak of 8.8 GB. The report step also writes
+``unit_paths.txt``, the worst slack through each pair of an input and an
+output port of a unit that ``syn/report.tcl`` lists for agt_top, and the unit
+datasheets give the figures of this run. The script times that fixed list
+and does not search for pairs, so a pair that the RTL adds is timed only once
+it is added to the list. The list of this run is that of the run on 034f571.
 
 The run before it, on 034f571, before the repairs of the admission hold,
 the XON release, the CONST_VALUE refusal, the lead and the PIFO stage
@@ -739,10 +742,8 @@ mapped, from ``pop_idx`` of agt_tiers to the node memory read address, and
 +299.1 ps buffered, from a waiting set entry to an order stamp register of the
 set, +773.9 ps at the fast corner, with no failing endpoint. The worst
 crossing setup path has +542.0 ps in both columns, from ``i_src_tvalid`` to
-``o_src_tready``, and the worst crossing hold path +28.6 ps. The report step
-also writes ``unit_paths.txt``, the worst slack of every input-to-output path
-through each unit, which the unit datasheets give. Yosys and ABC took 32
-minutes with a peak of 3.9 GB, and the report step 15 minutes.
+``o_src_tready``, and the worst crossing hold path +28.6 ps. Yosys and ABC
+took 32 minutes with a peak of 3.9 GB, and the report step 15 minutes.
 
 The run before it, on 3a63e4e, with ``NUM_CORES=1``, before the order stamp, beside a
 whole CI run, had 1,015,122 standard cells and 1,442 macros. The worst
