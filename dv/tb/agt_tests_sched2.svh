@@ -147,11 +147,11 @@ endclass
 //
 // Seed 1 runs flows 40 to 42 as A and 43 as B, tiers 0 and 1 and 1,024-byte
 // packets. Other seeds draw the four flows on four different sources, the two
-// tiers and one length of 1,024 to 1,518 bytes. At 16 beats or more a packet
-// fills the lead, so decisions come a packet time (33 cycles or more) apart,
-// and B, alone in its list, is listed again before the next one after the 17
-// to 19 cycles of its continuation (Agouti-TM Scheduling Verification,
-// Section "Fairness").
+// tiers and one length of 1,024 to 1,518 bytes. Once the lead is full each
+// decision takes the count past it again, so decisions come a packet time (33
+// cycles or more) apart, and B, alone in its list, is listed again before the
+// next one after the 17 to 19 cycles of its continuation (Agouti-TM
+// Scheduling Verification, Section "Fairness").
 class agt_test_sched2_weight_change extends agt_test_sched2;
   localparam int DEPTH       = 8;
   localparam int SETTLE      = 2000;
@@ -349,7 +349,7 @@ endclass
 // one frame at most. A minimum bucket is allowed three, because a charge
 // reaches its under flag two slots after the choice (agt_pace datasheet,
 // Section "Shapers"). The chosen work reaches the wire behind at most the
-// frame in flight, the lead of 16 beats and two frames, which moves the
+// frame in flight, the lead of 20 beats and two frames, which moves the
 // bytes counted by their last beat at each end of a window. Both windows
 // after a write are checked, the one in which the new rate settles and the
 // measured one, and the line must be full in every measured window. The
@@ -361,7 +361,7 @@ endclass
 // with the reset MTU of 9,216 a burst of 4,096 never leaves that state, which
 // kept class 2 near 46 Gb/s at a maximum of 50. With an MTU of 1,518 the
 // hold applies only below 1,538 bytes, and the longest gap between decision
-// slots, the lead and two frames, gains about 2,000 bytes at 50 Gb/s, less
+// slots, the lead and two frames, gains about 2,200 bytes at 50 Gb/s, less
 // than the 2,558 bytes above 1,538, so the bucket never reaches its burst.
 //
 // Seed 1 runs flows 300 to 331 and the maximum rates 30, 50 and 20 Gb/s
@@ -490,9 +490,9 @@ endclass
 // port stays below saturation. After the warm-up class 1 is paused through
 // i_mac_pause and released, while both classes keep arriving.
 //
-// After the pause class 1 may start at most the lead of 16 beats and two
+// After the pause class 1 may start at most the lead of 20 beats and two
 // packets beyond the frame in flight. That work was decided before the
-// pause and leaves back to back, in 180 cycles at 1,518 bytes, so no packet
+// pause and leaves back to back, in 190 cycles at 1,518 bytes, so no packet
 // of class 1 may start from 512 cycles after the pause to its release. The
 // packets that fell due during the pause leave once it ends, as fast as the
 // line allows, and pacing holds again for the packets due from 3,000 cycles

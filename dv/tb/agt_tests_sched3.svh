@@ -374,7 +374,7 @@ endclass
 //
 // CONST_VALUE is read when a flow is ranked (Interface Specification,
 // Section 6.3), so after the write at most one old rank per flow of A, 12 in
-// all, and the 16 decisions that may wait for their first beat (Section 6.2)
+// all, and the 20 decisions that may wait for their first beat (Section 6.2)
 // can leave ahead of the other classes. The lists of B and C entered the
 // PIFO at the load and the lists of A enter again after them, so from the
 // first departure of B or C all twelve lists hold one key and take turns.
