@@ -578,7 +578,7 @@ sched3_const_turns     reduced  three CONSTANT classes of one priority and one C
 sched3_const_write     reduced  the same twelve lists with class A on a CONST_VALUE that precedes
                                 that of the other two. Only A's four lists served, in turns, for
                                 8,000 cycles, then A's CONST_VALUE written with the others' value
-                                under backlog. At most 28 packets of A after the write before the
+                                under backlog. At most 32 packets of A after the write before the
                                 first of the others, then strict turns over all twelve lists as in
                                 ``sched3_const_turns``, no loss, in order
 sched3_wait_bound      both     every class on CONSTANT at one priority: B (value 7) with one list,
@@ -1390,8 +1390,8 @@ lists of A must take turns. CONST_VALUE of A is then written with the value
 of the others while every list is backlogged, and the traffic runs for
 24,000 cycles more. A flow is ranked with the CONST_VALUE read when it is
 ranked (Section 6.3), so after the write each flow of A holds at most one
-rank of the old value, 12 in all. At most 16 decisions wait for their first
-beat at any time (Section 6.2). At most 28 packets of A may therefore start
+rank of the old value, 12 in all. At most 20 decisions wait for their first
+beat at any time (Section 6.2). At most 32 packets of A may therefore start
 after the write before the first packet of the other classes. The lists of
 the other classes entered the PIFO at the load, and the lists of A enter
 again behind them as their old ranks run out, so from that first packet all

@@ -92,7 +92,7 @@ act_min        4       last beat accepted at the source to list append, least
 act_max        256     the same, most
 cont_max       64      decision to the continuation's list append, most
 lead_min       8       decision to first beat at the MAC, least
-lead_max       566     decision to first beat at the MAC, most
+lead_max       576     decision to first beat at the MAC, most
 merge_max      48      last beat accepted to the block's arrival time stamp
 wheel_early    280     append ahead of the due cycle, most
 wheel_late     512     append after the due cycle, most
@@ -108,8 +108,8 @@ v_history      128     cycles of V the block keeps, and cycles after reset in
 reset_cycle    unset   cycle of the block's reset, the first arrival when unset
 ============== ======= ===========================================================
 
-``lead_max`` covers the lead and one packet of MTU size (``16 + ceil(9216/64)
-= 160`` beats, which as 64-byte frames take 431 cycles at line rate) with a
+``lead_max`` covers the lead and one packet of MTU size (``20 + ceil(9216/64)
+= 164`` beats, which as 64-byte frames take 441 cycles at line rate) with a
 margin of 135 cycles for the path from the decision to the MAC port. ``wheel_early`` is the bound of the
 interface specification (Section 6.4). A flow's append window is the
 later of its arrival window and the window of its previous decision, pushed
@@ -304,7 +304,7 @@ Timing           Decisions
 ================ ===============================================================
 no lead          one in each cycle in which the wire can take a first beat,
                  which is the discipline with nothing decided ahead
-budget           one every two cycles while fewer than 16 decided beats (the
+budget           one every two cycles while fewer than 20 decided beats (the
                  lead) have not left, with the decision two cycles before
                  counted as one beat, each reaching the wire no sooner than 8
                  cycles after its decision
