@@ -276,10 +276,11 @@ The model also gives the source hold. A lossless first beat of ``n =
 ceil(L/256)`` cells is held while none of MIN_CELLS less the reserve
 occupancy, HDRM_CELLS less HDRM_USED and SHARED_CELLS less SHARED_USED,
 each less the cells of the pending packets that may take that pool, is at
-least ``n``. A lossy beat and a beat whose length is 0 or above the MTU
-register are never held. A packet whose ``n`` exceeds all three limits is
-held even with the pools empty, until a limit is raised or the MTU register
-is lowered below its length.
+least ``n``. A lossy beat, a beat of a class with ENABLE clear and a beat
+whose length is 0 or above the MTU register are never held. A packet whose
+``n`` exceeds all three limits is held even with the pools empty, until a
+limit is raised, the MTU register is lowered below its length or LOSSLESS or
+ENABLE of its class is cleared.
 
 End-of-test checks
 ==================

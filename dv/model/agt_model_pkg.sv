@@ -543,8 +543,8 @@ package agt_model_pkg;
     endfunction
 
     // A lossless packet larger than every pool limit of its class is held
-    // even with the pools empty, until a limit is raised or the MTU register
-    // is lowered below its length
+    // even with the pools empty, until a limit is raised, the MTU register is
+    // lowered below its length or the class loses LOSSLESS or ENABLE
     function bit never_fits(int c, int len);
       int n = cells_of(len);
       if (!cfg.lossless[c] || !cfg.cls_enable[c] || len == 0 || len > cfg.mtu) return 0;
@@ -614,8 +614,8 @@ package agt_model_pkg;
       p.exp_pool = POOL_NONE;
     endfunction
 
-    // XON once the pair holds no headroom and the class sits below its
-    // threshold by the offset
+    // XON once the pair holds no headroom and the class's shared cells are
+    // zero or, with the offset added, at most its threshold
     function void update_xon();
       for (int c = 0; c < NUM_CLASS; c++)
         for (int s = 0; s < NUM_SRC; s++)
