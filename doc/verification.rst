@@ -1135,9 +1135,12 @@ first beat to have left the 8-beat staging. After each step OCC_CELLS and
 HDRM_USED of class 2, SHARED_USED and the XOFF bit of every source must
 match the model. A held packet is not admitted, so it changes no pool and
 no XOFF bit. XON is due when the source's headroom charge is zero and the
-class's shared cells lie below the threshold by XON_OFFSET. The
-specification does not say whether a margin of exactly XON_OFFSET is below,
-so where only that reading differs, either value is accepted.
+class's shared cells plus XON_OFFSET are at most the threshold. The test also
+forms a strict reading that asks for one cell more and accepts either value
+where only the two readings differ, so it does not catch an XON missing at a
+margin of exactly XON_OFFSET, which ``make unit-admit`` checks. It does not
+form the release at zero shared occupancy, because no setting of the table
+has an XON_OFFSET above the threshold of an empty shared pool.
 
 The held packet must not be taken for 3,000 cycles, its source must show
 TVALID high and TREADY low for 200 cycles, the registers must still match the

@@ -131,9 +131,9 @@ class agt_test_small_pools extends agt_test;
   endfunction
 
   // XON for (s, class 2): no headroom charge of the pair, and the class's
-  // shared cells below the threshold by XON_OFFSET. The text does not say
-  // whether a margin of exactly XON_OFFSET is below it, so both readings are
-  // formed, and the strict one asks for one cell more.
+  // shared cells plus XON_OFFSET at most the threshold. The strict reading
+  // asks for one cell more, and the checks accept XON at either, so an XON
+  // missing at the exact margin is not caught here.
   function bit xon_due(int s, bit strict);
     int need = pools.shared_occ[LOSSLESS] + env.cfg.xon_offset[LOSSLESS];
     if (pools.hdrm_src[s][LOSSLESS] != 0) return 0;
