@@ -304,14 +304,14 @@ Cover point                                     Condition                       
 Lossless hold with no free shared cell
 --------------------------------------
 
-A lossless first beat is held once none of the pools it may draw on (its
-reserve, its headroom and the free shared cells) keeps room for its own packet
-after the requests still to be decided, so the hold is set while shared cells
-are still free. The pool can still run out while the hold is on, because a
-lossy class is admitted to the shared pool while its own shared occupancy
-plus the packet is at most the free count shifted by ALPHA_SHIFT. A lossy
-class with no shared cells and an ALPHA_SHIFT of 0 therefore takes a packet
-as large as the free count.
+A first beat of an enabled lossless class is held once none of the pools it
+may draw on (its reserve, its headroom and the free shared cells) keeps room
+for its own packet after the requests still to be decided, so the hold is set
+while shared cells are still free. The pool can still run out while the
+hold is on, because a lossy class is admitted to the shared pool while its
+own shared occupancy plus the packet is at most the free count shifted by
+ALPHA_SHIFT. A lossy class with no shared cells and an ALPHA_SHIFT of 0
+therefore takes a packet as large as the free count.
 
 The point is kept and is reached by the ``hold_no_shared`` test. It uses a
 shared pool of 200 cells, a lossless class with a reserve and a headroom of

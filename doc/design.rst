@@ -132,12 +132,15 @@ in merge order (``o_adm_req``). ``agt_admit`` answers each request exactly
 charge record (``adm_rsp_t``). Requests may come every cycle.
 
 ``agt_admit`` also drives ``o_adm_hold[src][class]``. While a bit is set the
-merge must not pick a first beat of that class from that source. A lossless
-request that was not held when it was merged is always accepted. The hold is
-what keeps a lossless packet waiting when reserve, headroom and free shared
-cells are all spent. It depends combinationally on ``o_adm_req``, because
-the request merged in the cycle before must be taken off the pools before
-the next first beat is let through.
+merge must not pick a first beat of that class from that source. Apart from
+a flow table access, which holds every class, only classes with LOSSLESS and
+ENABLE set are held. A request of such a class that was not held when it was
+merged is admitted to a pool with room, unless it fails a descriptor check or
+the configuration changed while it was in flight. The hold is what keeps a
+lossless packet waiting when reserve, headroom and free shared cells are all
+spent. It depends combinationally on ``o_adm_req``, because the request
+merged in the cycle before must be taken off the pools before the next first
+beat is let through.
 
 The charge record (``adm_charge_t``) names the pool, source, class and number
 of cells charged. It travels with the packet (packet info in ``agt_flowq``,

@@ -912,8 +912,8 @@ given below.
   decisions made from the cycle after the write.
 * **FLOW_COUNT, MTU.** Apply to first beats merged after the write.
 * **Pool limits lowered under lossless traffic.** A write that lowers
-  MIN_CELLS, HDRM_CELLS or SHARED_CELLS, raises MTU or sets LOSSLESS can
-  reach a lossless first beat that was merged under the old hold. If no
+  MIN_CELLS, HDRM_CELLS or SHARED_CELLS, raises MTU or sets LOSSLESS or
+  ENABLE can reach a lossless first beat that was merged under the old hold. If no
   pool then fits, the packet is charged beyond the threshold although fewer
   free shared cells are left than it needs. SHARED_USED then exceeds
   SHARED_CELLS by at most four packets of MTU size until they are released,

@@ -207,20 +207,20 @@ Latencies
 
 The latencies of the unit with no backpressure are listed below.
 
-========================================================== ========
-Path                                                       Cycles
-========================================================== ========
-source beat accepted to merge                              1
-lossless first beat accepted to merge (``agt_admit`` hold) 2
-source beat accepted to ``o_stage_*``                      1
-merge to ``o_adm_req_valid``                               1
-merge of a first beat to its write, verdict in time        4
-merge of a non-first beat to its write                     1
-write stage to ``o_cb_wr_valid``                           1
-last write done (``i_cb_wr_done_seq``) to ``o_enq_valid``  0
-retire to ``o_stat_valid``                                 1
-state to ``o_flush_busy``                                  1
-========================================================== ========
+================================================================== ========
+Path                                                               Cycles
+================================================================== ========
+source beat accepted to merge                                      1
+enabled lossless first beat accepted to merge (``agt_admit`` hold) 2
+source beat accepted to ``o_stage_*``                              1
+merge to ``o_adm_req_valid``                                       1
+merge of a first beat to its write, verdict in time                4
+merge of a non-first beat to its write                             1
+write stage to ``o_cb_wr_valid``                                   1
+last write done (``i_cb_wr_done_seq``) to ``o_enq_valid``          0
+retire to ``o_stat_valid``                                         1
+state to ``o_flush_busy``                                          1
+================================================================== ========
 
 Combinational paths
 ===================

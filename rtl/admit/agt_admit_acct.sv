@@ -182,9 +182,9 @@ module agt_admit_acct
       o_dec_ce = o_dec_accept && i_dec_ecn && (cls_occ_r[i_dec_cls] >= dec_ecn);
     end else begin
       // Lossless: headroom first while XOFF is set. The hold keeps a fitting
-      // pool for every request unless a limit was lowered in the last few
-      // cycles. Such a packet still goes beyond the threshold, and the free
-      // count runs below zero until it is released.
+      // pool unless a limit, the MTU, LOSSLESS or ENABLE changed in the last
+      // few cycles. Such a packet still goes beyond the threshold, and the
+      // free count runs below zero until it is released.
       xoff_touch = dec_xoff || dec_over;
       if (dec_xoff && hdrm_fit) begin
         o_dec_pool = POOL_HEADROOM;

@@ -719,12 +719,13 @@ for good.
   after its decision and decisions come at most one every two cycles.
 - In the fatal state egress keeps up to four accepted decisions whose cells
   and charges are not released until reset, which the fatal state requires.
-- A lossless first beat is held until one pool of its class has room for its
-  own packet after the pending ones, so it merges two cycles after its
-  transfer at the earliest, one cycle later than a lossy one. A first beat
-  that will fail a descriptor check other than errors 3 and 6 (a flow out of
-  range, for example) is held like any other and then dropped, because those
-  checks need the flow table, which is read after the merge.
+- A first beat of an enabled lossless class is held until one pool of its
+  class has room for its own packet after the pending ones, so it merges two
+  cycles after its transfer at the earliest, one cycle later than a lossy
+  one. A first beat that will fail a descriptor check other than errors 3
+  and 6 (a flow out of range, for example) is held like any other and then
+  dropped, because those checks need the flow table, which is read after the
+  merge.
 - A shared-pool charge of any class voids the XON threshold test of every
   class for a cycle. While other classes charge the shared pool in every
   cycle, a lossless class with shared cells in use keeps its XOFF until its
