@@ -4,7 +4,8 @@
 
 // READ_LATENCY is 1 or 2. A read requested in cycle t returns its word in
 // t + READ_LATENCY, and o_rdata holds it until the next read returns. A read
-// returns every write requested in an earlier cycle. A write leaves o_rdata
+// returns every write requested in an earlier cycle with i_rst_n high, and a
+// write requested while i_rst_n is low is not stored. A write leaves o_rdata
 // unchanged.
 module agt_ram_1p #(
     parameter  int unsigned DEPTH        = 256,

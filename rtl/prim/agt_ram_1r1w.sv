@@ -4,8 +4,10 @@
 
 // READ_LATENCY is 1 or 2. A read requested in cycle t returns its word in
 // t + READ_LATENCY, and o_rdata holds it until the next read returns. At
-// either latency a read returns every write requested before cycle t, and
-// not a write requested in cycle t or later.
+// either latency a read returns every write requested before cycle t with
+// i_rst_n high, and not a write requested in cycle t or later. A write
+// requested while i_rst_n is low is not stored, and the tiling at latency 2
+// also loses a write requested in the cycle before a reset.
 module agt_ram_1r1w #(
     parameter  int unsigned DEPTH        = 256,
     parameter  int unsigned WIDTH        = 32,
