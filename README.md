@@ -201,12 +201,11 @@ Agouti-TM Synthesis and Timing, Section 7, gives the worst paths.
 | agt_egress | default | 22,051 | 0 | +261.9 ps | +261.9 ps | a49dee9 |
 | agt_csr | default | 55,893 | 128 | +857.6 ps | +857.6 ps | c3b8998 |
 
-The RTL of agt_egress is the same at the final commit as at a49dee9. After
-6c2c215 agt_rank changed in its assertions (ae599ec), which synthesis does
-not read, and in two places that synthesis reads: the start tag selection
-(175da96) and the write enable of the virtual time history, now the reset
-net instead of a constant (6294e7c). Both agt_rank rows therefore predate
-the final agt_rank RTL. The agt_tiers row is of the order stamp of the
+After 6c2c215 agt_rank changed in its assertions (ae599ec), which synthesis
+does not read, and in two places that synthesis reads: the start tag
+selection (175da96) and the write enable of the virtual time history, now the
+reset net instead of a constant (6294e7c). Both agt_rank rows therefore
+predate the final agt_rank RTL. The agt_tiers row is of the order stamp of the
 waiting lists (f969042), the final agt_tiers RTL, and took 13 minutes with a
 peak of 2.6 GB. Its worst path as mapped runs from the pop index to the node
 memory read address, and with the high-fanout nets buffered from a waiting
