@@ -544,13 +544,14 @@ default size gave 73,952 cells and 144 macros, with a slack of +529.6 ps as
 mapped and of +597.6 ps buffered, from the tag memory read data to
 ``tag_span_r``.
 
-After ca965b8 the unit changed in three ways that synthesis reads: the
-request hold of 6c2c215, the start tag selection of 175da96 and the history
-write enable of 6294e7c. The figures above therefore predate the final RTL.
-Agouti-TM Synthesis and Timing, Section 7, gives the unit run on 6c2c215.
-The full-size ``agt_top`` run on 1d4fabb given there, and the synthesis step
-of the second layout attempt below, are the only runs that include all
-three.
+After ca965b8 the unit changed in four ways that synthesis reads: the
+request hold of 6c2c215, the start tag selection of 175da96, the history
+write enable of 6294e7c and the start tag queues of 20 entries of 4dbb0b7.
+The figures above therefore predate the final RTL. Agouti-TM Synthesis and
+Timing, Section 7, gives the unit run on 6c2c215. The full-size ``agt_top``
+run on 75d3605 given there is the only run that includes all four. The
+full-size run on 1d4fabb and the synthesis steps of layout attempts 2 and 3
+below include the first three.
 
 The unit has been laid out three times at ``FLOWS=1024 TIERS=4`` by
 ``make pnr-agt_rank``, and attempt 3 passes (Agouti-TM Synthesis and Timing,
