@@ -229,8 +229,11 @@ FINISH_TAG classes, the decision rate, the charge hold (a
 near class re-pushed every slot is never popped in two slots running while
 another class fills the slots between, and a near port pops at most every
 other slot, as does a near budget), random short and near flags in the
-model, and the age clamp
-after a jump of the time base. The results are below.
+model, and the age clamp after a jump of the time base. Both instances start
+from random power-up state with a single reset cycle. Sixteen further 8-entry
+units, idle and each in phase A or B at random when the reset cycle comes,
+must show no pop, no push ready and a zero count in the 64 cycles after it.
+The results are below.
 
 ======================================== ============ ========
 Run                                      Seeds        Result
