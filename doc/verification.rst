@@ -383,18 +383,19 @@ reset_one_cycle        default  power-up with random state and ``i_rst_n`` low a
                                 reset cycle
 regs                   default  every register of the map addressed through ``sw/agt_regs.h``
                                 (offsets, shifts and masks compared with the map first): reset
-                                values and unused bits, refused writes to read-only registers
-                                and counter words, all ones and both checkerboards on every
-                                read-write register, FLOW_COUNT stored as FLOWS above it,
-                                refused CLASS_CFG programs and priority clashes, refused
-                                ECC_INJECT arming and rearming, PACE_INTERVAL held until the
-                                next FLOW_CFG write, partial strobes, unmapped addresses, the
-                                W1C bits of IRQ_STATUS and AUDIT_STATUS, ``o_irq`` against
+                                values and unused bits, refused writes to read-only registers and
+                                counter words, all ones and both checkerboards on every read-write
+                                register, FLOW_COUNT stored as FLOWS above it, refused CLASS_CFG
+                                programs and priority clashes, refused CONST_VALUE writes with bit
+                                31 set, refused ECC_INJECT arming and rearming, PACE_INTERVAL held
+                                until the next FLOW_CFG write, partial strobes, unmapped addresses,
+                                the W1C bits of IRQ_STATUS and AUDIT_STATUS, ``o_irq`` against
                                 IRQ_ENABLE, AUDIT_CTRL.CHECK reading 0, FLUSH_CTRL and
                                 FLOW_CFG.FLUSHING, FLUSH_CTRL refused while busy, counters after
-                                traffic. The flow table and flow counters are sampled every
-                                97th flow and the last. MTU takes 0x3F00 for all ones, and
-                                SHARED_CELLS is kept below CELLS
+                                traffic. The flow table and flow counters are sampled every 97th
+                                flow and the last. MTU takes 0x3F00 for all ones, CONST_VALUE takes
+                                each refused pattern again with bit 31 clear, and SHARED_CELLS is
+                                kept below CELLS
 regs_mtu_max           default  MTU written at its field maximum (16,383 bytes, 64 cells) and
                                 read back, then a lossy packet of that length sent
 regs_shared_max        default  SHARED_CELLS written above CELLS (all ones, CELLS + 1 and
