@@ -220,9 +220,10 @@ the flags of its own cycle. ``o_budget_ok`` is high while the count is below
 the lead, ``BUDGET_LEAD`` (20 beats), and ``o_budget_near`` while it is at
 least ``BUDGET_LEAD - 1``. The PIFO holds the slot after a pop made while the
 near flag is high, so a pop whose charge has not yet reached the flags is
-taken as one beat. The lead covers the 17 cycles from a sent beat to the first
-MAC beat of the packet chosen after it, with three beats to spare, and not a
-packet of MTU size. The count passes it by at most two packets.
+taken as one beat. The lead covers the path from a sent beat to the first MAC
+beat of the packet chosen after it (agt_egress datasheet, Section "Beat
+budget"), and not a packet of MTU size. The count passes it by at most two
+packets.
 
 Scheduling path
 ===============

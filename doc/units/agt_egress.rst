@@ -195,10 +195,10 @@ PIFO's slot timing and hands each descriptor over in the cycle the path
 above gives, and the MAC carries a beat in every cycle (``make
 unit-egress``).
 
-After a pause, a class can start at most ``BUDGET_LEAD`` beats and two packets
-beyond the packet in flight (308 beats at an MTU of 9,216, and 22 frames of 64
-bytes). A paced packet waits behind at most the same work. The count is an
-11-bit signed value, and assertions check that it never wraps.
+The lead and the two charges above bound the work that a class can still
+start after a pause, which the Interface Specification, Section 4, gives. A
+paced packet waits behind at most the same work. The count is an 11-bit signed value, and
+assertions check that it never wraps.
 
 Errors and the fatal state
 ==========================
