@@ -101,7 +101,7 @@ that reach each cover point.
   XOFF/XON and a source hold sized to each staged packet's own cells, and one
   release port for every way a packet leaves. The hold leaves first beats of
   lossy and disabled classes alone, and XOFF is released once the class's
-  shared occupancy is zero or within XON_OFFSET of its threshold
+  shared occupancy is zero or at least XON_OFFSET below its threshold
   (Section 5.3).
 - 8,192-cell buffer in four single-port banks with write skid FIFOs, a free
   list with 16-cell prefetch, SECDED cell links, a packet-free walker and a
