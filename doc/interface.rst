@@ -226,9 +226,9 @@ order:
    charged per source and class). If the headroom is also spent, the packet
    takes free shared-pool cells beyond the threshold. A lossless packet is
    never dropped for congestion, because the source hold below keeps a pool
-   open for every lossless first beat that is merged. Cells taken beyond the
-   threshold count in the class's shared occupancy and in the shared cells
-   in use.
+   open for every first beat of an enabled lossless class that is merged.
+   Cells taken beyond the threshold count in the class's shared occupancy and
+   in the shared cells in use.
 
 Once XOFF is set for source ``s`` and class ``c``, a packet of that pair
 tries the headroom first, and then the reserve, the shared pool and the cells
@@ -281,12 +281,12 @@ beat of a class with ENABLE clear, nor a lossless first beat whose length is
 can see before the merge. Such a beat is merged as soon as its turn comes and
 dropped with error 3 or 6 (or an earlier error), so it takes no cell. The
 checks on the flow (errors 1, 2, 4 and 5) are made only after the merge, so
-a lossless first beat that fails one of them is held like any other until a
-pool has room for it, and is then dropped without taking a cell. The hold of
-cycle ``m`` is prepared in cycle ``m-1`` from the beats then in the staging,
-so a first beat of an enabled lossless class that the source transferred in
-cycle ``m-1`` is held in cycle ``m`` whatever its length and the pools. The
-earliest merge of a lossless first beat is therefore two cycles after its
+a first beat of an enabled lossless class that fails one of them is held like
+any other until a pool has room for it, and is then dropped without taking a
+cell. The hold of cycle ``m`` is prepared in cycle ``m-1`` from the beats then
+in the staging, so a first beat of an enabled lossless class that the source
+transferred in cycle ``m-1`` is held in cycle ``m`` whatever its length and
+the pools. The earliest merge of such a beat is therefore two cycles after its
 transfer, one cycle later than for a lossy first beat. While a flow table
 access from the registers waits for its table cycle (three cycles at most),
 every first beat of every class is held.
