@@ -913,9 +913,9 @@ given below.
 * **FLOW_COUNT, MTU.** Apply to first beats merged after the write.
 * **Pool limits lowered under lossless traffic.** A write that lowers
   MIN_CELLS, HDRM_CELLS or SHARED_CELLS, raises MTU or sets LOSSLESS or
-  ENABLE can reach a lossless first beat that was merged under the old hold. If no
-  pool then fits, the packet is charged beyond the threshold although fewer
-  free shared cells are left than it needs. SHARED_USED then exceeds
+  ENABLE can reach a lossless first beat that was merged under the old hold.
+  If no pool then fits, the packet is charged beyond the threshold although
+  fewer free shared cells are left than it needs. SHARED_USED then exceeds
   SHARED_CELLS by at most four packets of MTU size until they are released,
   and no lossless packet is dropped.
 

@@ -197,8 +197,8 @@ unit-egress``).
 
 The lead and the two charges above bound the work that a class can still
 start after a pause, which the Interface Specification, Section 4, gives. A
-paced packet waits behind at most the same work. The count is an 11-bit signed value, and
-assertions check that it never wraps.
+paced packet waits behind at most the same work. The count is an 11-bit
+signed value, and assertions check that it never wraps.
 
 Errors and the fatal state
 ==========================
