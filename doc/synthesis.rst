@@ -694,8 +694,8 @@ netlists were therefore not checked.
 The worst path of agt_admit crosses the unit, from the admission request to
 the lossless hold, within the 1,000 ps that the unit constraints leave a
 path from input to output. It continues into the agt_ingress merge, so only
-a full-size top run times it whole, and the top run below is of an earlier
-revision.
+a full-size top run times it whole. In the run below it has +1,064.7 ps from
+the admission request to the hold.
 
 agt_ingress stages the data of its beats in one 64 x 512 RAM (eight
 ``fakeregfile_128x64`` macros) and keeps only 41 bits of control per staged
@@ -736,8 +736,7 @@ it is added to the list. The list of this run is that of the run on 034f571.
 The run before it, on 034f571, before the repairs of the admission hold,
 the XON release, the CONST_VALUE refusal, the lead and the PIFO stage
 reset, followed the order stamp of the agt_tiers waiting lists (f969042). It
-has 1,027,756
-standard cells and 1,442 macros. The worst setup slack at WC is +294.4 ps as
+has 1,027,756 standard cells and 1,442 macros. The worst setup slack at WC is +294.4 ps as
 mapped, from ``pop_idx`` of agt_tiers to the node memory read address, and
 +299.1 ps buffered, from a waiting set entry to an order stamp register of the
 set, +773.9 ps at the fast corner, with no failing endpoint. The worst
