@@ -266,7 +266,8 @@ starts at the admission request register of this unit and passes through
 Verification
 ============
 
-The unit testbench (``dv/unit/ingress``) runs four sources with random gaps,
+The unit testbench (``dv/unit/ingress``) starts from random initial state
+with a reset of one cycle. It runs four sources with random gaps,
 an admission model with scripted verdicts and random hold bits, a cell buffer
 model with random write backpressure and banks that finish writes in their
 own time, and a flow queue and egress model that frees cells after each

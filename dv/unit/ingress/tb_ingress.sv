@@ -822,9 +822,10 @@ module tb_ingress;
     for (int c = 0; c < POOL; c++) free_list.push_back((c * 37) % CELLS);
     for (int b = 0; b < CELL_BEATS; b++) bank_delay[b] = 1;
 
-    // Sources held until init done
+    // One reset edge from the random power-up state, sources held until init
+    // done
     for (int s = 0; s < NUM_SRC; s++) make_packet(s);
-    idle(4);
+    idle(1);
     rst_n = 1'b1;
     repeat (20) begin
       idle(1);
