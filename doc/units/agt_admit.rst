@@ -355,7 +355,8 @@ request register of ``agt_ingress``, returns through ``agt_ingress``
 Verification
 ============
 
-The unit testbench (``dv/unit/admit``) keeps the staging of each source as
+The unit testbench (``dv/unit/admit``) starts from random initial state with
+a reset of one cycle. It keeps the staging of each source as
 ingress would: first beats are transferred into a source's staging, at most
 one per cycle, merged round-robin from the heads whose hold is clear, and
 requested in the next cycle. It drives the staged beat ports and the pop from

@@ -1283,7 +1283,9 @@ module tb_admit;
     shared_cells = 400;
     set_classes(0);
     for (int f = 0; f < FLOWS; f++) table_m[f] = '{valid: 0, flushing: 0, cls: 0};
-    idle(5);
+
+    // One reset edge from the random power-up state
+    idle(1);
     rst_n = 1'b1;
     idle(2);
     if (xoff != '1) fail("XOFF not all ones before init done");
