@@ -319,7 +319,8 @@ free order. It checks the items below on every cycle.
   ``CELLS`` less the dropped entries. In quiet cycles they equal the model's
   free list length and owned cells.
 
-The sequence covers reset in mid-traffic, an access in the first cycle after
+The sequence starts from random initial state with a reset of one cycle. It
+covers a one-cycle reset in mid-traffic, an access in the first cycle after
 the sweep, reads of all four bank phases against writes of all four phases
 (no write stall allowed), a skid FIFO held full by reads of one bank,
 allocation and free every cycle with no allocation gap, a run of 2,000

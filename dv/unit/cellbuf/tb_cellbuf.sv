@@ -855,11 +855,16 @@ module tb_cellbuf;
     end
   endtask
 
+  // Reset for length rising edges. The reset changes by nonblocking
+  // assignment, so that the flops and the sampled values of the assertions
+  // see the same reset edges, and is released at a falling edge, after the
+  // driver has seen it.
   task automatic do_reset(input int length);
     @(posedge clk);
-    rst_n = 0;
+    rst_n <= 0;
     cycles(length);
-    rst_n = 1;
+    @(negedge clk);
+    rst_n <= 1;
   endtask
 
   task automatic wait_init();
@@ -900,12 +905,15 @@ module tb_cellbuf;
     walk_frees = 0;
     egress_frees = 0;
     pkts_freed = 0;
+
+    // One reset edge from the random power-up state
     rst_n = 0;
-    cycles(4);
-    rst_n = 1;
+    cycles(1);
+    @(negedge clk);
+    rst_n <= 1;
     wait_init();
 
-    // Mixed traffic, then a reset in the middle of it
+    // Mixed traffic, then a one-cycle reset in the middle of it
     alloc_on = 1;
     alloc_cap = 200;
     alloc_writes = 1;
@@ -917,7 +925,7 @@ module tb_cellbuf;
     lwr_pct = 20;
     lrd_pct = 30;
     cycles(600);
-    do_reset(3);
+    do_reset(1);
     knobs_off();
     wait_init();
 
