@@ -353,7 +353,8 @@ forwarding paths and a list write and an allocation of one cell in one cycle
 are exercised. It runs 40,000 cycles of fault-free traffic with the ownership
 assertions on, then 60,000 cycles with double frees and double allocations
 driven at up to 30% of events with the assertions off (``$assertoff``),
-a reset in mid-traffic and 20,000 clean cycles again. Every report is
+a one-cycle reset in mid-traffic and 20,000 clean cycles again. It starts
+from random initial state with a reset of one cycle. Every report is
 checked three cycles after its events: both fault flags and cells, the owned
 count and the delayed list count. The sweep must take ``CELLS/64`` cycles.
 

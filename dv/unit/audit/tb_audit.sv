@@ -218,11 +218,16 @@ module tb_audit;
     repeat (REPORT_LAT + 2) @(posedge clk);
   endtask
 
+  // Reset for length rising edges, then the sweep. The reset changes by
+  // nonblocking assignment, so that the flops and the sampled values of the
+  // assertions see the same reset edges, and is released at a falling edge,
+  // after the driver has seen it.
   task automatic start(input int length);
     int guard;
-    rst_n = 0;
+    rst_n <= 0;
     repeat (length) @(posedge clk);
-    rst_n = 1;
+    @(negedge clk);
+    rst_n <= 1;
     guard = 0;
     while (!init_done) begin
       @(posedge clk);
@@ -243,7 +248,7 @@ module tb_audit;
     alloc_pct = 70;
     push_pct = 70;
     events_on = 0;
-    start(3);
+    start(1);
 
     // Fault-free traffic with the ownership assertions on
     run(20000, 0, 0);
@@ -262,11 +267,14 @@ module tb_audit;
     $display("tb_audit: %0d double frees and %0d double allocations checked", free_faults,
              alloc_faults);
 
-    // Reset in mid-traffic, then clean traffic again from an empty map
+    // One-cycle reset in mid-traffic, then clean traffic again from an empty
+    // map. Faults stop before the reset, because the first events after the
+    // sweep are drawn before the assertions are turned back on.
     events_on = 1;
     fault_pct = 5;
     repeat (300) @(posedge clk);
-    start(2);
+    fault_pct = 0;
+    start(1);
     $asserton(0, tb_audit.dut);
     faults_before = free_faults + alloc_faults;
     alloc_pct = 60;
