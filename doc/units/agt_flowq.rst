@@ -310,9 +310,10 @@ the memory, so the unit still has no such path.
 Verification
 ============
 
-The unit testbench (``tb_flowq``, ``make unit-flowq``) drives random and
-directed traffic and compares every output with a transaction model written
-from this specification. The model replays requests in acceptance order
+The unit testbench (``tb_flowq``, ``make unit-flowq``) starts from random
+initial state with a reset of one cycle. It drives random and directed
+traffic and compares every output with a transaction model written from this
+specification. The model replays requests in acceptance order
 (enqueue ahead of dequeue in one cycle). For a flow under a discard flush it
 checks that pops follow queue order and that every packet is sent or freed
 exactly once, because the spare slots the flush uses are not visible at the

@@ -1111,7 +1111,8 @@ module tb_flowq;
     set_backpressure(0, 0, 0);
     $display("tb_flowq seed %0d", seed);
 
-    wait_cycles(4);
+    // One reset edge from the random power-up state
+    wait_cycles(1);
     rst_n <= 1'b1;
     while (!init_done) begin
       @(posedge clk);
