@@ -422,6 +422,14 @@ Case                           Checks
 ============================== =================================================================
 reset                          PREADY and ``o_irq`` low in reset, an ID read in the first
                                cycle after reset, reset values of every register and counter
+one-cycle reset                eight more copies at FLOWS 64, beside the reset and init cases,
+                               from random power-up state with a single reset edge: PREADY
+                               and ``o_irq`` low in that reset cycle, then no configuration,
+                               flush, weight or injection output, no fatal state and the time
+                               base from zero until ``o_init_done`` follows the sweep, then
+                               55 reads of all copies in step (reset values of the global,
+                               memory error, audit and class registers, class counters, and
+                               flow counters cleared over their random contents)
 init                           a flow table read waits until ``o_init_done``, which rises only
                                after every unit input and the sweep
 read and write                 every writable register with random data, FLOW_COUNT limit,

@@ -1235,6 +1235,191 @@ module tb_csr;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // One-cycle resets
+  // ---------------------------------------------------------------------------
+  // Small copies start from random power-up state and see a single reset
+  // edge, with the assertions on. They get no traffic, and one shared APB
+  // master reads them in step once their flow counter sweep is done.
+  localparam int unsigned RESET_UNITS = 8;
+  localparam int unsigned RESET_FLOWS = 64;
+
+  logic                                      quick_rst_n = 1'b0;
+  logic                                      quick_psel = 1'b0;
+  logic                                      quick_penable = 1'b0;
+  logic [ APB_ADDR_W-1:0]                    quick_paddr = '0;
+  logic [RESET_UNITS-1:0]                    quick_pready;
+  logic [RESET_UNITS-1:0][APB_DATA_W-1:0]    quick_prdata;
+  logic [RESET_UNITS-1:0]                    quick_pslverr;
+  logic [RESET_UNITS-1:0]                    quick_irq;
+  logic [RESET_UNITS-1:0]                    quick_init_done;
+  logic [RESET_UNITS-1:0]                    quick_busy;
+  logic [RESET_UNITS-1:0][    TIME_W-1:0]    quick_now;
+  logic                                      quick_done = 1'b0;
+  int unsigned                               quick_reads = 0;
+
+  for (genvar unit = 0; unit < RESET_UNITS; unit++) begin : g_quick
+    logic        fatal_out;
+    logic        cfg_valid_out;
+    logic        flush_valid_out;
+    logic        weight_wr_out;
+    ecc_inject_t inject_out;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    agt_csr #(
+        .FLOWS(RESET_FLOWS),
+        .CELLS(CELLS),
+        .TIERS(TIERS)
+    ) u_quick (
+        .i_clk            (clk),
+        .i_rst_n          (quick_rst_n),
+        .i_apb_psel       (quick_psel),
+        .i_apb_penable    (quick_penable),
+        .i_apb_pwrite     (1'b0),
+        .i_apb_paddr      (quick_paddr),
+        .i_apb_pwdata     ('0),
+        .i_apb_pstrb      ('0),
+        .i_apb_pprot      ('0),
+        .o_apb_pready     (quick_pready[unit]),
+        .o_apb_prdata     (quick_prdata[unit]),
+        .o_apb_pslverr    (quick_pslverr[unit]),
+        .o_irq            (quick_irq[unit]),
+        .o_now            (quick_now[unit]),
+        .i_init_done      ('1),
+        .o_init_done      (quick_init_done[unit]),
+        .o_fatal          (fatal_out),
+        .o_class_cfg      (),
+        .i_class_busy     ('0),
+        .o_weight_wr_valid(weight_wr_out),
+        .o_weight_wr_list (),
+        .o_weight_wr_value(),
+        .o_weight_rd_list (),
+        .i_weight_rd_value('0),
+        .o_mtu            (),
+        .o_flow_count     (),
+        .o_shared_cells   (),
+        .o_port_cfg       (),
+        .o_cfg_valid      (cfg_valid_out),
+        .o_cfg            (),
+        .i_cfg_ack        ('0),
+        .i_cfg_rdata      ('0),
+        .o_flush_valid    (flush_valid_out),
+        .o_flush          (),
+        .i_flush_ready    (1'b0),
+        .i_flush_done     (1'b0),
+        .i_in_stat_valid  (1'b0),
+        .i_in_stat        ('0),
+        .i_out_stat_valid (1'b0),
+        .i_out_stat       ('0),
+        .i_xoff_ev        ('0),
+        .i_occ            ('0),
+        .i_free_count     ('0),
+        .i_ecc_corr       ('0),
+        .i_ecc_fatal      ('0),
+        .i_ecc_capt       ('0),
+        .i_injected       ('0),
+        .o_ecc_inject     (inject_out),
+        .i_audit          ('0)
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign quick_busy[unit] = fatal_out || cfg_valid_out || flush_valid_out || weight_wr_out
+                              || inject_out.armed;
+  end
+
+  // Read one word of every copy, all of which must answer in the same cycle
+  task automatic quick_read(input logic [19:0] a, input logic [31:0] exp);
+    int unsigned waits;
+    quick_psel  = 1'b1;
+    quick_paddr = a;
+    @(negedge clk);
+    quick_penable = 1'b1;
+    waits         = 0;
+    #1;
+    while (quick_pready == '0 && waits < 20) begin
+      waits++;
+      @(negedge clk);
+      #1;
+    end
+    for (int unit = 0; unit < RESET_UNITS; unit++) begin
+      checks++;
+      if (!quick_pready[unit] || quick_pslverr[unit] || quick_prdata[unit] !== exp) begin
+        fail($sformatf(
+             "one-cycle reset copy %0d: read %05h ready %0b error %0b data %08h expected %08h",
+             unit, a, quick_pready[unit], quick_pslverr[unit], quick_prdata[unit], exp));
+      end
+    end
+    @(negedge clk);
+    quick_psel    = 1'b0;
+    quick_penable = 1'b0;
+    quick_reads++;
+  endtask
+
+  initial begin
+    int unsigned cycles;
+    // Power-up cycle, before the reset edge
+    #1;
+    if (quick_pready != '0 || quick_irq != '0) begin
+      fail($sformatf("one-cycle reset: PREADY %b or interrupt %b in the reset cycle", quick_pready,
+                     quick_irq));
+    end
+    @(negedge clk);
+    quick_rst_n = 1'b1;
+
+    // Quiet until the flow counter sweep is done, with the time base counting
+    cycles = 0;
+    while (quick_init_done != '1) begin
+      #2;
+      if (quick_busy != '0 || quick_irq != '0 || quick_pready != '0) begin
+        fail($sformatf("one-cycle reset: activity %b, interrupt %b, PREADY %b", quick_busy,
+                       quick_irq, quick_pready));
+      end
+      for (int unit = 0; unit < RESET_UNITS; unit++) begin
+        if (quick_now[unit] !== TIME_W'(cycles)) begin
+          fail($sformatf("one-cycle reset copy %0d: time base %0d expected %0d", unit,
+                         quick_now[unit], cycles));
+        end
+      end
+      if (quick_init_done != '0 && cycles < RESET_FLOWS) begin
+        fail("one-cycle reset: init done before the flow counter sweep");
+      end
+      if (cycles > RESET_FLOWS + 4) begin
+        fail($sformatf("one-cycle reset: init done %b late", quick_init_done));
+      end
+      @(negedge clk);
+      cycles++;
+    end
+
+    // Reset values, and flow counters cleared over their random contents
+    quick_read(A_ID, ID_VALUE);
+    quick_read(A_STATUS, 32'h1);
+    quick_read(A_IRQ_STATUS, '0);
+    quick_read(A_IRQ_ENABLE, '0);
+    quick_read(A_FLOW_COUNT, 32'(RESET_FLOWS));
+    quick_read(A_MTU, 32'd9216);
+    quick_read(A_SHARED_CELLS, 32'(CELLS));
+    quick_read(A_ECC_CORR, '0);
+    quick_read(A_ECC_FATAL, '0);
+    quick_read(A_ECC_INJECT, '0);
+    quick_read(A_CORR_CAPT, '0);
+    quick_read(A_FATAL_CAPT, '0);
+    quick_read(A_AUDIT_STATUS, '0);
+    quick_read(A_AUDIT_CELL, '0);
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      quick_read(class_addr(c, 0), '0);
+      quick_read(class_addr(c, 3), 32'h3FFF);
+      quick_read(A_CLASS_CNT + 20'(c * 'h40), '0);
+    end
+    for (int f = 0; f < RESET_FLOWS; f += 9) begin
+      quick_read(A_FLOW_CNT + 20'(f * 8), '0);
+      quick_read(A_FLOW_CNT + 20'(f * 8 + 4), '0);
+    end
+    quick_read(A_FLOW_CNT + 20'((RESET_FLOWS - 1) * 8), '0);
+    $display("tb_csr: %0d copies after a one-cycle reset, %0d reads each", RESET_UNITS,
+             quick_reads);
+    quick_done = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
   // Reset, held for a few cycles, ending on a falling edge
@@ -2324,6 +2509,7 @@ module tb_csr;
     test_flush(1'b0);
     test_counters(1);
 
+    wait (quick_done);
     $display("tb_csr: %0d checks, %0d flushes, %0d bus operations", checks, flushes_done, cfg_ops);
     $display("PASS");
     $finish;
