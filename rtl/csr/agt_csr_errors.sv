@@ -417,10 +417,12 @@ module agt_csr_errors
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  // An injection lands in one memory only, and only while armed
+  // An injection lands in one memory only, and only while armed. A reset
+  // cycle counts as disarmed, because its armed flag is the power-up value
+  // when the reset lasts a single cycle.
   ap_done_when_armed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_injected |-> $past(
-      o_ecc_inject.armed
+      i_rst_n && o_ecc_inject.armed
   ) && $onehot(
       i_injected
   ));
