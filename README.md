@@ -1,7 +1,7 @@
 # Agouti-TM
 
-Agouti-TM is not yet signed off for release 1.0. Two layout targets,
-agt_pifo and agt_rank, changed RTL after their passing `make pnr` runs, and
+Agouti-TM is not yet signed off for release 1.0. The layout target
+agt_pifo changed RTL after its passing `make pnr` run, and
 agt_tiers has not been laid out on its final RTL (Layout). The fairness
 target is missed by flows that empty and come back every few packets, and a
 list waiting to enter the PIFO can still be passed over without limit by
@@ -240,8 +240,7 @@ before clock tree synthesis, as in the unit runs of Agouti-TM Synthesis and
 Timing. Yosys and ABC took 48 minutes with a peak of 3.8 GB, beside two
 layouts and a CI run, and the timing report 14 minutes with a peak of
 8.8 GB. The report lists the worst slack of every input-to-output path
-through each unit (`unit_paths.txt`, given in each unit datasheet from the
-run on 034f571). The run on 034f571, before the repairs listed above, gave
+through each unit (`unit_paths.txt`, given in each unit datasheet). The run on 034f571, before the repairs listed above, gave
 1,027,756 cells, +294.4 ps as mapped, +299.1 ps buffered and +542.0 ps
 between units. Agouti-TM Synthesis and Timing, Section 7, gives the run on 1d4fabb in
 full, with its 20 worst paths between units.
@@ -306,15 +305,18 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_egress` | none | 59,667 / 0 | +265.4 / +665.2 | +54.9 / +28.7 | 0 after 3 iterations | 0 / 0 | 75d3605 | yes |
 | `make pnr-agt_cellbuf_audit` | `CELLS=1024` | 63,531 / 0 | +635.9 / +1,310.7 | +14.4 / +18.2 | 0 after 5 iterations | 0 / 0 | 75d3605 | yes |
 | `make pnr-agt_admit` | `FLOWS=1024 CELLS=1024` | 66,253 / 1 | +24.8 / +581.3 | +63.1 / +27.5 | 0 after 7 iterations | 0 / 0 | 75d3605 | yes |
+| `make pnr-agt_rank`, attempt 4 | `FLOWS=1024 TIERS=4` | 109,323 / 13 | +132.2 / +991.8 | +13.8 / +19.0 | 0 after 5 iterations | 0 / 0 | 75d3605 | yes |
 
 The RTL of 75d3605 is that of the final commit. agt_csr_regs and agt_egress
 ran side by side on 4 threads each, in 27 and 32 minutes, with peaks of 6.7
 and 8.5 GB, beside the full-size synthesis. agt_cellbuf_audit and agt_admit
 ran side by side on 4 threads each, in 41 and 47 minutes, with peaks of 8.8
 and 9.1 GB. The worst setup path of agt_admit at WC still starts at the
-`i_class_cfg` port. The RTL of agt_pifo and agt_rank changed after their
-passing runs (Synthesis), and they have not been laid out on the final RTL. The RTL of every other
-passing target is unchanged from the commit of its run to the final commit.
+`i_class_cfg` port. Attempt 4 of agt_rank, on 75d3605, ran alone on 8
+threads in 42 minutes with a router peak of 15.4 GB. The RTL of agt_pifo
+changed after its passing run (Synthesis), and it has not been laid out on
+the final RTL. The RTL of every other passing target is unchanged from the
+commit of its run to the final commit.
 Between a49dee9 and the repairs listed under Synthesis (`git log -- rtl/`)
 the RTL changed only by the following, and Agouti-TM Synthesis and Timing,
 Section 7.1, lists the files of each:
@@ -444,7 +446,7 @@ register bits (264 violations, up to 1,890 ps), and a second tied net drove
 net, which writes the memory exactly as before (Agouti-TM Design Review, row
 R34, 6294e7c).
 
-Attempt 2 of agt_rank (1d4fabb, the final agt_rank RTL) ran alone on 8
+Attempt 2 of agt_rank (1d4fabb, whose agt_rank RTL is that of df21fab) ran alone on 8
 threads in 36 minutes, with the full-size timing report beside it and a
 machine peak of 20.9 GB. Detailed routing went from 9,082 violations to 0
 in seven iterations and the timing at both corners is met, but 43 slew
@@ -472,8 +474,20 @@ commit) passes. It reused the netlist of that synthesis and ran from the
 floorplan alone on 8 threads in 46 minutes. Detailed routing went from 9,004
 violations to 0 in five iterations in 31 minutes, with a router peak of
 14.2 GB. The worst setup path at WC runs from the port `i_class_cfg` to a tag
-memory write data register, +202.3 ps. Its netlist passes `make gate` and
-`make gate-top` on smoke and `random_reduced` seed 5 (Netlists).
+memory write data register, +202.3 ps. Its netlist passed `make gate` and
+`make gate-top` on smoke and `random_reduced` seed 5.
+
+The agt_rank RTL then changed by 4dbb0b7, which deepens the two start tag
+queues from 16 to 20 entries. Attempt 4
+(75d3605, the final RTL) ran the whole flow with the settings of attempt 3
+and passes. Synthesis gives 39,814 cells, and the floorplan, placement,
+clock tree synthesis and global routing took 11 minutes. Detailed routing
+went from 9,500 violations to 0 in five iterations in 22 minutes, with a
+router peak of 15.4 GB. The worst setup path at WC again runs from the port
+`i_class_cfg` to a tag memory write data register, +132.2 ps, and no net
+breaks a slew or capacitance limit. Its netlist
+passes `make gate` and `make gate-top` on smoke and `random_reduced` seed 5
+(Netlists).
 
 Attempt 2 of agt_cellbuf_bank (26c43ba, whose agt_cellbuf_bank RTL is that
 of the final commit) ran alone on 8 threads in 36 minutes, with the
@@ -524,12 +538,12 @@ reset in Icarus. Each run below was made by `make gate UNIT=<unit>` on the
 netlist of `make synth UNIT=<unit>` at the parameters of its `make pnr`
 target, and passed, with every checked control bit known after reset and
 the initialization sweep, where the unit has one, done within the window.
-The agt_rank netlist is that of `make pnr-agt_rank` attempt 3 (df21fab). The
+The agt_rank netlist is that of `make pnr-agt_rank` attempt 4 (75d3605). The
 agt_tiers netlist is of f969042, the order stamp, whose RTL is that of the
 final commit. The agt_egress and agt_admit netlists are those of their
 `make pnr` runs on 75d3605, and the agt_csr and agt_cellbuf netlists those of
-`make synth` on 75d3605, all of the final RTL. The netlists of agt_rank and
-agt_pifo predate the final RTL of those units (Synthesis).
+`make synth` on 75d3605, all of the final RTL. The agt_pifo netlist predates
+the final RTL of that unit (Synthesis).
 
 | Unit | Parameters | Control bits checked | Cycles checked | Netlist commit |
 |---|---|---|---|---|
@@ -537,7 +551,7 @@ agt_pifo predate the final RTL of those units (Synthesis).
 | agt_admit | `FLOWS=1024 CELLS=1024` | 340 | 2,048 | 75d3605 |
 | agt_cellbuf | `CELLS=1024` | 75 | 2,048 | 75d3605 |
 | agt_flowq | `FLOWS=1024 CELLS=1024` | 31 | 2,048 | c3b8998 |
-| agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | df21fab |
+| agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | 75d3605 |
 | agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | f969042 |
 | agt_pifo | `ENTRIES=32` | 9 | 256 | ec8d102 |
 | agt_pace | `FLOWS=1024` | 46 | 8,192 | c3b8998 |
@@ -546,12 +560,11 @@ agt_pifo predate the final RTL of those units (Synthesis).
 
 `make gate-top` runs a top-level test, with all of its checks, with one
 unit replaced by its netlist. It was run on the netlist of every unit, and
-every run below passed. The netlists of agt_flowq, agt_pifo, agt_egress
-and agt_rank are from their `make pnr` runs, agt_admit from its `make pnr`
-run on 75d3605, agt_csr_regs and agt_cellbuf_audit from their `make pnr`
-runs on 75d3605 in place of the whole agt_csr and agt_cellbuf, and the
-others are
-the netlists of the `make gate` table above. The reduced-size netlists ran
+every run below passed. The netlists of agt_flowq and agt_pifo are from
+their `make pnr` runs, those of agt_egress, agt_admit, agt_rank, agt_csr_regs
+and agt_cellbuf_audit from their `make pnr` runs on 75d3605 (the last two in
+place of the whole agt_csr and agt_cellbuf), and the others are the netlists
+of the `make gate` table above. The reduced-size netlists ran
 smoke with `TEST_SIZE=reduced`. The traffic runs on 75d3605 used the
 testbench of that commit, so their counts differ from the older rows.
 
@@ -563,7 +576,7 @@ testbench of that commit, so their counts differ from the older rows.
 | agt_ingress | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_admit | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
 | agt_cellbuf_audit | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
-| agt_rank | df21fab | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_rank | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
 | agt_tiers | f969042 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_pace | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_csr_regs | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
@@ -609,7 +622,7 @@ for good.
   from it by up to 5,189 cycles without breaking a rule of the rule check.
   That difference was not traced to its cause. Agouti-TM Scheduling
   Verification gives every figure.
-- agt_pifo and agt_rank changed RTL after their passing layouts (Layout), and agt_tiers has not been laid out
+- agt_pifo changed RTL after its passing layout (Layout), and agt_tiers has not been laid out
   on its final RTL: its attempt 1 was stopped in detailed routing, and the
   agt_tiers changes 6de2efa, 2d58b6c and f969042 came after it. The glue
   logic of the split units and the class table bus are in no layout target.
@@ -788,7 +801,7 @@ measured on.
 | full-size synthesis and timing | `make synth` | 1,016,478 cells and 1,442 macros, +304.7 ps as mapped and buffered, no failing endpoint, paths between units +542.0 ps | yes | 75d3605 |
 | agt_egress layout | `make pnr-agt_egress` | pass on the final RTL | yes | 75d3605 |
 | agt_admit layout | `make pnr-agt_admit` | pass on the final RTL | yes | 75d3605 |
-| agt_rank layout | `make pnr-agt_rank` | pass on attempt 3 (df21fab), not laid out on the final RTL; attempts 1 (73de44b) and 2 (1d4fabb) failed on 353 and 43 slew violations | no | df21fab |
+| agt_rank layout | `make pnr-agt_rank` | pass on attempt 4, the final RTL, and on attempt 3 (df21fab); attempts 1 (73de44b) and 2 (1d4fabb) failed on 353 and 43 slew violations | yes | 75d3605 |
 | agt_tiers layout | `make pnr-agt_tiers` | not run to the end on the final agt_tiers RTL; a padded run on 984966a was stopped in detailed routing at 6,672 violations after two iterations, and attempt 1 (b3b3e10) at 6,837 after three | no | 984966a |
 | agt_pifo layout | `make pnr-agt_pifo` | pass on attempt 2 (ec8d102), not laid out on the final RTL; attempt 1 (abe9e35) failed on 90 slew violations | no | ec8d102 |
 | agt_flowq layout | `make pnr-agt_flowq` | pass | yes | c3b8998 |
@@ -808,5 +821,5 @@ measured on.
 | agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
 | agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
-| netlist reset, ten units | `make gate UNIT=...` | pass for all ten; agt_rank and agt_pifo on netlists before the final RTL | no | c3b8998, agt_rank df21fab, agt_pifo ec8d102, agt_tiers f969042, agt_egress, agt_admit, agt_cellbuf and agt_csr 75d3605 |
-| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each; agt_rank and agt_pifo on netlists before the final RTL | no | c3b8998, agt_rank df21fab, agt_pifo ec8d102, agt_tiers f969042, agt_egress, agt_admit, agt_csr_regs and agt_cellbuf_audit 75d3605 |
+| netlist reset, ten units | `make gate UNIT=...` | pass for all ten; agt_pifo on a netlist before the final RTL | no | c3b8998, agt_pifo ec8d102, agt_tiers f969042, agt_egress, agt_admit, agt_cellbuf, agt_csr and agt_rank 75d3605 |
+| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each; agt_pifo on a netlist before the final RTL | no | c3b8998, agt_pifo ec8d102, agt_tiers f969042, agt_egress, agt_admit, agt_csr_regs, agt_cellbuf_audit and agt_rank 75d3605 |
