@@ -1099,14 +1099,15 @@ Target                                    Instances /      Setup WC / BC        
 ``make pnr-agt_egress``                   59,667 / 0       +265.4 / +665.2      +54.9 / +28.7     75d3605  pass
 ``make pnr-agt_cellbuf_audit``            63,531 / 0       +635.9 / +1,310.7    +14.4 / +18.2     75d3605  pass
 ``make pnr-agt_admit``                    66,253 / 1       +24.8 / +581.3       +63.1 / +27.5     75d3605  pass
+``make pnr-agt_rank``, attempt 4          109,323 / 13     +132.2 / +991.8      +13.8 / +19.0     75d3605  pass
 ========================================= ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
-commit of its run, except agt_pifo and agt_rank, whose RTL changed by the
-last rows of the table below and which have not been laid out again.
-agt_admit, agt_csr_regs, agt_egress and agt_cellbuf_audit, whose RTL changed
-by the same rows, were laid out again on 75d3605, whose RTL is that of the
-final commit. Every RTL change after
+commit of its run, except agt_pifo, whose RTL changed by the last row of the
+table below and which has not been laid out again. agt_admit, agt_csr_regs,
+agt_egress, agt_cellbuf_audit and agt_rank, whose RTL changed by the rows
+before it, were laid out again on 75d3605, whose RTL is that of the final
+commit. Every RTL change after
 a49dee9, the earliest commit of a passing run, is listed below (``git log --
 rtl/``) with the layout targets whose design contains the changed modules.
 
@@ -1160,13 +1161,13 @@ c7537d8   CONST_VALUE with bit 31 set refused        ``agt_csr_regs.sv``        
 
 The passing runs on a49dee9 and abe9e35 are of targets without macros.
 Every other passing run is on 1e79bb9 or later, and the passing agt_pifo run
-is on ec8d102. agt_rank passes on df21fab and agt_cellbuf_bank on 3db754a,
-each on its attempt 3, and agt_tiers has no passing layout on the RTL of
+is on ec8d102. agt_rank passes on 75d3605 (attempt 4) and on df21fab
+(attempt 3), agt_cellbuf_bank on 3db754a (attempt 3), and agt_tiers has no passing layout on the RTL of
 this release (below). No change after 89ce967, the
 commit of the first agt_cellbuf_bank attempt, touches agt_cellbuf_bank, so
 every attempt of that target is of its final RTL. The agt_rank RTL of
-attempt 2 on 1d4fabb is that of the final commit, and attempt 1 on 73de44b
-predates 6294e7c. The agt_tiers attempt on b3b3e10 predates 6de2efa,
+attempt 2 on 1d4fabb is that of attempt 3, attempt 1 on 73de44b predates
+6294e7c, and only attempt 4 follows 4dbb0b7. The agt_tiers attempt on b3b3e10 predates 6de2efa,
 2d58b6c and f969042, and the padded run on 984966a, of the final agt_tiers
 RTL, was stopped in detailed routing at 6,672 violations after two
 iterations, with a router peak of 19.99 GB.
@@ -1311,7 +1312,18 @@ the check on 43 slew violations of up to 342.7 ps against the 320 ps limit,
 with no capacitance violation. All of them lie on one net, which an INVx11
 cell drives into the C pins of 38 OA211 gates and the A pins of five
 placement buffers. ``make gate UNIT=agt_rank`` and ``make gate-top
-UNIT=agt_rank`` pass on the netlist of this run (section 8.2).
+UNIT=agt_rank`` passed on the netlist of this run.
+
+``make pnr-agt_rank`` attempt 4 (75d3605, the final RTL, after the start tag
+queues grew to 20 entries) ran alone on 8 threads in 42 minutes with the
+settings of attempt 3. Synthesis gives 39,814 cells, and the floorplan,
+placement, clock tree synthesis and global routing took 11 minutes.
+Detailed routing went from 9,500 violations to 0 in five iterations in 22
+minutes, with a router peak of 15.4 GB. The worst setup path at WC runs from
+the port ``i_class_cfg`` to a tag memory write data register, +132.2 ps, and
+no net breaks a slew or capacitance limit. ``make gate UNIT=agt_rank`` and
+``make gate-top UNIT=agt_rank`` pass on the netlist of this run
+(section 8.2).
 
 The logic of the split parents and the 1,440-bit class table bus from
 ``agt_csr_regs`` are in no layout target (section 2.1).
@@ -1412,70 +1424,72 @@ Netlist runs
 ------------
 
 The ``make gate UNIT=<unit>`` runs of this release are listed below. Every
-netlist was written by ``make synth`` at the unit's ``make pnr`` parameters
-on the commit given, except those of agt_tiers and agt_rank, which are the
-synthesis steps of their ``make pnr`` attempts 1 and 2 at the same
-parameters. The control bits column
-gives the number of bits of the outputs of section 8.1 that the testbench
-checks.
+netlist was written at the unit's ``make pnr`` parameters on the commit
+given, by ``make synth`` or by the synthesis step of a ``make pnr`` run. The
+agt_egress, agt_admit and agt_rank netlists are those of their ``make pnr``
+runs on 75d3605, and the agt_tiers netlist is of f969042, whose agt_tiers RTL
+is that of the final commit. The agt_pifo netlist predates the final agt_pifo
+RTL. The control bits column gives the number of bits of the outputs of
+section 8.1 that the testbench checks.
 
 ============= ========================== ============ ======== ======
 Unit          Parameters                 Control bits Commit   Result
 ============= ========================== ============ ======== ======
 agt_ingress   ``FLOWS=1024 CELLS=1024``  25           c3b8998  pass
-agt_admit     ``FLOWS=1024 CELLS=1024``  340          c3b8998  pass
-agt_cellbuf   ``CELLS=1024``             75           c3b8998  pass
+agt_admit     ``FLOWS=1024 CELLS=1024``  340          75d3605  pass
+agt_cellbuf   ``CELLS=1024``             75           75d3605  pass
 agt_flowq     ``FLOWS=1024 CELLS=1024``  31           c3b8998  pass
-agt_rank      ``FLOWS=1024 TIERS=4``     28           1d4fabb  pass
-agt_tiers     ``FLOWS=1024 TIERS=4``     19           b3b3e10  pass
+agt_rank      ``FLOWS=1024 TIERS=4``     28           75d3605  pass
+agt_tiers     ``FLOWS=1024 TIERS=4``     19           f969042  pass
 agt_pifo      ``ENTRIES=32``             9            ec8d102  pass
 agt_pace      ``FLOWS=1024``             46           c3b8998  pass
-agt_egress    none                       11           c3b8998  pass
-agt_csr       ``FLOWS=1024 CELLS=1024``  1,639        c3b8998  pass
+agt_egress    none                       11           75d3605  pass
+agt_csr       ``FLOWS=1024 CELLS=1024``  1,639        75d3605  pass
               ``TIERS=4``
 ============= ========================== ============ ======== ======
 
 ``make gate-top`` was run in this release on the netlist of every unit. The
-netlists of agt_flowq, agt_pifo and agt_egress are taken from their
-``make pnr`` runs with ``GATE_NET``, and the others are those of the
-``make gate`` table above. The
-reduced netlists ran ``make gate-top UNIT=<unit> TEST=smoke
-TEST_SIZE=reduced`` and ``TEST=random_reduced SEED=5``, and the agt_egress
-netlist ``TEST=smoke`` and ``TEST=throughput_mixed``. Every run passed with no
-scoreboard or assertion error.
+netlists of agt_flowq and agt_pifo are taken from their ``make pnr`` runs
+with ``GATE_NET``, those of agt_egress, agt_admit, agt_rank, agt_csr_regs and
+agt_cellbuf_audit from their ``make pnr`` runs on 75d3605 (the last two in
+place of the whole agt_csr and agt_cellbuf), and the others are those of the
+``make gate`` table above. The reduced netlists ran ``make gate-top
+UNIT=<unit> TEST=smoke TEST_SIZE=reduced`` and ``TEST=random_reduced
+SEED=5``, and the agt_egress netlist ``TEST=smoke`` and
+``TEST=throughput_mixed``. Every run passed with no scoreboard or assertion
+error.
 
-============= ======== =============================== =====================================
-Unit          Commit   Smoke                           Traffic test
-============= ======== =============================== =====================================
-agt_flowq     c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+================= ======== =========================== =====================================
+Unit              Commit   Smoke                       Traffic test
+================= ======== =========================== =====================================
+agt_flowq         c3b8998  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
-agt_pifo      ec8d102  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+agt_pifo          ec8d102  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
-agt_egress    c3b8998  7,302 checks, cycle 19,356      ``throughput_mixed``: 314,490 checks,
-                                                       100.004% of line rate
-agt_ingress   c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+agt_egress        75d3605  7,302 checks, cycle 19,356  ``throughput_mixed``: 314,619 checks,
+                                                       100.005% of line rate
+agt_ingress       c3b8998  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
-agt_admit     c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+agt_admit         75d3605  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 226,193
+                                                       checks, cycle 98,542
+agt_cellbuf_audit 75d3605  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 226,193
+                                                       checks, cycle 98,542
+agt_rank          75d3605  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 226,193
+                                                       checks, cycle 98,542
+agt_tiers         f969042  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
-agt_cellbuf   c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
+agt_pace          c3b8998  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
-agt_rank      1d4fabb  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
-                                                       checks, cycle 120,277
-agt_tiers     b3b3e10  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
-                                                       checks, cycle 120,277
-agt_pace      c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
-                                                       checks, cycle 120,277
-agt_csr       c3b8998  3,206 checks, cycle 7,068       ``random_reduced`` seed 5: 229,444
-                                                       checks, cycle 120,277
-============= ======== =============================== =====================================
+agt_csr_regs      75d3605  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 226,193
+                                                       checks, cycle 98,542
+================= ======== =========================== =====================================
 
 Each traffic run, and the agt_egress smoke run, ends at the same cycle with
-the same check count as the RTL run of the same test and seed in the
-``.ci/run`` of cdbe4cf. Smoke at the reduced size is not in that suite, and
-every reduced netlist ends it at the same cycle with the same count.
-The agt_rank netlist of ``make synth`` on 6c2c215 passed the same
-``make gate`` and ``make gate-top`` runs before its rows were replaced by
-those of the attempt 2 netlist.
+the same check count as the RTL run of the same test and seed in a
+``.ci/run``, that of cdbe4cf for the rows with 229,444 checks and that of
+f0ac138 for the others. The netlist runs on 75d3605 used the testbench of
+that commit. Smoke at the reduced size is not in that suite, and every
+reduced netlist ends it at the same cycle with the same count.
 
 The checks can fail on a netlist. A copy of the agt_csr netlist whose
 ``o_fatal`` flop lost its reset gate (an OA21 gate replaced by an OR2 gate)
