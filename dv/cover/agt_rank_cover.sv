@@ -36,9 +36,16 @@ module agt_rank_cover
   assign append = o_app_valid && i_app_ready;
   assign prog   = i_class_cfg[o_app.list[LIST_W-1-:CLASS_W]].prog;
 
+  // Reset to the values agt_rank_vtime resets to. Without it, the first cycle
+  // after a one-cycle reset compares them with the values of the reset cycle.
   always_ff @(posedge i_clk) begin
-    lap_r   <= lap;
-    vtime_r <= vtime;
+    if (!i_rst_n) begin
+      lap_r   <= '0;
+      vtime_r <= '0;
+    end else begin
+      lap_r   <= lap;
+      vtime_r <= vtime;
+    end
   end
 
   always_comb begin

@@ -143,6 +143,101 @@ module tb_rank;
   );
 
   // ---------------------------------------------------------------------------
+  // One-cycle resets
+  // ---------------------------------------------------------------------------
+  // Idle units after a single reset edge from random power-up state, with the
+  // assertions on. Nothing moves V, so no lap change, wrap or append may be
+  // seen through the initialization sweep and the history fill.
+  localparam int unsigned RESET_UNITS = 8;
+  localparam int unsigned RESET_CYCLES = FLOWS + HIST_DEPTH + 64;
+
+  logic                                         quick_rst_n;
+  logic        [RESET_UNITS-1:0]                quick_app_valid;
+  logic        [RESET_UNITS-1:0]                quick_cfg_ack;
+  logic        [RESET_UNITS-1:0]                quick_init_done;
+  logic        [RESET_UNITS-1:0]                quick_lap_change;
+  logic        [RESET_UNITS-1:0]                quick_vtime_wrap;
+  logic        [RESET_UNITS-1:0][NUM_CLASS-1:0] quick_busy;
+  int unsigned                                  quick_errors;
+  logic                                         quick_done;
+
+  for (genvar unit = 0; unit < RESET_UNITS; unit++) begin : g_quick
+    /* verilator lint_off PINCONNECTEMPTY */
+    agt_rank #(
+        .FLOWS  (FLOWS),
+        .TIERS  (TIERS),
+        .SCRUB_W(SCRUB_W)
+    ) u_quick (
+        .i_clk            (clk),
+        .i_rst_n          (quick_rst_n),
+        .i_now            (now),
+        .o_init_done      (quick_init_done[unit]),
+        .i_req_valid      (1'b0),
+        .i_req            ('0),
+        .o_req_ready      (),
+        .o_app_valid      (quick_app_valid[unit]),
+        .o_app            (),
+        .i_app_ready      (1'b1),
+        .i_pop_ev_valid   (1'b0),
+        .i_pop_ev         ('0),
+        .i_refund_valid   (1'b0),
+        .i_refund_empty   (1'b0),
+        .i_pkt_start      (1'b0),
+        .i_class_cfg      (class_cfg),
+        .i_cfg_valid      (1'b0),
+        .i_cfg            ('0),
+        .o_cfg_ack        (quick_cfg_ack[unit]),
+        .o_cfg_rdata      (),
+        .o_class_busy     (quick_busy[unit]),
+        .i_weight_wr_valid(1'b0),
+        .i_weight_wr_list ('0),
+        .i_weight_wr_value('0),
+        .i_weight_rd_list ('0),
+        .o_weight_rd_value()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign quick_lap_change[unit] = u_quick.u_cover.lap_change;
+    assign quick_vtime_wrap[unit] = u_quick.u_cover.vtime_wrap;
+  end
+
+  initial begin
+    quick_rst_n  = 1'b0;
+    quick_done   = 1'b0;
+    quick_errors = 0;
+    // Released after the first rising edge, the only one in reset
+    @(posedge clk);
+    @(negedge clk);
+    quick_rst_n = 1'b1;
+    if (quick_init_done != '0) begin
+      quick_errors++;
+      $display("FAIL tb_rank: initialization not restarted by a one-cycle reset, done %b",
+               quick_init_done);
+    end
+    // Checked from the first cycle out of reset on
+    repeat (RESET_CYCLES) begin
+      if (quick_lap_change != '0 || quick_vtime_wrap != '0) begin
+        quick_errors++;
+        $display("FAIL tb_rank: lap change %b, V wrap %b seen after a one-cycle reset",
+                 quick_lap_change, quick_vtime_wrap);
+      end
+      if (quick_app_valid != '0 || quick_cfg_ack != '0 || quick_busy != '0) begin
+        quick_errors++;
+        $display("FAIL tb_rank: activity after a one-cycle reset, appends %b, acks %b",
+                 quick_app_valid, quick_cfg_ack);
+      end
+      @(negedge clk);
+    end
+    if (quick_init_done != '1) begin
+      quick_errors++;
+      $display("FAIL tb_rank: initialization %b after a one-cycle reset", quick_init_done);
+    end
+    $display("tb_rank: %0d units idle for %0d cycles after a one-cycle reset", RESET_UNITS,
+             RESET_CYCLES);
+    quick_done = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
   // Random source
   // ---------------------------------------------------------------------------
   longint unsigned rng_state;
@@ -2371,6 +2466,9 @@ module tb_rank;
     $display("tb_rank: class busy checked in every cycle, %0d cycles with a busy class",
              busy_cycles);
     if (case_fails != 0) $fatal(1, "FAIL: %0d directed cases failed", case_fails);
+    if (quick_done !== 1'b1 || quick_errors != 0) begin
+      $fatal(1, "FAIL: one-cycle reset case done %b, %0d errors", quick_done, quick_errors);
+    end
     $display("PASS");
     $finish;
   end
