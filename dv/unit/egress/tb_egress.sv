@@ -135,6 +135,105 @@ module tb_egress;
   );
 
   // ---------------------------------------------------------------------------
+  // One-cycle resets
+  // ---------------------------------------------------------------------------
+  // Idle units reset for a single edge from random power-up state, with the
+  // assertions on. The ports that face other units are closed in the reset
+  // cycle itself, and every request and valid is low after it.
+  localparam int unsigned RESET_UNITS = 8;
+  localparam int unsigned RESET_CYCLES = 64;
+
+  logic                   quick_rst_n;
+  logic [RESET_UNITS-1:0] quick_closed;
+  logic [RESET_UNITS-1:0] quick_busy;
+  logic [RESET_UNITS-1:0] quick_ready;
+  int unsigned            quick_errors;
+  logic                   quick_done;
+
+  for (genvar unit = 0; unit < RESET_UNITS; unit++) begin : g_quick
+    logic egr_ready_q;
+    logic budget_ok_q;
+    logic budget_near_q;
+    logic pkt_start_q;
+    logic rd_valid_q;
+    logic link_rd_valid_q;
+    logic free_valid_q;
+    logic rel_valid_q;
+    logic mac_tvalid_q;
+    logic stat_valid_q;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    agt_egress u_quick (
+        .i_clk           (clk),
+        .i_rst_n         (quick_rst_n),
+        .i_fatal         (1'b0),
+        .i_egr_valid     (1'b0),
+        .i_egr           ('0),
+        .o_egr_ready     (egr_ready_q),
+        .i_refund_valid  (1'b0),
+        .i_refund        ('0),
+        .i_pop_ev_valid  (1'b0),
+        .i_pop_ev        ('0),
+        .o_budget_ok     (budget_ok_q),
+        .o_budget_near   (budget_near_q),
+        .o_pkt_start     (pkt_start_q),
+        .o_rd_valid      (rd_valid_q),
+        .o_rd            (),
+        .i_rd_valid      (1'b0),
+        .i_rd_data       ('0),
+        .o_link_rd_valid (link_rd_valid_q),
+        .o_link_rd_cell  (),
+        .i_link_rd_valid (1'b0),
+        .i_link_rd_next  ('0),
+        .i_link_rd_uncorr(1'b0),
+        .o_free_valid    (free_valid_q),
+        .o_free_cell     (),
+        .o_rel_valid     (rel_valid_q),
+        .o_rel           (),
+        .i_rel_ready     (1'b1),
+        .o_mac_tvalid    (mac_tvalid_q),
+        .i_mac_tready    (1'b1),
+        .o_mac_tlast     (),
+        .o_mac_tdata     (),
+        .o_mac_tkeep     (),
+        .o_mac_tuser     (),
+        .o_stat_valid    (stat_valid_q),
+        .o_stat          ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign quick_closed[unit] = !egr_ready_q && !mac_tvalid_q && !rel_valid_q;
+    assign quick_busy[unit] = pkt_start_q || rd_valid_q || link_rd_valid_q || free_valid_q
+                              || rel_valid_q || mac_tvalid_q || stat_valid_q;
+    assign quick_ready[unit] = egr_ready_q && budget_ok_q && !budget_near_q;
+  end
+
+  initial begin
+    quick_rst_n  = 1'b0;
+    quick_done   = 1'b0;
+    quick_errors = 0;
+    // Sampled before each edge, the first time in the reset cycle
+    @(posedge clk);
+    if (quick_closed != '1) begin
+      quick_errors++;
+      $display("FAIL tb_egress: ports open in the reset cycle, closed %b", quick_closed);
+    end
+    @(negedge clk);
+    quick_rst_n = 1'b1;
+    repeat (RESET_CYCLES) begin
+      @(posedge clk);
+      if (quick_busy != '0 || quick_ready != '1) begin
+        quick_errors++;
+        $display("FAIL tb_egress: after a one-cycle reset, busy %b, ready with budget %b",
+                 quick_busy, quick_ready);
+      end
+    end
+    $display("tb_egress: %0d units idle for %0d cycles after a one-cycle reset", RESET_UNITS,
+             RESET_CYCLES);
+    quick_done = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
   // Random source and failure reporting
   // ---------------------------------------------------------------------------
   longint unsigned rng_state;
@@ -932,6 +1031,7 @@ module tb_egress;
     $display("tb_egress: uncorrectable links done");
 
     if (aborted_starts < 3) fail("no packet start checked for an aborted packet");
+    if (quick_done !== 1'b1 || quick_errors != 0) fail("one-cycle reset case");
     if (errors == 0) begin
       $display("tb_egress: %0d packets, %0d beats, %0d frees, %0d starts, %0d of aborted packets",
                pkts_sent, mac_beats, frees_seen, pkt_starts, aborted_starts);
