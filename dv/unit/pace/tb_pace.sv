@@ -194,6 +194,119 @@ module tb_pace;
   );
 
   // ---------------------------------------------------------------------------
+  // One-cycle resets
+  // ---------------------------------------------------------------------------
+  // Idle units reset for a single edge from random power-up state, with the
+  // assertions on and the buckets of half the classes and the port enabled.
+  // No request, acknowledge or memory error may come out, and events wait
+  // for the initialization sweeps.
+  localparam int unsigned RESET_UNITS = 8;
+  localparam int unsigned RESET_SLOTS = 64;
+  localparam int unsigned RESET_CYCLES = FLOWS + RESET_SLOTS + 8 * SLOT_CYCLES;
+
+  logic                         quick_rst_n;
+  class_cfg_t [  NUM_CLASS-1:0] quick_class_cfg;
+  port_cfg_t                    quick_port_cfg;
+  logic       [RESET_UNITS-1:0] quick_busy;
+  logic       [RESET_UNITS-1:0] quick_fev_ready;
+  logic       [RESET_UNITS-1:0] quick_init_done;
+  int unsigned                  quick_errors;
+  logic                         quick_done;
+
+  for (genvar unit = 0; unit < RESET_UNITS; unit++) begin : g_quick
+    logic req_valid_q;
+    logic cfg_ack_q;
+    logic ecc_corr_q;
+    logic ecc_fatal_q;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    agt_pace #(
+        .FLOWS       (FLOWS),
+        .WHEEL_SLOTS (RESET_SLOTS),
+        .SLOT_CYCLES (SLOT_CYCLES),
+        .RELEASE_LEAD(RELEASE_LEAD),
+        .HOLD_DEPTH  (HOLD_DEPTH),
+        .SCRUB_W     (SCRUB_W)
+    ) u_quick (
+        .i_clk            (clk),
+        .i_rst_n          (quick_rst_n),
+        .i_now            (now),
+        .o_init_done      (quick_init_done[unit]),
+        .i_fev_valid      (1'b0),
+        .i_fev            ('0),
+        .o_fev_ready      (quick_fev_ready[unit]),
+        .o_req_valid      (req_valid_q),
+        .o_req            (),
+        .i_req_ready      (1'b1),
+        .i_pop_ev_valid   (1'b0),
+        .i_pop_ev         ('0),
+        .i_refund_valid   (1'b0),
+        .i_refund         ('0),
+        .o_class_over_max (),
+        .o_class_under_min(),
+        .o_port_over_max  (),
+        .o_class_max_short(),
+        .o_class_max_near (),
+        .o_port_max_short (),
+        .o_port_max_near  (),
+        .i_class_cfg      (quick_class_cfg),
+        .i_port_cfg       (quick_port_cfg),
+        .i_mtu            (LEN_W'(1518)),
+        .i_cfg_valid      (1'b0),
+        .i_cfg            ('0),
+        .o_cfg_ack        (cfg_ack_q),
+        .o_cfg_rdata      (),
+        .o_ecc_corr       (ecc_corr_q),
+        .o_ecc_fatal      (ecc_fatal_q),
+        .i_ecc_inject     ('0),
+        .o_injected       (),
+        .o_ecc_capt_slot  (),
+        .o_ecc_capt_node  ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign quick_busy[unit] = req_valid_q || cfg_ack_q || ecc_corr_q || ecc_fatal_q;
+  end
+
+  initial begin
+    quick_rst_n     = 1'b0;
+    quick_done      = 1'b0;
+    quick_errors    = 0;
+    quick_class_cfg = '0;
+    quick_port_cfg  = '{max_rate: RATE_W'(4096), max_burst: BURST_W'(9000)};
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls += 2) begin
+      quick_class_cfg[cls].min_rate  = RATE_W'(1024);
+      quick_class_cfg[cls].min_burst = BURST_W'(3000);
+      quick_class_cfg[cls].max_rate  = RATE_W'(2048);
+      quick_class_cfg[cls].max_burst = BURST_W'(6000);
+    end
+    // Released after the first rising edge, the only one in reset
+    @(posedge clk);
+    @(negedge clk);
+    quick_rst_n = 1'b1;
+    if (quick_init_done != '0) begin
+      quick_errors++;
+      $display("FAIL tb_pace: initialization not restarted by a one-cycle reset, done %b",
+               quick_init_done);
+    end
+    repeat (RESET_CYCLES) begin
+      if (quick_busy != '0 || (quick_fev_ready & ~quick_init_done) != '0) begin
+        quick_errors++;
+        $display("FAIL tb_pace: after a one-cycle reset, busy %b, event ready %b, done %b",
+                 quick_busy, quick_fev_ready, quick_init_done);
+      end
+      @(negedge clk);
+    end
+    if (quick_init_done != '1) begin
+      quick_errors++;
+      $display("FAIL tb_pace: initialization %b after a one-cycle reset", quick_init_done);
+    end
+    $display("tb_pace: %0d units idle for %0d cycles after a one-cycle reset", RESET_UNITS,
+             RESET_CYCLES);
+    quick_done = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
   // Scrubber monitors
   // ---------------------------------------------------------------------------
   int unsigned      scrub_marks;
@@ -1157,6 +1270,10 @@ module tb_pace;
     end
     $display("eligible times: %0d from the record, %0d from the arrival", seen_rec_later,
              seen_arrival_later);
+
+    if (quick_done !== 1'b1 || quick_errors != 0) begin
+      $fatal(1, "FAIL: one-cycle reset case done %b, %0d errors", quick_done, quick_errors);
+    end
 
     $display("tb_pace: %0d checks, %0d releases, %0d later than %0d cycles (max %0d), earliest %0d cycles ahead, %0d cycles",
              checks, outputs, released_late, RELEASE_LAT, max_late, max_early, cycle);
