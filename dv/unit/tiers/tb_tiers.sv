@@ -112,6 +112,138 @@ module tb_tiers #(
   );
 
   // ---------------------------------------------------------------------------
+  // One-cycle resets
+  // ---------------------------------------------------------------------------
+  // Idle tier lists with their PIFO, reset for a single edge from random
+  // power-up state, with the assertions on. No push, pop, dequeue, pop event,
+  // busy class or memory error may come out, and the node sweep must end.
+  localparam int unsigned RESET_UNITS = 4;
+  localparam int unsigned RESET_FLOWS = 64;
+  localparam int unsigned RESET_CYCLES = RESET_FLOWS + 64;
+
+  logic                         quick_rst_n;
+  class_cfg_t [  NUM_CLASS-1:0] quick_class_cfg;
+  logic       [RESET_UNITS-1:0] quick_busy;
+  logic       [RESET_UNITS-1:0] quick_init_done;
+  int unsigned                  quick_errors;
+  logic                         quick_done;
+
+  for (genvar unit = 0; unit < RESET_UNITS; unit++) begin : g_quick
+    logic                        push_valid_q;
+    pifo_entry_t                 push_q;
+    logic                        push_ready_q;
+    logic                        pop_valid_q;
+    pifo_entry_t                 pop_q;
+    logic                        pop_ready_q;
+    logic                        slot_end_q;
+    logic                        deq_valid_q;
+    logic                        pop_ev_valid_q;
+    logic        [NUM_CLASS-1:0] class_busy_q;
+    logic                        ecc_corr_q;
+    logic                        ecc_fatal_q;
+    logic        [    CNT_W-1:0] count_q;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    agt_tiers #(
+        .FLOWS(RESET_FLOWS),
+        .TIERS(TIERS)
+    ) u_quick (
+        .i_clk         (clk),
+        .i_rst_n       (quick_rst_n),
+        .i_now         (now),
+        .o_init_done   (quick_init_done[unit]),
+        .i_app_valid   (1'b0),
+        .i_app         ('0),
+        .o_app_ready   (),
+        .o_push_valid  (push_valid_q),
+        .o_push        (push_q),
+        .i_push_ready  (push_ready_q),
+        .i_pop_valid   (pop_valid_q),
+        .i_pop         (pop_q),
+        .o_pop_ready   (pop_ready_q),
+        .i_slot_end    (slot_end_q),
+        .o_deq_valid   (deq_valid_q),
+        .o_deq         (),
+        .i_deq_ready   (1'b1),
+        .o_pop_ev_valid(pop_ev_valid_q),
+        .o_pop_ev      (),
+        .i_class_cfg   (quick_class_cfg),
+        .o_class_busy  (class_busy_q),
+        .o_ecc_corr    (ecc_corr_q),
+        .o_ecc_fatal   (ecc_fatal_q),
+        .i_ecc_inject  ('0),
+        .o_injected    (),
+        .o_ecc_capt    ()
+    );
+
+    agt_pifo #(
+        .ENTRIES(LISTS)
+    ) u_quick_pifo (
+        .i_clk            (clk),
+        .i_rst_n          (quick_rst_n),
+        .i_now            (now),
+        .i_push_valid     (push_valid_q),
+        .i_push           (push_q),
+        .o_push_ready     (push_ready_q),
+        .o_pop_valid      (pop_valid_q),
+        .o_pop            (pop_q),
+        .i_pop_ready      (pop_ready_q),
+        .o_slot_end       (slot_end_q),
+        .i_class_paused   ('0),
+        .i_class_over_max ('0),
+        .i_class_under_min('0),
+        .i_port_over_max  (1'b0),
+        .i_class_max_short('0),
+        .i_class_max_near ('0),
+        .i_port_max_short (1'b0),
+        .i_port_max_near  (1'b0),
+        .i_budget_ok      (1'b1),
+        .i_budget_near    (1'b0),
+        .i_class_cfg      (quick_class_cfg),
+        .o_count          (count_q)
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign quick_busy[unit] = push_valid_q || pop_valid_q || deq_valid_q || pop_ev_valid_q
+                              || (class_busy_q != '0) || ecc_corr_q || ecc_fatal_q
+                              || (count_q != '0);
+  end
+
+  initial begin
+    quick_rst_n = 1'b0;
+    quick_done = 1'b0;
+    quick_errors = 0;
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      quick_class_cfg[cls]      = '0;
+      quick_class_cfg[cls].prio = 3'(cls);
+      quick_class_cfg[cls].prog = (cls % 2 == 0) ? RANK_START_TAG : RANK_ARRIVAL;
+    end
+    // Released after the first rising edge, the only one in reset
+    @(posedge clk);
+    @(negedge clk);
+    quick_rst_n = 1'b1;
+    if (quick_init_done != '0) begin
+      quick_errors++;
+      $display("FAIL tb_tiers: initialization not restarted by a one-cycle reset, done %b",
+               quick_init_done);
+    end
+    repeat (RESET_CYCLES) begin
+      if (quick_busy != '0) begin
+        quick_errors++;
+        $display("FAIL tb_tiers: activity after a one-cycle reset, units %b", quick_busy);
+      end
+      @(negedge clk);
+    end
+    if (quick_init_done != '1) begin
+      quick_errors++;
+      $display("FAIL tb_tiers: node sweep %b after a one-cycle reset", quick_init_done);
+    end
+    $display("tb_tiers: %0d units idle for %0d cycles after a one-cycle reset", RESET_UNITS,
+             RESET_CYCLES);
+    quick_done = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
   // Model: flows, lists and expected pops
   // ---------------------------------------------------------------------------
   typedef struct packed {
@@ -2484,6 +2616,7 @@ module tb_tiers #(
     $display("tb_tiers: class busy checked in %0d cycles, %0d of them with a busy class",
              busy_checks, busy_cycles);
     if (busy_cycles == 0 || busy_cycles == busy_checks) fail("class busy never changed");
+    if (quick_done !== 1'b1 || quick_errors != 0) fail("one-cycle reset case");
     if (errors != 0) begin
       $display("FAIL tb_tiers: %0d errors", errors);
       $fatal(1);
