@@ -996,9 +996,7 @@ wait is 100,000 cycles, past the scrubber bound of ``4 x FLOWS`` cycles
 (65,536 at the default size), so a tier node still in error has been read by
 then. The test then checks that the count has not moved, that neither capture
 is valid, that no ECC interrupt is pending and that the block is not in the
-fatal state. In seed 1 of ``ecc_corr_3_reduced`` a dequeue took its link
-from the write register in the cycle the injection was applied, and no read
-of the memory reported the error within 100,000 cycles.
+fatal state.
 
 The first tier node is read only by the scrubber, because flow 601 is held
 in the list record. The third injection of the tier-node test lands on a node
@@ -1013,34 +1011,14 @@ rise by one or two, because the refill does not write the corrected node back
 and the scrubber can read it again, and the capture address must be 602. The
 test then ends as every test does.
 
-The second tier-node injection was once expected to be reported within
-100,000 cycles. With the 16-beat lead it was not, on seeds 1 and 2, and a
-trace of the node memory and of the appends (displays in a scratch copy, not
-kept) gave the cases below. Cycles count from the end of reset. In both
-seeds the appended flow also took a next slot of the list record, so the
-refill had no need of the node and never read it, and no word was written
-and read in one cycle. The scrubber read one word every two cycles and
-started a pass every 32,768 cycles. It had passed the word shortly before the
-injection, and the next append behind the same flow overwrote the flipped
-word before the scrubber came back, as Section 8.3 of the Interface
-Specification allows.
-
-====== ============================ ============================ ===============
-Seed   Injected write               Next write                   Next read
-====== ============================ ============================ ===============
-1      node of flow 510, append of  append of flow 514 behind    scrubber, cycle
-       flow 514 into the second     510, cycle 64,966            82,943, clean
-       next slot, cycle 64,371
-2      node of flow 515, append of  append of flow 511 behind    scrubber, cycle
-       flow 507 into the first      515, cycle 67,341            82,952, clean
-       next slot, cycle 54,787
-====== ============================ ============================ ===============
-
-With the test as it stands the same two words are hit under traffic and
-logged as overwritten. The third injection then lands on the node of flow 602
-in both seeds, and the refill reads it 87 and 89 cycles after the write and
-reports it with the capture address 602. In seed 1 the scrubber read it again
-15,651 cycles later, reported it a second time and wrote it back.
+In the ``.ci/run`` of f0ac138 (``make top``) the second injection was not
+reported within the 100,000 cycles on seed 1 of ``ecc_corr_3_reduced`` and
+on seeds 1 and 2 of ``ecc_corr_4``, and each was logged as the specification
+allows. The third tier-node injection was reported by the refill on both
+seeds of ``ecc_corr_4``, with ECC_CORR_COUNT read as 2 at 2,130 cycles after
+the injection was armed, and its capture address passed the check against
+602. The logs do not name the write that replaced the flipped word of the
+second injection, and that was not traced on f0ac138.
 
 After a double-bit error the MAC is always ready, and the test checks that
 STATUS.FATAL is set, that every source holds TREADY low and XOFF all ones for
