@@ -1396,225 +1396,246 @@ reported but does not fail the target. A single run is started as
 Results
 =======
 
-The results below, up to the targeted runs, were measured on 3a63e4e in a
-whole ``.ci/run`` of a clean clone with an empty home folder, which passed in
-19 minutes on eight cores. The unit testbenches run through ``make unit`` and
-the top-level tests through ``make top``. In the same run the 22 formal jobs
-passed, 27 of the 30 drawn mutants and both chosen ones were killed and the
-other three proved equivalent, all 119 cover points were reached, and the
-coverage came to 99.9% of lines, 99.9% of blocks and 99.5% of branches.
-
-The full runs on a49dee9, cdbe4cf and 004fc08 each had one top-level
-failure, the known failure ``sched_fairness_bimodal_onoff_64`` (99.7605% on
-004fc08). The start tag taken from ``V`` of the time cycle brought that test
-to 100% on ca965b8 (Agouti-TM Scheduling Verification, Section 5.2), and it
-passed again on 3a63e4e. The run on 862c4f3 passed as well. Against the
-ca965b8 run, the unit-rank counts rose from 5,170 / 5,451 / 5,604 / 5,533
-(5,284 / 5,565 / 5,718 / 5,647 on 862c4f3), and the cases behind the rise
-were not traced. unit-sched_model printed 175 checks instead of 169, as the
-tree that gave the model its carried ideal order did, and the three
-``class_cfg_traffic`` counts changed. Every other count of the tables below,
-and every performance figure, is the same as on ca965b8.
+The results below were measured on f0ac138 in a whole ``.ci/run``, which
+ended with status 0 after 29 minutes on eight cores. After f0ac138 only
+comments and one assertion of agt_csr_errors changed in the RTL, and only
+comments in the top-level testbench. The unit testbenches run through ``make unit`` and the
+top-level tests through ``make top``. In the same run the 22 formal jobs
+passed, 29 of the 32 mutant rows (30 drawn and 2 chosen) were killed and the
+other three (M22, M25 and M26) were proved equivalent, all 119 cover points
+were reached, and the coverage came to 99.9% of lines, 99.9% of blocks and
+99.5% of branches. The ten bursty fairness tests failed on their target and
+are known failures (Agouti-TM Scheduling Verification, Section "Fairness").
+Every other run passed.
 
 Every unit testbench passed on every seed, 49 runs of 15 testbenches. The
 figures that each log prints on its last lines are listed below, per seed in
 the order of the seeds column. A testbench whose log prints no check count is
-marked so. ``unit-tiers32`` is ``unit-tiers`` built with 32 tiers.
+marked so. ``unit-tiers32`` is ``unit-tiers`` built with 32 tiers. The
+testbenches of agt_admit, agt_audit, agt_cellbuf, agt_csr, agt_egress,
+agt_flowq and agt_ingress changed after f0ac138, and their rows give the
+figures of the f0ac138 testbenches.
 
 ================ ============== ====== ========================================================
 Testbench        Seeds          Passed Printed per seed
 ================ ============== ====== ========================================================
-unit-admit       1, 7, 42       3 of 3 no check count, 30,800 / 32,616 / 31,167 cycles
+unit-admit       1, 7, 42       3 of 3 no check count, 30,608 / 32,459 / 30,871 cycles
 unit-audit       1, 7, 42, 1234 4 of 4 120,326 report checks on every seed, 8,291 / 8,208 /
-                                       8,095 / 8,269 double frees checked
-unit-cellbuf     1, 7, 42, 1234 4 of 4 no check count, the phases done and 13 injections
-                                       applied on every seed
-unit-csr         1, 7, 42, 1234 4 of 4 12,642 / 12,590 / 12,685 / 12,580 checks
-unit-egress      1, 7, 42, 1234 4 of 4 no check count, 1,226 / 1,213 / 1,212 / 1,229 budget
-                                       pops
+                                       8,095 / 8,269 double frees and 6,870 / 6,909 / 6,796 /
+                                       6,908 double allocations checked
+unit-cellbuf     1, 7, 42, 1234 4 of 4 no check count, 100,580 / 100,615 / 100,524 / 100,523
+                                       writes, the walker phases done on every seed
+unit-csr         1, 7, 42, 1234 4 of 4 12,935 / 12,938 / 12,971 / 12,924 checks
+unit-egress      1, 7, 42, 1234 4 of 4 no check count, 1,478 / 1,477 / 1,478 / 1,479 packets
 unit-flowq       1, 7, 42, 1234 4 of 4 695,077 / 691,699 / 694,544 / 694,610 model checks and
                                        208,518 / 207,410 / 207,959 / 208,823 testbench checks
 unit-ingress     1, 5, 23       3 of 3 no check count, 25,426 / 25,488 / 25,840 cycles
 unit-pace        1, 7, 42       3 of 3 10,230 / 9,248 / 10,149 checks
-unit-pifo        1, 7, 42, 1234 4 of 4 no check count, 1,542 / 1,586 / 1,506 / 1,581 pops of
-                                       the 8-entry array
-unit-ram         1, 7           2 of 2 no check count, 16 arrays per seed, 9,854 to 15,091
+unit-pifo        1, 7, 42, 1234 4 of 4 no check count, 5,647 / 5,553 / 5,582 / 5,616 pops of
+                                       the 256-entry build
+unit-ram         1, 7           2 of 2 no check count, 16 arrays per seed, 9,845 to 15,091
+                                       reads per array, 0 errors, and on each seed six
+                                       latency-2 arrays that lose writes requested in the
+                                       cycle before a reset, reported as a known issue
+unit-ram_model   1, 7           2 of 2 no check count, 16 arrays per seed, 9,919 to 15,136
                                        reads per array, 0 errors
-unit-ram_model   1, 7           2 of 2 no check count, 16 arrays per seed, 9,898 to 15,130
-                                       reads per array, 0 errors
-unit-rank        1, 7, 42, 1234 4 of 4 7,316 / 7,597 / 7,750 / 7,679 checks
+unit-rank        1, 7, 42, 1234 4 of 4 7,639 / 7,535 / 7,893 / 8,088 checks
 unit-sched_model 1, 7, 42       3 of 3 175 checks on every seed
-unit-tiers       1, 7, 42, 1234 4 of 4 no check count, 11,383 / 11,422 / 11,321 / 11,431
-                                       decisions judged with 0 errors
-unit-tiers32     1              1 of 1 no check count, 39,620 decisions judged with 0
+unit-tiers       1, 7, 42, 1234 4 of 4 no check count, 11,399 / 11,500 / 11,346 / 11,426
+                                       decisions judged with 0 errors, and the known issue of
+                                       the starve run on every seed (agt_tiers datasheet)
+unit-tiers32     1              1 of 1 no check count, 39,877 decisions judged with 0
                                        errors
 ================ ============== ====== ========================================================
 
-The scheduling change tests ran on both of their seeds in this run and
-passed. In ``sched2_weight_change`` every gap between two packets of B held
-3 packets of A in the phase with one list, and 6 after the weight of B was
-rewritten. ``sched2_shaper_change`` kept both class rates within their
-allowed bytes after each write, and the port ran at 99.9967% to 100.0003% of
-the line. In ``sched2_pace_pause`` no
-beat of the paused class started after the pause, the class resumed 18 and 22
-cycles after the release (1,200 allowed), and every paced packet left within
-256 cycles of its due cycle.
+The scheduling change tests passed on both of their seeds. In
+``sched2_weight_change`` every gap between two packets of B held 3 packets of
+A in the phase with one list, and 6 after the weight of B was rewritten.
+``sched2_shaper_change`` kept both class rates within their allowed bytes
+after each write, and the port ran at 99.9972% to 100.0046% of the line. In
+``sched2_pace_pause`` no beat of the paused class started after the pause,
+the class resumed 18 and 22 cycles after the release (1,200 allowed), pacing
+was 100% before the pause and after the release, and no paced packet left
+more than 256 cycles early.
 
 The equal-key tests passed on both seeds as well. In ``sched3_const_turns``
 and ``sched3_const_write`` no list waited more than 11 departures among the
-twelve, and in ``sched3_const_write`` 14 and 13 packets of A started after
-the write before the first packet of the other classes, against the 28
+twelve, and in ``sched3_const_write`` 13 and 12 packets of A started after
+the write before the first packet of the other classes, against the 32
 allowed. In the eight runs of ``sched3_prog_round``, ``sched3_prog_finish``,
-``sched3_prog_stalled`` and ``sched3_prog_race``, each of the 42 phases
+``sched3_prog_stalled`` and ``sched3_prog_race``, each of the 41 phases
 checked was sent in the ideal order of its program. ``sched3_prog_race``
-accepted the write in 8 of its 14 rounds, 4 and 5 of them with the write
-after the first beat of P.
+accepted the write in 8 and 7 of its 14 rounds, 4 of them on each seed with
+the write after the first beat of P.
 
-The top-level suite ran 185 runs of 114 tests, and every run passed. The
-runs are listed below with the check count of the SUMMARY line of each log.
-The reduced build is the one with ``FLOWS=1024``, ``CELLS=1024`` and
-``TIERS=4``.
+The top-level suite ran 222 runs of 141 tests. The runs are listed below
+with the check count of the SUMMARY line of each log. The reduced build is
+the one with ``FLOWS=1024``, ``CELLS=1024`` and ``TIERS=4``. The ten runs
+that passed 0 of 1 are the known failures named above, each with one error,
+its missed fairness target.
 
-=============================== ======= ================= ====== =========================================================
-Test                            Build   Seeds             Passed Checks per seed
-=============================== ======= ================= ====== =========================================================
-admission                       default 1                 1 of 1 19,739
-apb                             default 1                 1 of 1 6,665
-case_1                          default 1, 2              2 of 2 182,864 / 183,024
-case_2                          default 1, 2              2 of 2 6,748 / 6,657
-case_3                          default 1, 2              2 of 2 179,244 / 173,061
-case_4                          default 1, 2              2 of 2 386,073 / 385,101
-class_cfg_traffic               default 1, 2, 3           3 of 3 643,735 / 669,156 / 671,325
-ecc_after_fatal                 default 1                 1 of 1 59,972
-ecc_corr_0                      default 1, 2              2 of 2 219,033 / 209,684
-ecc_corr_1                      default 1, 2              2 of 2 136,871 / 112,078
-ecc_corr_2                      default 1, 2              2 of 2 136,744 / 111,839
-ecc_corr_2_reduced              reduced 1, 2              2 of 2 132,696 / 107,673
-ecc_corr_3                      default 1, 2              2 of 2 136,876 / 112,085
-ecc_corr_3_reduced              reduced 1, 2              2 of 2 132,849 / 107,619
-ecc_corr_4                      default 1, 2              2 of 2 136,948 / 112,392
-ecc_corr_5                      default 1, 2              2 of 2 137,372 / 112,489
-ecc_corr_5_reduced              reduced 1, 2              2 of 2 132,596 / 107,861
-ecc_corr_6                      default 1                 1 of 1 125,852
-ecc_corr_6_reduced              reduced 1                 1 of 1 121,908
-ecc_fatal_0                     default 1, 2              2 of 2 155,218 / 146,986
-ecc_fatal_2                     default 1, 2              2 of 2 56,352 / 45,483
-ecc_fatal_2_reduced             reduced 1, 2              2 of 2 48,092 / 37,175
-ecc_fatal_3                     default 1, 2              2 of 2 56,352 / 45,483
-ecc_fatal_3_reduced             reduced 1, 2              2 of 2 48,092 / 37,175
-ecc_fatal_4                     default 1, 2              2 of 2 79,507 / 67,720
-ecc_fatal_5                     default 1, 2              2 of 2 58,713 / 47,894
-ecc_fatal_5_reduced             reduced 1, 2              2 of 2 51,116 / 39,621
-ecc_fatal_6                     default 1                 1 of 1 89,714
-ecc_fatal_6_reduced             reduced 1                 1 of 1 82,329
-ecc_link_abort                  default 1, 2              2 of 2 60,038 / 50,192
-ecc_regs                        default 1, 2              2 of 2 179,837 / 144,187
-ecc_regs_reduced                reduced 1, 2              2 of 2 176,023 / 139,809
-errors                          default 1, 2              2 of 2 226,691 / 181,375
-flow_range                      reduced 1                 1 of 1 2,111
-flush                           default 1, 2              2 of 2 442,691 / 422,640
-flush_in_fetch                  default 1, 2              2 of 2 29,969 / 22,891
-flush_on_mac                    default 1, 2              2 of 2 88,673 / 76,868
-headroom                        default 1                 1 of 1 10,545
-hold_no_shared                  default 1, 2              2 of 2 70,334 / 70,271
-hold_tiny_pools_mtu             default 1                 1 of 1 18,314
-hold_tiny_pools_short           default 1, 2              2 of 2 67,802 / 67,908
-latency                         default 1                 1 of 1 6,906
-lossless                        default 1, 2              2 of 2 265,017 / 237,308
-lossless_all                    default 1                 1 of 1 433,042
-lossless_all_reduced            reduced 2, 3              2 of 2 395,170 / 385,817
-many_flows                      default 1                 1 of 1 429,681
-many_flows_reduced              reduced 2                 1 of 1 419,090
-pace                            default 1                 1 of 1 9,130
-pause                           default 1, 2              2 of 2 282,291 / 240,871
-pause_budget                    default 1, 2              2 of 2 45,137 / 35,855
-pools_boundary_1518             default 1, 2              2 of 2 53,258 / 54,075
-pools_boundary_jumbo            default 1, 2              2 of 2 103,156 / 108,565
-pools_headroom_jumbo            default 1, 2              2 of 2 100,907 / 106,330
-pools_one_mtu_jumbo             default 1, 2              2 of 2 97,661 / 103,108
-pools_over_promise              reduced 1, 2              2 of 2 244,306 / 195,101
-pools_small_1518                default 1, 2              2 of 2 52,873 / 53,722
-pools_small_jumbo               default 1, 2              2 of 2 101,630 / 107,059
-random                          default 1, 2, 3, 4, 5, 6  6 of 6 292,499 / 309,763 / 261,828 / 255,152 / 269,000 / 271,033
-random_reduced                  reduced 5, 6, 7, 8, 9, 10 6 of 6 229,444 / 206,335 / 182,322 / 195,657 / 172,118 / 218,121
-reconfig                        default 1, 2              2 of 2 215,084 / 174,073
-regs                            default 1                 1 of 1 28,182
-regs_mtu_max                    default 1                 1 of 1 8,393
-regs_shared_max                 default 1                 1 of 1 30,181
-reset                           default 1, 2              2 of 2 243,902 / 246,902
-reset_first_cycle               default 1, 2              2 of 2 70,276 / 65,543
-reset_in_flush                  default 1, 2              2 of 2 14,679 / 13,376
-sched2_pace_pause               default 1, 2              2 of 2 86,408 / 88,164
-sched2_shaper_change            default 1, 2              2 of 2 359,387 / 359,235
-sched2_weight_change            default 1, 2              2 of 2 147,767 / 148,232
-sched3_const_turns              reduced 1, 2              2 of 2 162,818 / 161,830
-sched3_const_write              reduced 1, 2              2 of 2 97,466 / 97,267
-sched3_prog_finish              reduced 1, 2              2 of 2 56,924 / 59,599
-sched3_prog_race                reduced 1, 2              2 of 2 92,048 / 94,533
-sched3_prog_round               reduced 1, 2              2 of 2 120,608 / 126,461
-sched3_prog_stalled             default 1, 2              2 of 2 109,255 / 118,159
-sched_fairness_bimodal          default 1                 1 of 1 199,113
-sched_fairness_bimodal_onoff    default 1                 1 of 1 195,681
-sched_fairness_bimodal_onoff_64 default 1                 1 of 1 153,544
-sched_fairness_decreasing       default 1                 1 of 1 199,113
-sched_fairness_decreasing_64    default 1                 1 of 1 157,528
-sched_fairness_decreasing_onoff default 1                 1 of 1 195,766
-sched_fairness_increasing       default 1                 1 of 1 199,113
-sched_fairness_increasing_onoff default 1                 1 of 1 194,908
-sched_fairness_triangle         default 1                 1 of 1 199,113
-sched_fairness_triangle_onoff   default 1                 1 of 1 195,337
-sched_fairness_uniform          default 1                 1 of 1 199,113
-sched_fairness_uniform_onoff    default 1                 1 of 1 195,080
-sched_fairness_unimodal         default 1                 1 of 1 199,113
-sched_fairness_unimodal_onoff   default 1                 1 of 1 194,479
-sched_horizon                   default 1                 1 of 1 6,526
-sched_late_flow                 default 1, 2              2 of 2 8,308 / 8,175
-sched_pacing                    default 1                 1 of 1 152,611
-sched_pacing_mixed              default 1                 1 of 1 90,467
-sched_pacing_overload           default 1                 1 of 1 138,232
-sched_pause                     default 1                 1 of 1 100,937
-sched_rate_64_one               default 1                 1 of 1 25,120
-sched_rate_64_two               default 1                 1 of 1 25,120
-sched_rate_65_one               default 1                 1 of 1 34,336
-sched_rate_65_two               default 1                 1 of 1 34,336
-sched_refusal                   default 1                 1 of 1 6,094
-sched_tie_constant              default 1, 2              2 of 2 9,006 / 9,454
-sched_tie_finish                default 1                 1 of 1 9,006
-sched_tie_start                 default 1, 2              2 of 2 9,006 / 9,454
-sched_wrap                      default 1, 2              2 of 2 73,985 / 73,471
-shaper                          default 1                 1 of 1 566,054
-smoke                           default 1                 1 of 1 7,302
-throughput_129                  default 1                 1 of 1 402,438
-throughput_1518                 default 1                 1 of 1 306,606
-throughput_256                  default 1                 1 of 1 340,513
-throughput_64                   default 1                 1 of 1 403,781
-throughput_65                   default 1                 1 of 1 523,433
-throughput_9216                 default 1                 1 of 1 286,320
-throughput_mixed                default 1                 1 of 1 314,490
-two_source                      default 1, 2              2 of 2 41,300 / 39,630
-=============================== ======= ================= ====== =========================================================
+=================================== ======= ================= ====== =========================================================
+Test                                Build   Seeds             Passed Checks per seed
+=================================== ======= ================= ====== =========================================================
+admission                           default 1                 1 of 1 19,743
+apb                                 default 1                 1 of 1 6,670
+back_to_back_1024                   default 1                 1 of 1 57,374
+back_to_back_1518                   default 1                 1 of 1 56,324
+back_to_back_257                    default 1                 1 of 1 42,374
+back_to_back_512                    default 1                 1 of 1 60,374
+back_to_back_65                     default 1                 1 of 1 24,374
+back_to_back_9216                   default 1                 1 of 1 54,659
+case_1                              default 1, 2              2 of 2 182,864 / 183,024
+case_2                              default 1, 2              2 of 2 6,748 / 6,657
+case_3                              default 1, 2              2 of 2 179,244 / 173,061
+case_4                              default 1, 2              2 of 2 387,747 / 386,583
+class_cfg_traffic                   default 1, 2, 3           3 of 3 657,005 / 644,736 / 677,155
+const_share_2                       default 1, 2              2 of 2 38,223 / 39,353
+const_share_3                       default 1, 2              2 of 2 37,648 / 40,248
+const_share_max                     default 1, 2              2 of 2 38,071 / 39,351
+ecc_after_fatal                     default 1                 1 of 1 59,980
+ecc_corr_0                          default 1, 2              2 of 2 219,117 / 209,808
+ecc_corr_1                          default 1, 2              2 of 2 136,917 / 112,122
+ecc_corr_2                          default 1, 2              2 of 2 136,788 / 111,875
+ecc_corr_2_reduced                  reduced 1, 2              2 of 2 132,734 / 107,739
+ecc_corr_3                          default 1, 2              2 of 2 136,910 / 112,115
+ecc_corr_3_reduced                  reduced 1, 2              2 of 2 132,887 / 107,663
+ecc_corr_4                          default 1, 2              2 of 2 136,998 / 112,462
+ecc_corr_5                          default 1, 2              2 of 2 137,476 / 112,531
+ecc_corr_5_reduced                  reduced 1, 2              2 of 2 132,626 / 107,897
+ecc_corr_6                          default 1                 1 of 1 125,878
+ecc_corr_6_reduced                  reduced 1                 1 of 1 121,956
+ecc_fatal_0                         default 1, 2              2 of 2 155,226 / 146,992
+ecc_fatal_2                         default 1, 2              2 of 2 56,360 / 45,489
+ecc_fatal_2_reduced                 reduced 1, 2              2 of 2 48,090 / 37,179
+ecc_fatal_3                         default 1, 2              2 of 2 56,360 / 45,489
+ecc_fatal_3_reduced                 reduced 1, 2              2 of 2 48,090 / 37,179
+ecc_fatal_4                         default 1, 2              2 of 2 79,515 / 67,726
+ecc_fatal_5                         default 1, 2              2 of 2 58,721 / 47,900
+ecc_fatal_5_reduced                 reduced 1, 2              2 of 2 51,114 / 39,625
+ecc_fatal_6                         default 1                 1 of 1 89,722
+ecc_fatal_6_reduced                 reduced 1                 1 of 1 82,327
+ecc_link_abort                      default 1, 2              2 of 2 60,046 / 50,198
+ecc_regs                            default 1, 2              2 of 2 180,063 / 144,271
+ecc_regs_reduced                    reduced 1, 2              2 of 2 175,983 / 139,893
+errors                              default 1, 2              2 of 2 226,727 / 181,435
+flow_range                          reduced 1                 1 of 1 2,111
+flush                               default 1, 2              2 of 2 446,405 / 418,724
+flush_in_fetch                      default 1, 2              2 of 2 29,961 / 22,681
+flush_on_mac                        default 1, 2              2 of 2 88,451 / 77,054
+headroom                            default 1                 1 of 1 10,545
+hold_disabled_lossless              default 1, 2              2 of 2 6,134 / 6,134
+hold_no_shared                      default 1, 2              2 of 2 70,334 / 70,271
+hold_tiny_pools_mtu                 default 1                 1 of 1 18,314
+hold_tiny_pools_short               default 1, 2              2 of 2 67,782 / 67,926
+latency                             default 1                 1 of 1 6,906
+lossless                            default 1, 2              2 of 2 264,804 / 236,043
+lossless_all                        default 1                 1 of 1 437,208
+lossless_all_reduced                reduced 2, 3              2 of 2 385,352 / 385,491
+many_flows                          default 1                 1 of 1 429,675
+many_flows_reduced                  reduced 2                 1 of 1 419,112
+pace                                default 1                 1 of 1 9,130
+pause                               default 1, 2              2 of 2 282,371 / 240,997
+pause_budget                        default 1, 2              2 of 2 45,137 / 35,855
+pools_boundary_1518                 default 1, 2              2 of 2 53,290 / 54,097
+pools_boundary_jumbo                default 1, 2              2 of 2 103,194 / 108,569
+pools_headroom_jumbo                default 1, 2              2 of 2 100,915 / 106,374
+pools_one_mtu_jumbo                 default 1, 2              2 of 2 97,661 / 103,088
+pools_over_promise                  reduced 1, 2              2 of 2 244,322 / 195,125
+pools_small_1518                    default 1, 2              2 of 2 52,909 / 53,754
+pools_small_jumbo                   default 1, 2              2 of 2 101,692 / 107,087
+random                              default 1, 2, 3, 4, 5, 6  6 of 6 296,008 / 310,812 / 258,810 / 256,543 / 269,090 / 274,063
+random_reduced                      reduced 5, 6, 7, 8, 9, 10 6 of 6 226,193 / 206,579 / 177,949 / 196,883 / 173,757 / 214,592
+reconfig                            default 1, 2              2 of 2 215,076 / 174,057
+regs                                default 1                 1 of 1 28,262
+regs_mtu_max                        default 1                 1 of 1 8,393
+regs_shared_max                     default 1                 1 of 1 30,211
+reset                               default 1, 2              2 of 2 244,010 / 247,047
+reset_first_cycle                   default 1, 2              2 of 2 70,296 / 65,557
+reset_in_flush                      default 1, 2              2 of 2 14,683 / 13,382
+reset_one_cycle                     default 1, 2, 3, 4        4 of 4 86,941 / 68,403 / 81,994 / 75,901
+sched2_pace_pause                   default 1, 2              2 of 2 86,470 / 88,196
+sched2_shaper_change                default 1, 2              2 of 2 359,484 / 359,063
+sched2_weight_change                default 1, 2              2 of 2 147,767 / 148,232
+sched3_const_turns                  reduced 1, 2              2 of 2 162,818 / 161,832
+sched3_const_write                  reduced 1, 2              2 of 2 97,466 / 97,267
+sched3_prog_finish                  reduced 1, 2              2 of 2 58,447 / 70,130
+sched3_prog_race                    reduced 1, 2              2 of 2 91,929 / 95,289
+sched3_prog_round                   reduced 1, 2              2 of 2 125,115 / 152,327
+sched3_prog_stalled                 default 1, 2              2 of 2 109,237 / 117,344
+sched3_wait_bound                   default 1, 2              2 of 2 21,868 / 21,868
+sched3_wait_bound_reduced           reduced 1, 2              2 of 2 9,084 / 9,084
+sched_fairness_bimodal              default 1                 1 of 1 199,113
+sched_fairness_bimodal_bursty       default 1                 0 of 1 150,119
+sched_fairness_bimodal_bursty_64    default 2                 0 of 1 66,830
+sched_fairness_bimodal_onoff        default 1                 1 of 1 195,681
+sched_fairness_bimodal_onoff_64     default 1                 1 of 1 153,544
+sched_fairness_decreasing           default 1                 1 of 1 199,113
+sched_fairness_decreasing_64        default 1                 1 of 1 157,528
+sched_fairness_decreasing_bursty    default 1                 0 of 1 149,777
+sched_fairness_decreasing_bursty_64 default 2                 0 of 1 66,672
+sched_fairness_decreasing_onoff     default 1                 1 of 1 195,766
+sched_fairness_increasing           default 1                 1 of 1 199,113
+sched_fairness_increasing_bursty    default 1                 0 of 1 150,034
+sched_fairness_increasing_bursty_64 default 2                 1 of 1 66,752
+sched_fairness_increasing_onoff     default 1                 1 of 1 194,908
+sched_fairness_narrow_bursty        default 1                 0 of 1 150,720
+sched_fairness_triangle             default 1                 1 of 1 199,113
+sched_fairness_triangle_bursty      default 1                 0 of 1 149,433
+sched_fairness_triangle_bursty_64   default 2                 1 of 1 66,762
+sched_fairness_triangle_onoff       default 1                 1 of 1 195,337
+sched_fairness_uniform              default 1                 1 of 1 199,113
+sched_fairness_uniform_bursty       default 1                 0 of 1 149,605
+sched_fairness_uniform_bursty_64    default 2                 0 of 1 66,980
+sched_fairness_uniform_onoff        default 1                 1 of 1 195,080
+sched_fairness_unimodal             default 1                 1 of 1 199,113
+sched_fairness_unimodal_bursty      default 1                 0 of 1 150,548
+sched_fairness_unimodal_bursty_64   default 2                 1 of 1 66,718
+sched_fairness_unimodal_onoff       default 1                 1 of 1 194,479
+sched_horizon                       default 1                 1 of 1 6,526
+sched_late_flow                     default 1, 2              2 of 2 8,308 / 8,175
+sched_pacing                        default 1                 1 of 1 152,611
+sched_pacing_mixed                  default 1                 1 of 1 90,491
+sched_pacing_overload               default 1                 1 of 1 138,266
+sched_pause                         default 1                 1 of 1 100,937
+sched_rate_64_one                   default 1                 1 of 1 25,120
+sched_rate_64_two                   default 1                 1 of 1 25,120
+sched_rate_65_one                   default 1                 1 of 1 34,336
+sched_rate_65_two                   default 1                 1 of 1 34,336
+sched_refusal                       default 1                 1 of 1 6,094
+sched_tie_constant                  default 1, 2              2 of 2 9,006 / 9,454
+sched_tie_finish                    default 1                 1 of 1 9,006
+sched_tie_start                     default 1, 2              2 of 2 9,006 / 9,454
+sched_wrap                          default 1, 2              2 of 2 73,985 / 73,471
+shaper                              default 1                 1 of 1 566,861
+smoke                               default 1                 1 of 1 7,302
+throughput_129                      default 1                 1 of 1 402,442
+throughput_1518                     default 1                 1 of 1 306,606
+throughput_256                      default 1                 1 of 1 340,537
+throughput_64                       default 1                 1 of 1 403,781
+throughput_65                       default 1                 1 of 1 523,475
+throughput_9216                     default 1                 1 of 1 286,320
+throughput_mixed                    default 1                 1 of 1 314,619
+two_source                          default 1, 2              2 of 2 41,558 / 39,786
+xon_empty_pool                      default 1, 2              2 of 2 19,266 / 19,236
+=================================== ======= ================= ====== =========================================================
 
 Some counts repeat where they should not be expected to. ``ecc_fatal_2``
-and ``ecc_fatal_3`` give the same counts on both seeds and both builds. The
-six backlogged ``sched_fairness`` tests give 199,113 checks, end in cycle
-118,024 and report the same worst early and late departure (22.2 and 45.6
-cycles) although their weights differ. These repeats were found in the logs
-and their cause was not looked into.
+and ``ecc_fatal_3`` give the same counts on both seeds and both builds, and
+end in different cycles. The six backlogged ``sched_fairness`` tests give
+199,113 checks, end in cycle 118,024 and report the same worst early and late
+departure (22.2 and 45.6 cycles) although their weights differ. Both seeds of
+``hold_disabled_lossless`` give 6,134 checks and end in cycle 18,520, and
+both seeds of ``sched3_wait_bound`` give 21,868 checks. These repeats were
+found in the logs and their cause was not looked into.
 
-In the run on a49dee9 seeds 1 and 2 of ``case_2``, ``case_3``,
-``flush_in_fetch``, ``pause_budget``, ``sched_late_flow``, ``sched_wrap``,
-``sched_tie_start`` and ``sched_tie_constant`` gave the same count and ended
-in the same cycle, because their stimulus did not depend on the seed. These
-eight tests were then changed to draw their free stimulus on every seed but
-1 (Section "Seeds of the directed tests"), so seed 1 keeps the stimulus of
-that run and seed 2 draws. After the change they were run one test at a time
-(``make top-<test>-seed<n>``), with ``case_4``, ``sched_tie_finish``,
-``sched_horizon``, ``pools_over_promise``, ``ecc_corr_4``, ``ecc_fatal_4``,
-``ecc_regs`` and ``smoke``, and every run passed, ``case_3`` seed 2 after the
-source fix above. In the runs on ca965b8 and 3a63e4e seeds 1 and 2 differ in count and
-final cycle in each of the eight tests, ``sched_horizon`` reaches
-``pace:cp_horizon`` with flows filed 4,094, 4,095 and 4,096 slots ahead, and
-``case_4`` judges 14,614 of its 40,829 decisions on rank on both seeds.
+Seeds 1 and 2 of ``case_2``, ``case_3``, ``flush_in_fetch``,
+``pause_budget``, ``sched_late_flow``, ``sched_wrap``, ``sched_tie_start``
+and ``sched_tie_constant`` differ in count and final cycle, because seed 2
+draws its own stimulus (Section "Seeds of the directed tests").
+``sched_horizon`` reaches ``pace:cp_horizon`` with flows filed 4,094, 4,095
+and 4,096 slots ahead, and ``case_4`` judges 14,628 of its 40,829 decisions
+on rank on both seeds.
 
 The performance figures measured by the tests in the same run are listed
 below.
@@ -1629,7 +1650,7 @@ egress rate, 129 B                                      99.9%         99.999%
 egress rate, 256 B                                      99.9%         99.998%
 egress rate, 1,518 B                                    99.9%         100.002%
 egress rate, 9,216 B                                    99.9%         100.000%
-egress rate, mixed profile                              99.9%         100.004%
+egress rate, mixed profile                              99.9%         100.005%
 initialization after reset, default size                about 16,400  16,391 cycles
 ======================================================= ============= ================
 
@@ -1638,212 +1659,110 @@ inside a window of about 40,000 cycles, divided by the line rate over the
 window. A figure slightly above 100% comes from the MAC credit of up to 128
 bytes held at the start of the window.
 
-The targeted runs that follow were made on earlier revisions, each after
-the change it names, and are kept for the figures that they record.
+Figures of the directed tests
+-----------------------------
 
-The flush and memory error tests were run with ``dv/tb/run_top.sh``, the
-runner of ``make top``, on the two binaries that ``make top-build``
-builds, each test on the seeds of ``dv/tb/tests.list``. The default-size runs
-also took in ``pause``, ``reset``, ``errors``, ``lossless`` and ``flush``
-(seeds 1 and 2) and ``apb``, ``headroom`` and ``smoke`` (seed 1), 47 runs in
-all, and every run passed. The reduced-size runs took in ``smoke`` and, on
-seed 1, the memory error tests that have no reduced line (memories 0, 1 and
-4, and ``ecc_link_abort``), 23 runs in all, and every run passed. The rows
-of ``pause``, ``pause_budget``, ``flush_on_mac`` and ``flush_in_fetch`` were
-measured again after the lead replaced the MTU-based budget, with ``make
-top`` on a list of those tests and their seeds, and the other rows were not
-rerun. The results are listed below.
+The figures that the flush, pause and memory error tests print are listed
+below, from the same run on the seeds of ``dv/tb/tests.list``.
 
 =================== ===== ======= ==================================================
 Test                Runs  Passed  Observed
 =================== ===== ======= ==================================================
 flush               2     2       no drop, smallest class 0 margin to a congestion
-                                  drop 5,933 cells
-pause               2     2       no class sent more than two packets after a pause
-                                  rose, so the lead was never approached
-pause_budget        2     2       sent after the pause: 12 beats of 64-byte
-                                  packets, 144 of 9,216-byte and 24 of 1,518-byte
-                                  packets, one packet each for the two long sizes
+                                  drop 5,993 and 5,987 cells
+pause               2     2       at most 0 beats of any class after a pause, less
+                                  the two largest packets
+pause_budget        2     2       sent after the pause on seed 1: 12 beats of
+                                  64-byte packets, 144 of 9,216-byte and 24 of
+                                  1,518-byte packets, one packet each for the two
+                                  long sizes
 flush_on_mac        2     2       with the MAC held, DISCARD sent 1 of 8 packets,
-                                  the one on the port
-flush_in_fetch      2     2       the chosen head packet sent, 2 cycles after the
-                                  held frame ended, the other 5 discarded
-ecc_regs            2     2
-ecc_corr_0 to _5    12    12      reported about 80,000 cycles after arming for
-                                  the free list, 20,500 to 24,600 for the tier node
-                                  (before the 16-beat lead)
-ecc_corr_6          1     1       reported 1,050,652 cycles after arming
-ecc_fatal_0, _2     10    10
-to _5
-ecc_fatal_6         1     1
+                                  the one on the port, and 0 beats after it
+flush_in_fetch      2     2       the chosen head packet started 1 or 2 cycles
+                                  after the held frame ended, and DISCARD sent 1
+                                  of 6 queued packets
+ecc_corr_0          2     2       reported 78,654 and 77,138 cycles after arming
+ecc_corr_4          2     2       first injection reported 20,546 and 24,558
+                                  cycles after arming, second not reported within
+                                  100,000 cycles, third reported by the refill
+                                  2,130 cycles after arming
+ecc_corr_6          1     1       reported 1,049,058 cycles after arming
+ecc_fatal_4         2     2       ECC_FATAL_COUNT 1, then 3 after 67,536 cycles
 ecc_link_abort      2     2       frame ended on beat 44 of 144, in cell 10 of 36,
-                                  25 cells orphaned
-reduced size        23    23      code widths 28, 15, 15 and 27 for memories 2, 3,
+                                  25 cells behind it
+ecc_after_fatal     1     1       ECC_FATAL_COUNT 2 a wheel turn into the fatal
+                                  state, so the slot with two flips was reported
+                                  in it
+ecc_*_reduced       16    16      code widths 28, 15, 15 and 27 for memories 2, 3,
                                   5 and 6
 =================== ===== ======= ==================================================
 
-The memory error tests were run again with the 16-beat lead, after the
-tier-node test gained its third injection, with ``make top TOP_LIST=<list>``
-and lists of their own on the seeds of ``dv/tb/tests.list``. The results are
-listed below.
-
-=================== ===== ======= ==================================================
-Test                Runs  Passed  Observed
-=================== ===== ======= ==================================================
-ecc_corr_4          2     2       second injection overwritten before any read on
-                                  both seeds and logged, third reported by the
-                                  refill at flow 602
-ecc_corr_0 to _3,   10    10
-_5
-ecc_fatal_0, _2     10    10
-to _5
-ecc_link_abort      2     2
-ecc_regs            2     2
-ecc_after_fatal     1     1
-ecc_corr_6,         2     2
-ecc_fatal_6
-reduced size        16    16      ecc_corr_2, _3, _5, _6, ecc_fatal_2, _3, _5, _6
-                                  and ecc_regs
-=================== ===== ======= ==================================================
-
-The small pool tests, the fatal-state checks and their neighbours were run
-with ``make top TOP_LIST=<list>`` and lists of their own, on the seeds of
-``dv/tb/tests.list``, after the source hold on the room for one MTU packet
-and the corrected-error mask of the fatal state were merged. All but the
-reduced-size memory error tests ran on the default-size binary. The results
-are listed below.
-
-==================== ===== ======= ===================================================
-Test                 Runs  Passed  Observed
-==================== ===== ======= ===================================================
-ecc_after_fatal      1     1       ECC_FATAL_COUNT 2 a wheel turn into the fatal
-                                   state with the first capture kept, ECC_CORR_COUNT
-                                   1 and the capture clear after its W1C
-ecc_fatal_2, _3, _5  6     6
-ecc_fatal_4          1     1       ECC_FATAL_COUNT 1, then 3 after 67,536 cycles, with
-                                   the first capture kept
-ecc_link_abort       1     1
-ecc_fatal_*_reduced  7     7       memories 2, 3, 5 and 6 at the reduced size
-headroom             1     1
-admission            1     1
-lossless             1     1
-==================== ===== ======= ===================================================
-
-Before the mask, a corrected error was counted and captured in the fatal
-state on seed 1 of ``ecc_fatal_2``, ``ecc_fatal_3``, ``ecc_fatal_5`` and
-``ecc_after_fatal``.
-
-Once the source hold followed the staged packet's own cells, the pool tests,
-``hold_no_shared``, the ``hold_tiny_pools`` tests and their neighbours were
-run with ``make top TOP_LIST=<list>`` on the seeds of ``dv/tb/tests.list``,
-on the default-size binary of a tree with that change merged. All 22 runs
-passed, and the results are listed below.
+The pool tests print the step at which the model holds a packet, with the
+pool occupancies of the model at that step, and the cycle at which the block
+took the held packet. Both seeds give the same steps. The figures are listed
+below.
 
 ===================== ===== ======= ==================================================
 Test                  Runs  Passed  Observed
 ===================== ===== ======= ==================================================
 pools_small_jumbo     2     2       the 1,024-byte packet of step 7 charged, the MTU
-                                    packet behind it held with 12 reserve, 28
-                                    headroom and 28 shared cells free
-pools_small_1518      2     2       the second packet of step 6 held with 4 reserve,
-                                    4 headroom and 2 shared cells free
-pools_boundary_jumbo  2     2       four MTU packets in the reserve, the MTU packet of
-                                    step 9 held
-pools_boundary_1518   2     2       headroom exactly full at 24 cells, held at step 7
+                                    packet behind it held at reserve 88 of 100,
+                                    headroom 72 of 100 and shared 72 of 100
+pools_small_1518      2     2       the second packet of step 6 held at reserve 12 of
+                                    16, headroom 12 of 16 and shared 18 of 20
+pools_boundary_jumbo  2     2       the MTU packet of step 9 held with the reserve at
+                                    144 of 144
+pools_boundary_1518   2     2       held at step 7 with the headroom at 24 of 24
 pools_one_mtu_jumbo   2     2       the 1,024-byte packet of step 2 charged to the
-                                    shared pool, the MTU packet behind it held with 35
-                                    headroom and 31 shared cells free
+                                    shared pool, the MTU packet behind it held at
+                                    headroom 0 of 35 and shared 4 of 35
 pools_headroom_jumbo  2     2       every source with XOFF after step 7, no hold
-hold_no_shared        2     2       20 shared cells free, class 2 packets of 21 to 36
-                                    cells held, then held with none free
-hold_tiny_pools_short 2     2
-hold_tiny_pools_mtu   1     1
-lossless              2     2
-headroom              1     1
-admission             1     1
-smoke                 1     1
+hold_no_shared        2     2       lossless sources held at 180 of 200 shared
+                                    cells, and again once lossy packets took the
+                                    pool to 200 of 200
 ===================== ===== ======= ==================================================
 
 Every held packet of the pool tests was taken 6 or 7 cycles before the model
-found it room. The random phase saw 17 to 82 XOFF rises of class 2 per run.
-``pools_one_mtu_jumbo`` saw 51 and 62, where it saw none while the hold asked
-for room for an MTU packet. With that older hold, the 1,024-byte packet of
-``pools_one_mtu_jumbo`` was held as well, and ``hold_no_shared`` held
-1,518-byte packets with 20 shared cells and the whole reserve free. On a
-tree without the change, seed 1 of ``pools_small_jumbo`` and
-``pools_one_mtu_jumbo`` failed, each at its 1,024-byte packet held for 2,000
-cycles with 16 reserve cells or 35 shared cells free, and seed 1 of
-``hold_no_shared`` passed.
+found it room. The random phase saw 20 to 79 XOFF rises of class 2 per run,
+and 62 and 57 in ``pools_one_mtu_jumbo``. ``hold_tiny_pools_short`` saw 134
+and 142 XOFF rises of class 2 at the ports.
 
-Once a SHARED_CELLS value above CELLS was stored as CELLS, ``regs_shared_max``,
-``regs``, ``regs_mtu_max`` and ``smoke`` (seed 1) and ``reset_first_cycle``
-(seeds 1 and 2) were run the same way on a tree with that change merged, and
-all 6 runs passed. ``regs_shared_max`` read back 8,192 after each of its
-three writes above CELLS, and CELLS - 1, CELLS / 3 and 1 after the writes
-before them.
+``regs_shared_max`` passed on f0ac138, and its log does not print the values
+read back. In the run recorded by 245b8d0, before the 20-beat lead, it read
+back 8,192 after each of its three writes above CELLS, and CELLS - 1,
+CELLS / 3 and 1 after the writes before them. These were not measured again.
 
-``class_cfg_traffic`` was run with ``make top TOP_LIST=<list>`` on seeds 1
-to 6 of the default-size binary, together with ``many_flows_reduced`` (seed
-2), ``many_flows``, ``smoke`` and ``random_reduced`` (seed 5) and
-``reconfig`` (seeds 1 and 2). Every run passed. The writes of each
-``class_cfg_traffic`` run are listed below. The PIFO order assertion of the
-design did not fire in any of them.
+The writes of each ``class_cfg_traffic`` run are listed below. The PIFO order
+assertion of the design did not fire in any of them.
 
 ===== ======= ========= ========= ========= ========= ========== ========
 Seed  Writes  Refused   Accepted  Either,   Either,   Arrival    Cycles
               predicted predicted refused   accepted  writes
 ===== ======= ========= ========= ========= ========= ========== ========
-1     904     237       311       192       164       255        318,779
-2     638     166       268       154       50        107        281,384
-3     657     169       239       164       85        130        288,020
-4     677     179       251       160       87        169        263,223
-5     541     167       226       115       33        33         270,982
-6     875     218       285       196       176       269        300,017
+1     825     214       297       175       139       216        315,532
+2     526     136       239       107       44        40         274,223
+3     698     186       244       174       94        145        294,969
 ===== ======= ========= ========= ========= ========= ========== ========
 
 An accepted write where busy decides is a new PRIO or RANK taken by a class
-with traffic. The refusals of a class known to be busy numbered 7 to 57 per
-run. A run took 2 to 3.5 minutes on the shared machine.
-``many_flows_reduced`` seed 2 peaked at 210 of its 268 window cells and
-``many_flows`` seed 1 at 202 of 3,684, so the window never delayed a packet.
-
-Before the cell window, seed 2 of ``many_flows_reduced`` dropped one
-9,216-byte lossy packet of class 0 for congestion, and the drop-rule check
-passed it. The reduced build then gave every class a reserve of 64 cells and
-classes 6 and 7 a headroom of 188, which left SHARED_CELLS at 136. With
-ALPHA_SHIFT 0 a 36-cell packet of class 0 may be dropped once its reserve
-holds more than 28 cells and SHARED_USED plus the class's shared cells
-exceed 100, so about 130 cells in the block (33 KB, under 3 us of the line)
-allow the drop. The test now runs under the total window, and the reduced
-build gives every class a reserve of 16 cells, so SHARED_CELLS is 520 and
-the window 268 cells. The default build keeps its reserves of 64 cells, with
-a window of 3,684 cells.
-
-Before the change to ``flush``, its seed 1 dropped 46 packets of class 0. The
-no-drop premise check found 92 packets of class 0 whose drop the admission
-rule allowed. The largest class 0 bound was 3,718 cells against the 3,577
-cells at which a 9,085-byte packet may be dropped (SHARED_CELLS 8,000,
-ALPHA_SHIFT 0 and MIN_CELLS 64). The test had offered about two and a half
-times the line rate over eight rounds without a pause, so the drops follow
-the specification. Each round now drains before the next.
+with traffic. The refusals of a class known to be busy numbered 63, 12 and
+47. A run took 64.6 to 83.6 s of wall time. ``many_flows_reduced`` seed 2 peaked
+at 210 of its 268 window cells and ``many_flows`` seed 1 at 202 of 3,684, so
+the window never delayed a packet. The reduced build gives every class a
+reserve of 16 cells, so SHARED_CELLS is 520 and the window 268 cells, and the
+default build keeps reserves of 64 cells, with a window of 3,684 cells.
 
 After a double-bit error in the flow record, packet next or wheel node
-memory, the units go on to report corrected errors at addresses that the test
-never wrote (7 to 1,506 of them counted before the registers left them out
-in the fatal state). The Interface Specification leaves the state behind
-those memories undefined until reset, and the registers now ignore these
-reports, so the tests expect ECC_CORR_COUNT at zero.
+memory, the units can go on to report corrected errors at addresses that the
+test never wrote. The Interface Specification leaves the state behind those
+memories undefined until reset, and the registers ignore these reports, so
+the tests expect ECC_CORR_COUNT at zero.
 
-``pools_over_promise`` was added after the run on a49dee9. In the
-``.ci/run`` of 004fc08 seeds 1 and 2 passed with 244,306 and 195,111 checks,
-ending in cycles 136,190 and 116,465. Commit daf22b4 then changed the test to
-wait for its sources with the environment's bounded wait (``wait_sources``).
-``make top-pools_over_promise-seed1`` and
-``make top-pools_over_promise-seed2`` were run again on daf22b4 and passed
-with the same check counts and final cycles. In the ``.ci/run`` of ca965b8,
-and again in that of 3a63e4e, seed 1 gave the same count and seed 2 gave 195,101 checks, both ending in the
-same cycles as before. The cause of the 10 fewer checks was not looked
-into.
+In ``pools_over_promise`` seeds 1 and 2 gave 244,322 and 195,125 checks,
+ending in cycles 136,181 and 116,455. The full buffer held 1,057 and 1,067
+charged cells, 33 and 43 of them beyond CELLS, every source took a beat 23
+to 26 cycles after the pause was lifted, and the block drained in 7,731 and
+7,557 cycles after the last source beat.
 
 The following are not covered by these tests. A double free and a double
 allocation cannot be caused from the ports, so AUDIT_CELL, AUDIT_COUNT and
