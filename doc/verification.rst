@@ -806,7 +806,7 @@ seed draws what the situation leaves free, so seed 2 of ``dv/tb/tests.list``
 runs stimulus of its own. Each test keeps its checks on every seed. The
 ranges were chosen from the specification so that every seed reaches the
 situation. The drawn seeds ran at the top level in the ``.ci/run`` of
-004fc08 and again in that of ca965b8, and passed (Section "Results").
+f0ac138 and passed (Section "Results").
 ``sched_tie_finish`` shares the tie scenario and runs only seed 1, so it runs
 the hand-written stimulus.
 
@@ -932,16 +932,13 @@ sched3_prog_race     P on source 3, Q1 and Q2, the two tiers, Q's     writes bef
 The sources follow from the flow ids in the scheduling tests (flow modulo 4).
 In ``case_3`` W1 and W2 are kept off the sources of R1 and R2, because their
 128 packets would otherwise queue ahead of the top-ups of R1 and R2 and empty
-list R. U1 and U2 share the sources of W1 and W2, as on seed 1. The first
-drawn version put them on any source, and its seed 2, with U1, U2 and R1 on
-one source, gave 1,018 light packets between X's two packets, with every
-decision within the rule check. The draw changed with the fix, so that
-stimulus was not run again with only the sources moved. The lengths of ``case_3`` keep 22 beats or more per packet, so the
-lead holds one decided packet, as it did at 1,500 bytes, on which the limit of
-four for the run of W1 and W2 rests. On the drawn seeds of ``sched_wrap`` and
-the tie tests each first packet has arrived before the next is sent, so a
-list holds its flows in arrival order, which the ideal order assumes,
-whatever sources the flows use. Seed 1 sends as the hand-written tests did.
+list R. U1 and U2 share the sources of W1 and W2, as on seed 1. The lengths of
+``case_3`` keep 22 beats or more per packet, so the lead holds one decided
+packet, as it did at 1,500 bytes, on which the limit of four for the run of W1
+and W2 rests. On the drawn seeds of ``sched_wrap`` and the tie tests each
+first packet has arrived before the next is sent, so a list holds its flows in
+arrival order, which the ideal order assumes, whatever sources the flows use.
+Seed 1 sends as the hand-written tests did.
 
 In ``case_2`` the first new packet of the flow without a delay is 64 bytes on
 every seed. Its one beat is merged right after flush done, so it activates
@@ -1345,10 +1342,10 @@ show as a gap above the bound.
 first packet of the first flow of every list is 64 bytes, and the twelve are
 sent back to back, so they are merged one a cycle. They were meant to make
 the lists non-empty faster than the PIFO takes lists in, so that more than
-four wait (Section 6.3), but on seeds 1 and 2 the appends reached the tier
-lists one a slot and no more than one list waited outside the PIFO at a
-time, so the test does not reach the queue beyond the four. The first burst comes with the three
-classes paused, so every list has entered when the pause ends, and the turns
+four wait (Section 6.3). In the ``.ci/run`` of f0ac138 the rule check found
+no decision on seed 1 or 2 at which more than four lists must have waited,
+so the test does not show that it reaches the queue beyond the four. The
+first burst comes with the three classes paused, so every list has entered when the pause ends, and the turns
 are checked from the release over 24,000 cycles. The second comes on the
 drained block with the classes running, so decisions are made while lists
 wait. The specification gives no order among waiting lists of one key, and
