@@ -691,33 +691,26 @@ Scenarios           every scenario run on a cycle-stepped stand-in written from 
                     constants by list, which must all fail
 =================== ========================================================================
 
-The results below were measured on a49dee9 by ``make unit-sched_model``
-within a full ``make ci`` run (Verilator 5.052). The check count is the one
+The results below were measured on f0ac138 by ``make unit-sched_model``
+within the whole ``.ci/run`` (Verilator 5.052). The check count is the one
 that each log prints on its PASS line.
 
 ======================= ====== ======== ========
 Command                 Seeds  Checks   Result
 ======================= ====== ======== ========
-make unit-sched_model   3      155 each PASS
+make unit-sched_model   3      175 each PASS
 ======================= ====== ======== ========
 
-The carried ideal order and the PACING rule check above were added later.
-``make unit-sched_model`` on the tree that added them printed PASS with 175
-checks on each of its seeds.
-
-The waiting rule of the rule check, its decision floor from the lead and its
-narrower raise of blocked entries came with e39b99c, and ``make
-BUILD=build-topdv unit-sched_model`` on e39b99c printed PASS with 175 checks
-on seeds 1, 7 and 42. The hand sequences of two lists made non-empty at once
-and of a waiting list of a higher PRIO still raise their errors, because
-their decisions come after the first compare, and the stand-in passes every
-scenario with the floor in force. The
-self-test holds no hand sequence for the bound of ``B`` slots, the four
-lists ahead, the equal-key cases, the floor or the count of lists that must
-wait. These were run by hand sequences outside the repository at
-``lists = 8`` (a list passed over in slot 8 after its wait and not in slot 7,
-and a list of one CONSTANT key passed over once by the case of its key and
-flagged after it), and no make target reproduces them.
+The hand sequences of two lists made non-empty at once and of a waiting list
+of a higher PRIO raise their errors, because their decisions come after the
+first compare, and the stand-in passes every scenario with the decision floor
+from the lead in force. The self-test holds no hand sequence for the bound of
+``B`` slots, the four lists ahead, the equal-key cases, the floor or the
+count of lists that must wait. On e39b99c these were run by hand sequences
+outside the repository at ``lists = 8`` (a list passed over in slot 8 after
+its wait and not in slot 7, and a list of one CONSTANT key passed over once
+by the case of its key and flagged after it). No make target reproduces them,
+and they were not run again.
 
 The stand-in runs print the figures of a block that follows the
 specification with a short fixed latency. They are listed below for seed 1
@@ -727,35 +720,25 @@ of the same run.
 Run on the stand-in                     Figure
 ======================================= ===========================================
 rate, 64 B one list and 65 B two lists  0.5000 decisions per cycle
-throughput, 1,518 B and IMIX            99.997% and 100.004%
-fairness, uniform, backlogged           100% (worst 11 cycles late)
-fairness, bimodal, on and off           93.80% (MISSED, worst 1,180 late), tiered
-                                        model with no lead 93.80%
+throughput, 1,518 B and IMIX            99.9972% and 99.9968%
+fairness, uniform, backlogged           100% (worst 11.0 cycles late)
+fairness, bimodal, on and off           93.8042% (MISSED, worst 1,180.2 late),
+                                        tiered model with no lead 93.8042%
 tie, START_TAG and FINISH_TAG           tiers 0, 0, 1, 1 first, none out of list order
 tie, CONSTANT                           tiers 3, 2, 1, 0 first
-pause                                   16 beats after the pause (48 allowed), 100%
+pause                                   32 beats after the pause (52 allowed),
+                                        throughput 99.9918%
 pacing                                  100% (worst 90 cycles early)
 late flow                               place 6, WFQ place 4
 ======================================= ===========================================
 
-The late-flow, wraparound, horizon and tie scenarios, the stand-in's TIME
-read and the minimum-rate sequences of the rule check were changed after that
-run. ``make unit-sched_model`` on the tree with those changes, seed 1 kept to
-the hand-written stimulus and the bounded waits passed on its three seeds
-with 159 checks each. Seeds 2 to 61 were also run on the same binary. Every
-changed scenario passed on every one of them, and the faulty stand-ins were
+Seeds 2 to 61 of the self-test were run only on the tree that 1e6f562
+describes, before the 20-beat lead, and not again. Every scenario that the
+tree had changed passed on every one of them, and the faulty stand-ins were
 caught on every one. Eight of those seeds (14, 24, 30, 31, 36, 37, 41 and 52)
-fail the pause scenario on the conforming stand-in, whose class 0 reaches
-99.89% of the line during the pause on seed 14 against 99.9%. Seed 14 fails
-the same way on 9faf4fc, before the change, and the pause scenario was not
-changed. These seeds are not in ``dv/unit/sched_model/seeds``.
-
-The self-test of 9faf4fc was built from that revision's files and run on seed
-1 beside the changed one. The late-flow, wraparound and tie scenarios print
-the same decisions, places and rule check messages on both, on the
-conforming and the faulty stand-ins. The changed runs add the line that names
-the stimulus and one check each for the bounded waits, and the horizon
-scenario differs because its stimulus was replaced.
+failed the pause scenario on the conforming stand-in, whose class 0 reached
+99.89% of the line during the pause on seed 14 against 99.9%. These seeds are
+not in ``dv/unit/sched_model/seeds``.
 
 A frame counts in the cycle of its last beat, which is rounded down, so a
 throughput figure can pass 100% by a few parts in 10^5. The on-and-off
