@@ -752,91 +752,81 @@ Results at the top level
 
 The scenarios run on the full-size top-level testbench through ``make top``
 with ``TOP_LIST`` naming the scheduling lines of ``dv/tb/tests.list``, each on
-every seed listed there. The fairness, pacing and rate figures were
-measured on 3a63e4e by ``make top`` within a whole ``.ci/run``. The order
-figures of the tie scenarios and ``sched_wrap`` were measured on a49dee9 by
-``make top`` within a full ``make ci`` run. Each figure is taken from the log
-of seed 1, or of seed 2 where a row names it.
+every seed listed there. The figures below were measured on f0ac138 by ``make
+top`` within a whole ``.ci/run``. Only comments and one assertion changed in
+the RTL after f0ac138. Each figure is taken from the log of seed 1, or of seed 2 where a row names
+it.
 
-In the ``.ci/run`` of 3a63e4e, as in that of ca965b8, every scheduling test
-passed on every seed, and the rule check raised no error in any scheduling
-run. The run on a49dee9
-ended with status 0, and every scheduling test passed on every seed except
-``sched_fairness_bimodal_onoff_64``, which was then listed in
-``dv/tb/known_fail.list``. The RTL of the rank unit changed after a49dee9
-(the weight taken at the decision, and the start tag taken from ``V`` of the
-time cycle), so the figures of that run were not measured on the current
-revision.
+In that run every scheduling test passed on every seed except the ten bursty
+fairness tests, which miss their target and are listed in
+``dv/tb/known_fail.list`` (Section "Fairness"). The rule check raised no
+error in any scheduling run.
 
 Waiting lists
 -------------
 
-The runs below were made by ``make BUILD=build-topdv top-<test>-seed<n>``
-with the rule check of e39b99c, on e39b99c (the agt_tiers RTL of f969042,
-with the order stamp) and on an export of e39b99c with the RTL of df21fab,
-the last before the order stamp, kept in ``build-topdv/oldrtl``. The figures
-on e39b99c are listed below. The decisions not judged on the waiting rule
-are given by the first case met: first compare, own wait, four ahead, and
-other (an ineligible list, or a list of the key that entered during the
-wait).
+Every scheduling run of the ``.ci/run`` of f0ac138 used the waiting rule of
+the rule check. The figures of the runs below are listed with the decisions
+not judged on the waiting rule by the first case met: first compare, own
+wait, four ahead, and other (an ineligible list, or a list of the key that
+entered during the wait).
 
 =============================== ==== ========= ====== ======= ======== ====== ===== ========== ======
 Test                            Seed Decisions Judged First   Own wait Four   Other Pass-overs Result
                                                       compare          ahead        allowed
 =============================== ==== ========= ====== ======= ======== ====== ===== ========== ======
 sched_fairness_uniform          1    2,219     2,219  0       0        0      0     0          pass
-sched_fairness_bimodal_onoff_64 1    15,451    2,333  395     4,049    8,674  0     0          pass
-sched_pacing_mixed              1    2,142     2,107  7       28       0      0     0          pass
-sched3_const_turns              1    1,898     49     1,732   26       78     13    0          pass
-sched3_const_turns              2    1,900     51     1,720   26       87     16    0          pass
-sched3_wait_bound               1    2,164     1,046  405     639      73     1     10,007     pass
-sched3_wait_bound               2    2,164     1,048  399     615      101    1     9,952      pass
-sched3_wait_bound_reduced       1    1,024     834    174     0        15     1     5          pass
-sched3_wait_bound_reduced       2    1,024     834    174     0        15     1     5          pass
+sched_fairness_bimodal_onoff_64 1    15,451    2,361  474     4,006    8,610  0     0          pass
+sched_pacing_mixed              1    2,142     2,126  5       11       0      0     0          pass
+sched3_const_turns              1    1,898     50     1,741   23       74     10    0          pass
+sched3_const_turns              2    1,897     52     1,709   27       94     15    0          pass
+sched3_wait_bound               1    2,164     1,347  120     619      77     1     9,543      pass
+sched3_wait_bound               2    2,164     1,349  116     594      104    1     9,506      pass
+sched3_wait_bound_reduced       1    1,024     962    46      0        15     1     5          pass
+sched3_wait_bound_reduced       2    1,024     962    46      0        15     1     5          pass
 =============================== ==== ========= ====== ======= ======== ====== ===== ========== ======
 
-Every pass-over allowed in these runs is a rank pass-over: 127, 1,518 and
-8,362 on seed 1 of ``sched3_wait_bound`` before the first compare, with four
-lists ahead and within the own wait. At more than four lists possibly
-waiting the old check would have allowed every pass-over at 61 decisions of
-``sched_fairness_uniform``, 15,432 of ``sched_fairness_bimodal_onoff_64``
-and 391 of ``sched_pacing_mixed`` (389 on the runs of b9a4f32). More than
-four lists must have waited at 1,916 decisions of ``sched3_wait_bound``
+Every pass-over allowed in these runs is a rank pass-over: 115, 1,518 and
+7,910 on seed 1 of ``sched3_wait_bound`` before the first compare, with four
+lists ahead and within the own wait. More than four lists may have waited at
+1,353 decisions of ``sched_fairness_uniform``, 15,432 of
+``sched_fairness_bimodal_onoff_64`` and 393 of ``sched_pacing_mixed``, where
+the check before the order stamp would have allowed every pass-over. More
+than four lists must have waited at 1,914 decisions of ``sched3_wait_bound``
 (at most 132 at once) and 842 of ``sched3_wait_bound_reduced`` (at most 16),
 and at none of ``sched3_const_turns``.
 
-The whole ``.ci/run`` on b81c6f3 ran every fairness test with this check. The
-table below gives, for seed 1 of each, the decisions, those judged on rank
-and on the waiting rule, and those at which more than four lists may have
-waited by this check's count. The check before the order stamp allowed every
-pass-over wherever more than four lists may wait, which its own, wider count
-put at 96% to 99.9% of the decisions of the fairness runs. No run raised a
-violation.
+The table below gives, for seed 1 of each backlogged and on-and-off fairness
+test, the decisions, those judged on rank and on the waiting rule, and those
+at which more than four lists may have waited by this check's count. No run
+raised a violation.
 
 =============================== ========= ======== ============ ============== ==========
 Test                            Decisions Judged   Judged on    More than four Violations
                                           on rank  waiting rule may wait
 =============================== ========= ======== ============ ============== ==========
-sched_fairness_bimodal          2,219     2,219    2,219        203            0
-sched_fairness_bimodal_onoff    2,179     2,179    2,179        196            0
-sched_fairness_bimodal_onoff_64 15,451    15,451   2,333        15,432         0
-sched_fairness_decreasing       2,219     2,219    2,219        237            0
-sched_fairness_decreasing_64    15,876    15,876   15,666       15,787         0
-sched_fairness_decreasing_onoff 2,180     2,180    2,180        229            0
-sched_fairness_increasing       2,219     2,219    2,219        51             0
-sched_fairness_increasing_onoff 2,170     2,170    2,170        52             0
-sched_fairness_triangle         2,219     2,219    2,219        113            0
-sched_fairness_triangle_onoff   2,175     2,175    2,175        108            0
-sched_fairness_uniform          2,219     2,219    2,219        61             0
-sched_fairness_uniform_onoff    2,172     2,172    2,172        65             0
-sched_fairness_unimodal         2,219     2,219    2,219        190            0
-sched_fairness_unimodal_onoff   2,165     2,165    2,165        184            0
+sched_fairness_bimodal          2,219     2,219    2,219        1,138          0
+sched_fairness_bimodal_onoff    2,179     2,179    2,179        1,101          0
+sched_fairness_bimodal_onoff_64 15,451    15,451   2,361        15,432         0
+sched_fairness_decreasing       2,219     2,219    2,219        1,365          0
+sched_fairness_decreasing_64    15,876    15,876   15,674       15,787         0
+sched_fairness_decreasing_onoff 2,180     2,180    2,180        1,322          0
+sched_fairness_increasing       2,219     2,219    2,219        1,305          0
+sched_fairness_increasing_onoff 2,170     2,170    2,170        1,230          0
+sched_fairness_triangle         2,219     2,219    2,219        1,404          0
+sched_fairness_triangle_onoff   2,175     2,175    2,175        1,346          0
+sched_fairness_uniform          2,219     2,219    2,219        1,353          0
+sched_fairness_uniform_onoff    2,172     2,172    2,172        1,282          0
+sched_fairness_unimodal         2,219     2,219    2,219        1,244          0
+sched_fairness_unimodal_onoff   2,165     2,165    2,165        1,172          0
 =============================== ========= ======== ============ ============== ==========
 
-On the RTL of df21fab the fairness and pacing runs and seed 1 of
-``sched3_const_turns`` give the same figures. Seed 2 of
-``sched3_const_turns`` makes 1,897 decisions with 52 judged, and passes.
-The four ``sched3_wait_bound`` runs fail, as listed below.
+The same rule check was run by ``make BUILD=build-topdv top-<test>-seed<n>``
+on an export of e39b99c with the RTL of df21fab, the last before the order
+stamp, kept in ``build-topdv/oldrtl``. Those runs were not repeated, and
+their figures are of that tree. The fairness and pacing runs and
+``sched3_const_turns`` passed there. The four ``sched3_wait_bound`` runs
+failed, as listed below.
 
 ============================== ==== ========= ====== ========== ========== =====================
 Test                           Seed Decisions Judged Pass-overs Violations Packets of C passed
@@ -853,19 +843,11 @@ to wait (256 slots at the default size and 32 at the reduced, at the first
 one flagged). On seed 1 B is passed over by lists of C in 1,116 of them and
 by lists of the later classes in 131 at the default size, and in 778 and 15
 at the reduced. The queue ahead of B was held, so B was chosen only after C
-ran dry, as the specification of df21fab allowed. On
-e39b99c B is chosen after 157 packets of C at the default size and 46 at
-the reduced, and each later packet of B, which waits behind the whole queue
-again, after 144 and 27, within ``B`` (255 and 31 slots).
-
-The other scheduling runs were not run with the new check on these two
-trees, apart from seed 1 of ``sched_tie_start``, ``sched_tie_constant``,
-``sched_pause``, ``case_3``, ``case_4``, ``sched3_prog_round``,
-``sched_rate_64_two``, ``sched_pacing_overload``, ``sched2_pace_pause``,
-``sched_late_flow`` and ``sched_wrap`` on e39b99c, which all passed with no
-violation. ``case_4`` judged 14,632 of its 40,829 decisions on rank there,
-against 14,614 before, because the floor narrows the windows. The other
-figures of this document come from the check of their own revisions.
+ran dry, as the specification of df21fab allowed. On f0ac138 B is chosen
+after 157 packets of C at the default size and 46 at the reduced, and each
+later packet of B, which waits behind the whole queue again, after 144 and
+27, within ``B`` (255 and 31 slots). ``case_4`` judged 14,628 of its 40,829
+decisions on rank on both seeds.
 
 Order of equal ranks
 --------------------
@@ -877,15 +859,16 @@ listed below with their results on the block.
 Test                 Figure                                                      Result
 ==================== =========================================================== =======
 sched_tie_start      first departures from tiers 0, 0, 1 and 1, none out of      pass
-                     list order within a round of equal tags, seeds 1 and 2
+                     list order within a round of equal tags, seed 1, and from
+                     tiers 2, 2, 3 and 3 of the drawn ones, seed 2
 sched_tie_finish     the same as sched_tie_start, seed 1                         pass
-sched_tie_constant   first departures from tiers 3, 2, 1 and 0, the ideal order, pass
-                     seeds 1 and 2
+sched_tie_constant   first departures from tiers 3, 2, 1 and 0, seed 1, and 22,  pass
+                     13, 3 and 2, seed 2, the ideal order
 sched_rate_64_two    departure order equal to the ideal tiered order, 0.5000     pass
                      decisions per cycle
 sched_rate_65_two    the same as sched_rate_64_two                               pass
-sched_wrap           flow 7 rejoins after decision 28, 92 decisions all judged   pass
-                     on rank, seeds 1 and 2
+sched_wrap           the fifth flow rejoins after decision 28, 92 decisions all  pass
+                     judged on rank, seeds 1 and 2
 ==================== =========================================================== =======
 
 The block serves equal tag ranks in list order and equal CONSTANT values in
@@ -908,7 +891,7 @@ In the backlogged and on-and-off sets every flow is loaded four packets
 deep while its class is held and topped up every 64 cycles, so a flow is
 seldom emptied while its class is busy. The block's figures and those of the
 two timed runs of the tiered model on the block's arrivals are listed below,
-taken at the last beat. They are from seed 1 in the ``.ci/run`` of 3a63e4e
+taken at the last beat. They are from seed 1 in the ``.ci/run`` of f0ac138
 (``make top``).
 
 =============================== ========= ============== =============
@@ -940,14 +923,11 @@ on-and-off sets 456.5 cycles early (``sched_fairness_unimodal_onoff``) and
 ``sched_fairness_decreasing_64`` the order first leaves the budget run's at
 departure 7 of 15,876, and the worst packet leaves 7.5 cycles early and
 431.4 late. In ``sched_fairness_bimodal_onoff_64`` the worst of the 15,451
-packets leaves 547.7 cycles early and 468.2 late. Its order still first
-leaves the budget run's at departure 2443, where the budget run sends packet
-2813 of flow 218 (list 30) and the block a packet of list 16. The cause of
-that difference was not traced. With the waiting rule of the rule check,
-every decision of ``sched_fairness_uniform`` and 2,333 of the 15,451 of
-``sched_fairness_bimodal_onoff_64`` are judged on the waiting rule, and no
-list was passed over beyond its case (Section "Waiting lists"). The other
-twelve of these tests were not run with that check.
+packets leaves 545.0 cycles early and 468.2 late. Its order first leaves the
+budget run's at departure 2443, where the budget run sends packet 2813 of
+flow 218 (list 30) and the block a packet of list 16. The cause of that
+difference was not traced. No list was passed over beyond its case in any
+of these tests (Section "Waiting lists").
 
 In the bursty sets 128 flows of one lossy FINISH_TAG class take 32 tiers
 chosen by the p-median program, with INV_WEIGHT the rounded value of 64 x
@@ -1020,13 +1000,14 @@ the key of the list is the tag of its head flow (Interface Specification,
 Section "Lists and ranks"). The block sent each pair about 600 cycles
 (flow 22) and 170 cycles (flow 85) ahead of the discipline. The rule check
 judged every decision of these runs on rank and found no violation, but
-the cause of the shift was not traced further.
+the cause of the shift was not traced further. The trace was not repeated
+on f0ac138.
 
 Pacing and corner cases
 -----------------------
 
 The other scheduling figures are listed below, from the ``.ci/run`` of
-3a63e4e.
+f0ac138.
 
 ====================== ==================================================== =========
 Scenario               Figure                                               Target
@@ -1037,7 +1018,7 @@ sched_pacing           100% of 2,277 packets within 256 cycles of the due   99%
 sched_pacing_mixed     100% of 434 packets, none early (worst 148 late),    99%
                        ideal wire 100% (worst 100 late)
 sched_pacing_overload  none of 415 packets more than 256 cycles early,      none early
-                       100% within 256 cycles (worst 150 late), ideal
+                       100% within 256 cycles (worst 153 late), ideal
                        wire 100% (worst 75 late)
 sched_horizon          6 of 6 within 256 cycles (none early, worst 42       100%
                        late), flows filed 4,094, 4,095 and 4,096 slots
@@ -1045,50 +1026,31 @@ sched_horizon          6 of 6 within 256 cycles (none early, worst 42       100%
 sched_rate_*           0.5000 decisions per cycle, 64 and 65 bytes, one     0.5
                        list and two, departure order equal to the ideal
                        tiered order
-sched_pause            32 beats of the paused class after the pause, 48     pass
-                       allowed (16 plus two 1,024-byte packets),
+sched_pause            32 beats of the paused class after the pause, 52     pass
+                       allowed (20 plus two 1,024-byte packets),
                        throughput 100.0019% over cycles 24,858 to 30,858
-case_4                 class 1 (M) sent 624,960 bytes, 50.00 Gb/s, against  pass
-                       a minimum of 625,000 less 17,980 allowed, seeds 1
+case_4                 class 1 (M) sent 625,044 bytes, 50.00 Gb/s, against  pass
+                       a minimum of 625,000 less 18,316 allowed, seeds 1
                        and 2
-case_3                 1,020 and 1,022 light packets between X's two        pass
-                       packets (1,020 to 1,024 expected), Y right after X,
-                       longest run of W1 and W2 four packets (four
-                       allowed), seeds 1 and 2
+case_3                 1,021 and 1,022 light packets between X's two        pass
+                       packets (1,020 to 1,024 expected), longest run of
+                       W1 and W2 four packets (four allowed), seeds 1 and 2
 sched_late_flow        late flow sent at place 6, WFQ place 4, seeds 1      pass
                        and 2
 ====================== ==================================================== =========
 
-The run on a49dee9 gave the same figures on seed 1 of every row but
-``sched_pacing_overload``, whose worst paced packet left 142 cycles late,
-and ``sched_horizon``, whose row was then taken from the ``.ci/run`` of
-004fc08. The logs of 3a63e4e do not print whether Y left right after X in
-``case_3``, so that part of its row is kept from a49dee9.
+The logs of f0ac138 do not print whether Y left right after X in
+``case_3``, so the row leaves it out. Y left right after X on a49dee9, and
+that was not measured again.
 
 No paced packet leaves before its due cycle in any of the four pacing runs.
 In ``sched_pacing_overload`` the port is saturated by class 0, which the 99%
-target does not cover. The paced packets then leave up to 150 cycles late
-behind class 0 work decided ahead of them within the lead. With the earlier
-budget of 176 beats they left up to 353 cycles late.
+target does not cover. The paced packets then leave up to 153 cycles late
+behind class 0 work decided ahead of them within the lead. The longest run
+of W1 and W2 in ``case_3`` equals its limit of four packets.
 
-The longest run of W1 and W2 in ``case_3`` equals its limit of four packets.
-An earlier revision, before virtual time moved to packet start and before
-equal tag ranks were served by list, gave two packets, and 158 cycles for
-the worst paced packet of ``sched_pacing_overload``.
-
-Seeds 1 and 2 of ``case_3``, ``sched_late_flow``, ``sched_wrap`` and the
-tie scenarios print the same figures, the same check count and the same
-final cycle, so in that run the second seed showed no variation of its own.
-``case_4`` passed its rule check with none of its 26,181 decisions judged on
-rank, so the rule check did not test the rank order in that scenario.
-
-After that run ``case_2``, ``case_3``, ``sched_late_flow``, ``sched_wrap`` and
-the tie scenarios were changed to draw their free stimulus on every seed but
-1, which keeps the stimulus of that run, so on seed 2 the tie scenarios name
-tiers of their own. ``sched_horizon`` was changed to file a flow exactly at
-the horizon, and ``case_4`` gained its second phase with the check on the
-decisions judged. The ``.ci/run`` of 004fc08 ran these tests with the
-changes, and every run passed. Seeds 1 and 2 of each of these tests now
-differ in check count and final cycle. ``case_4`` judges 14,614 of its 40,829 decisions on rank on both
-seeds. ``sched_horizon`` runs one seed and reaches ``pace:cp_horizon``. On
-a49dee9, before the change, its worst packet left 104 cycles late.
+Seeds 1 and 2 of ``case_2``, ``case_3``, ``sched_late_flow``, ``sched_wrap``
+and the tie scenarios run different stimulus, because seed 2 draws what the
+situation leaves free, and they differ in check count and final cycle.
+``case_4`` judges 14,628 of its 40,829 decisions on rank on both seeds, and
+``sched_horizon`` runs one seed and reaches ``pace:cp_horizon``.
