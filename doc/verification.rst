@@ -1408,10 +1408,9 @@ Every other run passed.
 Every unit testbench passed on every seed, 49 runs of 15 testbenches. The
 figures that each log prints on its last lines are listed below, per seed in
 the order of the seeds column. A testbench whose log prints no check count is
-marked so. ``unit-tiers32`` is ``unit-tiers`` built with 32 tiers. The
-testbenches of ``unit-admit``, ``unit-audit``, ``unit-cellbuf``,
-``unit-csr``, ``unit-egress``, ``unit-flowq`` and ``unit-ingress`` changed
-after f0ac138, and their rows give the figures of the f0ac138 testbenches.
+marked so. ``unit-tiers32`` is ``unit-tiers`` built with 32 tiers. Many of
+the unit testbenches changed after f0ac138, and every row gives the figures
+of the f0ac138 testbench.
 
 ================ ============== ====== ========================================================
 Testbench        Seeds          Passed Printed per seed
