@@ -1340,27 +1340,27 @@ show as a gap above the bound.
 
 ``sched3_const_turns`` makes the twelve lists non-empty at once, twice. The
 first packet of the first flow of every list is 64 bytes, and the twelve are
-sent back to back, so they are merged one a cycle. They were meant to make
-the lists non-empty faster than the PIFO takes lists in, so that more than
-four wait (Section 6.3). In the ``.ci/run`` of f0ac138 the rule check found
-no decision on seed 1 or 2 at which more than four lists must have waited,
-so the test does not show that it reaches the queue beyond the four. The
-first burst comes with the three classes paused, so every list has entered when the pause ends, and the turns
-are checked from the release over 24,000 cycles. The second comes on the
-drained block with the classes running, so decisions are made while lists
-wait. The specification gives no order among waiting lists of one key, and
-no bound on how long a list beyond the first four waits when its key is not
-earlier. The waiting lists still drain. While no list runs dry, a list
-starts to wait only when another enters in its place, and one enters in
-every slot without a decision. At 512 bytes or more, once the 64-byte
-packets have left, at most one slot in eight carries a decision, so every
-list has entered within a few tens of cycles. The test requires every list
-to be served within 2,000 cycles of the burst. The sources take the 132
-packets of the fill over about 4,500 cycles, and until then a list whose
-packets still wait at a source can run dry and enter again behind the
-others, so the turns are checked over the 24,000 cycles from the top-up
-after which every packet sent has been accepted. The tier rules of the scheduling model are checked
-over the whole record.
+sent back to back, so they are merged one a cycle. They were meant to make the
+lists non-empty faster than the PIFO takes lists in, so that more than four
+wait (Section 6.3). In the ``.ci/run`` of f0ac138 the rule check found no
+decision on seed 1 or 2 at which more than four lists must have waited, so the
+test does not show that it reaches the queue beyond the four. The first burst
+comes with the three classes paused, so every list has entered when the pause
+ends, and the turns are checked from the release over 24,000 cycles. The
+second comes on the drained block with the classes running, so decisions are
+made while lists wait. The specification gives no order among waiting lists of
+one key, and no bound on how long a list beyond the first four waits when its
+key is not earlier. The waiting lists still drain. While no list runs dry, a
+list starts to wait only when another enters in its place, and one enters in
+every slot without a decision. At 512 bytes or more, once the 64-byte packets
+have left, at most one slot in eight carries a decision, so every list has
+entered within a few tens of cycles. The test requires every list to be served
+within 2,000 cycles of the burst. The sources take the 132 packets of the fill
+over about 4,500 cycles, and until then a list whose packets still wait at a
+source can run dry and enter again behind the others, so the turns are checked
+over the 24,000 cycles from the top-up after which every packet sent has been
+accepted. The tier rules of the scheduling model are checked over the whole
+record.
 
 ``sched3_const_write`` reaches one key by a write. Class A has a CONST_VALUE
 that precedes the value of the other two classes in serial order, and the
@@ -1393,10 +1393,10 @@ reported but does not fail the target. A single run is started as
 Results
 =======
 
-The results below were measured on f0ac138 in a whole ``.ci/run``, which
-ended with status 0 after 29 minutes on eight cores. After f0ac138 only
-comments and one assertion of agt_csr_errors changed in the RTL, and only
-comments in the top-level testbench. The unit testbenches run through ``make unit`` and the
+The results below were measured on f0ac138 in a whole ``.ci/run``, which ended
+with status 0 after 29 minutes on eight cores. After f0ac138 only comments and
+one assertion of agt_csr_errors changed in the RTL, and only comments in the
+top-level testbench. The unit testbenches run through ``make unit`` and the
 top-level tests through ``make top``. In the same run the 22 formal jobs
 passed, 29 of the 32 mutant rows (30 drawn and 2 chosen) were killed and the
 other three (M22, M25 and M26) were proved equivalent, all 119 cover points
