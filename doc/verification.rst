@@ -521,10 +521,12 @@ hold_disabled_lossless default  class 0 enabled lossless with a reserve of 36 ce
                                 reserve and SHARED_CELLS written 0 and 20, every write accepted.
                                 Source 0 sends a 9,216-byte packet of class 0 and four 100-byte
                                 packets of class 1. The class 0 packet is dropped with error 3 and
-                                counted in ERR_COUNT[3] and the source's ERR_DROPS, and the class
-                                1 packets are sent within 400 cycles. Their 152 source beats at
-                                one per cycle, the 48-cycle latency target and four frames at
-                                line rate come to about 220 cycles
+                                counted in ERR_COUNT[3] and the source's ERR_DROPS, FREE_CELLS,
+                                SHARED_USED and the class 0 OCC_CELLS and HDRM_USED read idle while
+                                it arrives, XOFF of class 0 stays low, and the class 1 packets are
+                                sent within 400 cycles. Their 152 source beats at one per cycle,
+                                the 48-cycle latency target and four frames at line rate come to
+                                about 220 cycles
 xon_empty_pool         default  lossless class 0 paused, one-cell packets from source 0 until its
                                 XOFF rises, which must be on the packet the pool rules give, and
                                 one more. The pause is then lifted, every packet is sent, XOFF

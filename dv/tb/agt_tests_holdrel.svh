@@ -9,7 +9,8 @@
 // with LOSSLESS still set, so that its reserve and SHARED_CELLS can be lowered
 // below one MTU packet. Source 0 then sends a 9,216-byte packet of class 0 and
 // four 100-byte packets of lossy class 1. The class 0 packet must be dropped
-// with error 3 without taking a cell, and source 0 must go on.
+// with error 3 without taking a cell, and source 0 must go on. The pools are
+// read while the class 0 packet arrives, and XOFF of class 0 must stay low.
 class agt_test_hold_disabled extends agt_test;
   localparam int DISABLED_FLOW = 9;
   localparam int LOSSY_FLOW    = 40;
@@ -76,6 +77,29 @@ class agt_test_hold_disabled extends agt_test;
     return n;
   endfunction
 
+  // Pools and free cells read while the class 0 packet arrives. Nothing
+  // else is on the ports, so every read that ends before its last beat must
+  // find the block idle.
+  task watch_arrival(agt_pkt jumbo, output int reads);
+    logic [31:0] free_cells;
+    logic [31:0] occ;
+    logic [31:0] hdrm;
+    logic [31:0] used;
+    longint      bound = env.sys.cycle + SEND_BOUND;
+    reads = 0;
+    while (jumbo.t_last < 0 && env.sys.cycle < bound) begin
+      env.regs.read(REG_FREE_CELLS, free_cells);
+      env.regs.read(CLASS_BASE + CLS_OCC_CELLS, occ);
+      env.regs.read(CLASS_BASE + CLS_HDRM_USED, hdrm);
+      env.regs.read(REG_SHARED_USED, used);
+      if (jumbo.t_last >= 0) break;
+      reads++;
+      tb_check(free_cells[13:0] == env.cfg.cells && occ[13:0] == 0 && hdrm[13:0] == 0 && used[13:0] == 0,
+               $sformatf("class 0 packet with ENABLE clear took cells at cycle %0d: FREE_CELLS %0d, class 0 OCC_CELLS %0d and HDRM_USED %0d, SHARED_USED %0d",
+                         env.sys.cycle, free_cells[13:0], occ[13:0], hdrm[13:0], used[13:0]));
+    end
+  endtask
+
   function string source_state(agt_pkt jumbo, longint beats_before);
     return $sformatf("source 0 took %0d beats, TVALID %b TREADY %b, class 0 first beat %s, last beat %s",
                      env.src[0].accepted_beats - beats_before, env.src_vif[0].tvalid, env.src_vif[0].tready,
@@ -89,6 +113,7 @@ class agt_test_hold_disabled extends agt_test;
     longint            start;
     longint            beats_before;
     longint            errors = 0;
+    int                reads;
     agt_source_stats_t stats;
 
     env.power_on();
@@ -99,6 +124,9 @@ class agt_test_hold_disabled extends agt_test;
     start        = env.sys.cycle;
     jumbo        = env.send(0, DISABLED_FLOW, 0, MTU_RESET, 0);
     repeat (LOSSY_PKTS) lossy.push_back(env.send(0, LOSSY_FLOW, 1, LOSSY_LEN, 0));
+    watch_arrival(jumbo, reads);
+    tb_check(reads > 0, "stimulus: no pool read ended while the class 0 packet arrived");
+    tb_info($sformatf("%0d reads of the pools while the class 0 packet arrived", reads));
 
     while (lossy_sent(lossy) < LOSSY_PKTS && env.sys.cycle - start <= SEND_BOUND) @(posedge env.sys.clk);
     if (lossy_sent(lossy) < LOSSY_PKTS) begin
@@ -131,6 +159,8 @@ class agt_test_hold_disabled extends agt_test;
       errors += count;
     end
     tb_check(errors == 1, $sformatf("%0d error drops in ERR_COUNT[1] to [9], expected 1", errors));
+    tb_check(env.sb.xoff_rises[0] == 0,
+             $sformatf("XOFF of class 0 rose %0d times for a class with ENABLE clear", env.sb.xoff_rises[0]));
   endtask
 endclass
 
