@@ -529,8 +529,10 @@ hold_disabled_lossless default  class 0 enabled lossless with a reserve of 36 ce
                                 about 220 cycles
 xon_empty_pool         default  lossless class 0 paused, one-cell packets from source 0 until its
                                 XOFF rises, which must be on the packet the pool rules give, and
-                                one more. The pause is then lifted, every packet is sent, XOFF
-                                must fall within 150 cycles of the last MAC beat of the class, and
+                                one more. XOFF must stay high while the class is paused. The pause
+                                is then lifted, every packet is sent, XOFF must fall within 150
+                                cycles of the last MAC beat of the class and not while more than
+                                the lead and three packets of class 0 (32 beats) are unsent, and
                                 eight more packets of class 0 must leave within 2,000 cycles. Three
                                 settings run from reset: a reserve of 40 cells with SHARED_CELLS 0
                                 and XON_OFFSET 1, SHARED_CELLS 136 and ALPHA_SHIFT 3 with

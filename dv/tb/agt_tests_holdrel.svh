@@ -170,8 +170,10 @@ endclass
 // Lossless class 0 is paused and source 0 sends one-cell packets until its
 // XOFF rises, and one more in the 32 beats a source may still start. The
 // pause is then lifted. With every packet sent nothing is charged, so XOFF
-// must fall, and the next packets of class 0 must leave. Each setting runs
-// from reset:
+// must fall, and the next packets of class 0 must leave. XOFF is watched in
+// every cycle from its rise. It must stay high while the class is paused, and
+// when it falls at most the lead and three packets of class 0 may still be
+// unsent. Each setting runs from reset:
 //
 //   setting  reserve  headroom  shared  alpha  threshold  XON_OFFSET
 //   case     40       100       0       0      0          1
@@ -194,9 +196,39 @@ class agt_test_xon_empty_pool extends agt_test;
   // the class
   localparam int XON_BOUND    = 150;
 
+  // The last packet is charged to the headroom, and its charge is released
+  // only after it is chosen. A packet is chosen only while less than the lead
+  // of chosen beats is still to be sent, with the packet of the previous slot
+  // counted as one beat (Interface Specification, Section 4). When XOFF
+  // falls, the packets not yet sent whole are therefore at most the lead, the
+  // packet on the port, the packet of the previous slot and the last packet.
+  localparam int FALL_BEATS   = agt_sched_pkg::BUDGET_BEATS + 3 * CELL_BYTES / BEAT_BYTES;
+
+  agt_pkt pkts [$];
+  int     watch_id;
+  longint xoff_fall;
+  int     fall_beats;
+
   function new(agt_env env);
     super.new(env);
+    watch_id = 0;
   endfunction
+
+  // First fall of XOFF of source 0 class 0, and the beats of class 0 packets
+  // not yet sent whole. The count is taken one cycle after the fall, when
+  // the MAC model has taken every beat up to it.
+  task watch_fall();
+    int id = ++watch_id;
+    xoff_fall  = -1;
+    fall_beats = -1;
+    while (env.src_vif[0].xoff[0] !== 1'b0 && id == watch_id) @(posedge env.sys.clk);
+    if (id != watch_id) return;
+    xoff_fall = env.sys.cycle;
+    @(posedge env.sys.clk);
+    if (id != watch_id) return;
+    fall_beats = 0;
+    foreach (pkts[i]) if (pkts[i].fate != FATE_SENT) fall_beats += beats_of(pkts[i].len);
+  endtask
 
   // Packets of one cell admitted, one at a time with nothing released,
   // before the one that sets XOFF, and how many of them the shared pool holds
@@ -250,7 +282,6 @@ class agt_test_xon_empty_pool extends agt_test;
   endtask
 
   task run_setting(string name, int reserve, int shared, int alpha, int xon_offset);
-    agt_pkt pkts [$];
     agt_pkt extra;
     agt_pkt resend [$];
     bit     rose;
@@ -263,6 +294,7 @@ class agt_test_xon_empty_pool extends agt_test;
 
     tb_info($sformatf("%s: reserve %0d, headroom %0d, SHARED_CELLS %0d, ALPHA_SHIFT %0d, XON_OFFSET %0d, empty-pool threshold %0d; XOFF expected on packet %0d",
                       name, reserve, HEADROOM, shared, alpha, xon_offset, shared >> alpha, before_xoff + 1));
+    pkts.delete();
     configure(reserve, shared, alpha, xon_offset);
     env.mac.set_pause(8'h01);
     env.wait_cycles(50);
@@ -278,6 +310,7 @@ class agt_test_xon_empty_pool extends agt_test;
              $sformatf("%s: XOFF %s after %0d packets, expected on packet %0d", name, rose ? "rose" : "still low",
                        pkts.size(), before_xoff + 1));
     if (!rose) tb_abort($sformatf("%s: no XOFF with %0d packets charged", name, pkts.size()));
+    fork watch_fall(); join_none
 
     // One more within the 32 beats a source may still start
     env.src[0].lazy_xoff = 1;
@@ -287,7 +320,8 @@ class agt_test_xon_empty_pool extends agt_test;
     env.src[0].lazy_xoff = 0;
     env.wait_cycles(XOFF_WAIT);
     check_charges({"with XOFF set, ", name}, pkts.size(), pkts.size() - before_xoff, in_shared);
-    tb_check(env.src_vif[0].xoff[0] === 1'b1, $sformatf("%s: XOFF fell with the class paused", name));
+    tb_check(xoff_fall < 0 && env.src_vif[0].xoff[0] === 1'b1,
+             $sformatf("%s: XOFF fell at cycle %0d with the class paused", name, xoff_fall));
 
     // Release and drain
     env.mac.set_pause(8'h00);
@@ -295,9 +329,14 @@ class agt_test_xon_empty_pool extends agt_test;
       wait_sent(pkts[i], SEND_WAIT);
       if (pkts[i].t_out_last > last_out) last_out = pkts[i].t_out_last;
     end
-    while (env.src_vif[0].xoff[0] !== 1'b0 && env.sys.cycle - last_out <= XON_BOUND + STUCK_WATCH)
-      @(posedge env.sys.clk);
-    if (env.src_vif[0].xoff[0] === 1'b0) fall = env.sys.cycle;
+    while (fall_beats < 0 && env.sys.cycle - last_out <= XON_BOUND + STUCK_WATCH) @(posedge env.sys.clk);
+    if (fall_beats >= 0) begin
+      fall = xoff_fall;
+      tb_check(fall_beats <= FALL_BEATS,
+               $sformatf("%s: XOFF fell at cycle %0d with %0d beats of class 0 not yet sent, at most %0d", name,
+                         fall, fall_beats, FALL_BEATS));
+    end
+    watch_id++;
     if (fall < 0 || fall - last_out > XON_BOUND) begin
       logic [31:0] occ;
       logic [31:0] hdrm;
@@ -311,7 +350,9 @@ class agt_test_xon_empty_pool extends agt_test;
                          hdrm[13:0], used[13:0]));
       if (fall < 0) return;
     end else
-      tb_info($sformatf("%s: XOFF fell %0d cycles after the last class 0 beat", name, fall - last_out));
+      tb_info($sformatf("%s: XOFF fell %0d cycles %s the last class 0 beat, %0d beats not yet sent", name,
+                        (fall < last_out) ? last_out - fall : fall - last_out,
+                        (fall < last_out) ? string'("before") : string'("after"), fall_beats));
     check_charges({"after the drain, ", name}, 0, 0, 0);
 
     // Class 0 again from source 0
