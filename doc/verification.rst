@@ -378,9 +378,13 @@ reset_first_cycle      default  four resets of 1 to 6 cycles in mid-frame with a
 reset_one_cycle        default  power-up with random state and ``i_rst_n`` low at the first rising
                                 edge only, with the RTL assertions on, then traffic and the
                                 end-of-test checks. A second one-cycle reset comes at a random
-                                point of further traffic, followed by traffic and the checks
-                                again. No assertion may fire and no transfer may complete in a
-                                reset cycle
+                                point of further traffic with a source and the MAC port in
+                                mid-frame, followed by traffic and the checks again. Every port
+                                requests a transfer in both reset cycles. No assertion may fire,
+                                no transfer may complete, ``o_src_tready``, ``o_mac_tvalid``,
+                                ``o_apb_pready`` and ``o_irq`` must be low in each reset cycle, and
+                                INIT_DONE must be set when TIME reads ``max(FLOWS, CELLS,
+                                WHEEL_SLOTS) + 1`` after each reset
 regs                   default  every register of the map addressed through ``sw/agt_regs.h``
                                 (offsets, shifts and masks compared with the map first): reset
                                 values and unused bits, refused writes to read-only registers and

@@ -385,23 +385,107 @@ endclass
 // The block powers up with random state and i_rst_n is low only at the first
 // rising edge, with the RTL assertions on throughout. Traffic must then pass
 // the scoreboard and the end-of-test checks. A second one-cycle reset comes
-// at a random point of the traffic, and traffic runs again.
+// at a random point of the traffic, with a source and the MAC port in
+// mid-frame, and traffic runs again. Every port requests a transfer in both
+// reset cycles, and the gated outputs must be low in them. INIT_DONE must
+// follow each reset by the full sweep.
 class agt_test_reset_one_cycle extends agt_test_reset;
   function new(agt_env env);
     super.new(env, 1);
   endfunction
 
+  // TVALID on every source, TREADY on the MAC port and an APB read in its
+  // access phase, placed half a nanosecond after an edge so that they
+  // override the idle values the drivers set at it
+  task request_all();
+    for (int s = 0; s < NUM_SRC; s++) begin
+      env.src_vif[s].tvalid = 1'b1;
+      env.src_vif[s].tlast  = 1'b0;
+      env.src_vif[s].tkeep  = '1;
+      env.src_vif[s].tdata  = {8{env.rng.next()}};
+      env.src_vif[s].tuser  = 32'(env.rng.next());
+    end
+    env.mac_vif.tready  = 1'b1;
+    env.apb_vif.psel    = 1'b1;
+    env.apb_vif.penable = 1'b1;
+    env.apb_vif.pwrite  = 1'b0;
+    env.apb_vif.paddr   = 20'(REG_ID);
+  endtask
+
+  // The outputs gated with i_rst_n in the reset cycle. The APB request is
+  // withdrawn at the reset edge, so that no access phase follows the reset.
+  // The source drivers and the MAC model idle their ports at the same edge.
+  task at_reset_edge(string when);
+    logic [NUM_SRC-1:0] ready;
+    for (int s = 0; s < NUM_SRC; s++) ready[s] = env.src_vif[s].tready;
+    tb_check(env.sys.rst_n === 1'b0, $sformatf("stimulus: i_rst_n not low at the reset edge of %s", when));
+    tb_check(ready === '0 && env.mac_vif.tvalid === 1'b0 && env.apb_vif.pready === 1'b0 &&
+             env.apb_vif.irq === 1'b0,
+             $sformatf("reset cycle of %s: o_src_tready %b, o_mac_tvalid %b, o_apb_pready %b, o_irq %b", when,
+                       ready, env.mac_vif.tvalid, env.apb_vif.pready, env.apb_vif.irq));
+    env.apb.idle();
+  endtask
+
+  // INIT_DONE is set in the cycle in which TIME reads max(FLOWS, CELLS,
+  // WHEEL_SLOTS) + 1, TIME being 0 in the first cycle with i_rst_n high
+  // (Interface Specification, Section 8.2). The last STATUS read that found
+  // it clear started before that cycle, and the read that found it set
+  // ended in it or later.
+  task check_init(string when);
+    int sweep = env.cfg.flows;
+    if (env.cfg.cells > sweep) sweep = env.cfg.cells;
+    if (WHEEL_SLOTS_RESET > sweep) sweep = WHEEL_SLOTS_RESET;
+    sweep++;
+    tb_info($sformatf("INIT_DONE %s: clear in a read started %0d cycles after the reset, set in a read ended %0d cycles after it, expected in cycle %0d",
+                      when, env.last_not_done - env.reset_release, env.init_cycles, sweep));
+    tb_check(env.last_not_done >= env.reset_release && env.last_not_done - env.reset_release < sweep &&
+             env.init_cycles >= sweep,
+             $sformatf("INIT_DONE %s: found clear by a read started %0d cycles after the reset, set by a read ended after %0d cycles, expected in cycle %0d",
+                       when, env.last_not_done - env.reset_release, env.init_cycles, sweep));
+  endtask
+
   // i_rst_n is low from time zero, so the first rising edge is the only one
   // that sees it low. env.power_on() would hold it for eleven edges.
   task power_on_one_edge();
     env.start();
+    #0.5;
+    request_all();
     @(posedge env.sys.clk);
-    tb_check(env.sys.rst_n === 1'b0, "stimulus: i_rst_n not low at the first rising edge");
+    at_reset_edge("power-up");
     env.sb.on_reset();
     env.used_flows.delete();
     env.sys.rst_n <= 1'b1;
     env.reset_release = env.sys.cycle + 1;
     env.wait_init();
+    check_init("after power-up");
+  endtask
+
+  // A source and the MAC port in mid-frame, then i_rst_n low for one edge
+  task reset_in_traffic();
+    longint start = env.sys.cycle;
+    bit     src_mid;
+    bit     mac_mid;
+    do begin
+      @(posedge env.sys.clk);
+      src_mid = 0;
+      for (int s = 0; s < NUM_SRC; s++)
+        if (env.src[s].cur != null && env.src[s].beat > 0) src_mid = 1;
+      mac_mid = env.mac.data_q.size() > 0;
+    end while (!(src_mid && mac_mid) && env.sys.cycle - start < MID_FRAME_WAIT);
+    src_mid_frame |= src_mid;
+    mac_mid_frame |= mac_mid;
+    tb_info($sformatf("one-cycle reset at cycle %0d, source in mid-frame %0b, MAC in mid-frame %0b", env.sys.cycle,
+                      src_mid, mac_mid));
+    fork
+      env.reset_dut(.cycles(1));
+      begin
+        @(posedge env.sys.clk);
+        #0.5;
+        request_all();
+        @(posedge env.sys.clk);
+        at_reset_edge("the reset in traffic");
+      end
+    join
   endtask
 
   task body();
@@ -415,12 +499,20 @@ class agt_test_reset_one_cycle extends agt_test_reset;
     traffic(300);
     env.wait_cycles(env.rng.range(200, 3000));
     resets_before = reset_cycles;
-    env.reset_dut(.cycles(1));
+    reset_in_traffic();
     env.wait_init();
+    check_init("after the reset in traffic");
     tb_check(reset_cycles == resets_before + 1,
              $sformatf("stimulus: reset of %0d edges in traffic, expected 1", reset_cycles - resets_before));
     traffic(300);
     env.end_of_test();
+
+    tb_check(src_mid_frame && mac_mid_frame,
+             $sformatf("stimulus: the reset in traffic found a source (%0b) and the MAC port (%0b) in mid-frame",
+                       src_mid_frame, mac_mid_frame));
+    tb_check(requests[0] == 2 * NUM_SRC && requests[1] == 2 && requests[2] == 2,
+             $sformatf("stimulus: requests in %0d reset cycles: %0d source, %0d MAC, %0d APB, expected %0d, 2, 2",
+                       reset_cycles, requests[0], requests[1], requests[2], 2 * NUM_SRC));
   endtask
 endclass
 
