@@ -640,10 +640,11 @@ const_share_*          default  class 0 on START_TAG at PRIO 0 and CONSTANT clas
                                 (``const_share_max``). The writes with bit 31 set end in PSLVERR
                                 and read back unchanged. Random traffic on eight flows a class for
                                 15,000 cycles with random pauses, each class within its reserve.
-                                Then every class released with the MAC ready in every cycle, and
-                                every queued packet sent within 48 cycles plus its beats and two
-                                cycles per packet. Tier rules of the scheduling model, no loss,
-                                in order
+                                Then every class paused and given one more packet on each flow,
+                                each class with a backlog, every class released with the MAC ready
+                                in every cycle, and every queued packet sent within 48 cycles plus
+                                its beats and two cycles per packet. Tier rules of the scheduling
+                                model, no loss, in order
 back_to_back_<length>  default  one class with 32 flows on two lists, up to 2,000 packets of 65,
                                 257, 512, 1,024, 1,518 or 9,216 bytes (at most 4,000 cells)
                                 queued behind a pause, released with ``i_mac_tready`` high in every

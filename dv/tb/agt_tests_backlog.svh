@@ -15,9 +15,10 @@
 //
 // Every class takes random traffic for 15,000 cycles from its eight flows,
 // under random pauses and a MAC at 100 GbE. Each class receives at most its
-// reserve in cells over the whole test, so nothing can be dropped. Then every
-// class is released with the MAC ready in every cycle, and every packet still
-// queued must be sent within the bound below.
+// reserve in cells over the whole test, so nothing can be dropped. Every class
+// is then paused and given one more packet on each of its flows, so that each
+// has a backlog. Then every class is released with the MAC ready in every
+// cycle, and every packet still queued must be sent within the bound below.
 class agt_test_const_share extends agt_test_sched2;
   localparam int TRAFFIC_CYCLES  = 15000;
   localparam int FLOWS_PER_CLASS = 8;
@@ -105,6 +106,19 @@ class agt_test_const_share extends agt_test_sched2;
     end
   endtask
 
+  // Every class paused, and one packet on each flow while its class has
+  // reserve left for it
+  task load_backlog();
+    pause_classes(class_mask());
+    foreach (flows[i]) begin
+      int c   = env.cfg.flow_cls[flows[i]];
+      int len = env.pick_len(LEN_MIXED);
+      if (cells_sent[c] + cells_of(len) > RESERVE) continue;
+      cells_sent[c] += cells_of(len);
+      void'(send_flow(flows[i], len));
+    end
+  endtask
+
   task body();
     agt_sched_pkg::agt_sched_packet_t packets [$];
     agt_sched_pkg::agt_sched_tier     model;
@@ -112,6 +126,7 @@ class agt_test_const_share extends agt_test_sched2;
     longint                           released, bound, last_beat;
     int                               late = 0;
     int                               beats = 0;
+    int                               backlog [int];
     string                            text = "classes by CONST_VALUE written:";
 
     foreach (const_classes[i]) text = {text, $sformatf(" %0d (0x%08h)", const_classes[i], const_values[i])};
@@ -123,6 +138,7 @@ class agt_test_const_share extends agt_test_sched2;
     for (int s = 0; s < NUM_SRC; s++) env.src[s].load_pct = env.rng.range(10, 14);
 
     traffic();
+    load_backlog();
     env.wait_sources();
     wait_all_accepted(flows);
     foreach (classes[i]) tb_info($sformatf("class %0d: %0d cells sent", classes[i], cells_sent[classes[i]]));
@@ -132,10 +148,14 @@ class agt_test_const_share extends agt_test_sched2;
       foreach (flow_pkts[flows[i]][k])
         if (flow_pkts[flows[i]][k].fate == FATE_PENDING) queued.push_back(flow_pkts[flows[i]][k]);
     bound = FIRST_LATENCY;
+    foreach (classes[i]) backlog[classes[i]] = 0;
     foreach (queued[i]) begin
       bound += beats_of(queued[i].len) + DECISION_SLOT;
       beats += beats_of(queued[i].len);
+      backlog[queued[i].cls]++;
     end
+    foreach (backlog[c])
+      tb_check(backlog[c] > 0, $sformatf("stimulus: class %0d has no packet queued at the release", c));
     env.mac.line_rate = 0;
     pause_classes(8'h00);
     released = env.sys.cycle;
