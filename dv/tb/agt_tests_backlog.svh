@@ -270,11 +270,11 @@ class agt_test_back_to_back extends agt_test;
       end
     end
 
-    first = packets[0].t_out_first;
-    last  = packets[0].t_out_last;
+    first = -1;
+    last  = -1;
     foreach (packets[i]) begin
       if (packets[i].fate != FATE_SENT) continue;
-      if (packets[i].t_out_first < first) first = packets[i].t_out_first;
+      if (first < 0 || packets[i].t_out_first < first) first = packets[i].t_out_first;
       if (packets[i].t_out_last > last) last = packets[i].t_out_last;
     end
     foreach (idle_cycles[i])
