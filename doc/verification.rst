@@ -1395,8 +1395,11 @@ Running
 every test of ``dv/tb/tests.list`` on its seeds, in parallel. Each run writes
 ``$(BUILD)/results/top-<test>.seed<n>.log``, and each test writes
 ``$(BUILD)/results/top-<test>.count`` with its passed and failed runs. A
-failing test that is listed in ``dv/tb/known_fail.list`` with its reason is
-reported but does not fail the target. A single run is started as
+failing test that is listed in ``dv/tb/known_fail.list`` with its failing
+check and reason is reported but does not fail the target, provided that each
+failed run reached its summary with no assertion fired and that every ERROR
+line of the run ends with the word that the list gives for the check. A
+failure of any other check is unexpected. A single run is started as
 ``$(BUILD)/top/full/sim +verilator+rand+reset+2 +verilator+seed+<n> +seed=<n> +test=<name>``.
 
 Results

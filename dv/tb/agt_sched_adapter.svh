@@ -242,7 +242,7 @@ task automatic run_sched_test(string name, agt_env env, output bit found);
   scenario.run();
   scenario.summary();
   if ($test$plusargs("sched_dump")) handle.dump();
-  tb_check(scenario.passed(), $sformatf("scheduling scenario %s: %0d of %0d checks failed", name,
-                                        scenario.failures, scenario.checks));
+  tb_check(scenario.passed(), $sformatf("scheduling scenario %s: %0d of %0d checks failed: %s", name,
+                                        scenario.failures, scenario.checks, scenario.failed_text()));
   env.end_of_test();
 endtask

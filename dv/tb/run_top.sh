@@ -39,6 +39,20 @@ fi
 # left no mark counts as failed.
 results=$2 list=$3
 total_pass=0 total_fail=0 unexpected=0
+
+# A failed run of a listed test is known only when it ran to its summary, no
+# assertion fired and every ERROR line ends with the word the list names for
+# the failing check. Any other error in the run makes the failure unexpected.
+# The final $fatal of a failed test also prints a "Verilog $stop" error.
+known_run() {
+  local log=$1 name=$2 check=$3
+  [ -f "$log" ] && grep -q "^SUMMARY \[$name\]" "$log" || return 1
+  ! grep "%Error" "$log" | grep -qv 'Verilog \$stop$' || return 1
+  ! grep "%Fatal" "$log" | grep -qv "test $name failed$" || return 1
+  grep -q "^ERROR" "$log" || return 1
+  ! grep "^ERROR" "$log" | grep -qv -- "$check\$"
+}
+
 while read -r name _ _ seeds; do
   pass=0 fail=0
   for seed in $seeds; do
@@ -47,7 +61,14 @@ while read -r name _ _ seeds; do
   echo "$pass $fail" > "$results/top-$name.count"
   total_pass=$((total_pass + pass)); total_fail=$((total_fail + fail))
   if [ "$fail" -gt 0 ]; then
-    if grep -q "^$name\b" "$known" 2>/dev/null; then echo "known failure: top-$name"
+    check=$(awk -v name="$name" '$1 == name { print $2; exit }' "$known" 2>/dev/null)
+    listed=1
+    [ -n "$check" ] || listed=0
+    for seed in $seeds; do
+      [ -f "$results/top-$name.seed$seed.ok" ] && continue
+      known_run "$results/top-$name.seed$seed.log" "$name" "$check" || listed=0
+    done
+    if [ "$listed" -eq 1 ]; then echo "known failure: top-$name (check $check)"
     else unexpected=$((unexpected + 1)); echo "unexpected failure: top-$name"; fi
   fi
 done < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')

@@ -44,6 +44,7 @@ virtual class agt_sched_scenario;
   longint unsigned seed;
   int              checks;
   int              failures;
+  string           failed[$];
   int              drain_timeout = 400000;
   protected int    flow_cls[int];
   protected int    flow_inv[int];
@@ -67,8 +68,16 @@ virtual class agt_sched_scenario;
     checks++;
     if (!ok) begin
       failures++;
+      failed.push_back(text);
       $display("[sched] %s: check failed: %s", name, text);
     end
+  endfunction
+
+  // The failed checks in the order they were made
+  function string failed_text();
+    string text = "";
+    foreach (failed[i]) text = (i == 0) ? failed[i] : {text, ", ", failed[i]};
+    return text;
   endfunction
 
   function void summary();
