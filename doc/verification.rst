@@ -649,7 +649,8 @@ back_to_back_<length>  default  one class with 32 flows on two lists, up to 2,00
                                 257, 512, 1,024, 1,518 or 9,216 bytes (at most 4,000 cells)
                                 queued behind a pause, released with ``i_mac_tready`` high in every
                                 cycle. ``o_mac_tvalid`` high in every cycle from the first beat to
-                                the last, no loss
+                                the last, no loss. ``back_to_back_one_flow_<length>`` queues the same
+                                packets on a single flow
 ====================== ======== ===================================================================
 
 The cover points of the tests are listed below. Each is reached by the named

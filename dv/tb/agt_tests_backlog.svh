@@ -205,9 +205,9 @@ endclass
 // 2,000 beats at every length run. The pause is then released with
 // i_mac_tready high in every cycle. From the first beat of the first packet
 // to the last beat of the last, o_mac_tvalid must be high in every cycle
-// (Interface Specification, Section 5.4).
+// (Interface Specification, Section 5.4). back_to_back_one_flow_<length>
+// queues the same packets on a single flow.
 class agt_test_back_to_back extends agt_test;
-  localparam int FLOWS       = 32;
   localparam int FIRST_FLOW  = 500;
   localparam int MAX_PACKETS = 2000;
   localparam int CELL_BUDGET = 4000;
@@ -215,10 +215,12 @@ class agt_test_back_to_back extends agt_test;
   localparam int SHOWN_GAPS  = 8;
 
   int length;
+  int flows;
 
-  function new(agt_env env, int length);
+  function new(agt_env env, int length, int flows = 32);
     super.new(env);
     this.length = length;
+    this.flows  = flows;
   endfunction
 
   task body();
@@ -234,7 +236,8 @@ class agt_test_back_to_back extends agt_test;
 
     if (count > MAX_PACKETS) count = MAX_PACKETS;
     beats = count * beats_of(length);
-    tb_info($sformatf("%0d packets of %0d bytes, %0d beats", count, length, beats));
+    tb_info($sformatf("%0d packets of %0d bytes on %0d flow%s, %0d beats", count, length, flows,
+                      (flows == 1) ? string'("") : string'("s"), beats));
 
     env.power_on();
     env.sb.no_drop = 1;
@@ -242,13 +245,13 @@ class agt_test_back_to_back extends agt_test;
     env.mac.backpressure_pct  = 0;
     env.mac.stall_per_million = 0;
     env.regs.agt_class(.inst(1), .cls(0), .prio(0), .rank(START_TAG), .min_cells(CELL_BUDGET));
-    for (int i = 0; i < FLOWS; i++)
+    for (int i = 0; i < flows; i++)
       env.regs.agt_flow(.inst(1), .flow(FIRST_FLOW + i), .cls(0), .tier(i % 2));
 
     // Backlog behind the pause
     env.mac.set_pause(8'h01);
     for (int n = 0; n < count; n++) begin
-      int f = FIRST_FLOW + n % FLOWS;
+      int f = FIRST_FLOW + n % flows;
       packets.push_back(env.send(f % NUM_SRC, f, 0, length, 0));
     end
     foreach (packets[i]) wait_accepted(packets[i]);
@@ -287,8 +290,8 @@ class agt_test_back_to_back extends agt_test;
                       (gaps > 0) ? string'(", the first at offsets") : string'(""), text));
     tb_check(not_ready == 0, $sformatf("i_mac_tready low in %0d cycles after the release", not_ready));
     tb_check(last - first + 1 == beats && gaps == 0,
-             $sformatf("%0d-byte packets: %0d idle cycles on the MAC port while work was queued, %0d beats in %0d cycles",
-                       length, gaps, beats, last - first + 1));
+             $sformatf("%0d-byte packets on %0d flow%s: %0d beats in %0d cycles, %0d idle cycles on the MAC port while work was queued, not back-to-back",
+                       length, flows, (flows == 1) ? string'("") : string'("s"), beats, last - first + 1, gaps));
     env.end_of_test();
   endtask
 endclass
@@ -310,6 +313,10 @@ task automatic run_backlog_test(string name, agt_env env, output bit found);
       foreach (lengths[i])
         if (name == $sformatf("back_to_back_%0d", lengths[i])) begin
           agt_test_back_to_back t = new(env, lengths[i]);
+          test  = t;
+          found = 1'b1;
+        end else if (name == $sformatf("back_to_back_one_flow_%0d", lengths[i])) begin
+          agt_test_back_to_back t = new(env, lengths[i], 1);
           test  = t;
           found = 1'b1;
         end

@@ -166,7 +166,7 @@ requirements' figures.
 | Fairness, flows that empty and come back every few packets, 1,024 bytes, seven weight sets | 99.9% within 1.47 us of exact WFQ | 35.6% to 62.5% (the tiered discipline without a pipeline 34.0% to 61.1%) | no, 0 of 7 | `make top` (sched_fairness_*_bursty) |
 | Fairness, flows that empty and come back every few packets, 64 bytes, six weight sets | 99.9% within 1.47 us of exact WFQ | 98.91% to 100% (the discipline without a pipeline 100%) | no, 3 of 6 | `make top` (sched_fairness_*_bursty_64) |
 | Work sent after a pause, beyond the packet in flight and two packets | the lead, 20 beats | within it (sched_pause 32 beats of 52 allowed) | yes | `make top` (pause_budget, pause, sched_pause) |
-| Back-to-back packets with the MAC ready in every cycle, 65 to 9,216 bytes | no idle cycle | none | yes | `make top` (back_to_back_*) |
+| Back-to-back packets with the MAC ready in every cycle, 65 to 9,216 bytes on 32 flows | no idle cycle | none | yes | `make top` (back_to_back_<length>) |
 | Pacing, port below its line rate | 99% within 640 ns of the due cycle | 100%, none early, worst 237 cycles late, and 100% beside unpaced traffic (worst 148 late) | yes | `make top` (sched_pacing, sched_pacing_mixed) |
 | Pacing at the wheel horizon | within 640 ns of the due cycle | 6 of 6, none early, worst 42 cycles late, with flows filed 4,094, 4,095 and 4,096 slots ahead | yes | `make top` (sched_horizon) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 29.76, 20.14 and 60.07 Gb/s | yes, within 1% | `make top` (shaper) |
@@ -602,8 +602,8 @@ the coverage method and exclusions in Agouti-TM RTL Coverage.
 ## Known issues
 
 Each failing test stays in the suite and is listed in `dv/tb/known_fail.list`,
-which keeps it from failing CI. The ten fairness tests below are listed
-there. No known issue loses, duplicates or corrupts a cell or a packet,
+which keeps it from failing CI. The ten fairness tests and the four
+back-to-back tests on one flow below are listed there. No known issue loses, duplicates or corrupts a cell or a packet,
 breaks per-flow order, drops a lossless packet, or stops a port or the APB
 for good.
 
@@ -622,6 +622,18 @@ for good.
   from it by up to 5,189 cycles without breaking a rule of the rule check.
   That difference was not traced to its cause. Agouti-TM Scheduling
   Verification gives every figure.
+- A single backlogged flow is sent one packet every 24 cycles, so packets
+  shorter than 24 beats queued on one flow do not leave back to back
+  (Interface Specification, Section 5.4). A flow sits in one place at a time
+  (Section 6.1), so its next packet can be chosen only after the dequeue of
+  the last one has come back through ranking to its list. With up to 2,000
+  packets queued and the MAC ready in every cycle, 65-byte packets take
+  47,978 cycles for 4,000 beats, and 1,024-byte packets 23,992 cycles for
+  16,000 beats (`make top-back_to_back_one_flow_65-seed1` and
+  `make top-back_to_back_one_flow_1024-seed1`). The same packets spread over
+  32 flows leave with no idle cycle, and 1,518-byte and 9,216-byte packets on
+  one flow do too. The throughput targets, with 2,000 backlogged flows, are
+  met (Measured results).
 - agt_pifo changed RTL after its passing layout (Layout), and agt_tiers has not been laid out
   on its final RTL: its attempt 1 was stopped in detailed routing, and the
   agt_tiers changes 6de2efa, 2d58b6c and f969042 came after it. The glue
