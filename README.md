@@ -167,6 +167,7 @@ requirements' figures.
 | Fairness, flows that empty and come back every few packets, 64 bytes, six weight sets | 99.9% within 1.47 us of exact WFQ | 98.91% to 100% (the discipline without a pipeline 100%) | no, 3 of 6 | `make top` (sched_fairness_*_bursty_64) |
 | Work sent after a pause, beyond the packet in flight and two packets | the lead, 20 beats | within it (sched_pause 32 beats of 52 allowed) | yes | `make top` (pause_budget, pause, sched_pause) |
 | Back-to-back packets with the MAC ready in every cycle, 65 to 9,216 bytes on 32 flows | no idle cycle | none | yes | `make top` (back_to_back_<length>) |
+| Back-to-back packets with the MAC ready in every cycle, on one flow | no idle cycle | none at 1,518 and 9,216 bytes; one packet every 24 cycles at 65 to 1,024 bytes | no, 2 of 6 | `make top` (back_to_back_one_flow_<length>) |
 | Pacing, port below its line rate | 99% within 640 ns of the due cycle | 100%, none early, worst 237 cycles late, and 100% beside unpaced traffic (worst 148 late) | yes | `make top` (sched_pacing, sched_pacing_mixed) |
 | Pacing at the wheel horizon | within 640 ns of the due cycle | 6 of 6, none early, worst 42 cycles late, with flows filed 4,094, 4,095 and 4,096 slots ahead | yes | `make top` (sched_horizon) |
 | Class and port maximum rates | 30, 20 and 60 Gb/s set | 29.76, 20.14 and 60.07 Gb/s | yes, within 1% | `make top` (shaper) |
