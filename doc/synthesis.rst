@@ -1100,14 +1100,14 @@ Target                                    Instances /      Setup WC / BC        
 ``make pnr-agt_cellbuf_audit``            63,531 / 0       +635.9 / +1,310.7    +14.4 / +18.2     75d3605  pass
 ``make pnr-agt_admit``                    66,253 / 1       +24.8 / +581.3       +63.1 / +27.5     75d3605  pass
 ``make pnr-agt_rank``, attempt 4          109,323 / 13     +132.2 / +991.8      +13.8 / +19.0     75d3605  pass
+``make pnr-agt_pifo``, attempt 3          95,346 / 0       +571.9 / +1,214.6    +59.4 / +39.1     75d3605  pass
 ========================================= ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
-commit of its run, except agt_pifo, whose RTL changed by the last row of the
-table below and which has not been laid out again. agt_admit, agt_csr_regs,
-agt_egress, agt_cellbuf_audit and agt_rank, whose RTL changed by the rows
-before it, were laid out again on 75d3605, whose RTL is that of the final
-commit. Every RTL change after
+commit of its last run. agt_admit, agt_csr_regs, agt_egress,
+agt_cellbuf_audit, agt_rank and agt_pifo, whose RTL changed by the last rows
+of the table below, were laid out again on 75d3605, whose RTL is that of the
+final commit. Every RTL change after
 a49dee9, the earliest commit of a passing run, is listed below (``git log --
 rtl/``) with the layout targets whose design contains the changed modules.
 
@@ -1160,8 +1160,8 @@ c7537d8   CONST_VALUE with bit 31 set refused        ``agt_csr_regs.sv``        
 ========= ========================================== ========================== ================================
 
 The passing runs on a49dee9 and abe9e35 are of targets without macros.
-Every other passing run is on 1e79bb9 or later, and the passing agt_pifo run
-is on ec8d102. agt_rank passes on 75d3605 (attempt 4) and on df21fab
+Every other passing run is on 1e79bb9 or later, and agt_pifo passes on
+75d3605 (attempt 3) and on ec8d102 (attempt 2). agt_rank passes on 75d3605 (attempt 4) and on df21fab
 (attempt 3), agt_cellbuf_bank on 3db754a (attempt 3), and agt_tiers has no passing layout on the RTL of
 this release (below). No change after 89ce967, the
 commit of the first agt_cellbuf_bank attempt, touches agt_cellbuf_bank, so
@@ -1200,6 +1200,16 @@ synthesis removes that mux (Agouti-TM Design Review, row R28), and the
 mapped). Attempt 2 ran alone on 8 threads in 53 minutes with a peak of
 13.4 GB, and detailed routing went from 10,270 violations to 0 in six
 iterations.
+
+Attempt 3 of agt_pifo (75d3605, the final RTL, after the reset of the group
+stage registers of 188476d) ran alone on 8 threads in 44 minutes with the
+same settings and passes. Synthesis gives 31,533 cells, and the floorplan,
+placement, clock tree synthesis and global routing took 11 minutes. Detailed
+routing went from 10,443 violations to 0 in five iterations in 25 minutes,
+with a router peak of 13.7 GB. The worst setup path at WC runs from the port
+``i_push`` to a group's ``o_le`` register, +571.9 ps, and no net breaks a
+slew or capacitance limit. ``make gate UNIT=agt_pifo`` and ``make gate-top
+UNIT=agt_pifo`` pass on the netlist of this run (section 8.2).
 
 ``make pnr-agt_flowq`` and ``make pnr-agt_egress`` ran side by side on 4
 threads each, in 50 and 57 minutes, with peaks of 7.3 and 8.2 GB, and
@@ -1426,11 +1436,10 @@ Netlist runs
 The ``make gate UNIT=<unit>`` runs of this release are listed below. Every
 netlist was written at the unit's ``make pnr`` parameters on the commit
 given, by ``make synth`` or by the synthesis step of a ``make pnr`` run. The
-agt_egress, agt_admit and agt_rank netlists are those of their ``make pnr``
-runs on 75d3605, and the agt_tiers netlist is of f969042, whose agt_tiers RTL
-is that of the final commit. The agt_pifo netlist predates the final agt_pifo
-RTL. The control bits column gives the number of bits of the outputs of
-section 8.1 that the testbench checks.
+agt_egress, agt_admit, agt_rank and agt_pifo netlists are those of their
+``make pnr`` runs on 75d3605, and the agt_tiers netlist is of f969042, whose
+agt_tiers RTL is that of the final commit. The control bits column gives the
+number of bits of the outputs of section 8.1 that the testbench checks.
 
 ============= ========================== ============ ======== ======
 Unit          Parameters                 Control bits Commit   Result
@@ -1441,7 +1450,7 @@ agt_cellbuf   ``CELLS=1024``             75           75d3605  pass
 agt_flowq     ``FLOWS=1024 CELLS=1024``  31           c3b8998  pass
 agt_rank      ``FLOWS=1024 TIERS=4``     28           75d3605  pass
 agt_tiers     ``FLOWS=1024 TIERS=4``     19           f969042  pass
-agt_pifo      ``ENTRIES=32``             9            ec8d102  pass
+agt_pifo      ``ENTRIES=32``             9            75d3605  pass
 agt_pace      ``FLOWS=1024``             46           c3b8998  pass
 agt_egress    none                       11           75d3605  pass
 agt_csr       ``FLOWS=1024 CELLS=1024``  1,639        75d3605  pass
@@ -1449,8 +1458,8 @@ agt_csr       ``FLOWS=1024 CELLS=1024``  1,639        75d3605  pass
 ============= ========================== ============ ======== ======
 
 ``make gate-top`` was run in this release on the netlist of every unit. The
-netlists of agt_flowq and agt_pifo are taken from their ``make pnr`` runs
-with ``GATE_NET``, those of agt_egress, agt_admit, agt_rank, agt_csr_regs and
+netlist of agt_flowq is taken from its ``make pnr`` run with ``GATE_NET``,
+those of agt_egress, agt_admit, agt_rank, agt_pifo, agt_csr_regs and
 agt_cellbuf_audit from their ``make pnr`` runs on 75d3605 (the last two in
 place of the whole agt_csr and agt_cellbuf), and the others are those of the
 ``make gate`` table above. The reduced netlists ran ``make gate-top
@@ -1464,8 +1473,8 @@ Unit              Commit   Smoke                       Traffic test
 ================= ======== =========================== =====================================
 agt_flowq         c3b8998  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
-agt_pifo          ec8d102  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 229,444
-                                                       checks, cycle 120,277
+agt_pifo          75d3605  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 226,193
+                                                       checks, cycle 98,542
 agt_egress        75d3605  7,302 checks, cycle 19,356  ``throughput_mixed``: 314,619 checks,
                                                        100.005% of line rate
 agt_ingress       c3b8998  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 229,444

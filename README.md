@@ -307,6 +307,7 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_cellbuf_audit` | `CELLS=1024` | 63,531 / 0 | +635.9 / +1,310.7 | +14.4 / +18.2 | 0 after 5 iterations | 0 / 0 | 75d3605 | yes |
 | `make pnr-agt_admit` | `FLOWS=1024 CELLS=1024` | 66,253 / 1 | +24.8 / +581.3 | +63.1 / +27.5 | 0 after 7 iterations | 0 / 0 | 75d3605 | yes |
 | `make pnr-agt_rank`, attempt 4 | `FLOWS=1024 TIERS=4` | 109,323 / 13 | +132.2 / +991.8 | +13.8 / +19.0 | 0 after 5 iterations | 0 / 0 | 75d3605 | yes |
+| `make pnr-agt_pifo`, attempt 3 | `ENTRIES=32` | 95,346 / 0 | +571.9 / +1,214.6 | +59.4 / +39.1 | 0 after 5 iterations | 0 / 0 | 75d3605 | yes |
 
 The RTL of 75d3605 is that of the final commit. agt_csr_regs and agt_egress
 ran side by side on 4 threads each, in 27 and 32 minutes, with peaks of 6.7
@@ -314,10 +315,11 @@ and 8.5 GB, beside the full-size synthesis. agt_cellbuf_audit and agt_admit
 ran side by side on 4 threads each, in 41 and 47 minutes, with peaks of 8.8
 and 9.1 GB. The worst setup path of agt_admit at WC still starts at the
 `i_class_cfg` port. Attempt 4 of agt_rank, on 75d3605, ran alone on 8
-threads in 42 minutes with a router peak of 15.4 GB. The RTL of agt_pifo
-changed after its passing run (Synthesis), and it has not been laid out on
-the final RTL. The RTL of every other passing target is unchanged from the
-commit of its run to the final commit.
+threads in 42 minutes with a router peak of 15.4 GB, and attempt 3 of
+agt_pifo, after its group stage registers gained a reset (188476d), alone
+on 8 threads in 44 minutes with a router peak of 13.7 GB. The RTL of every
+other passing target is unchanged from the commit of its run to the final
+commit.
 Between a49dee9 and the repairs listed under Synthesis (`git log -- rtl/`)
 the RTL changed only by the following, and Agouti-TM Synthesis and Timing,
 Section 7.1, lists the files of each:
@@ -363,6 +365,15 @@ synthesis removes that mux (Agouti-TM Design Review, row R28), and the
 mapped). Attempt 2 ran alone on 8 threads in 53 minutes with a peak of
 13.4 GB, and detailed routing went from 10,270 violations to 0 in six
 iterations.
+
+Attempt 3 of agt_pifo (75d3605, the final RTL) follows the reset of the
+group stage registers (188476d) and passes with the same settings.
+Synthesis gives 31,533 cells, and the floorplan, placement, clock tree
+synthesis and global routing took 11 minutes. Detailed routing went from
+10,443 violations to 0 in five iterations in 25 minutes, with a router peak
+of 13.7 GB. The worst setup path at WC runs from the port `i_push` to a
+group's `o_le` register, +571.9 ps. Its netlist passes `make gate` and
+`make gate-top` on smoke and `random_reduced` seed 5 (Netlists).
 
 agt_flowq and agt_egress ran side by side on 4 threads each, in 50 and 57
 minutes, with peaks of 7.3 and 8.2 GB, and agt_cellbuf_freelist in 15
@@ -543,8 +554,8 @@ The agt_rank netlist is that of `make pnr-agt_rank` attempt 4 (75d3605). The
 agt_tiers netlist is of f969042, the order stamp, whose RTL is that of the
 final commit. The agt_egress and agt_admit netlists are those of their
 `make pnr` runs on 75d3605, and the agt_csr and agt_cellbuf netlists those of
-`make synth` on 75d3605, all of the final RTL. The agt_pifo netlist predates
-the final RTL of that unit (Synthesis).
+`make synth` on 75d3605, all of the final RTL. The agt_pifo netlist is that
+of `make pnr-agt_pifo` attempt 3 (75d3605).
 
 | Unit | Parameters | Control bits checked | Cycles checked | Netlist commit |
 |---|---|---|---|---|
@@ -554,16 +565,16 @@ the final RTL of that unit (Synthesis).
 | agt_flowq | `FLOWS=1024 CELLS=1024` | 31 | 2,048 | c3b8998 |
 | agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | 75d3605 |
 | agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | f969042 |
-| agt_pifo | `ENTRIES=32` | 9 | 256 | ec8d102 |
+| agt_pifo | `ENTRIES=32` | 9 | 256 | 75d3605 |
 | agt_pace | `FLOWS=1024` | 46 | 8,192 | c3b8998 |
 | agt_egress | none | 11 | 64 | 75d3605 |
 | agt_csr | `FLOWS=1024 CELLS=1024 TIERS=4` | 1,639 | 2,048 | 75d3605 |
 
 `make gate-top` runs a top-level test, with all of its checks, with one
 unit replaced by its netlist. It was run on the netlist of every unit, and
-every run below passed. The netlists of agt_flowq and agt_pifo are from
-their `make pnr` runs, those of agt_egress, agt_admit, agt_rank, agt_csr_regs
-and agt_cellbuf_audit from their `make pnr` runs on 75d3605 (the last two in
+every run below passed. The netlist of agt_flowq is from its `make pnr`
+run, those of agt_egress, agt_admit, agt_rank, agt_pifo, agt_csr_regs and
+agt_cellbuf_audit from their `make pnr` runs on 75d3605 (the last two in
 place of the whole agt_csr and agt_cellbuf), and the others are the netlists
 of the `make gate` table above. The reduced-size netlists ran
 smoke with `TEST_SIZE=reduced`. The traffic runs on 75d3605 used the
@@ -572,7 +583,7 @@ testbench of that commit, so their counts differ from the older rows.
 | Unit | Netlist commit | Smoke | Traffic test |
 |---|---|---|---|
 | agt_flowq | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
-| agt_pifo | ec8d102 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
+| agt_pifo | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
 | agt_egress | 75d3605 | pass, 7,302 checks, cycle 19,356 | `throughput_mixed`: pass, 314,619 checks, 100.005% of line rate |
 | agt_ingress | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_admit | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
@@ -816,7 +827,7 @@ measured on.
 | agt_admit layout | `make pnr-agt_admit` | pass on the final RTL | yes | 75d3605 |
 | agt_rank layout | `make pnr-agt_rank` | pass on attempt 4, the final RTL, and on attempt 3 (df21fab); attempts 1 (73de44b) and 2 (1d4fabb) failed on 353 and 43 slew violations | yes | 75d3605 |
 | agt_tiers layout | `make pnr-agt_tiers` | not run to the end on the final agt_tiers RTL; a padded run on 984966a was stopped in detailed routing at 6,672 violations after two iterations, and attempt 1 (b3b3e10) at 6,837 after three | no | 984966a |
-| agt_pifo layout | `make pnr-agt_pifo` | pass on attempt 2 (ec8d102), not laid out on the final RTL; attempt 1 (abe9e35) failed on 90 slew violations | no | ec8d102 |
+| agt_pifo layout | `make pnr-agt_pifo` | pass on attempt 3, the final RTL, and on attempt 2 (ec8d102); attempt 1 (abe9e35) failed on 90 slew violations | yes | 75d3605 |
 | agt_flowq layout | `make pnr-agt_flowq` | pass | yes | c3b8998 |
 | agt_ingress layout | `make pnr-agt_ingress` | pass | yes | daf22b4 |
 | agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | pass on attempt 3; attempt 2 (26c43ba) failed on -33.2 ps of hold at BC and 10 slew violations | yes | 3db754a |
@@ -834,5 +845,5 @@ measured on.
 | agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
 | agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
-| netlist reset, ten units | `make gate UNIT=...` | pass for all ten; agt_pifo on a netlist before the final RTL | no | c3b8998, agt_pifo ec8d102, agt_tiers f969042, agt_egress, agt_admit, agt_cellbuf, agt_csr and agt_rank 75d3605 |
-| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each; agt_pifo on a netlist before the final RTL | no | c3b8998, agt_pifo ec8d102, agt_tiers f969042, agt_egress, agt_admit, agt_csr_regs, agt_cellbuf_audit and agt_rank 75d3605 |
+| netlist reset, ten units | `make gate UNIT=...` | pass for all ten, each on a netlist of its final RTL | yes | c3b8998, agt_tiers f969042, agt_egress, agt_admit, agt_cellbuf, agt_csr, agt_rank and agt_pifo 75d3605 |
+| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each, each on a netlist of its final RTL | yes | c3b8998, agt_tiers f969042, agt_egress, agt_admit, agt_csr_regs, agt_cellbuf_audit, agt_rank and agt_pifo 75d3605 |
