@@ -1,11 +1,11 @@
 # Agouti-TM
 
 Agouti-TM is not yet signed off for release 1.0. The layout target
-agt_pifo changed RTL after its passing `make pnr` run, and
 agt_tiers has not been laid out on its final RTL (Layout). The fairness
-target is missed by flows that empty and come back every few packets, and a
-list waiting to enter the PIFO can still be passed over without limit by
-periodic bursts of earlier keys (Known issues).
+target is missed by flows that empty and come back every few packets, a
+single flow of packets shorter than 24 beats does not fill the MAC port,
+and a list waiting to enter the PIFO can still be passed over without
+limit by periodic bursts of earlier keys (Known issues).
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
@@ -646,8 +646,7 @@ for good.
   32 flows leave with no idle cycle, and 1,518-byte and 9,216-byte packets on
   one flow do too. The throughput targets, with 2,000 backlogged flows, are
   met (Measured results).
-- agt_pifo changed RTL after its passing layout (Layout), and agt_tiers has not been laid out
-  on its final RTL: its attempt 1 was stopped in detailed routing, and the
+- agt_tiers has not been laid out on its final RTL: its attempt 1 was stopped in detailed routing, and the
   agt_tiers changes 6de2efa, 2d58b6c and f969042 came after it. The glue
   logic of the split units and the class table bus are in no layout target.
 - A waiting list is passed over only within `LISTS - 1` slots of the later
