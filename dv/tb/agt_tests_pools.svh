@@ -35,6 +35,18 @@ class agt_test_small_pools extends agt_test;
   localparam int EARLY         = 32;
   localparam int LATE          = 150;
 
+  // XON may fall EARLY cycles ahead of the rule holding in the model and no
+  // more than XON_LATE after. The rule reads the occupancy of the previous
+  // cycle, but the cycle of a release is not seen at the ports, so the bound
+  // counts from the last MAC beat on which the model frees the charge. That
+  // charge is queued for release by its last beat, and the queue of 8 entries
+  // drains one a cycle with no flush or error drop, so it is applied 8 cycles
+  // later at most. Two cycles for the occupancy and the rule, and a few for
+  // the XOFF register and the sampling, make 16. The next 1,518-byte packet
+  // takes 49 cycles at line rate, so its release comes after the bound even
+  // EARLY cycles ahead of its last beat.
+  localparam int XON_LATE      = 16;
+
   int             mtu;
   int             reserve;
   int             headroom;
@@ -42,6 +54,14 @@ class agt_test_small_pools extends agt_test;
   int             alpha;
   int             xon_offset;
   bit             expect_hold;
+  bit             expect_margin;
+  bit             expect_zero;
+  int             margin_xons;
+  int             zero_xons;
+  longint         due_from [NUM_SRC];
+  longint         last_due [NUM_SRC];
+  bit             by_zero  [NUM_SRC];
+  bit             margin   [NUM_SRC];
   agt_model_admit pools;
   agt_pkt         admitted [$];
   agt_pkt         waiting [$];
@@ -50,15 +70,17 @@ class agt_test_small_pools extends agt_test;
   bit             hold_reached;
 
   function new(agt_env env, int mtu, int reserve, int headroom, int shared, int alpha, int xon_offset,
-               bit expect_hold = 1);
+               bit expect_hold = 1, bit expect_margin = 0, bit expect_zero = 0);
     super.new(env);
-    this.mtu         = mtu;
-    this.reserve     = reserve;
-    this.headroom    = headroom;
-    this.shared      = shared;
-    this.alpha       = alpha;
-    this.xon_offset  = xon_offset;
-    this.expect_hold = expect_hold;
+    this.mtu           = mtu;
+    this.reserve       = reserve;
+    this.headroom      = headroom;
+    this.shared        = shared;
+    this.alpha         = alpha;
+    this.xon_offset    = xon_offset;
+    this.expect_hold   = expect_hold;
+    this.expect_margin = expect_margin;
+    this.expect_zero   = expect_zero;
   endfunction
 
   function int mtu_cells();
@@ -86,6 +108,8 @@ class agt_test_small_pools extends agt_test;
     freed.delete();
     diverged     = 0;
     hold_reached = 0;
+    margin_xons  = 0;
+    zero_xons    = 0;
     tb_info($sformatf("MTU %0d bytes (%0d cells, four packets %0d): reserve %0d, headroom %0d, shared %0d, alpha %0d, XON offset %0d",
                       mtu, mtu_cells(), 4 * mtu_cells(), reserve, headroom, shared, alpha, xon_offset));
   endtask
@@ -131,13 +155,42 @@ class agt_test_small_pools extends agt_test;
   endfunction
 
   // XON for (s, class 2): no headroom charge of the pair, and the class's
-  // shared cells plus XON_OFFSET at most the threshold. The strict reading
-  // asks for one cell more, and the checks accept XON at either, so an XON
-  // missing at the exact margin is not caught here.
-  function bit xon_due(int s, bit strict);
-    int need = pools.shared_occ[LOSSLESS] + env.cfg.xon_offset[LOSSLESS];
+  // shared cells either zero or, with XON_OFFSET added, at most the threshold
+  function bit xon_due(int s);
+    int occupancy = pools.shared_occ[LOSSLESS];
     if (pools.hdrm_src[s][LOSSLESS] != 0) return 0;
-    return strict ? need < pools.threshold(LOSSLESS) : need <= pools.threshold(LOSSLESS);
+    return occupancy == 0 || occupancy + env.cfg.xon_offset[LOSSLESS] <= pools.threshold(LOSSLESS);
+  endfunction
+
+  // XON that only the zero term gives, or that the threshold gives with no
+  // cell to spare
+  function bit xon_by_zero();
+    return pools.shared_occ[LOSSLESS] == 0 && env.cfg.xon_offset[LOSSLESS] > pools.threshold(LOSSLESS);
+  endfunction
+
+  function bit xon_at_margin();
+    return pools.shared_occ[LOSSLESS] != 0 &&
+           pools.shared_occ[LOSSLESS] + env.cfg.xon_offset[LOSSLESS] == pools.threshold(LOSSLESS);
+  endfunction
+
+  function string term_image(int s);
+    if (by_zero[s]) return " by the zero term";
+    if (margin[s]) return " at the margin";
+    return "";
+  endfunction
+
+  // Cycles in which the XON rule holds for a source with XOFF in the model.
+  // A run ends only when the rule fails after the admissions of the cycle.
+  function void note_xon(bit admissions_done);
+    for (int s = 0; s < NUM_SRC; s++)
+      if (pools.xoff[s][LOSSLESS] && xon_due(s)) begin
+        if (due_from[s] < 0) begin
+          due_from[s] = env.sys.cycle;
+          by_zero[s]  = xon_by_zero();
+          margin[s]   = xon_at_margin();
+        end
+        last_due[s] = env.sys.cycle;
+      end else if (admissions_done) due_from[s] = -1;
   endfunction
 
   function string state_image();
@@ -152,21 +205,16 @@ class agt_test_small_pools extends agt_test;
     cells = int'(data & 'h3FFF);
   endtask
 
-  // Registers and XOFF against the model. Where only the two readings of
-  // the XON margin differ, the model takes the value seen.
+  // Registers and XOFF against the model
   task check_registers(string when);
     int unsigned base = CLASS_BASE + BLOCK_STRIDE * LOSSLESS;
     for (int s = 0; s < NUM_SRC; s++)
-      if (pools.xoff[s][LOSSLESS] && xon_due(s, 1)) pools.xoff[s][LOSSLESS] = 0;
+      if (pools.xoff[s][LOSSLESS] && xon_due(s)) pools.xoff[s][LOSSLESS] = 0;
     env.regs.check_reg(base + CLS_OCC_CELLS, 'h3FFF, pools.occ[LOSSLESS], {"class 2 OCC_CELLS ", when});
     env.regs.check_reg(base + CLS_HDRM_USED, 'h3FFF, pools.hdrm_used[LOSSLESS], {"class 2 HDRM_USED ", when});
     env.regs.check_reg(REG_SHARED_USED, 'h3FFF, pools.shared_used, {"SHARED_USED ", when});
     for (int s = 0; s < NUM_SRC; s++) begin
       bit seen = env.src_vif[s].xoff[LOSSLESS];
-      if (pools.xoff[s][LOSSLESS] && xon_due(s, 0)) begin
-        tb_info($sformatf("XOFF of source %0d at a margin of exactly XON_OFFSET, seen %0b %s", s, seen, when));
-        pools.xoff[s][LOSSLESS] = seen;
-      end
       tb_check(seen === pools.xoff[s][LOSSLESS],
                $sformatf("XOFF of source %0d class 2 is %0b, model %0b, %s", s, seen, pools.xoff[s][LOSSLESS], when));
     end
@@ -299,23 +347,27 @@ class agt_test_small_pools extends agt_test;
   // be taken no earlier than EARLY cycles before the model finds it room and
   // no later than LATE cycles after. A packet queued behind the held one
   // is shown only after XON. An XOFF bit may fall from EARLY cycles before
-  // the model's XON under the lenient reading, and must fall within LATE
-  // cycles of it under the strict one.
+  // the XON rule holds in the model to XON_LATE cycles after it last held,
+  // and must fall within XON_LATE cycles of the first cycle of an unbroken
+  // run in which it holds.
+  //
+  // The rule is also taken between the releases of a cycle and the
+  // admission of a held packet that they let in. The block merges that
+  // packet two cycles or more after the release and charges it two cycles
+  // after the merge, so the rule holds in the block in between.
   task release_phase();
     longint room     = -1;
     longint taken_at = -1;
-    longint xon_lo   [NUM_SRC];
-    longint xon_hi   [NUM_SRC];
     longint fall     [NUM_SRC];
     bit     prev     [NUM_SRC];
     longint start    = env.sys.cycle;
     longint done_at  = -1;
 
     for (int s = 0; s < NUM_SRC; s++) begin
-      xon_lo[s] = -1;
-      xon_hi[s] = -1;
-      fall[s]   = -1;
-      prev[s]   = env.src_vif[s].xoff[LOSSLESS];
+      due_from[s] = -1;
+      last_due[s] = -1;
+      fall[s]     = -1;
+      prev[s]     = env.src_vif[s].xoff[LOSSLESS];
     end
     env.mac.set_pause(8'h00);
 
@@ -335,6 +387,7 @@ class agt_test_small_pools extends agt_test;
           pools.free(admitted[i]);
           freed[admitted[i]] = 1;
         end
+      note_xon(0);
 
       // the waiting packets, in order
       if (waiting.size() > 0) begin
@@ -367,20 +420,21 @@ class agt_test_small_pools extends agt_test;
       end
 
       // XON windows
+      note_xon(1);
       for (int s = 0; s < NUM_SRC; s++) begin
         bit now = env.src_vif[s].xoff[LOSSLESS];
-        if (pools.xoff[s][LOSSLESS]) begin
-          if (xon_due(s, 0)) begin if (xon_lo[s] < 0) xon_lo[s] = env.sys.cycle; end
-          else xon_lo[s] = -1;
-          if (xon_due(s, 1)) begin if (xon_hi[s] < 0) xon_hi[s] = env.sys.cycle; end
-          else xon_hi[s] = -1;
-        end
         if (prev[s] && !now) fall[s] = env.sys.cycle;
         prev[s] = now;
         if (fall[s] >= 0) begin
-          if (pools.xoff[s][LOSSLESS] && xon_lo[s] >= 0) begin
+          if (pools.xoff[s][LOSSLESS] && last_due[s] >= 0 && last_due[s] >= fall[s] - XON_LATE) begin
+            tb_info($sformatf("XOFF of source %0d fell at cycle %0d, the XON rule held in the model at cycle %0d%s: %s",
+                              s, fall[s], last_due[s], term_image(s), state_image()));
+            if (by_zero[s]) zero_xons++;
+            if (margin[s]) margin_xons++;
             pools.xoff[s][LOSSLESS] = 0;
-            fall[s] = -1;
+            last_due[s] = -1;
+            due_from[s] = -1;
+            fall[s]     = -1;
           end else if (!pools.xoff[s][LOSSLESS]) begin
             tb_error($sformatf("XOFF of source %0d fell at cycle %0d while the model had it clear", s, fall[s]));
             fall[s] = -1;
@@ -391,9 +445,11 @@ class agt_test_small_pools extends agt_test;
             fall[s] = -1;
           end
         end
-        if (pools.xoff[s][LOSSLESS] && xon_hi[s] >= 0 && now && env.sys.cycle > xon_hi[s] + LATE) begin
-          tb_error($sformatf("XOFF of source %0d still set %0d cycles after XON is due: %s", s, LATE, state_image()));
+        if (pools.xoff[s][LOSSLESS] && due_from[s] >= 0 && now && env.sys.cycle > due_from[s] + XON_LATE) begin
+          tb_error($sformatf("XOFF of source %0d still set %0d cycles after XON is due from cycle %0d%s: %s", s,
+                             XON_LATE, due_from[s], term_image(s), state_image()));
           pools.xoff[s][LOSSLESS] = 0;
+          due_from[s] = -1;
         end
       end
     end
@@ -416,7 +472,12 @@ class agt_test_small_pools extends agt_test;
 
   task pool_phase();
     exact_phase();
-    if (!diverged) release_phase();
+    if (!diverged) begin
+      release_phase();
+      tb_info($sformatf("XON in the release: %0d at the margin, %0d by the zero term", margin_xons, zero_xons));
+      if (expect_margin) tb_check(margin_xons > 0, "stimulus: no XON at a margin of exactly XON_OFFSET");
+      if (expect_zero) tb_check(zero_xons > 0, "stimulus: no XON by the zero term");
+    end
     if (diverged) begin
       unblock("a hold the specification does not make");
       env.mac.set_pause(8'h00);
@@ -954,17 +1015,26 @@ endclass
 // packet ahead of it has taken 4 of the 35 shared cells. In
 // pools_headroom_jumbo the headroom holds more than four MTU packets past
 // the point where every source has XOFF, so no hold is expected.
+//
+// The last two cases reach both terms of the XON rule. In
+// pools_xon_margin_jumbo the shared pool holds two MTU packets of class 2,
+// and source 1 has XOFF with no headroom charge. Once one of them is sent,
+// 36 shared cells plus the XON_OFFSET of 28 equal the threshold of 64. In
+// pools_xon_zero_1518 XON_OFFSET is above the 20 cells of the empty shared
+// pool, so only the zero term releases XOFF.
 task automatic run_pool_test(string name, agt_env env, output bit found);
   agt_test test;
   found = 1'b1;
   case (name)
-    "pools_small_jumbo":    begin agt_test_small_pools t = new(env, 9216, 100, 100, 100, 0, 8);    test = t; end
-    "pools_small_1518":     begin agt_test_small_pools t = new(env, 1518, 16, 16, 20, 0, 2);       test = t; end
-    "pools_boundary_jumbo": begin agt_test_small_pools t = new(env, 9216, 144, 100, 100, 0, 8);    test = t; end
-    "pools_boundary_1518":  begin agt_test_small_pools t = new(env, 1518, 16, 24, 20, 1, 2);       test = t; end
-    "pools_one_mtu_jumbo":  begin agt_test_small_pools t = new(env, 9216, 36, 35, 35, 0, 2);       test = t; end
-    "pools_headroom_jumbo": begin agt_test_small_pools t = new(env, 9216, 100, 400, 100, 0, 8, 0); test = t; end
-    "pools_over_promise":   begin agt_test_over_promise t = new(env);                              test = t; end
+    "pools_small_jumbo":      begin agt_test_small_pools t = new(env, 9216, 100, 100, 100, 0, 8);           test = t; end
+    "pools_small_1518":       begin agt_test_small_pools t = new(env, 1518, 16, 16, 20, 0, 2);              test = t; end
+    "pools_boundary_jumbo":   begin agt_test_small_pools t = new(env, 9216, 144, 100, 100, 0, 8);           test = t; end
+    "pools_boundary_1518":    begin agt_test_small_pools t = new(env, 1518, 16, 24, 20, 1, 2);              test = t; end
+    "pools_one_mtu_jumbo":    begin agt_test_small_pools t = new(env, 9216, 36, 35, 35, 0, 2);              test = t; end
+    "pools_headroom_jumbo":   begin agt_test_small_pools t = new(env, 9216, 100, 400, 100, 0, 8, 0);        test = t; end
+    "pools_xon_margin_jumbo": begin agt_test_small_pools t = new(env, 9216, 100, 100, 100, 0, 28, 1, 1, 0); test = t; end
+    "pools_xon_zero_1518":    begin agt_test_small_pools t = new(env, 1518, 16, 16, 20, 0, 24, 1, 0, 1);    test = t; end
+    "pools_over_promise":     begin agt_test_over_promise t = new(env);                                     test = t; end
     default: begin
       found = 1'b0;
       return;
