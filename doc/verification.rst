@@ -483,10 +483,12 @@ ecc_after_fatal        default  a corrected flow record error captured before th
 pools_*                default  a lossless class whose reserve, headroom and shared pool each hold
                                 fewer than four MTU packets, or one of them exactly four, at MTUs
                                 of 9,216 and 1,518 bytes, with two more cases at 9,216 bytes
-                                (only the reserve at one MTU packet, a large headroom):
-                                admission step by step against the model with the class paused,
-                                the hold on each packet's own cells, the resume and XON, then
-                                random traffic from reset with no lossless loss and no stall
+                                (only the reserve at one MTU packet, a large headroom) and two
+                                whose XON_OFFSET puts XON at the exact margin or at zero shared
+                                occupancy: admission step by step against the model with the
+                                class paused, the hold on each packet's own cells, the resume and
+                                the cycle of every XON, then random traffic from reset with no
+                                lossless loss and no stall
 pools_over_promise     reduced  reserves, headroom and SHARED_CELLS that promise more than seven
                                 times CELLS. With every class paused and full load on four
                                 sources, every source held with no cell free, FREE_CELLS, the
@@ -670,6 +672,8 @@ headroom exactly full, jumbo from another source         headroom
 lossless packet beyond the threshold                     headroom
 lossless source held with no free shared cell            hold_no_shared
 lossless pools under four MTU packets, held and resumed  pools_*
+XON at shared cells plus XON_OFFSET equal to threshold  pools_xon_margin_jumbo
+XON by zero shared occupancy alone                       pools_xon_zero_1518
 pools over CELLS, every source waiting for a free cell   pools_over_promise
 lossless pools each under one MTU packet                 hold_tiny_pools_short
 pool or MTU write refused for a lossless class           hold_tiny_pools_mtu
@@ -1081,16 +1085,18 @@ cells, and lossy class 0 with a reserve of every other cell, so that
 shared pool. Four MTU packets are 144 cells at an MTU of 9,216 bytes and 24
 cells at 1,518 bytes.
 
-===================== ====== ======= ======== ====== ===== ==========
-Test                  MTU    Reserve Headroom Shared Alpha XON_OFFSET
-===================== ====== ======= ======== ====== ===== ==========
-pools_small_jumbo     9,216  100     100      100    0     8
-pools_boundary_jumbo  9,216  144     100      100    0     8
-pools_small_1518      1,518  16      16       20     0     2
-pools_boundary_1518   1,518  16      24       20     1     2
-pools_one_mtu_jumbo   9,216  36      35       35     0     2
-pools_headroom_jumbo  9,216  100     400      100    0     8
-===================== ====== ======= ======== ====== ===== ==========
+====================== ===== ======= ======== ====== ===== ==========
+Test                   MTU   Reserve Headroom Shared Alpha XON_OFFSET
+====================== ===== ======= ======== ====== ===== ==========
+pools_small_jumbo      9,216 100     100      100    0     8
+pools_boundary_jumbo   9,216 144     100      100    0     8
+pools_small_1518       1,518 16      16       20     0     2
+pools_boundary_1518    1,518 16      24       20     1     2
+pools_one_mtu_jumbo    9,216 36      35       35     0     2
+pools_headroom_jumbo   9,216 100     400      100    0     8
+pools_xon_margin_jumbo 9,216 100     100      100    0     28
+pools_xon_zero_1518    1,518 16      16       20     0     24
+====================== ===== ======= ======== ====== ===== ==========
 
 In ``pools_one_mtu_jumbo`` only the reserve has room for one MTU packet, so
 the second MTU packet is held while 35 headroom cells are free. The
@@ -1100,6 +1106,16 @@ charged to the shared pool, which leaves 31 shared cells free. In
 sources can charge to it before each has XOFF, so the model holds no packet
 and the test expects no hold. It checks the same steps, the XON of every
 source after the release and the second phase.
+
+The last two cases reach the two terms of the XON rule. In
+``pools_xon_margin_jumbo`` the shared pool holds two MTU packets of class 2
+when the hold is reached. One of them is charged beyond the threshold from
+source 1, whose XOFF is then set with no headroom charge. Once either is
+sent, 36 shared cells plus the XON_OFFSET of 28 equal the threshold of 64, so
+the XON of source 1 falls due at the exact margin, as does that of every
+source whose headroom packet leaves while 36 shared cells are in use. In
+``pools_xon_zero_1518`` the XON_OFFSET of 24 is above the 20 cells of the
+empty shared pool, so XOFF can fall only once class 2 holds no shared cell.
 
 In the first phase class 2 is paused at the MAC, so none of its charges are
 released, and MTU packets of class 2 are sent one step at a time from the
@@ -1121,12 +1137,10 @@ first beat to have left the 8-beat staging. After each step OCC_CELLS and
 HDRM_USED of class 2, SHARED_USED and the XOFF bit of every source must
 match the model. A held packet is not admitted, so it changes no pool and
 no XOFF bit. XON is due when the source's headroom charge is zero and the
-class's shared cells plus XON_OFFSET are at most the threshold. The test also
-forms a strict reading that asks for one cell more and accepts either value
-where only the two readings differ, so it does not catch an XON missing at a
-margin of exactly XON_OFFSET, which ``make unit-admit`` checks. It does not
-form the release at zero shared occupancy, because no setting of the table
-has an XON_OFFSET above the threshold of an empty shared pool.
+class's shared cells are zero or, with XON_OFFSET added, at most the
+threshold, as Section 5.3 of the Interface Specification gives it. Nothing is
+released while the class is paused, so every XOFF bit must equal the model's
+value exactly.
 
 The held packet must not be taken for 3,000 cycles, its source must show
 TVALID high and TREADY low for 200 cycles, the registers must still match the
@@ -1137,10 +1151,28 @@ pool has room for the held packet's cells again. The packet must be taken no
 earlier than 32 cycles before that, which covers the beats that egress holds after
 it has read a packet's last cell, and no later than 150 cycles after it. A
 packet queued behind it on the same source is then held in turn if no pool
-has room when it is merged. An XOFF bit may fall from 32 cycles before the
-model's XON under the lenient reading and must fall within 150 cycles of it
-under the strict one. The XOFF rises seen at the ports must equal the
-model's count, and the test then ends as every test does.
+has room when it is merged.
+
+The model applies the XON rule in every cycle of the release, once after the
+charges returned in that cycle and again after the admission of a held
+packet. The block merges a held packet two cycles or more after the release
+that makes room for it and charges it two cycles after the merge, so the
+rule holds in the block in between. An XOFF bit may fall from 32 cycles
+before a cycle in which the rule holds in the model to 16 cycles after it,
+and it must fall within 16 cycles of the first cycle of a run in which the
+rule holds without a break. Any other fall is an error, and so is an XOFF
+bit still set at the end of that bound. The rule takes the occupancy of the
+previous cycle, but the cycle of a release is not seen at the ports, so the
+bound counts from the last MAC beat. By then the packet's charge is in the
+release queue of 8 entries (Interface Specification, Section 4), which
+applies one charge per cycle while nothing else is released, and the rest of
+the bound covers the previous-cycle occupancy, the XOFF register and the
+sampling. A 1,518-byte packet takes 49 cycles at line rate, so an XON one
+packet late falls outside the bound. ``pools_xon_margin_jumbo`` must see at
+least one XON at a margin of exactly XON_OFFSET and ``pools_xon_zero_1518``
+at least one by the zero term alone, or the test fails its stimulus check.
+The XOFF rises seen at the ports must equal the model's count, and the test
+then ends as every test does.
 
 Where the block holds a packet that the model admits, the test reports the
 step, the pool the specification gives and the pool occupancy, then raises
