@@ -15,9 +15,10 @@ RTL_SRCS    := $(shell cat $(RTL_F))
 RTL_ALL     := $(sort $(wildcard rtl/*/*.sv))
 
 # Unit testbenches: dv/unit/<name>/tb.f, top module tb_<name>, seeds in
-# dv/unit/<name>/seeds (one per line). UNIT_ORDER starts the longest builds
+# dv/unit/<name>/seeds (one per line). Testbench files that several units
+# share sit in dv/unit itself. UNIT_ORDER starts the longest builds
 # first, after tiers32, whose one seed runs for about 160 seconds.
-UNITS       := $(sort $(notdir $(wildcard dv/unit/*)))
+UNITS       := $(sort $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
 UNIT_ORDER  := tiers32 pifo csr egress tiers pace ingress flowq rank admit cellbuf sched_model
 UNIT_ORDER  := $(filter $(UNITS),$(UNIT_ORDER)) $(filter-out $(UNIT_ORDER),$(UNITS))
 

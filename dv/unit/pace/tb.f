@@ -16,6 +16,7 @@ rtl/pace/agt_pace_event.sv
 rtl/pace/agt_pace_hold.sv
 rtl/pace/agt_pace_wheel.sv
 rtl/pace/agt_pace.sv
+dv/unit/tb_reset_watch.sv
 dv/unit/pace/tb_pace_scrub_mon.sv
 dv/unit/pace/tb_pace.sv
 dv/cover/agt_pace_cover.sv

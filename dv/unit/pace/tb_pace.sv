@@ -265,13 +265,25 @@ module tb_pace;
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    assign quick_busy[unit] = req_valid_q || cfg_ack_q || ecc_corr_q || ecc_fatal_q;
+    // Event ready only once the sweeps are done
+    assign quick_busy[unit] = req_valid_q || cfg_ack_q || ecc_corr_q || ecc_fatal_q
+                              || (quick_fev_ready[unit] && !quick_init_done[unit]);
   end
 
+  tb_reset_watch #(
+      .NAME  ("tb_pace"),
+      .UNITS (RESET_UNITS),
+      .CYCLES(RESET_CYCLES)
+  ) u_quick_watch (
+      .i_clk      (clk),
+      .i_busy     (quick_busy),
+      .i_init_done(quick_init_done),
+      .o_rst_n    (quick_rst_n),
+      .o_errors   (quick_errors),
+      .o_done     (quick_done)
+  );
+
   initial begin
-    quick_rst_n     = 1'b0;
-    quick_done      = 1'b0;
-    quick_errors    = 0;
     quick_class_cfg = '0;
     quick_port_cfg  = '{max_rate: RATE_W'(4096), max_burst: BURST_W'(9000)};
     for (int unsigned cls = 0; cls < NUM_CLASS; cls += 2) begin
@@ -280,30 +292,6 @@ module tb_pace;
       quick_class_cfg[cls].max_rate  = RATE_W'(2048);
       quick_class_cfg[cls].max_burst = BURST_W'(6000);
     end
-    // Released after the first rising edge, the only one in reset
-    @(posedge clk);
-    @(negedge clk);
-    quick_rst_n = 1'b1;
-    if (quick_init_done != '0) begin
-      quick_errors++;
-      $display("FAIL tb_pace: initialization not restarted by a one-cycle reset, done %b",
-               quick_init_done);
-    end
-    repeat (RESET_CYCLES) begin
-      if (quick_busy != '0 || (quick_fev_ready & ~quick_init_done) != '0) begin
-        quick_errors++;
-        $display("FAIL tb_pace: after a one-cycle reset, busy %b, event ready %b, done %b",
-                 quick_busy, quick_fev_ready, quick_init_done);
-      end
-      @(negedge clk);
-    end
-    if (quick_init_done != '1) begin
-      quick_errors++;
-      $display("FAIL tb_pace: initialization %b after a one-cycle reset", quick_init_done);
-    end
-    $display("tb_pace: %0d units idle for %0d cycles after a one-cycle reset", RESET_UNITS,
-             RESET_CYCLES);
-    quick_done = 1'b1;
   end
 
   // ---------------------------------------------------------------------------

@@ -10,5 +10,6 @@ rtl/rank/agt_rank_busy.sv
 rtl/rank/agt_rank_weights.sv
 rtl/prim/agt_scrub.sv
 rtl/rank/agt_rank.sv
+dv/unit/tb_reset_watch.sv
 dv/unit/rank/tb_rank.sv
 dv/cover/agt_rank_cover.sv

@@ -157,8 +157,10 @@ module tb_rank;
   logic        [RESET_UNITS-1:0]                quick_init_done;
   logic        [RESET_UNITS-1:0]                quick_lap_change;
   logic        [RESET_UNITS-1:0]                quick_vtime_wrap;
-  logic        [RESET_UNITS-1:0][NUM_CLASS-1:0] quick_busy;
+  logic        [RESET_UNITS-1:0][NUM_CLASS-1:0] quick_class_busy;
+  logic        [RESET_UNITS-1:0]                quick_busy;
   int unsigned                                  quick_errors;
+  int unsigned                                  quick_cover_errors;
   logic                                         quick_done;
 
   for (genvar unit = 0; unit < RESET_UNITS; unit++) begin : g_quick
@@ -188,7 +190,7 @@ module tb_rank;
         .i_cfg            ('0),
         .o_cfg_ack        (quick_cfg_ack[unit]),
         .o_cfg_rdata      (),
-        .o_class_busy     (quick_busy[unit]),
+        .o_class_busy     (quick_class_busy[unit]),
         .i_weight_wr_valid(1'b0),
         .i_weight_wr_list ('0),
         .i_weight_wr_value('0),
@@ -197,44 +199,38 @@ module tb_rank;
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
+    assign quick_busy[unit] = quick_app_valid[unit] || quick_cfg_ack[unit]
+                              || (quick_class_busy[unit] != '0);
     assign quick_lap_change[unit] = u_quick.u_cover.lap_change;
     assign quick_vtime_wrap[unit] = u_quick.u_cover.vtime_wrap;
   end
 
+  tb_reset_watch #(
+      .NAME  ("tb_rank"),
+      .UNITS (RESET_UNITS),
+      .CYCLES(RESET_CYCLES)
+  ) u_quick_watch (
+      .i_clk      (clk),
+      .i_busy     (quick_busy),
+      .i_init_done(quick_init_done),
+      .o_rst_n    (quick_rst_n),
+      .o_errors   (quick_errors),
+      .o_done     (quick_done)
+  );
+
+  // Cover points in the cycles the watch samples
   initial begin
-    quick_rst_n  = 1'b0;
-    quick_done   = 1'b0;
-    quick_errors = 0;
-    // Released after the first rising edge, the only one in reset
+    quick_cover_errors = 0;
     @(posedge clk);
     @(negedge clk);
-    quick_rst_n = 1'b1;
-    if (quick_init_done != '0) begin
-      quick_errors++;
-      $display("FAIL tb_rank: initialization not restarted by a one-cycle reset, done %b",
-               quick_init_done);
-    end
-    // Checked from the first cycle out of reset on
     repeat (RESET_CYCLES) begin
+      @(posedge clk);
       if (quick_lap_change != '0 || quick_vtime_wrap != '0) begin
-        quick_errors++;
+        quick_cover_errors++;
         $display("FAIL tb_rank: lap change %b, V wrap %b seen after a one-cycle reset",
                  quick_lap_change, quick_vtime_wrap);
       end
-      if (quick_app_valid != '0 || quick_cfg_ack != '0 || quick_busy != '0) begin
-        quick_errors++;
-        $display("FAIL tb_rank: activity after a one-cycle reset, appends %b, acks %b",
-                 quick_app_valid, quick_cfg_ack);
-      end
-      @(negedge clk);
     end
-    if (quick_init_done != '1) begin
-      quick_errors++;
-      $display("FAIL tb_rank: initialization %b after a one-cycle reset", quick_init_done);
-    end
-    $display("tb_rank: %0d units idle for %0d cycles after a one-cycle reset", RESET_UNITS,
-             RESET_CYCLES);
-    quick_done = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -2466,8 +2462,9 @@ module tb_rank;
     $display("tb_rank: class busy checked in every cycle, %0d cycles with a busy class",
              busy_cycles);
     if (case_fails != 0) $fatal(1, "FAIL: %0d directed cases failed", case_fails);
-    if (quick_done !== 1'b1 || quick_errors != 0) begin
-      $fatal(1, "FAIL: one-cycle reset case done %b, %0d errors", quick_done, quick_errors);
+    if (quick_done !== 1'b1 || quick_errors != 0 || quick_cover_errors != 0) begin
+      $fatal(1, "FAIL: one-cycle reset case done %b, %0d errors", quick_done,
+             quick_errors + quick_cover_errors);
     end
     $display("PASS");
     $finish;

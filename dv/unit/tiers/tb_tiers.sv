@@ -209,38 +209,25 @@ module tb_tiers #(
                               || (count_q != '0);
   end
 
+  tb_reset_watch #(
+      .NAME  ("tb_tiers"),
+      .UNITS (RESET_UNITS),
+      .CYCLES(RESET_CYCLES)
+  ) u_quick_watch (
+      .i_clk      (clk),
+      .i_busy     (quick_busy),
+      .i_init_done(quick_init_done),
+      .o_rst_n    (quick_rst_n),
+      .o_errors   (quick_errors),
+      .o_done     (quick_done)
+  );
+
   initial begin
-    quick_rst_n = 1'b0;
-    quick_done = 1'b0;
-    quick_errors = 0;
     for (int cls = 0; cls < NUM_CLASS; cls++) begin
       quick_class_cfg[cls]      = '0;
       quick_class_cfg[cls].prio = 3'(cls);
       quick_class_cfg[cls].prog = (cls % 2 == 0) ? RANK_START_TAG : RANK_ARRIVAL;
     end
-    // Released after the first rising edge, the only one in reset
-    @(posedge clk);
-    @(negedge clk);
-    quick_rst_n = 1'b1;
-    if (quick_init_done != '0) begin
-      quick_errors++;
-      $display("FAIL tb_tiers: initialization not restarted by a one-cycle reset, done %b",
-               quick_init_done);
-    end
-    repeat (RESET_CYCLES) begin
-      if (quick_busy != '0) begin
-        quick_errors++;
-        $display("FAIL tb_tiers: activity after a one-cycle reset, units %b", quick_busy);
-      end
-      @(negedge clk);
-    end
-    if (quick_init_done != '1) begin
-      quick_errors++;
-      $display("FAIL tb_tiers: node sweep %b after a one-cycle reset", quick_init_done);
-    end
-    $display("tb_tiers: %0d units idle for %0d cycles after a one-cycle reset", RESET_UNITS,
-             RESET_CYCLES);
-    quick_done = 1'b1;
   end
 
   // ---------------------------------------------------------------------------

@@ -16,6 +16,7 @@ rtl/tiers/agt_tiers_wait.sv
 rtl/tiers/agt_tiers_regfile.sv
 rtl/tiers/agt_tiers_node.sv
 rtl/tiers/agt_tiers.sv
+dv/unit/tb_reset_watch.sv
 dv/unit/tiers/tb_tiers.sv
 dv/unit/tiers32/tb_tiers32.sv
 dv/cover/agt_pifo_cover.sv
