@@ -232,7 +232,8 @@ other slot, as does a near budget), random short and near flags in the
 model, and the age clamp after a jump of the time base. Both instances start
 from random power-up state with a single reset cycle. Sixteen further 8-entry
 units, idle and each in phase A or B at random when the reset cycle comes,
-must show no pop, no push ready and a zero count in the 64 cycles after it.
+must show no pop, no push ready and a zero count from the state the reset
+edge leaves through the 64 cycles after it.
 The results are below.
 
 ======================================== ============ ========

@@ -146,8 +146,8 @@ module tb_egress;
   logic                   quick_rst_n;
   logic [RESET_UNITS-1:0] quick_closed;
   logic [RESET_UNITS-1:0] quick_busy;
-  logic [RESET_UNITS-1:0] quick_ready;
   int unsigned            quick_errors;
+  int unsigned            quick_open_errors;
   logic                   quick_done;
 
   for (genvar unit = 0; unit < RESET_UNITS; unit++) begin : g_quick
@@ -203,34 +203,34 @@ module tb_egress;
     /* verilator lint_on PINCONNECTEMPTY */
 
     assign quick_closed[unit] = !egr_ready_q && !mac_tvalid_q && !rel_valid_q;
+    // A unit not ready with its budget open counts as busy
     assign quick_busy[unit] = pkt_start_q || rd_valid_q || link_rd_valid_q || free_valid_q
-                              || rel_valid_q || mac_tvalid_q || stat_valid_q;
-    assign quick_ready[unit] = egr_ready_q && budget_ok_q && !budget_near_q;
+                              || rel_valid_q || mac_tvalid_q || stat_valid_q
+                              || !(egr_ready_q && budget_ok_q && !budget_near_q);
   end
 
+  tb_reset_watch #(
+      .NAME  ("tb_egress"),
+      .UNITS (RESET_UNITS),
+      .CYCLES(RESET_CYCLES),
+      .SWEEP (1'b0)
+  ) u_quick_watch (
+      .i_clk      (clk),
+      .i_busy     (quick_busy),
+      .i_init_done('0),
+      .o_rst_n    (quick_rst_n),
+      .o_errors   (quick_errors),
+      .o_done     (quick_done)
+  );
+
+  // Sampled before the reset edge
   initial begin
-    quick_rst_n  = 1'b0;
-    quick_done   = 1'b0;
-    quick_errors = 0;
-    // Sampled before each edge, the first time in the reset cycle
+    quick_open_errors = 0;
     @(posedge clk);
     if (quick_closed != '1) begin
-      quick_errors++;
+      quick_open_errors++;
       $display("FAIL tb_egress: ports open in the reset cycle, closed %b", quick_closed);
     end
-    @(negedge clk);
-    quick_rst_n = 1'b1;
-    repeat (RESET_CYCLES) begin
-      @(posedge clk);
-      if (quick_busy != '0 || quick_ready != '1) begin
-        quick_errors++;
-        $display("FAIL tb_egress: after a one-cycle reset, busy %b, ready with budget %b",
-                 quick_busy, quick_ready);
-      end
-    end
-    $display("tb_egress: %0d units idle for %0d cycles after a one-cycle reset", RESET_UNITS,
-             RESET_CYCLES);
-    quick_done = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -1031,7 +1031,9 @@ module tb_egress;
     $display("tb_egress: uncorrectable links done");
 
     if (aborted_starts < 3) fail("no packet start checked for an aborted packet");
-    if (quick_done !== 1'b1 || quick_errors != 0) fail("one-cycle reset case");
+    if (quick_done !== 1'b1 || quick_errors != 0 || quick_open_errors != 0) begin
+      fail("one-cycle reset case");
+    end
     if (errors == 0) begin
       $display("tb_egress: %0d packets, %0d beats, %0d frees, %0d starts, %0d of aborted packets",
                pkts_sent, mac_beats, frees_seen, pkt_starts, aborted_starts);

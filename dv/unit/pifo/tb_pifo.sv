@@ -37,14 +37,15 @@ module tb_pifo;
   // Small units idle after a single reset edge from random power-up state,
   // with the assertions on. Each starts in phase A or B at random.
   localparam int unsigned RESET_UNITS = 16;
-  localparam int unsigned RESET_CYCLES = 64;
+  // The state the reset edge leaves and the 64 cycles after it
+  localparam int unsigned RESET_CYCLES = 65;
 
   logic                               quick_rst_n;
   logic        [RESET_UNITS-1:0]      quick_pop_valid;
   logic        [RESET_UNITS-1:0]      quick_push_ready;
   logic        [RESET_UNITS-1:0][3:0] quick_count;
+  logic        [RESET_UNITS-1:0]      quick_busy;
   logic        [RESET_UNITS-1:0]      quick_phase;
-  logic        [RESET_UNITS-1:0]      quick_phase_b;
   int unsigned                        quick_errors;
   logic                               quick_done;
 
@@ -78,28 +79,30 @@ module tb_pifo;
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
+    assign quick_busy[unit]  = quick_pop_valid[unit] || quick_push_ready[unit]
+                               || (quick_count[unit] != '0);
     assign quick_phase[unit] = (u_quick.phase_r == agt_pifo_pkg::PHASE_B);
   end
 
+  tb_reset_watch #(
+      .NAME  ("tb_pifo"),
+      .UNITS (RESET_UNITS),
+      .CYCLES(RESET_CYCLES),
+      .SWEEP (1'b0)
+  ) u_quick_watch (
+      .i_clk      (clk),
+      .i_busy     (quick_busy),
+      .i_init_done('0),
+      .o_rst_n    (quick_rst_n),
+      .o_errors   (quick_errors),
+      .o_done     (quick_done)
+  );
+
+  // Phase at the reset edge, still the power-up one
   initial begin
-    quick_rst_n  = 1'b0;
-    quick_done   = 1'b0;
-    quick_errors = 0;
     #1;
-    quick_phase_b = quick_phase;
-    @(negedge clk);
-    quick_rst_n = 1'b1;
-    repeat (RESET_CYCLES) begin
-      @(negedge clk);
-      if (quick_pop_valid != '0 || quick_push_ready != '0 || quick_count != '0) begin
-        quick_errors++;
-        $display("FAIL tb_pifo: activity after a one-cycle reset, pops %b, pushes %b",
-                 quick_pop_valid, quick_push_ready);
-      end
-    end
-    $display("tb_pifo: %0d units after a one-cycle reset, %0d reset in phase B", RESET_UNITS,
-             $countones(quick_phase_b));
-    quick_done = 1'b1;
+    $display("tb_pifo: %0d of %0d one-cycle reset units in phase B at the reset edge",
+             $countones(quick_phase), RESET_UNITS);
   end
 
   // ---------------------------------------------------------------------------
