@@ -1101,6 +1101,7 @@ Target                                    Instances /      Setup WC / BC        
 ``make pnr-agt_admit``                    66,253 / 1       +24.8 / +581.3       +63.1 / +27.5     75d3605  pass
 ``make pnr-agt_rank``, attempt 4          109,323 / 13     +132.2 / +991.8      +13.8 / +19.0     75d3605  pass
 ``make pnr-agt_pifo``, attempt 3          95,346 / 0       +571.9 / +1,214.6    +59.4 / +39.1     75d3605  pass
+``make pnr-agt_tiers``, attempt 2         156,128 / 10     +17.5 / +931.7       +15.3 / +17.2     75d3605  pass
 ========================================= ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
@@ -1162,15 +1163,16 @@ c7537d8   CONST_VALUE with bit 31 set refused        ``agt_csr_regs.sv``        
 The passing runs on a49dee9 and abe9e35 are of targets without macros.
 Every other passing run is on 1e79bb9 or later, and agt_pifo passes on
 75d3605 (attempt 3) and on ec8d102 (attempt 2). agt_rank passes on 75d3605 (attempt 4) and on df21fab
-(attempt 3), agt_cellbuf_bank on 3db754a (attempt 3), and agt_tiers has no passing layout on the RTL of
-this release (below). No change after 89ce967, the
+(attempt 3), agt_cellbuf_bank on 3db754a (attempt 3) and agt_tiers on
+75d3605 (attempt 2). No change after 89ce967, the
 commit of the first agt_cellbuf_bank attempt, touches agt_cellbuf_bank, so
 every attempt of that target is of its final RTL. The agt_rank RTL of
 attempt 2 on 1d4fabb is that of attempt 3, attempt 1 on 73de44b predates
-6294e7c, and only attempt 4 follows 4dbb0b7. The agt_tiers attempt on b3b3e10 predates 6de2efa,
-2d58b6c and f969042, and the padded run on 984966a, of the final agt_tiers
-RTL, was stopped in detailed routing at 6,672 violations after two
-iterations, with a router peak of 19.99 GB.
+6294e7c, and only attempt 4 follows 4dbb0b7. The agt_tiers attempt 1 on
+b3b3e10 predates 6de2efa, 2d58b6c and f969042. The padded run on 984966a, of
+the final agt_tiers RTL, was stopped in detailed routing at 6,672
+violations after two iterations, with a router peak of 19.99 GB, and
+attempt 2 on 75d3605 ran the same configuration to the end (below).
 
 The ``make pnr-agt_cellbuf_links`` run on abe9e35 failed on 4 slew violations
 of up to 480 ps, on the one mapped write clock inverter that clock tree
@@ -1268,6 +1270,18 @@ third of the adjacent cell pairs abutting and the AND-OR cells of the tier
 register files carrying half of all pins. The next attempt pads every cell
 by one site on each side in global and detailed placement (section 1),
 which raises the uniform density from 0.40 to 0.48 within the same die.
+
+``make pnr-agt_tiers`` attempt 2 (75d3605, whose agt_tiers RTL is that of
+f969042 and of the final commit) ran with that padding alone on 8 threads
+and passes, in 77 minutes. Synthesis gives 50,661 cells and 10 macros, and
+synthesis to global routing took 24 minutes. Detailed routing went from
+25,759 violations to 6,672, 5,718, 196, 6, 4, 4 and 0 in eight iterations in
+43 minutes, with a router peak of 21.1 GB, so the target must run alone on
+the 24 GB machine. The worst setup path at WC, +17.5 ps, runs between two
+entries of the waiting set (``u_wait/entry_r``), as in the full-size
+synthesis, and no net breaks a slew or capacitance limit. ``make gate
+UNIT=agt_tiers`` and ``make gate-top UNIT=agt_tiers`` pass on the netlist of
+this run (section 8.2).
 
 ``make pnr-agt_cellbuf_bank`` (attempt 1, 89ce967, whose agt_cellbuf_bank
 RTL is that of the final commit) ran with the macros placed by
@@ -1436,9 +1450,8 @@ Netlist runs
 The ``make gate UNIT=<unit>`` runs of this release are listed below. Every
 netlist was written at the unit's ``make pnr`` parameters on the commit
 given, by ``make synth`` or by the synthesis step of a ``make pnr`` run. The
-agt_egress, agt_admit, agt_rank and agt_pifo netlists are those of their
-``make pnr`` runs on 75d3605, and the agt_tiers netlist is of f969042, whose
-agt_tiers RTL is that of the final commit. The control bits column gives the
+agt_egress, agt_admit, agt_rank, agt_tiers and agt_pifo netlists are those
+of their ``make pnr`` runs on 75d3605. The control bits column gives the
 number of bits of the outputs of section 8.1 that the testbench checks.
 
 ============= ========================== ============ ======== ======
@@ -1449,7 +1462,7 @@ agt_admit     ``FLOWS=1024 CELLS=1024``  340          75d3605  pass
 agt_cellbuf   ``CELLS=1024``             75           75d3605  pass
 agt_flowq     ``FLOWS=1024 CELLS=1024``  31           c3b8998  pass
 agt_rank      ``FLOWS=1024 TIERS=4``     28           75d3605  pass
-agt_tiers     ``FLOWS=1024 TIERS=4``     19           f969042  pass
+agt_tiers     ``FLOWS=1024 TIERS=4``     19           75d3605  pass
 agt_pifo      ``ENTRIES=32``             9            75d3605  pass
 agt_pace      ``FLOWS=1024``             46           c3b8998  pass
 agt_egress    none                       11           75d3605  pass
@@ -1459,10 +1472,10 @@ agt_csr       ``FLOWS=1024 CELLS=1024``  1,639        75d3605  pass
 
 ``make gate-top`` was run in this release on the netlist of every unit. The
 netlist of agt_flowq is taken from its ``make pnr`` run with ``GATE_NET``,
-those of agt_egress, agt_admit, agt_rank, agt_pifo, agt_csr_regs and
-agt_cellbuf_audit from their ``make pnr`` runs on 75d3605 (the last two in
-place of the whole agt_csr and agt_cellbuf), and the others are those of the
-``make gate`` table above. The reduced netlists ran ``make gate-top
+those of agt_egress, agt_admit, agt_rank, agt_tiers, agt_pifo, agt_csr_regs
+and agt_cellbuf_audit from their ``make pnr`` runs on 75d3605 (the last two
+in place of the whole agt_csr and agt_cellbuf), and the others are those of
+the ``make gate`` table above. The reduced netlists ran ``make gate-top
 UNIT=<unit> TEST=smoke TEST_SIZE=reduced`` and ``TEST=random_reduced
 SEED=5``, and the agt_egress netlist ``TEST=smoke`` and
 ``TEST=throughput_mixed``. Every run passed with no scoreboard or assertion
@@ -1485,8 +1498,8 @@ agt_cellbuf_audit 75d3605  3,206 checks, cycle 7,068   ``random_reduced`` seed 5
                                                        checks, cycle 98,542
 agt_rank          75d3605  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 226,193
                                                        checks, cycle 98,542
-agt_tiers         f969042  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 229,444
-                                                       checks, cycle 120,277
+agt_tiers         75d3605  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 226,193
+                                                       checks, cycle 98,542
 agt_pace          c3b8998  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
 agt_csr_regs      75d3605  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 226,193

@@ -551,11 +551,11 @@ The figures above therefore predate the final RTL. Agouti-TM Synthesis and
 Timing, Section 7, gives the unit run on 6c2c215. The full-size ``agt_top``
 run on 75d3605 given there is the only run that includes all four. The
 full-size run on 1d4fabb and the synthesis steps of layout attempts 2 and 3
-below include the first three.
+below include the first three, and layout attempt 4 includes all four.
 
-The unit has been laid out three times at ``FLOWS=1024 TIERS=4`` by
-``make pnr-agt_rank``, and attempt 3 passes (Agouti-TM Synthesis and Timing,
-Section 7.1). The table below gives the figures after routing, with
+The unit has been laid out four times at ``FLOWS=1024 TIERS=4`` by
+``make pnr-agt_rank``, and attempts 3 and 4 pass, attempt 4 on the final RTL
+(Agouti-TM Synthesis and Timing, Section 7.1). The table below gives the figures after routing, with
 the slack at the WC and BC corners.
 
 ========= ======== ========== ================== ============== =============== ======
@@ -564,6 +564,7 @@ Attempt   Commit   Instances  Setup WC / BC      Hold WC / BC   Slew violations 
 1         73de44b  105,483    +186.4 / +1,018.8  +12.8 / +9.1   353             fail
 2         1d4fabb  105,078    +184.9 / +1,020.5  +23.7 / +19.3  43              fail
 3         df21fab  105,080    +202.3 / +1,026.0  +20.0 / +18.2  0               pass
+4         75d3605  109,323    +132.2 / +991.8    +13.8 / +19.0  0               pass
 ========= ======== ========== ================== ============== =============== ======
 
 Attempt 1 failed on slew inside the history RAM tiling. The history tied
@@ -579,6 +580,7 @@ multiplexer, which the layout resizer buffered within the limit on
 placement and global route wires and which detailed routing put 7% over it.
 Attempt 3 has the same RTL, with the resizer buffering agt_rank nets to 80%
 of the slew limit (``SLEW_MARGIN`` in ``syn/config.mk``), and passes.
-``make gate UNIT=agt_rank`` and the smoke and ``random_reduced`` (seed 5)
-runs of ``make gate-top UNIT=agt_rank`` pass on the netlists of attempts 2
-and 3.
+Attempt 4 adds the start tag queues of 20 entries with the settings of
+attempt 3, and passes. ``make gate UNIT=agt_rank`` and the smoke and
+``random_reduced`` (seed 5) runs of ``make gate-top UNIT=agt_rank`` pass on
+the netlists of attempts 2, 3 and 4.
