@@ -117,8 +117,14 @@ module tb_tiers #(
   // Idle tier lists with their PIFO, reset for a single edge from random
   // power-up state, with the assertions on. No push, pop, dequeue, pop event,
   // busy class or memory error may come out, and the node sweep must end.
+  // The units are kept at four tiers per class whatever the size of the main
+  // pair, because they are clocked for the whole run and four units of 256
+  // lists would multiply the run time of the 32-tier build.
   localparam int unsigned RESET_UNITS = 4;
   localparam int unsigned RESET_FLOWS = 64;
+  localparam int unsigned RESET_TIERS = 4;
+  localparam int unsigned RESET_LISTS = NUM_CLASS * RESET_TIERS;
+  localparam int unsigned RESET_CNT_W = $clog2(RESET_LISTS + 1);
   localparam int unsigned RESET_CYCLES = RESET_FLOWS + 64;
 
   logic                         quick_rst_n;
@@ -141,12 +147,12 @@ module tb_tiers #(
     logic        [NUM_CLASS-1:0] class_busy_q;
     logic                        ecc_corr_q;
     logic                        ecc_fatal_q;
-    logic        [    CNT_W-1:0] count_q;
+    logic        [RESET_CNT_W-1:0] count_q;
 
     /* verilator lint_off PINCONNECTEMPTY */
     agt_tiers #(
         .FLOWS(RESET_FLOWS),
-        .TIERS(TIERS)
+        .TIERS(RESET_TIERS)
     ) u_quick (
         .i_clk         (clk),
         .i_rst_n       (quick_rst_n),
@@ -177,7 +183,7 @@ module tb_tiers #(
     );
 
     agt_pifo #(
-        .ENTRIES(LISTS)
+        .ENTRIES(RESET_LISTS)
     ) u_quick_pifo (
         .i_clk            (clk),
         .i_rst_n          (quick_rst_n),
