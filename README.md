@@ -75,13 +75,15 @@ tools and calls it.
 | `make gate UNIT=NAME` | the unit's netlist in Icarus from X through reset, every control output checked, outside CI |
 | `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its netlist, outside CI |
 
-A whole `.ci/run` on a clean clone of f0ac138, with an empty HOME, passed
-with status 0 in 29 minutes on the 8-core, 24 GiB build machine, beside the
-full-size synthesis, two netlist runs and the first stages of two layouts.
-After f0ac138 only documents, the reasons in `dv/tb/known_fail.list` and
-one task each of the agt_admit and agt_egress unit testbenches changed, after
-which `make unit-admit` and `make unit-egress` passed on every seed. Every figure of this README
-that names no other commit comes from that run.
+A whole `.ci/run` on a clean clone of 1476e32, with an empty HOME, passed
+with status 0 in 34 minutes on the 8-core, 24 GiB build machine, with two
+netlist runs beside it for its first 15 minutes. Its longest run was the
+32-tier agt_tiers testbench, which clocked four one-cycle reset units of 256
+lists. After 1476e32 those units were kept at four tiers per class, and
+only documents changed besides. The Verification and Release sign-off
+figures come from that run, and the Measured results from the run on
+f0ac138, whose RTL differs from the final RTL only in comments and one
+assertion.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
@@ -152,7 +154,8 @@ that reach each cover point.
 ## Measured results
 
 The figures below were measured in the `.ci/run` on f0ac138 by the make
-target named in each row, at the default size. The targets are the
+target named in each row, at the default size, and the row of one flow in
+that on 1476e32. The targets are the
 requirements' figures.
 
 | Figure | Target | Measured | Met | Make target (test) |
@@ -605,13 +608,13 @@ testbench of that commit, so their counts differ from the older rows.
 
 ## Verification
 
-The checks below were run in the whole `.ci/run` on f0ac138.
+The checks below were run in the whole `.ci/run` on 1476e32.
 
 | Check | Make target | Result |
 |---|---|---|
 | Lint and elaboration | `make lint`, `make elab` | pass |
 | Unit testbenches (ten units, agt_tiers also at 256 lists, the cell audit, the RAM macro tilings and the scheduling models) | `make unit` | 49 of 49 runs pass (15 testbenches) |
-| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 212 of 222 runs pass, and the other 10 are the known failures of `dv/tb/known_fail.list` (bursty fairness) |
+| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 218 of 232 runs pass, and the other 14 are the known failures of `dv/tb/known_fail.list` (10 bursty fairness, 4 back-to-back on one flow), each failing only on its listed check |
 | Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 97.9% of branches (agt_admit), and 99.9%, 99.9% and 99.5% overall |
 | agt_pifo at 8 entries in 13 induction tasks, bmc to depth 8 and 12 covers, and its order under class table changes (`class_change`, bmc to depth 10). The free list at 16 and at 8 cells by induction, bmc to depth 22 and 6 covers. The same properties as SVA in Verilator | `make formal` | 22 of 22 jobs pass |
 | 32 deliberate one-line RTL faults (`dv/mutants/table.tsv`), 30 drawn by the runner and 2 chosen by hand | `make mutants` | of the drawn rows 27 killed by their unit tests and 3 proved equivalent by eqy, both chosen rows killed, none waived |
@@ -825,13 +828,13 @@ measured on.
 
 | Check | Make target | Result | Met | Commit |
 |---|---|---|---|---|
-| lint | `make lint` | pass | yes | f0ac138 |
-| elab | `make elab` | pass | yes | f0ac138 |
-| test | `make test` | unit 49 of 49 runs, top 212 of 222 runs; the other 10 are the bursty fairness tests, which miss the fairness target (Known issues) | no | f0ac138 |
-| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | f0ac138 |
-| formal | `make formal` | 22 of 22 jobs | yes | f0ac138 |
-| mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | f0ac138 |
-| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 29 minutes | yes | f0ac138 |
+| lint | `make lint` | pass | yes | 1476e32 |
+| elab | `make elab` | pass | yes | 1476e32 |
+| test | `make test` | unit 49 of 49 runs, top 218 of 232 runs; the other 14 are the bursty fairness tests, which miss the fairness target, and the back-to-back tests on one flow (Known issues) | no | 1476e32 |
+| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | 1476e32 |
+| formal | `make formal` | 22 of 22 jobs | yes | 1476e32 |
+| mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | 1476e32 |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 34 minutes, over the 30-minute aim | no | 1476e32 |
 | full-size synthesis and timing | `make synth` | 1,016,478 cells and 1,442 macros, +304.7 ps as mapped and buffered, no failing endpoint, paths between units +542.0 ps | yes | 75d3605 |
 | agt_egress layout | `make pnr-agt_egress` | pass on the final RTL | yes | 75d3605 |
 | agt_admit layout | `make pnr-agt_admit` | pass on the final RTL | yes | 75d3605 |
