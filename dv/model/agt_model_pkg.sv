@@ -616,12 +616,15 @@ package agt_model_pkg;
 
     // XON once the pair holds no headroom and the class's shared cells are
     // zero or, with the offset added, at most its threshold
+    function bit xon_due(int s, int c);
+      return hdrm_src[s][c] == 0 &&
+             (shared_occ[c] == 0 || shared_occ[c] + cfg.xon_offset[c] <= threshold(c));
+    endfunction
+
     function void update_xon();
       for (int c = 0; c < NUM_CLASS; c++)
         for (int s = 0; s < NUM_SRC; s++)
-          if (xoff[s][c] && hdrm_src[s][c] == 0 &&
-              (shared_occ[c] == 0 || shared_occ[c] + cfg.xon_offset[c] <= threshold(c)))
-            xoff[s][c] = 0;
+          if (xoff[s][c] && xon_due(s, c)) xoff[s][c] = 0;
     endfunction
   endclass
 

@@ -154,14 +154,6 @@ class agt_test_small_pools extends agt_test;
     return pool;
   endfunction
 
-  // XON for (s, class 2): no headroom charge of the pair, and the class's
-  // shared cells either zero or, with XON_OFFSET added, at most the threshold
-  function bit xon_due(int s);
-    int occupancy = pools.shared_occ[LOSSLESS];
-    if (pools.hdrm_src[s][LOSSLESS] != 0) return 0;
-    return occupancy == 0 || occupancy + env.cfg.xon_offset[LOSSLESS] <= pools.threshold(LOSSLESS);
-  endfunction
-
   // XON that only the zero term gives, or that the threshold gives with no
   // cell to spare
   function bit xon_by_zero();
@@ -183,7 +175,7 @@ class agt_test_small_pools extends agt_test;
   // A run ends only when the rule fails after the admissions of the cycle.
   function void note_xon(bit admissions_done);
     for (int s = 0; s < NUM_SRC; s++)
-      if (pools.xoff[s][LOSSLESS] && xon_due(s)) begin
+      if (pools.xoff[s][LOSSLESS] && pools.xon_due(s, LOSSLESS)) begin
         if (due_from[s] < 0) begin
           due_from[s] = env.sys.cycle;
           by_zero[s]  = xon_by_zero();
@@ -209,7 +201,7 @@ class agt_test_small_pools extends agt_test;
   task check_registers(string when);
     int unsigned base = CLASS_BASE + BLOCK_STRIDE * LOSSLESS;
     for (int s = 0; s < NUM_SRC; s++)
-      if (pools.xoff[s][LOSSLESS] && xon_due(s)) pools.xoff[s][LOSSLESS] = 0;
+      if (pools.xoff[s][LOSSLESS] && pools.xon_due(s, LOSSLESS)) pools.xoff[s][LOSSLESS] = 0;
     env.regs.check_reg(base + CLS_OCC_CELLS, 'h3FFF, pools.occ[LOSSLESS], {"class 2 OCC_CELLS ", when});
     env.regs.check_reg(base + CLS_HDRM_USED, 'h3FFF, pools.hdrm_used[LOSSLESS], {"class 2 HDRM_USED ", when});
     env.regs.check_reg(REG_SHARED_USED, 'h3FFF, pools.shared_used, {"SHARED_USED ", when});
