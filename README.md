@@ -75,9 +75,9 @@ tools and calls it.
 | `make gate UNIT=NAME` | the unit's netlist in Icarus from X through reset, every control output checked, outside CI |
 | `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its netlist, outside CI |
 
-A whole `.ci/run` on a clean clone of 3958482, with an empty HOME, passed
-with status 0 in 28 minutes on the 8-core, 24 GiB build machine, alone.
-After 3958482 only this README changed. The Verification and Release
+A whole `.ci/run` on a clean clone of 8b939e8, with an empty HOME, passed
+with status 0 in 26 minutes on the 8-core, 24 GiB build machine, alone.
+After 8b939e8 only this README changed. The Verification and Release
 sign-off figures come from that run, and the Measured results from the run
 on f0ac138, whose RTL differs from the final RTL only in comments and one
 assertion.
@@ -152,7 +152,7 @@ that reach each cover point.
 
 The figures below were measured in the `.ci/run` on f0ac138 by the make
 target named in each row, at the default size, and the row of one flow in
-that on 3958482. The targets are the
+that on 8b939e8. The targets are the
 requirements' figures.
 
 | Figure | Target | Measured | Met | Make target (test) |
@@ -605,7 +605,7 @@ testbench of that commit, so their counts differ from the older rows.
 
 ## Verification
 
-The checks below were run in the whole `.ci/run` on 3958482.
+The checks below were run in the whole `.ci/run` on 8b939e8.
 
 | Check | Make target | Result |
 |---|---|---|
@@ -825,13 +825,13 @@ measured on.
 
 | Check | Make target | Result | Met | Commit |
 |---|---|---|---|---|
-| lint | `make lint` | pass | yes | 3958482 |
-| elab | `make elab` | pass | yes | 3958482 |
-| test | `make test` | unit 49 of 49 runs, top 218 of 232 runs; the other 14 are the bursty fairness tests, which miss the fairness target, and the back-to-back tests on one flow (Known issues) | no | 3958482 |
-| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | 3958482 |
-| formal | `make formal` | 22 of 22 jobs | yes | 3958482 |
-| mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | 3958482 |
-| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 28 minutes | yes | 3958482 |
+| lint | `make lint` | pass | yes | 8b939e8 |
+| elab | `make elab` | pass | yes | 8b939e8 |
+| test | `make test` | unit 49 of 49 runs, top 218 of 232 runs; the other 14 are the bursty fairness tests, which miss the fairness target, and the back-to-back tests on one flow (Known issues) | no | 8b939e8 |
+| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | 8b939e8 |
+| formal | `make formal` | 22 of 22 jobs | yes | 8b939e8 |
+| mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | 8b939e8 |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 26 minutes | yes | 8b939e8 |
 | full-size synthesis and timing | `make synth` | 1,016,478 cells and 1,442 macros, +304.7 ps as mapped and buffered, no failing endpoint, paths between units +542.0 ps | yes | 75d3605 |
 | agt_egress layout | `make pnr-agt_egress` | pass on the final RTL | yes | 75d3605 |
 | agt_admit layout | `make pnr-agt_admit` | pass on the final RTL | yes | 75d3605 |
