@@ -38,7 +38,9 @@ SIM_RUN     := +verilator+rand+reset+2
 # testbenches are built at -O0, because their C++ is the largest and their
 # runs are short, so -O1 costs more compile time than it saves in the runs. ccache keeps every object, so a
 # mutant recompiles only the files its fault changes. HOME may be empty, so
-# the cache lives in the build folder.
+# the cache lives in the build folder. Objects, archives and precompiled
+# headers are deleted once the binary is linked, because they take most of the
+# disk of a build and ccache holds the objects.
 SIM_OPT       := -O1
 SIM_OPT_pifo  := -O0
 SIM_OPT_csr   := -O0
@@ -54,6 +56,7 @@ define sim_build
 	  || { tail -30 $(1)/verilate.log; exit 1; }
 	+@$(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(call SIM_CXX,$(or $(4),$(SIM_OPT))) > $(1)/compile.log 2>&1 \
 	  || { grep -m 30 -B2 -A8 'error' $(1)/compile.log || tail -30 $(1)/compile.log; exit 1; }
+	@rm -f $(1)/*.o $(1)/*.a $(1)/*.gch
 endef
 
 # Files a .f list names, the headers in its include folders, and the list

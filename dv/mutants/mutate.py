@@ -257,6 +257,11 @@ def one(args):
     os.makedirs(args.build, exist_ok=True)
     start = time.monotonic()
     outcome = run_one(row, args.build)
+    # The copy of a killed or proved row is deleted to bound the disk a whole
+    # run takes, and its log keeps the failing output. Every other copy is
+    # kept for its build, run and proof logs.
+    if outcome in ("killed", "proved"):
+        shutil.rmtree(os.path.join(args.build, row["id"]), ignore_errors=True)
     with open(os.path.join(args.build, row["id"] + ".outcome"), "w") as handle:
         handle.write(outcome + "\n")
     print(f"mutant {row['id']} {row['unit']} {outcome} after {time.monotonic() - start:.0f} s")
