@@ -4,6 +4,7 @@
 
 module tb_egress;
   import agt_pkg::*;
+  import agt_egress_pkg::REL_DEPTH;
 
   localparam int unsigned CELLS = 8192;
   localparam longint WATCHDOG = 400000;
@@ -297,6 +298,8 @@ module tb_egress;
   int                        stale_pct;
   bit                        mac_hold;
   int                        deq_delay;
+  int                        rel_low_max;
+  int                        rel_high_max;
 
   // ---------------------------------------------------------------------------
   // Model state
@@ -337,6 +340,12 @@ module tb_egress;
   int                        pops;
   int                        empty_pops;
 
+  // Release FIFO fill, from the last frees and the releases
+  int                        rel_held;
+  bit                        rel_fire_prev;
+  int                        rel_burst_left;
+  bit                        rel_burst_high;
+
   // MAC payload hold check
   bit                        mac_stall_prev;
   logic         [DATA_W-1:0] mac_data_prev;
@@ -351,6 +360,10 @@ module tb_egress;
   // Measurements
   longint                    mac_beats;
   longint                    mac_idle;
+  longint                    inner_idle;
+  int                        pkt_idle;
+  longint                    rel_full_cycles;
+  longint                    multi_waits;
   int                        pkts_sent;
   int                        frees_seen;
   int                        aborted_pkts;
@@ -393,6 +406,11 @@ module tb_egress;
     mac_beat        = 0;
     gap_count       = 0;
     mac_stall_prev  = 0;
+    pkt_idle        = 0;
+    rel_held        = 0;
+    rel_fire_prev   = 0;
+    rel_burst_left  = 0;
+    rel_burst_high  = 0;
     fatal_cycle     = -1;
     halted_expected = 0;
     egr_fired       = 0;
@@ -474,9 +492,18 @@ module tb_egress;
       link_res_uncorr = link_ret[0].uncorr;
       void'(link_ret.pop_front());
     end
-    // Sinks
+    // Sinks. With rel_low_max set, the release port alternates runs of up to
+    // rel_low_max cycles low and rel_high_max cycles high.
     mac_tready = !mac_hold && (urange(100) < mac_ready_pct);
     rel_ready  = urange(100) < rel_ready_pct;
+    if (rel_low_max != 0) begin
+      if (rel_burst_left == 0) begin
+        rel_burst_high = !rel_burst_high;
+        rel_burst_left = 1 + int'(urange(rel_burst_high ? rel_high_max : rel_low_max));
+      end
+      rel_burst_left--;
+      rel_ready = rel_burst_high;
+    end
 
     // Decision queue, at most one descriptor every desc_gap cycles
     if (egr_fired) egr_valid = 0;
@@ -603,6 +630,8 @@ module tb_egress;
              ));
       end
       if (cell_reads[cid] == 0) fail("cell freed before any read");
+      // The charge is pushed with the read of the packet's last beat
+      if (cell_idx == pkts[id].bad_cell || cell_idx == pkts[id].cells.size() - 1) rel_held++;
       cell_freed[cid] = 1;
       pkts[id].freed++;
       frees_seen++;
@@ -615,8 +644,13 @@ module tb_egress;
     if (pkt_start) pkt_starts++;
     start_expected = 0;
 
-    // MAC beats
+    // MAC beats. Between a packet's first and last beat the port is never
+    // idle, whatever the MAC and the release port do.
     mac_fire = mac_tvalid && mac_tready;
+    if (mac_beat != 0 && !mac_tvalid) begin
+      pkt_idle++;
+      inner_idle++;
+    end
     if (mac_stall_prev) begin
       if (!mac_tvalid || mac_tdata !== mac_data_prev || mac_tkeep !== mac_keep_prev
           || mac_tlast !== mac_last_prev || mac_tuser !== mac_user_prev) begin
@@ -662,6 +696,11 @@ module tb_egress;
       mac_beat++;
       mac_beats++;
       if (mac_tlast) begin
+        if (pkt_idle != 0) begin
+          fail($sformatf("%0d idle cycles inside packet %0d of %0d beats", pkt_idle, id,
+                         pkts[id].beats));
+        end
+        pkt_idle            = 0;
         pkts[id].done_mac   = 1;
         pkts[id].last_cycle = cycle;
         last_cycle_of[id]   = cycle;
@@ -673,8 +712,19 @@ module tb_egress;
       mac_idle++;
     end
 
-    // Releases, in decision order, after the packet's last free
+    // Releases, in decision order, from the cycle of the packet's last free
+    if (rel_fire_prev) rel_held--;
+    if (rel_valid !== (rel_held != 0) || rel_held > int'(REL_DEPTH)) begin
+      fail($sformatf("release valid %b with %0d charges held", rel_valid, rel_held));
+    end
+    if (rel_held == int'(REL_DEPTH)) begin
+      rel_full_cycles++;
+      if (!mac_tvalid && mac_q.size() != 0 && mac_beat == 0 && pkts[mac_q[0]].beats > 1) begin
+        multi_waits++;
+      end
+    end
     rel_fire = rel_valid && rel_ready;
+    rel_fire_prev = rel_fire;
     if (rel_fire) begin
       int id;
       int expect_freed;
@@ -840,6 +890,8 @@ module tb_egress;
     stale_pct = 0;
     mac_hold = 0;
     deq_delay = DEQ_DELAY;
+    rel_low_max = 0;
+    rel_high_max = 0;
   endtask
 
   // Every cycle from the first beat of the third packet from first_id to the
@@ -890,6 +942,63 @@ module tb_egress;
     check_back_to_back(first_id, len, count, "lead sweep");
   endtask
 
+  // A run of count packets, of one beat or of two beats and more
+  task automatic make_run(input int count, input bit multi);
+    for (int idx = 0; idx < count; idx++) begin
+      if (!multi) make_pkt(1 + int'(urange(BEAT_BYTES)), -1);
+      else if (urange(8) == 0) make_pkt(BEAT_BYTES + 1 + int'(urange(1518)), -1);
+      else make_pkt(BEAT_BYTES + 1 + int'(urange(5 * BEAT_BYTES)), -1);
+    end
+  endtask
+
+  // With the release port held low the release FIFO takes exactly its depth
+  // of packets, and the next one, of several beats, must not start. Bursts
+  // of the release port then keep the FIFO full at many packet boundaries.
+  task automatic release_holds();
+    int     sent_before;
+    longint full_before;
+    longint full_held;
+    longint waits_before;
+    longint idle_before;
+    longint beats_before;
+    string  line;
+    knobs_default();
+    sent_before   = pkts_sent;
+    full_before   = rel_full_cycles;
+    waits_before  = multi_waits;
+    idle_before   = mac_idle;
+    beats_before  = mac_beats;
+    rel_ready_pct = 0;
+    make_run(6, 0);
+    make_run(6, 1);
+    make_run(4, 0);
+    cycles(400);
+    if (pkts_sent - sent_before != int'(REL_DEPTH) || mac_beat != 0 || mac_tvalid) begin
+      fail($sformatf("release port held: %0d packets sent, beat %0d of the next on the MAC",
+                     pkts_sent - sent_before, mac_beat));
+    end
+    if (rel_full_cycles - full_before < 300) fail("release FIFO not held full");
+
+    full_held    = rel_full_cycles;
+    rel_low_max  = 24;
+    rel_high_max = 4;
+    for (int run = 0; run < 60; run++) make_run(1 + int'(urange(10)), run % 2 == 1);
+    wait_idle();
+    line = $sformatf("tb_egress: release holds, %0d packets, %0d beats, ",
+                     pkts_sent - sent_before, mac_beats - beats_before);
+    line = {line, $sformatf("%0d cycles with the release FIFO full, ",
+                            rel_full_cycles - full_before)};
+    line = {line, $sformatf("%0d of them before a packet of several beats, ",
+                            multi_waits - waits_before)};
+    line = {line, $sformatf("%0d idle cycles with packets handed over, %0d inside packets",
+                            mac_idle - idle_before, inner_idle)};
+    $display("%s", line);
+    if (rel_full_cycles - full_held < 500 || multi_waits - waits_before < 100) begin
+      fail("release FIFO seldom full in the bursts");
+    end
+    knobs_default();
+  endtask
+
   task automatic do_reset();
     @(negedge clk);
     rst_n = 0;
@@ -912,6 +1021,9 @@ module tb_egress;
     pkt_next = 0;
     mac_beats = 0;
     mac_idle = 0;
+    inner_idle = 0;
+    rel_full_cycles = 0;
+    multi_waits = 0;
     pkts_sent = 0;
     frees_seen = 0;
     aborted_pkts = 0;
@@ -940,6 +1052,10 @@ module tb_egress;
     // Decisions from the budget flags over the full decision path
     lengths = '{129, 257, 512, 1024, 1518, 9216};
     foreach (lengths[idx]) lead_sweep(lengths[idx], (lengths[idx] > 2000) ? 12 : 60);
+
+    // Release port held low, then in bursts, under runs of one-beat and
+    // multi-beat packets with the MAC always ready
+    release_holds();
 
     // Random lengths with MAC and release backpressure
     knobs_default();
