@@ -278,6 +278,8 @@ module agt_egress
     o_rel_valid && !i_rel_ready |=> o_rel_valid && $stable(
       o_rel
   ));
+  ap_mac_in_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_packet_r |-> o_mac_tvalid);
   ap_halt_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     halted && !o_mac_tvalid && !meta_valid |-> !o_rd_valid || !o_mac_tvalid);

@@ -48,6 +48,7 @@ module agt_egress_fetch
 
   // Packet being fetched
   logic                          active_r;
+  logic                          first_r;
   logic        [     FLOW_W-1:0] flow_r;
   logic        [      LEN_W-1:0] len_r;
   logic                          ce_r;
@@ -105,7 +106,11 @@ module agt_egress_fetch
 
   // Every read in flight must find a free entry when its data arrives.
   assign room        = (32'(i_out_count) + 32'(inflight)) < OUT_DEPTH;
-  assign issue       = active_r && room && (!pkt_last || i_rel_room) && (!next_cell || link_ok);
+
+  // A packet's first beat waits for release FIFO room. No other charge is
+  // pushed before this packet's own, so the room is still there at its last
+  // beat, which never waits and leaves no gap inside the packet on the MAC.
+  assign issue       = active_r && room && (!first_r || i_rel_room) && (!next_cell || link_ok);
 
   // A packet that aborts ends the fetch; otherwise a fatal error lets the
   // current packet finish and starts no other.
@@ -123,6 +128,7 @@ module agt_egress_fetch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r    <= 1'b0;
+      first_r     <= 1'b0;
       link_have_r <= 1'b0;
       halted_r    <= 1'b0;
     end else begin
@@ -137,6 +143,11 @@ module agt_egress_fetch
         link_have_r <= 1'b0;
       end else if (i_link_rd_valid) begin
         link_have_r <= 1'b1;
+      end
+      if (load) begin
+        first_r <= 1'b1;
+      end else if (issue) begin
+        first_r <= 1'b0;
       end
     end
   end
@@ -219,6 +230,8 @@ module agt_egress_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r |-> !load);
   ap_left_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> left_r != '0);
+  ap_rel_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r && !first_r |-> i_rel_room);
 `endif
 
 endmodule
