@@ -356,6 +356,8 @@ module tb_egress;
   // Fatal handling
   longint                    fatal_cycle;
   bit                        halted_expected;
+  bit                        fatal_rel_full;
+  bit                        fatal_late_start;
 
   // Measurements
   longint                    mac_beats;
@@ -397,24 +399,26 @@ module tb_egress;
     refund_plan.delete();
     pend_q.delete();
     deq_q.delete();
-    pop_wait        = 0;
-    unsent_model    = 0;
-    credit_prev     = 0;
-    sched_allow     = 0;
-    sched_phase     = 0;
+    pop_wait         = 0;
+    unsent_model     = 0;
+    credit_prev      = 0;
+    sched_allow      = 0;
+    sched_phase      = 0;
     pop_due.delete();
-    mac_beat        = 0;
-    gap_count       = 0;
-    mac_stall_prev  = 0;
-    pkt_idle        = 0;
-    rel_held        = 0;
-    rel_fire_prev   = 0;
-    rel_burst_left  = 0;
-    rel_burst_high  = 0;
-    fatal_cycle     = -1;
-    halted_expected = 0;
-    egr_fired       = 0;
-    start_expected  = 0;
+    mac_beat         = 0;
+    gap_count        = 0;
+    mac_stall_prev   = 0;
+    pkt_idle         = 0;
+    rel_held         = 0;
+    rel_fire_prev    = 0;
+    rel_burst_left   = 0;
+    rel_burst_high   = 0;
+    fatal_cycle      = -1;
+    halted_expected  = 0;
+    fatal_rel_full   = 0;
+    fatal_late_start = 0;
+    egr_fired        = 0;
+    start_expected   = 0;
   endtask
 
   // Build a packet in free cells and queue its descriptor
@@ -587,9 +591,12 @@ module tb_egress;
       cid = int'(rd.cell_id);
       id  = cell_pkt[cid];
       if (id < 0 || cell_freed[cid]) fail($sformatf("read of cell %0d outside a packet", cid));
+      // Only the packet loaded before the fatal state can start later, after
+      // waiting for release room
       if (halted_expected && cell_reads[cid] == 0 && pkts[id].cells[0] == cid && int'(rd.beat) == 0
           && cycle > fatal_cycle + 1) begin
-        fail("packet started after the fatal state");
+        if (!fatal_rel_full || fatal_late_start) fail("packet started after the fatal state");
+        fatal_late_start = 1;
       end
       if (int'(rd.beat) != cell_reads[cid]) fail("beats of a cell read out of order");
       cell_reads[cid]++;
@@ -719,6 +726,7 @@ module tb_egress;
     end
     if (rel_held == int'(REL_DEPTH)) begin
       rel_full_cycles++;
+      if (halted_expected) fatal_rel_full = 1;
       if (!mac_tvalid && mac_q.size() != 0 && mac_beat == 0 && pkts[mac_q[0]].beats > 1) begin
         multi_waits++;
       end
@@ -1013,6 +1021,7 @@ module tb_egress;
   initial begin : test_seq
     int seed;
     int lengths[6];
+    int sent_before;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 64'hD1B5_4A32_D192_ED03 ^ longint'(seed);
@@ -1122,6 +1131,28 @@ module tb_egress;
     if (mac_tvalid) fail("MAC still busy after the fatal state");
     if (mac_q.size() == 0 || mac_beat != 0) fail("fatal state cut a packet or sent everything");
     $display("tb_egress: fatal state done, %0d packets left unsent", mac_q.size());
+    do_reset();
+    wait_idle();
+
+    // Fatal state while the loaded packet waits for release room: it starts
+    // once the release port takes a charge, leaves whole, and is the last
+    knobs_default();
+    rel_ready_pct = 0;
+    sent_before   = pkts_sent;
+    make_run(REL_DEPTH + 4, 1);
+    cycles(300);
+    @(negedge clk);
+    fatal = 1;
+    fatal_cycle = cycle;
+    halted_expected = 1;
+    cycles(100);
+    rel_ready_pct = 100;
+    cycles(400);
+    if (pkts_sent - sent_before != int'(REL_DEPTH) + 1 || !fatal_late_start || mac_tvalid
+        || mac_beat != 0) begin
+      fail($sformatf("fatal state with the release FIFO full: %0d packets sent",
+                     pkts_sent - sent_before));
+    end
     do_reset();
     wait_idle();
 
