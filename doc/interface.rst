@@ -124,13 +124,14 @@ beats, and ``o_mac_tuser[4]`` (abort) can be set on the last beat only.
 Payload signals are stable while ``o_mac_tvalid`` is high and
 ``i_mac_tready`` is low.
 
-``o_mac_tvalid`` stays high from a packet's first beat to its last, except
-that the cell fetch waits before a packet's last beat while the egress queue
-of admission charges to release (8 entries) is full. The release port takes
-one charge per cycle, shared in turn with flush discards and with packets
-dropped after admission (errors 7 to 9), so the queue can fill only while
-those releases meet a run of short packets on the MAC port.
-``o_mac_tvalid`` can then be low between two beats of one packet.
+``o_mac_tvalid`` stays high from a packet's first beat to its last. A packet
+is started only while the egress queue of admission charges to release
+(8 entries) has room for its charge, so a full queue delays the next packet
+and never cuts one that has started. The release port takes one charge per
+cycle, shared in turn with flush discards and with packets dropped after
+admission (errors 7 to 9), so the queue can fill only while those releases
+meet a run of short packets on the MAC port. ``o_mac_tvalid`` can then be
+low between two packets.
 
 If ``o_mac_tuser[4]`` (abort) is set on the last beat, the packet's data is
 incomplete and the MAC must spoil the frame. This happens only on an
@@ -336,7 +337,7 @@ Output
 A packet is sent on the MAC port with its data, length and class as received,
 and with the CE mark decided at admission. Back-to-back packets leave with no
 idle cycle between them while the MAC is ready and work is queued, apart from
-the waits before a last beat of Section 4.
+the waits for the release queue at packet starts of Section 4.
 
 Scheduling
 ==========

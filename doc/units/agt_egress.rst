@@ -11,6 +11,7 @@ Design
 the MAC at one beat per cycle. A packet's first beat is read in the cycle
 after the previous packet's last beat, so back-to-back packets of any length
 leave with no idle cycle while the MAC is ready and descriptors are queued.
+Once a packet has started, ``o_mac_tvalid`` stays high until its last beat.
 The unit also keeps the beat budget that bounds decided but unsent work to
 the lead that the MAC port needs.
 
@@ -49,12 +50,20 @@ below hold.
 
 * The output FIFO has room for this beat and for every read in flight
   (``count + in flight < 6``, with up to three reads in flight).
-* For a packet's last beat, the release FIFO has room.
+* For a packet's first beat, the release FIFO has room.
 * When moving to the next cell, its link is known.
 
 The next descriptor is loaded from the decision queue in the cycle the
-current packet's last beat is issued, so its first beat is issued in the
-following cycle.
+current packet's last beat is issued. Its first beat is issued in the
+following cycle, or, if the release FIFO is full then, in the cycle after
+the release port takes a charge.
+
+Only the first beat waits for the release FIFO (Frees and releases). The
+link of the next cell always arrives in time (Links). The output FIFO check
+holds a read only while six beats are stored or in flight, which is more
+than the MAC can take in the four cycles from an issue to the MAC port. A
+packet that has started therefore leaves at the MAC's pace with no idle cycle
+inside it.
 
 Links
 -----
@@ -71,8 +80,14 @@ Frees and releases
 A cell is freed on ``o_free_valid`` in the same cycle as the read of its last
 beat (``o_rd_valid``). When the packet's last beat is issued its charge is
 pushed into the release FIFO, so ``o_rel_valid`` rises in the cycle of the
-last free. The release FIFO holds eight charges, which keeps the fetch from
-waiting on the release port in normal operation.
+last free. The release FIFO holds eight charges.
+
+The fetch holds one packet, so no other charge is pushed between a packet's
+first beat and its last. The room that the first beat waits for is therefore
+still there when the last beat pushes the charge. A full release FIFO delays
+the next packet's start and never a beat inside a packet. It fills only while
+the release port takes charges more slowly than packets end, and the wait
+adds no cycle while it has room.
 
 Timing
 ------
@@ -213,9 +228,14 @@ starts no other packet until reset.
 When ``i_fatal`` rises, the packet being fetched is completed normally,
 because its data can still be read, and no further packet is started. A
 descriptor loaded in the cycle before ``i_fatal`` rose has its first read
-presented at most one cycle after it. Packets already in the output FIFO are
-sent. Descriptors are still taken into the decision queue until it is full,
-and they are never sent.
+presented at most one cycle after it, or after the release FIFO wait of Beat
+reads. Packets already in the output FIFO are sent. Descriptors are still
+taken into the decision queue until it is full, and they are never sent.
+
+Neither the fatal state nor an abort cuts a packet on the MAC port. An
+aborted packet ends with TLAST on its abort beat, and in the fatal state the
+packet in the fetch is completed. Only a reset ends a packet before its last
+beat.
 
 Requests that meet
 ==================
@@ -226,7 +246,7 @@ Where two requests meet on one resource, the outcome is the one given below.
 Case                                           Outcome
 ============================================== ================================
 pop event, refund and beat sent in one cycle   all three applied together
-release FIFO full at a packet's last beat      the fetch waits; nothing is lost
+release FIFO full at a packet's first beat     the first beat waits for room
 output FIFO without room                       no read is issued
 link result and its use in one cycle           the result is used directly
 ============================================== ================================
@@ -245,7 +265,9 @@ input to reach its output, so it misses no pair, and the two searches give the
 same pairs. No search was repeated on 75d3605. For this unit its RTL differs
 only in the egress lead (``BUDGET_LEAD``), 20 beats in place of 16, which is
 the constant that the budget flags compare the unsent count with. The count
-is formed from the same inputs, so the pairs are the same.
+is formed from the same inputs, so the pairs are the same. The release FIFO
+room term of the fetch, which 75d3605 does not have, is formed from registers
+and feeds only registers, so it adds no pair.
 
 The worst setup slack at the slow corner of the paths through each pair is
 listed below, from the full-size ``make synth`` of ``agt_top``
@@ -282,12 +304,17 @@ differs from the packet length. The checks are listed below.
 
 * Every MAC beat has the expected data, TKEEP, TLAST and TUSER, and the
   payload holds while the MAC stalls.
+* ``o_mac_tvalid`` is high in every cycle from a packet's first beat to its
+  last.
 * Beats of a cell are read in order, and only cells of packets in flight are
   read.
 * Each cell is freed once, in the cycle of or after the read of its last
   beat, and never read after its free.
 * Releases come in decision order with the stored charge, after the packet's
   last free.
+* ``o_rel_valid`` is high exactly while the release FIFO holds a charge, as
+  counted from the last frees and the releases, and that count never passes
+  eight.
 * ``o_stat`` comes one cycle after each last beat with its fields.
 * ``o_pkt_start`` is high exactly in the cycle after each first beat,
   including the first beats of the aborted packets.
@@ -304,11 +331,19 @@ carry a beat; 65-byte packets at one decision every two cycles, which must
 also leave no idle cycle; packets of one length from 129 to 9,216 bytes
 decided from the flags at the PIFO's slot timing, with each descriptor on
 the decision port seven cycles after its decision as ``agt_flowq`` gives it,
-which must leave no idle cycle from the third packet on; 300 packets of random length under random MAC and
+which must leave no idle cycle from the third packet on; the release port
+held low under runs of one-beat and multi-beat packets with the MAC always
+ready, where exactly eight packets must leave and the ninth, of several
+beats, must not start, followed by about 330 such packets with the release
+port low for 1 to 24 cycles and high for 1 to 4 in turn, where the release
+FIFO must be full in at least 500 cycles and in at least 100 of them before
+a packet of several beats; 300 packets of random length under random MAC and
 release backpressure; a held release port that fills the release FIFO; 400
 packets of up to 3,000 bytes with the budget held near the lead, with the
 scheduler deciding at the PIFO's slot timing, so that the near hold acts;
-reset with packets in flight; the fatal state during jumbo packets; and
+reset with packets in flight; the fatal state during jumbo packets; the
+fatal state while a loaded packet waits for release room, which must then
+leave whole as the last packet; and
 uncorrectable links in the head cell and in later cells, with and without MAC
 backpressure, where the scheduler model ignores the budget so that the
 packets behind the bad one are handed over. All measured sweeps run at one
@@ -316,3 +351,48 @@ beat per cycle.
 
 The result of ``make unit-egress`` on the four seeds in
 ``dv/unit/egress/seeds`` is four passes, under one second each.
+
+The unit carries the concurrent assertions below, all disabled during reset.
+
+====================== ===================== ==================================
+Assertion              Module                Property
+====================== ===================== ==================================
+``ap_egr_stable``      ``agt_egress``        a descriptor not taken stays valid
+                                             and unchanged
+``ap_read_aligned``    ``agt_egress``        read data arrives exactly with its
+                                             control
+``ap_out_room``        ``agt_egress``        every returning beat finds output
+                                             FIFO room
+``ap_rel_room``        ``agt_egress``        every charge push finds release
+                                             FIFO room
+``ap_mac_stable``      ``agt_egress``        MAC valid and payload hold while
+                                             TREADY is low
+``ap_rel_stable``      ``agt_egress``        release valid and charge hold
+                                             while not ready
+``ap_mac_in_packet``   ``agt_egress``        ``o_mac_tvalid`` is high from the
+                                             cycle after a packet's first beat
+                                             leaves up to its last beat
+``ap_halt_quiet``      ``agt_egress``        always holds, because its
+                                             condition already has
+                                             ``o_mac_tvalid`` low
+``ap_desc_count``      ``agt_egress``        decision queue count within its
+                                             depth
+``ap_rel_count``       ``agt_egress``        release FIFO count within its
+                                             depth
+``ap_link_expected``   ``agt_egress_fetch``  a link result comes only for the
+                                             current cell, after its beat 0
+``ap_link_in_time``    ``agt_egress_fetch``  the link is known when the fetch
+                                             can move to the next cell
+``ap_len_nonzero``     ``agt_egress_fetch``  no descriptor of length 0 is
+                                             loaded
+``ap_no_start_halted`` ``agt_egress_fetch``  no descriptor is loaded after a
+                                             halt
+``ap_left_nonzero``    ``agt_egress_fetch``  a packet being fetched has beats
+                                             left
+``ap_rel_kept``        ``agt_egress_fetch``  the release FIFO has room from a
+                                             packet's first beat to its last
+``ap_unsent_range``    ``agt_egress_budget`` unsent count from zero to below
+                                             ``BUDGET_LEAD - 1`` plus two of
+                                             the largest charges
+``ap_no_wrap``         ``agt_egress_budget`` the unsent count never wraps
+====================== ===================== ==================================
