@@ -372,13 +372,12 @@ Assertion              Module                Property
 ``ap_mac_in_packet``   ``agt_egress``        ``o_mac_tvalid`` is high from the
                                              cycle after a packet's first beat
                                              leaves up to its last beat
-``ap_halt_quiet``      ``agt_egress``        always holds, because its
-                                             condition already has
-                                             ``o_mac_tvalid`` low
 ``ap_desc_count``      ``agt_egress``        decision queue count within its
                                              depth
 ``ap_rel_count``       ``agt_egress``        release FIFO count within its
                                              depth
+``ap_halt_quiet``      ``agt_egress_fetch``  a halted fetch with no packet
+                                             loads none and issues no read
 ``ap_link_expected``   ``agt_egress_fetch``  a link result comes only for the
                                              current cell, after its beat 0
 ``ap_link_in_time``    ``agt_egress_fetch``  the link is known when the fetch

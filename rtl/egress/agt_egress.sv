@@ -79,7 +79,6 @@ module agt_egress
   adm_charge_t                  rel_in;
   logic                         rel_room;
   logic        [ REL_CNT_W-1:0] rel_count;
-  logic                         halted;
   logic                         rel_valid;
 
   logic                         in_packet_r;
@@ -134,8 +133,7 @@ module agt_egress
       .o_free_cell     (o_free_cell),
       .o_rel_push      (rel_push),
       .o_rel           (rel_in),
-      .i_rel_room      (rel_room),
-      .o_halted        (halted)
+      .i_rel_room      (rel_room)
   );
 
   // ---------------------------------------------------------------------------
@@ -280,9 +278,6 @@ module agt_egress
   ));
   ap_mac_in_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_packet_r |-> o_mac_tvalid);
-  ap_halt_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    halted && !o_mac_tvalid && !meta_valid |-> !o_rd_valid || !o_mac_tvalid);
   ap_desc_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(desc_count) <= DESC_DEPTH);
   ap_rel_count :

@@ -39,9 +39,7 @@ module agt_egress_fetch
     output logic        [CELL_W-1:0] o_free_cell,
     output logic                     o_rel_push,
     output adm_charge_t              o_rel,
-    input  logic                     i_rel_room,
-
-    output logic o_halted
+    input  logic                     i_rel_room
 );
 
   localparam int unsigned INFLIGHT_W = $clog2(RD_STAGES + 1);
@@ -120,7 +118,6 @@ module agt_egress_fetch
 
   assign o_rel_push  = issue && pkt_last;
   assign o_rel       = charge_r;
-  assign o_halted    = halted_r;
 
   // ---------------------------------------------------------------------------
   // Packet state
@@ -228,6 +225,9 @@ module agt_egress_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> i_desc.info.len != '0);
   ap_no_start_halted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r |-> !load);
+  ap_halt_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    halted_r && !active_r |=> !active_r && !rd_valid_r && !link_rd_valid_r);
   ap_left_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> left_r != '0);
   ap_rel_kept :
