@@ -266,6 +266,17 @@ o_flush_done, from the start of the completing spare slot     6
 o_init_done, from the release of reset                        FLOWS
 ============================================================= ======
 
+The sweep takes FLOWS cycles, an even number, so the slot starts in the PIFO's
+phase A. A dequeue request that ``agt_tiers`` offers two cycles after a PIFO
+decision in cycle ``d`` is therefore taken in ``d+3``, and its
+``FEV_CONTINUE`` is valid in ``d+10``. For a flow alone in its tier list these
+eight cycles are the largest part of the 24 cycles from one decision of the
+flow to the next, measured by ``make top-back_to_back_one_flow_65-seed1``.
+They are the wait for the slot, the cycle that places the dequeue behind the
+enqueue of its slot, the flow record read of two cycles, the link read and the
+packet info read that give the new head, and the event register and FIFO. The
+Interface Specification requires none of them.
+
 Errors
 ======
 

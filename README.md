@@ -646,9 +646,18 @@ for good.
   Verification gives every figure.
 - A single backlogged flow is sent one packet every 24 cycles, so packets
   shorter than 24 beats queued on one flow do not leave back to back
-  (Interface Specification, Section 5.4). A flow sits in one place at a time
-  (Section 6.1), so its next packet can be chosen only after the dequeue of
-  the last one has come back through ranking to its list. With up to 2,000
+  (Interface Specification, Section 5.4). A flow alone in its list leaves the
+  list at its decision (Section 6.1) and comes back only as the continuation
+  that its dequeue sends through agt_pace and agt_rank, after which the list
+  enters the PIFO again as a list that became non-empty (Section 6.3). That
+  loop takes 24 cycles from one decision of the flow to the next: 2 from the
+  decision to the dequeue request, 8 in agt_flowq (one of them waiting for
+  its slot), 6 in agt_pace, 3 in agt_rank and 5 from the append to the
+  decision. The specification sets 7 of them (Sections 6.2 and 6.3), from the
+  ranking of the flow to its append and from the append to the decision, and
+  the other 17 come from the pipelines of the units. Because the continuation
+  is ranked only after its dequeue, a pipeline without those stages would
+  still choose such a flow at most once in four slots. With up to 2,000
   packets queued and the MAC ready in every cycle, 65-byte packets take
   47,978 cycles for 4,000 beats, and 1,024-byte packets 23,992 cycles for
   16,000 beats (`make top-back_to_back_one_flow_65-seed1` and
