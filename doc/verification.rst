@@ -323,6 +323,8 @@ Assertion           Property
 a_reset_outputs     from the second cycle of a reset, source TREADY, MAC TVALID,
                     PREADY and ``o_irq`` are low
 a_mac_hold          MAC TVALID and payload are held while TREADY is low
+a_mac_in_packet     MAC TVALID is high in the cycle after a beat that is not a
+                    packet's last is taken
 a_mac_known         MAC TVALID is never unknown out of reset
 a_src_ready_known   source TREADY is never unknown out of reset
 a_apb_known         PREADY is never unknown during a transfer

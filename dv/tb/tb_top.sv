@@ -147,6 +147,10 @@ module tb_top #(
                                $stable(mac.tkeep) && $stable(mac.tlast) && $stable(mac.tuser))
     else $error("MAC payload not held under backpressure");
 
+  a_mac_in_packet: assert property (@(posedge clk) disable iff (!sys.rst_n)
+                                    mac.tvalid && mac.tready && !mac.tlast |=> mac.tvalid)
+    else $error("MAC TVALID low inside a packet");
+
   a_mac_known: assert property (@(posedge clk) disable iff (!sys.rst_n) !$isunknown(mac.tvalid))
     else $error("MAC TVALID unknown");
 

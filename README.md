@@ -785,10 +785,6 @@ for good.
   class for a cycle. While other classes charge the shared pool in every
   cycle, a lossless class with shared cells in use keeps its XOFF until its
   shared occupancy falls to zero. No test drives such a load.
-- `o_mac_tvalid` can be low between two beats of one packet while the egress
-  queue of admission charges to release is full (Interface Specification,
-  Section 4). This was found by reading the RTL, no test fills that queue,
-  and a MAC that cannot take a gap inside a frame would underrun.
 - The refusal of CONST_VALUE at 2^31 or more keeps CONSTANT values
   comparable. FINISH_TAG values of one class stay within 2^31 of each other
   only by the limits of the length and INV_WEIGHT fields (about 2^31 less
