@@ -639,16 +639,18 @@ sched3_prog_race       reduced  a write of START_TAG to the idle ARRIVAL class i
                                 outcomes and an acceptance during P's arrival are reached, the
                                 class goes back to ARRIVAL while idle, the tier rules hold, no loss
 const_share_*          default  class 0 on START_TAG at PRIO 0 and CONSTANT classes at PRIO 2 with
-                                CONST_VALUE 0, 0x60000000 and 0xC0000000 (``const_share_3``), 0
-                                and 0x80000000 (``const_share_2``) or 0 and 0x7FFFFFFF
+                                CONST_VALUE 0, 0x60000000 and 0xC0000000 (``const_share_3``), 0 and
+                                0x80000000 (``const_share_2``) or 0 and 0x7FFFFFFF
                                 (``const_share_max``). The writes with bit 31 set end in PSLVERR
-                                and read back unchanged. Random traffic on eight flows a class for
-                                15,000 cycles with random pauses, each class within its reserve.
-                                Then every class paused and given one more packet on each flow,
-                                each class with a backlog, every class released with the MAC ready
-                                in every cycle, and every queued packet sent within 48 cycles plus
-                                its beats and two cycles per packet. Tier rules of the scheduling
-                                model, no loss, in order
+                                and read back unchanged, once over the 0 of reset and once over a
+                                value with bits 30:0 inverted, after which the class is set to 0
+                                again. Random traffic on eight flows a class for 15,000 cycles with
+                                random pauses, each class within its reserve. Then every class
+                                paused and given one more packet on each flow, each class with a
+                                backlog, every class released with the MAC ready in every cycle,
+                                and every queued packet sent within 48 cycles plus its beats and
+                                two cycles per packet. Tier rules of the scheduling model, no loss,
+                                in order
 back_to_back_<length>  default  one class with 32 flows on two lists, up to 2,000 packets of 65,
                                 257, 512, 1,024, 1,518 or 9,216 bytes (at most 4,000 cells)
                                 queued behind a pause, released with ``i_mac_tready`` high in every

@@ -55,6 +55,19 @@ class agt_test_const_share extends agt_test_sched2;
     return mask;
   endfunction
 
+  // The refused value is written again over one with bits 30:0 inverted,
+  // because the 0 held from reset would not show a write of 0x80000000 that
+  // kept bits 30:0. The class then goes back to 0.
+  task check_refusal(int c, int unsigned value);
+    int unsigned held = ~value & 32'h7FFF_FFFF;
+    env.regs.const_value_write(c, held);
+    env.regs.const_value_write(c, value);
+    env.regs.check_reg(CLASS_BASE + BLOCK_STRIDE * c + CLS_CONST_VALUE, '1, held,
+                       $sformatf("class %0d CONST_VALUE after a refused write of 0x%08h over 0x%08h", c, value,
+                                 held));
+    env.regs.const_value_write(c, 0);
+  endtask
+
   task configure();
     env.regs.agt_class(.inst(1), .cls(0), .prio(0), .rank(START_TAG), .min_cells(RESERVE));
     foreach (const_classes[i]) begin
@@ -64,6 +77,7 @@ class agt_test_const_share extends agt_test_sched2;
                          .const_value(const_values[i]));
       env.regs.check_reg(CLASS_BASE + BLOCK_STRIDE * c + CLS_CONST_VALUE, '1, env.cfg.const_value[c],
                          $sformatf("class %0d CONST_VALUE after a write of 0x%08h", c, const_values[i]));
+      if (refused) check_refusal(c, const_values[i]);
       tb_info($sformatf("class %0d: CONST_VALUE 0x%08h written, %s, 0x%08h held", c, const_values[i],
                         refused ? string'("refused") : string'("accepted"), env.cfg.const_value[c]));
     end
