@@ -528,13 +528,15 @@ hold_disabled_lossless default  class 0 enabled lossless with a reserve of 36 ce
                                 class 1, then class 0 disabled with LOSSLESS left set and its
                                 reserve and SHARED_CELLS written 0 and 20, every write accepted.
                                 Source 0 sends a 9,216-byte packet of class 0 and four 100-byte
-                                packets of class 1. The class 0 packet is dropped with error 3 and
-                                counted in ERR_COUNT[3] and the source's ERR_DROPS, FREE_CELLS,
-                                SHARED_USED and the class 0 OCC_CELLS and HDRM_USED read idle while
-                                it arrives, XOFF of class 0 stays low, and the class 1 packets are
-                                sent within 400 cycles. Their 152 source beats at one per cycle,
-                                the 48-cycle latency target and four frames at line rate come to
-                                about 220 cycles
+                                packets of class 1. The class 0 packet is taken whole and dropped
+                                with error 3, and ERR_COUNT[3] and the source's ERR_DROPS read 1
+                                once the class 1 packets are sent. FREE_CELLS, SHARED_USED and the
+                                class 0 OCC_CELLS and HDRM_USED read idle while it arrives, XOFF of
+                                class 0 stays low, and the class 1 packets are sent within 400
+                                cycles. Their 152 source beats at one per cycle, the 48-cycle
+                                latency target and four frames at line rate come to about 220
+                                cycles. At the end ERR_COUNT[1] to [9] add up to 1, and the source
+                                counts 4 packets in and no drop
 xon_empty_pool         default  lossless class 0 paused, one-cell packets from source 0 until its
                                 XOFF rises, which must be on the packet the pool rules give, and
                                 one more. XOFF must stay high while the class is paused. The pause

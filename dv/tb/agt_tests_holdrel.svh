@@ -113,6 +113,7 @@ class agt_test_hold_disabled extends agt_test;
     longint            start;
     longint            beats_before;
     longint            errors = 0;
+    logic [31:0]       disabled_drops;
     int                reads;
     agt_source_stats_t stats;
 
@@ -141,15 +142,17 @@ class agt_test_hold_disabled extends agt_test;
       tb_info($sformatf("four class 1 packets sent %0d cycles after the start, bound %0d",
                         lossy[LOSSY_PKTS-1].t_out_last - start, SEND_BOUND));
 
-    tb_check(jumbo.t_last >= 0 && jumbo.fate == FATE_ERROR && jumbo.exp_err == ERR_CLASS_DISABLED,
-             $sformatf("class 0 packet: fate %s, expected error %0d, %s", jumbo.fate.name(), jumbo.exp_err,
-                       source_state(jumbo, beats_before)));
+    // Class 0 packet taken whole and counted once as an error 3 drop, in
+    // the global and the source counter
+    env.regs.read(REG_ERR_COUNT + 4 * ERR_CLASS_DISABLED, disabled_drops);
+    env.regs.agt_source_stats(0, stats);
+    tb_check(jumbo.t_last >= 0 && disabled_drops == 1 && stats.err_drops == 1,
+             $sformatf("class 0 packet: ERR_COUNT[3] %0d and source 0 ERR_DROPS %0d once the class 1 packets are sent, expected 1 and 1, %s",
+                       disabled_drops, stats.err_drops, source_state(jumbo, beats_before)));
     env.end_of_test();
 
-    // Error 3 counted once in the global and the source counter
-    env.regs.check_reg(REG_ERR_COUNT + 4 * ERR_CLASS_DISABLED, '1, 1, "ERR_COUNT[3]");
+    // Nothing else dropped
     env.regs.agt_source_stats(0, stats);
-    tb_check(stats.err_drops == 1, $sformatf("source 0 ERR_DROPS %0d, expected 1", stats.err_drops));
     tb_check(stats.pkts_in == LOSSY_PKTS && stats.drops == 0,
              $sformatf("source 0 PKTS_IN %0d and DROPS %0d, expected %0d and 0", stats.pkts_in, stats.drops,
                        LOSSY_PKTS));
