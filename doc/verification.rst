@@ -539,15 +539,18 @@ hold_disabled_lossless default  class 0 enabled lossless with a reserve of 36 ce
                                 counts 4 packets in and no drop
 xon_empty_pool         default  lossless class 0 paused, one-cell packets from source 0 until its
                                 XOFF rises, which must be on the packet the pool rules give, and
-                                one more. XOFF must stay high while the class is paused. The pause
-                                is then lifted, every packet is sent, XOFF must fall within 150
-                                cycles of the last MAC beat of the class and not while more than
-                                the lead and three packets of class 0 (32 beats) are unsent, and
-                                eight more packets of class 0 must leave within 2,000 cycles. Three
-                                settings run from reset: a reserve of 40 cells with SHARED_CELLS 0
-                                and XON_OFFSET 1, SHARED_CELLS 136 and ALPHA_SHIFT 3 with
-                                XON_OFFSET 60, and the same pool with XON_OFFSET 17, which equals
-                                the threshold of the empty shared pool. The headroom is 100 cells
+                                one more. OCC_CELLS, HDRM_USED and SHARED_USED then read the
+                                charges of the pool rules, and XOFF must stay high while the class
+                                is paused. The pause is then lifted, every packet is sent, XOFF
+                                must fall within 150 cycles of the last MAC beat of the class and
+                                not while more than the lead and three packets of class 0 (32
+                                beats) are unsent, the three pool registers read 0, and eight more
+                                packets of class 0 must leave within 2,000 cycles. XOFF_EVENTS of
+                                class 0 reads 1. Three settings run from reset: a reserve of 40
+                                cells with SHARED_CELLS 0 and XON_OFFSET 1, SHARED_CELLS 136 and
+                                ALPHA_SHIFT 3 with XON_OFFSET 60, and the same pool with XON_OFFSET
+                                17, which equals the threshold of the empty shared pool. The
+                                headroom is 100 cells
 class_cfg_traffic      default  CLASS_CFG of every class written at random cycles under traffic on
                                 five classes with tag and time-based programs, with new PRIO,
                                 RANK and ALPHA_SHIFT, clashes of priority, programs above 4,
