@@ -406,8 +406,8 @@ takes the start tag if it is later in serial order and otherwise stays, so
 A decision that never reaches the wire does not move ``V[c]``. This is the
 empty decision of a flushed flow (Section 7.7), which sends nothing. A packet
 that ends with the abort bit has started and has moved ``V[c]``. In the fatal
-state (Section 8.5) only a packet whose cell fetch had begun can still start,
-and it moves ``V[c]`` like any other. After it every ``V`` stands still until
+state (Section 8.5) only the packet that the cell fetch had taken can still
+start, and it moves ``V[c]`` like any other. After it every ``V`` stands still until
 reset.
 
 A flow is ranked when its start tag is computed, two cycles or more before it
@@ -1218,9 +1218,9 @@ Fatal state
 The fatal state is entered in the cycle after an uncorrectable memory error
 is reported and is held until reset. STATUS.FATAL reads 1, every source is
 held with TREADY low and XOFF all ones, and packets that have not started on
-the MAC port are not started, except those whose cell fetch had begun. The
-packet whose fetch had begun is completed normally, or ends with the abort
-bit on an uncorrectable link. With ``i_mac_tready`` high, ``o_mac_tvalid``
+the MAC port are not started, except the one that the cell fetch had taken.
+That packet is completed normally, once the release queue has room for its
+charge (Section 4), or ends with the abort bit on an uncorrectable link. With ``i_mac_tready`` high, ``o_mac_tvalid``
 stays low from 160 cycles after STATUS.FATAL is set. Packets chosen but not
 sent keep their cells and charges until reset. Registers, counters and the
 audit keep working. After an uncorrectable error in memories 2 to 6, reads of
