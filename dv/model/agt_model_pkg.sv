@@ -615,10 +615,13 @@ package agt_model_pkg;
     endfunction
 
     // XON once the pair holds no headroom and the class's shared cells are
-    // zero or, with the offset added, at most its threshold
-    function bit xon_due(int s, int c);
+    // zero or, with the offset added, at most its threshold. A shared-pool
+    // charge of any class in the cycle before voids the threshold term, and
+    // one of class c the zero term.
+    function bit xon_due(int s, int c, bit charged_any = 0, bit charged_own = 0);
       return hdrm_src[s][c] == 0 &&
-             (shared_occ[c] == 0 || shared_occ[c] + cfg.xon_offset[c] <= threshold(c));
+             ((shared_occ[c] == 0 && !charged_own) ||
+              (shared_occ[c] + cfg.xon_offset[c] <= threshold(c) && !charged_any));
     endfunction
 
     function void update_xon();
