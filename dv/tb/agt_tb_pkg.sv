@@ -78,6 +78,7 @@ package agt_tb_pkg;
   `include "agt_tests_ras.svh"
   `include "agt_tests_cover.svh"
   `include "agt_tests_pools.svh"
+  `include "agt_tests_xon.svh"
   `include "agt_tests_regs.svh"
   `include "agt_tests_hold.svh"
   `include "agt_tests_classchg.svh"

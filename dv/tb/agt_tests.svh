@@ -1320,6 +1320,7 @@ task automatic run_test(string name, agt_env env);
       if (!found) run_ras_test(name, env, found);
       if (!found) run_cover_test(name, env, found);
       if (!found) run_pool_test(name, env, found);
+      if (!found) run_xon_test(name, env, found);
       if (!found) run_regs_test(name, env, found);
       if (!found) run_hold_test(name, env, found);
       if (!found) run_classchg_test(name, env, found);
