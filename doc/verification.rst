@@ -36,6 +36,8 @@ tests               ``dv/tb/agt_tests.svh``            one class per test
 flush and ECC tests ``dv/tb/agt_tests_ras.svh``        flush mid-dequeue, memory errors, audit
 pool tests          ``dv/tb/agt_tests_pools.svh``      lossless classes with pools under four MTU
                                                        packets, pools that promise more than CELLS
+XON tests           ``dv/tb/agt_tests_xon.svh``        XON of a lossless class under shared-pool
+                                                       charges
 hold tests          ``dv/tb/agt_tests_hold.svh``       lossless classes with every pool under one
                                                        MTU packet
 class table writes  ``dv/tb/agt_tests_classchg.svh``   CLASS_CFG writes under traffic
@@ -272,6 +274,12 @@ the threshold count in the class's shared occupancy and in SHARED_USED. Releases
 exactly the stored charge. The model is used where packets are admitted and
 released in a known order.
 
+``xon_due(s, c)`` gives the XON rule of the same section: no headroom charge
+of the pair, and either no shared cell of the class or its shared cells plus
+XON_OFFSET at most the threshold. Two optional arguments name the shared-pool
+charges of the cycle before. A charge of any class voids the threshold term,
+and one of class ``c`` the zero term.
+
 The model also gives the source hold. A lossless first beat of ``n =
 ceil(L/256)`` cells is held while none of MIN_CELLS less the reserve
 occupancy, HDRM_CELLS less HDRM_USED and SHARED_CELLS less SHARED_USED,
@@ -491,6 +499,14 @@ pools_*                default  a lossless class whose reserve, headroom and sha
                                 class paused, the hold on each packet's own cells, the resume and
                                 the cycle of every XON, then random traffic from reset with no
                                 lossless loss and no stall
+xon_under_charges      default  lossless class 2 with shared cells in use and XOFF set, drained at
+                                50 Gb/s while 64-byte lossy packets are charged to the shared pool
+                                in every cycle: XOFF of every pair in every cycle against the XON
+                                rule, held until class 2 holds no shared cell, charges in 100% of
+                                the cycles from the threshold test to zero, every class 2 packet
+                                sent intact. ``xon_under_charges_gap`` leaves one cycle in 128
+                                without a charge and needs XON at the first such cycle that the
+                                rule allows
 pools_over_promise     reduced  reserves, headroom and SHARED_CELLS that promise more than seven
                                 times CELLS. With every class paused and full load on four
                                 sources, every source held with no cell free, FREE_CELLS, the
@@ -681,8 +697,10 @@ headroom exactly full, jumbo from another source         headroom
 lossless packet beyond the threshold                     headroom
 lossless source held with no free shared cell            hold_no_shared
 lossless pools under four MTU packets, held and resumed  pools_*
-XON at shared cells plus XON_OFFSET equal to threshold  pools_xon_margin_jumbo
+XON at shared cells plus XON_OFFSET equal to threshold   pools_xon_margin_jumbo
 XON by zero shared occupancy alone                       pools_xon_zero_1518
+XON held by a shared-pool charge in every cycle          xon_under_charges
+XON in the first cycle after one without a charge        xon_under_charges_gap
 pools over CELLS, every source waiting for a free cell   pools_over_promise
 lossless pools each under one MTU packet                 hold_tiny_pools_short
 pool or MTU write refused for a lossless class           hold_tiny_pools_mtu
@@ -1193,6 +1211,101 @@ backpressure. No packet may be lost, and a stretch of 40,000 cycles in
 which class 2 has packets waiting and sends none is an error, after which
 the reserve is raised as above. This phase checks no hold against the
 model, because releases under backpressure are not timed exactly.
+
+XON under shared-pool charges
+-----------------------------
+
+Section 5.3 of the Interface Specification takes the occupancies of the
+previous cycle for the XON rule, and a shared-pool charge of any class makes
+the threshold test fail in the next cycle. While other classes charge the
+shared pool in every cycle, a lossless class with shared cells in use
+therefore keeps XOFF until it holds no shared cell. ``xon_under_charges`` and
+``xon_under_charges_gap`` drive that load on the default build. Their classes
+are listed below. SHARED_CELLS keeps its reset value of 8,192 cells and the
+MTU is 9,216 bytes (36 cells).
+
+===== ======== ====== ==== ======= ======== ===== ========== ============
+Class Kind     Source PRIO Reserve Headroom Alpha XON_OFFSET Maximum rate
+===== ======== ====== ==== ======= ======== ===== ========== ============
+2     lossless 0      6    0       0        5     8 to 16    50 Gb/s
+0     lossy    1      0    0       0        0     0          none
+1     lossy    2      1    0       0        0     0          none
+3     lossy    3      2    0       0        0     0          none
+===== ======== ====== ==== ======= ======== ===== ========== ============
+
+The tests run in the four phases below.
+
+#. **XOFF.** Class 2 and the lossy classes are paused at the MAC. Source 0
+   sends 9,216-byte packets of class 2 one at a time, each charged in the
+   model before the next is queued. Six packets take 216 shared cells, and
+   the seventh, at 252 cells against a threshold of 249, sets XOFF and is
+   charged beyond the threshold. OCC_CELLS and HDRM_USED of class 2 and
+   SHARED_USED must then read 252, 0 and 252, as the model gives.
+#. **Charges.** Sources 1, 2 and 3 send 64-byte packets of classes 0, 1 and
+   3 in turn, one queued in every cycle, so that one first beat is
+   transferred in every cycle. The flow queues take one packet per two-cycle
+   slot (agt_flowq Flow Queue, Section "Design"), so a stream of good 64-byte
+   packets is charged in every other cycle at most. The packets of every
+   other cycle are therefore good, and the others carry a TKEEP error on
+   their only beat, so they are charged to the shared pool at admission and
+   then dropped with error 9. The good packets stay in the buffer, because
+   the lossy classes remain paused. ``xon_under_charges_gap`` queues no
+   packet in one cycle of every 128.
+#. **Drain.** Between 0 and 127 cycles after the first lossy packet, class 2
+   is released at its maximum rate of 50 Gb/s with a MAX_BURST of 16,384
+   bytes. Its shared cells fall below the threshold less XON_OFFSET at the
+   first release and stay above zero until the seventh. The record ends 200
+   cycles after both the XOFF fall of source 0 and the last release of
+   class 2.
+#. **End.** Every class is released and the end-of-test checks follow. The
+   seven packets of class 2 must be sent with their data and without a CE
+   mark, no lossless packet may be missing, and the XOFF rises of class 2 at
+   the ports and in the model must both be 1.
+
+The admission model is updated in every cycle from the ports. A lossy first
+beat is charged three cycles after its transfer, because it is merged one
+cycle after the transfer at the earliest and admitted two cycles after the
+merge. An error drop is released two cycles after its charge, and a class 2
+charge is returned at the packet's last MAC beat. In every cycle the test
+records the XOFF bit of all 32 pairs, the two terms of the rule for source 0
+and class 2 (``xon_due`` with the other term voided), and whether the cycle
+had a shared-pool charge. The rule of cycle ``k`` takes the terms and charges
+of cycle ``k - 1``. The charge cycles are taken as exact, which holds while
+no lossy beat waits for TREADY. The release of a class 2 charge is allowed
+from 160 cycles before the model's, while egress still holds beats of the
+packet, to 8 cycles after it, through the release queue. A term may hold in
+cycle ``i`` when it holds in the model in some cycle from ``i - 8`` to
+``i + 160``, and holds for certain when it holds in all of them. The record
+is judged by the checks below.
+
+=============================== =================================================================
+Check                           Condition
+=============================== =================================================================
+pairs the model never sets      XOFF clear in every cycle of the record
+XOFF rise, source 0 class 2     one rise, from 2 cycles before to 8 cycles after the model's charge
+                                that sets it
+XOFF fall, source 0 class 2     one fall, in a cycle from 2 cycles before to 16 cycles after a
+                                cycle in which the rule may hold
+XON due, source 0 class 2       the fall no later than 16 cycles after the first cycle in which
+                                the rule holds for certain
+=============================== =================================================================
+
+A block that ignored the voiding would drop XOFF once the threshold test
+passed. In ``xon_under_charges`` that is at least 1,000 cycles before the
+last release of class 2, and so before any cycle in which the rule may hold.
+In ``xon_under_charges_gap`` such a fall passes when it comes 2 cycles before
+to 16 cycles after a cycle without a charge, which about one threshold
+crossing in seven does.
+
+Three stimulus checks keep the tests from passing without the load. The
+threshold test alone must pass and class 2 must reach zero shared cells
+within the record, at least 1,000 cycles apart. From the first cycle in which
+the threshold test passes to the first with no shared cell of class 2, a
+shared-pool charge must be found in every cycle in ``xon_under_charges`` and
+in at least 99% of the cycles in ``xon_under_charges_gap`` (127 in 128 give
+99.22%). The cycles in which a lossy source waits with TVALID high and TREADY
+low are counted and logged, because such a wait would move the merge, and so
+the charge, of the beats behind it.
 
 Pools over CELLS
 ----------------
@@ -1771,6 +1884,31 @@ hold_no_shared        2     2       lossless sources held at 180 of 200 shared
                                     cells, and again once lossy packets took the
                                     pool to 200 of 200
 ===================== ===== ======= ==================================================
+
+The XON tests were run alone on 1ea8020, each by its own
+``make top-<test>-seed<n>``, and not in the ``.ci/run`` above. Their figures
+are listed below. The cycles are counted from the first cycle in which the
+threshold test alone passes in the model, and the charges over the cycles
+from there to the first cycle with no shared cell of class 2 (2,506 cycles in
+each run).
+
+===================== ==== ========== ============== ============= ==================== ====== ======
+Test                  Seed XON_OFFSET Shared charges XOFF fell     XOFF fell, against   Checks Result
+                                                     after         the rule
+===================== ==== ========== ============== ============= ==================== ====== ======
+xon_under_charges     1    12         100%           2,499 cycles  7 cycles before zero 20,755 pass
+                                                                   shared cells
+xon_under_charges     2    16         100%           2,499 cycles  7 cycles before zero 20,779 pass
+                                                                   shared cells
+xon_under_charges_gap 1    12         99.24%         77 cycles     1 cycle after the    20,755 pass
+                                                                   first cycle allowed
+xon_under_charges_gap 2    16         99.20%         34 cycles     1 cycle after the    20,779 pass
+                                                                   first cycle allowed
+===================== ==== ========== ============== ============= ==================== ====== ======
+
+No lossy beat waited for TREADY in any of the four runs. In each run the
+seven class 2 packets were sent, the XOFF of no other pair was set, and 1,539
+to 1,569 lossy packets were dropped with error 9.
 
 Every held packet of the pool tests was taken 6 or 7 cycles before the model
 found it room. The random phase saw 20 to 79 XOFF rises of class 2 per run,
