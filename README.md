@@ -782,9 +782,21 @@ for good.
   dropped, because those checks need the flow table, which is read after the
   merge.
 - A shared-pool charge of any class voids the XON threshold test of every
-  class for a cycle. While other classes charge the shared pool in every
-  cycle, a lossless class with shared cells in use keeps its XOFF until its
-  shared occupancy falls to zero. No test drives such a load.
+  class for a cycle (Interface Specification, Section 5.3). While other
+  classes charge the shared pool in every cycle, a lossless class with shared
+  cells in use keeps its XOFF until its shared occupancy falls to zero. In
+  `xon_under_charges` a lossless class drains at 50 Gb/s while 64-byte lossy
+  packets are charged in every cycle, and it kept XOFF for 2,499 cycles after
+  the threshold test alone would have released it, until 7 cycles before the
+  model found its shared cells at zero (`make top-xon_under_charges-seed1`
+  and `make top-xon_under_charges-seed2`, on 1ea8020). With one cycle in 128
+  left without a charge, XOFF fell in the cycle after the first cycle that
+  the rule allows, 77 and 34 cycles after the threshold test passed
+  (`make top-xon_under_charges_gap-seed1` and
+  `make top-xon_under_charges_gap-seed2`). Good packets alone cannot be
+  charged in every cycle for long, because the flow queues take one packet
+  per two-cycle slot, so every other lossy packet of the test carries a TKEEP
+  error and is charged and then dropped.
 - The refusal of CONST_VALUE at 2^31 or more keeps CONSTANT values
   comparable. FINISH_TAG values of one class stay within 2^31 of each other
   only by the limits of the length and INV_WEIGHT fields (about 2^31 less
