@@ -1885,7 +1885,7 @@ hold_no_shared        2     2       lossless sources held at 180 of 200 shared
                                     pool to 200 of 200
 ===================== ===== ======= ==================================================
 
-The XON tests were run alone on 1ea8020, each by its own
+The XON tests were run alone on 1eccc5d, each by its own
 ``make top-<test>-seed<n>``, and not in the ``.ci/run`` above. Their figures
 are listed below. The cycles are counted from the first cycle in which the
 threshold test alone passes in the model, and the charges over the cycles

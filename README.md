@@ -789,7 +789,7 @@ for good.
   packets are charged in every cycle, and it kept XOFF for 2,499 cycles after
   the threshold test alone would have released it, until 7 cycles before the
   model found its shared cells at zero (`make top-xon_under_charges-seed1`
-  and `make top-xon_under_charges-seed2`, on 1ea8020). With one cycle in 128
+  and `make top-xon_under_charges-seed2`, on 1eccc5d). With one cycle in 128
   left without a charge, XOFF fell in the cycle after the first cycle that
   the rule allows, 77 and 34 cycles after the threshold test passed
   (`make top-xon_under_charges_gap-seed1` and
