@@ -14,6 +14,11 @@ class agt_mac_model;
   bit                line_rate;
   int                stall;
 
+  // Stall of this many cycles from the next last beat, which then clears,
+  // and the cycle of that last beat
+  int                stall_at_last;
+  longint            stall_began;
+
   // Credit in quarter bytes: 100 GbE at 400 MHz is 125 per cycle
   localparam int     CREDIT_PER_CYCLE = 125;
   localparam int     CREDIT_CAP       = 4 * 128;
@@ -57,6 +62,8 @@ class agt_mac_model;
     backpressure_pct = 0;
     stall_per_million = 0;
     stall            = 0;
+    stall_at_last    = 0;
+    stall_began      = -1;
     line_rate        = 1;
     credit           = 0;
     ready_r          = 0;
@@ -171,6 +178,11 @@ class agt_mac_model;
         if (vif.tlast) begin
           credit -= 4 * 20;
           frame_done(sys.cycle);
+          if (stall_at_last > 0) begin
+            stall         = stall_at_last;
+            stall_at_last = 0;
+            stall_began   = sys.cycle;
+          end
         end
       end else if (vif.tvalid !== 1'b1 && vif.tvalid !== 1'b0)
         tb_error($sformatf("MAC: TVALID unknown at cycle %0d", sys.cycle));
