@@ -78,6 +78,11 @@ class agt_sched_tier;
   // arrival stands in for it, which is the latest the reset can have been.
   longint reset_cycle = NO_CYCLE;
 
+  // Measures the spread of tag values that surely coexist in one class. Off
+  // by default, because it ranks every listed flow of the class at each
+  // decision.
+  bit     measure_spread = 0;
+
   // ---------------------------------------------------------------------------
   // Rule check results
   // ---------------------------------------------------------------------------
@@ -92,6 +97,18 @@ class agt_sched_tier;
   int errors_by_kind[string];
   int excused_by_kind[string];
   int open_by_reason[string];
+
+  // Largest spread of tag values of one class that surely coexisted, with
+  // the decision at which it was seen and the flows of its two ends
+  longint spread_most;
+  int     spread_decision;
+  int     spread_high_flow = -1;
+  int     spread_low_flow = -1;
+  longint spread_high_value;
+  longint spread_low_value;
+
+  // Largest spread measured at each decision, zero where none was
+  longint spread_by_decision[$];
 
   // start tag of each decision of the last ideal order, and the number of
   // its ranks in which V was ahead of the flow's F_prev
@@ -619,6 +636,45 @@ class agt_sched_tier;
       default:         begin lo = class_const[cls];         hi = class_const[cls]; end
     endcase
     hi = max2(hi, state.raise_hi);
+  endfunction
+
+  // V of the class after every first beat so far, as a range
+  function longint v_low(int cls);
+    return v_lo[cls];
+  endfunction
+
+  function longint v_high(int cls);
+    return v_hi[cls];
+  endfunction
+
+  // The chosen head is listed up to its decision, so it coexists with every
+  // head of its class surely listed by the least cycle of the decision
+  // window. Their values are ranges, so the spread taken is the least that
+  // the ranges allow.
+  protected function longint measure_tag_spread(agt_sched_tier_flow chosen, int cls, longint lo, longint hi,
+                                                longint dlo);
+    agt_sched_tier_flow other;
+    longint             other_lo, other_hi, start_lo, start_hi, spread, most;
+    most = 0;
+    for (int l = cls * TIERS; l < (cls + 1) * TIERS; l++)
+      foreach (members[l][i]) begin
+        other = flows[members[l][i]];
+        if (other == chosen || other.append_hi > dlo) continue;
+        value_range(other, other_lo, other_hi, start_lo, start_hi);
+        spread = max2(lo - other_hi, other_lo - hi);
+        most   = max2(most, spread);
+        if (spread <= spread_most) continue;
+        spread_most       = spread;
+        spread_decision   = decisions;
+        spread_high_flow  = (lo - other_hi >= other_lo - hi) ? chosen.flow : other.flow;
+        spread_low_flow   = (lo - other_hi >= other_lo - hi) ? other.flow : chosen.flow;
+        spread_high_value = (lo - other_hi >= other_lo - hi) ? lo : other_lo;
+        spread_low_value  = (lo - other_hi >= other_lo - hi) ? other_hi : hi;
+        if ($test$plusargs("sched_debug"))
+          $display("[sched] spread %0d at decision %0d: flow %0d at %0d to %0d, flow %0d at %0d to %0d, listed by %0d",
+                   spread, decisions, chosen.flow, lo, hi, other.flow, other_lo, other_hi, other.append_hi);
+      end
+    return most;
   endfunction
 
   protected function bit surely_before(agt_sched_tier_flow a, agt_sched_tier_flow b);
@@ -1152,6 +1208,8 @@ class agt_sched_tier;
 
     // apply the decision
     value_range(state, chosen_lo, chosen_hi, start_lo, start_hi);
+    if (measure_spread)
+      spread_by_decision.push_back(tag_program(cls) ? measure_tag_spread(state, cls, chosen_lo, chosen_hi, dlo) : 0);
     work = longint'(packet.length) * weight_of(state.flow);
     chosen_append_lo = state.append_lo;
     foreach (members[list][i]) if (members[list][i] == state.flow) begin
