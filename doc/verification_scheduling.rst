@@ -637,6 +637,50 @@ dropped at ingress leaves the flow's three places free. Their traffic and
 figures are given in Section "Fairness". The fairness figure must reach
 99.9%, and the tier rules must hold.
 
+Spread of finish tags
+---------------------
+
+Values of one priority are compared as serial numbers, so they must lie
+within fewer than 2^31 consecutive values (Interface Specification, Section
+6.3). Under FINISH_TAG nothing refuses a configuration that breaks this, and
+the spread of one class follows from the lead and the field limits. Below,
+``W_max`` and ``W_min`` are the largest and least INV_WEIGHT of the class
+and ``MTU`` is the MTU register, at most 16,383 bytes.
+
+A head is ranked at ``max(F_prev, V) + L x W``. Let ``q`` be the last
+packet of flow ``X`` to start on the MAC port. ``V`` took the start tag of
+``q`` then, so ``F_q`` is at most ``V + MTU x W_max``. Every packet of ``X``
+decided after ``q`` adds its work to ``F_prev``. A flow is never decided in
+two consecutive slots, because its continuation is ranked after its
+decision and appended two cycles or more later. At each decision of ``X``
+its earlier packets that have not started therefore count in full against
+the lead (Interface Specification, Section 4), so together they hold at
+most 19 beats (1,216 bytes), and the packet decided can be of MTU size. The
+head adds one more packet. A head is thus at most
+
+``A = (3 x MTU + 1,216) x W_max``
+
+ahead of ``V``, and a head ranked at ``V`` (a 1-byte packet) is at least
+``V + W_min``, so two heads of one class can lie ``A - W_min`` apart. The
+1,216 bytes are reached only when ``q`` has ended and the packet after it
+waits at the MAC port, for example while ``i_mac_tready`` is low. The
+figures at ``W_max`` of 0xFFFF and ``W_min`` of 1 are listed below.
+
+========= ============= ======================
+MTU       A - W_min     Against 2^31
+========= ============= ======================
+9,216     1,891,602,239 255,881,409 below
+16,383    3,300,670,274 1,153,186,626 above
+========= ============= ======================
+
+The spread reaches 2^31 from an MTU of 10,518 bytes at ``W_max`` of 0xFFFF.
+Two packets of work (``2 x MTU x W_max``, 2^31 less 163,838 at 16,383
+bytes) leave out the packet decided ahead of the wire and the head. Heads
+ranked from an older ``V`` lie further below it, because the time cycle can
+be up to 127 cycles before the rank, and a flow can wait behind another
+flow of its list, or outside the PIFO, while ``V`` moves on. The bound does
+not cover such heads.
+
 Self-test
 =========
 
