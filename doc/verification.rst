@@ -659,6 +659,17 @@ sched3_prog_race       reduced  a write of START_TAG to the idle ARRIVAL class i
                                 refused one P's packet leaves first, as under ARRIVAL. Both
                                 outcomes and an acceptance during P's arrival are reached, the
                                 class goes back to ARRIVAL while idle, the tier rules hold, no loss
+sched_tag_spread       default  one FINISH_TAG class at an MTU of 16,383 bytes, a flow H at inverse
+                                weight 0xFFFF kept four packets deep and 30 flows at weight 1. In
+                                three rounds the MAC stalls from the last beat of one packet of H,
+                                the next packet of 1,216 bytes lets the one after it be decided in
+                                the stall, and the 30 flows send a 1-byte packet each, ranked at
+                                V. The tier rules of the scheduling model, every light packet of a
+                                round before H's head, a spread of surely coexisting tags of at
+                                least 99% of (3 x MTU + 1,216) x 0xFFFF - 1 (Agouti-TM Scheduling
+                                Verification, Section "Spread of finish tags"), V of the rule check
+                                equal to the value from the MAC port and past 2^32, no loss, in
+                                order
 const_share_*          default  class 0 on START_TAG at PRIO 0 and CONSTANT classes at PRIO 2 with
                                 CONST_VALUE 0, 0x60000000 and 0xC0000000 (``const_share_3``), 0 and
                                 0x80000000 (``const_share_2``) or 0 and 0x7FFFFFFF
@@ -896,6 +907,9 @@ sched3_prog_stalled  X flows 60 to 63 in tiers 0 and 1 with 3, 5, 4 and 6 packet
 sched3_prog_race     P flow 103 in tier 1 (inverse weight 160), Q flows 40 and 41 in tier 0
                      (64), writes started 80 cycles before P's packet, 600 after it, and from 30
                      before to 102 after in steps of 12
+sched_tag_spread     class 0 at PRIO 3, H flow 8 in tier 0, the light flows 65 to 103 but the
+                     multiples of 4 in tier 1, rounds at packets 6, 12 and 18 of H, the light
+                     packets 100 cycles into each stall
 ==================== =============================================================================
 
 The ranges that the other seeds draw from are listed below.
@@ -968,6 +982,10 @@ sched3_prog_race     P on source 3, Q1 and Q2, the two tiers, Q's     writes bef
                      inverse weight (16 to 128) and P's (more than    arrival and long after it
                      two and less than five times it), one shift of 0
                      to 11 cycles for the offsets from 30 to 102
+sched_tag_spread     the class, PRIO, H (4 to FLOWS - 1), the light   H's head ranked with V held at the start
+                     flows off H's source, the two tiers, the first   tag of the stalled packet, and the light
+                     round (packet 6 to 8 of H), the delay of the     flows ranked in the stall after V has
+                     light packets (60 to 140 cycles)                 passed 2^32
 ==================== ================================================ ==========================================
 
 The sources follow from the flow ids in the scheduling tests (flow modulo 4).

@@ -681,6 +681,28 @@ be up to 127 cycles before the rank, and a flow can wait behind another
 flow of its list, or outside the PIFO, while ``V`` moves on. The bound does
 not cover such heads.
 
+``sched_tag_spread`` (``dv/tb/agt_tests_spread.svh``) drives one class to
+``A - W_min`` at an MTU of 16,383 bytes. A flow H at 0xFFFF is kept four
+packets deep with packets of MTU size, and 30 flows at INV_WEIGHT 1 wait
+idle. In each of three rounds the MAC stalls for 800 cycles from the last
+beat of H's packet ``k``, which holds ``V`` at its start tag ``S``. Packet
+``k + 1`` is 1,216 bytes and was decided before the stall, so packet
+``k + 2`` is decided in it and H's head is ranked at ``S + A``. The light
+flows then send one 1-byte packet each, ranked at ``S + 1``. The rounds
+come at packets 6, 12 and 18 on seed 1, after ``V`` has passed 2^32.
+
+The test checks the record against the tier rules of the rule check, with
+``lead_max`` raised by the stall, and checks that every light packet of a
+round leaves before H's head. With ``measure_spread`` set, the rule check
+takes at every decision of a tag class the chosen head against each head of
+the class surely listed by the least cycle of the decision window, and
+keeps the least spread that their value ranges allow. In each round the
+largest, from the decision after packet ``k`` to the decision of H's head,
+must be at least 99% of ``A - W_min``. ``V`` after H's ``n``-th first beat is
+0xFFFF times the bytes of H's earlier packets, because H's start tags are
+its ``F_prev`` and the light packets start behind ``V``, and the rule check
+must hold exactly that value at the end.
+
 Self-test
 =========
 

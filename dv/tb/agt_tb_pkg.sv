@@ -87,5 +87,6 @@ package agt_tb_pkg;
   `include "agt_tests_prog.svh"
   `include "agt_tests_backlog.svh"
   `include "agt_tests_holdrel.svh"
+  `include "agt_tests_spread.svh"
 
 endpackage
