@@ -1120,3 +1120,36 @@ and the tie scenarios run different stimulus, because seed 2 draws what the
 situation leaves free, and they differ in check count and final cycle.
 ``case_4`` judges 14,628 of its 40,829 decisions on rank on both seeds, and
 ``sched_horizon`` runs one seed and reaches ``pace:cp_horizon``.
+
+Spread of finish tags
+---------------------
+
+``sched_tag_spread`` was run by ``make top-sched_tag_spread-seed<n>`` on
+seeds 1 to 3, outside a ``.ci/run``. Its figures are listed below. Each round reached the spread ``A - W_min``
+of Section "Spread of finish tags" (3,300,670,274, 1.0000 of the bound) by
+the decision of H's head, and ``V`` had passed 2^32 once before the first
+round and five times by the end, the value of the rule check equal to the
+value from the MAC port.
+
+==== ========== ========= ========== ========== ====== ========
+Seed Rounds at  Decisions Rank       Light      Wraps  Cycles
+     packet               violations packets
+                                     after head
+==== ========== ========= ========== ========== ====== ========
+1    6, 12, 18  114       3          30, 30, 30 5      27,952
+2    6, 12, 18  114       3          30, 30, 30 5      27,984
+3    7, 13, 19  115       3          30, 30, 30 5      28,240
+==== ========== ========= ========== ========== ====== ========
+
+The test fails on every seed and is listed in ``dv/tb/known_fail.list``.
+In every round the block sends H's packets ``k + 1`` to ``k + 3``, then the
+30 light packets, then packet ``k + 4``. H's head lies 3,300,670,275 after
+the light packets, more than 2^31, so as serial numbers it is the earlier
+value (Interface Specification, Section 6.1), and the rule check raises one rank violation per round, at
+the decision of the head. No other rule was broken, no packet was lost and
+every flow kept its order. After the head has left, the next head of H is
+4,374,330,179 after the light packets still listed, which the rule check
+reports as the largest spread of the run. Seed 2 draws the first round and
+the delay of seed 1 (packet 6, 100 cycles), and seed 3 draws packet 7 and
+112 cycles.
+
