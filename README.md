@@ -3,8 +3,10 @@
 Agouti-TM is not yet signed off for release 1.0, although every layout
 target now passes on its final RTL (Layout). The fairness target is missed by flows that empty and come back every few packets, a
 single flow of packets shorter than 24 beats does not fill the MAC port,
-and a list waiting to enter the PIFO can still be passed over without
-limit by periodic bursts of earlier keys (Known issues).
+a list waiting to enter the PIFO can still be passed over without
+limit by periodic bursts of earlier keys, and a FINISH_TAG class with
+INV_WEIGHT 0xFFFF at an MTU above 10,517 bytes can send a head ahead of
+tags that precede it (Known issues).
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
@@ -798,10 +800,23 @@ for good.
   per two-cycle slot, so every other lossy packet of the test carries a TKEEP
   error and is charged and then dropped.
 - The refusal of CONST_VALUE at 2^31 or more keeps CONSTANT values
-  comparable. FINISH_TAG values of one class stay within 2^31 of each other
-  only by the limits of the length and INV_WEIGHT fields (about 2^31 less
-  227,838 at a 16,383-byte MTU and INV_WEIGHT 0xFFFF, worked out by hand).
-  No proof or test covers that margin.
+  comparable, but nothing keeps FINISH_TAG values of one class within 2^31
+  of each other. A head can run `(3 x MTU + 1,216) x INV_WEIGHT` ahead of
+  `V`, the work of the last packet started, of the packets decided after it
+  and of the head itself (Agouti-TM Scheduling Verification, Section "Spread
+  of finish tags"). With INV_WEIGHT 0xFFFF and 1 in one class, heads can lie
+  1,891,602,239 apart at the default MTU of 9,216 bytes, 255,881,409 below
+  2^31, and 3,300,670,274 apart at an MTU of 16,383 bytes, above it. The
+  spread reaches 2^31 from an MTU of 10,518 bytes. `sched_tag_spread`
+  (`make top-sched_tag_spread-seed<n>`, seeds 1 to 3) drives a class to
+  3,300,670,274 at 16,383 bytes while `V`
+  has passed 2^32, and in each of its three rounds the block sends the head
+  of the 0xFFFF flow ahead of 30 packets whose tags precede it by that
+  spread. The test is a known failure. It covers heads ranked at `V` at the
+  largest MTU. It does not cover heads ranked from an older `V` or held
+  behind another flow of their list, which can lie further apart, and the
+  margin at the default MTU rests on the derivation alone. No proof covers
+  either.
 - The 1R1W RAM tiling at read latency 2 drops a write requested in the cycle
   before a reset, because the reset clears its write enable register before
   the falling-edge write. `make unit-ram` reports it as a known issue and does
