@@ -88,5 +88,6 @@ package agt_tb_pkg;
   `include "agt_tests_backlog.svh"
   `include "agt_tests_holdrel.svh"
   `include "agt_tests_spread.svh"
+  `include "agt_tests_macgap.svh"
 
 endpackage

@@ -1330,6 +1330,7 @@ task automatic run_test(string name, agt_env env);
       if (!found) run_backlog_test(name, env, found);
       if (!found) run_holdrel_test(name, env, found);
       if (!found) run_spread_test(name, env, found);
+      if (!found) run_macgap_test(name, env, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
       return;
     end
