@@ -47,6 +47,8 @@ equal keys          ``dv/tb/agt_tests_sched3.svh``     twelve lists of one CONST
                                                        turns, keys made equal by a write, and an
                                                        earlier key behind a queue of later keys
 program changes     ``dv/tb/agt_tests_prog.svh``       rank program of a class changed under load
+release port load   ``dv/tb/agt_tests_macgap.svh``     short MAC frames while flush discards and
+                                                       error drops return their charges
 cell window         ``dv/tb/agt_window.svh``           random traffic that keeps the charged cells
                                                        within a window
 register map test   ``dv/tb/agt_tests_regs.svh``       the register map through the C header
@@ -689,6 +691,27 @@ back_to_back_<length>  default  one class with 32 flows on two lists, up to 2,00
                                 cycle. ``o_mac_tvalid`` high in every cycle from the first beat to
                                 the last, no loss. ``back_to_back_one_flow_<length>`` queues the same
                                 packets on a single flow
+mac_gap                both     sent packets, flush discards and drops of errors 7 to 9 at the
+                                release port together. Each of three rounds queues 2,400 packets
+                                of class 0 (400 at the reduced size) on 64 flows of one list (32)
+                                behind a pause, and one flow of class 1 with 1,200 one-cell packets
+                                (160) behind a pause of its own. Class 0 is released with
+                                ``i_mac_tready`` high in every cycle, a DISCARD flush of the class 1
+                                flow starts while class 1 stays paused, and the four sources send
+                                packets of class 2 with errors 7 to 9 until the backlog is gone.
+                                Round 0 mixes one to four beats at random, 70% of one beat. Round
+                                1 alternates one turn of the flows in three and four beats with
+                                one turn in one beat. Round 2 repeats a frame of 20 to 32 beats,
+                                20 one-beat packets and one of two to four beats, so that one-beat
+                                frames chosen behind the long frame leave back to back.
+                                ``o_mac_tvalid`` high in every cycle from a frame's first beat to
+                                its last, no loss, in order. The error drops (ERR_COUNT[7] to
+                                ERR_COUNT[9]) and flush discards (OCC_CELLS of class 1) between two
+                                reads within each run must reach one for every two packets sent,
+                                and at least 20 bursts (5 at the reduced size) of 16 or more
+                                one-beat frames in consecutive cycles must occur, the length in
+                                which sent packets gain the 8 entries of the egress release queue
+                                against one other source
 ====================== ======== ===================================================================
 
 The cover points of the tests are listed below. Each is reached by the named
