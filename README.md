@@ -219,8 +219,8 @@ Five units changed RTL after the commit of their rows, and none of these
 rows was measured again: agt_admit (9de6245, the source hold of a disabled
 class, and 3cd869c, the XOFF release at zero occupancy), agt_csr (c7537d8,
 the CONST_VALUE refusal in agt_csr_regs), agt_pifo (188476d, the group stage
-registers reset), agt_egress (4dbb0b7, `BUDGET_LEAD` 20 in agt_egress_budget)
-and agt_rank (4dbb0b7, the start tag queues of 20 entries, `START_DEPTH`).
+registers reset), agt_egress (4dbb0b7, `BUDGET_LEAD` 20 in agt_egress_budget,
+and 49fd1f1, the release FIFO wait at a packet's first beat) and agt_rank (4dbb0b7, the start tag queues of 20 entries, `START_DEPTH`).
 The RAM wrapper change 4f49011 gates the write of the behavioural 1R1W model
 with `i_rst_n`, which synthesis uses for arrays of 4,096 bits or fewer. Of
 the units of the table only agt_cellbuf_audit at the `make pnr` size
@@ -310,9 +310,13 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_rank`, attempt 4 | `FLOWS=1024 TIERS=4` | 109,323 / 13 | +132.2 / +991.8 | +13.8 / +19.0 | 0 after 5 iterations | 0 / 0 | 75d3605 | yes |
 | `make pnr-agt_pifo`, attempt 3 | `ENTRIES=32` | 95,346 / 0 | +571.9 / +1,214.6 | +59.4 / +39.1 | 0 after 5 iterations | 0 / 0 | 75d3605 | yes |
 | `make pnr-agt_tiers`, attempt 2 | `FLOWS=1024 TIERS=4` | 156,128 / 10 | +17.5 / +931.7 | +15.3 / +17.2 | 0 after 8 iterations | 0 / 0 | 75d3605 | yes |
+| `make pnr-agt_egress` | none | 58,276 / 0 | +152.7 / +610.8 | +53.2 / +27.9 | 0 after 3 iterations | 0 / 0 | badb793 | yes |
 
-The RTL of 75d3605 is that of the final commit. agt_csr_regs and agt_egress
-ran side by side on 4 threads each, in 27 and 32 minutes, with peaks of 6.7
+The RTL of agt_egress at badb793, after its release FIFO wait moved to a
+packet's first beat (49fd1f1), is that of the final commit. Its run took 30
+minutes on 6 threads with a router peak of 8.6 GB, beside the full-size
+synthesis. For every other unit the RTL of 75d3605 is that of the final
+commit. On 75d3605 agt_csr_regs and agt_egress ran side by side on 4 threads each, in 27 and 32 minutes, with peaks of 6.7
 and 8.5 GB, beside the full-size synthesis. agt_cellbuf_audit and agt_admit
 ran side by side on 4 threads each, in 41 and 47 minutes, with peaks of 8.8
 and 9.1 GB. The worst setup path of agt_admit at WC still starts at the
@@ -564,8 +568,9 @@ netlist of `make synth UNIT=<unit>` at the parameters of its `make pnr`
 target, and passed, with every checked control bit known after reset and
 the initialization sweep, where the unit has one, done within the window.
 The agt_rank and agt_tiers netlists are those of `make pnr-agt_rank` attempt 4
-and `make pnr-agt_tiers` attempt 2 (75d3605). The agt_egress and agt_admit netlists are those of their
-`make pnr` runs on 75d3605, and the agt_csr and agt_cellbuf netlists those of
+and `make pnr-agt_tiers` attempt 2 (75d3605). The agt_egress netlist is that
+of its `make pnr` run on badb793, the agt_admit netlist that of its `make pnr`
+run on 75d3605, and the agt_csr and agt_cellbuf netlists those of
 `make synth` on 75d3605, all of the final RTL. The agt_pifo netlist is that
 of `make pnr-agt_pifo` attempt 3 (75d3605).
 
@@ -579,24 +584,25 @@ of `make pnr-agt_pifo` attempt 3 (75d3605).
 | agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | 75d3605 |
 | agt_pifo | `ENTRIES=32` | 9 | 256 | 75d3605 |
 | agt_pace | `FLOWS=1024` | 46 | 8,192 | c3b8998 |
-| agt_egress | none | 11 | 64 | 75d3605 |
+| agt_egress | none | 11 | 64 | badb793 |
 | agt_csr | `FLOWS=1024 CELLS=1024 TIERS=4` | 1,639 | 2,048 | 75d3605 |
 
 `make gate-top` runs a top-level test, with all of its checks, with one
 unit replaced by its netlist. It was run on the netlist of every unit, and
 every run below passed. The netlist of agt_flowq is from its `make pnr`
-run, those of agt_egress, agt_admit, agt_rank, agt_tiers, agt_pifo, agt_csr_regs
-and agt_cellbuf_audit from their `make pnr` runs on 75d3605 (the last two in
-place of the whole agt_csr and agt_cellbuf), and the others are the netlists
+run, that of agt_egress from its `make pnr` run on badb793, those of
+agt_admit, agt_rank, agt_tiers, agt_pifo, agt_csr_regs and agt_cellbuf_audit
+from their `make pnr` runs on 75d3605 (the last two in place of the whole
+agt_csr and agt_cellbuf), and the others are the netlists
 of the `make gate` table above. The reduced-size netlists ran
-smoke with `TEST_SIZE=reduced`. The traffic runs on 75d3605 used the
-testbench of that commit, so their counts differ from the older rows.
+smoke with `TEST_SIZE=reduced`. The traffic runs on 75d3605 and badb793 used
+the testbench of their commit, so their counts differ from the older rows.
 
 | Unit | Netlist commit | Smoke | Traffic test |
 |---|---|---|---|
 | agt_flowq | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_pifo | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
-| agt_egress | 75d3605 | pass, 7,302 checks, cycle 19,356 | `throughput_mixed`: pass, 314,619 checks, 100.005% of line rate |
+| agt_egress | badb793 | pass, 7,302 checks, cycle 19,356 | `throughput_mixed`: pass, 314,619 checks, 100.005% of line rate |
 | agt_ingress | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_admit | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
 | agt_cellbuf_audit | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
@@ -865,7 +871,7 @@ measured on.
 | mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | 8b939e8 |
 | whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 26 minutes | yes | 8b939e8 |
 | full-size synthesis and timing | `make synth` | 1,016,478 cells and 1,442 macros, +304.7 ps as mapped and buffered, no failing endpoint, paths between units +542.0 ps | yes | 75d3605 |
-| agt_egress layout | `make pnr-agt_egress` | pass on the final RTL | yes | 75d3605 |
+| agt_egress layout | `make pnr-agt_egress` | pass on the final RTL | yes | badb793 |
 | agt_admit layout | `make pnr-agt_admit` | pass on the final RTL | yes | 75d3605 |
 | agt_rank layout | `make pnr-agt_rank` | pass on attempt 4, the final RTL, and on attempt 3 (df21fab); attempts 1 (73de44b) and 2 (1d4fabb) failed on 353 and 43 slew violations | yes | 75d3605 |
 | agt_tiers layout | `make pnr-agt_tiers` | pass on attempt 2, the final RTL; attempt 1 (b3b3e10, before the last agt_tiers changes) and a padded run (984966a) were stopped in detailed routing | yes | 75d3605 |
@@ -887,5 +893,5 @@ measured on.
 | agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
 | agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
-| netlist reset, ten units | `make gate UNIT=...` | pass for all ten, each on a netlist of its final RTL | yes | c3b8998, agt_egress, agt_admit, agt_cellbuf, agt_csr, agt_rank, agt_tiers and agt_pifo 75d3605 |
-| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each, each on a netlist of its final RTL | yes | c3b8998, agt_egress, agt_admit, agt_csr_regs, agt_cellbuf_audit, agt_rank, agt_tiers and agt_pifo 75d3605 |
+| netlist reset, ten units | `make gate UNIT=...` | pass for all ten, each on a netlist of its final RTL | yes | c3b8998, agt_egress badb793, agt_admit, agt_cellbuf, agt_csr, agt_rank, agt_tiers and agt_pifo 75d3605 |
+| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each, each on a netlist of its final RTL | yes | c3b8998, agt_egress badb793, agt_admit, agt_csr_regs, agt_cellbuf_audit, agt_rank, agt_tiers and agt_pifo 75d3605 |
