@@ -1102,13 +1102,15 @@ Target                                    Instances /      Setup WC / BC        
 ``make pnr-agt_rank``, attempt 4          109,323 / 13     +132.2 / +991.8      +13.8 / +19.0     75d3605  pass
 ``make pnr-agt_pifo``, attempt 3          95,346 / 0       +571.9 / +1,214.6    +59.4 / +39.1     75d3605  pass
 ``make pnr-agt_tiers``, attempt 2         156,128 / 10     +17.5 / +931.7       +15.3 / +17.2     75d3605  pass
+``make pnr-agt_egress``                   58,276 / 0       +152.7 / +610.8      +53.2 / +27.9     badb793  pass
 ========================================= ================ ==================== ================= ======== ======
 
 The RTL of each passing target is the same at the final commit as at the
 commit of its last run. agt_admit, agt_csr_regs, agt_egress,
 agt_cellbuf_audit, agt_rank and agt_pifo, whose RTL changed by the last rows
-of the table below, were laid out again on 75d3605, whose RTL is that of the
-final commit. Every RTL change after
+of the table below, were laid out again on 75d3605, and agt_egress again on
+badb793 after 49fd1f1. The RTL of each at that commit is that of the final
+commit. Every RTL change after
 a49dee9, the earliest commit of a passing run, is listed below (``git log --
 rtl/``) with the layout targets whose design contains the changed modules.
 
@@ -1158,6 +1160,10 @@ c7537d8   CONST_VALUE with bit 31 set refused        ``agt_csr_regs.sv``        
           read latency 1                             ``agt_ram_1p_macro.sv``
 4dbb0b7   lead of 20 beats, start tag queues of 20   ``agt_pkg.sv``             agt_egress, agt_rank
 188476d   group stage registers reset                ``agt_pifo_group.sv``      agt_pifo
+49fd1f1   release FIFO room needed at a packet's     ``agt_egress.sv``,         agt_egress
+          first beat instead of its last             ``agt_egress_fetch.sv``
+d1a624e   a halt assertion moved into the fetch,     ``agt_egress.sv``,         agt_egress
+          and its unused port removed                ``agt_egress_fetch.sv``
 ========= ========================================== ========================== ================================
 
 The passing runs on a49dee9 and abe9e35 are of targets without macros.
@@ -1212,6 +1218,14 @@ with a router peak of 13.7 GB. The worst setup path at WC runs from the port
 ``i_push`` to a group's ``o_le`` register, +571.9 ps, and no net breaks a
 slew or capacitance limit. ``make gate UNIT=agt_pifo`` and ``make gate-top
 UNIT=agt_pifo`` pass on the netlist of this run (section 8.2).
+
+The run of agt_egress on badb793 follows 49fd1f1, which makes a packet's
+first beat wait for release FIFO room instead of its last beat. It ran on 6
+threads in 30 minutes beside the full-size synthesis, with a router peak of
+8.6 GB, and detailed routing went from 3,713 violations to 0 in three
+iterations. The worst setup path at WC runs from ``i_pop_ev`` to
+``o_budget_ok``, +152.7 ps, as on earlier runs. ``make gate UNIT=agt_egress``
+and ``make gate-top UNIT=agt_egress`` pass on its netlist (section 8.2).
 
 ``make pnr-agt_flowq`` and ``make pnr-agt_egress`` ran side by side on 4
 threads each, in 50 and 57 minutes, with peaks of 7.3 and 8.2 GB, and
@@ -1450,8 +1464,9 @@ Netlist runs
 The ``make gate UNIT=<unit>`` runs of this release are listed below. Every
 netlist was written at the unit's ``make pnr`` parameters on the commit
 given, by ``make synth`` or by the synthesis step of a ``make pnr`` run. The
-agt_egress, agt_admit, agt_rank, agt_tiers and agt_pifo netlists are those
-of their ``make pnr`` runs on 75d3605. The control bits column gives the
+agt_admit, agt_rank, agt_tiers and agt_pifo netlists are those of their
+``make pnr`` runs on 75d3605, and the agt_egress netlist that of its
+``make pnr`` run on badb793. The control bits column gives the
 number of bits of the outputs of section 8.1 that the testbench checks.
 
 ============= ========================== ============ ======== ======
@@ -1465,16 +1480,17 @@ agt_rank      ``FLOWS=1024 TIERS=4``     28           75d3605  pass
 agt_tiers     ``FLOWS=1024 TIERS=4``     19           75d3605  pass
 agt_pifo      ``ENTRIES=32``             9            75d3605  pass
 agt_pace      ``FLOWS=1024``             46           c3b8998  pass
-agt_egress    none                       11           75d3605  pass
+agt_egress    none                       11           badb793  pass
 agt_csr       ``FLOWS=1024 CELLS=1024``  1,639        75d3605  pass
               ``TIERS=4``
 ============= ========================== ============ ======== ======
 
 ``make gate-top`` was run in this release on the netlist of every unit. The
 netlist of agt_flowq is taken from its ``make pnr`` run with ``GATE_NET``,
-those of agt_egress, agt_admit, agt_rank, agt_tiers, agt_pifo, agt_csr_regs
-and agt_cellbuf_audit from their ``make pnr`` runs on 75d3605 (the last two
-in place of the whole agt_csr and agt_cellbuf), and the others are those of
+that of agt_egress from its ``make pnr`` run on badb793, those of agt_admit,
+agt_rank, agt_tiers, agt_pifo, agt_csr_regs and agt_cellbuf_audit from their
+``make pnr`` runs on 75d3605 (the last two in place of the whole agt_csr and
+agt_cellbuf), and the others are those of
 the ``make gate`` table above. The reduced netlists ran ``make gate-top
 UNIT=<unit> TEST=smoke TEST_SIZE=reduced`` and ``TEST=random_reduced
 SEED=5``, and the agt_egress netlist ``TEST=smoke`` and
@@ -1488,7 +1504,7 @@ agt_flowq         c3b8998  3,206 checks, cycle 7,068   ``random_reduced`` seed 5
                                                        checks, cycle 120,277
 agt_pifo          75d3605  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 226,193
                                                        checks, cycle 98,542
-agt_egress        75d3605  7,302 checks, cycle 19,356  ``throughput_mixed``: 314,619 checks,
+agt_egress        badb793  7,302 checks, cycle 19,356  ``throughput_mixed``: 314,619 checks,
                                                        100.005% of line rate
 agt_ingress       c3b8998  3,206 checks, cycle 7,068   ``random_reduced`` seed 5: 229,444
                                                        checks, cycle 120,277
