@@ -1224,7 +1224,7 @@ first beat wait for release FIFO room instead of its last beat. It ran on 6
 threads in 30 minutes beside the full-size synthesis, with a router peak of
 8.6 GB, and detailed routing went from 3,713 violations to 0 in three
 iterations. The worst setup path at WC runs from ``i_pop_ev`` to
-``o_budget_ok``, +152.7 ps, as on earlier runs. ``make gate UNIT=agt_egress``
+``o_budget_ok``, +152.7 ps. ``make gate UNIT=agt_egress``
 and ``make gate-top UNIT=agt_egress`` pass on its netlist (section 8.2).
 
 ``make pnr-agt_flowq`` and ``make pnr-agt_egress`` ran side by side on 4
