@@ -632,10 +632,11 @@ the coverage method and exclusions in Agouti-TM RTL Coverage.
 ## Known issues
 
 Each failing test stays in the suite and is listed in `dv/tb/known_fail.list`,
-which keeps it from failing CI. The ten fairness tests and the four
-back-to-back tests on one flow below are listed there. No known issue loses, duplicates or corrupts a cell or a packet,
-breaks per-flow order, drops a lossless packet, or stops a port or the APB
-for good.
+which keeps it from failing CI. The ten fairness tests, the four
+back-to-back tests on one flow, `sched_tag_spread`, `mac_gap` and
+`mac_gap_reduced` below are listed there. No known issue loses, duplicates
+or corrupts a cell or a packet, breaks per-flow order, drops a lossless
+packet, or stops a port or the APB for good.
 
 - The fairness target (99.9% of packets within 1.47 us of their departure in
   exact WFQ) is missed by flows that empty and come back every few packets.
@@ -673,6 +674,17 @@ for good.
   32 flows leave with no idle cycle, and 1,518-byte and 9,216-byte packets on
   one flow do too. The throughput targets, with 2,000 backlogged flows, are
   met (Measured results).
+- No top-level test fills the egress release queue. `mac_gap` and
+  `mac_gap_reduced` (`make top`) send runs of one- to four-beat packets with
+  the MAC ready in every cycle while flush discards and drops of errors 7
+  to 9 compete for the release port, and check in every cycle that
+  `o_mac_tvalid` stays high inside a packet. They saw no gap, but one-beat
+  packets left at most 6 back to back, short of the 16 that the test takes
+  as needed to fill the 8 entries against one other source, so both fail on
+  their own load check (`release-load`). The wait for release room at a
+  packet's first beat is tested by `make unit-egress`, which holds the
+  release port low, and the port assertion `a_mac_in_packet` checks the rule
+  in every top-level test.
 - The glue logic of the split units and the class table bus are in no
   layout target. agt_tiers passes its layout with +17.5 ps of setup slack
   at WC and a router peak of 21.1 GB on the 24 GB machine, so it has little
