@@ -189,7 +189,7 @@ The cases of the second review are listed below.
 Faults found in verification
 ----------------------------
 
-Eleven faults found after the reviews are listed below.
+Thirteen faults found after the reviews are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -265,3 +265,13 @@ Eleven faults found after the reviews are listed below.
      - high
      - The hold and the served flags are replaced by an order stamp, the cycle in which a list began to wait, carried with the list in the staging FIFO, the set and the queue RAM word (43-bit entry and 21-bit stamp in 64 bits). Waiting lists are ordered by full key, stamp and list, a total order, so the rotation compares the queue head with the latest entry in every slot with the set full and needs no hold. A stamp more than 2^18 cycles old is clamped. The Interface Specification, Section 6.3, gives the rule, the bound of ``LISTS - 1`` slots on passing over a waiting list with its derivation, and the cases outside it. A list that a join from the queue sends to the tail can still miss more than one turn of its key within the bound.
      - unit-tiers and unit-tiers32 (the failing case above and the periodic joins), top sched3_wait_bound, assertions ap_wait_bound (agt_tiers) and ap_wait_order, ap_load_earliest and ap_rotate_earlier (agt_tiers_wait) in every simulation
+   * - R36
+     - The cell fetch of agt_egress waited before a packet's last beat while its release FIFO of 8 charges was full, so ``o_mac_tvalid`` fell between two beats of one packet, and a MAC that cannot take a gap inside a frame would underrun. With the release port held low under runs of short packets, the MAC port idled for 361 to 378 cycles inside one packet (unit-egress before the fix).
+     - high
+     - A packet's first beat waits for release FIFO room instead of its last. The fetch holds one packet, so no other charge is pushed before its own, and the room is still there at its last beat. A full release FIFO now delays the next packet at a packet boundary. The Interface Specification, Section 4, states that ``o_mac_tvalid`` stays high from a packet's first beat to its last.
+     - unit-egress (release port held low and in bursts under one-beat and multi-beat packets, and the fatal state while a loaded packet waits for room), assertions ap_mac_in_packet (agt_egress) and ap_rel_kept (agt_egress_fetch) in every simulation, port assertion a_mac_in_packet in every top-level test, mutant M38; top mac_gap and mac_gap_reduced do not fill the release FIFO (Known issues)
+   * - R37
+     - FINISH_TAG values of one class are compared as serial numbers, but nothing keeps them within 2^31. A head can run ``(3 x MTU + 1,216) x INV_WEIGHT`` ahead of ``V``, so at an MTU of 16,383 bytes a flow at INV_WEIGHT 0xFFFF ranked 3,300,670,274 after 30 one-byte packets of flows at INV_WEIGHT 1 leaves ahead of all 30 (top sched_tag_spread, seeds 1 to 3).
+     - medium
+     - None yet. The Known issues entry of Agouti-TM on FINISH_TAG spread stands for it. The spread stays below 2^31 up to an MTU of 10,517 bytes by the derivation in Agouti-TM Scheduling Verification, which does not cover heads ranked from an older ``V`` or held behind another flow of their list.
+     - top sched_tag_spread (known failure on rank)
