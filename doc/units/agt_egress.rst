@@ -262,12 +262,13 @@ fan-out of every input port through the RTL, flattened and mapped to
 single-bit gates by Yosys and cut at flops and RAM macros, at the default
 size, which is also the size of its layout. The gate search takes every gate
 input to reach its output, so it misses no pair, and the two searches give the
-same pairs. No search was repeated on 75d3605. For this unit its RTL differs
-only in the egress lead (``BUDGET_LEAD``), 20 beats in place of 16, which is
-the constant that the budget flags compare the unsent count with. The count
-is formed from the same inputs, so the pairs are the same. The release FIFO
-room term of the fetch, which 75d3605 does not have, is formed from registers
-and feeds only registers, so it adds no pair.
+same pairs. No search was repeated after df21fab. Since then the unit's RTL
+has changed in the egress lead (``BUDGET_LEAD``), 20 beats in place of 16,
+which is the constant that the budget flags compare the unsent count with,
+and in the release FIFO room term of the fetch (49fd1f1). The count is formed
+from the same inputs, and the room term is formed from registers and feeds
+only registers, so the pairs are the same. The full-size report on badb793
+lists the same seven pairs.
 
 The worst setup slack at the slow corner of the paths through each pair is
 listed below, from the full-size ``make synth`` of ``agt_top``
@@ -276,13 +277,13 @@ listed below, from the full-size ``make synth`` of ``agt_top``
 ================== ================= ============== ============= =======
 Input              Output            As mapped (ps) Buffered (ps) Commit
 ================== ================= ============== ============= =======
-``i_pop_ev_valid`` ``o_budget_ok``   +1,558.1       +1,558.1      75d3605
-``i_pop_ev_valid`` ``o_budget_near`` +1,566.2       +1,566.2      75d3605
-``i_pop_ev``       ``o_budget_ok``   +1,539.8       +1,539.8      75d3605
-``i_pop_ev``       ``o_budget_near`` +1,547.8       +1,547.8      75d3605
-``i_rst_n``        ``o_egr_ready``   not timed      not timed     75d3605
-``i_rst_n``        ``o_rel_valid``   not timed      not timed     75d3605
-``i_rst_n``        ``o_mac_tvalid``  not timed      not timed     75d3605
+``i_pop_ev_valid`` ``o_budget_ok``   +1,670.8       +1,670.8      badb793
+``i_pop_ev_valid`` ``o_budget_near`` +1,647.2       +1,647.2      badb793
+``i_pop_ev``       ``o_budget_ok``   +1,641.8       +1,641.8      badb793
+``i_pop_ev``       ``o_budget_near`` +1,618.3       +1,618.3      badb793
+``i_rst_n``        ``o_egr_ready``   not timed      not timed     badb793
+``i_rst_n``        ``o_rel_valid``   not timed      not timed     badb793
+``i_rst_n``        ``o_mac_tvalid``  not timed      not timed     badb793
 ================== ================= ============== ============= =======
 
 The budget flag paths start at the pop event registers of ``agt_tiers`` and
