@@ -718,20 +718,32 @@ total                                         139,596   28,468    4,692
 ============================================= ========= ========= =========
 
 The full-size top was synthesized and timed by ``make synth`` with
-``NUM_CORES=2`` on 75d3605, whose RTL is that of the final commit. It has
-1,016,478 standard cells and 1,442 macros. The worst setup slack at WC is
-+304.7 ps as mapped and buffered, from a waiting set entry of agt_tiers to
-another entry of the set, +773.9 ps at the fast corner, with no failing
-endpoint. The worst crossing setup path has +542.0 ps in both columns and
-the worst crossing hold path +28.6 ps, from agt_ingress to agt_admit. The
-worst hold slack at BC is -3.1 ps with ideal clocks. Yosys and ABC took 48
-minutes with a peak of 3.8 GB beside two layouts and a CI run, and the
-report step 14 minutes with a peak of 8.8 GB. The report step also writes
-``unit_paths.txt``, the worst slack through each pair of an input and an
-output port of a unit that ``syn/report.tcl`` lists for agt_top, and the unit
-datasheets give the figures of this run. The script times that fixed list
-and does not search for pairs, so a pair that the RTL adds is timed only once
-it is added to the list. The list of this run is that of the run on 034f571.
+``NUM_CORES=2`` on badb793, whose RTL is that of the final commit. It has
+1,016,700 standard cells and 1,442 macros. The worst setup slack at WC is
++305.5 ps as mapped, from ``pop_idx`` of agt_tiers to the node memory read
+address, and +374.2 ps with high-fanout nets buffered, from a waiting set
+entry of agt_tiers to another entry of the set, and +773.9 ps at the fast
+corner, with no failing endpoint. The worst crossing setup path has
++542.0 ps in both columns and the worst crossing hold path +28.6 ps, from
+agt_ingress to agt_admit. The worst hold slack at BC is -3.1 ps with ideal
+clocks. Yosys and ABC took 46 minutes with a peak of 3.8 GB beside a layout
+and unit and top-level test runs, and the report step 24 minutes with a
+peak of 8.8 GB. The report step also writes ``unit_paths.txt``, the worst
+slack through each pair of an input and an output port of a unit that
+``syn/report.tcl`` lists for agt_top. The agt_egress datasheet gives the
+figures of this run, and the other unit datasheets those of the run on
+75d3605, whose RTL of those units is that of the final commit. The two runs
+list the same 38 pairs, and outside agt_egress their slacks differ by at
+most 31.5 ps. The script times that fixed list and does not search for
+pairs, so a pair that the RTL adds is timed only once it is added to the
+list. The list of this run is that of the run on 034f571.
+
+The run on 75d3605, before the release FIFO wait of agt_egress moved to a
+packet's first beat (49fd1f1), has 1,016,478 standard cells and 1,442
+macros, +304.7 ps at WC as mapped and buffered, from a waiting set entry of
+agt_tiers to another entry of the set, and the same crossing and fast corner
+figures. Its Yosys and ABC step took 48 minutes with a peak of 3.8 GB beside
+two layouts and a CI run, and its report step 14 minutes.
 
 The run before it, on 034f571, before the repairs of the admission hold,
 the XON release, the CONST_VALUE refusal, the lead and the PIFO stage

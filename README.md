@@ -230,18 +230,20 @@ which no synthesized unit uses, and 09f99b0 changed an assertion. No other
 unit's RTL changed after the commit of its row.
 
 The full-size `agt_top` was synthesized and timed as one netlist by
-`make synth` on 75d3605, whose RTL is that of the final commit. It has
-1,016,478 standard cells and 1,442 macros, and its worst setup slack at the
-slow corner is +304.7 ps as mapped and buffered, with no failing endpoint,
-and +773.9 ps at the fast corner. The worst path runs from a waiting set
-entry of agt_tiers to another entry of the set. The worst path between two
-units has +542.0 ps in both columns, from `i_src_tvalid` to `o_src_tready`
-through agt_ingress, and the worst crossing hold path +28.6 ps. The worst
-hold slack at the fast corner is -3.1 ps on this netlist with ideal clocks,
-before clock tree synthesis, as in the unit runs of Agouti-TM Synthesis and
-Timing. Yosys and ABC took 48 minutes with a peak of 3.8 GB, beside two
-layouts and a CI run, and the timing report 14 minutes with a peak of
-8.8 GB. The report lists the worst slack of every input-to-output path
+`make synth` on badb793, whose RTL is that of the final commit. It has
+1,016,700 standard cells and 1,442 macros, and its worst setup slack at the
+slow corner is +305.5 ps as mapped, from `pop_idx` of agt_tiers to the node
+memory read address, and +374.2 ps with high-fanout nets buffered, with no
+failing endpoint, and +773.9 ps at the fast corner. The worst path between
+two units has +542.0 ps in both columns, from `i_src_tvalid` to
+`o_src_tready` through agt_ingress, and the worst crossing hold path
++28.6 ps. The worst hold slack at the fast corner is -3.1 ps on this netlist
+with ideal clocks, before clock tree synthesis, as in the unit runs of
+Agouti-TM Synthesis and Timing. Yosys and ABC took 46 minutes with a peak of
+3.8 GB, beside a layout and test runs, and the timing report 24 minutes with
+a peak of 8.8 GB. The run on 75d3605, before the agt_egress change, gave
+1,016,478 cells and +304.7 ps. The report lists the worst slack of every
+input-to-output path
 through each unit (`unit_paths.txt`, given in each unit datasheet). The run on 034f571, before the repairs listed above, gave
 1,027,756 cells, +294.4 ps as mapped, +299.1 ps buffered and +542.0 ps
 between units. Agouti-TM Synthesis and Timing, Section 7, gives the run on 1d4fabb in
@@ -882,7 +884,7 @@ measured on.
 | formal | `make formal` | 22 of 22 jobs | yes | 8b939e8 |
 | mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | 8b939e8 |
 | whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 26 minutes | yes | 8b939e8 |
-| full-size synthesis and timing | `make synth` | 1,016,478 cells and 1,442 macros, +304.7 ps as mapped and buffered, no failing endpoint, paths between units +542.0 ps | yes | 75d3605 |
+| full-size synthesis and timing | `make synth` | 1,016,700 cells and 1,442 macros, +305.5 ps as mapped and +374.2 ps buffered, no failing endpoint, paths between units +542.0 ps | yes | badb793 |
 | agt_egress layout | `make pnr-agt_egress` | pass on the final RTL | yes | badb793 |
 | agt_admit layout | `make pnr-agt_admit` | pass on the final RTL | yes | 75d3605 |
 | agt_rank layout | `make pnr-agt_rank` | pass on attempt 4, the final RTL, and on attempt 3 (df21fab); attempts 1 (73de44b) and 2 (1d4fabb) failed on 353 and 43 slew violations | yes | 75d3605 |
