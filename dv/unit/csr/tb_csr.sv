@@ -12,7 +12,7 @@ module tb_csr;
   localparam int unsigned FLOWS = 3000;
   localparam int unsigned CELLS = 2048;
   localparam int unsigned TIERS = 20;
-  localparam int unsigned WATCHDOG = 3_000_000;
+  localparam int unsigned WATCHDOG = 1_000_000;
   localparam int unsigned BIG_EVENTS = 270_000;
   localparam int unsigned MAX_LEN = 16383;
 
