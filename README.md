@@ -152,9 +152,8 @@ that reach each cover point.
 
 ## Measured results
 
-The figures below were measured in the `.ci/run` on f0ac138 by the make
-target named in each row, at the default size, and the row of one flow in
-that on 8b939e8. The targets are the
+The figures below were measured in the `.ci/run` on 3592976 by the make
+target named in each row, at the default size. The targets are the
 requirements' figures.
 
 | Figure | Target | Measured | Met | Make target (test) |
