@@ -77,12 +77,11 @@ tools and calls it.
 | `make gate UNIT=NAME` | the unit's netlist in Icarus from X through reset, every control output checked, outside CI |
 | `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its netlist, outside CI |
 
-A whole `.ci/run` on a clean clone of 8b939e8, with an empty HOME, passed
-with status 0 in 26 minutes on the 8-core, 24 GiB build machine, alone.
-After 8b939e8 only this README changed. The Verification and Release
-sign-off figures come from that run, and the Measured results from the run
-on f0ac138, whose RTL differs from the final RTL only in comments and one
-assertion.
+A whole `.ci/run` on a clean clone of 3592976 passed with status 0 in 29
+minutes on the 8-core, 24 GiB build machine. After 3592976 the RTL did not
+change, and of the testbenches only the watchdog limit of the agt_csr unit
+testbench changed. The Measured results, Verification and Release sign-off
+figures come from that run.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
@@ -614,16 +613,16 @@ the testbench of their commit, so their counts differ from the older rows.
 
 ## Verification
 
-The checks below were run in the whole `.ci/run` on 8b939e8.
+The checks below were run in the whole `.ci/run` on 3592976.
 
 | Check | Make target | Result |
 |---|---|---|
 | Lint and elaboration | `make lint`, `make elab` | pass |
 | Unit testbenches (ten units, agt_tiers also at 256 lists, the cell audit, the RAM macro tilings and the scheduling models) | `make unit` | 49 of 49 runs pass (15 testbenches) |
-| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 218 of 232 runs pass, and the other 14 are the known failures of `dv/tb/known_fail.list` (10 bursty fairness, 4 back-to-back on one flow), each failing only on its listed check |
+| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 222 of 243 runs pass, and the other 21 are the known failures of `dv/tb/known_fail.list` (10 bursty fairness, 4 back-to-back on one flow, 3 `sched_tag_spread`, 2 `mac_gap` and 2 `mac_gap_reduced`), each failing only on its listed check |
 | Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 97.9% of branches (agt_admit), and 99.9%, 99.9% and 99.5% overall |
 | agt_pifo at 8 entries in 13 induction tasks, bmc to depth 8 and 12 covers, and its order under class table changes (`class_change`, bmc to depth 10). The free list at 16 and at 8 cells by induction, bmc to depth 22 and 6 covers. The same properties as SVA in Verilator | `make formal` | 22 of 22 jobs pass |
-| 32 deliberate one-line RTL faults (`dv/mutants/table.tsv`), 30 drawn by the runner and 2 chosen by hand | `make mutants` | of the drawn rows 27 killed by their unit tests and 3 proved equivalent by eqy, both chosen rows killed, none waived |
+| 33 deliberate one-line RTL faults (`dv/mutants/table.tsv`), 30 drawn by the runner and 3 chosen by hand | `make mutants` | of the drawn rows 27 killed by their unit tests and 3 proved equivalent by eqy, all three chosen rows killed, none waived |
 
 The tests and their checks are in the Agouti-TM Top-Level Verification Plan
 (Section 5) and Agouti-TM Scheduling Verification (Section 3). The formal
@@ -876,13 +875,13 @@ measured on.
 
 | Check | Make target | Result | Met | Commit |
 |---|---|---|---|---|
-| lint | `make lint` | pass | yes | 8b939e8 |
-| elab | `make elab` | pass | yes | 8b939e8 |
-| test | `make test` | unit 49 of 49 runs, top 218 of 232 runs; the other 14 are the bursty fairness tests, which miss the fairness target, and the back-to-back tests on one flow (Known issues) | no | 8b939e8 |
-| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | 8b939e8 |
-| formal | `make formal` | 22 of 22 jobs | yes | 8b939e8 |
-| mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 2 chosen rows, both killed, none waived | yes | 8b939e8 |
-| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 26 minutes | yes | 8b939e8 |
+| lint | `make lint` | pass | yes | 3592976 |
+| elab | `make elab` | pass | yes | 3592976 |
+| test | `make test` | unit 49 of 49 runs, top 222 of 243 runs; the other 21 are the bursty fairness tests, which miss the fairness target, the back-to-back tests on one flow, `sched_tag_spread`, `mac_gap` and `mac_gap_reduced` (Known issues) | no | 3592976 |
+| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | 3592976 |
+| formal | `make formal` | 22 of 22 jobs | yes | 3592976 |
+| mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 3 chosen rows, all killed, none waived | yes | 3592976 |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 29 minutes | yes | 3592976 |
 | full-size synthesis and timing | `make synth` | 1,016,700 cells and 1,442 macros, +305.5 ps as mapped and +374.2 ps buffered, no failing endpoint, paths between units +542.0 ps | yes | badb793 |
 | agt_egress layout | `make pnr-agt_egress` | pass on the final RTL | yes | badb793 |
 | agt_admit layout | `make pnr-agt_admit` | pass on the final RTL | yes | 75d3605 |
