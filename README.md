@@ -642,8 +642,9 @@ packet, or stops a port or the APB for good.
   exact WFQ) is missed by flows that empty and come back every few packets.
   In the `sched_fairness_*_bursty` tests of `make top` (128 flows of one
   FINISH_TAG class on 32 p-median tiers, bursts of 1 to 24 packets, at most
-  three queued per flow, idle times of up to 30,000 cycles) the block gives
-  35.6% to 62.5% at 1,024 bytes, in all seven weight sets. The tiered
+  three queued per flow, idle times of up to 30,000 cycles) the block gave
+  35.6% to 62.5% at 1,024 bytes in the `.ci/run` of 3592976, in all seven
+  weight sets. The tiered
   discipline of the specification without a pipeline gives 34.0% to 61.1% on
   the same arrivals, so the miss comes from the discipline (a flow back from
   idle starts at `V` and waits in its tier FIFO behind later tags), which the
@@ -669,17 +670,18 @@ packet, or stops a port or the APB for good.
   still choose such a flow at most once in four slots. With up to 2,000
   packets queued and the MAC ready in every cycle, 65-byte packets take
   47,978 cycles for 4,000 beats, and 1,024-byte packets 23,992 cycles for
-  16,000 beats (`make top-back_to_back_one_flow_65-seed1` and
-  `make top-back_to_back_one_flow_1024-seed1`). The same packets spread over
-  32 flows leave with no idle cycle, and 1,518-byte and 9,216-byte packets on
-  one flow do too. The throughput targets, with 2,000 backlogged flows, are
+  16,000 beats (`make top`, `back_to_back_one_flow_65` and
+  `back_to_back_one_flow_1024`, in the `.ci/run` of 3592976). The same
+  packets spread over 32 flows leave with no idle cycle, and 1,518-byte and
+  9,216-byte packets on one flow do too. The throughput targets, with 2,000 backlogged flows, are
   met (Measured results).
 - No top-level test fills the egress release queue. `mac_gap` and
   `mac_gap_reduced` (`make top`) send runs of one- to four-beat packets with
   the MAC ready in every cycle while flush discards and drops of errors 7
   to 9 compete for the release port, and check in every cycle that
-  `o_mac_tvalid` stays high inside a packet. They saw no gap, but one-beat
-  packets left at most 6 back to back, short of the 16 that the test takes
+  `o_mac_tvalid` stays high inside a packet. In the `.ci/run` of 3592976
+  they saw no gap, but one-beat packets left at most 6 back to back, short
+  of the 16 that the test takes
   as needed to fill the 8 entries against one other source, so both fail on
   their own load check (`release-load`). The wait for release room at a
   packet's first beat is tested by `make unit-egress`, which holds the
@@ -694,11 +696,13 @@ packet, or stops a port or the APB for good.
   (Interface Specification, Section 6.3), and the number of lost rotations
   has no limit. Periodic bursts of lists with earlier keys, timed to the
   queue, can keep a list from being chosen while lists of later keys are
-  chosen. The `starve` run of `make unit-tiers` shows it at 32 lists: a list
-  of priority 5 is chosen in none of 29,998 decisions of a 60,000-cycle
-  window, while lists of priority 4 take 10,909 of them, because bursts of one
-  list of priority 7 and four of priority 6 every 44 cycles send it to the
-  back of the queue 1,361 times. The run reports this as a known issue and
+  chosen. The `starve` run of `make unit-tiers` shows it at 32 lists, on
+  every seed of the `.ci/run` of 3592976. Of the 29,998 decisions of a
+  60,000-cycle window, a list of priority 5 takes 12, the last in cycle 186,
+  and then waits 59,816 cycles without a choice, while lists of priority 4
+  take 10,909, because bursts of one list of priority 7 and four of priority
+  6 every 44 cycles send it to the back of the queue 1,361 times. The run
+  reports this as a known issue and
   does not fail. A bound from the slot in which a list began to wait needs the
   waiting lists kept in order, or more than one list entering the PIFO in a
   slot, and neither was built.
@@ -706,8 +710,9 @@ packet, or stops a port or the APB for good.
   join the four from the queue, as the specification allows. In the `catch`
   runs of `make unit-tiers32` (16 lists of one key beside single flows of
   priority 7) a list is passed over in up to 23 turns of its key, against 15
-  in a fixed rotation. The two turn checks report these as known issues at 32
-  lists and fail the run at 4 lists, where they hold.
+  in a fixed rotation, in the `.ci/run` of 3592976. The two turn checks
+  report these as known issues at 32 lists and fail the run at 4 lists,
+  where they hold.
 - Stamps more than 2^18 cycles old are clamped, and equal clamped stamps go in
   list order. Lists of one key that wait that long again and again, behind
   lists of a higher priority backlogged for longer than 2^18 cycles with one
@@ -717,7 +722,7 @@ packet, or stops a port or the APB for good.
   lists enter one a slot), so its equal-key turns are those of the four.
   `sched3_wait_bound` and `sched3_wait_bound_reduced` (`make top`) reach the
   queue beyond the four, with at most 132 and 16 lists that must have waited
-  at once, counted from the port events.
+  at once, counted from the port events in the `.ci/run` of 3592976.
 - The tail group of agt_pifo takes its next-entry inputs through ports tied
   low, the pattern that left a mux with a constant select, unbuffered, in
   the head group before it was made a parameter. It caused no violation in
@@ -730,7 +735,7 @@ packet, or stops a port or the APB for good.
   2,361 of its 15,451 decisions are judged on the waiting rule, and in
   `sched_fairness_decreasing_64` 15,674 of 15,876. The other twelve backlogged
   and on-and-off fairness runs judge all of their decisions on it, and the
-  bursty runs only 97 to 164 of 1,655 to 6,359, in the `.ci/run` on f0ac138.
+  bursty runs only 97 to 164 of 1,655 to 6,359, in the `.ci/run` on 3592976.
   Every decision of every fairness run is judged on rank.
 - A change of PRIO or RANK is refused while the class is busy, and a class
   with traffic is busy most of the time. Firmware must clear ENABLE, which
@@ -808,12 +813,11 @@ packet, or stops a port or the APB for good.
   `xon_under_charges` a lossless class drains at 50 Gb/s while 64-byte lossy
   packets are charged in every cycle, and it kept XOFF for 2,499 cycles after
   the threshold test alone would have released it, until 7 cycles before the
-  model found its shared cells at zero (`make top-xon_under_charges-seed1`
-  and `make top-xon_under_charges-seed2`, on 1eccc5d). With one cycle in 128
-  left without a charge, XOFF fell in the cycle after the first cycle that
-  the rule allows, 77 and 34 cycles after the threshold test passed
-  (`make top-xon_under_charges_gap-seed1` and
-  `make top-xon_under_charges_gap-seed2`). Good packets alone cannot be
+  model found its shared cells at zero (`make top`, seeds 1 and 2, in the
+  `.ci/run` of 3592976). With one cycle in 128 left without a charge, XOFF
+  fell in the cycle after the first cycle that the rule allows, 77 and 34
+  cycles after the threshold test passed (`xon_under_charges_gap`, seeds 1
+  and 2, in the same run). Good packets alone cannot be
   charged in every cycle for long, because the flow queues take one packet
   per two-cycle slot, so every other lossy packet of the test carries a TKEEP
   error and is charged and then dropped.
@@ -826,11 +830,10 @@ packet, or stops a port or the APB for good.
   1,891,602,239 apart at the default MTU of 9,216 bytes, 255,881,409 below
   2^31, and 3,300,670,274 apart at an MTU of 16,383 bytes, above it. The
   spread reaches 2^31 from an MTU of 10,518 bytes. `sched_tag_spread`
-  (`make top-sched_tag_spread-seed<n>`, seeds 1 to 3) drives a class to
-  3,300,670,274 at 16,383 bytes while `V`
-  has passed 2^32, and in each of its three rounds the block sends the head
-  of the 0xFFFF flow ahead of 30 packets whose tags precede it by that
-  spread. The test is a known failure. It covers heads ranked at `V` at the
+  (`make top`, seeds 1 to 3, in the `.ci/run` of 3592976) drives a class to
+  3,300,670,274 at 16,383 bytes while `V` has passed 2^32, and in each of
+  its three rounds the block sends the head of the 0xFFFF flow ahead of 30
+  packets whose tags precede it by that spread. The test is a known failure. It covers heads ranked at `V` at the
   largest MTU. It does not cover heads ranked from an older `V` or held
   behind another flow of their list, which can lie further apart, and the
   margin at the default MTU rests on the derivation alone. No proof covers
