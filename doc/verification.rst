@@ -881,7 +881,8 @@ seed draws what the situation leaves free, so seed 2 of ``dv/tb/tests.list``
 runs stimulus of its own. Each test keeps its checks on every seed. The
 ranges were chosen from the specification so that every seed reaches the
 situation. The drawn seeds ran at the top level in the ``.ci/run`` of
-f0ac138 and passed (Section "Results").
+3592976 (Section "Results") and passed, except those of
+``sched_tag_spread``, which fail on rank as seed 1 does, a known failure.
 ``sched_tie_finish`` shares the tie scenario and runs only seed 1, so it runs
 the hand-written stimulus.
 
@@ -1090,14 +1091,14 @@ rise by one or two, because the refill does not write the corrected node back
 and the scrubber can read it again, and the capture address must be 602. The
 test then ends as every test does.
 
-In the ``.ci/run`` of f0ac138 (``make top``) the second injection was not
+In the ``.ci/run`` of 3592976 (``make top``) the second injection was not
 reported within the 100,000 cycles on seed 1 of ``ecc_corr_3_reduced`` and
 on seeds 1 and 2 of ``ecc_corr_4``, and each was logged as the specification
 allows. The third tier-node injection was reported by the refill on both
 seeds of ``ecc_corr_4``, with ECC_CORR_COUNT read as 2 at 2,130 cycles after
 the injection was armed, and its capture address passed the check against
 602. The logs do not name the write that replaced the flipped word of the
-second injection, and that was not traced on f0ac138.
+second injection, and it was not traced.
 
 After a double-bit error the MAC is always ready, and the test checks that
 STATUS.FATAL is set, that every source holds TREADY low and XOFF all ones for
@@ -1547,7 +1548,7 @@ show as a gap above the bound.
 first packet of the first flow of every list is 64 bytes, and the twelve are
 sent back to back, so they are merged one a cycle. They were meant to make the
 lists non-empty faster than the PIFO takes lists in, so that more than four
-wait (Section 6.3). In the ``.ci/run`` of f0ac138 the rule check found no
+wait (Section 6.3). In the ``.ci/run`` of 3592976 the rule check found no
 decision on seed 1 or 2 at which more than four lists must have waited, so the
 test does not show that it reaches the queue beyond the four. The first burst
 comes with the three classes paused, so every list has entered when the pause
@@ -1601,39 +1602,41 @@ failure of any other check is unexpected. A single run is started as
 Results
 =======
 
-The results below were measured on f0ac138 in a whole ``.ci/run``, which ended
-with status 0 after 29 minutes on eight cores. After f0ac138 only comments and
-one assertion of agt_csr_errors changed in the RTL, and only comments in the
-top-level testbench. The unit testbenches run through ``make unit`` and the
+The results below were measured on 3592976 in a whole ``.ci/run``, which ended
+with status 0 after 29 minutes on eight cores. After 3592976 the RTL did not
+change, and of the testbenches only the watchdog limit of the agt_csr unit
+testbench changed. The unit testbenches run through ``make unit`` and the
 top-level tests through ``make top``. In the same run the 22 formal jobs
-passed, 29 of the 32 mutant rows (30 drawn and 2 chosen) were killed and the
+passed, 30 of the 33 mutant rows (30 drawn and 3 chosen) were killed and the
 other three (M22, M25 and M26) were proved equivalent, all 119 cover points
 were reached, and the coverage came to 99.9% of lines, 99.9% of blocks and
-99.5% of branches. The ten bursty fairness tests failed on their target and
-are known failures (Agouti-TM Scheduling Verification, Section "Fairness").
-Every other run passed.
+99.5% of branches. Seventeen tests failed, each only on the check that
+``dv/tb/known_fail.list`` gives for it, and are known failures. They are the
+ten bursty fairness tests on their target (Agouti-TM Scheduling Verification,
+Section "Fairness"), the four back-to-back tests on one flow at 65 to 1,024
+bytes on their idle cycles, ``sched_tag_spread`` on rank (Agouti-TM
+Scheduling Verification, Section "Results at the top level"), and ``mac_gap``
+and ``mac_gap_reduced`` on their release load. Every other run passed.
 
 Every unit testbench passed on every seed, 49 runs of 15 testbenches. The
 figures that each log prints on its last lines are listed below, per seed in
 the order of the seeds column. A testbench whose log prints no check count is
-marked so. ``unit-tiers32`` is ``unit-tiers`` built with 32 tiers. Many of
-the unit testbenches changed after f0ac138, and every row gives the figures
-of the f0ac138 testbench.
+marked so. ``unit-tiers32`` is ``unit-tiers`` built with 32 tiers.
 
 ================ ============== ====== ========================================================
 Testbench        Seeds          Passed Printed per seed
 ================ ============== ====== ========================================================
-unit-admit       1, 7, 42       3 of 3 no check count, 30,608 / 32,459 / 30,871 cycles
+unit-admit       1, 7, 42       3 of 3 no check count, 30,604 / 32,455 / 30,867 cycles
 unit-audit       1, 7, 42, 1234 4 of 4 120,326 report checks on every seed, 8,291 / 8,208 /
                                        8,095 / 8,269 double frees and 6,870 / 6,909 / 6,796 /
                                        6,908 double allocations checked
 unit-cellbuf     1, 7, 42, 1234 4 of 4 no check count, 100,580 / 100,615 / 100,524 / 100,523
                                        writes, the walker phases done on every seed
-unit-csr         1, 7, 42, 1234 4 of 4 12,935 / 12,938 / 12,971 / 12,924 checks
-unit-egress      1, 7, 42, 1234 4 of 4 no check count, 1,478 / 1,477 / 1,478 / 1,479 packets
-unit-flowq       1, 7, 42, 1234 4 of 4 695,077 / 691,699 / 694,544 / 694,610 model checks and
-                                       208,518 / 207,410 / 207,959 / 208,823 testbench checks
-unit-ingress     1, 5, 23       3 of 3 no check count, 25,426 / 25,488 / 25,840 cycles
+unit-csr         1, 7, 42, 1234 4 of 4 13,375 / 13,378 / 13,411 / 13,364 checks
+unit-egress      1, 7, 42, 1234 4 of 4 no check count, 1,844 / 1,856 / 1,864 / 1,818 packets
+unit-flowq       1, 7, 42, 1234 4 of 4 693,260 / 691,699 / 692,029 / 694,610 model checks and
+                                       207,935 / 207,404 / 208,303 / 208,817 testbench checks
+unit-ingress     1, 5, 23       3 of 3 no check count, 26,694 / 24,958 / 25,623 cycles
 unit-pace        1, 7, 42       3 of 3 10,230 / 9,248 / 10,149 checks
 unit-pifo        1, 7, 42, 1234 4 of 4 no check count, 5,647 / 5,553 / 5,582 / 5,616 pops of
                                        the 256-entry build
@@ -1672,11 +1675,14 @@ checked was sent in the ideal order of its program. ``sched3_prog_race``
 accepted the write in 8 and 7 of its 14 rounds, 4 of them on each seed with
 the write after the first beat of P.
 
-The top-level suite ran 222 runs of 141 tests. The runs are listed below
+The top-level suite ran 243 runs of 154 tests. The runs are listed below
 with the check count of the SUMMARY line of each log. The reduced build is
-the one with ``FLOWS=1024``, ``CELLS=1024`` and ``TIERS=4``. The ten runs
-that passed 0 of 1 are the known failures named above, each with one error,
-its missed fairness target.
+the one with ``FLOWS=1024``, ``CELLS=1024`` and ``TIERS=4``. The 21 runs
+that did not pass are the known failures named above. A bursty fairness,
+back-to-back or ``mac_gap`` run ends with one error, its missed fairness
+target, its idle MAC cycles or its release load, and a ``sched_tag_spread``
+run with four, the light packets sent after H's head in each of three rounds
+and the rank violations of the rule check.
 
 =================================== ======= ================= ====== =========================================================
 Test                                Build   Seeds             Passed Checks per seed
@@ -1689,14 +1695,20 @@ back_to_back_257                    default 1                 1 of 1 42,374
 back_to_back_512                    default 1                 1 of 1 60,374
 back_to_back_65                     default 1                 1 of 1 24,374
 back_to_back_9216                   default 1                 1 of 1 54,659
+back_to_back_one_flow_1024          default 1                 0 of 1 57,033
+back_to_back_one_flow_1518          default 1                 1 of 1 55,983
+back_to_back_one_flow_257           default 1                 0 of 1 42,033
+back_to_back_one_flow_512           default 1                 0 of 1 60,033
+back_to_back_one_flow_65            default 1                 0 of 1 24,033
+back_to_back_one_flow_9216          default 1                 1 of 1 54,318
 case_1                              default 1, 2              2 of 2 182,864 / 183,024
 case_2                              default 1, 2              2 of 2 6,748 / 6,657
 case_3                              default 1, 2              2 of 2 179,244 / 173,061
 case_4                              default 1, 2              2 of 2 387,747 / 386,583
 class_cfg_traffic                   default 1, 2, 3           3 of 3 657,005 / 644,736 / 677,155
-const_share_2                       default 1, 2              2 of 2 38,223 / 39,353
-const_share_3                       default 1, 2              2 of 2 37,648 / 40,248
-const_share_max                     default 1, 2              2 of 2 38,071 / 39,351
+const_share_2                       default 1, 2              2 of 2 44,133 / 38,687
+const_share_3                       default 1, 2              2 of 2 42,886 / 38,940
+const_share_max                     default 1, 2              2 of 2 39,038 / 40,554
 ecc_after_fatal                     default 1                 1 of 1 59,980
 ecc_corr_0                          default 1, 2              2 of 2 219,117 / 209,808
 ecc_corr_1                          default 1, 2              2 of 2 136,917 / 112,122
@@ -1728,7 +1740,7 @@ flush                               default 1, 2              2 of 2 446,405 / 4
 flush_in_fetch                      default 1, 2              2 of 2 29,961 / 22,681
 flush_on_mac                        default 1, 2              2 of 2 88,451 / 77,054
 headroom                            default 1                 1 of 1 10,545
-hold_disabled_lossless              default 1, 2              2 of 2 6,134 / 6,134
+hold_disabled_lossless              default 1, 2              2 of 2 6,216 / 6,216
 hold_no_shared                      default 1, 2              2 of 2 70,334 / 70,271
 hold_tiny_pools_mtu                 default 1                 1 of 1 18,314
 hold_tiny_pools_short               default 1, 2              2 of 2 67,782 / 67,926
@@ -1736,6 +1748,8 @@ latency                             default 1                 1 of 1 6,906
 lossless                            default 1, 2              2 of 2 264,804 / 236,043
 lossless_all                        default 1                 1 of 1 437,208
 lossless_all_reduced                reduced 2, 3              2 of 2 385,352 / 385,491
+mac_gap                             default 1, 2              0 of 2 72,775 / 72,715
+mac_gap_reduced                     reduced 1, 2              0 of 2 13,647 / 13,512
 many_flows                          default 1                 1 of 1 429,675
 many_flows_reduced                  reduced 2                 1 of 1 419,112
 pace                                default 1                 1 of 1 9,130
@@ -1748,6 +1762,8 @@ pools_one_mtu_jumbo                 default 1, 2              2 of 2 97,661 / 10
 pools_over_promise                  reduced 1, 2              2 of 2 244,322 / 195,125
 pools_small_1518                    default 1, 2              2 of 2 52,909 / 53,754
 pools_small_jumbo                   default 1, 2              2 of 2 101,692 / 107,087
+pools_xon_margin_jumbo              default 1, 2              2 of 2 101,707 / 107,114
+pools_xon_zero_1518                 default 1, 2              2 of 2 52,912 / 53,741
 random                              default 1, 2, 3, 4, 5, 6  6 of 6 296,008 / 310,812 / 258,810 / 256,543 / 269,090 / 274,063
 random_reduced                      reduced 5, 6, 7, 8, 9, 10 6 of 6 226,193 / 206,579 / 177,949 / 196,883 / 173,757 / 214,592
 reconfig                            default 1, 2              2 of 2 215,076 / 174,057
@@ -1757,7 +1773,7 @@ regs_shared_max                     default 1                 1 of 1 30,211
 reset                               default 1, 2              2 of 2 244,010 / 247,047
 reset_first_cycle                   default 1, 2              2 of 2 70,296 / 65,557
 reset_in_flush                      default 1, 2              2 of 2 14,683 / 13,382
-reset_one_cycle                     default 1, 2, 3, 4        4 of 4 86,941 / 68,403 / 81,994 / 75,901
+reset_one_cycle                     default 1, 2, 3, 4        4 of 4 87,377 / 68,580 / 80,899 / 81,907
 sched2_pace_pause                   default 1, 2              2 of 2 86,470 / 88,196
 sched2_shaper_change                default 1, 2              2 of 2 359,484 / 359,063
 sched2_weight_change                default 1, 2              2 of 2 147,767 / 148,232
@@ -1807,6 +1823,7 @@ sched_rate_64_two                   default 1                 1 of 1 25,120
 sched_rate_65_one                   default 1                 1 of 1 34,336
 sched_rate_65_two                   default 1                 1 of 1 34,336
 sched_refusal                       default 1                 1 of 1 6,094
+sched_tag_spread                    default 1, 2, 3           0 of 3 28,121 / 28,121 / 28,892
 sched_tie_constant                  default 1, 2              2 of 2 9,006 / 9,454
 sched_tie_finish                    default 1                 1 of 1 9,006
 sched_tie_start                     default 1, 2              2 of 2 9,006 / 9,454
@@ -1821,7 +1838,9 @@ throughput_65                       default 1                 1 of 1 523,475
 throughput_9216                     default 1                 1 of 1 286,320
 throughput_mixed                    default 1                 1 of 1 314,619
 two_source                          default 1, 2              2 of 2 41,558 / 39,786
-xon_empty_pool                      default 1, 2              2 of 2 19,266 / 19,236
+xon_empty_pool                      default 1, 2              2 of 2 19,269 / 19,239
+xon_under_charges                   default 1, 2              2 of 2 20,755 / 20,779
+xon_under_charges_gap               default 1, 2              2 of 2 20,755 / 20,779
 =================================== ======= ================= ====== =========================================================
 
 Some counts repeat where they should not be expected to. ``ecc_fatal_2``
@@ -1829,9 +1848,12 @@ and ``ecc_fatal_3`` give the same counts on both seeds and both builds, and
 end in different cycles. The six backlogged ``sched_fairness`` tests give
 199,113 checks, end in cycle 118,024 and report the same worst early and late
 departure (22.2 and 45.6 cycles) although their weights differ. Both seeds of
-``hold_disabled_lossless`` give 6,134 checks and end in cycle 18,520, and
-both seeds of ``sched3_wait_bound`` give 21,868 checks. These repeats were
-found in the logs and their cause was not looked into.
+``hold_disabled_lossless`` give 6,216 checks and end in cycle 18,568, and
+both seeds of ``sched3_wait_bound`` give 21,868 checks. ``xon_under_charges``
+and ``xon_under_charges_gap`` give the same counts and end in the same cycles
+on each seed (20,755 checks in cycle 35,339 on seed 1, 20,779 in cycle
+35,413 on seed 2), although the gap test queues fewer lossy packets. These
+repeats were found in the logs and their cause was not looked into.
 
 Seeds 1 and 2 of ``case_2``, ``case_3``, ``flush_in_fetch``,
 ``pause_budget``, ``sched_late_flow``, ``sched_wrap``, ``sched_tie_start``
@@ -1840,6 +1862,13 @@ draws its own stimulus (Section "Seeds of the directed tests").
 ``sched_horizon`` reaches ``pace:cp_horizon`` with flows filed 4,094, 4,095
 and 4,096 slots ahead, and ``case_4`` judges 14,628 of its 40,829 decisions
 on rank on both seeds.
+
+``mac_gap`` and ``mac_gap_reduced`` saw no idle cycle inside a frame in any
+round and fail only on their release load. One-beat frames left at most 6
+back to back (5 on seed 2 of ``mac_gap_reduced``), so no burst of 16 came,
+against the 20 and 5 bursts required. The competing releases met their
+bound, with 10,797 and 10,663 for 7,014 and 7,016 packets sent, and 1,535
+and 1,500 for 1,030 and 1,034 at the reduced size.
 
 The performance figures measured by the tests in the same run are listed
 below.
@@ -1906,29 +1935,34 @@ pool occupancies of the model at that step, and the cycle at which the block
 took the held packet. Both seeds give the same steps. The figures are listed
 below.
 
-===================== ===== ======= ==================================================
-Test                  Runs  Passed  Observed
-===================== ===== ======= ==================================================
-pools_small_jumbo     2     2       the 1,024-byte packet of step 7 charged, the MTU
-                                    packet behind it held at reserve 88 of 100,
-                                    headroom 72 of 100 and shared 72 of 100
-pools_small_1518      2     2       the second packet of step 6 held at reserve 12 of
-                                    16, headroom 12 of 16 and shared 18 of 20
-pools_boundary_jumbo  2     2       the MTU packet of step 9 held with the reserve at
-                                    144 of 144
-pools_boundary_1518   2     2       held at step 7 with the headroom at 24 of 24
-pools_one_mtu_jumbo   2     2       the 1,024-byte packet of step 2 charged to the
-                                    shared pool, the MTU packet behind it held at
-                                    headroom 0 of 35 and shared 4 of 35
-pools_headroom_jumbo  2     2       every source with XOFF after step 7, no hold
-hold_no_shared        2     2       lossless sources held at 180 of 200 shared
-                                    cells, and again once lossy packets took the
-                                    pool to 200 of 200
-===================== ===== ======= ==================================================
+====================== ===== ======= ==================================================
+Test                   Runs  Passed  Observed
+====================== ===== ======= ==================================================
+pools_small_jumbo      2     2       the 1,024-byte packet of step 7 charged, the MTU
+                                     packet behind it held at reserve 88 of 100,
+                                     headroom 72 of 100 and shared 72 of 100
+pools_small_1518       2     2       the second packet of step 6 held at reserve 12 of
+                                     16, headroom 12 of 16 and shared 18 of 20
+pools_boundary_jumbo   2     2       the MTU packet of step 9 held with the reserve at
+                                     144 of 144
+pools_boundary_1518    2     2       held at step 7 with the headroom at 24 of 24
+pools_one_mtu_jumbo    2     2       the 1,024-byte packet of step 2 charged to the
+                                     shared pool, the MTU packet behind it held at
+                                     headroom 0 of 35 and shared 4 of 35
+pools_headroom_jumbo   2     2       every source with XOFF after step 7, no hold
+pools_xon_margin_jumbo 2     2       the MTU packet of step 7 held at reserve 88 of
+                                     100, headroom 72 of 100 and shared 72 of 100,
+                                     and three XONs at the margin in the release
+pools_xon_zero_1518    2     2       the second packet of step 6 held at reserve 12 of
+                                     16, headroom 12 of 16 and shared 18 of 20, and
+                                     two XONs by the zero term in the release
+hold_no_shared         2     2       lossless sources held at 180 of 200 shared
+                                     cells, and again once lossy packets took the
+                                     pool to 200 of 200
+====================== ===== ======= ==================================================
 
-The XON tests were run alone on 1eccc5d, each by its own
-``make top-<test>-seed<n>``, and not in the ``.ci/run`` above. Their figures
-are listed below. The cycles are counted from the first cycle in which the
+The XON tests ran in the same run, and their figures are listed below. The
+cycles are counted from the first cycle in which the
 threshold test alone passes in the model, and the charges over the cycles
 from there to the first cycle with no shared cell of class 2 (2,506 cycles in
 each run).
@@ -1956,7 +1990,7 @@ found it room. The random phase saw 20 to 79 XOFF rises of class 2 per run,
 and 62 and 57 in ``pools_one_mtu_jumbo``. ``hold_tiny_pools_short`` saw 134
 and 142 XOFF rises of class 2 at the ports.
 
-``regs_shared_max`` passed on f0ac138, and its log does not print the values
+``regs_shared_max`` passed on 3592976, and its log does not print the values
 read back. In the run recorded by 245b8d0, before the 20-beat lead, it read
 back 8,192 after each of its three writes above CELLS, and CELLS - 1,
 CELLS / 3 and 1 after the writes before them. These were not measured again.
@@ -1975,7 +2009,7 @@ Seed  Writes  Refused   Accepted  Either,   Either,   Arrival    Cycles
 
 An accepted write where busy decides is a new PRIO or RANK taken by a class
 with traffic. The refusals of a class known to be busy numbered 63, 12 and
-47. A run took 64.6 to 83.6 s of wall time. ``many_flows_reduced`` seed 2 peaked
+47. A run took 49.6 to 52.1 s of wall time. ``many_flows_reduced`` seed 2 peaked
 at 210 of its 268 window cells and ``many_flows`` seed 1 at 202 of 3,684, so
 the window never delayed a packet. The reduced build gives every class a
 reserve of 16 cells, so SHARED_CELLS is 520 and the window 268 cells, and the
