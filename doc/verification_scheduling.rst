@@ -757,7 +757,7 @@ Scenarios           every scenario run on a cycle-stepped stand-in written from 
                     constants by list, which must all fail
 =================== ========================================================================
 
-The results below were measured on f0ac138 by ``make unit-sched_model``
+The results below were measured on 3592976 by ``make unit-sched_model``
 within the whole ``.ci/run`` (Verilator 5.052). The check count is the one
 that each log prints on its PASS line.
 
@@ -818,20 +818,21 @@ Results at the top level
 
 The scenarios run on the full-size top-level testbench through ``make top``
 with ``TOP_LIST`` naming the scheduling lines of ``dv/tb/tests.list``, each on
-every seed listed there. The figures below were measured on f0ac138 by ``make
-top`` within a whole ``.ci/run``. Only comments and one assertion changed in
-the RTL after f0ac138. Each figure is taken from the log of seed 1, or of seed 2 where a row names
+every seed listed there. The figures below were measured on 3592976 by ``make
+top`` within a whole ``.ci/run``, and the RTL did not change after 3592976.
+Each figure is taken from the log of seed 1, or of seed 2 where a row names
 it.
 
 In that run every scheduling test passed on every seed except the ten bursty
-fairness tests, which miss their target and are listed in
-``dv/tb/known_fail.list`` (Section "Fairness"). The rule check raised no
-error in any scheduling run.
+fairness tests, which miss their target (Section "Fairness"), and
+``sched_tag_spread``, which fails on rank on all three seeds (Section "Spread
+of finish tags" below). All eleven are listed in ``dv/tb/known_fail.list``.
+The rule check raised no error in any other scheduling run.
 
 Waiting lists
 -------------
 
-Every scheduling run of the ``.ci/run`` of f0ac138 used the waiting rule of
+Every scheduling run of the ``.ci/run`` of 3592976 used the waiting rule of
 the rule check. The figures of the runs below are listed with the decisions
 not judged on the waiting rule by the first case met: first compare, own
 wait, four ahead, and other (an ineligible list, or a list of the key that
@@ -909,7 +910,7 @@ to wait (256 slots at the default size and 32 at the reduced, at the first
 one flagged). On seed 1 B is passed over by lists of C in 1,116 of them and
 by lists of the later classes in 131 at the default size, and in 778 and 15
 at the reduced. The queue ahead of B was held, so B was chosen only after C
-ran dry, as the specification of df21fab allowed. On f0ac138 B is chosen
+ran dry, as the specification of df21fab allowed. On 3592976 B is chosen
 after 157 packets of C at the default size and 46 at the reduced, and each
 later packet of B, which waits behind the whole queue again, after 144 and
 27, within ``B`` (255 and 31 slots). ``case_4`` judged 14,628 of its 40,829
@@ -957,7 +958,7 @@ In the backlogged and on-and-off sets every flow is loaded four packets
 deep while its class is held and topped up every 64 cycles, so a flow is
 seldom emptied while its class is busy. The block's figures and those of the
 two timed runs of the tiered model on the block's arrivals are listed below,
-taken at the last beat. They are from seed 1 in the ``.ci/run`` of f0ac138
+taken at the last beat. They are from seed 1 in the ``.ci/run`` of 3592976
 (``make top``).
 
 =============================== ========= ============== =============
@@ -1011,11 +1012,12 @@ in the cycle the wire is free, and with the lead of the model. Only the
 block's figure is checked.
 
 The bursty figures are listed below, each from one run in the ``.ci/run``
-(``make top``) on f0ac138, whose RTL is that of the final commit, seed 1 for
+(``make top``) on 3592976, whose RTL is that of the final commit, seed 1 for
 the 1,024-byte tests and seed 2 for the 64-byte tests. Worst early and late
 are the block's, in cycles against exact WFQ, and the lead of the discipline
-is the specification's 20 beats. The thirteen runs took about 170 s of CPU
-time together.
+is the specification's 20 beats. On f0ac138 the thirteen runs took about
+170 s of CPU time together. The logs of 3592976 give no CPU time for the ten
+runs that fail, because a failing run stops before Verilator reports it.
 
 =================================== ======= ============= ========== ====== ======
 Test                                Block   Discipline,   Discipline Worst  Worst
@@ -1067,13 +1069,13 @@ Section "Lists and ranks"). The block sent each pair about 600 cycles
 (flow 22) and 170 cycles (flow 85) ahead of the discipline. The rule check
 judged every decision of these runs on rank and found no violation, but
 the cause of the shift was not traced further. The trace was not repeated
-on f0ac138.
+on a later commit.
 
 Pacing and corner cases
 -----------------------
 
 The other scheduling figures are listed below, from the ``.ci/run`` of
-f0ac138.
+3592976.
 
 ====================== ==================================================== =========
 Scenario               Figure                                               Target
@@ -1105,7 +1107,7 @@ sched_late_flow        late flow sent at place 6, WFQ place 4, seeds 1      pass
                        and 2
 ====================== ==================================================== =========
 
-The logs of f0ac138 do not print whether Y left right after X in
+The logs of 3592976 do not print whether Y left right after X in
 ``case_3``, so the row leaves it out. Y left right after X on a49dee9, and
 that was not measured again.
 
@@ -1124,8 +1126,8 @@ situation leaves free, and they differ in check count and final cycle.
 Spread of finish tags
 ---------------------
 
-``sched_tag_spread`` was run by ``make top-sched_tag_spread-seed<n>`` on
-seeds 1 to 3, outside a ``.ci/run``. Its figures are listed below. Each round reached the spread ``A - W_min``
+``sched_tag_spread`` ran on seeds 1 to 3 in the ``.ci/run`` of 3592976
+(``make top``). Its figures are listed below. Each round reached the spread ``A - W_min``
 of Section "Spread of finish tags" (3,300,670,274, 1.0000 of the bound) by
 the decision of H's head, and ``V`` had passed 2^32 once before the first
 round and five times by the end, the value of the rule check equal to the
