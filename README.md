@@ -77,11 +77,13 @@ tools and calls it.
 | `make gate UNIT=NAME` | the unit's netlist in Icarus from X through reset, every control output checked, outside CI |
 | `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its netlist, outside CI |
 
-A whole `.ci/run` on a clean clone of 3592976 passed with status 0 in 29
-minutes on the 8-core, 24 GiB build machine. After 3592976 the RTL did not
-change, and of the testbenches only the watchdog limit of the agt_csr unit
-testbench changed. The Measured results, Verification and Release sign-off
-figures come from that run.
+A whole `.ci/run` on a clean clone of 3d030d6, with an empty HOME and
+alone on the 8-core, 24 GiB build machine, passed with status 0 in 31
+minutes, and one on 3592976 in 29 minutes, with the same results. Between
+the two the RTL did not change, and of the testbenches only the watchdog
+limit of the agt_csr unit testbench changed. After 3d030d6 only documents
+changed. The Measured results, Verification and Release sign-off figures
+come from the run on 3592976. A whole run leaves about 2 GB in `build/`.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
@@ -884,7 +886,7 @@ measured on.
 | coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | 3592976 |
 | formal | `make formal` | 22 of 22 jobs | yes | 3592976 |
 | mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 3 chosen rows, all killed, none waived | yes | 3592976 |
-| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 29 minutes | yes | 3592976 |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 31 minutes (29 on 3592976) | yes | 3d030d6 |
 | full-size synthesis and timing | `make synth` | 1,016,700 cells and 1,442 macros, +305.5 ps as mapped and +374.2 ps buffered, no failing endpoint, paths between units +542.0 ps | yes | badb793 |
 | agt_egress layout | `make pnr-agt_egress` | pass on the final RTL | yes | badb793 |
 | agt_admit layout | `make pnr-agt_admit` | pass on the final RTL | yes | 75d3605 |
