@@ -381,7 +381,14 @@ CONSTANT    4    CONST_VALUE[c], at most 2^31 - 1 (Section 6.3)
 
 ``F_prev`` is the flow's finish tag from its previous packet, and ``F = S + L x
 INV_WEIGHT`` is stored as the new ``F_prev`` when the packet is ranked.
-``max`` is taken in serial order. Tags are computed for every program, so a
+``max`` is taken in serial order. A start tag more than ``3 x 2^27``
+(402,653,184) ahead of the ``V[c]`` seen in the ranking cycle ``r`` (Section
+"Virtual time") is taken as that ``V[c] + 3 x 2^27``, so every tag is less
+than 2^29 ahead of ``V[c]`` when it is ranked. While every decision of the
+class sends its packet, a start tag leads ``V[c]`` by at most ``(2 x MTU +
+1,216) x INV_WEIGHT`` (278,346,562 at the limits of both), so the limit
+changes only tags that empty decisions of flushed flows (Section 7.7) have
+carried further ahead. Tags are computed for every program, so a
 class can change program at any time. Under ARRIVAL, PACING and CONSTANT
 ``S`` is ``V[c]`` itself. Packets chosen under these programs do not move
 ``V[c]`` (below), so each ``F_prev`` stays within one ``L x INV_WEIGHT`` of
@@ -578,8 +585,39 @@ their place.
 
 A class's configuration must keep values comparable. The values of one
 priority must lie in one range of fewer than 2^31 consecutive values, because
-serial order is a total order only within such a range. The refusals below
-and the age limit of time values (end of this section) keep them so. A class is in use while it is enabled or busy. A CLASS_CFG
+serial order is a total order only within such a range. For the time
+programs the refusals below and the age limit of time values (end of this
+section) keep them so. For the tag programs three rules keep them so:
+
+* An INV_WEIGHT write with any of bits 15:13 set is refused (PSLVERR, no
+  change), so ``L x INV_WEIGHT`` is below 2^27 for every packet.
+* A start tag is at most ``3 x 2^27`` ahead of ``V[c]`` (Section "Lists and
+  ranks"), so a tag is less than 2^29 ahead of ``V[c]`` when it is ranked.
+* A list of a tag class enters the PIFO with its tag taken against the
+  ``V[c]`` seen in that cycle (the window). A tag more than 2^30 behind
+  ``V[c]`` is taken as ``V[c] - 2^30``, and a tag 2^29 or more ahead as
+  ``V[c] + 2^29 - 1``, which the rule above leaves for no tag. The value
+  taken is the one the PIFO holds and the decision carries.
+
+Every list therefore enters within ``[V_e - 2^30, V_e + 2^29)`` of the
+``V_e`` it saw. While it is held, ``V[c]`` stays below ``V_e + 2^29``,
+because every packet that starts meanwhile was chosen either before the list
+entered, with a value below its own ``V + 2^29``, or after, with a value at
+or before that of the list. Of two held lists, the one that entered later saw
+a ``V`` less than 2^29 above that of the other, so their values differ by
+less than ``2^29 + 2^29 + 2^30 = 2^31``. A chosen value lags ``V[c]`` by less
+than ``1.5 x 2^30`` and its start tag by less than that plus 2^27, so ``V[c]``
+never takes a start tag in the wrong serial order either.
+
+The window changes a tag only when ``V[c]`` has passed it by more than 2^30
+while its flow waited in its list, or its list outside the PIFO. The wait
+order of the lists outside the PIFO compares their tags as ranked, without the
+window. It is a total order while the tags of the waiting lists of one
+priority lie within 2^31 of each other, which fails only when ``V[c]`` moves
+more than ``1.5 x 2^30`` past the tag of a waiting list, as it can for a list
+that is passed over again and again (above).
+
+A class is in use while it is enabled or busy. A CLASS_CFG
 write is refused (PSLVERR, no change) if after it two classes in use would
 share a priority with different programs, or two classes in use with a tag
 program (START_TAG or FINISH_TAG) would share a priority. A CLASS_CFG write
@@ -720,6 +758,7 @@ An access ends with PSLVERR, and a write then changes nothing, when:
   TIERS);
 * a CLASS_CFG write is refused (Section 6.3) or names a program above 4;
 * a CONST_VALUE write has bit 31 set (Section 6.3);
+* an INV_WEIGHT write has any of bits 15:13 set (Section 6.3);
 * a CLASS_CFG, MIN_CELLS, HDRM_CELLS, SHARED_CELLS or MTU write would leave a
   lossless class without a pool for a packet of MTU size (Section 5.3);
 * a FLOW_CFG write names a tier at or above TIERS;
@@ -814,6 +853,8 @@ Tier table
 
 ``INV_WEIGHT`` of class ``c`` and tier ``t`` is at ``0x04000 + 4 x (32c + t)``,
 bits [15:0], reset 1. The finish tag of a packet grows by ``L x INV_WEIGHT``.
+Values above 8,191 are refused (PSLVERR, no change), so the field holds 0 to
+8,191 (Section 6.3).
 
 Counters
 --------
