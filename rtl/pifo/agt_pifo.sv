@@ -36,6 +36,9 @@ module agt_pifo
     input logic                       i_budget_near,
     input class_cfg_t [NUM_CLASS-1:0] i_class_cfg,
 
+    // Virtual time of every class, for the tag window
+    input logic [NUM_CLASS-1:0][VALUE_W-1:0] i_vtime,
+
     // Status
     output logic [$clog2(ENTRIES+1)-1:0] o_count
 );

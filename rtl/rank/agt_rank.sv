@@ -32,6 +32,9 @@ module agt_rank
     input logic    i_refund_empty,
     input logic    i_pkt_start,
 
+    // Virtual time of every class, for the PIFO window
+    output logic [NUM_CLASS-1:0][VALUE_W-1:0] o_vtime,
+
     // Configuration
     input  class_cfg_t [NUM_CLASS-1:0] i_class_cfg,
     input  logic                       i_cfg_valid,
@@ -334,6 +337,8 @@ module agt_rank
       .o_move_cls    (move_cls),
       .o_move_lap    (move_lap)
   );
+
+  assign o_vtime = vtime;
 
   // Virtual time of the time cycle of the request in the lookup stage. The
   // eligible time serves as the time cycle, because pacing sets it to the

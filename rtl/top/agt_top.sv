@@ -72,6 +72,7 @@ module agt_top
   logic        [   NUM_CLASS-1:0]                class_busy;
   logic        [   NUM_CLASS-1:0]                rank_class_busy;
   logic        [   NUM_CLASS-1:0]                tiers_class_busy;
+  logic        [   NUM_CLASS-1:0][  VALUE_W-1:0] vtime;
   logic                                          weight_wr_valid;
   logic        [      LIST_W-1:0]                weight_wr_list;
   logic        [    WEIGHT_W-1:0]                weight_wr_value;
@@ -442,6 +443,7 @@ module agt_top
       .i_refund_valid   (refund_valid),
       .i_refund_empty   (refund.empty),
       .i_pkt_start      (pkt_start),
+      .o_vtime          (vtime),
       .i_class_cfg      (class_cfg),
       .i_cfg_valid      (cfg_valid),
       .i_cfg            (cfg),
@@ -521,6 +523,7 @@ module agt_top
       .i_budget_ok      (budget_ok),
       .i_budget_near    (budget_near),
       .i_class_cfg      (class_cfg),
+      .i_vtime          (vtime),
       // Occupancy is read by the unit testbenches only
       /* verilator lint_off PINCONNECTEMPTY */
       .o_count          ()
