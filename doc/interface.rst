@@ -337,7 +337,9 @@ Output
 A packet is sent on the MAC port with its data, length and class as received,
 and with the CE mark decided at admission. Back-to-back packets leave with no
 idle cycle between them while the MAC is ready and work is queued, apart from
-the waits for the release queue at packet starts of Section 4.
+the waits for the release queue at packet starts of Section 4. A flow is
+chosen at most once in 24 cycles, so packets of one flow alone leave back to
+back only from 24 beats (1,473 bytes).
 
 Scheduling
 ==========
@@ -1311,8 +1313,10 @@ Fairness, flows on tier weights                   99.9% of packets leave within
 
 The fairness target is met by flows that stay backlogged and by flows that
 go on and off for thousands of cycles. It is missed by flows that empty and
-come back every few packets, where 35.6% to 62.5% of 1,024-byte packets and
-98.9% to 100% of 64-byte packets leave within 1.47 us of exact WFQ
-(``make top``, tests ``sched_fairness_<shape>_bursty``,
+come back every few packets. In the tests named below, 35.6% to 62.5% of
+1,024-byte packets and 98.9% to 100% of 64-byte packets leave within 1.47 us
+of exact WFQ (``make top``, tests ``sched_fairness_<shape>_bursty``,
 ``sched_fairness_narrow_bursty`` and ``sched_fairness_<shape>_bursty_64``,
-Agouti-TM Scheduling Verification, Section "Fairness").
+Agouti-TM Scheduling Verification, Section "Fairness"). These figures are
+those of the traffic of the tests and depend on it, and other traffic of
+this kind gives figures outside them.

@@ -164,8 +164,8 @@ requirements' figures.
 | Decisions, 64 and 65 bytes, one list and two | one per 2 cycles | 0.5000 per cycle | yes | `make top` (sched_rate_*) |
 | Fairness, 1,024-byte packets, six weight sets, flows backlogged, and flows on and off for 2,000 to 8,000 cycles (12 tests) | 99.9% within 1.47 us of exact WFQ | 100% in each, worst 22.2 cycles early and 45.6 late backlogged, 456.5 early and 446.2 late on and off | 12 of 12 | `make top` (sched_fairness_*) |
 | Fairness, 64-byte packets, decreasing backlogged and bimodal on and off | 99.9% within 1.47 us of exact WFQ | 100% in each, worst 7.5 cycles early and 431.4 late (decreasing), 545.0 early and 468.2 late (bimodal) | 2 of 2 | `make top` (sched_fairness_*_64) |
-| Fairness, flows that empty and come back every few packets, 1,024 bytes, seven weight sets | 99.9% within 1.47 us of exact WFQ | 35.6% to 62.5% (the tiered discipline without a pipeline 34.0% to 61.1%) | no, 0 of 7 | `make top` (sched_fairness_*_bursty) |
-| Fairness, flows that empty and come back every few packets, 64 bytes, six weight sets | 99.9% within 1.47 us of exact WFQ | 98.91% to 100% (the discipline without a pipeline 100%) | no, 3 of 6 | `make top` (sched_fairness_*_bursty_64) |
+| Fairness, flows that empty and come back every few packets, 1,024 bytes, seven weight sets, in the traffic of the tests named (the figure depends on the traffic) | 99.9% within 1.47 us of exact WFQ | 35.6% to 62.5% (the tiered discipline without a pipeline 34.0% to 61.1%) | no, 0 of 7 | `make top` (sched_fairness_*_bursty) |
+| Fairness, flows that empty and come back every few packets, 64 bytes, six weight sets, in the traffic of the tests named | 99.9% within 1.47 us of exact WFQ | 98.91% to 100% (the discipline without a pipeline 100%) | no, 3 of 6 | `make top` (sched_fairness_*_bursty_64) |
 | Work sent after a pause, beyond the packet in flight and two packets | the lead, 20 beats | within it (sched_pause 32 beats of 52 allowed) | yes | `make top` (pause_budget, pause, sched_pause) |
 | Back-to-back packets with the MAC ready in every cycle, 65 to 9,216 bytes on 32 flows | no idle cycle | none | yes | `make top` (back_to_back_<length>) |
 | Back-to-back packets with the MAC ready in every cycle, on one flow | no idle cycle | none at 1,518 and 9,216 bytes; one packet every 24 cycles at 65 to 1,024 bytes | no, 2 of 6 | `make top` (back_to_back_one_flow_<length>) |
@@ -646,7 +646,8 @@ packet, or stops a port or the APB for good.
   FINISH_TAG class on 32 p-median tiers, bursts of 1 to 24 packets, at most
   three queued per flow, idle times of up to 30,000 cycles) the block gave
   35.6% to 62.5% at 1,024 bytes in the `.ci/run` of 3592976, in all seven
-  weight sets. The tiered
+  weight sets. These figures belong to the traffic of those tests, and other
+  traffic of this kind gives figures outside them. The tiered
   discipline of the specification without a pipeline gives 34.0% to 61.1% on
   the same arrivals, so the miss comes from the discipline (a flow back from
   idle starts at `V` and waits in its tier FIFO behind later tags), which the
