@@ -387,10 +387,10 @@ INV_WEIGHT`` is stored as the new ``F_prev`` when the packet is ranked.
 (402,653,184) ahead of the ``V[c]`` seen in the ranking cycle ``r`` (Section
 "Virtual time") is taken as that ``V[c] + 3 x 2^27``, so every tag is less
 than 2^29 ahead of ``V[c]`` when it is ranked. While every decision of the
-class sends its packet, a start tag leads ``V[c]`` by at most ``(2 x MTU +
-1,216) x INV_WEIGHT`` (278,346,562 at the limits of both), so the limit
-changes only tags that empty decisions of flushed flows (Section 7.7) have
-carried further ahead. Tags are computed for every program, so a
+class sends its packet, a start tag leads ``V[c]`` by less than ``(2 x 16,383
++ 1,280) x 8,191`` (278,870,786, at the limits of MTU and INV_WEIGHT), so the
+limit changes only tags that empty decisions of flushed flows (Section 7.7)
+have carried further ahead. Tags are computed for every program, so a
 class can change program at any time. Under ARRIVAL, PACING and CONSTANT
 ``S`` is ``V[c]`` itself. Packets chosen under these programs do not move
 ``V[c]`` (below), so each ``F_prev`` stays within one ``L x INV_WEIGHT`` of
@@ -455,9 +455,10 @@ entries cannot overflow. An assertion checks this bound. Reset sets every
 ``V`` to zero and clears the held start tags. In the fatal state the start
 tags of decisions that will not start stay held until reset.
 
-A flow idle long enough for ``V[c]`` to pass its ``F_prev`` by 2^30 or more
-restarts at ``S = V[c]``. The block tracks this with a lap count, so tags
-compare correctly however long a flow stays idle.
+A flow whose ``F_prev`` ``V[c]`` passes by 2^30 or more, while it is idle or
+while its next packet waits in the pacing wheel, restarts at ``S = V[c]``.
+The block tracks this with a lap count kept with every ``F_prev``, so the
+start tag is right however long the flow stays away.
 
 Eligibility and order of choice
 -------------------------------
@@ -598,8 +599,10 @@ section) keep them so. For the tag programs three rules keep them so:
 * A list of a tag class enters the PIFO with its tag taken against the
   ``V[c]`` seen in that cycle (the window). A tag more than 2^30 behind
   ``V[c]`` is taken as ``V[c] - 2^30``, and a tag 2^29 or more ahead as
-  ``V[c] + 2^29 - 1``, which the rule above leaves for no tag. The value
-  taken is the one the PIFO holds and the decision carries.
+  ``V[c] + 2^29 - 1``. The rule above leaves no tag 2^29 or more ahead when
+  it is ranked, so a tag that reads as that far ahead is one that ``V[c]``
+  has passed by more than 2^31. The value taken is the one the PIFO holds and
+  the decision carries.
 
 Every list therefore enters within ``[V_e - 2^30, V_e + 2^29)`` of the
 ``V_e`` it saw. While it is held, ``V[c]`` stays below ``V_e + 2^29``,
@@ -612,14 +615,20 @@ than ``1.5 x 2^30`` and its start tag by less than that plus 2^27, so ``V[c]``
 never takes a start tag in the wrong serial order either.
 
 The window changes a tag only when ``V[c]`` has passed it by more than 2^30
-while its flow waited in its list, or its list outside the PIFO. The wait
-order of the lists outside the PIFO compares their tags as ranked, without the
-window. It is a total order while the tags of the waiting lists of one
+while its flow waited in its list, or its list outside the PIFO. It takes
+the tag as ``V[c] - 2^30`` while ``V[c]`` has passed it by at most 2^31. A
+list that ``V[c]`` passes by more than that, which needs a list passed over
+again and again outside the PIFO (above), enters as ``V[c] + 2^29 - 1``, or
+with its own tag beyond ``2^32 - 2^29``, and is served after the lists of its
+class that entered meanwhile. The PIFO stays sorted in every case. The wait
+order of the lists outside the PIFO compares their tags as ranked, without
+the window. It is a total order while the tags of the waiting lists of one
 priority lie within 2^31 of each other, which fails only when ``V[c]`` moves
-more than ``1.5 x 2^30`` past the tag of a waiting list, as it can for a list
-that is passed over again and again (above).
+more than ``1.5 x 2^30`` past the tag of a waiting list, in the same case.
 
-A class is in use while it is enabled or busy. A CLASS_CFG
+A class is in use while it is enabled, busy or charged with cells (OCC_CELLS
+not zero), so that a class whose flows still hold packets, in the pacing wheel
+for example, keeps its priority to itself. A CLASS_CFG
 write is refused (PSLVERR, no change) if after it two classes in use would
 share a priority with different programs, or two classes in use with a tag
 program (START_TAG or FINISH_TAG) would share a priority. A CLASS_CFG write
