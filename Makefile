@@ -48,13 +48,20 @@ SIM_CXX        = OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
                  OBJCACHE=$(shell command -v ccache >/dev/null && echo ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-# sim_build(folder, top module, verilator arguments, C++ optimisation)
+# Unit testbenches are compiled without Verilator's precompiled header. The
+# header embeds the absolute path of its build folder, so with it every
+# mutant copy missed ccache on nearly every file; without it a mutant
+# recompiles only the files its fault changes.
+SIM_NO_PCH    := VK_PCH_I_FAST= VK_PCH_I_SLOW=
+
+# sim_build(folder, top module, verilator arguments, C++ optimisation,
+#           extra sub-make arguments)
 define sim_build
 	@rm -f $(1)/sim && mkdir -p $(1)
 	@echo "verilate $(1)"
 	@$(VERILATOR) $(SIM_FLAGS) $(3) --top-module $(2) --Mdir $(1) -o sim > $(1)/verilate.log 2>&1 \
 	  || { tail -30 $(1)/verilate.log; exit 1; }
-	+@$(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(call SIM_CXX,$(or $(4),$(SIM_OPT))) > $(1)/compile.log 2>&1 \
+	+@$(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(call SIM_CXX,$(or $(4),$(SIM_OPT))) $(5) > $(1)/compile.log 2>&1 \
 	  || { grep -m 30 -B2 -A8 'error' $(1)/compile.log || tail -30 $(1)/compile.log; exit 1; }
 	@rm -f $(1)/*.o $(1)/*.a $(1)/*.gch
 endef
@@ -123,7 +130,7 @@ define UNIT_RULE
 SEEDS_$(1) := $$(shell grep -v '^\#' dv/unit/$(1)/seeds 2>/dev/null || echo 1)
 
 $(BUILD)/unit/$(1)/sim: $$(call f_deps,dv/unit/$(1)/tb.f) $$(wildcard dv/unit/$(1)/*) Makefile
-	$$(call sim_build,$(BUILD)/unit/$(1),tb_$(1),-f dv/unit/$(1)/tb.f,$$(SIM_OPT_$(1)))
+	$$(call sim_build,$(BUILD)/unit/$(1),tb_$(1),-f dv/unit/$(1)/tb.f,$$(SIM_OPT_$(1)),$$(SIM_NO_PCH))
 
 .PHONY: $$(foreach s,$$(SEEDS_$(1)),unit-$(1)-seed$$(s))
 $$(foreach s,$$(SEEDS_$(1)),unit-$(1)-seed$$(s)): unit-$(1)-seed%: $(BUILD)/unit/$(1)/sim
