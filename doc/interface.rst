@@ -864,8 +864,8 @@ Tier table
 
 ``INV_WEIGHT`` of class ``c`` and tier ``t`` is at ``0x04000 + 4 x (32c + t)``,
 bits [15:0], reset 1. The finish tag of a packet grows by ``L x INV_WEIGHT``.
-Values above 8,191 are refused (PSLVERR, no change), so the field holds 0 to
-8,191 (Section 6.3).
+A write with any of bits 15:13 set is refused (PSLVERR, no change), so the
+field holds 0 to 8,191 (Section 6.3).
 
 Counters
 --------
