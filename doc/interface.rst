@@ -946,6 +946,10 @@ bytes), and FLUSH_CTRL writes are refused until the flush completes.
 While a DISCARD flush runs, the flow can still be chosen. Each packet queued
 when FLUSH_CTRL is written is then either sent or freed, and which of them are
 sent depends on timing. The packets that are sent keep the flow's order.
+A flow that is in its list when its packets are freed is still chosen once,
+with an empty decision that sends nothing and does not move ``V[c]``
+(Section 6.2). The flush keeps the flow's ``F_prev``, so the start tag of its
+next packet follows from it as for any other packet (Section 6.1).
 
 Table writes under traffic
 --------------------------
