@@ -132,6 +132,10 @@ module agt_rank
   logic                                     look_behind;
   logic                                     look_ahead;
   logic                                     look_use_prev;
+  logic        [NUM_CLASS-1:0][VALUE_W-1:0] lead_vtime;
+  logic        [NUM_CLASS-1:0][  LAP_W-1:0] lead_lap;
+  logic                                     look_laps_ahead;
+  logic                                     look_far;
 
   // Tag stage
   logic                                     tag_valid_r;
@@ -147,6 +151,12 @@ module agt_rank
   logic        [    LAP_W-1:0]              tag_prev_lap_r;
   logic        [  VALUE_W-1:0]              tag_vtime_r;
   logic        [    LAP_W-1:0]              tag_vlap_r;
+  logic                                     tag_far_r;
+  logic        [  VALUE_W-1:0]              tag_lead_r;
+  logic        [    LAP_W-1:0]              tag_lead_lap_r;
+  logic                                     tag_take_prev;
+  logic        [  VALUE_W-1:0]              tag_prev_capped;
+  logic        [    LAP_W-1:0]              tag_prev_capped_lap;
   logic        [  VALUE_W-1:0]              tag_start;
   logic        [    LAP_W-1:0]              tag_start_lap;
   logic        [   SPAN_W-1:0]              tag_span_r;
@@ -422,6 +432,21 @@ module agt_rank
   assign look_ahead    = look_lap_diff[LAP_W-1] || serial_lt(look_vtime, look_rec.finish);
   assign look_use_prev = look_rec.valid && !look_behind && look_ahead;
 
+  // Start tag limit against V of the lookup cycle, not of the time cycle.
+  // V + START_LEAD is formed for every class before the class is known. A
+  // lap difference below -1 puts F_prev more than 2^30 ahead, where the
+  // serial compare can alias, so it is far ahead whatever that compare says.
+  always_comb begin
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+      lead_vtime[cls] = vtime[cls] + VALUE_W'(START_LEAD);
+      lead_lap[cls] = lap[cls] +
+          lap_step(vtime[cls][VALUE_W-1-:QUARTER_W], lead_vtime[cls][VALUE_W-1-:QUARTER_W]);
+    end
+  end
+
+  assign look_laps_ahead = look_lap_diff[LAP_W-1] && (look_lap_diff != '1);
+  assign look_far = look_laps_ahead || serial_lt(lead_vtime[sched_rdata.cls], look_rec.finish);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_valid_r <= 1'b0;
@@ -441,6 +466,9 @@ module agt_rank
     tag_prev_lap_r <= look_rec.lap;
     tag_vtime_r    <= look_vtime;
     tag_vlap_r     <= look_lap;
+    tag_far_r      <= look_far;
+    tag_lead_r     <= lead_vtime[sched_rdata.cls];
+    tag_lead_lap_r <= lead_lap[sched_rdata.cls];
     tag_span_r     <= SPAN_W'(look_req_r.len) * SPAN_W'(inv_weight[look_list]);
   end
 
@@ -456,8 +484,13 @@ module agt_rank
   // Only a tag program starts at F_prev. V stands still under the others, so
   // their records stay within one L x INV_WEIGHT of V, and a class that
   // changes to a tag program finds no record laps ahead of V.
-  assign tag_start = (tag_use_prev_r && is_tag_prog(tag_prog)) ? tag_prev_r : tag_vtime_r;
-  assign tag_start_lap = (tag_use_prev_r && is_tag_prog(tag_prog)) ? tag_prev_lap_r : tag_vlap_r;
+  assign tag_take_prev = tag_use_prev_r && is_tag_prog(tag_prog);
+
+  // F_prev capped at V + START_LEAD
+  assign tag_prev_capped = tag_far_r ? tag_lead_r : tag_prev_r;
+  assign tag_prev_capped_lap = tag_far_r ? tag_lead_lap_r : tag_prev_lap_r;
+  assign tag_start = tag_take_prev ? tag_prev_capped : tag_vtime_r;
+  assign tag_start_lap = tag_take_prev ? tag_prev_capped_lap : tag_vlap_r;
 
   assign tag_finish = tag_start + VALUE_W'(tag_span_r);
   assign tag_finish_lap = tag_start_lap + lap_step(
@@ -635,6 +668,23 @@ module agt_rank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tag_valid_r && cleared_valid_r && (tag_flow_r == cleared_flow_r)
     |-> (tag_list_r[LIST_W-1-:CLASS_W] == cleared_class_r));
+
+  // Start tag lead over V of the tag stage cycle. The lap counts bound it
+  // too, because a serial compare cannot see a lead of 2^31 or more.
+  logic [CLASS_W-1:0] tag_class;
+  logic [VALUE_W-1:0] tag_vtime_lead;
+  logic [  LAP_W-1:0] tag_laps_ahead;
+  logic               tag_start_in_lead;
+
+  assign tag_class = tag_list_r[LIST_W-1-:CLASS_W];
+  assign tag_vtime_lead = vtime[tag_class] + VALUE_W'(START_LEAD);
+  assign tag_laps_ahead = tag_start_lap - lap[tag_class];
+  assign tag_start_in_lead = !serial_lt(
+      tag_vtime_lead, tag_start
+  ) && (tag_laps_ahead[LAP_W-1] || (tag_laps_ahead[LAP_W-2:1] == '0));
+
+  ap_start_lead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_valid_r |-> tag_start_in_lead);
 `endif
 
 endmodule

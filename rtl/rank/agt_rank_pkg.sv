@@ -11,6 +11,9 @@ package agt_rank_pkg;
   localparam int unsigned QUARTER_W = 2;
   localparam int unsigned SPAN_W = LEN_W + WEIGHT_W;
 
+  // Largest lead of a start tag over the class virtual time, 3 x 2^27
+  localparam int unsigned START_LEAD = 3 * 2 ** 27;
+
   // Flow tag record
   typedef struct packed {
     logic [VALUE_W-1:0] finish;
