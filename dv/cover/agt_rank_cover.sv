@@ -20,7 +20,10 @@ module agt_rank_cover
     input logic [NUM_CLASS-1:0][  LAP_W-1:0] lap,
 
     // Finish tag in a later lap than its start
-    input logic i_finish_lap_ahead
+    input logic i_finish_lap_ahead,
+
+    // Start tag taken as V + START_LEAD
+    input logic i_start_limited
 );
 
   // ---------------------------------------------------------------------------
@@ -77,6 +80,8 @@ module agt_rank_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) vtime_wrap);
   cp_finish_lap_ahead :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_finish_lap_ahead);
+  cp_start_limited :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_start_limited);
 
 endmodule
 
@@ -89,5 +94,6 @@ bind agt_rank agt_rank_cover u_cover (
     .i_class_cfg       (i_class_cfg),
     .vtime             (vtime),
     .lap               (lap),
-    .i_finish_lap_ahead(tag_valid_r && (tag_finish_lap != tag_start_lap))
+    .i_finish_lap_ahead(tag_valid_r && (tag_finish_lap != tag_start_lap)),
+    .i_start_limited   (tag_valid_r && tag_take_prev && tag_far_r)
 );
