@@ -20,6 +20,7 @@ module tb_gate_rank;
   reg  [    WIDE-1:0] zeros;
   wire [    WIDE-1:0] unused_app;
   wire [    WIDE-1:0] unused_cfg_rdata;
+  wire [    WIDE-1:0] unused_vtime;
   wire [CONTROLS-1:0] control;
   wire                init_done = control[0];
 
@@ -40,6 +41,7 @@ module tb_gate_rank;
       .i_refund_valid   (1'b0),
       .i_refund_empty   (1'b0),
       .i_pkt_start      (1'b0),
+      .o_vtime          (unused_vtime),
       .i_class_cfg      (zeros),
       .i_cfg_valid      (1'b0),
       .i_cfg            (zeros),
