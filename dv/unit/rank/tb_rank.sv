@@ -16,6 +16,7 @@ module tb_rank;
   localparam longint WATCHDOG = 400000;
   localparam int unsigned HIST_DEPTH = agt_rank_pkg::HIST_DEPTH;
   localparam int unsigned HIST_KEEP = 512;
+  localparam longint START_LEAD = longint'(agt_rank_pkg::START_LEAD);
 
   // Directed flows and lists
   localparam int unsigned FLOW_X = 48;
@@ -63,6 +64,7 @@ module tb_rank;
     longint      f_prev;
     longint      start;
     longint      alt_start;
+    bit          capped;
   } outcome_t;
 
   // A decision's start tag, from its pop event to its packet start
@@ -102,6 +104,7 @@ module tb_rank;
   logic                                     cfg_ack;
   flow_cfg_t                                cfg_rdata;
   logic       [NUM_CLASS-1:0]               class_busy;
+  logic       [NUM_CLASS-1:0][ VALUE_W-1:0] vtime;
   logic       [   TIME_W-1:0]               now;
 
   initial begin
@@ -129,6 +132,7 @@ module tb_rank;
       .i_refund_valid(refund_valid),
       .i_refund_empty(refund_empty),
       .i_pkt_start   (pkt_start),
+      .o_vtime       (vtime),
       .i_class_cfg   (class_cfg),
       .i_cfg_valid   (cfg_valid),
       .i_cfg         (cfg),
@@ -185,6 +189,7 @@ module tb_rank;
         .i_refund_valid   (1'b0),
         .i_refund_empty   (1'b0),
         .i_pkt_start      (1'b0),
+        .o_vtime          (),
         .i_class_cfg      (class_cfg),
         .i_cfg_valid      (1'b0),
         .i_cfg            ('0),
@@ -276,6 +281,8 @@ module tb_rank;
   int unsigned wraps_seen;
   int unsigned checks;
   int unsigned stalls_seen;
+  int unsigned caps_seen;
+  int unsigned dut_caps;
 
   function automatic bit tag_prog(input int unsigned cls);
     return (class_cfg[cls].prog == RANK_START_TAG) || (class_cfg[cls].prog == RANK_FINISH_TAG);
@@ -283,6 +290,12 @@ module tb_rank;
 
   function automatic longint lmax(input longint a, input longint b);
     return (a > b) ? a : b;
+  endfunction
+
+  // A start tag more than START_LEAD ahead of V of the lookup cycle is
+  // taken as that V + START_LEAD. Only F_prev can lead V.
+  function automatic longint cap_start(input longint start, input longint v_look);
+    return (start > v_look + START_LEAD) ? v_look + START_LEAD : start;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -369,6 +382,8 @@ module tb_rank;
     bit          had_prev;
     longint      f_prev;
     longint      v_used;
+    longint      v_look;
+    bit          capped;
     bit          has_alt;
     longint      v_alt;
     longint      start;
@@ -379,8 +394,8 @@ module tb_rank;
   tag_look_t   tag_look;
   int unsigned tag_refits;
 
-  // One lookup: S = max(F_prev, V) under a tag program and V under the
-  // others, F = S + L x inv_weight
+  // One lookup: S = max(F_prev, V) under a tag program, at most V of the
+  // lookup + START_LEAD, and V under the others, F = S + L x inv_weight
   function automatic void model_look(input look_t l);
     int unsigned flow;
     int unsigned index;
@@ -399,12 +414,16 @@ module tb_rank;
     outcome.had_prev  = fvalid[flow];
     outcome.f_prev    = fext[flow];
     start             = take_prev(flow, l.cls, v_used) ? fext[flow] : v_used;
+    outcome.capped    = (cap_start(start, outcome.v_look) != start);
+    start             = cap_start(start, outcome.v_look);
     outcome.start     = start;
     outcome.alt_start = start;
     if (l.has_alt) begin
       v_used            = v_at(l.look - l.alt_back, l.cls);
       outcome.alt_start = take_prev(flow, l.cls, v_used) ? fext[flow] : v_used;
+      outcome.alt_start = cap_start(outcome.alt_start, outcome.v_look);
     end
+    if (outcome.capped) caps_seen++;
     outcome_q.push_back(outcome);
     if (outcome_q.size() > 64) void'(outcome_q.pop_front());
     if (outcome.used_hist) begin
@@ -442,6 +461,8 @@ module tb_rank;
     tag_look.had_prev = outcome.had_prev;
     tag_look.f_prev   = outcome.f_prev;
     tag_look.v_used   = outcome.v_used;
+    tag_look.v_look   = outcome.v_look;
+    tag_look.capped   = outcome.capped;
     tag_look.has_alt  = l.has_alt;
     tag_look.v_alt    = l.has_alt ? v_at(l.look - l.alt_back, l.cls) : outcome.v_used;
     tag_look.start    = start;
@@ -457,6 +478,7 @@ module tb_rank;
     tag_look_t   t;
     rank_prog_e  prog;
     bit          use_prev;
+    bit          capped;
     longint      start;
     longint      finish;
     longint      value;
@@ -466,7 +488,10 @@ module tb_rank;
     prog           = class_cfg[t.cls].prog;
     use_prev       = t.had_prev && (prog inside {RANK_START_TAG, RANK_FINISH_TAG});
     start          = (use_prev && (t.f_prev > t.v_used)) ? t.f_prev : t.v_used;
+    capped         = (cap_start(start, t.v_look) != start);
+    start          = cap_start(start, t.v_look);
     finish         = start + t.span;
+    caps_seen      = caps_seen + int'(capped) - int'(t.capped);
     unique case (prog)
       RANK_START_TAG:  value = start;
       RANK_FINISH_TAG: value = finish;
@@ -486,6 +511,8 @@ module tb_rank;
     exp_ext_q[index]  = value;
     outcome.start     = start;
     outcome.alt_start = (use_prev && (t.f_prev > t.v_alt)) ? t.f_prev : t.v_alt;
+    outcome.alt_start = cap_start(outcome.alt_start, t.v_look);
+    outcome.capped    = capped;
     if (outcome_q.size() != 0) outcome_q[$] = outcome;
   endfunction
 
@@ -618,6 +645,9 @@ module tb_rank;
     if (rst_n && dut.stall) begin
       stalls_seen++;
     end
+    if (rst_n && dut.tag_valid_r && dut.tag_take_prev && dut.tag_far_r) begin
+      dut_caps++;
+    end
   end
 
   // V and its lap count follow the model in every cycle, so V moves only at
@@ -628,6 +658,9 @@ module tb_rank;
         if ((dut.vtime[c] !== vext[c][31:0]) || (dut.lap[c] !== 16'(vext[c] / LAP))) begin
           $fatal(1, "FAIL: class %0d V %h lap %0d, expected %h lap %0d", c, dut.vtime[c],
                  dut.lap[c], vext[c][31:0], 16'(vext[c] / LAP));
+        end
+        if (vtime[c] !== vext[c][31:0]) begin
+          $fatal(1, "FAIL: class %0d o_vtime %h, expected %h", c, vtime[c], vext[c][31:0]);
         end
       end
     end
@@ -2040,6 +2073,140 @@ module tb_rank;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed: start tag limit
+  // ---------------------------------------------------------------------------
+  // A flow is ranked again and again while no packet starts, so each start
+  // tag is the last F_prev, one L x INV_WEIGHT further ahead of V, until it
+  // is capped at V + START_LEAD. The appends are dropped without a pop, V
+  // then moves by more than one span, and the next start tag is the capped
+  // F_prev. That request arrived before the move, so V of its time cycle
+  // would cap it again. The offset of V in its lap puts the cap in the lap
+  // after V, or F_prev in the lap after the cap.
+  localparam int unsigned LIMIT_TIER = 10;
+  localparam int unsigned LIMIT_LEN = 9000;
+  localparam int unsigned LIMIT_WEIGHT = 8191;
+  localparam int unsigned LIMIT_RANKS = 8;
+  localparam longint LIMIT_SPAN = longint'(LIMIT_LEN) * longint'(LIMIT_WEIGHT);
+  localparam longint LIMIT_MOVE = 100000000;
+
+  int unsigned limit_cases;
+
+  // Next appended value of the flow against the rule, independent of the model
+  task automatic limit_check(input string name, input int unsigned cls, input longint start);
+    int unsigned last;
+    longint      expect_value;
+    last         = inflight.size() - 1;
+    expect_value = start;
+    if (class_cfg[cls].prog == RANK_FINISH_TAG) expect_value += LIMIT_SPAN;
+    if ((inflight[last].flow != FLOW_Y) || (inflight[last].value != expect_value)) begin
+      case_fail($sformatf("start limit %s: flow %0d value %0h, expected %0h", name,
+                          inflight[last].flow, inflight[last].value, expect_value));
+    end
+    checks++;
+  endtask
+
+  task automatic limit_case(input string name, input int unsigned cls, input longint lap_offset);
+    longint      target;
+    longint      v_first;
+    longint      capped;
+    int unsigned caps_before;
+    rank_req_t   request;
+
+    // Fresh record, V of the class at the given offset in a later lap
+    set_flow(FLOW_Y, (cls + 1) % NUM_CLASS, LIMIT_TIER);
+    set_flow(FLOW_Y, cls, LIMIT_TIER);
+    set_weight(cls * MAX_TIERS + LIMIT_TIER, LIMIT_WEIGHT);
+    target = ((vext[cls] / LAP) + 1) * LAP + lap_offset;
+    while (vext[cls] < target) begin
+      push_vtime(cls, (target - vext[cls] > LAP - 1) ? vext[cls] + LAP - 1 : target);
+    end
+    idle(8);
+
+    // Ranked again and again at one V
+    v_first     = vext[cls];
+    capped      = v_first + START_LEAD;
+    caps_before = caps_seen;
+    for (int unsigned rank = 0; rank < LIMIT_RANKS; rank++) begin
+      send_req(make_req(FLOW_Y, LIMIT_LEN));
+      drain_outputs();
+      limit_check(name, cls, (longint'(rank) * LIMIT_SPAN > START_LEAD) ? capped
+                                                                         : v_first + longint'(rank) * LIMIT_SPAN);
+    end
+    if (vext[cls] != v_first) $fatal(1, "FAIL: start limit %s: V moved", name);
+    if (caps_seen - caps_before != LIMIT_RANKS - 1 - START_LEAD / LIMIT_SPAN) begin
+      $fatal(1, "FAIL: start limit %s: %0d start tags capped", name, caps_seen - caps_before);
+    end
+    if (fext[FLOW_Y] != capped + LIMIT_SPAN) begin
+      case_fail($sformatf("start limit %s: model F_prev %0h, expected %0h", name, fext[FLOW_Y],
+                          capped + LIMIT_SPAN));
+    end
+    idle(2);
+    check_record(FLOW_Y);
+    pop_all_inflight();
+
+    // V moves, and the flow continues from the capped F_prev
+    request = make_req(FLOW_Y, LIMIT_LEN);
+    push_vtime(cls, v_first + LIMIT_MOVE);
+    idle(8);
+    send_req(request);
+    drain_outputs();
+    limit_check(name, cls, capped + LIMIT_SPAN);
+    if (!outcome.used_hist || (outcome.v_used != v_first)) begin
+      $fatal(1, "FAIL: start limit %s: the last request took V %0h, not V of its time cycle",
+             name, outcome.v_used);
+    end
+    idle(2);
+    check_record(FLOW_Y);
+    pop_all_inflight();
+    $display("start limit %s: V %0h, start tags capped at %0h (lap %0d of V %0d), next start %0h",
+             name, v_first, capped, capped / LAP, v_first / LAP, capped + LIMIT_SPAN);
+    limit_cases++;
+  endtask
+
+  // A record forced three laps ahead of V, which no traffic leaves, reads
+  // as ahead by its serial compare alone. The lap counts must cap it.
+  task automatic limit_forced_case(input int unsigned cls);
+    agt_rank_pkg::tag_rec_t rec;
+    longint                 finish;
+    set_flow(FLOW_Y, (cls + 1) % NUM_CLASS, LIMIT_TIER);
+    set_flow(FLOW_Y, cls, LIMIT_TIER);
+    idle(2);
+    finish     = vext[cls] + 3 * LAP + 5000;
+    rec.finish = finish[31:0];
+    rec.lap    = 16'(finish / LAP);
+    rec.valid  = 1'b1;
+    if (!serial_lt(rec.finish, vext[cls][31:0] + VALUE_W'(START_LEAD))) begin
+      $fatal(1, "FAIL: start limit forced record not behind V + START_LEAD in serial order");
+    end
+    tb_rank.dut.u_tag_ram.g_model.mem_r[FLOW_Y] = rec;
+    fext[FLOW_Y]   = finish;
+    fvalid[FLOW_Y] = 1'b1;
+    idle(2);
+    send_req(make_req(FLOW_Y, LIMIT_LEN));
+    drain_outputs();
+    limit_check("record 3 laps ahead", cls, vext[cls] + START_LEAD);
+    idle(2);
+    check_record(FLOW_Y);
+    pop_all_inflight();
+    limit_cases++;
+  endtask
+
+  task automatic test_start_limit();
+    limit_cases = 0;
+    if (longint'(LIMIT_RANKS - 1) * LIMIT_SPAN <= START_LEAD + LIMIT_SPAN) begin
+      $fatal(1, "FAIL: start limit ranks never reach the cap twice");
+    end
+    limit_case("cap in the lap after V", 7, LAP - START_LEAD / 2);
+    limit_case("F_prev in the lap after the cap", 7, LAP - START_LEAD - 1000);
+    limit_case("finish tag", 6, 5000);
+    limit_forced_case(7);
+    set_weight(7 * MAX_TIERS + LIMIT_TIER, 1);
+    set_weight(6 * MAX_TIERS + LIMIT_TIER, 1);
+    $display("start limit: %0d cases, %0d start tags capped in the whole run so far", limit_cases,
+             caps_seen);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Directed: a time program while V moves across a wrap
   // ---------------------------------------------------------------------------
   // Decisions taken under START_TAG start after the class changed to
@@ -2368,6 +2535,8 @@ module tb_rank;
     tag_refits  = 0;
     scrub_watch = 1'b0;
     stalls_seen = 0;
+    caps_seen   = 0;
+    dut_caps    = 0;
     bp_enable   = 1'b0;
     bp_hold     = 1'b0;
     rst_n       = 1'b0;
@@ -2438,9 +2607,10 @@ module tb_rank;
     test_weight_write();
     test_weight_at_decision();
     test_random();
-    $display("random traffic: %0d lookups took V of the time cycle, %0d of them not V of the lookup",
-             hist_lookups, hist_moved);
+    $display("random traffic: %0d lookups took V of the time cycle, %0d of them not V of the lookup, %0d start tags capped",
+             hist_lookups, hist_moved, caps_seen);
     if (hist_moved == 0) $fatal(1, "FAIL: no random lookup took an older V");
+    if (caps_seen == 0) $fatal(1, "FAIL: no random start tag was capped");
     test_throughput();
     test_scrub_alias();
     test_vtime_queue();
@@ -2450,17 +2620,22 @@ module tb_rank;
     test_class_change();
     test_program_change();
     test_program_edge();
+    test_start_limit();
     test_nontag_wrap();
     test_scrub_period();
     test_hold_output();
     test_init_first();
 
     if (wraps_seen == 0) $fatal(1, "FAIL: no tag value crossed 2^32");
+    if (dut_caps != caps_seen) begin
+      $fatal(1, "FAIL: the unit capped %0d start tags, the model %0d", dut_caps, caps_seen);
+    end
     if (busy_cycles == 0) $fatal(1, "FAIL: no class busy");
     $display("tb_rank: %0d checks, %0d wrapped tags, %0d hazard stalls, %0d cycles", checks,
              wraps_seen, stalls_seen, cycle);
     $display("tb_rank: class busy checked in every cycle, %0d cycles with a busy class",
              busy_cycles);
+    $display("tb_rank: %0d start tags capped", caps_seen);
     if (case_fails != 0) $fatal(1, "FAIL: %0d directed cases failed", case_fails);
     if (quick_done !== 1'b1 || quick_errors != 0 || quick_cover_errors != 0) begin
       $fatal(1, "FAIL: one-cycle reset case done %b, %0d errors", quick_done,
