@@ -19,8 +19,11 @@ packet last sent in the class, as it stood in the head packet's time cycle::
    S = V[c]                         (ARRIVAL, PACING and CONSTANT)
    F = S + L x INV_WEIGHT[c][t]
 
-``F`` is stored as the flow's new ``F_prev`` at every append, whatever the
-class program. The value sent is chosen as follows.
+Under START_TAG and FINISH_TAG a start tag more than ``START_LEAD`` ahead
+of ``V[c]`` as it stands in the lookup cycle is taken as ``V[c] +
+START_LEAD`` (Section 5.1). ``F`` is stored as the flow's new ``F_prev`` at
+every append, whatever the class program. The value sent is chosen as
+follows.
 
 =========== =====================================
 Program     Value
@@ -58,6 +61,7 @@ i_pop_ev_*     in    pops, valid only, give the start tag of each decision
 i_refund_valid in    one dequeue result per pop, in pop order
 i_refund_empty in    the dequeue found the flow empty
 i_pkt_start    in    a packet's first beat left, in the previous cycle
+o_vtime        out   ``V`` of every class (8 x 32 bits), to ``agt_pifo``
 i_class_cfg    in    ``prog`` and ``const_value`` per class
 i_weight_wr_*  in    write of one inverse weight, from ``agt_csr``
 i_weight_rd_*  in    list of a register read of the weight table
@@ -91,17 +95,19 @@ Pipeline and latency
 
 A request accepted in cycle ``t`` reads the flow memories and the virtual time
 history in cycle ``t``. In cycle ``t+1`` the lookup stage takes ``V`` of the
-time cycle, compares ``F_prev`` with it and multiplies ``L x INV_WEIGHT``
-(14 x 16 bits). In cycle ``t+2`` the tag stage reads the program and
-``const_value`` of the flow's class, adds the finish tag, writes the tag
-record and pushes the append into the output queue. The append is
+time cycle, compares ``F_prev`` with it and with ``V + START_LEAD`` of the
+lookup cycle, and multiplies ``L x INV_WEIGHT`` (14 x 16 bits). In cycle
+``t+2`` the tag stage reads the program and ``const_value`` of the flow's
+class, selects the start tag, adds the finish tag, writes the tag record and
+pushes the append into the output queue. The append is
 valid at ``o_app_valid`` in cycle ``t+3`` when the queue is empty.
 
 A pop event in cycle ``p`` yields its start tag in three steps: capture and
 weight lookup, the span multiply and the subtraction (FINISH_TAG only). The
 tag enters the decided queue at the end of cycle ``p+3``. A packet start
 signalled in cycle ``s`` moves ``V`` at the end of that cycle, so ``V`` seen
-in cycle ``s+1`` and later is the new value.
+in cycle ``s+1`` and later is the new value. ``o_vtime`` is driven from the
+``V`` registers and changes in cycle ``s+1``.
 
 The latencies of configuration operations, from the cycle where
 ``i_cfg_valid`` is high, are below, without waits for the read slot.
@@ -246,20 +252,62 @@ The serial compare is exact for ``d`` of 0 or 1 because the two values are
 then less than 2^31 apart. The lap count of ``F`` is the lap count of ``S``
 plus the boundaries crossed by the add.
 
+Start tag limit
+---------------
+
+``START_LEAD`` (``agt_rank_pkg``) is ``3 x 2^27`` (402,653,184). Where the
+table above gives ``F_prev`` and the class has a tag program, the start tag
+is ``V + START_LEAD`` instead when ``F_prev`` is more than ``START_LEAD``
+ahead of ``V``. Here ``V`` is the value of the lookup cycle, not the history
+value of the time cycle, which never leads it. The lookup stage decides as
+below, with ``d`` as above.
+
+================ ===========================================================
+Condition        ``F_prev`` capped
+================ ===========================================================
+``d <= -2``      always, ``F_prev`` is more than 2^30 ahead
+``d`` is -1 or 0 when ``V + START_LEAD`` precedes ``F_prev`` in serial order
+``d >= 1``       never, the start tag is ``V``
+================ ===========================================================
+
+For ``d`` of -1 or 0 ``F_prev`` lies less than 2^31 ahead of ``V`` and less
+than 2^30 behind it, so the serial compare is exact. For ``d`` of -2 or less
+the serial compare can alias, and the lap counts decide alone.
+
+``V + START_LEAD`` and its lap count are formed for every class while the
+memories are read, and the class read from the flow schedule selects one.
+The lookup stage registers the decision as one bit together with that value
+and lap count, beside the serial compare with ``V`` of the time cycle. The
+tag stage selects ``V + START_LEAD`` or ``F_prev`` by that bit before the
+program select, so it gains one multiplexer ahead of the finish tag adder.
+
+The finish tag is formed from the capped start tag and stored as ``F_prev``
+with its own lap count, so the next request of the flow continues from it.
+A flow ranked again and again while no packet of its class starts therefore
+stays within ``START_LEAD + L x INV_WEIGHT`` of ``V``. An assertion checks
+in the tag stage that every start tag is at most ``START_LEAD`` ahead of
+``V`` of its class in that cycle in serial order, and at most one lap ahead
+of it by the lap counts.
+
 Value range
 -----------
 
-``L x INV_WEIGHT`` is below 2^30. When the pops of a class are taken in key
-order, as the PIFO does, and a flow has one value queued at a time, every
-value held for class ``c`` lies in the range below, with ``V`` the class
-virtual time at any moment the value is held.
+``L x INV_WEIGHT`` is below 2^30 for any 16-bit weight and below 2^27 for
+the weights of at most 8,191 that the register block accepts. When the pops
+of a class are taken in key order, as the PIFO does, and a flow has one value
+queued at a time, every value held for class ``c`` lies in the range below,
+with ``V`` the class virtual time at any moment the value is held.
 
-=========== ================================
-Program     Range
-=========== ================================
-START_TAG   ``[V - 2^31, V + 2^30)``
-FINISH_TAG  ``[V - 2^31, V + 2^31)``
-=========== ================================
+=========== ======================================= =========================
+Program     Range                                   INV_WEIGHT at most 8,191
+=========== ======================================= =========================
+START_TAG   ``[V - 2^31, V + START_LEAD]``          the same
+FINISH_TAG  ``[V - 2^31, V + START_LEAD + 2^30)``   ``[V - 2^31, V + 2^29)``
+=========== ======================================= =========================
+
+The upper bounds hold for every value, also without pops in key order,
+because a start tag is at most ``START_LEAD`` ahead of ``V`` of its lookup
+and ``V`` never moves back.
 
 The lower bound is reached by a flow appended behind a flow with a larger
 start tag in the same tier list. A start tag of at least ``V`` of its lookup
@@ -269,10 +317,10 @@ less than 2^30 behind it, and the bound moves down by that distance. In
 ordinary traffic the distance is the movement of ``V`` in at most 127
 cycles. The START_TAG range therefore spans more than 2^31 like the
 FINISH_TAG range, and two values more than 2^31 apart would be misordered by
-a serial compare. A stored ``F_prev`` lies in ``[V - 2^31, V + 2^31)`` while
-the flow is queued and below ``V + 2^30`` once its last packet was sent. For
-classes with another program ``V`` stands still and the start tag is ``V``,
-so every record of the class stays below ``V + 2^30``. A class that changes
+a serial compare. A stored ``F_prev`` lies in ``[V - 2^31, V + START_LEAD +
+2^30)`` while the flow is queued and below ``V + 2^30`` once its last packet
+was sent. For classes with another program ``V`` stands still and the start
+tag is ``V``, so every record of the class stays below ``V + 2^30``. A class that changes
 to a tag program therefore starts its flows within the ranges above
 (Agouti-TM Design Review, row R32).
 
@@ -408,15 +456,20 @@ their write enable with ``i_rst_n``, and in the depth of the two start tag
 FIFOs, which follows the egress lead from 16 to 20 entries. The write enable
 gate ends at the memory, and the FIFOs take their inputs into registers and
 drive their outputs from registers, so the unit still has no such path.
+``o_vtime`` is driven from the ``V`` registers of ``agt_rank_vtime``, and the
+start tag limit adds logic between registers only, so neither adds such a
+path. No search was made on that RTL.
 
 Verification
 ============
 
 ``tb_rank`` runs at FLOWS = 64 and SCRUB_W = 10 on four seeds. Its model
-keeps ``V`` and every tag as exact 64-bit numbers and checks every append
-against them. It also compares ``V`` and the lap count of every class with the
+keeps ``V`` and every tag as exact 64-bit numbers, caps start tags at ``V`` of
+the lookup cycle plus ``START_LEAD``, and checks every append against them.
+It also compares ``V``, the lap count and ``o_vtime`` of every class with the
 model in every cycle, so ``V`` may change only in the cycle after a packet
-start. Outside the start tag tests each pop is answered by its refund four
+start, and at the end it requires the number of start tags the unit capped to
+equal the model's. Outside the start tag tests each pop is answered by its refund four
 cycles later and by its packet start one cycle after that.
 
 The model records ``V`` of every cycle since reset and computes each start
@@ -438,7 +491,8 @@ random traffic                       250 rounds, all five programs, weights up t
                                      Requests arrived up to 160 cycles before, one in
                                      five is due up to 200 cycles after its arrival and
                                      one in five has random times, so that some start
-                                     tags take an older ``V``
+                                     tags take an older ``V``. The weights let ``F_prev``
+                                     run ahead of ``V``, so some start tags are capped
 virtual time never backwards         tiers of weight 32,768 and 64, 1,500-byte packets:
                                      activation in the light tier starts at 49,152,000
 same-flow hazard                     back-to-back and one-apart requests of one flow
@@ -495,6 +549,20 @@ program change                       a flow of an ARRIVAL class ranked three tim
                                      flow's start tag and that of a fresh flow lie in
                                      ``[V - 2^31, V + 2^30)``, and the fresh flow's is
                                      not after the first flow's in serial order
+start tag limit                      a flow ranked eight times at ``L x INV_WEIGHT`` =
+                                     9,000 x 8,191 while no packet starts: start tags
+                                     ``V + k x 73,719,000`` up to the sixth, then
+                                     ``V + START_LEAD``, and the record with its lap
+                                     count. ``V`` then moves by 100,000,000, and a
+                                     request whose time cycle is before the move starts
+                                     at the capped ``F_prev``, which ``V`` of the time
+                                     cycle would cap again. Run on a START_TAG class
+                                     with the cap in the lap after ``V`` and with
+                                     ``F_prev`` in the lap after the cap, and on a
+                                     FINISH_TAG class. A record forced three laps ahead
+                                     of ``V``, which traffic cannot leave and which the
+                                     serial compare alone reads as behind
+                                     ``V + START_LEAD``, is capped as well
 program change at the tag stage      a class table change seen first by the tag stage
                                      of a request, from START_TAG to ARRIVAL, ARRIVAL to
                                      START_TAG, FINISH_TAG to CONSTANT and PACING to
@@ -553,9 +621,20 @@ run on 75d3605 given there is the only run that includes all four. The
 full-size run on 1d4fabb and the synthesis steps of layout attempts 2 and 3
 below include the first three, and layout attempt 4 includes all four.
 
+The start tag limit was synthesized on acfc317 by ``make synth UNIT=agt_rank
+SYN_PARAMS="FLOWS=1024 TIERS=4" NUM_CORES=2``. The run gives 41,184 cells and
+13 macros and a worst setup slack at the WC corner of +329.9 ps, as mapped
+and buffered, with no failing endpoint. The worst path runs from the program
+bits of ``i_class_cfg`` through the start tag select and the finish tag adder
+to the write data of the tag memory. The program select of the tag stage came
+with 175da96, after the run on 6c2c215 that gave +608.8 ps (Agouti-TM
+Synthesis and Timing, Section 7), and no run of the RTL just before the limit
+was made, so the two figures do not isolate the cost of the limit. The unit
+has not been laid out with the limit.
+
 The unit has been laid out four times at ``FLOWS=1024 TIERS=4`` by
-``make pnr-agt_rank``, and attempts 3 and 4 pass, attempt 4 on the final RTL
-(Agouti-TM Synthesis and Timing, Section 7.1). The table below gives the figures after routing, with
+``make pnr-agt_rank``, and attempts 3 and 4 pass, attempt 4 on 75d3605,
+before the start tag limit and ``o_vtime`` (Agouti-TM Synthesis and Timing, Section 7.1). The table below gives the figures after routing, with
 the slack at the WC and BC corners.
 
 ========= ======== ========== ================== ============== =============== ======
