@@ -160,6 +160,10 @@ module agt_rank
   logic        [  VALUE_W-1:0]              tag_start;
   logic        [    LAP_W-1:0]              tag_start_lap;
   logic        [   SPAN_W-1:0]              tag_span_r;
+  logic        [  VALUE_W-1:0]              tag_finish_prev;
+  logic        [  VALUE_W-1:0]              tag_finish_vtime;
+  logic        [    LAP_W-1:0]              tag_finish_prev_lap;
+  logic        [    LAP_W-1:0]              tag_finish_vtime_lap;
   logic        [  VALUE_W-1:0]              tag_finish;
   logic        [    LAP_W-1:0]              tag_finish_lap;
   tier_app_t                                tag_app;
@@ -492,10 +496,19 @@ module agt_rank
   assign tag_start = tag_take_prev ? tag_prev_capped : tag_vtime_r;
   assign tag_start_lap = tag_take_prev ? tag_prev_capped_lap : tag_vlap_r;
 
-  assign tag_finish = tag_start + VALUE_W'(tag_span_r);
-  assign tag_finish_lap = tag_start_lap + lap_step(
-      tag_start[VALUE_W-1-:QUARTER_W], tag_finish[VALUE_W-1-:QUARTER_W]
+  // Both finish tags are formed before the program select, which comes late
+  // from the class table, so that the select is the last step to the tag
+  // memory write data.
+  assign tag_finish_prev = tag_prev_capped + VALUE_W'(tag_span_r);
+  assign tag_finish_vtime = tag_vtime_r + VALUE_W'(tag_span_r);
+  assign tag_finish_prev_lap = tag_prev_capped_lap + lap_step(
+      tag_prev_capped[VALUE_W-1-:QUARTER_W], tag_finish_prev[VALUE_W-1-:QUARTER_W]
   );
+  assign tag_finish_vtime_lap = tag_vlap_r + lap_step(
+      tag_vtime_r[VALUE_W-1-:QUARTER_W], tag_finish_vtime[VALUE_W-1-:QUARTER_W]
+  );
+  assign tag_finish = tag_take_prev ? tag_finish_prev : tag_finish_vtime;
+  assign tag_finish_lap = tag_take_prev ? tag_finish_prev_lap : tag_finish_vtime_lap;
 
   always_comb begin
     tag_app.list = tag_list_r;
