@@ -15,6 +15,10 @@ package agt_model_pkg;
   localparam int MTU_RESET  = 9216;
   localparam int ECN_RESET  = 'h3FFF;
 
+  // INV_WEIGHT holds 0 to INV_WEIGHT_MAX, reset 1
+  localparam int INV_WEIGHT_MAX   = 8191;
+  localparam int INV_WEIGHT_RESET = 1;
+
   typedef enum int {
     START_TAG  = 0,
     FINISH_TAG = 1,
@@ -404,6 +408,7 @@ package agt_model_pkg;
     int ecn_cells  [NUM_CLASS];
     int xon_offset [NUM_CLASS];
     int unsigned const_value [NUM_CLASS];
+    int inv_weight [NUM_CLASS][MAX_TIERS];
 
     bit flow_valid [];
     int flow_cls   [];
@@ -436,6 +441,7 @@ package agt_model_pkg;
         ecn_cells[c]  = ECN_RESET;
         xon_offset[c] = 0;
         const_value[c] = 0;
+        for (int t = 0; t < MAX_TIERS; t++) inv_weight[c][t] = INV_WEIGHT_RESET;
       end
       for (int f = 0; f < MAX_FLOWS; f++) begin
         flow_valid[f] = 0;
@@ -475,6 +481,12 @@ package agt_model_pkg;
     // refused and the class keeps its value
     function bit const_value_refused(logic [31:0] value);
       return value[31];
+    endfunction
+
+    // L x INV_WEIGHT stays below 2^27, so a write with any of bits 15:13 set
+    // is refused and the tier keeps its weight. Bits 31:16 are unused.
+    function bit inv_weight_refused(logic [31:0] value);
+      return value[15:13] != 0;
     endfunction
 
     // First failing descriptor check, 0 when the packet passes

@@ -882,6 +882,8 @@ class agt_test_apb extends agt_test;
                                    CLASS_COUNTER_BASE, CLASS_COUNTER_BASE + 4,
                                    SOURCE_COUNTER_BASE + 3 * BLOCK_STRIDE + SRC_ERR_DROPS,
                                    FLOW_BYTES_BASE, FLOW_BYTES_BASE + 4};
+    logic [31:0] over_weights [$] = '{32'h0000_2000, 32'h0000_4000, 32'h0000_8000, 32'h0000_FFFF,
+                                      32'h0001_E000};
     int unsigned unmapped [$] = '{'h00038, 'h0003C, REG_ERR_COUNT, REG_ERR_COUNT + 40, 'h00100,
                                   CLASS_BASE + 'h30, CLASS_BASE + 8 * BLOCK_STRIDE,
                                   CLASS_COUNTER_BASE + 'h38, SOURCE_COUNTER_BASE + 'h20,
@@ -946,6 +948,16 @@ class agt_test_apb extends agt_test;
     env.regs.write(REG_IRQ_ENABLE, 0);
     env.regs.write(TIER_BASE + 4 * (MAX_TIERS * 2 + 0), 'hABCD_1234);
     env.regs.check_reg(TIER_BASE + 4 * (MAX_TIERS * 2 + 0), '1, 'h1234, "INV_WEIGHT");
+
+    // INV_WEIGHT writes with any of bits 15:13 set are refused
+    foreach (over_weights[i]) begin
+      env.regs.write(TIER_BASE + 4 * (MAX_TIERS * 2 + 0), over_weights[i], 1);
+      env.regs.check_reg(TIER_BASE + 4 * (MAX_TIERS * 2 + 0), '1, 'h1234,
+                         $sformatf("INV_WEIGHT after a refused write of 0x%08h", over_weights[i]));
+    end
+    env.regs.write(TIER_BASE + 4 * (MAX_TIERS * 2 + 1), 'hFFFF_1FFF);
+    env.regs.check_reg(TIER_BASE + 4 * (MAX_TIERS * 2 + 1), '1, 'h1FFF, "INV_WEIGHT at 8,191, unused bits written");
+    env.regs.write(TIER_BASE + 4 * (MAX_TIERS * 2 + 1), 1);
 
     // Refused class configurations leave the table unchanged
     env.regs.agt_class(.inst(1), .cls(0), .prio(2), .rank(START_TAG));

@@ -444,12 +444,14 @@ class agt_test_regs extends agt_test;
   // A write the specification refuses: a CLASS_CFG program above 4, a clash
   // of priorities or a new PRIO or RANK on a busy class, a pool or MTU write
   // that leaves a lossless class without a pool for an MTU packet, a
-  // CONST_VALUE with bit 31 set, a FLOW_CFG tier at or above TIERS, an
-  // ECC_INJECT arming with fields out of range
+  // CONST_VALUE with bit 31 set, an INV_WEIGHT with any of bits 15:13 set,
+  // a FLOW_CFG tier at or above TIERS, an ECC_INJECT arming with fields out
+  // of range
   function bit refused(agt_reg_spec r, logic [31:0] data);
     if (lossless_unfit(r, data)) return 1;
     if (r.name == "CLASS_CFG") return class_refused(r.index, data[0], data[3:1], data[7:5]);
     if (r.name == "CONST_VALUE") return env.cfg.const_value_refused(data);
+    if (r.name == "INV_WEIGHT") return env.cfg.inv_weight_refused(data);
     if (r.name == "FLOW_CFG") return data[8:4] >= env.cfg.tiers;
     if (r.name == "ECC_INJECT") return inject_refused(data, 0);
     return 0;
@@ -540,7 +542,8 @@ class agt_test_regs extends agt_test;
   // MTU takes 0x3F00 in the all-ones word, and SHARED_CELLS keeps below
   // CELLS. regs_mtu_max and regs_shared_max write the field maximum of each.
   // CONST_VALUE refuses all ones and 0xAAAAAAAA, so each is written again
-  // with bit 31 clear to set the other bits.
+  // with bit 31 clear to set the other bits. INV_WEIGHT refuses all three,
+  // and each is written again with bits 15:13 clear.
   task check_read_write();
     logic [31:0] patterns [3] = '{32'hFFFF_FFFF, 32'h5555_5555, 32'hAAAA_AAAA};
     foreach (map[i]) begin
@@ -556,6 +559,10 @@ class agt_test_regs extends agt_test;
         if (r.name == "CONST_VALUE" && data[31]) begin
           write_rw(r, data, $sformatf("after a refused write of 0x%08h", data));
           data[31] = 1'b0;
+        end
+        if (r.name == "INV_WEIGHT" && data[15:13] != 0) begin
+          write_rw(r, data, $sformatf("after a refused write of 0x%08h", data));
+          data[15:13] = 3'b000;
         end
         write_rw(r, data, $sformatf("after writing 0x%08h", data));
       end
