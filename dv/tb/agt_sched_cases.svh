@@ -291,12 +291,12 @@ endclass
 // -----------------------------------------------------------------------------
 // Case 3: virtual time never moves backwards
 // -----------------------------------------------------------------------------
-// Class 0 ranks by start tag. Tier 0 (T) has inverse weight 16,384 and tiers
-// 1 (U) and 2 (R) have 64, all with packets of one length L, so a packet moves
+// Class 0 ranks by start tag. Tier 0 (T) has inverse weight 4,096 and tiers
+// 1 (U) and 2 (R) have 16, all with packets of one length L, so a packet moves
 // a T flow by 256 packets of a U or R flow. U1 and U2 in U and R1 and R2 in R
 // are backlogged first, so that each list keeps a flow while the other is
 // between its decision and its continuation. X then sends two packets from
-// V0, the V at its activation. X's second packet waits at V0 + 256 x 64 x L
+// V0, the V at its activation. X's second packet waits at V0 + 256 x 16 x L
 // while the four light flows send 255 or 256 packets each, and Y, which
 // activates in T behind X after X's first packet, carries a start tag close
 // to V0. Y is sent right after X, and its stale tag must leave V where X
@@ -361,9 +361,9 @@ class agt_case_virtual_time extends agt_sched_case;
              name, x, y, u1, u2, r1, r2, w1, w2, length, warmup);
 
     configure_class(0, 4, agt_sched_pkg::RANK_START_TAG);
-    configure_tier(0, 0, 16384);
-    configure_tier(0, 1, 64);
-    configure_tier(0, 2, 64);
+    configure_tier(0, 0, 4096);
+    configure_tier(0, 1, 16);
+    configure_tier(0, 2, 16);
     configure_flow(x, 0, 0);
     configure_flow(y, 0, 0);
     configure_flow(u1, 0, 1);

@@ -555,13 +555,15 @@ endclass
 // Class 3 runs ARRIVAL with a maximum rate of 10 Gb/s, so its backlog of
 // 9,216-byte packets leaves slowly, and V stands still as the specification
 // gives for a time-based program. Four flows X in two lists of inverse weight
-// 0xFFFF hold 3 to 6 packets each. One append at F_prev would put a record
-// 0.56 x 2^30 ahead of V, and four would put it past 2^31, where a serial
-// compare takes it for a tag behind V. Once two packets have left, or five
-// are left, the class is paused, writes of the new program are refused with
-// ENABLE set and clear, ENABLE is cleared under the backlog, and a write of
-// the new program with ENABLE is refused again. The pause and the shaper are
-// then lifted, and the program is written once the class is idle.
+// 8,191, the largest the block accepts, hold 3 to 6 packets each. A block
+// that appended them at F_prev would leave each X record a span further ahead
+// of V for every packet, three spans or more, and the first X packets would
+// go after every Y packet of the tag phase below. Once two packets have
+// left, or five are left, the class is paused, writes of the new program are
+// refused with ENABLE set and clear, ENABLE is cleared under the backlog,
+// and a write of the new program with ENABLE is refused again. The pause and
+// the shaper are then lifted, and the program is written once the class is
+// idle.
 //
 // The tag phase loads X with two packets a flow and two fresh flows Y of
 // 4,096 bytes with six, behind a pause. Each X record is V plus one span, so
@@ -574,7 +576,7 @@ endclass
 // three tiers, X lengths of 8,192 to 9,216 bytes, Y lengths of 2,048 to 4,096
 // bytes, 3 to 7 packets per X flow and a rate of 10 to 15 Gb/s.
 class agt_test_sched3_prog_stalled extends agt_test_prog;
-  localparam int X_INV    = 65535;
+  localparam int X_INV    = INV_WEIGHT_MAX;
   localparam int X_TAG    = 2;
   localparam int Y_TAG    = 6;
   localparam int FEW      = 2;

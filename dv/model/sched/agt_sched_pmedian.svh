@@ -43,6 +43,8 @@ endclass
 // cost[k][n] is the least total supply serving the n smallest demands with k
 // supply points, each supply point being the largest demand it serves.
 class agt_sched_pmedian;
+  localparam real WEIGHT_MAX = 8191.0;
+
   real supply[$];
   real excess;
 
@@ -109,12 +111,13 @@ class agt_sched_pmedian;
     return supply.size() - 1;
   endfunction
 
-  // Tier inverse weights, the highest rate getting base. The caller keeps the
-  // rate spread within 65535 / base.
+  // Tier inverse weights, the highest rate getting base. INV_WEIGHT is at
+  // most 8,191, so the caller keeps the rate spread within 8,191 / base
+  // (128 at the base of 64), and a larger value is clamped there.
   function int inv_weight(int tier, int base = 64);
     real value;
     value = real'(base) * supply[supply.size() - 1] / supply[tier];
-    if (value > 65535.0) value = 65535.0;
+    if (value > WEIGHT_MAX) value = WEIGHT_MAX;
     return $rtoi(value + 0.5);
   endfunction
 endclass
