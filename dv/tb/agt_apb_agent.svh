@@ -160,12 +160,13 @@ class agt_regs;
 
   // A weight with any of bits 15:13 set is refused and the tier keeps its own
   task agt_tier(int inst = 1, int cls = 0, int tier = 0, int inv_weight = 1);
-    bit bad = tier >= cfg.tiers || cfg.inv_weight_refused(16'(inv_weight));
+    logic [31:0] word = {16'h0, inv_weight[15:0]};
+    bit          bad  = tier >= cfg.tiers || cfg.inv_weight_refused(word);
     tb_check(inst == 1, $sformatf("agt_tier: instance %0d, the testbench has one", inst));
     tb_check(inv_weight >= 0 && inv_weight <= 'hFFFF,
              $sformatf("agt_tier: inverse weight %0d does not fit the 16-bit field", inv_weight));
-    write(TIER_BASE + 4 * (MAX_TIERS * cls + tier), 16'(inv_weight), bad);
-    if (!bad) cfg.inv_weight[cls][tier] = 16'(inv_weight);
+    write(TIER_BASE + 4 * (MAX_TIERS * cls + tier), word, bad);
+    if (!bad) cfg.inv_weight[cls][tier] = word;
   endtask
 
   task check_tier(int cls, int tier, string when);
