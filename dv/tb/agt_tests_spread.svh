@@ -8,6 +8,11 @@
 // Class 2 ranks by finish tag at PRIO 3 with an MTU of 16,383 bytes. A write
 // of INV_WEIGHT with any of bits 15:13 set must end in PSLVERR and leave the
 // tier as it was (Agouti-TM Interface Specification, Section 6.3).
+//
+// The rule check keeps tags unwrapped and models neither the limit of
+// 3 x 2^27 on start tags nor the window on the PIFO entry. Without flushes
+// neither changes a tag here, because a start tag then leads V by at most
+// (2 x MTU + 1,216) x INV_WEIGHT, and V passes no waiting tag by 2^30.
 class agt_test_tag_range extends agt_test_sched2;
   localparam int TAG_CLASS = 2;
   localparam int TAG_PRIO  = 3;
@@ -70,19 +75,26 @@ endclass
 // 1-byte packets each.
 //
 // The tags follow the Agouti-TM Interface Specification, Sections 6.1 and
-// 6.2, as ranges, in the order of the first beats. A packet starts at max(F_prev, V), for a V between the one seen at
-// its arrival and the one seen lead_min cycles before its first beat, and V
-// takes the start tag at the first beat and is seen V_LATENCY cycles later.
+// 6.2, as ranges, in the order of the first beats. A packet starts at
+// max(F_prev, V), for a V between the one seen at its arrival and the one
+// seen lead_min cycles before its first beat, and V takes the start tag at
+// the first beat and is seen V_LATENCY cycles later.
+//
 // A one-byte packet is surely listed by the append bounds of the rule check
 // (act_max cycles after its arrival, or cont_max after its flow's previous
-// decision, then entry_max to enter the PIFO). A heavy packet is 256 beats,
-// so by then at most two heavy packets can be chosen and not yet started
-// beside the one on the wire (Section 4). At most two heavy packets whose
-// tags the light packet precedes may therefore start between that cycle and
-// its own first beat. The bound is not taken from the arrival, because the
-// eight light flows of one list are chosen in eight slots, 16 cycles, and
-// their continuations take 17 to 19, so the list runs empty and a heavy
-// packet is chosen after every eight light ones.
+// decision, then entry_max to enter the PIFO), and its list stays non-empty
+// until it is chosen. A heavy packet is 256 beats against the lead of 20, so
+// a second one can be chosen before it starts only in the next slot
+// (Section 4), and never of the same flow, whose continuation is appended
+// two cycles or more after its decision. When the light packet is listed,
+// at most one heavy packet per heavy flow is therefore chosen and not yet
+// started, and at most that many heavy packets whose tags the light packet
+// precedes may start between that cycle and its own first beat.
+//
+// The bound is not taken from the arrival. The eight light flows of one list
+// are chosen in eight slots, 16 cycles, and their continuations take 17 to
+// 19, so the list runs empty and a heavy packet is rightly chosen after
+// every eight light ones.
 //
 // Seed 1 sends the light packets 100 cycles after the first MAC beat, and
 // other seeds draw 100 to 300 cycles.
@@ -103,7 +115,6 @@ class agt_test_sched_tag_spread extends agt_test_tag_range;
   localparam int LOADED       = 200;
   localparam int FIRST_LIMIT  = 5000;
   localparam int RESERVE      = 2 * HEAVY_PKTS * MTU_CELLS + LIGHT_FLOWS * LIGHT_PKTS;
-  localparam int CHOSEN_AHEAD = 2;
 
   bit    two_heavy;
   string name;
@@ -133,11 +144,25 @@ class agt_test_sched_tag_spread extends agt_test_tag_range;
     return 0;
   endfunction
 
+  // Latest append of the packet's flow with the packet at its head, by the
+  // bounds of the rule check: act_max after its arrival, or cont_max after
+  // the decision of the packet before it
+  function longint append_by(agt_pkt p, int index);
+    longint latest = p.t_last + model.act_max;
+    if (index > 0 && flow_pkts[p.flow][index - 1].fate == FATE_SENT &&
+        flow_pkts[p.flow][index - 1].t_out_first - model.lead_min + model.cont_max > latest)
+      latest = flow_pkts[p.flow][index - 1].t_out_first - model.lead_min + model.cont_max;
+    return latest;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Tag ranges
   // ---------------------------------------------------------------------------
+  // The rank sees V no earlier than the arrival and no later than two cycles
+  // before the latest append, or the latest decision
   function void tag_ranges(int flows [$]);
     agt_pkt  sent [$];
+    int      index_of [agt_pkt];
     longint  key_q [$];
     int      sorted [$];
     longint  beat_q [$];
@@ -153,6 +178,7 @@ class agt_test_sched_tag_spread extends agt_test_tag_range;
         agt_pkt p = flow_pkts[flows[i]][k];
         if (p.fate != FATE_SENT) continue;
         sent.push_back(p);
+        index_of[p] = k;
         key_q.push_back(p.t_out_first);
       end
     agt_sched_pkg::agt_sched_sort_index(key_q, sorted);
@@ -160,10 +186,13 @@ class agt_test_sched_tag_spread extends agt_test_tag_range;
     foreach (sorted[n]) begin
       agt_pkt p        = sent[sorted[n]];
       longint work     = longint'(p.len) * env.cfg.inv_weight[p.cls][env.cfg.flow_tier[p.flow]];
+      longint rank_by  = append_by(p, index_of[p]) - 2;
       longint seen_lo  = v_seen(beat_q, vlo_q, p.t_last);
-      longint seen_hi  = v_seen(beat_q, vhi_q, p.t_out_first - model.lead_min);
+      longint seen_hi;
       longint start_lo = fprev_lo.exists(p.flow) ? fprev_lo[p.flow] : 0;
       longint start_hi = fprev_hi.exists(p.flow) ? fprev_hi[p.flow] : 0;
+      if (rank_by > p.t_out_first - model.lead_min) rank_by = p.t_out_first - model.lead_min;
+      seen_hi = v_seen(beat_q, vhi_q, rank_by);
       if (seen_lo > start_lo) start_lo = seen_lo;
       if (seen_hi > start_hi) start_hi = seen_hi;
       finish_lo[p]      = start_lo + work;
@@ -195,11 +224,7 @@ class agt_test_sched_tag_spread extends agt_test_tag_range;
         bit     precedes = 0;
         if (p.fate != FATE_SENT) continue;
         total++;
-        listed = p.t_last + model.act_max;
-        if (k > 0 && flow_pkts[p.flow][k - 1].fate == FATE_SENT &&
-            flow_pkts[p.flow][k - 1].t_out_first - model.lead_min + model.cont_max > listed)
-          listed = flow_pkts[p.flow][k - 1].t_out_first - model.lead_min + model.cont_max;
-        listed += model.entry_max;
+        listed = append_by(p, k) + model.entry_max;
         foreach (heavy_flows[h])
           foreach (flow_pkts[heavy_flows[h]][m]) begin
             agt_pkt q = flow_pkts[heavy_flows[h]][m];
@@ -209,21 +234,21 @@ class agt_test_sched_tag_spread extends agt_test_tag_range;
           end
         judged += precedes;
         if (ahead > most) most = ahead;
-        if (ahead > CHOSEN_AHEAD) begin
+        if (ahead > heavy_flows.size()) begin
           late++;
           if (late == 1)
-            worst = $sformatf("flow %0d packet %0d (finish tag %0d to %0d, listed by cycle %0d, first beat %0d)",
-                              p.flow, k, finish_lo[p], finish_hi[p], listed, p.t_out_first);
+            worst = $sformatf("flow %0d packet %0d (finish tag %0d to %0d, listed by cycle %0d, first beat %0d, %0d heavy packets ahead)",
+                              p.flow, k, finish_lo[p], finish_hi[p], listed, p.t_out_first, ahead);
         end
       end
     tb_info($sformatf("light packets: %0d sent, %0d with a heavy packet of a later tag started after their listing, at most %0d such heavy packets ahead of one, %0d allowed",
-                      total, judged, most, CHOSEN_AHEAD));
+                      total, judged, most, heavy_flows.size()));
     tb_check(total == LIGHT_FLOWS * LIGHT_PKTS && judged == total,
              $sformatf("stimulus: %0d of %0d light packets precede a heavy packet started after their listing",
                        judged, LIGHT_FLOWS * LIGHT_PKTS));
     tb_check(late == 0,
-             $sformatf("%0d light packets left after more than %0d heavy packets of later tags started after their listing, first %s",
-                       late, CHOSEN_AHEAD, worst));
+             $sformatf("%0d light packets left after more heavy packets of later tags started after their listing than the %0d chosen before it, first %s",
+                       late, heavy_flows.size(), worst));
   endfunction
 
   // Class 2 departures in first-beat order: heavy packets as A<k> (tier 0)
