@@ -377,9 +377,15 @@ endclass
 // admitted and not sent is an error. With the eligible work counted from
 // the last beat of a packet sent to its first MAC beat, the port must not
 // spend STARVE_LIMIT cycles without a beat while work of a class that is not
-// paused waits and the MAC is not stopped. The rule check judges every
-// decision within its windows, with lead_max taken from the cycles the MAC
-// took to accept the lead and one packet of MTU size over the run.
+// paused waits and the MAC is not stopped.
+//
+// The rule check replays both classes. A decision is a fault when, for every
+// timing its windows allow, a list of class 2 was listed and eligible while
+// class 0 was chosen, or a list of class 2 with a smaller finish tag, or an
+// equal one of a lower tier, while class 2 was chosen. It also checks the
+// order of each flow and of each list, and that no class is chosen while
+// paused. Its lead_max is the most cycles the MAC took over the run to
+// accept the lead and one packet of MTU size, plus the path margin.
 class agt_test_sched_tag_range_random extends agt_test_tag_range;
   localparam int LOW_CLASS    = 0;
   localparam int LOW_PRIO     = 0;
@@ -393,7 +399,7 @@ class agt_test_sched_tag_range_random extends agt_test_tag_range;
   localparam int STEP         = 200;
   localparam int MAC_PCT      = 10;
   localparam int PAUSE_PCT    = 5;
-  localparam int STOPPED_PCT  = 30;
+  localparam int IDLE_PCT     = 30;
   localparam int LOCK_GAP     = 128;
   localparam int STARVE_LIMIT = 30000;
   localparam int TAG_RESERVE  = 1024;
@@ -497,8 +503,8 @@ class agt_test_sched_tag_range_random extends agt_test_tag_range;
     end
   endtask
 
-  // Running, the MAC drops TREADY in STOPPED_PCT of the cycles
-  task set_mac(bit on, int idle_pct = STOPPED_PCT);
+  // Running, the MAC drops TREADY in IDLE_PCT of the cycles
+  task set_mac(bit on, int idle_pct = IDLE_PCT);
     env.mac.line_rate        = 0;
     env.mac.backpressure_pct = on ? idle_pct : 100;
     mac_running              = on;
