@@ -15,6 +15,9 @@ package agt_sched_pkg;
   localparam int  V_LATENCY          = 2;   // first beat to the first rank that sees its V
   localparam int  V_HISTORY          = 128; // cycles of V kept for the time cycle
   localparam int  V_LAP_BITS         = 30;  // lap of V within which the time cycle counts
+  localparam longint START_AHEAD_MAX = 3 * (64'sd1 <<< 27);  // start tag past V of the ranking cycle, most
+  localparam longint WINDOW_BEHIND   = 64'sd1 <<< 30;        // PIFO value behind V of its entry, most
+  localparam longint WINDOW_AHEAD    = 64'sd1 <<< 29;        // PIFO value ahead of V of its entry, below
   localparam int  FRAME_OVERHEAD     = 20;
   localparam int  TICKS_PER_CYCLE    = 125;
   localparam int  TICKS_PER_BYTE     = 4;

@@ -285,6 +285,20 @@ class agt_sched_tier;
     return tag_program(list / TIERS) ? list : 0;
   endfunction
 
+  // A start tag more than START_AHEAD_MAX past V of its ranking cycle is
+  // taken as V plus that (Interface Specification, Section 6.1)
+  function longint limit_start(longint start, longint v_rank);
+    return (start - v_rank > START_AHEAD_MAX) ? v_rank + START_AHEAD_MAX : start;
+  endfunction
+
+  // Value of a tag class as it enters the PIFO against V of that cycle
+  // (Interface Specification, Section 6.3)
+  function longint window_value(longint value, longint v_entry);
+    if (v_entry - value > WINDOW_BEHIND) return v_entry - WINDOW_BEHIND;
+    if (value - v_entry >= WINDOW_AHEAD) return v_entry + WINDOW_AHEAD - 1;
+    return value;
+  endfunction
+
   protected function longint max2(longint a, longint b);
     return (a > b) ? a : b;
   endfunction
@@ -347,7 +361,7 @@ class agt_sched_tier;
         lists[list_of(flow)].push_back(flow);
         if (!present[list_of(flow)]) begin
           present[list_of(flow)]   = 1;
-          key_value[list_of(flow)] = head_value[flow];
+          key_value[list_of(flow)] = entry_value(list_of(flow), head_value[flow], v[flow_class[flow]]);
           key_seq[list_of(flow)]   = entry_count++;
         end
       end
@@ -366,10 +380,10 @@ class agt_sched_tier;
       cls   = flow_class[flow];
       ids.push_back(packets[index].id);
       ideal_start.push_back(head_start[flow]);
-      if (tag_program(cls)) v[cls] = max2(v[cls], head_start[flow]);
+      if (tag_program(cls)) v[cls] = max2(v[cls], key_value[best] - (head_value[flow] - head_start[flow]));
 
       if (lists[best].size() > 0) begin
-        key_value[best] = head_value[lists[best][0]];
+        key_value[best] = entry_value(best, head_value[lists[best][0]], v[cls]);
         key_seq[best]   = entry_count++;
       end else begin
         present[best] = 0;
@@ -380,7 +394,7 @@ class agt_sched_tier;
         lists[best].push_back(flow);
         if (!present[best]) begin
           present[best]   = 1;
-          key_value[best] = head_value[flow];
+          key_value[best] = entry_value(best, head_value[flow], v[cls]);
           key_seq[best]   = entry_count++;
         end
       end
@@ -395,6 +409,12 @@ class agt_sched_tier;
 
   function longint ideal_fprev_of(int flow);
     return ideal_fprev.exists(flow) ? ideal_fprev[flow] : 0;
+  endfunction
+
+  // Key of a list as it enters the PIFO, the window applied under a tag
+  // program
+  function longint entry_value(int list, longint value, longint v_entry);
+    return tag_program(list / TIERS) ? window_value(value, v_entry) : value;
   endfunction
 
   protected function bit ideal_before(int a, int b, ref longint key_value[LISTS], ref longint key_seq[LISTS]);
@@ -414,7 +434,7 @@ class agt_sched_tier;
     int     cls;
     cls = flow_class[flow];
     if (!fprev.exists(flow)) fprev[flow] = 0;
-    start  = tag_program(cls) ? max2(fprev[flow], v[cls]) : v[cls];
+    start  = tag_program(cls) ? limit_start(max2(fprev[flow], v[cls]), v[cls]) : v[cls];
     finish = start + longint'(packet.length) * weight_of(flow);
     fprev[flow]      = finish;
     head_start[flow] = start;
@@ -614,11 +634,12 @@ class agt_sched_tier;
     members[list].insert(at, state.flow);
   endfunction
 
-  // Value range of a listed flow's key, and of its start tag. The flow is
-  // ranked two cycles before its append, and its time cycle is the due cycle
-  // of a paced head or the arrival, each up to merge_max cycles late.
-  protected function void value_range(agt_sched_tier_flow state, output longint lo, output longint hi,
-                                      output longint start_lo, output longint start_hi);
+  // Value range of a listed flow's rank as ranked, and of its start tag. The
+  // flow is ranked two cycles before its append, and its time cycle is the
+  // due cycle of a paced head or the arrival, each up to merge_max cycles
+  // late. The start tag limit takes V of the ranking cycle.
+  protected function void tag_range(agt_sched_tier_flow state, output longint lo, output longint hi,
+                                    output longint start_lo, output longint start_hi);
     int     cls;
     longint work, time_lo, seen_lo, seen_hi;
     cls      = flow_class[state.flow];
@@ -626,8 +647,12 @@ class agt_sched_tier;
     time_lo  = (flow_pace[state.flow] != 0) ? due_of[state.queue[0].id] : state.queue[0].arrival;
     start_v_range(cls, time_lo, time_lo + merge_max, state.append_lo - 2, state.append_hi - 2, seen_lo,
                   seen_hi);
-    start_lo = tag_program(cls) ? max2(state.fprev_lo, seen_lo) : seen_lo;
-    start_hi = tag_program(cls) ? max2(state.fprev_hi, seen_hi) : seen_hi;
+    start_lo = seen_lo;
+    start_hi = seen_hi;
+    if (tag_program(cls)) begin
+      start_lo = limit_start(max2(state.fprev_lo, seen_lo), v_lo_at(cls, state.append_lo - 2));
+      start_hi = limit_start(max2(state.fprev_hi, seen_hi), v_hi_at(cls, state.append_hi - 2));
+    end
     case (class_rank[cls])
       RANK_START_TAG:  begin lo = start_lo;                 hi = start_hi; end
       RANK_FINISH_TAG: begin lo = start_lo + work;          hi = start_hi + work; end
@@ -636,6 +661,20 @@ class agt_sched_tier;
       default:         begin lo = class_const[cls];         hi = class_const[cls]; end
     endcase
     hi = max2(hi, state.raise_hi);
+  endfunction
+
+  // Value range of a listed flow's key. A tag in the PIFO holds its value
+  // taken against V of its entry, which lies between the append and now,
+  // and a list waiting outside keeps the tag as ranked, so the range covers
+  // both.
+  protected function void value_range(agt_sched_tier_flow state, output longint lo, output longint hi,
+                                      output longint start_lo, output longint start_hi);
+    int cls;
+    cls = flow_class[state.flow];
+    tag_range(state, lo, hi, start_lo, start_hi);
+    if (!tag_program(cls)) return;
+    lo = min2(lo, window_value(lo, v_lo_at(cls, state.append_lo)));
+    hi = max2(hi, window_value(hi, v_hi[cls]));
   endfunction
 
   // V of the class after every first beat so far, as a range
@@ -660,7 +699,7 @@ class agt_sched_tier;
       foreach (members[l][i]) begin
         other = flows[members[l][i]];
         if (other == chosen || other.append_hi > dlo) continue;
-        value_range(other, other_lo, other_hi, start_lo, start_hi);
+        tag_range(other, other_lo, other_hi, start_lo, start_hi);
         spread = max2(lo - other_hi, other_lo - hi);
         most   = max2(most, spread);
         if (spread <= spread_most) continue;
@@ -1047,18 +1086,39 @@ class agt_sched_tier;
     return NO_CYCLE;
   endfunction
 
+  // A packet that started on the MAC port
   function void depart(int id, longint first_beat);
+    longint dlo, dhi;
+    dlo = max2(max2(previous_dlo + 2, first_beat - lead_max), lead_floor());
+    dhi = max2(first_beat - lead_min, dlo);
+    decide(id, dlo, dhi, first_beat);
+  endfunction
+
+  // The empty decision of a flow whose head packet was freed by a DISCARD
+  // flush, made in cycles lo to hi. It leaves the flow's F_prev as ranked,
+  // does not move V and sends nothing (Interface Specification, Section
+  // 6.2). The flushed packets behind the head were never ranked and must not
+  // be passed to arrive(). Feed it in decision order among the departures.
+  function void discard(int id, longint lo, longint hi);
+    longint dlo, dhi;
+    dlo = max2(max2(previous_dlo + 2, lo), lead_floor());
+    dhi = max2(hi, dlo);
+    decide(id, dlo, dhi, -1);
+  endfunction
+
+  // One decision in cycles dlo to dhi, empty when first_beat is negative
+  protected function void decide(int id, longint dlo, longint dhi, longint first_beat);
     agt_sched_tier_flow state, other;
     agt_sched_tier_flow heads[$];
     agt_sched_packet_t  packet;
-    longint             dlo, dhi, chosen_lo, chosen_hi, start_lo, start_hi, head_lo, head_hi, work;
+    longint             chosen_lo, chosen_hi, start_lo, start_hi, head_lo, head_hi, work, tag_lo, tag_hi;
     longint             unused_lo, unused_hi, chosen_stamp_lo, gap_lo, keep_from, chosen_append_lo, need_at;
+    longint             carried_lo, carried_hi;
     int                 cls, list, other_cls, found, waiting, occupied, gap_bound, least;
-    bit                 any_min_rate, pushed, higher, equal, open, kept;
+    bit                 any_min_rate, pushed, higher, equal, open, kept, empty;
     string              where, reason;
 
-    dlo = max2(max2(previous_dlo + 2, first_beat - lead_max), lead_floor());
-    dhi = max2(first_beat - lead_min, dlo);
+    empty        = first_beat < 0;
     previous_dlo = dlo;
     decisions++;
     occupied = 0;
@@ -1089,7 +1149,8 @@ class agt_sched_tier;
       void'(recent_dhi.pop_front());
       void'(recent_key.pop_front());
     end
-    where = $sformatf("decision %0d, packet %0d, first beat %0d", decisions, id, first_beat);
+    where = empty ? $sformatf("decision %0d, packet %0d, empty in cycles %0d to %0d", decisions, id, dlo, dhi) :
+                    $sformatf("decision %0d, packet %0d, first beat %0d", decisions, id, first_beat);
 
     if (!owner.exists(id)) begin
       violation("unknown", $sformatf("%s: packet never arrived", where));
@@ -1111,9 +1172,11 @@ class agt_sched_tier;
     packet = state.queue[0];
     cls    = flow_class[state.flow];
     list   = state.list;
-    sent_first.push_back(first_beat);
-    sent_last.push_back((packet.last_beat >= first_beat) ? packet.last_beat : first_beat);
-    sent_beats.push_back((packet.length + 63) / 64);
+    if (!empty) begin
+      sent_first.push_back(first_beat);
+      sent_last.push_back((packet.last_beat >= first_beat) ? packet.last_beat : first_beat);
+      sent_beats.push_back((packet.length + 63) / 64);
+    end
     if (sent_first.size() > 2 * BUDGET_BEATS) begin
       void'(sent_first.pop_front());
       void'(sent_last.pop_front());
@@ -1208,8 +1271,9 @@ class agt_sched_tier;
 
     // apply the decision
     value_range(state, chosen_lo, chosen_hi, start_lo, start_hi);
+    tag_range(state, tag_lo, tag_hi, start_lo, start_hi);
     if (measure_spread)
-      spread_by_decision.push_back(tag_program(cls) ? measure_tag_spread(state, cls, chosen_lo, chosen_hi, dlo) : 0);
+      spread_by_decision.push_back(tag_program(cls) ? measure_tag_spread(state, cls, tag_lo, tag_hi, dlo) : 0);
     work = longint'(packet.length) * weight_of(state.flow);
     chosen_append_lo = state.append_lo;
     foreach (members[list][i]) if (members[list][i] == state.flow) begin
@@ -1233,9 +1297,18 @@ class agt_sched_tier;
     state.listed   = 0;
     state.fprev_lo = start_lo + work;
     state.fprev_hi = start_hi + work;
-    if (tag_program(cls)) begin
-      v_lo[cls] = max2(v_lo[cls], start_lo);
-      v_hi[cls] = max2(v_hi[cls], start_hi);
+
+    // V takes the start tag that the decision carries: the value the list
+    // entered the PIFO with, less the work under FINISH_TAG
+    if (tag_program(cls) && !empty) begin
+      carried_lo = window_value(tag_lo, v_lo_at(cls, state.append_lo));
+      carried_hi = window_value(tag_hi, v_hi[cls]);
+      if (class_rank[cls] == RANK_FINISH_TAG) begin
+        carried_lo -= work;
+        carried_hi -= work;
+      end
+      v_lo[cls] = max2(v_lo[cls], carried_lo);
+      v_hi[cls] = max2(v_hi[cls], carried_hi);
       history_beat[cls].push_back(first_beat);
       history_vlo[cls].push_back(v_lo[cls]);
       history_vhi[cls].push_back(v_hi[cls]);

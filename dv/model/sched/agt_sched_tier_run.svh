@@ -22,7 +22,9 @@ class agt_sched_tier_run;
   // A flow is ranked at its append and takes V of its head packet's arrival,
   // with the fallbacks to V of the append that time_v() lists. The arrival
   // stands for the merge cycle. Without reset_cycle in cfg the first arrival
-  // is taken as the reset.
+  // is taken as the reset. The start tag limit takes V of the append, and a
+  // list of a tag class enters the PIFO with its tag windowed against V of
+  // that cycle.
   int budget_beats = BUDGET_BEATS;
   int act_latency  = 0;
   int cont_latency = 0;
@@ -60,6 +62,7 @@ class agt_sched_tier_run;
   protected longint move_time[$];
   protected int     move_class[$];
   protected longint move_start[$];
+  protected longint carried_of[int];
   protected longint seen_cycle[CLASSES][$];
   protected longint seen_value[CLASSES][$];
   protected longint warm_end;
@@ -73,7 +76,7 @@ class agt_sched_tier_run;
   // ---------------------------------------------------------------------------
   protected function void enter(int list, int flow);
     present[list]   = 1;
-    key_value[list] = head_value[flow];
+    key_value[list] = cfg.entry_value(list, head_value[flow], v[list / TIERS]);
     key_seq[list]   = entry_count++;
   endfunction
 
@@ -103,6 +106,7 @@ class agt_sched_tier_run;
     seen   = time_v(cls, packet.arrival, cycle);
     if (!fprev.exists(flow)) fprev[flow] = 0;
     start            = (cfg.tag_program(cls) && fprev[flow] > seen) ? fprev[flow] : seen;
+    if (cfg.tag_program(cls)) start = cfg.limit_start(start, v[cls]);
     fprev[flow]      = start + longint'(packet.length) * cfg.weight_of(flow);
     head_start[flow] = start;
     case (cfg.class_rank[cls])
@@ -188,6 +192,7 @@ class agt_sched_tier_run;
     move_time.delete();
     move_class.delete();
     move_start.delete();
+    carried_of.delete();
     foreach (v[c]) begin
       v[c] = 0;
       seen_cycle[c].delete();
@@ -260,6 +265,7 @@ class agt_sched_tier_run;
           flow  = lists[list].pop_front();
           index = queue[flow].pop_front();
           cls   = cfg.flow_class[flow];
+          carried_of[result[index].id] = key_value[list] - (head_value[flow] - head_start[flow]);
           present[list] = 0;
           if (lists[list].size() > 0) enter(list, lists[list][0]);
           order.push_back(result[index].id);
@@ -286,7 +292,7 @@ class agt_sched_tier_run;
           if (cfg.tag_program(cfg.flow_class[result[index].flow])) begin
             move_time.push_back(cycle + ((v_latency > 0) ? v_latency : 1));
             move_class.push_back(cfg.flow_class[result[index].flow]);
-            move_start.push_back(start_of[result[index].id]);
+            move_start.push_back(carried_of[result[index].id]);
           end
         end
         beat++;

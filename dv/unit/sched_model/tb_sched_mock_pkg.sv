@@ -6,10 +6,12 @@ package tb_sched_mock_pkg;
 
   // A cycle-stepped tiered scheduler written from the specification, with a
   // one-beat-a-cycle ingress, a 2 MiB buffer, a fixed pipeline and a MAC at
-  // 100 GbE. Fault 1 serves the waiting head packet that arrived first and
-  // ignores ranks. Fault 2 compares a stale F_prev with V as 32-bit serial
-  // numbers with no lap count. Fault 3 serves equal tag keys in PIFO entry
-  // order, and fault 4 orders equal CONSTANT keys by list too.
+  // 100 GbE. A start tag is held to 3 x 2^27 past V of its rank, and a tag
+  // enters the PIFO windowed against V of that cycle. Fault 1 serves the
+  // waiting head packet that arrived first and ignores ranks. Fault 2
+  // compares a stale F_prev with V as 32-bit serial numbers with no lap
+  // count. Fault 3 serves equal tag keys in PIFO entry order, and fault 4
+  // orders equal CONSTANT keys by list too.
   class tb_sched_mock_env extends agt_sched_env;
     int     fault;
     int     act_latency  = 12;
@@ -54,6 +56,7 @@ package tb_sched_mock_pkg;
     longint flow_start[int];
     longint flow_value[int];
     longint packet_start[int];
+    longint packet_carried[int];
     longint move_time[$];
     int     move_class[$];
     longint move_start[$];
@@ -327,6 +330,8 @@ package tb_sched_mock_pkg;
                ? flow_fprev[flow] : seen;
       if (fault == 2 && flow_fprev[flow] < seen && int'(flow_fprev[flow] - seen) > 0)
         start = seen + int'(flow_fprev[flow] - seen);
+      if (class_rank[cls] inside {RANK_START_TAG, RANK_FINISH_TAG} && start - class_v[cls] > START_AHEAD_MAX)
+        start = class_v[cls] + START_AHEAD_MAX;
       finish = start + longint'(packets[index].length) * inv_weight[cls][flow_tier[flow]];
       flow_fprev[flow]    = finish;
       flow_start[flow]    = start;
@@ -350,8 +355,15 @@ package tb_sched_mock_pkg;
 
     // after every entry of an earlier or equal key
     protected function void push(int list, longint value);
-      int at, prio_part, other;
-      prio_part = 7 - class_prio[list / TIERS];
+      int     at, prio_part, other, cls;
+      longint v_entry;
+      cls     = list / TIERS;
+      v_entry = class_v[cls];
+      if (class_rank[cls] inside {RANK_START_TAG, RANK_FINISH_TAG}) begin
+        if (v_entry - value > WINDOW_BEHIND) value = v_entry - WINDOW_BEHIND;
+        if (value - v_entry >= WINDOW_AHEAD) value = v_entry + WINDOW_AHEAD - 1;
+      end
+      prio_part = 7 - class_prio[cls];
       at = pifo_list.size();
       while (at > 0) begin
         other = 7 - class_prio[pifo_list[at-1] / TIERS];
@@ -391,6 +403,8 @@ package tb_sched_mock_pkg;
       if (pick < 0) return;
 
       list = pifo_list[pick];
+      flow = lists[list][0];
+      packet_carried[flow_queue[flow][0]] = pifo_value[pick] - (flow_value[flow] - flow_start[flow]);
       pifo_list.delete(pick);
       pifo_value.delete(pick);
       pifo_seq.delete(pick);
@@ -427,7 +441,7 @@ package tb_sched_mock_pkg;
       if (class_rank[packets[index].cls] <= RANK_FINISH_TAG) begin
         move_time.push_back(cycle + V_LATENCY);
         move_class.push_back(packets[index].cls);
-        move_start.push_back(packet_start[index]);
+        move_start.push_back(packet_carried[index]);
       end
       if (full_rate) begin
         packets[index].last_beat = cycle + beats - 1;

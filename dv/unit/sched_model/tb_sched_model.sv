@@ -504,22 +504,33 @@ module tb_sched_model;
     expected = '{41, 42, 11, 12};
     check(same_order(got, expected), {"ideal priority order:", show(got)});
 
-    // wraparound: 2^32 passes after five 9,216-byte packets at 0xFFFF
+    // Wraparound at the largest weight: flow 6 (tier 0, 8,191) and flow 5
+    // (tier 1, 4,095) with 9,216-byte packets, whose spans are a =
+    // 37,739,520 and b = 2a + 9,216. Packet j of flow 6 starts at j x b and
+    // packet k of flow 5 at k x a, so packet j > 0 of flow 6 leaves between
+    // packets 2j and 2j + 1 of flow 5, and packet 0 ties with packet 0 of
+    // flow 5 and goes first by list. Start tags pass 2^32 from packet 57 of
+    // flow 6 (4,302,830,592) and packet 114 of flow 5.
     packet_q.delete();
-    for (int p = 0; p < 12; p++) packet_q.push_back(packet(100 + p, 5, 9216, p));
-    for (int p = 0; p < 6; p++) packet_q.push_back(packet(200 + p, 6, 9216, 20 + p));
+    for (int p = 0; p < 120; p++) packet_q.push_back(packet(1000 + p, 5, 9216, p));
+    for (int p = 0; p < 60; p++) packet_q.push_back(packet(2000 + p, 6, 9216, 200 + p));
     model = new();
     model.set_class(2, 1, 3, RANK_START_TAG);
-    model.set_tier(2, 0, 16'hFFFF);
-    model.set_tier(2, 1, 16'h7FFF);
+    model.set_tier(2, 0, 8191);
+    model.set_tier(2, 1, 4095);
     model.set_flow(5, 2, 1);
     model.set_flow(6, 2, 0);
     model.ideal_order(packet_q, got);
-    expected = '{200, 100, 101, 102, 201, 103, 104, 202, 105, 106, 203, 107, 108, 204, 109, 110, 205, 111};
+    expected = '{2000};
+    for (int k = 0; k < 120; k++) begin
+      expected.push_back(1000 + k);
+      if (k % 2 == 0 && k > 0 && k / 2 < 60) expected.push_back(2000 + k / 2);
+    end
     check(same_order(got, expected), {"ideal order across 2^32:", show(got)});
-    check(model.ideal_start.size() == 18 && model.ideal_start[2] == 64'd301980672 &&
-          model.ideal_start[4] == 64'd603970560 && model.ideal_start[17] == 64'd3321787392,
-          "ideal order start tags");
+    check(model.ideal_start.size() == 180 && model.ideal_start[2] == 64'd37739520 &&
+          model.ideal_start[3] == 64'd75479040 && model.ideal_start[4] == 64'd75488256 &&
+          model.ideal_start[172] == 64'd4302830592 && model.ideal_start[179] == 64'd4491002880 &&
+          model.ideal_v_binds == 0, "ideal order start tags");
 
     // V and F_prev carried over program changes: flow 1 in tier 0 at weight
     // 1, flow 2 in tier 1 at 1/4, flow 3 in tier 2 at 1, 100-byte packets
@@ -887,42 +898,113 @@ module tb_sched_model;
           check(model.errors == 0, "time cycle V: 128 cycles old, V of the ranking cycle");
       end
 
-    // Weights of 0xFFFF on tiers 0 and 1. Packet 34 takes V from 872401920
-    // to 1476372480 across 2^30 between the arrival of packets 13 and 82 at
-    // 170 and their rank at 270, so both start at 1476372480 and list 0
-    // goes first. Without the lap rule 13 would start at its F_prev of
-    // 1207959552 behind 82 at 872401920.
+    // Weights of 8,191 on tiers 0 and 1, so a 9,216-byte packet spans
+    // 75,488,256. Flows 1 and 3 take turns from tag 0, list 0 first, and
+    // flow 1's fifteenth packet is 4,096 bytes, which leaves its F_prev at
+    // 1,090,385,920. Packet 315 takes V from 1,056,835,584 to 1,132,323,840
+    // across 2^30 between the arrival of packets 115 and 82 at 420 and their
+    // rank at 520, so both start at 1,132,323,840 and list 0 goes first.
+    // Without the lap rule 115 would start at its F_prev, behind 82 at
+    // 1,056,835,584.
     for (int flow_8_first = 0; flow_8_first < 2; flow_8_first++) begin
       model             = narrow_model();
       model.reset_cycle = 0;
       model.act_min     = 102;
       model.act_max     = 102;
       model.merge_max   = 0;
-      model.set_tier(0, 0, 16'hFFFF);
-      model.set_tier(0, 1, 16'hFFFF);
+      model.set_tier(0, 0, 8191);
+      model.set_tier(0, 1, 8191);
       model.set_tier(0, 3, 1);
       model.set_flow(8, 0, 3);
-      model.arrive(packet(11, 1, 9216, 0));
-      model.arrive(packet(12, 1, 9216, 0));
-      model.arrive(packet(31, 3, 9216, 0));
-      model.arrive(packet(32, 3, 4096, 0));
-      model.arrive(packet(33, 3, 9216, 0));
-      model.arrive(packet(34, 3, 9216, 0));
-      model.depart(11, 120);
-      model.depart(31, 130);
-      model.depart(12, 140);
-      model.depart(32, 150);
-      model.depart(33, 160);
-      model.arrive(packet(13, 1, 100, 170));
-      model.arrive(packet(82, 8, 100, 170));
-      model.depart(34, 200);
-      model.depart(flow_8_first ? 82 : 13, 300);
-      model.depart(flow_8_first ? 13 : 82, 310);
+      for (int k = 0; k < 15; k++) model.arrive(packet(100 + k, 1, (k < 14) ? 9216 : 4096, 0));
+      for (int k = 0; k < 16; k++) model.arrive(packet(300 + k, 3, 9216, 0));
+      for (int k = 0; k < 15; k++) begin
+        model.depart(100 + k, 120 + 20 * k);
+        model.depart(300 + k, 130 + 20 * k);
+      end
+      model.arrive(packet(115, 1, 100, 420));
+      model.arrive(packet(82, 8, 100, 420));
+      model.depart(315, 450);
+      model.depart(flow_8_first ? 82 : 115, 550);
+      model.depart(flow_8_first ? 115 : 82, 560);
       if (flow_8_first)
         check(model.errors == 1 && model.errors_by_kind.exists("tie"), "time cycle V: lap crossed, time cycle flagged");
       else
-        check(model.errors == 0 && model.judged == 8, "time cycle V: lap crossed, V of the ranking cycle");
+        check(model.errors == 0 && model.judged == 33 && model.v_low(0) == 64'd1132323840,
+              "time cycle V: lap crossed, V of the ranking cycle");
     end
+  endtask
+
+  // ===========================================================================
+  // Tiered discipline, start tag limit and PIFO window
+  // ===========================================================================
+  // Flow 1 (X, tier 0 at 8,191) and flow 3 (Y, tier 1 at 6,144) of a
+  // START_TAG class have their head packets flushed while nothing of the
+  // class is sent, so V stays 0 and each empty decision leaves F_prev one
+  // span further on. X's 16,383-byte spans of 134,193,153 start at 0,
+  // 134,193,153, 268,386,306 and 402,579,459, which is 73,725 inside the
+  // limit of 402,653,184, and leave F_prev at 536,772,612. Y's eight 8,192-
+  // byte spans of 50,331,648 leave F_prev at 402,653,184, exactly the limit.
+  // X's next packet is then taken at the limit, equal to Y's, and goes first
+  // by list. With one span of X fewer its F_prev of 402,579,459 is kept, and
+  // X goes first by rank.
+  function automatic agt_sched_tier flushed_chain(int x_spans, bit y_first);
+    agt_sched_tier model;
+    longint        at;
+    model = narrow_model();
+    model.set_tier(0, 0, 8191);
+    model.set_tier(0, 1, 6144);
+    at = 0;
+    for (int k = 0; k < x_spans; k++) begin
+      model.arrive(packet(100 + k, 1, 16383, at));
+      model.discard(100 + k, at + 10, at + 10);
+      at += 20;
+    end
+    for (int k = 0; k < 8; k++) begin
+      model.arrive(packet(300 + k, 3, 8192, at));
+      model.discard(300 + k, at + 10, at + 10);
+      at += 20;
+    end
+    check(model.v_low(0) == 0 && model.v_high(0) == 0 && model.errors == 0,
+          $sformatf("start tag limit: %0d empty decisions leave V at 0", x_spans + 8));
+    model.arrive(packet(199, 1, 100, at));
+    model.arrive(packet(399, 3, 100, at));
+    model.depart(y_first ? 399 : 199, at + 20);
+    model.depart(y_first ? 199 : 399, at + 30);
+    return model;
+  endfunction
+
+  task automatic test_tier_limit();
+    agt_sched_tier model;
+    longint        v;
+
+    // the rules at their edges, with V past 2^32
+    model = new();
+    v     = 64'd5000000000;
+    check(model.limit_start(v + 64'd402653184, v) == v + 64'd402653184 &&
+          model.limit_start(v + 64'd402653185, v) == v + 64'd402653184 &&
+          model.limit_start(v - 64'd7, v) == v - 64'd7 &&
+          model.limit_start(v + 64'd4000000000, v) == v + 64'd402653184, "start tag limit at its edge");
+    check(model.window_value(v - 64'd1073741824, v) == v - 64'd1073741824 &&
+          model.window_value(v - 64'd1073741825, v) == v - 64'd1073741824 &&
+          model.window_value(v + 64'd536870911, v) == v + 64'd536870911 &&
+          model.window_value(v + 64'd536870912, v) == v + 64'd536870911 &&
+          model.window_value(v + 64'd12, v) == v + 64'd12, "PIFO window at its edges");
+
+    // taken at the limit, equal to a tag exactly at it
+    model = flushed_chain(4, 0);
+    check(model.decisions == 14 && model.errors == 0 && model.v_low(0) == 64'd402653184 &&
+          model.v_high(0) == 64'd402653184,
+          $sformatf("start tag limit: X at the limit goes first by list (%0d errors, V %0d)", model.errors,
+                    model.v_low(0)));
+    model = flushed_chain(4, 1);
+    check(model.errors == 1 && model.errors_by_kind.exists("tie"), "start tag limit: Y first is out of list order");
+
+    // kept just inside the limit
+    model = flushed_chain(3, 1);
+    check(model.errors == 1 && model.errors_by_kind.exists("rank"), "start tag limit: Y first behind X's kept tag");
+    model = flushed_chain(3, 0);
+    check(model.errors == 0 && model.v_low(0) == 64'd402653184, "start tag limit: X first at its kept tag");
   endtask
 
   // ===========================================================================
@@ -1139,6 +1221,7 @@ module tb_sched_model;
     test_tier_ideal();
     test_tier_check();
     test_tier_time_cycle();
+    test_tier_limit();
     test_tier_run();
     test_scenarios(seed);
 
