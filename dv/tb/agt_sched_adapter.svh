@@ -171,6 +171,7 @@ endclass
 
 `include "agt_sched_cases.svh"
 `include "agt_sched_bursty.svh"
+`include "agt_tests_flush_chain.svh"
 
 // -----------------------------------------------------------------------------
 // Scenario selection
@@ -207,6 +208,7 @@ task automatic run_sched_test(string name, agt_env env, output bit found);
     "case_2":            begin agt_case_flush_reassign t = new(name, handle, env.seed); scenario = t; end
     "case_3":            begin agt_case_virtual_time   t = new(name, handle, env.seed); scenario = t; end
     "case_4":            begin agt_case_min_rate       t = new(name, handle, env.seed); scenario = t; end
+    "sched_flush_chain": begin agt_case_flush_chain    t = new(name, handle, env.seed); scenario = t; end
     default: begin
       found = 1'b0;
       foreach (shapes[s]) begin
