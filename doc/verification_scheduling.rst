@@ -286,6 +286,28 @@ in the window, or a minimum rate may be in force. Only such a class can hold
 an entry ahead of the chosen one, so the values of the others are left as
 they are.
 
+Start tags follow the limit of the interface specification (Section 6.1). A
+start tag more than ``3 x 2^27`` past ``V`` of its ranking cycle is taken as
+that ``V`` plus ``3 x 2^27``. The ideal order takes ``V`` at the decision, the
+timed run ``V`` of the append, and the rule check the range of ``V`` over the
+ranking window. A list of a tag class enters the PIFO with its tag taken
+against ``V`` of that cycle (the window of Section 6.3). The ideal order and
+the timed run apply the window at the entry. The rule check knows neither the
+cycle of the entry, which lies between the append and the decision, nor
+whether the list waited outside the PIFO with its tag as ranked, so the range
+of a key covers both values. ``V`` takes the start tag that the decision
+carries, which is the value the list entered with, less the work under
+FINISH_TAG. While every decision sends its packet and no weight exceeds
+8,191, the limit changes no tag, and the window changes only a tag that
+``V`` has passed by more than 2^30.
+
+``discard()`` takes the empty decision of a flow whose head packet was freed
+by a DISCARD flush (Interface Specification, Section 7.7), with the cycles
+between which it was made. The head was ranked when it became head-of-line,
+so the flow keeps the ``F_prev`` of that rank. The decision moves no ``V``,
+adds no beats to the lead and is judged like any other. Packets freed behind
+the head were never ranked and are not passed to ``arrive()``.
+
 Timed run
 ---------
 
@@ -703,6 +725,37 @@ must be at least 99% of ``A - W_min``. ``V`` after H's ``n``-th first beat is
 its ``F_prev`` and the light packets start behind ``V``, and the rule check
 must hold exactly that value at the end.
 
+Start tags after flushed heads
+------------------------------
+
+``sched_flush_chain`` (``dv/tb/agt_tests_flush_chain.svh``) checks the start
+tag limit of the interface specification (Section 6.1) where the
+specification says it acts, on tags that empty decisions of flushed flows
+carry ahead of ``V`` (Sections 6.2 and 7.7). The MTU is 16,383 bytes. A lossy
+tag class holds flow X in a tier at INV_WEIGHT 8,191 and eight light flows in
+a higher tier at INV_WEIGHT 1, with nothing else. In each round the class is
+paused, X gets one packet of MTU size, and X is DISCARD-flushed. Once
+OCC_CELLS of the class reads zero the pause ends, the entry of X is popped
+empty and the flush completes. No packet of the class starts, so ``V`` stays
+at 0 and each round moves ``F_prev`` of X by 134,193,153, up to the limit.
+The class is then paused again, X gets one more packet and each light flow a
+1-byte packet, and the class is released once all are listed.
+
+Under the limit the probe of X starts at 402,653,184 at most, so its finish
+tag is at most 536,846,337, and every light packet (start tag 0, finish tag
+1) must leave before it. The FINISH_TAG phase runs 16 rounds and the
+START_TAG phase, on a second class, 17. Without the limit these leave X's
+``F_prev`` 2^31 - 393,200 and 2^31 + 133,799,953 ahead of ``V``. X's finish
+tag then precedes the light tags as a serial number, and X's start tag
+either precedes them or, where the serial max takes ``V``, ties with them
+and goes first by list, which is why X's tier is the lower one.
+
+Every round checks that the flush waits for the pause and completes after
+it, that the packet is freed before the release and never sent, and that no
+packet of the class has started. The record is replayed into the rule check
+with an empty decision for each flushed head, between the release and the
+read of flush done.
+
 Self-test
 =========
 
@@ -732,9 +785,9 @@ Measurements        targets hit exactly and missed by one, window edges, pacing 
                     finish tags broken by list
 Ideal order         START_TAG, FINISH_TAG, ARRIVAL, CONSTANT and PRIO orders of three flows
                     worked by hand, with equal tags in list order and equal constants in
-                    turn, an order and its start tags across 2^32, and START_TAG, ARRIVAL
-                    and START_TAG again, each carried from the ``V`` and ``F_prev`` of the
-                    call before
+                    turn, an order and its start tags across 2^32 at INV_WEIGHT 8,191 and
+                    4,095, and START_TAG, ARRIVAL and START_TAG again, each carried from
+                    the ``V`` and ``F_prev`` of the call before
 Timed run           a flow ranked between a decision and its first beat starts at the V
                     before it, and one ranked after it at the new V. Equal tags of two
                     lists in list order, equal constants in entry order
@@ -748,8 +801,15 @@ Rule check          hand sequences for each error kind and their legal twins (eq
                     judged), within ``rate_lag`` of its clearing (not judged), after it
                     (an error) and after a clearing with no cycles (not judged), and
                     unpaced flows under PACING ranked by arrival and out of it
+Start tag limit     the limit and the window at their edges with ``V`` past 2^32, and
+                    empty decisions of flushed heads in a START_TAG class with ``V`` at 0.
+                    X (8,191) flushed four times is taken at the limit, equal to Y
+                    (6,144) whose ``F_prev`` lies exactly at it, and goes first by list,
+                    Y first being a tie error. X flushed three times keeps its tag 73,725
+                    inside the limit and goes first by rank, Y first being a rank error
 Scenarios           every scenario run on a cycle-stepped stand-in written from the
-                    specification, which must pass, the wraparound and fairness scenarios
+                    specification, with the start tag limit and the window, which must
+                    pass, the wraparound and fairness scenarios
                     on a stand-in that serves by arrival, the wraparound scenario on one
                     that compares tags with no lap count, the START_TAG tie scenario on
                     one that serves equal tags in entry order (with a tie error from the
@@ -766,6 +826,13 @@ Command                 Seeds  Checks   Result
 ======================= ====== ======== ========
 make unit-sched_model   3      175 each PASS
 ======================= ====== ======== ========
+
+With the start tag limit in the models, ``make unit-sched_model`` runs 185
+checks on each of the three seeds and fails one of them on every seed. The
+wraparound scenario fails on the conforming stand-in, because its flows at
+INV_WEIGHT 0xFFFF and 0x7FFF, which the block now refuses, meet the limit in
+normal operation (Section "Flushed heads and the start tag limit" of the
+results at the top level).
 
 The hand sequences of two lists made non-empty at once and of a waiting list
 of a higher PRIO raise their errors, because their decisions come after the
@@ -1155,3 +1222,56 @@ reports as the largest spread of the run. Seed 2 draws the first round and
 the delay of seed 1 (packet 6, 100 cycles), and seed 3 draws packet 7 and
 112 cycles.
 
+Flushed heads and the start tag limit
+-------------------------------------
+
+``sched_flush_chain`` ran on seeds 1 to 3 by ``make
+top-sched_flush_chain-seed<n>`` on e48f1b9, whose RTL has no start tag limit
+yet. It fails on every seed and is listed in ``dv/tb/known_fail.list``. Its
+figures are listed below.
+
+==== ============ ============ ============== =========== ===========
+Seed Classes      Rounds       Light packets  Rule check  Cycles
+     (FINISH_TAG, (FINISH_TAG, after X's      decisions,
+     START_TAG)   START_TAG)   probe          violations
+==== ============ ============ ============== =========== ===========
+1    1, 2         16, 17       8 and 8 of 8   51, 0       52,644
+2    5, 3         16, 17       8 and 8 of 8   51, 0       52,644
+3    0, 4         16, 17       8 and 8 of 8   51, 0       52,635
+==== ============ ============ ============== =========== ===========
+
+In every round the flush waited for the pause, the packet was freed before
+the release and never sent, and no packet of the class started. In both
+phases the block sends X's probe ahead of all eight light packets, as it
+does when the serial compare takes X's tag for the earlier one. The rule
+check does not flag these two decisions. It allows them as passing over a
+list that an ineligible list may have displaced, because the light list's
+own class was paused within the decision window, which opens before the
+release. A list of the chosen class is eligible at the decision, so that
+case cannot hold for it, but the check does not exclude the chosen class.
+
+The tests below configure tiers at INV_WEIGHT above 8,191, which the block
+now refuses, so the limit acts in their normal operation. With the limit in
+the models each was run on seed 1 by ``make top-<test>-seed1`` on e48f1b9.
+
+=================== ============ =========================================================
+Test                INV_WEIGHT   Result against the RTL without the limit
+=================== ============ =========================================================
+sched_wrap          0xFFFF,      fails, the backlog leaves the ideal order at decision 6
+                    0x7FFF       and the rule check raises 2 tie errors
+sched_tag_spread    0xFFFF       fails, besides its 3 rank errors, the spread check (largest
+                                 0x57FEC000 against the bound 0xC4BC3B42) and the check
+                                 of ``V`` (0x48000000 in the rule check, 0x50E26F1D4 from
+                                 the MAC port)
+sched3_prog_stalled 65,535       fails, the order leaves the ideal order at place 4 of 20
+                                 (START_TAG after ARRIVAL) and place 2 of 20 (FINISH_TAG
+                                 after CONSTANT)
+case_3              16,384       passes, because its spans of 1,518 bytes at most stay
+                                 below the limit
+=================== ============ =========================================================
+
+``sched_fairness_uniform`` and ``sched2_pace_pause``, on seeds 1 and 2 for
+the latter, gave the figures of the ``.ci/run`` of 3592976 with the limit in
+the models: 100% within 1.47 us, worst 22.2 cycles early and 45.6 late, and
+2,219 decisions judged with 1,353 where more than four lists may wait, and
+86,470 and 88,196 checks with no violation of the tier rules.
