@@ -10,7 +10,8 @@ Findings
 An independent review checked the architecture before design work. It
 worked concrete cases through the architecture and recomputed its budgets. A
 second review, of the architecture against the requirements, added the five
-cases R18 to R22. Each finding is listed below with its failing case, its
+cases R18 to R22. A review of the rules that keep tags of one priority within
+2^31, working cases from the specification alone, added R38 to R41. Each finding is listed below with its failing case, its
 severity, the fix taken and the test or run that covers it. Unit tests are run
 by ``make unit-NAME`` and top-level tests by ``make top`` (test name given).
 A cover that is not yet in place names the entry in the Known issues section
@@ -271,7 +272,27 @@ Thirteen faults found after the reviews are listed below.
      - A packet's first beat waits for release FIFO room instead of its last. The fetch holds one packet, so no other charge is pushed before its own, and the room is still there at its last beat. A full release FIFO now delays the next packet at a packet boundary. The Interface Specification, Section 4, states that ``o_mac_tvalid`` stays high from a packet's first beat to its last.
      - unit-egress (release port held low and in bursts under one-beat and multi-beat packets, and the fatal state while a loaded packet waits for room), assertions ap_mac_in_packet (agt_egress) and ap_rel_kept (agt_egress_fetch) in every simulation, port assertion a_mac_in_packet in every top-level test, mutant M38; top mac_gap and mac_gap_reduced do not fill the release FIFO (Known issues)
    * - R37
-     - FINISH_TAG values of one class are compared as serial numbers, but nothing keeps them within 2^31. A head can run ``(3 x MTU + 1,216) x INV_WEIGHT`` ahead of ``V``, so at an MTU of 16,383 bytes a flow at INV_WEIGHT 0xFFFF ranked 3,300,670,274 after 30 one-byte packets of flows at INV_WEIGHT 1 leaves ahead of all 30 (top sched_tag_spread, seeds 1 to 3).
+     - FINISH_TAG values of one class are compared as serial numbers, but nothing keeps them within 2^31. A head can run ``(3 x MTU + 1,216) x INV_WEIGHT`` ahead of ``V``, so at an MTU of 16,383 bytes a flow at INV_WEIGHT 0xFFFF ranked 3,300,670,274 after 30 one-byte packets of flows at INV_WEIGHT 1 and left ahead of them. With random traffic at that weight the sorted array broke (``ap_le_prefix``) and the port stopped.
+     - high
+     - Three rules of Agouti-TM Interface Specification, Section 6.3: INV_WEIGHT writes with any of bits 15:13 set are refused, start tags are limited to ``3 x 2^27`` ahead of ``V`` (agt_rank), and a list's tag enters the PIFO through a window of ``[V - 2^30, V + 2^29)`` (agt_pifo). Held values then lie within 2^31 in every case.
+     - unit-csr, unit-rank, unit-pifo (window boundaries, a lagging list), top sched_tag_spread, sched_tag_spread_two, sched_tag_range_random
+   * - R38
+     - Empty decisions of flushed flows never move ``V`` but keep ``F_prev``, so a flow flushed again and again in an otherwise idle class runs its ``F_prev`` ahead of ``V`` by one span per flush, past 2^31, and its next tag compares as earlier than the tags of other flows.
      - medium
-     - None yet. The Known issues entry of Agouti-TM on FINISH_TAG spread stands for it. The spread stays below 2^31 up to an MTU of 10,517 bytes by the derivation in Agouti-TM Scheduling Verification, which does not cover heads ranked from an older ``V`` or held behind another flow of their list.
-     - top sched_tag_spread (known failure on rank)
+     - The start tag limit of R37 stops the lead at ``3 x 2^27``.
+     - unit-rank (a flow ranked again and again while ``V`` stands still), top sched_flush_chain
+   * - R39
+     - A list that is passed over outside the PIFO again and again (the waiting-list case of Section 6.3 with no bound) can see ``V`` move more than 2^31 past its tag. Its tag then reads as ahead, so the window takes it as ``V + 2^29 - 1`` and the list is served after the lists of its class that entered meanwhile, and the wait order compares it wrongly.
+     - medium
+     - None beyond the window, which keeps the PIFO sorted. The case needs the unbounded passing over of waiting lists, which stands in the Known issues of Agouti-TM.
+     - none (reasoned from the specification)
+   * - R40
+     - A CLASS_CFG write was checked against classes in use (enabled or busy), and a flow waiting in the pacing wheel does not make its class busy. A disabled class with such a flow could lose its priority to another tag class, and the released flow then shared one priority with tags of another virtual time.
+     - medium
+     - A class is also in use while OCC_CELLS of the class is not zero (Section 6.3).
+     - unit-csr
+   * - R41
+     - The specification promised the lap count only for idle flows, while a flow whose next packet waits long in the pacing wheel can see ``V`` pass its ``F_prev`` by more than 2^31 too; and the lead bound of a start tag was written with the weight in force, which a later INV_WEIGHT write lowers.
+     - low
+     - Documentation. The lap count is kept with every ``F_prev`` and covers both cases, and the lead bound is stated at the limits of MTU and INV_WEIGHT (Sections 6.1 and 6.2).
+     - unit-rank (lap cases)
