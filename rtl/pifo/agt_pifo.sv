@@ -81,28 +81,25 @@ module agt_pifo
   // ---------------------------------------------------------------------------
   // Phase A: push key
   // ---------------------------------------------------------------------------
+  // Formed below the push state, with its tag taken against the window of
+  // its class
   logic        [  CLASS_W-1:0] push_class;
   logic                        push_stale;
+  window_e                     push_side;
+  pifo_entry_t                 push_windowed;
   pifo_key_t                   push_key;
   pifo_entry_t                 push_clamped;
 
   assign push_class = i_push.list[LIST_W-1-:CLASS_W];
-  assign push_stale = class_time_r[push_class] && !serial_lt(threshold_r, i_push.rank.value);
-  assign push_key   = key_of(i_push, class_tag_r[push_class]);
-
-  always_comb begin
-    push_clamped = i_push;
-    if (push_stale) begin
-      push_clamped.rank.value = threshold_r;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Groups
   // ---------------------------------------------------------------------------
-  // Each group compares and selects over its entries in phase A and shifts
-  // them in phase B. The second-level select and the replace decision below
-  // join the groups.
+  // Each group selects over its entries and registers the push key in phase
+  // A, and compares the key with its entries and shifts them in phase B. The
+  // compare is left to phase B because the window makes the key late in
+  // phase A. The second-level select and the replace decision below join the
+  // groups.
   logic        [NUM_GRP-1:0]               grp_el_found;
   pifo_entry_t [NUM_GRP-1:0]               grp_el_entry;
   logic        [NUM_GRP-1:0]               grp_el_stale;
@@ -207,6 +204,39 @@ module agt_pifo
       push_eligible_r  <= class_eligible_r[push_class];
       push_under_min_r <= class_eligible_r[push_class] && class_under_min_r[push_class];
       push_tag_r       <= class_tag_r[push_class];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase A: push key, tag window and age clamp
+  // ---------------------------------------------------------------------------
+  assign push_stale = class_time_r[push_class] && !serial_lt(threshold_r, i_push.rank.value);
+
+  // V and the window edges of every class for the slot
+  logic [NUM_CLASS-1:0][VALUE_W-1:0] vtime_r;
+  logic [NUM_CLASS-1:0][VALUE_W-1:0] vtime_ahead_r;
+  logic [NUM_CLASS-1:0][VALUE_W-1:0] vtime_behind_r;
+
+  assign push_side = window_side(i_push.rank.value, vtime_r[push_class]);
+
+  always_comb begin
+    push_windowed = i_push;
+    if (class_tag_r[push_class]) begin
+      case (push_side)
+        WINDOW_AHEAD:  push_windowed.rank.value = vtime_ahead_r[push_class];
+        WINDOW_BEHIND: push_windowed.rank.value = vtime_behind_r[push_class];
+        default:       push_windowed.rank.value = i_push.rank.value;
+      endcase
+    end
+  end
+
+  assign push_key = key_of(push_windowed, class_tag_r[push_class]);
+
+  // Age clamp, for time programs only, so never together with the window
+  always_comb begin
+    push_clamped = push_windowed;
+    if (push_stale) begin
+      push_clamped.rank.value = threshold_r;
     end
   end
 
@@ -387,6 +417,17 @@ module agt_pifo
     end
   end
 
+  // Not reset, because no class is on a tag program in the first slot
+  always_ff @(posedge i_clk) begin
+    if (phase_b) begin
+      for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+        vtime_r[cls]        <= i_vtime[cls];
+        vtime_ahead_r[cls]  <= window_ahead_edge(i_vtime[cls]);
+        vtime_behind_r[cls] <= window_behind_edge(i_vtime[cls]);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
@@ -404,6 +445,7 @@ module agt_pifo
   logic                 list_dup;
   logic [    CNT_W-1:0] valid_count;
   logic [  ENTRIES-1:0] sorted_ok;
+  logic [  VALUE_W-1:0] push_past_edge;
 
   always_comb begin
     list_seen   = '0;
@@ -431,6 +473,10 @@ module agt_pifo
       );
     end
   end
+
+  // A tag taken is at most 2^30 behind V and less than 2^29 ahead of it
+  assign push_past_edge = push_r.rank.value - vtime_r[push_r.list[LIST_W-1-:CLASS_W]]
+                          + (VALUE_W'(1) << WINDOW_BEHIND_LOG2);
 
   ap_sorted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &sorted_ok);
@@ -465,6 +511,9 @@ module agt_pifo
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_do |-> (pop_before & ~valid_r) == '0);
   ap_one_move :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bypass_do && (pop_do || push_do)));
+  ap_push_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_push_ready && push_tag_r |-> push_past_edge < (VALUE_W'(3) << WINDOW_AHEAD_LOG2));
 `endif
 
 endmodule

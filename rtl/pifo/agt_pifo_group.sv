@@ -41,7 +41,7 @@ module agt_pifo_group
     input logic              i_grp_before,
     input logic [PRIO_W-1:0] i_cand_prio,
 
-    // Registered per-entry results
+    // Per-entry results for phase B
     output logic [SIZE-1:0] o_le,
     output logic [SIZE-1:0] o_pop_before,
     output logic            o_cand_le,
@@ -81,20 +81,14 @@ module agt_pifo_group
   logic [SIZE-1:0] raise_ok;
 
   // ---------------------------------------------------------------------------
-  // Phase A: per-entry compare, age and eligibility
+  // Phase A: age and eligibility
   // ---------------------------------------------------------------------------
-  // A stale push is compared as if clamped to the threshold. Clamped entries
-  // of its priority then tie with it, so they count as at or ahead of it.
   always_comb begin
     for (int unsigned idx = 0; idx < SIZE; idx++) begin
       logic [CLASS_W-1:0] cls;
-      logic               push_prio;
       cls = i_entry[idx].list[LIST_W-1-:CLASS_W];
-      push_prio = (i_entry[idx].rank.prio_inv == i_push_key.rank.prio_inv);
       stale[idx] = i_valid[idx] && i_class_time[cls] &&
           !serial_lt(i_threshold, i_entry[idx].rank.value);
-      le[idx] = i_valid[idx] && (key_le(key_of(i_entry[idx], i_class_tag[cls]), i_push_key) ||
-                                 (i_push_stale && stale[idx] && push_prio));
       eligible[idx] = i_valid[idx] && i_class_eligible[cls];
       under_min[idx] = eligible[idx] && i_class_under_min[cls];
     end
@@ -162,13 +156,11 @@ module agt_pifo_group
   // the first slot after it reads them before phase A loads them
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_le         <= '0;
       o_pop_before <= '0;
       stale_r      <= '0;
       pop_onehot_r <= '0;
       raise_ok_r   <= '0;
     end else if (i_load) begin
-      o_le         <= le;
       o_pop_before <= pop_before;
       stale_r      <= stale;
       pop_onehot_r <= pop_onehot;
@@ -176,6 +168,36 @@ module agt_pifo_group
     end
   end
 
+  // Each group holds its own copy of the push key, so that the key drives the
+  // compares of this group only. Not reset, because every compare result is
+  // gated by the valid bit of its entry.
+  pifo_key_t push_key_r;
+  logic      push_stale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      push_key_r   <= i_push_key;
+      push_stale_r <= i_push_stale;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase B: compare with the push key
+  // ---------------------------------------------------------------------------
+  // A stale push is compared as if clamped to the threshold. Clamped entries
+  // of its priority then tie with it, so they count as at or ahead of it.
+  always_comb begin
+    for (int unsigned idx = 0; idx < SIZE; idx++) begin
+      logic [CLASS_W-1:0] cls;
+      logic               push_prio;
+      cls = i_entry[idx].list[LIST_W-1-:CLASS_W];
+      push_prio = (i_entry[idx].rank.prio_inv == push_key_r.rank.prio_inv);
+      le[idx] = i_valid[idx] && (key_le(key_of(i_entry[idx], i_class_tag[cls]), push_key_r) ||
+                                 (push_stale_r && stale_r[idx] && push_prio));
+    end
+  end
+
+  assign o_le      = le;
   assign o_cand_le = |(pop_onehot_r & o_le);
 
   // ---------------------------------------------------------------------------
@@ -256,10 +278,18 @@ module agt_pifo_group
   ap_pop_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((o_pop_before + SIZE'(1)) & o_pop_before) == '0);
+  logic push_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      push_valid_r <= i_push_valid;
+    end
+  end
+
   // The compare results of a sorted group form a prefix
   ap_le_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_load && i_push_valid |-> (((le + SIZE'(1)) & le) == '0));
+    !i_load && push_valid_r |-> (((le + SIZE'(1)) & le) == '0));
 `endif
 
 endmodule
