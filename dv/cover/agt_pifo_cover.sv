@@ -32,7 +32,12 @@ module agt_pifo_cover
     input pifo_entry_t               cand_entry,
     input logic                      pop_do,
     input logic                      push_do,
-    input logic                      subst
+    input logic                      subst,
+
+    // Push of phase B and the virtual time of the slot
+    input pifo_entry_t                              push_r,
+    input logic                                     push_tag_r,
+    input logic        [NUM_CLASS-1:0][VALUE_W-1:0] vtime_r
 );
 
   // ---------------------------------------------------------------------------
@@ -52,6 +57,9 @@ module agt_pifo_cover
   logic full;
   logic head_paused;
   logic shared_blocked;
+  logic [VALUE_W-1:0] push_lead;
+  logic window_ahead;
+  logic window_behind;
 
   assign bypass  = o_pop_valid && o_push_ready && (o_pop.list == i_push.list);
   assign replace = o_pop_valid && o_push_ready && (o_pop.list != i_push.list);
@@ -84,6 +92,15 @@ module agt_pifo_cover
     end
   end
 
+  // A push of a tag class taken with its tag 2^29 or more ahead of V, or
+  // more than 2^30 behind it. The push is stable from phase A, so its tag is
+  // the one before the window.
+  assign push_lead     = i_push.rank.value - vtime_r[class_of(push_r.list)];
+  assign window_ahead  = o_push_ready && push_tag_r && (push_lead >= 32'h2000_0000)
+                         && (push_lead < 32'h8000_0000);
+  assign window_behind = o_push_ready && push_tag_r && (push_lead >= 32'h8000_0000)
+                         && (push_lead < 32'hC000_0000);
+
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
@@ -113,6 +130,10 @@ module agt_pifo_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_class_over_max != '0);
   cp_port_over_max :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_port_over_max);
+  cp_window_ahead :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) window_ahead);
+  cp_window_behind :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) window_behind);
 
 endmodule
 
@@ -140,5 +161,8 @@ bind agt_pifo agt_pifo_cover #(
     .cand_entry       (cand_entry_r),
     .pop_do           (pop_do),
     .push_do          (push_do),
-    .subst            (subst)
+    .subst            (subst),
+    .push_r           (push_r),
+    .push_tag_r       (push_tag_r),
+    .vtime_r          (vtime_r)
 );

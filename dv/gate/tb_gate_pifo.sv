@@ -42,6 +42,7 @@ module tb_gate_pifo;
       .i_budget_ok      (1'b1),
       .i_budget_near    (1'b0),
       .i_class_cfg      (zeros),
+      .i_vtime          (zeros),
       .o_count          (control[3+:COUNT_W])
   );
 

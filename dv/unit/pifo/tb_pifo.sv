@@ -75,6 +75,7 @@ module tb_pifo;
         .i_budget_ok      (1'b1),
         .i_budget_near    (1'b0),
         .i_class_cfg      ('0),
+        .i_vtime          ('0),
         .o_count          (quick_count[unit])
     );
     /* verilator lint_on PINCONNECTEMPTY */

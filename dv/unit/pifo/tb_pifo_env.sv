@@ -17,6 +17,12 @@ module tb_pifo_env
   localparam int unsigned AGE_LIMIT = 32'h4000_0000;
   localparam int unsigned RUN = (ENTRIES < 128) ? 128 : ENTRIES;
 
+  // Tag window: kept from V - 2^30 to V + 2^29 - 1
+  localparam logic [31:0] WINDOW_AHEAD = 32'h2000_0000;
+  localparam logic [31:0] WINDOW_BEHIND = 32'h4000_0000;
+  localparam logic [31:0] HALF_RANGE = 32'h8000_0000;
+  localparam logic [31:0] KEEP_BEHIND = 32'hC000_0000;
+
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
@@ -42,6 +48,8 @@ module tb_pifo_env
   class_cfg_t  [NUM_CLASS-1:0] class_cfg;
   logic        [    CNT_W-1:0] count;
 
+  logic [NUM_CLASS-1:0][VALUE_W-1:0] vtime;
+
   agt_pifo #(
       .ENTRIES(ENTRIES)
   ) u_dut (
@@ -66,6 +74,7 @@ module tb_pifo_env
       .i_budget_ok      (budget_ok),
       .i_budget_near    (budget_near),
       .i_class_cfg      (class_cfg),
+      .i_vtime          (vtime),
       .o_count          (count)
   );
 
@@ -87,6 +96,7 @@ module tb_pifo_env
     logic [NUM_CLASS-1:0] held;
     logic                 port_held;
     logic [TIME_W-1:0]    now;
+    logic [NUM_CLASS-1:0][31:0] vtime;
   } slot_in_t;
 
   // ---------------------------------------------------------------------------
@@ -104,6 +114,8 @@ module tb_pifo_env
   int unsigned                 raises;
   int unsigned                 clamps;
   int unsigned                 full_refusals;
+  int unsigned                 windows_ahead;
+  int unsigned                 windows_behind;
 
   function automatic logic [CLASS_W-1:0] cls_of(input pifo_entry_t entry);
     return entry.list[LIST_W-1-:CLASS_W];
@@ -114,6 +126,18 @@ module tb_pifo_env
     logic [31:0] diff;
     diff = a - b;
     return diff[31];
+  endfunction
+
+  // Tag of a tag program as the window takes it against V
+  function automatic logic [31:0] window_value(input logic [31:0] value, input logic [31:0] vt,
+                                               output bit ahead, output bit behind);
+    logic [31:0] lead;
+    lead   = value - vt;
+    ahead  = (lead >= WINDOW_AHEAD) && (lead < HALF_RANGE);
+    behind = (lead >= HALF_RANGE) && (lead < KEEP_BEHIND);
+    if (ahead) return vt + WINDOW_AHEAD - 32'd1;
+    if (behind) return vt - WINDOW_BEHIND;
+    return value;
   endfunction
 
   // List id as the last part of the key, for tag programs only
@@ -161,6 +185,8 @@ module tb_pifo_env
     int                 ins;
     int                 pick;
     bit                 pop_ok;
+    bit                 ahead;
+    bit                 behind;
 
     exp_pop_v = 1'b0;
     exp_pop   = '0;
@@ -181,6 +207,11 @@ module tb_pifo_env
     key = push_key;
     if (push_v && model_time[cls_of(key)] && !serial_before(threshold, key.rank.value)) begin
       key.rank.value = threshold;
+    end
+    ahead  = 1'b0;
+    behind = 1'b0;
+    if (model_tag[cls_of(key)]) begin
+      key.rank.value = window_value(key.rank.value, in.vtime[cls_of(key)], ahead, behind);
     end
 
     // Selection over the array with the push key merged in
@@ -235,6 +266,8 @@ module tb_pifo_env
         full_refusals++;
       end
     end
+    if (push_v && exp_taken && ahead) windows_ahead++;
+    if (push_v && exp_taken && behind) windows_behind++;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -287,6 +320,12 @@ module tb_pifo_env
   pifo_entry_t        slot_pop;
   bit                 slot_taken;
 
+  // Virtual time for the next slot, and the V each list entered with
+  logic [NUM_CLASS-1:0][31:0] vtime_next;
+  logic [31:0]                entered_vtime[MAX_LISTS];
+  bit                         lag_traffic;
+  bit                         vtime_follow;
+
   function automatic bit is_time(input rank_prog_e prog);
     return prog == RANK_ARRIVAL || prog == RANK_PACING;
   endfunction
@@ -298,12 +337,46 @@ module tb_pifo_env
     return push_hold && push.list == list;
   endfunction
 
+  // Largest forward step of V that keeps it below V_e + 2^29 for every
+  // held list of the class, V_e being the V that the list entered with
+  function automatic logic [31:0] vtime_room(input logic [CLASS_W-1:0] cls);
+    logic [31:0] room;
+    logic [31:0] left;
+    room = WINDOW_BEHIND;
+    foreach (model_q[idx]) begin
+      if (cls_of(model_q[idx]) == cls && model_tag[cls]) begin
+        left = entered_vtime[model_q[idx].list] + WINDOW_AHEAD - 32'd1 - vtime_next[cls];
+        if (left >= WINDOW_AHEAD) fail($sformatf("tb: V of class %0d past a held list", cls));
+        if (left < room) room = left;
+      end
+    end
+    return room;
+  endfunction
+
+  function automatic logic [31:0] vtime_step(input logic [CLASS_W-1:0] cls,
+                                             input logic [31:0] wanted);
+    logic [31:0] room;
+    room = vtime_room(cls);
+    return (wanted < room) ? wanted : room;
+  endfunction
+
   // Value for a new head of a list of the class
   function automatic logic [31:0] new_value(input logic [CLASS_W-1:0] cls);
     case (class_cfg[cls].prog)
       RANK_ARRIVAL, RANK_PACING: return now - 32'($urandom_range(0, 6000));
       RANK_CONSTANT:             return const_val[cls];
       default: begin
+        // A list can lag V without limit while it waits outside the PIFO,
+        // and a tag is less than 2^29 ahead of V when ranked. Tags further
+        // ahead do not occur but are taken as well.
+        if (lag_traffic) begin
+          case ($urandom_range(0, 7))
+            0, 1: return vtime_next[cls] - WINDOW_BEHIND - 32'($urandom_range(1, 32'h4000_0000));
+            2: return vtime_next[cls] + WINDOW_AHEAD + 32'($urandom_range(0, 32'h5FFF_FFFF));
+            default:
+            return vtime_next[cls] - WINDOW_BEHIND + 32'($urandom_range(0, 32'h5FFF_FFFF));
+          endcase
+        end
         tag_base[cls] = tag_base[cls] + 32'($urandom_range(0, tag_step));
         return tag_base[cls] + 32'($urandom_range(0, tag_span));
       end
@@ -373,11 +446,12 @@ module tb_pifo_env
     bit          push_v;
     pifo_entry_t push_key;
 
-    // Phase A
+    // Phase A. V is sampled in phase B only, so it is noise here.
     if (!push_hold) begin
       push_valid = want_push;
       push       = new_push;
     end
+    for (int cls = 0; cls < NUM_CLASS; cls++) vtime[cls] = $urandom;
     push_v   = push_valid;
     push_key = push;
     if (slot_end !== 1'b0) fail("slot end in phase A");
@@ -425,6 +499,9 @@ module tb_pifo_env
       fail($sformatf("push_ready %b, model %b", push_ready, slot_taken));
     end
     if (slot_pop_v) pops++;
+    if (slot_taken && !(slot_pop_v && slot_pop.list == push_key.list)) begin
+      entered_vtime[push_key.list] = cur_in.vtime[cls_of(push_key)];
+    end
     push_hold       = push_v && !slot_taken;
     last_pop_v      = slot_pop_v;
     last_pop        = slot_pop;
@@ -441,6 +518,20 @@ module tb_pifo_env
     port_max_near   = next_in.port_near;
     budget_near     = next_in.budget_near;
     now             = next_in.now;
+
+    // V follows the tags of its class as they are popped, never backwards
+    if (vtime_follow && slot_pop_v && model_tag[cls_of(slot_pop)]
+        && serial_before(vtime_next[cls_of(slot_pop)], slot_pop.rank.value)) begin
+      vtime_next[cls_of(slot_pop)] = vtime_next[cls_of(slot_pop)]
+          + vtime_step(cls_of(slot_pop), slot_pop.rank.value - vtime_next[cls_of(slot_pop)]);
+    end
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      if (slots > 1 && serial_before(vtime_next[cls], cur_in.vtime[cls])) begin
+        fail("tb: V moved backwards");
+      end
+    end
+    next_in.vtime   = vtime_next;
+    vtime           = next_in.vtime;
     // The flags are sampled with this slot's pop, whose charge they lack
     next_in.held      = '0;
     next_in.port_held = slot_pop_v && (next_in.port_near || next_in.budget_near);
@@ -516,6 +607,37 @@ module tb_pifo_env
     end
   endtask
 
+  // Move V of every class forward to its goal over idle slots, at most 2^30
+  // a slot, with no list held
+  task automatic seek_vtime(input logic [NUM_CLASS-1:0][31:0] goal);
+    bit moved;
+    if (model_q.size() != 0 || push_hold) fail("tb: V moved with lists held");
+    do begin
+      moved = 1'b0;
+      for (int cls = 0; cls < NUM_CLASS; cls++) begin
+        if (vtime_next[cls] != goal[cls]) begin
+          vtime_next[cls] = vtime_next[cls] + ((goal[cls] - vtime_next[cls] > WINDOW_BEHIND) ?
+                                               WINDOW_BEHIND : goal[cls] - vtime_next[cls]);
+          moved = 1'b1;
+        end
+      end
+      run_slot(1'b0, '0, quiet_in());
+    end while (moved);
+  endtask
+
+  task automatic seek_all(input logic [31:0] value);
+    logic [NUM_CLASS-1:0][31:0] goal;
+    for (int cls = 0; cls < NUM_CLASS; cls++) goal[cls] = value;
+    seek_vtime(goal);
+  endtask
+
+  // V of every class just behind the tags it will push
+  task automatic seek_tags();
+    logic [NUM_CLASS-1:0][31:0] goal;
+    for (int cls = 0; cls < NUM_CLASS; cls++) goal[cls] = tag_base[cls];
+    seek_vtime(goal);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Directed cases
   // ---------------------------------------------------------------------------
@@ -532,6 +654,7 @@ module tb_pifo_env
       class_cfg[cls].prog = RANK_START_TAG;
       tag_base[cls]       = 32'h1000_0000;
     end
+    seek_tags();
     fill((ENTRIES > 4) ? ENTRIES - 2 : ENTRIES - 1);
     list = 8'h00;
     while (list_busy(list)) list++;
@@ -574,6 +697,7 @@ module tb_pifo_env
     end
     class_cfg[0].prio = 3'd7;
     class_cfg[3].prio = 3'd2;
+    seek_all(32'd0);
     high              = {3'd0, 5'd1};
     mid               = {3'd3, 5'd2};
     in                = quiet_in();
@@ -657,6 +781,7 @@ module tb_pifo_env
     const_tiers  = '{5'd5, 5'd1, 5'd3};
 
     // Pushes in reverse of list order, with one tag
+    seek_all(32'hFFFF_FF00);
     in           = quiet_in();
     in.pop_ready = 1'b0;
     run_slot(1'b0, '0, in);
@@ -726,6 +851,7 @@ module tb_pifo_env
     pifo_entry_t head;
     drain();
     random_config(1'b0);
+    seek_tags();
     fill(ENTRIES / 2 + 1);
     head      = model_q[0];
     in        = quiet_in();
@@ -754,6 +880,7 @@ module tb_pifo_env
     int unsigned taken;
     drain();
     random_config(1'b0);
+    seek_tags();
     fill(ENTRIES);
     in    = quiet_in();
     taken = 0;
@@ -786,6 +913,7 @@ module tb_pifo_env
     bit                       prev_near;
     drain();
     random_config(1'b0);
+    seek_tags();
     for (int cls = 0; cls < NUM_CLASS; cls++) begin
       class_cfg[cls].prio = 3'd3;
       class_cfg[cls].prog = RANK_CONSTANT;
@@ -859,6 +987,7 @@ module tb_pifo_env
     logic        [LIST_W-1:0] stale_list;
     drain();
     random_config(1'b0);
+    seek_tags();
     class_cfg[2].prog = RANK_ARRIVAL;
     class_cfg[5].prog = RANK_PACING;
     for (int cls = 0; cls < NUM_CLASS; cls++) begin
@@ -883,6 +1012,205 @@ module tb_pifo_env
     run_slot(1'b0, '0, in);
     $display("tb_pifo[%0d]: %0d entries clamped", ENTRIES, clamps - before_clamps);
     random_slots(200, 50, 50, 80);
+    drain();
+  endtask
+
+  // Value the DUT holds for a list
+  function automatic bit held_value(input logic [LIST_W-1:0] list, output logic [31:0] value);
+    value = '0;
+    for (int idx = 0; idx < ENTRIES; idx++) begin
+      if (u_dut.valid_r[idx] && u_dut.entry_r[idx].list == list) begin
+        value = u_dut.entry_r[idx].rank.value;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Tags at every edge of the window, into the array and by bypass, with V
+  // of another tag class apart and a CONSTANT value left as it is
+  task automatic case_window_edges();
+    slot_in_t                       in;
+    logic     [         31:0]       base;
+    logic     [         31:0]       value;
+    logic     [NUM_CLASS-1:0][31:0] goal;
+    logic     [         31:0]       lead     [6];
+    logic     [         31:0]       taken    [6];
+    int                             pop_order[6];
+    drain();
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      class_cfg[cls].prio = 3'd0;
+      class_cfg[cls].prog = RANK_ARRIVAL;
+    end
+    class_cfg[3].prio = 3'd6;
+    class_cfg[3].prog = RANK_FINISH_TAG;
+    class_cfg[1].prio = 3'd5;
+    class_cfg[1].prog = RANK_START_TAG;
+    class_cfg[5].prio = 3'd2;
+    class_cfg[5].prog = RANK_CONSTANT;
+    lead      = '{32'h1FFF_FFFF, 32'h2000_0000, 32'h7FFF_FFFF, 32'h8000_0000, 32'hBFFF_FFFF,
+                  32'hC000_0000};
+    taken     = '{32'h1FFF_FFFF, 32'h1FFF_FFFF, 32'h1FFF_FFFF, 32'hC000_0000, 32'hC000_0000,
+                  32'hC000_0000};
+    pop_order = '{3, 4, 5, 0, 1, 2};
+    base      = $urandom;
+    for (int cls = 0; cls < NUM_CLASS; cls++) goal[cls] = base;
+    goal[1] = base + HALF_RANGE;
+    seek_vtime(goal);
+    vtime_follow = 1'b0;
+
+    // Into the array, one list per edge
+    in           = quiet_in();
+    in.pop_ready = 1'b0;
+    run_slot(1'b0, '0, in);
+    for (int edge_idx = 0; edge_idx < 6; edge_idx++) begin
+      in.now = now + 32'd2;
+      run_slot(1'b1, make_key({3'd3, 5'(edge_idx)}, base + lead[edge_idx]), in);
+      if (!held_value({3'd3, 5'(edge_idx)}, value) || value != base + taken[edge_idx]) begin
+        fail(
+            $sformatf(
+            "window: lead %h held as %h, expected %h", lead[edge_idx], value - base, taken[edge_idx]
+            ));
+      end
+    end
+
+    // Out in key order, V - 2^30 first and equal values in list order
+    in.pop_ready = 1'b1;
+    in.now       = now + 32'd2;
+    run_slot(1'b0, '0, in);
+    for (int idx = 0; idx < 6; idx++) begin
+      in.now = now + 32'd2;
+      run_slot(1'b0, '0, in);
+      if (!(last_pop_v && last_pop.list == {3'd3, 5'(pop_order[idx])}
+            && last_pop.rank.value == base + taken[pop_order[idx]])) begin
+        fail($sformatf(
+             "window: pop %0d is %h:%h, expected tier %0d",
+             idx,
+             last_pop.list,
+             last_pop.rank.value - base,
+             pop_order[idx]
+             ));
+      end
+    end
+
+    // By bypass, each in its own slot
+    for (int edge_idx = 0; edge_idx < 6; edge_idx++) begin
+      in.now = now + 32'd2;
+      run_slot(1'b1, make_key({3'd3, 5'(edge_idx)}, base + lead[edge_idx]), in);
+      if (!(last_pop_v && last_pop.list == {3'd3, 5'(edge_idx)}
+            && last_pop.rank.value == base + taken[edge_idx])) begin
+        fail($sformatf(
+             "window: bypass of lead %h popped %h", lead[edge_idx], last_pop.rank.value - base));
+      end
+    end
+
+    // 2^29 ahead of V of class 3 is 2^31 + 2^29 ahead of that of class 1
+    in.now = now + 32'd2;
+    run_slot(1'b1, make_key({3'd1, 5'd0}, base + WINDOW_AHEAD), in);
+    if (!(last_pop_v && last_pop.rank.value == base + WINDOW_BEHIND)) begin
+      fail("window: class 1 not taken against its own V");
+    end
+    in.now = now + 32'd2;
+    run_slot(1'b1, make_key({3'd5, 5'd0}, base + 32'h6000_0000), in);
+    if (!(last_pop_v && last_pop.rank.value == base + 32'h6000_0000)) begin
+      fail("window: CONSTANT value changed");
+    end
+    vtime_follow = 1'b1;
+    drain();
+  endtask
+
+  // A list that lagged V by more than 2^30 while it waited outside the PIFO
+  // is pushed next to tags just ahead of V. As pushed, the three tags span
+  // more than 2^31, so their serial order is not transitive.
+  task automatic case_tag_lag();
+    slot_in_t              in;
+    logic     [      31:0] base;
+    logic     [      31:0] value;
+    logic     [LIST_W-1:0] early;
+    logic     [LIST_W-1:0] ahead;
+    logic     [LIST_W-1:0] lagging;
+    drain();
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      class_cfg[cls].prio = 3'd0;
+      class_cfg[cls].prog = RANK_ARRIVAL;
+    end
+    class_cfg[2].prio = 3'd5;
+    class_cfg[2].prog = RANK_FINISH_TAG;
+    base              = $urandom;
+    seek_all(base);
+    vtime_follow = 1'b0;
+    early        = {3'd2, 5'd4};
+    ahead        = {3'd2, 5'd9};
+    lagging      = {3'd2, 5'd1};
+    in           = quiet_in();
+    in.pop_ready = 1'b0;
+    run_slot(1'b0, '0, in);
+    run_slot(1'b1, make_key(early, base + 32'd100), in);
+    run_slot(1'b1, make_key(ahead, base + WINDOW_AHEAD - 32'd1000), in);
+
+    // V moves 2^28 on while both wait, less than the 2^29 the rule allows
+    vtime_next[2] = base + 32'h1000_0000;
+    run_slot(1'b0, '0, in);
+    run_slot(1'b1, make_key(lagging, base + 32'h1000_0000 - HALF_RANGE + 32'h0400_0000), in);
+    if (!held_value(lagging, value) || value != base - 32'h3000_0000) begin
+      fail($sformatf("lag: lagging list held as V + %h", value - base - 32'h1000_0000));
+    end
+
+    // V moves on to 2^29 - 2^16 past the V the first two saw, and the held
+    // entries keep their values
+    vtime_next[2] = base + 32'h1FFF_0000;
+    run_slot(1'b0, '0, in);
+    run_slot(1'b0, '0, in);
+    if (!held_value(lagging, value) || value != base - 32'h3000_0000) begin
+      fail("lag: held entry rewritten");
+    end
+
+    in.pop_ready = 1'b1;
+    run_slot(1'b0, '0, in);
+    run_slot(1'b0, '0, in);
+    if (!(last_pop_v && last_pop.list == lagging)) fail("lag: lagging list not first");
+    run_slot(1'b0, '0, in);
+    if (!(last_pop_v && last_pop.list == early)) fail("lag: early list not second");
+    run_slot(1'b0, '0, in);
+    if (!(last_pop_v && last_pop.list == ahead)) fail("lag: list ahead not last");
+    vtime_follow = 1'b1;
+    drain();
+  endtask
+
+  // Random traffic with tags from far behind to past the window, one tag
+  // class per priority, and V moving on by up to 2^27 a slot within the
+  // rule of every held list
+  task automatic case_lag_traffic();
+    bit          want;
+    pifo_entry_t key;
+    drain();
+    for (int cls = 0; cls < NUM_CLASS; cls++) begin
+      class_cfg[cls] = '0;
+      if (cls < 4) begin
+        class_cfg[cls].prio = 3'(7 - cls);
+        class_cfg[cls].prog = (cls % 2 == 1) ? RANK_FINISH_TAG : RANK_START_TAG;
+      end else if (cls < 6) begin
+        class_cfg[cls].prio = 3'd1;
+        class_cfg[cls].prog = RANK_ARRIVAL;
+      end else begin
+        class_cfg[cls].prio = 3'd2;
+        class_cfg[cls].prog = RANK_CONSTANT;
+        const_val[cls]      = 32'($urandom_range(0, 32'h7FFF_FFFF));
+      end
+    end
+    seek_all($urandom);
+    lag_traffic = 1'b1;
+    for (int unsigned slot = 0; slot < 6 * RUN; slot++) begin
+      for (int cls = 0; cls < 4; cls++) begin
+        if ($urandom_range(0, 3) == 0) begin
+          vtime_next[cls] = vtime_next[cls] +
+              vtime_step(CLASS_W'(cls), 32'($urandom_range(0, 32'h0800_0000)));
+        end
+      end
+      random_push(60, 60, want, key);
+      run_slot(want, key, random_in(70));
+    end
+    lag_traffic = 1'b0;
     drain();
   endtask
 
@@ -923,6 +1251,12 @@ module tb_pifo_env
     random_config(1'b1);
     model_time = '0;
     model_tag  = '0;
+    lag_traffic    = 1'b0;
+    vtime_follow   = 1'b1;
+    windows_ahead  = 0;
+    windows_behind = 0;
+    for (int cls = 0; cls < NUM_CLASS; cls++) vtime_next[cls] = tag_base[cls];
+    vtime = vtime_next;
     // One reset edge only, from the random power-up state
     @(negedge i_clk);
     rst_n = 1'b1;
@@ -938,6 +1272,7 @@ module tb_pifo_env
     random_slots(4 * RUN, 20, 20, 95);
     drain();
     random_config(1'b1);
+    seek_tags();
     fill(ENTRIES);
     random_slots(2 * RUN, 100, 50, 30);
     drain();
@@ -960,6 +1295,7 @@ module tb_pifo_env
       class_cfg[cls].prog = (cls < 4) ? RANK_START_TAG : RANK_FINISH_TAG;
       tag_base[cls]       = 32'h7FFF_FFFF;
     end
+    seek_tags();
     random_slots(4 * RUN, 70, 50, 60);
     drain();
     tag_step = 40;
@@ -973,15 +1309,22 @@ module tb_pifo_env
     case_rate();
     case_charge_hold();
     case_aging();
+    case_window_edges();
+    case_tag_lag();
+    case_lag_traffic();
 
     random_config(1'b1);
+    seek_tags();
     random_slots(4 * RUN, 60, 50, 70);
     drain();
 
     $display(
         "tb_pifo[%0d]: %0d slots, %0d pops, %0d bypasses, %0d raises, %0d clamps, %0d full refusals",
         ENTRIES, slots, pops, bypasses, raises, clamps, full_refusals);
+    $display("tb_pifo[%0d]: %0d tags taken as V + 2^29 - 1, %0d as V - 2^30", ENTRIES,
+             windows_ahead, windows_behind);
     if (bypasses == 0 || raises == 0 || clamps == 0) fail("a rule was never exercised");
+    if (windows_ahead == 0 || windows_behind == 0) fail("a side of the tag window never took effect");
     if (ENTRIES <= 64 && full_refusals == 0) fail("full array never refused a push");
     o_errors = errors;
     o_done   = 1'b1;
