@@ -42,7 +42,10 @@ module agt_pifo_fv
     input logic                       i_port_max_near,
     input logic                       i_budget_ok,
     input logic                       i_budget_near,
-    input class_cfg_t [NUM_CLASS-1:0] i_class_cfg
+    input class_cfg_t [NUM_CLASS-1:0] i_class_cfg,
+
+    // Virtual time of every class
+    input logic [NUM_CLASS-1:0][VALUE_W-1:0] i_vtime
 );
 
   // ---------------------------------------------------------------------------
@@ -57,6 +60,13 @@ module agt_pifo_fv
   localparam logic [VALUE_W-1:0] AGE_LIMIT = 32'h4000_0000;
   localparam logic [VALUE_W-1:0] TIME_LEAD = 32'd256;
   localparam logic [VALUE_W-1:0] EARLY_SPAN = TIME_LEAD + 32'd8;
+
+  // Tag window: a tag is kept from V - 2^30 to V + 2^29 - 1. A held tag lies
+  // from V - 3 x 2^29 to V + 2^29 - 1 (TAG_LAG behind to WINDOW_AHEAD ahead).
+  localparam logic [VALUE_W-1:0] WINDOW_AHEAD = 32'h2000_0000;
+  localparam logic [VALUE_W-1:0] WINDOW_BEHIND = 32'h4000_0000;
+  localparam logic [VALUE_W-1:0] KEEP_BEHIND = 32'hC000_0000;
+  localparam logic [VALUE_W-1:0] TAG_LAG = 32'h6000_0000;
 
   // ---------------------------------------------------------------------------
   // Key order and list ids
@@ -124,6 +134,26 @@ module agt_pifo_fv
     return (prog == RANK_ARRIVAL) || (prog == RANK_PACING);
   endfunction
 
+  // A tag as the window takes it against V
+  function automatic logic [VALUE_W-1:0] window_of(input logic [VALUE_W-1:0] value,
+                                                   input logic [VALUE_W-1:0] vtime);
+    logic [VALUE_W-1:0] lead;
+    lead = value - vtime;
+    if (lead >= WINDOW_AHEAD && lead < HALF_RANGE) begin
+      return vtime + WINDOW_AHEAD - 32'd1;
+    end
+    if (lead >= HALF_RANGE && lead < KEEP_BEHIND) begin
+      return vtime - WINDOW_BEHIND;
+    end
+    return value;
+  endfunction
+
+  // A held tag from 3 x 2^29 behind V to less than 2^29 ahead of it
+  function automatic logic tag_near(input logic [VALUE_W-1:0] value,
+                                    input logic [VALUE_W-1:0] vtime);
+    return (value - vtime + TAG_LAG) < HALF_RANGE;
+  endfunction
+
   function automatic logic is_tag_prog(input rank_prog_e prog);
     return (prog == RANK_START_TAG) || (prog == RANK_FINISH_TAG);
   endfunction
@@ -157,6 +187,7 @@ module agt_pifo_fv
       .i_budget_ok      (i_budget_ok),
       .i_budget_near    (i_budget_near),
       .i_class_cfg      (i_class_cfg),
+      .i_vtime          (i_vtime),
       .o_count          (count)
   );
 
@@ -206,6 +237,8 @@ module agt_pifo_fv
   logic                        push_sampled_r;
   pifo_entry_t                 push_sampled_entry_r;
 
+  logic [NUM_CLASS-1:0][VALUE_W-1:0] slot_vtime_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_b_r        <= 1'b0;
@@ -240,6 +273,13 @@ module agt_pifo_fv
   always_ff @(posedge i_clk) begin
     if (!phase_b_r) begin
       push_sampled_entry_r <= i_push;
+    end
+  end
+
+  // Not reset, as in the unit. No class is on a tag program in the first slot.
+  always_ff @(posedge i_clk) begin
+    if (phase_b_r) begin
+      slot_vtime_r <= i_vtime;
     end
   end
 
@@ -362,6 +402,7 @@ module agt_pifo_fv
   logic             entries_known;
   logic             entries_prio;
   logic             entries_recent;
+  logic             entries_tags;
 
   // Oldest time value the array can hold. A clamp in phase B leaves every
   // value at most 2^30 + 2 cycles old, and a slot adds two cycles. In the
@@ -387,6 +428,7 @@ module agt_pifo_fv
     entries_known  = 1'b1;
     entries_prio   = 1'b1;
     entries_recent = 1'b1;
+    entries_tags   = 1'b1;
     for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
       if (valid[idx]) begin
         valid_count = valid_count + CNT_W'(1);
@@ -396,6 +438,11 @@ module agt_pifo_fv
         if (class_time[class_of(entry[idx].list)]) begin
           entries_recent = entries_recent
               && ((i_now + TIME_LEAD - entry[idx].rank.value) < time_span);
+        end
+        if (class_tag[class_of(entry[idx].list)]) begin
+          entries_tags = entries_tags && tag_near(
+              entry[idx].rank.value, slot_vtime_r[class_of(entry[idx].list)]
+          );
         end
       end
       if (idx > 0 && valid[idx] && !valid[idx-1]) begin
@@ -431,6 +478,11 @@ module agt_pifo_fv
 
   always_comb begin
     push_clamped = push_sampled_entry_r;
+    if (slot_tag_r[class_of(push_clamped.list)]) begin
+      push_clamped.rank.value = window_of(
+          push_clamped.rank.value, slot_vtime_r[class_of(push_clamped.list)]
+      );
+    end
     if (slot_time_r[class_of(
             push_clamped.list
         )] && value_le(
@@ -490,6 +542,19 @@ module agt_pifo_fv
   // ---------------------------------------------------------------------------
   // Property terms
   // ---------------------------------------------------------------------------
+  // V of the slot and its window edges in the unit
+  logic slot_vtime_match;
+
+  always_comb begin
+    slot_vtime_match = 1'b1;
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+      slot_vtime_match = slot_vtime_match && (u_pifo.vtime_r[cls] == slot_vtime_r[cls])
+          && (u_pifo.vtime_ahead_r[cls] == slot_vtime_r[cls] + WINDOW_AHEAD - 32'd1)
+          && (u_pifo.vtime_behind_r[cls] == slot_vtime_r[cls] - WINDOW_BEHIND);
+    end
+  end
+
+  // Pop and slot terms
   logic pop_held;
   logic pop_eligible;
   logic pop_first;
@@ -510,6 +575,7 @@ module agt_pifo_fv
                              && (u_pifo.class_tag_r == slot_tag_r)
                              && (u_pifo.pop_ok_r == slot_pop_ok_r)
                              && (u_pifo.threshold_r == slot_threshold_r)
+                             && (!slot_seen_r || slot_vtime_match)
                              && (!phase_b_r || (u_pifo.push_valid_r == push_sampled_r));
 
   // First two slots and the clamp threshold
@@ -566,6 +632,7 @@ module agt_pifo_fv
   pifo_entry_t               held_cand;
   logic                      held_cand_stale;
   logic                      held_push_stale;
+  pifo_entry_t               held_windowed;
   pifo_entry_t               held_push;
   logic                      group_regs_match;
 
@@ -588,7 +655,11 @@ module agt_pifo_fv
     push_cls = class_of(push_sampled_entry_r.list);
     held_push_stale = slot_time_r[push_cls]
                       && !serial_lt(slot_threshold_r, push_sampled_entry_r.rank.value);
-    held_push = push_sampled_entry_r;
+    held_windowed = push_sampled_entry_r;
+    if (slot_tag_r[push_cls]) begin
+      held_windowed.rank.value = window_of(push_sampled_entry_r.rank.value, slot_vtime_r[push_cls]);
+    end
+    held_push = held_windowed;
     if (held_push_stale) begin
       held_push.rank.value = slot_threshold_r;
     end
@@ -604,7 +675,7 @@ module agt_pifo_fv
       held_stale[idx] = valid[idx] && slot_time_r[cls]
                         && !serial_lt(slot_threshold_r, entry[idx].rank.value);
       held_le[idx] = valid[idx]
-          && (key_le(entry[idx], push_sampled_entry_r, slot_tag_r)
+          && (key_le(entry[idx], held_windowed, slot_tag_r)
               || (held_push_stale && held_stale[idx]
                   && entry[idx].rank.prio_inv == push_sampled_entry_r.rank.prio_inv));
       eligible = valid[idx] && slot_eligible_r[cls];
@@ -646,6 +717,7 @@ module agt_pifo_fv
                                     && held_push.rank.prio_inv
                                        == class_prio_inv[class_of(held_push.list)]))
             && (!push_sampled_r || class_time[class_of(held_push.list)]
+                || class_tag[class_of(held_push.list)]
                 || run_window(entry, valid, push_sampled_entry_r.rank))
             && (!push_sampled_r || !slot_time_r[class_of(held_push.list)]
                 || ((i_now - TIME_W'(1) + TIME_LEAD - push_sampled_entry_r.rank.value)
@@ -696,6 +768,12 @@ module agt_pifo_fv
             && i_class_cfg[cls].prog != i_class_cfg[other].prog) begin
           class_rule = 1'b0;
         end
+        if ((i_class_cfg[cls].enable || class_busy[cls])
+            && (i_class_cfg[other].enable || class_busy[other])
+            && i_class_cfg[cls].prio == i_class_cfg[other].prio
+            && is_tag_prog(i_class_cfg[cls].prog)) begin
+          class_rule = 1'b0;
+        end
 `ifdef FV_CLASS_ENV
         // The interface rule also keeps tag programs on separate priorities
         if ((i_class_cfg[cls].enable || class_busy[cls])
@@ -719,11 +797,46 @@ module agt_pifo_fv
       i_push.list
   )]) && (class_time[class_of(
       i_push.list
-  )] ? push_recent : push_window);
+  )] ? push_recent : (class_tag[class_of(
+      i_push.list
+  )] || push_window));
+
+  // V of the next slot, as it is sampled in phase B, lies within the reach of
+  // every held tag and of the push of the slot. Agouti-TM Interface
+  // Specification, Section 6.3, derives this from two rules: a list enters
+  // within [V_e - 2^30, V_e + 2^29) of the V_e it saw, and V stays below
+  // V_e + 2^29 while the list is held, so a held tag lies from
+  // V - 3 x 2^29 to V + 2^29 - 1. V is otherwise free, and may also move
+  // backwards, which the proofs do not need to exclude.
+  logic vtime_reach;
+
+  always_comb begin
+    vtime_reach = !push_sampled_r || !class_tag[class_of(held_push.list)]
+        || tag_near(held_push.rank.value, i_vtime[class_of(held_push.list)]);
+    for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+      if (valid[idx] && class_tag[class_of(entry[idx].list)]) begin
+        vtime_reach = vtime_reach && tag_near(
+            entry[idx].rank.value, i_vtime[class_of(entry[idx].list)]
+        );
+      end
+    end
+  end
 
   // Cover terms
-  logic cover_raise;
-  logic cover_tie;
+  logic               cover_raise;
+  logic               cover_tie;
+  logic [VALUE_W-1:0] push_lead;
+  logic               cover_window_ahead;
+  logic               cover_window_behind;
+
+  assign push_lead = push_sampled_entry_r.rank.value
+                     - slot_vtime_r[class_of(push_sampled_entry_r.list)];
+  assign cover_window_ahead = phase_b_r && push_sampled_r && o_push_ready
+                              && slot_tag_r[class_of(push_sampled_entry_r.list)]
+                              && push_lead >= WINDOW_AHEAD && push_lead < HALF_RANGE;
+  assign cover_window_behind = phase_b_r && push_sampled_r && o_push_ready
+                               && slot_tag_r[class_of(push_sampled_entry_r.list)]
+                               && push_lead >= HALF_RANGE && push_lead < KEEP_BEHIND;
 
   always_comb begin
     cover_raise = 1'b0;
@@ -759,8 +872,10 @@ module agt_pifo_fv
   logic        [ ENTRIES-1:0]              le_flat;
   logic                                    source_sorted;
   logic                                    source_recent;
+  logic                                    source_tags;
   logic                                    push_placed;
   logic                                    push_recent_next;
+  logic                                    push_tags_next;
 
   for (genvar grp = 0; grp < NUM_GRP; grp++) begin : g_group_src
     assign group_src[grp] = u_pifo.g_grp[grp].u_group.src;
@@ -775,10 +890,18 @@ module agt_pifo_fv
     push_placed      = 1'b1;
     push_recent_next = !push_sampled_r || !class_time[class_of(u_pifo.push_new.list)]
         || (i_now + TIME_W'(1) + TIME_LEAD - u_pifo.push_new.rank.value) < next_span;
+    source_tags = 1'b1;
+    push_tags_next = !push_sampled_r || !class_tag[class_of(u_pifo.push_new.list)]
+        || tag_near(u_pifo.push_new.rank.value, i_vtime[class_of(u_pifo.push_new.list)]);
     for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
       if (valid[idx] && class_time[class_of(source[idx].list)]
           && (i_now + TIME_W'(1) + TIME_LEAD - source[idx].rank.value) >= next_span) begin
         source_recent = 1'b0;
+      end
+      if (valid[idx] && class_tag[class_of(source[idx].list)] && !tag_near(
+              source[idx].rank.value, i_vtime[class_of(source[idx].list)]
+          )) begin
+        source_tags = 1'b0;
       end
       for (int unsigned later = idx + 1; later < ENTRIES; later++) begin
         if (valid[later] && !key_le(source[idx], source[later], class_tag)) begin
@@ -799,6 +922,7 @@ module agt_pifo_fv
   logic        [ENTRIES-1:0] next_valid;
   logic                      next_sorted;
   logic                      next_recent;
+  logic                      next_tags;
   logic        [        2:0] next_case;
 
   assign next_entry = u_pifo.entry_nxt;
@@ -807,10 +931,16 @@ module agt_pifo_fv
   always_comb begin
     next_sorted = 1'b1;
     next_recent = 1'b1;
+    next_tags   = 1'b1;
     for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
       if (next_valid[idx] && class_time[class_of(next_entry[idx].list)]
           && (i_now + TIME_W'(1) + TIME_LEAD - next_entry[idx].rank.value) >= next_span) begin
         next_recent = 1'b0;
+      end
+      if (next_valid[idx] && class_tag[class_of(next_entry[idx].list)] && !tag_near(
+              next_entry[idx].rank.value, i_vtime[class_of(next_entry[idx].list)]
+          )) begin
+        next_tags = 1'b0;
       end
       for (int unsigned later = idx + 1; later < ENTRIES; later++) begin
         if (next_valid[later] && !key_le(next_entry[idx], next_entry[later], class_tag)) begin
@@ -857,8 +987,8 @@ module agt_pifo_fv
 
   assign shape_ok = prefix && valid_count == count && list_dup == '0 && entries_known
                     && in_array == held_r && held_count == count && entries_prio;
-  assign order_ok = sorted && entries_recent;
-  assign next_ok  = !phase_b_r || (next_sorted && next_recent);
+  assign order_ok = sorted && entries_recent && entries_tags;
+  assign next_ok  = !phase_b_r || (next_sorted && next_recent && next_tags);
 
   always_ff @(posedge i_clk) begin
     shape_prior_r <= !i_rst_n || shape_ok;
@@ -911,6 +1041,9 @@ module agt_pifo_fv
       if (i_push_valid) begin
         am_push_legal : assume (push_legal);
       end
+      if (phase_b_r) begin
+        am_vtime_reach : assume (vtime_reach);
+      end
     end
   end
 
@@ -938,6 +1071,7 @@ module agt_pifo_fv
 `ifdef FV_ORDER
       ap_sorted : `FV_ORDER (sorted);
       ap_entry_recent : `FV_ORDER (entries_recent);
+      ap_entry_tags : `FV_ORDER (entries_tags);
 `endif
 `ifdef FV_LE
       ap_le_prefix : `FV_LE (le_prefix);
@@ -945,14 +1079,17 @@ module agt_pifo_fv
 `ifdef FV_SOURCE
       ap_source_sorted : `FV_SOURCE (!phase_b_r || source_sorted);
       ap_source_recent : `FV_SOURCE (!phase_b_r || source_recent);
+      ap_source_tags : `FV_SOURCE (!phase_b_r || source_tags);
 `endif
 `ifdef FV_PLACE
       ap_push_placed : `FV_PLACE (!phase_b_r || push_placed);
       ap_push_recent : `FV_PLACE (!phase_b_r || push_recent_next);
+      ap_push_tags : `FV_PLACE (!phase_b_r || push_tags_next);
 `endif
 `ifdef FV_NEXT
       ap_next_sorted : `FV_NEXT (!phase_b_r || !NEXT_CASES[next_case] || next_sorted);
       ap_next_recent : `FV_NEXT (!phase_b_r || !NEXT_CASES[next_case] || next_recent);
+      ap_next_tags : `FV_NEXT (!phase_b_r || !NEXT_CASES[next_case] || next_tags);
 `endif
 `ifdef FV_CLASS_ENV
       // Order under class table changes of classes with waiting entries
@@ -986,6 +1123,8 @@ module agt_pifo_fv
       cp_wrap :
       cover (valid[1] && entry[0].rank.prio_inv == entry[1].rank.prio_inv
                        && entry[0].rank.value > entry[1].rank.value);
+      cp_window_ahead : cover (cover_window_ahead);
+      cp_window_behind : cover (cover_window_behind);
     end
   end
 
@@ -1007,6 +1146,8 @@ module agt_pifo_fv
   ));
   am_push_legal :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |-> push_legal);
+  am_vtime_reach :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> vtime_reach);
 
   // Properties
   ap_sorted :
@@ -1039,6 +1180,8 @@ module agt_pifo_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) entries_prio);
   ap_entry_recent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) entries_recent);
+  ap_entry_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entries_tags);
   ap_slot_inputs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_inputs_match);
   ap_slot_table :
@@ -1057,10 +1200,16 @@ module agt_pifo_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> source_recent);
   ap_push_recent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> push_recent_next);
+  ap_source_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> source_tags);
+  ap_push_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> push_tags_next);
   ap_next_sorted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> next_sorted);
   ap_next_recent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> next_recent);
+  ap_next_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_b_r |-> next_tags);
   ap_threshold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) threshold_match);
   ap_group_regs :
@@ -1084,6 +1233,10 @@ module agt_pifo_fv
   cp_under_min :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pop_valid && um_found && (um_first != el_first));
+  cp_window_ahead :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_window_ahead);
+  cp_window_behind :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_window_behind);
 `endif
 
 endmodule

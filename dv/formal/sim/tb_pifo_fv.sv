@@ -32,6 +32,8 @@ module tb_pifo_fv;
   logic                        budget_near;
   class_cfg_t  [NUM_CLASS-1:0] class_cfg;
 
+  logic [NUM_CLASS-1:0][VALUE_W-1:0] vtime;
+
   agt_pifo_fv #(
       .ENTRIES(ENTRIES)
   ) u_fv (
@@ -55,7 +57,8 @@ module tb_pifo_fv;
       .i_port_max_near  (port_max_near),
       .i_budget_ok      (budget_ok),
       .i_budget_near    (budget_near),
-      .i_class_cfg      (class_cfg)
+      .i_class_cfg      (class_cfg),
+      .i_vtime          (vtime)
   );
 
   initial begin
@@ -73,7 +76,45 @@ module tb_pifo_fv;
   int unsigned                 pops;
   int unsigned                 pushes;
   int unsigned                 changes;
+  int unsigned                 windowed;
   class_cfg_t  [NUM_CLASS-1:0] next_class_cfg;
+
+  // V for phase B: at most 2^27 on from the V of the slot, within the reach
+  // of every held tag of the class and of the push, from 3 x 2^29 behind
+  // to 2^29 ahead. In phase A it is not sampled and is driven at random.
+  function automatic logic [NUM_CLASS-1:0][VALUE_W-1:0] next_vtime(input logic phase_b_next);
+    logic [NUM_CLASS-1:0][VALUE_W-1:0] result;
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+      logic [VALUE_W-1:0] slot_v;
+      logic [VALUE_W-1:0] room;
+      logic [VALUE_W-1:0] reach;
+      logic [VALUE_W-1:0] pushed;
+      result[cls] = $urandom;
+      if (!phase_b_next) continue;
+      slot_v = u_fv.slot_vtime_r[cls];
+      room   = 32'h0800_0000;
+      for (int unsigned idx = 0; idx < ENTRIES; idx++) begin
+        if (u_fv.valid[idx] && u_fv.entry[idx].list[LIST_W-1-:CLASS_W] == cls) begin
+          reach = u_fv.entry[idx].rank.value - slot_v + 32'h6000_0000;
+          if (reach < room) room = reach;
+        end
+      end
+      result[cls] = slot_v + (($urandom % 4 == 0) ? 32'd0 : ($urandom % (room + 1)));
+      // A push of the first slot after reset is not windowed, and V is
+      // taken to it
+      if (push_valid && push.list[LIST_W-1-:CLASS_W] == cls) begin
+        pushed = u_fv.slot_tag_r[cls] ? window_of(push.rank.value, slot_v) : push.rank.value;
+        reach  = pushed - slot_v + 32'h6000_0000;
+        if (reach >= 32'h8000_0000) begin
+          result[cls] = pushed;
+        end else if (reach < result[cls] - slot_v) begin
+          result[cls] = slot_v + reach;
+        end
+        if (u_fv.slot_tag_r[cls] && pushed != push.rank.value) windowed++;
+      end
+    end
+    return result;
+  endfunction
 
   function automatic logic [LIST_W-1:0] list_of(input int unsigned index);
     return LIST_W'({index[2:1], 4'b0000, index[0]});
@@ -81,6 +122,20 @@ module tb_pifo_fv;
 
   function automatic logic is_time(input logic [CLASS_W-1:0] cls);
     return (class_cfg[cls].prog == RANK_ARRIVAL) || (class_cfg[cls].prog == RANK_PACING);
+  endfunction
+
+  function automatic logic is_tag(input rank_prog_e prog);
+    return (prog == RANK_START_TAG) || (prog == RANK_FINISH_TAG);
+  endfunction
+
+  // A tag as the window of the unit takes it against V
+  function automatic logic [VALUE_W-1:0] window_of(input logic [VALUE_W-1:0] value,
+                                                   input logic [VALUE_W-1:0] vt);
+    logic [VALUE_W-1:0] lead;
+    lead = value - vt;
+    if (lead >= 32'h2000_0000 && lead < 32'h8000_0000) return vt + 32'h1FFF_FFFF;
+    if (lead >= 32'h8000_0000 && lead < 32'hC000_0000) return vt - 32'h4000_0000;
+    return value;
   endfunction
 
   // Classes with a held list, as the wrapper counts them
@@ -96,12 +151,12 @@ module tb_pifo_fv;
   endfunction
 
   // A class may join the classes in use if it shares a program with every
-  // class in use at its priority
+  // class in use at its priority, and a tag program only a priority of its own
   function automatic logic fits_rule(input logic [CLASS_W-1:0] cls, input class_cfg_t cfg,
                                      input logic [NUM_CLASS-1:0] in_use);
     for (int unsigned other = 0; other < NUM_CLASS; other++) begin
       if (other != cls && in_use[other] && class_cfg[other].prio == cfg.prio
-          && class_cfg[other].prog != cfg.prog) begin
+          && (class_cfg[other].prog != cfg.prog || is_tag(cfg.prog))) begin
         return 1'b0;
       end
     end
@@ -137,6 +192,14 @@ module tb_pifo_fv;
           end else begin
             entry.rank.value = now + 256 - ($urandom % 260);
           end
+        end else if (is_tag(class_cfg[cls].prog)) begin
+          // Any tag: far behind V, past the window ahead, or within it
+          case ($urandom % 8)
+            0, 1: entry.rank.value = u_fv.slot_vtime_r[cls] - 32'h4000_0000 - 1 - ($urandom % 32'h4000_0000);
+            2: entry.rank.value = u_fv.slot_vtime_r[cls] + 32'h2000_0000 + ($urandom % 32'h6000_0000);
+            3: entry.rank.value = $urandom;
+            default: entry.rank.value = u_fv.slot_vtime_r[cls] - 32'h4000_0000 + ($urandom % 32'h6000_0000);
+          endcase
         end else begin
           entry.rank.value = base[class_cfg[cls].prio] + ($urandom % 32'h0010_0000);
           base[class_cfg[cls].prio] = base[class_cfg[cls].prio] + ($urandom % 1024);
@@ -159,10 +222,24 @@ module tb_pifo_fv;
     end
     class_cfg = '0;
     for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
-      class_cfg[cls].prio   = PRIO_W'($urandom % 3);
+      class_cfg[cls].prio   = PRIO_W'($urandom % 5);
       class_cfg[cls].prog   = prio_prog[class_cfg[cls].prio];
       class_cfg[cls].enable = 1'b1;
     end
+    // A tag program keeps its priority to itself, so a shared priority with
+    // one is given CONSTANT
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+      if (!fits_rule(cls, class_cfg[cls], enabled_classes())) begin
+        prio_prog[class_cfg[cls].prio] = RANK_CONSTANT;
+      end
+    end
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+      class_cfg[cls].prog = prio_prog[class_cfg[cls].prio];
+    end
+    // Class 0 starts on a tag program at a priority no change draws
+    class_cfg[0].prio = 3'd7;
+    class_cfg[0].prog = (seed % 2 == 0) ? RANK_START_TAG : RANK_FINISH_TAG;
+    vtime = '0;
 
     now             = $urandom;
     rst_n           = 1'b0;
@@ -184,12 +261,14 @@ module tb_pifo_fv;
     pops            = 0;
     pushes          = 0;
     changes         = 0;
+    windowed        = 0;
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       logic                        next_rst_n;
       logic                        next_valid;
       pifo_entry_t                 next_push_entry;
       logic        [NUM_CLASS-1:0] held_before_classes;
+      logic        [NUM_CLASS-1:0][VALUE_W-1:0] vtime_next;
 
       // Transfers of this cycle, taken at the coming edge
       @(negedge clk);
@@ -244,7 +323,7 @@ module tb_pifo_fv;
           in_use = enabled_classes() | busy;
           cfg = class_cfg[cls];
           cfg.enable = ($urandom % 4) != 0;
-          cfg.prio = PRIO_W'($urandom % 3);
+          cfg.prio = PRIO_W'($urandom % 5);
           cfg.prog = rank_prog_e'($urandom % 5);
           for (int unsigned other = 0; other < NUM_CLASS; other++) begin
             if (other != cls && in_use[other] && class_cfg[other].prio == cfg.prio) begin
@@ -258,7 +337,10 @@ module tb_pifo_fv;
         end
       end
 
+      vtime_next = next_vtime(rst_n && next_rst_n && !u_fv.phase_b_r);
+
       @(posedge clk);
+      vtime      <= vtime_next;
       rst_n      <= next_rst_n;
       now        <= now + 1;
       push_valid <= next_valid;
@@ -282,8 +364,11 @@ module tb_pifo_fv;
     if (changes == 0) begin
       $fatal(1, "FAIL tb_pifo_fv seed %0d: no class table change", seed);
     end
-    $display("PASS tb_pifo_fv seed %0d: %0d pushes, %0d pops, %0d class changes", seed, pushes,
-             pops, changes);
+    if (windowed == 0) begin
+      $fatal(1, "FAIL tb_pifo_fv seed %0d: no tag taken by the window", seed);
+    end
+    $display("PASS tb_pifo_fv seed %0d: %0d pushes, %0d pops, %0d class changes, %0d windowed",
+             seed, pushes, pops, changes, windowed);
     $finish;
   end
 
