@@ -84,6 +84,9 @@ module tb_tiers #(
       .o_ecc_capt    (ecc_capt)
   );
 
+  // Virtual time of every class for the PIFO window, set below by mode
+  logic [NUM_CLASS-1:0][VALUE_W-1:0] tag_vtime;
+
   agt_pifo #(
       .ENTRIES(LISTS)
   ) u_pifo (
@@ -108,6 +111,7 @@ module tb_tiers #(
       .i_budget_ok      (1'b1),
       .i_budget_near    (1'b0),
       .i_class_cfg      (class_cfg),
+      .i_vtime          (tag_vtime),
       .o_count          (pifo_count)
   );
 
@@ -206,6 +210,7 @@ module tb_tiers #(
         .i_budget_ok      (1'b1),
         .i_budget_near    (1'b0),
         .i_class_cfg      (quick_class_cfg),
+        .i_vtime          ('0),
         .o_count          (count_q)
     );
     /* verilator lint_on PINCONNECTEMPTY */
@@ -288,6 +293,14 @@ module tb_tiers #(
   logic [31:0] class_const   [NUM_CLASS];
   int unsigned tag_step_max;
   bit          raise_ok;
+
+  // Virtual time for the PIFO window, at the start of the tag values of the
+  // mode, so that no tag of the run is moved by the window
+  always_comb begin
+    for (int unsigned cls = 0; cls < NUM_CLASS; cls++) begin
+      tag_vtime[cls] = tie_mode ? 32'h7FFF_FFFF : 32'hFFFF_F000;
+    end
+  end
 
   // Append of a flow that becomes head of line
   function automatic tier_app_t flow_entry(input int unsigned flow);
