@@ -220,6 +220,8 @@
 #define AGT_INV_WEIGHT_SHIFT    0
 #define AGT_INV_WEIGHT_MASK     0x0000FFFFu
 #define AGT_INV_WEIGHT_RESET    1u
+/* A larger value ends in PSLVERR and leaves the entry unchanged */
+#define AGT_INV_WEIGHT_MAX      8191u
 
 /* -----------------------------------------------------------------------------
  * Counters

@@ -88,6 +88,7 @@ flow at or above FLOWS                               flow table, flow counters,
 FLOW_CFG write with TIER at or above TIERS           flow table
 CLASS_CFG write refused (Section 4.1)                class table
 CONST_VALUE write with bit 31 set (Section 4.1)      class table
+INV_WEIGHT write, bits 15:13 not zero (Section 4.2)  tier table
 write that leaves an enabled lossless class without  CLASS_CFG, MIN_CELLS, HDRM_CELLS,
 a pool for a packet of MTU size (Section 4.1)        SHARED_CELLS, MTU
 FLUSH_CTRL write while STATUS.FLUSH_BUSY is set      FLUSH_CTRL
@@ -164,9 +165,18 @@ o_weight_rd_list    out   8     list of the access, from the captured address
 i_weight_rd_value   in    16    registered table entry of ``o_weight_rd_list``
 =================== ===== ===== ========================================================
 
-The write strobe is decoded from the registered access of the execute cycle
-and no check refuses a tier write, so the strobe does not pass through the
-refusal logic. ``agt_rank`` loads the entry at the end of the execute cycle,
+A write with any of bits 15:13 set is refused with PSLVERR and leaves the
+entry unchanged, so every entry holds 0 to 8,191 and ``L x INV_WEIGHT`` stays
+below 2^27 (Agouti-TM Interface Specification, Section 6.3). Bits 31:16 are
+ignored, as in every register. The check is the OR of those three bits of
+PWDATA and is decided in ``agt_csr_regs`` beside the CONST_VALUE check.
+
+The write strobe is decoded from the registered access of the execute cycle.
+It takes the three bits directly and not through the combined refusal, whose
+class and fit checks are deeper and never apply to a tier write, so the
+strobe is high exactly when the tier write ends without PSLVERR. The
+assertions ``ap_weight_write_kept`` and ``ap_weight_write_range`` check both
+facts. ``agt_rank`` loads the entry at the end of the execute cycle,
 the same edge at which the register in ``agt_csr`` was loaded when the table
 sat here. A decision made in the cycle after the write uses the new weight,
 as the interface specification requires (Section "Table writes under
@@ -384,7 +394,10 @@ differs in the refusal of a CONST_VALUE write with bit 31 set and in the RAM
 wrappers, which gate their write enable with ``i_rst_n``. The refusal reads
 the registered APB request and feeds only registers, and the write enable
 gate ends at the memory. Neither adds a path between ports, so the pairs are
-the same.
+the same. The later INV_WEIGHT refusal also reads only the registered APB
+request, and it feeds the PSLVERR register and ``o_weight_wr_valid``. It
+adds no path from an input port, so the pairs stay the same, although no
+search was run after it.
 
 The worst setup slack at the slow corner of the paths through each pair is
 listed below, from the full-size ``make synth`` of ``agt_top``
@@ -432,9 +445,10 @@ one-cycle reset                eight more copies at FLOWS 64, beside the reset a
                                flow counters cleared over their random contents)
 init                           a flow table read waits until ``o_init_done``, which rises only
                                after every unit input and the sweep
-read and write                 every writable register with random data, FLOW_COUNT limit,
-                               SHARED_CELLS at CELLS, CELLS + 1, 0x3FFF, a random value above
-                               CELLS and one at or below it, table outputs
+read and write                 every writable register with random data (bits 15:13 cleared in
+                               half of the tier writes), FLOW_COUNT limit, SHARED_CELLS at
+                               CELLS, CELLS + 1, 0x3FFF, a random value above CELLS and one at
+                               or below it, table outputs
 errors                         read-only writes, map holes, unaligned addresses, bad strobes,
                                tier and flow ranges, FLOW_CFG tier range (no bus operation
                                issued), FLUSH_CTRL flow range, 300 random addresses
@@ -445,6 +459,11 @@ CONST_VALUE                    0x80000000, 0xC0000000 and 0xFFFFFFFF refused wit
                                read back, 0x00000000 and 0x7FFFFFFF accepted and read back, on
                                every class and on an enabled busy CONSTANT class, 40 random
                                values
+INV_WEIGHT                     on one list of every class, 0x2000, 0x2001, 0x4000, 0x8000,
+                               0xA000, 0xFFFF and 0xFFFFE000 refused with the old value read
+                               back and no weight table write, 0x1FFF, 0 and a small value
+                               accepted, 0xFFFF1FFF read back as 0x1FFF and 0x10000 as 0,
+                               lists of tier 0 and TIERS - 1, 60 random values
 class busy                     PRIO and RANK of a busy class refused, enable, lossless and
                                alpha accepted, a disabled busy class against enabled
                                classes and tag programs, BUSY read back, changes accepted

@@ -113,6 +113,9 @@ package agt_csr_pkg;
   localparam int unsigned AUD_CNT_W = 16;
   localparam int unsigned CHARGED_W = CELL_CNT_W + 3;
 
+  // INV_WEIGHT values at or above 2^WEIGHT_LIMIT_W are refused
+  localparam int unsigned WEIGHT_LIMIT_W = 13;
+
   localparam int unsigned FLUSH_MODE_BIT = 16;
   localparam int unsigned FLOW_CFG_FLUSH = 9;
 

@@ -82,6 +82,7 @@ module agt_csr_regs
   logic       [APB_DATA_W-1:0] wdata;
   logic                        class_refused;
   logic                        const_refused;
+  logic                        weight_refused;
   logic                        flush_refused;
   logic                        fit_refused;
   logic                        wr_ok;
@@ -188,8 +189,11 @@ module agt_csr_regs
   end
 
   // CONSTANT values stay below 2^31, where serial order is a total order
-  assign const_refused = wdata[VALUE_W-1];
-  assign flush_refused = i_flush_busy;
+  assign const_refused  = wdata[VALUE_W-1];
+
+  // INV_WEIGHT stays below 2^13, so that L x INV_WEIGHT is below 2^27
+  assign weight_refused = |wdata[WEIGHT_W-1:WEIGHT_LIMIT_W];
+  assign flush_refused  = i_flush_busy;
 
   always_comb begin
     o_err = 1'b0;
@@ -198,6 +202,8 @@ module agt_csr_regs
         o_err = class_refused;
       end else if (i_req.region == RGN_CLASS && word == C_CONST_VALUE) begin
         o_err = const_refused;
+      end else if (i_req.region == RGN_TIER) begin
+        o_err = weight_refused;
       end else if (rd_global && word == G_FLUSH_CTRL) begin
         o_err = flush_refused;
       end
@@ -371,9 +377,10 @@ module agt_csr_regs
   // ---------------------------------------------------------------------------
   // Tier weights
   // ---------------------------------------------------------------------------
-  // No check refuses a tier weight write, so the strobe is taken from the
-  // decoded access alone and not through the refusal logic.
-  assign o_weight_wr_valid = wr && (i_req.region == RGN_TIER);
+  // The strobe takes the weight refusal directly rather than o_err, which
+  // also carries the deeper class and fit checks. Neither of those applies to
+  // a tier write, so the two agree.
+  assign o_weight_wr_valid = wr && (i_req.region == RGN_TIER) && !weight_refused;
   assign o_weight_wr_list  = i_req.index[LIST_W-1:0];
   assign o_weight_wr_value = wdata[WEIGHT_W-1:0];
 
@@ -548,7 +555,11 @@ module agt_csr_regs
   ap_shared_cells_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(shared_cells_r) <= CELLS);
   ap_weight_write_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_weight_wr_valid |-> !o_err);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_weight_wr_valid == (wr && i_req.region == RGN_TIER && !o_err));
+  ap_weight_write_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_weight_wr_valid |-> o_weight_wr_value[WEIGHT_W-1:WEIGHT_LIMIT_W] == '0);
   ap_tier_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid && i_req.region == RGN_TIER |-> 32'(tier) < TIERS);

@@ -675,7 +675,9 @@ module tb_csr;
         err = 1'b1;
       end else begin
         rd = 32'(m_weight[idx][word]);
-        if (wr) begin
+        if (wr && wd[15:13] != '0) begin
+          err = 1'b1;
+        end else if (wr) begin
           m_weight[idx][word] = wd[15:0];
         end
       end
@@ -1147,6 +1149,15 @@ module tb_csr;
     rst_seen <= rst_n;
   end
 
+  // Weight table writes, counted at the edge that loads them
+  int unsigned weight_strobes;
+
+  always @(posedge clk) begin
+    if (rst_n && weight_wr_valid) begin
+      weight_strobes++;
+    end
+  end
+
   // Sampled after the inputs of the falling edge have settled
   always @(negedge clk) begin
     #2;
@@ -1518,7 +1529,13 @@ module tb_csr;
     end
     addrs.shuffle();
     foreach (addrs[i]) begin
-      write(addrs[i], $urandom);
+      logic [31:0] wd;
+      wd = $urandom;
+      // Half of the tier writes keep INV_WEIGHT below 8,192
+      if (addrs[i] >= A_TIER && addrs[i] < A_TIER + 20'h400 && rnd(2) == 0) begin
+        wd[15:13] = '0;
+      end
+      write(addrs[i], wd);
       read(addrs[i]);
     end
     // FLOW_COUNT limit
@@ -1768,6 +1785,77 @@ module tb_csr;
     for (int c = 0; c < NUM_CLASS; c++) begin
       class_case(c, class_word(0, 0, 0), 1'b1);
     end
+  endtask
+
+  // INV_WEIGHT refuses a value with any of bits 15:13 set and keeps the old
+  // value. Bits 31:16 are ignored. The directed cases state their own outcome,
+  // which must also be the model's, and a refused write must not reach the
+  // weight table port.
+  task automatic weight_case(input int c, input int t, input logic [31:0] wd, input bit ok);
+    logic        [19:0] a;
+    logic        [15:0] old_value;
+    bit                 exp_err;
+    bit                 chk;
+    logic        [31:0] exp_rd;
+    logic        [31:0] rd;
+    bit                 err;
+    int unsigned        waits;
+    int unsigned        strobes;
+    a         = A_TIER + 20'((c * MAX_TIERS + t) * 4);
+    old_value = m_weight[c][t];
+    model_access(1'b1, a, wd, 4'hF, exp_err, chk, exp_rd);
+    if (exp_err == ok) begin
+      fail($sformatf("INV_WEIGHT model disagrees on list %0d/%0d data %08h", c, t, wd));
+    end
+    strobes = weight_strobes;
+    apb(1'b1, a, wd, 4'hF, rd, err, waits);
+    checks++;
+    if (err !== !ok) begin
+      fail($sformatf("INV_WEIGHT write %08h to list %0d/%0d: PSLVERR %0d expected %0d", wd, c, t,
+                     err, !ok));
+    end
+    checks++;
+    if (weight_strobes - strobes != 32'(ok)) begin
+      fail($sformatf("INV_WEIGHT write %08h to list %0d/%0d: %0d table writes expected %0d", wd, c,
+                     t, weight_strobes - strobes, ok));
+    end
+    apb(1'b0, a, '0, 4'h0, rd, err, waits);
+    checks++;
+    if (err !== 1'b0) begin
+      fail($sformatf("INV_WEIGHT read of list %0d/%0d refused", c, t));
+    end
+    check32($sformatf("INV_WEIGHT of list %0d/%0d after writing %08h", c, t, wd), rd,
+            ok ? 32'(wd[15:0]) : 32'(old_value));
+  endtask
+
+  task automatic test_inv_weight();
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      int t;
+      t = (c == 0) ? 0 : (c == 1) ? TIERS - 1 : rnd(TIERS);
+      weight_case(c, t, 32'h0000_1FFF, 1'b1);
+      weight_case(c, t, 32'h0000_2000, 1'b0);
+      weight_case(c, t, 32'h0000_2001, 1'b0);
+      weight_case(c, t, 32'h0000_FFFF, 1'b0);
+      weight_case(c, t, 32'h0000_4000, 1'b0);
+      weight_case(c, t, 32'h0000_8000, 1'b0);
+      weight_case(c, t, 32'(c + 2), 1'b1);
+      weight_case(c, t, 32'h0000_2000, 1'b0);
+      weight_case(c, t, 32'h0000_A000, 1'b0);
+      weight_case(c, t, 32'hFFFF_1FFF, 1'b1);
+      weight_case(c, t, 32'h0000_0000, 1'b1);
+      weight_case(c, t, 32'hFFFF_E000, 1'b0);
+      weight_case(c, t, 32'h0001_0000, 1'b1);
+    end
+    // Random values with bits 15:13 clear in half of them
+    for (int k = 0; k < 60; k++) begin
+      logic [31:0] wd;
+      wd = $urandom;
+      if (rnd(2) == 0) begin
+        wd[15:13] = '0;
+      end
+      weight_case(rnd(NUM_CLASS), rnd(TIERS), wd, wd[15:13] == '0);
+    end
+    read_all_regs();
   endtask
 
   // Busy classes keep their priority and program and count in the sharing
@@ -2482,6 +2570,7 @@ module tb_csr;
     test_errors();
     test_class_rule();
     test_const_value();
+    test_inv_weight();
     test_class_busy();
     test_lossless_fit();
     test_flow_table(150);
