@@ -513,20 +513,22 @@ reset in operation             reset during a flush with stats running and a flo
 The register map model covers every word of the global region, so the 300
 random accesses of the errors case also reach the memory error and audit
 registers. The results of ``make unit-csr`` on the four seeds in
-``dv/unit/csr/seeds``, measured on a49dee9 within a full ``make ci`` run, are
-listed below with the counts that each log prints.
+``dv/unit/csr/seeds``, measured on 82c068a, are listed below with the counts
+that each log prints.
 
 ===== ====== ======= ============== ======
 Seed  Checks Flushes Bus operations Result
 ===== ====== ======= ============== ======
-1     12,642 4       598            PASS
-7     12,590 4       584            PASS
-42    12,685 4       580            PASS
-1234  12,580 4       579            PASS
+1     14,843 4       585            PASS
+7     14,933 4       576            PASS
+42    14,946 4       584            PASS
+1234  14,865 4       572            PASS
 ===== ====== ======= ============== ======
 
-``agt_rank_weights``, which the testbench instantiates, and the testbench itself
-changed after a49dee9, so these figures are not from the current revision.
+The INV_WEIGHT case was checked against the RTL of agt_csr_regs before the
+refusal. Run first, it fails every seed on the first write of 0x2000 (PSLVERR
+low). In its place in the order, the random tier writes of the read and write
+case fail every seed first.
 
 Injected faults in the forwarding path, the class rule, the
 high-word latch, the ack collection and the ECC pulse count were each caught
@@ -534,4 +536,9 @@ by the test or by the unit's assertions. Three faults planted in a copy of
 ``agt_csr_errors`` (capture priority reversed, no capture in the cycle of a
 clear, equal BIT and BIT2 accepted) were each caught by the test on seed 1.
 The same test run against ``agt_csr`` without the corrected-error mask fails
-every seed on the first ECC_CORR_COUNT read in the fatal state.
+every seed on the first ECC_CORR_COUNT read in the fatal state. Two faults
+planted in a copy of ``agt_csr_regs``, with the INV_WEIGHT case run first,
+were caught on seed 1. A strobe without the refusal trips
+``ap_weight_write_range``, and without the weight assertions the test
+counts one table write for a refused 0x2000. PSLVERR left low on a refused
+write trips ``ap_weight_write_kept``.
