@@ -101,8 +101,23 @@ module agt_csr_regs
   // Refuse a program above CONSTANT, a new priority or program while the
   // class is busy, or a class in use that would share its priority with
   // another class in use of a different program, or with any class in use
-  // when the program is a tag program. A class is in use while it is enabled
-  // or busy.
+  // when the program is a tag program. A class is in use while it is enabled,
+  // busy or charged with cells.
+  //
+  // The occupancy is taken as it is in the execute cycle, without a register.
+  // A copy one cycle old would accept a write in the cycle in which the first
+  // cell of the written class is charged, and refuse one in the cycle in which
+  // the last cell of a class is released.
+  logic [NUM_CLASS-1:0] cells_held;
+  logic [NUM_CLASS-1:0] class_in_use;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+      cells_held[c]   = (i_occ.class_cells[c] != '0);
+      class_in_use[c] = class_r[c].enable || i_class_busy[c] || cells_held[c];
+    end
+  end
+
   always_comb begin
     logic              new_enable;
     logic [PRIO_W-1:0] new_prio;
@@ -115,14 +130,14 @@ module agt_csr_regs
     new_prio      = wdata[3:1];
     new_prog      = wdata[7:5];
     new_tag       = (new_prog == RANK_START_TAG) || (new_prog == RANK_FINISH_TAG);
-    new_used      = new_enable || i_class_busy[cls];
+    new_used      = new_enable || i_class_busy[cls] || cells_held[cls];
     changed       = (new_prio != class_r[cls].prio) || (new_prog != 3'(class_r[cls].prog));
     class_refused = (new_prog > RANK_CONSTANT);
     if (i_class_busy[cls] && changed) begin
       class_refused = 1'b1;
     end
     for (int unsigned c = 0; c < NUM_CLASS; c++) begin
-      if (CLASS_W'(c) != cls && new_used && (class_r[c].enable || i_class_busy[c]) &&
+      if (CLASS_W'(c) != cls && new_used && class_in_use[c] &&
           class_r[c].prio == new_prio &&
           (class_r[c].prog != rank_prog_e'(new_prog) || new_tag)) begin
         class_refused = 1'b1;
@@ -534,6 +549,37 @@ module agt_csr_regs
         class_r[c].prog
     ));
   end
+
+  // An accepted CLASS_CFG write leaves no class in use in its execute cycle
+  // sharing a priority in conflict with the written class, if that is in use
+  logic                 cfg_write_ok;
+  logic [NUM_CLASS-1:0] busy_or_held_r;
+
+  assign cfg_write_ok = wr_ok && (i_req.region == RGN_CLASS) && (word == C_CFG);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_or_held_r <= '0;
+    end else begin
+      busy_or_held_r <= i_class_busy | cells_held;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLASS; c++) begin : g_write_check
+    for (genvar d = 0; d < NUM_CLASS; d++) begin : g_other
+      if (c != d) begin : g_pair
+        ap_written_class_alone :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          cfg_write_ok && cls == CLASS_W'(c) |=>
+            !((class_r[c].enable || busy_or_held_r[c]) &&
+              (class_r[d].enable || busy_or_held_r[d]) &&
+              class_r[c].prio == class_r[d].prio &&
+              (class_r[c].prog != class_r[d].prog || class_r[c].prog == RANK_START_TAG ||
+               class_r[c].prog == RANK_FINISH_TAG)));
+      end
+    end
+  end
+
   // Every enabled lossless class fits a packet of MTU size somewhere
   logic [NEED_W-1:0] mtu_need;
 

@@ -378,15 +378,19 @@ module tb_csr;
   endfunction
 
   // A class configuration is accepted when its program is at most 4, it keeps
-  // the priority and program of a busy class, and no class in use (enabled
-  // or busy) shares its priority with the written class in use with another
-  // program or with a tag program.
+  // the priority and program of a busy class, and no class in use (enabled,
+  // busy or charged with cells) shares its priority with the written class in
+  // use with another program or with a tag program.
   function automatic bit class_cfg_ok(input int cls, input logic [31:0] wd);
-    logic [31:0] cfgs[NUM_CLASS];
+    logic [31:0] cfgs   [NUM_CLASS];
+    bit          in_use [NUM_CLASS];
     for (int c = 0; c < NUM_CLASS; c++) begin
       cfgs[c] = m_class[c][0];
     end
     cfgs[cls] = wd & CLASS_MASK[0];
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      in_use[c] = cfgs[c][0] || class_busy[c] || occ.class_cells[c] != 0;
+    end
     if (wd[7:5] > 3'd4) begin
       return 1'b0;
     end
@@ -394,8 +398,7 @@ module tb_csr;
       return 1'b0;
     end
     for (int b = 0; b < NUM_CLASS; b++) begin
-      if (b != cls && (cfgs[cls][0] || class_busy[cls]) && (cfgs[b][0] || class_busy[b])
-          && cfgs[cls][3:1] == cfgs[b][3:1]) begin
+      if (b != cls && in_use[cls] && in_use[b] && cfgs[cls][3:1] == cfgs[b][3:1]) begin
         if (cfgs[cls][7:5] != cfgs[b][7:5]) begin
           return 1'b0;
         end
@@ -1909,6 +1912,159 @@ module tb_csr;
     end
   endtask
 
+  // A CLASS_CFG write with the occupancy of class a changed at the start of
+  // its execute cycle. A check on an occupancy one cycle old sees the prior
+  // count.
+  task automatic class_edge_write(input int c, input logic [31:0] wd, input int a,
+                                  input logic [13:0] prior_cells,
+                                  input logic [13:0] execute_cells);
+    bit                 exp_err;
+    bit                 chk;
+    logic        [31:0] exp_rd;
+    logic        [31:0] rd;
+    bit                 err;
+    int unsigned        waits;
+    occ.class_cells[a] = execute_cells;
+    model_access(1'b1, class_addr(c, 0), wd, 4'hF, exp_err, chk, exp_rd);
+    occ.class_cells[a] = prior_cells;
+    // The access is captured in its first access-phase cycle and executed
+    // two cycles later, so the change lands in the third cycle from here.
+    fork
+      begin
+        repeat (3) @(negedge clk);
+        if (u_dut.reg_valid !== 1'b1) begin
+          fail("occupancy change missed the execute cycle");
+        end
+        occ.class_cells[a] = execute_cells;
+      end
+    join_none
+    apb(1'b1, class_addr(c, 0), wd, 4'hF, rd, err, waits);
+    checks++;
+    if (err !== exp_err) begin
+      fail($sformatf(
+           "write %08h to class %0d, class %0d cells %0d then %0d: PSLVERR %0d expected %0d",
+           wd, c, a, prior_cells, execute_cells, err, exp_err));
+    end
+  endtask
+
+  // The same with its outcome stated, which must also be the model's
+  task automatic class_edge_case(input int c, input logic [31:0] wd, input int a,
+                                 input logic [13:0] prior_cells,
+                                 input logic [13:0] execute_cells, input bit ok);
+    occ.class_cells[a] = execute_cells;
+    if (class_cfg_ok(c, wd) != ok) begin
+      fail($sformatf("class rule model disagrees on class %0d data %08h", c, wd));
+    end
+    class_edge_write(c, wd, a, prior_cells, execute_cells);
+  endtask
+
+  // A class charged with cells is in use although disabled and not busy, as
+  // its flows may hold packets in the pacing wheel. The occupancy changes
+  // only between accesses, at a falling edge, except in the edge cases.
+  task automatic test_class_cells();
+    localparam int A = 2;
+    localparam int B = 5;
+    occ.class_cells = '0;
+    class_busy = '0;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      class_case(c, class_word(0, c, RANK_ARRIVAL), 1'b1);
+    end
+    // A tag class disabled with cells left, then B on its priority
+    class_case(A, class_word(1, 4, RANK_START_TAG), 1'b1);
+    class_case(A, class_word(0, 4, RANK_START_TAG), 1'b1);
+    occ.class_cells[A] = 14'd1;
+    read(class_addr(A, 0));
+    read(class_addr(A, 10));
+    class_case(B, class_word(1, 4, RANK_FINISH_TAG), 1'b0);
+    class_case(B, class_word(1, 4, RANK_START_TAG), 1'b0);
+    class_case(B, class_word(1, 4, RANK_ARRIVAL), 1'b0);
+    // B disabled on the same priority is not in use
+    class_case(B, class_word(0, 4, RANK_FINISH_TAG), 1'b1);
+    // nor is A, once its cells are released
+    occ.class_cells[A] = 14'd0;
+    read(class_addr(A, 10));
+    class_case(B, class_word(1, 4, RANK_FINISH_TAG), 1'b1);
+    class_case(B, class_word(0, 4, RANK_FINISH_TAG), 1'b1);
+    // Different programs: A on PACING with cells
+    class_case(A, class_word(0, 4, RANK_PACING), 1'b1);
+    occ.class_cells[A] = 14'd300;
+    class_case(B, class_word(1, 4, RANK_ARRIVAL), 1'b0);
+    class_case(B, class_word(1, 4, RANK_CONSTANT), 1'b0);
+    class_case(B, class_word(1, 4, RANK_PACING), 1'b1);
+    class_case(B, class_word(0, 4, RANK_ARRIVAL), 1'b1);
+    occ.class_cells[A] = 14'd0;
+    class_case(B, class_word(1, 4, RANK_ARRIVAL), 1'b1);
+    class_case(B, class_word(0, 4, RANK_ARRIVAL), 1'b1);
+    // The written class in use by its own cells, enabled class elsewhere
+    class_case(A, class_word(1, 4, RANK_START_TAG), 1'b1);
+    occ.class_cells[B] = 14'd7;
+    class_case(B, class_word(0, 4, RANK_FINISH_TAG), 1'b0);
+    class_case(B, class_word(0, 4, RANK_ARRIVAL), 1'b0);
+    class_case(B, class_word(0, 5, RANK_ARRIVAL), 1'b1);
+    occ.class_cells[B] = 14'd0;
+    class_case(B, class_word(0, 4, RANK_FINISH_TAG), 1'b1);
+    // Cells alone do not lock PRIO and RANK, which only BUSY does
+    class_case(A, class_word(0, 4, RANK_START_TAG), 1'b1);
+    occ.class_cells[A] = 14'h3FFF;
+    class_case(A, class_word(0, 6, RANK_FINISH_TAG), 1'b1);
+    class_case(A, class_word(1, 6, RANK_CONSTANT), 1'b1);
+    class_case(A, class_word(0, 6, RANK_START_TAG), 1'b1);
+    // Every bit of the count, for another class and for the written one
+    for (int b = 0; b < 14; b++) begin
+      occ.class_cells[A] = 14'(1 << b);
+      class_case(B, class_word(1, 6, RANK_START_TAG), 1'b0);
+      occ.class_cells[A] = '0;
+      occ.class_cells[B] = 14'(1 << b);
+      class_case(A, class_word(1, 6, RANK_START_TAG), 1'b1);
+      class_case(B, class_word(0, 6, RANK_START_TAG), 1'b0);
+      class_case(A, class_word(0, 6, RANK_START_TAG), 1'b1);
+      occ.class_cells[B] = '0;
+    end
+    // Occupancy that changes in the execute cycle
+    class_case(A, class_word(0, 6, RANK_START_TAG), 1'b1);
+    class_case(B, class_word(0, 6, RANK_FINISH_TAG), 1'b1);
+    class_edge_case(B, class_word(1, 6, RANK_FINISH_TAG), A, 14'd1, 14'd0, 1'b1);
+    class_edge_case(B, class_word(0, 6, RANK_FINISH_TAG), A, 14'd0, 14'd0, 1'b1);
+    class_edge_case(B, class_word(1, 6, RANK_FINISH_TAG), A, 14'd0, 14'd2, 1'b0);
+    class_case(A, class_word(1, 6, RANK_START_TAG), 1'b1);
+    class_edge_case(B, class_word(0, 6, RANK_ARRIVAL), B, 14'd0, 14'd1, 1'b0);
+    class_edge_case(B, class_word(0, 6, RANK_ARRIVAL), B, 14'd4, 14'd0, 1'b1);
+    occ.class_cells = '0;
+    class_case(A, class_word(0, 6, RANK_START_TAG), 1'b1);
+    // Random configurations with random busy classes and occupancy
+    for (int k = 0; k < 400; k++) begin
+      logic [31:0] wd;
+      if (rnd(8) == 0) begin
+        class_busy = 8'($urandom) & 8'($urandom) & 8'($urandom);
+      end
+      if (rnd(4) == 0) begin
+        for (int c = 0; c < NUM_CLASS; c++) begin
+          unique case (rnd(4))
+            0: occ.class_cells[c] = 14'(1 << rnd(14));
+            1: occ.class_cells[c] = 14'($urandom);
+            default: occ.class_cells[c] = '0;
+          endcase
+        end
+      end
+      wd = class_word(rnd(3) == 0, rnd(3), rnd(5));
+      if (rnd(6) == 0) begin
+        class_edge_write(rnd(NUM_CLASS), wd, rnd(NUM_CLASS), 14'(rnd(2) * (1 + rnd(100))),
+                         14'(rnd(2) * (1 + rnd(100))));
+      end else begin
+        access (1'b1, class_addr(rnd(NUM_CLASS), 0), wd);
+      end
+      if (rnd(4) == 0) begin
+        read(class_addr(rnd(NUM_CLASS), 0));
+      end
+    end
+    class_busy = '0;
+    occ.class_cells = '0;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      read(class_addr(c, 0));
+      class_case(c, class_word(0, 0, 0), 1'b1);
+    end
+  endtask
+
   // Lossless classes must hold a packet of MTU size in the reserve, the
   // headroom or the shared pool
   task automatic fit_case(input bit global, input int cls, input int w, input logic [31:0] wd,
@@ -2568,11 +2724,18 @@ module tb_csr;
 
     test_read_write();
     test_errors();
+    // The class cases up to the fit case state their outcomes for classes
+    // with no cells charged
+    occ.class_cells = '0;
     test_class_rule();
     test_const_value();
     test_inv_weight();
     test_class_busy();
+    test_class_cells();
     test_lossless_fit();
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      occ.class_cells[c] = 14'($urandom);
+    end
     test_flow_table(150);
 
     // Pace holding register survives a FLOW_CFG write and applies to the next
