@@ -112,24 +112,56 @@ after the access is executed. The table stays in this unit, because five
 units (agt_admit, agt_pace, agt_rank, agt_tiers and agt_pifo) read it and
 the refusal checks below compare all eight entries on every write.
 
-A CLASS_CFG write is refused when its program is above 4 (whether the class is
-enabled or not), or when the written class is enabled and some other enabled
-class has the same priority and either a different program or a tag program
-(START_TAG or FINISH_TAG). The written class is not compared with its own old
-setting, and disabling a class is always accepted. Because every accepted
-write keeps the rule, the table always satisfies it.
+A CLASS_CFG write is refused when its program is above 4, whether the class
+is enabled or not. It is also refused when the written class is in use after
+the write and another class in use has the same priority and either a
+different program or a tag program (START_TAG or FINISH_TAG). A class is in
+use while it is enabled, busy or charged with cells. The written class counts
+as enabled when the write sets ENABLE, and as busy or charged by its state in
+the execute cycle. It is not compared with its own old setting. A CLASS_CFG
+write that changes PRIO or RANK of a busy class is refused as well. That rule
+looks at BUSY alone, so a class that holds cells but is not busy can be moved.
 
-``i_class_busy`` is the OR, in ``agt_top``, of the busy registers of
-``agt_rank`` (flows from the read of their class to their append) and
-``agt_tiers`` (appends offered and non-empty lists). It is used in the
-execute cycle without a further register, so the check sees both units as
-of the cycle before. A class is in use while it is enabled or busy. A CLASS_CFG
-write that changes PRIO or RANK of a busy class is refused, and the sharing
-rule above compares classes in use instead of enabled classes. The same rule
-with busy in place of enabled is therefore not an invariant of the table: a
-disabled class can become busy again while a packet of it is still queued.
-Disabling a busy class is accepted. CLASS_CFG bit 16 reads ``i_class_busy`` of
-the class and is ignored on a write.
+The state of the other units enters the check through the inputs below.
+
+========================= ================================================ ===================
+Input                     Source                                           Use
+========================= ================================================ ===================
+``i_class_busy[c]``       OR, in ``agt_top``, of the busy registers of     in use, and the
+                          ``agt_rank`` (flows from the read of their       PRIO and RANK lock
+                          class to their append) and ``agt_tiers``
+                          (appends offered and non-empty lists)
+``i_occ.class_cells[c]``  class occupancy register of ``agt_admit``        in use when not
+                          (OCC_CELLS), all pools                           zero
+========================= ================================================ ===================
+
+Both are used in the execute cycle without a further register, so a write is
+checked against the state of the cycle in which it is executed, as the
+interface specification requires (Agouti-TM Interface Specification, Section
+6.3). A copy of the occupancy one cycle old would change two outcomes. A write
+executed in the cycle in which the last cell of a class is released would be
+refused. A write executed in the cycle in which the first cell of the written
+class is charged would be accepted, and it could leave a disabled class with a
+packet on a priority it shares with a tag class. The zero test of each 14-bit
+count runs beside the priority compare and adds one input to each in-use
+term. The layout of ``make pnr-agt_csr_regs`` has not been repeated with the
+occupancy term. CLASS_CFG bit 16 reads ``i_class_busy`` of the class and is
+ignored on a write.
+
+Only the rule among enabled classes is an invariant of the table, and
+``ap_shared_prio`` checks it. Busy and occupancy come from other units and
+change without a write, so ``ap_written_class_alone`` checks instead, after
+every accepted CLASS_CFG write, that the written class, if in use, shares its
+priority in conflict with no class that was in use in the execute cycle.
+
+Note that a packet whose admission decision falls in the execute cycle of a
+write that disables its class is charged in the next cycle, which the check
+does not see. A single write that both disables a class and moves it onto a
+priority held in conflict by a class in use is then accepted, as the
+specification requires, and leaves that packet to be ranked on the shared
+priority. The procedure of the specification, which clears ENABLE first and
+changes PRIO or RANK only once OCC_CELLS and BUSY read zero, does not meet
+this case, because the packet is charged before OCC_CELLS is read.
 
 A CONST_VALUE write with bit 31 set is refused. CONSTANT values then lie in 0
 to 2^31 - 1, where the serial order of ``agt_pifo`` and ``agt_tiers`` is the
@@ -397,7 +429,10 @@ gate ends at the memory. Neither adds a path between ports, so the pairs are
 the same. The later INV_WEIGHT refusal also reads only the registered APB
 request, and it feeds the PSLVERR register and ``o_weight_wr_valid``. It
 adds no path from an input port, so the pairs stay the same, although no
-search was run after it.
+search was run after it. The occupancy term of the class check joins
+``i_occ.class_cells`` to the same logic that ``i_class_busy`` already
+reaches, which ends at the PSLVERR register, the class table and the flush
+sequencer's registers. It adds no pair either, and no search was run on it.
 
 The worst setup slack at the slow corner of the paths through each pair is
 listed below, from the full-size ``make synth`` of ``agt_top``
@@ -469,6 +504,18 @@ class busy                     PRIO and RANK of a busy class refused, enable, lo
                                classes and tag programs, BUSY read back, changes accepted
                                once idle, 400 random CLASS_CFG writes under random busy
                                vectors
+class cells                    a disabled tag class with one cell against another class
+                               taking its priority with either tag program or ARRIVAL
+                               (refused), accepted once the count is zero; the same for a
+                               PACING class with 300 cells against ARRIVAL and CONSTANT
+                               (refused) and PACING (accepted); the written class in use
+                               by its own cells; PRIO and RANK of a class with 0x3FFF cells
+                               but not busy accepted; each of the 14 count bits alone, for
+                               another class and for the written class; the count changed
+                               at the start of the execute cycle, from 1 to 0, 0 to 2, 0 to
+                               1 and 4 to 0; 400 random CLASS_CFG writes under random busy
+                               vectors and occupancies, one in six with the count changed
+                               in the execute cycle
 lossless fit                   each of CLASS_CFG, MIN_CELLS, HDRM_CELLS, SHARED_CELLS and MTU
                                refused and accepted at the 36-cell boundary of an MTU of
                                9,216 bytes, MTU 0, 1 and 16,383, disabled and lossy classes
@@ -510,20 +557,45 @@ reset in operation             reset during a flush with stats running and a flo
                                and reads zero
 ============================== =================================================================
 
+The class cases from the class rule case to the lossless fit case run with
+no cells charged, so that their stated outcomes depend on ENABLE and BUSY
+alone. The occupancy is random before and after them.
+
 The register map model covers every word of the global region, so the 300
 random accesses of the errors case also reach the memory error and audit
 registers. The results of ``make unit-csr`` on the four seeds in
-``dv/unit/csr/seeds``, measured on 82c068a, are listed below with the counts
+``dv/unit/csr/seeds``, measured on c64cc04, are listed below with the counts
 that each log prints.
 
 ===== ====== ======= ============== ======
 Seed  Checks Flushes Bus operations Result
 ===== ====== ======= ============== ======
-1     14,843 4       585            PASS
-7     14,933 4       576            PASS
-42    14,946 4       584            PASS
-1234  14,865 4       572            PASS
+1     15,657 4       589            PASS
+7     15,757 4       584            PASS
+42    15,604 4       583            PASS
+1234  15,676 4       587            PASS
 ===== ====== ======= ============== ======
+
+The class cells case was run against the agt_csr_regs of 82c068a, whose
+check counts a class in use only while it is enabled or busy. It fails seed 1
+on its first refused write, a FINISH_TAG class taking the priority of a
+disabled START_TAG class with one cell. With the tag writes taken out of a
+copy of the test, it fails on the first write of the PACING part instead.
+Five more faults were planted in copies of agt_csr_regs and run on seed 1,
+and each was caught, as listed below.
+
+============================================ ========================================
+Fault                                        Caught by
+============================================ ========================================
+occupancy taken from a register one cycle    first execute-cycle case, 1 to 0 (PSLVERR
+old                                          high)
+occupancy required in both the execute cycle execute-cycle case 0 to 2 (PSLVERR low)
+and the cycle before
+written class not counted by its own cells   ``ap_written_class_alone``
+count bit 13 left out of the zero test       bit loop, bit 13 (PSLVERR low)
+cells counted in the PRIO and RANK lock      written class moved while holding its
+                                             own cells (PSLVERR high)
+============================================ ========================================
 
 The INV_WEIGHT case was checked against the RTL of agt_csr_regs before the
 refusal. Run first, it fails every seed on the first write of 0x2000 (PSLVERR
