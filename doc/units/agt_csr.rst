@@ -88,6 +88,7 @@ flow at or above FLOWS                               flow table, flow counters,
 FLOW_CFG write with TIER at or above TIERS           flow table
 CLASS_CFG write refused (Section 4.1)                class table
 CONST_VALUE write with bit 31 set (Section 4.1)      class table
+INV_WEIGHT write, bits 15:13 not zero (Section 4.2)  tier table
 write that leaves an enabled lossless class without  CLASS_CFG, MIN_CELLS, HDRM_CELLS,
 a pool for a packet of MTU size (Section 4.1)        SHARED_CELLS, MTU
 FLUSH_CTRL write while STATUS.FLUSH_BUSY is set      FLUSH_CTRL
@@ -111,24 +112,56 @@ after the access is executed. The table stays in this unit, because five
 units (agt_admit, agt_pace, agt_rank, agt_tiers and agt_pifo) read it and
 the refusal checks below compare all eight entries on every write.
 
-A CLASS_CFG write is refused when its program is above 4 (whether the class is
-enabled or not), or when the written class is enabled and some other enabled
-class has the same priority and either a different program or a tag program
-(START_TAG or FINISH_TAG). The written class is not compared with its own old
-setting, and disabling a class is always accepted. Because every accepted
-write keeps the rule, the table always satisfies it.
+A CLASS_CFG write is refused when its program is above 4, whether the class
+is enabled or not. It is also refused when the written class is in use after
+the write and another class in use has the same priority and either a
+different program or a tag program (START_TAG or FINISH_TAG). A class is in
+use while it is enabled, busy or charged with cells. The written class counts
+as enabled when the write sets ENABLE, and as busy or charged by its state in
+the execute cycle. It is not compared with its own old setting. A CLASS_CFG
+write that changes PRIO or RANK of a busy class is refused as well. That rule
+looks at BUSY alone, so a class that holds cells but is not busy can be moved.
 
-``i_class_busy`` is the OR, in ``agt_top``, of the busy registers of
-``agt_rank`` (flows from the read of their class to their append) and
-``agt_tiers`` (appends offered and non-empty lists). It is used in the
-execute cycle without a further register, so the check sees both units as
-of the cycle before. A class is in use while it is enabled or busy. A CLASS_CFG
-write that changes PRIO or RANK of a busy class is refused, and the sharing
-rule above compares classes in use instead of enabled classes. The same rule
-with busy in place of enabled is therefore not an invariant of the table: a
-disabled class can become busy again while a packet of it is still queued.
-Disabling a busy class is accepted. CLASS_CFG bit 16 reads ``i_class_busy`` of
-the class and is ignored on a write.
+The state of the other units enters the check through the inputs below.
+
+========================= ================================================ ===================
+Input                     Source                                           Use
+========================= ================================================ ===================
+``i_class_busy[c]``       OR, in ``agt_top``, of the busy registers of     in use, and the
+                          ``agt_rank`` (flows from the read of their       PRIO and RANK lock
+                          class to their append) and ``agt_tiers``
+                          (appends offered and non-empty lists)
+``i_occ.class_cells[c]``  class occupancy register of ``agt_admit``        in use when not
+                          (OCC_CELLS), all pools                           zero
+========================= ================================================ ===================
+
+Both are used in the execute cycle without a further register, so a write is
+checked against the state of the cycle in which it is executed, as the
+interface specification requires (Agouti-TM Interface Specification, Section
+6.3). A copy of the occupancy one cycle old would change two outcomes. A write
+executed in the cycle in which the last cell of a class is released would be
+refused. A write executed in the cycle in which the first cell of the written
+class is charged would be accepted, and it could leave a disabled class with a
+packet on a priority it shares with a tag class. The zero test of each 14-bit
+count runs beside the priority compare and adds one input to each in-use
+term. The layout of ``make pnr-agt_csr_regs`` has not been repeated with the
+occupancy term. CLASS_CFG bit 16 reads ``i_class_busy`` of the class and is
+ignored on a write.
+
+Only the rule among enabled classes is an invariant of the table, and
+``ap_shared_prio`` checks it. Busy and occupancy come from other units and
+change without a write, so ``ap_written_class_alone`` checks instead, after
+every accepted CLASS_CFG write, that the written class, if in use, shares its
+priority in conflict with no class that was in use in the execute cycle.
+
+Note that a packet whose admission decision falls in the execute cycle of a
+write that disables its class is charged in the next cycle, which the check
+does not see. A single write that both disables a class and moves it onto a
+priority held in conflict by a class in use is then accepted, as the
+specification requires, and leaves that packet to be ranked on the shared
+priority. The procedure of the specification, which clears ENABLE first and
+changes PRIO or RANK only once OCC_CELLS and BUSY read zero, does not meet
+this case, because the packet is charged before OCC_CELLS is read.
 
 A CONST_VALUE write with bit 31 set is refused. CONSTANT values then lie in 0
 to 2^31 - 1, where the serial order of ``agt_pifo`` and ``agt_tiers`` is the
@@ -164,9 +197,18 @@ o_weight_rd_list    out   8     list of the access, from the captured address
 i_weight_rd_value   in    16    registered table entry of ``o_weight_rd_list``
 =================== ===== ===== ========================================================
 
-The write strobe is decoded from the registered access of the execute cycle
-and no check refuses a tier write, so the strobe does not pass through the
-refusal logic. ``agt_rank`` loads the entry at the end of the execute cycle,
+A write with any of bits 15:13 set is refused with PSLVERR and leaves the
+entry unchanged, so every entry holds 0 to 8,191 and ``L x INV_WEIGHT`` stays
+below 2^27 (Agouti-TM Interface Specification, Section 6.3). Bits 31:16 are
+ignored, as in every register. The check is the OR of those three bits of
+PWDATA and is decided in ``agt_csr_regs`` beside the CONST_VALUE check.
+
+The write strobe is decoded from the registered access of the execute cycle.
+It takes the three bits directly and not through the combined refusal, whose
+class and fit checks are deeper and never apply to a tier write, so the
+strobe is high exactly when the tier write ends without PSLVERR. The
+assertions ``ap_weight_write_kept`` and ``ap_weight_write_range`` check both
+facts. ``agt_rank`` loads the entry at the end of the execute cycle,
 the same edge at which the register in ``agt_csr`` was loaded when the table
 sat here. A decision made in the cycle after the write uses the new weight,
 as the interface specification requires (Section "Table writes under
@@ -384,7 +426,13 @@ differs in the refusal of a CONST_VALUE write with bit 31 set and in the RAM
 wrappers, which gate their write enable with ``i_rst_n``. The refusal reads
 the registered APB request and feeds only registers, and the write enable
 gate ends at the memory. Neither adds a path between ports, so the pairs are
-the same.
+the same. The later INV_WEIGHT refusal also reads only the registered APB
+request, and it feeds the PSLVERR register and ``o_weight_wr_valid``. It
+adds no path from an input port, so the pairs stay the same, although no
+search was run after it. The occupancy term of the class check joins
+``i_occ.class_cells`` to the same logic that ``i_class_busy`` already
+reaches, which ends at the PSLVERR register, the class table and the flush
+sequencer's registers. It adds no pair either, and no search was run on it.
 
 The worst setup slack at the slow corner of the paths through each pair is
 listed below, from the full-size ``make synth`` of ``agt_top``
@@ -432,9 +480,10 @@ one-cycle reset                eight more copies at FLOWS 64, beside the reset a
                                flow counters cleared over their random contents)
 init                           a flow table read waits until ``o_init_done``, which rises only
                                after every unit input and the sweep
-read and write                 every writable register with random data, FLOW_COUNT limit,
-                               SHARED_CELLS at CELLS, CELLS + 1, 0x3FFF, a random value above
-                               CELLS and one at or below it, table outputs
+read and write                 every writable register with random data (bits 15:13 cleared in
+                               half of the tier writes), FLOW_COUNT limit, SHARED_CELLS at
+                               CELLS, CELLS + 1, 0x3FFF, a random value above CELLS and one at
+                               or below it, table outputs
 errors                         read-only writes, map holes, unaligned addresses, bad strobes,
                                tier and flow ranges, FLOW_CFG tier range (no bus operation
                                issued), FLUSH_CTRL flow range, 300 random addresses
@@ -445,11 +494,28 @@ CONST_VALUE                    0x80000000, 0xC0000000 and 0xFFFFFFFF refused wit
                                read back, 0x00000000 and 0x7FFFFFFF accepted and read back, on
                                every class and on an enabled busy CONSTANT class, 40 random
                                values
+INV_WEIGHT                     on one list of every class, 0x2000, 0x2001, 0x4000, 0x8000,
+                               0xA000, 0xFFFF and 0xFFFFE000 refused with the old value read
+                               back and no weight table write, 0x1FFF, 0 and a small value
+                               accepted, 0xFFFF1FFF read back as 0x1FFF and 0x10000 as 0,
+                               lists of tier 0 and TIERS - 1, 60 random values
 class busy                     PRIO and RANK of a busy class refused, enable, lossless and
                                alpha accepted, a disabled busy class against enabled
                                classes and tag programs, BUSY read back, changes accepted
                                once idle, 400 random CLASS_CFG writes under random busy
                                vectors
+class cells                    a disabled tag class with one cell against another class
+                               taking its priority with either tag program or ARRIVAL
+                               (refused), accepted once the count is zero; the same for a
+                               PACING class with 300 cells against ARRIVAL and CONSTANT
+                               (refused) and PACING (accepted); the written class in use
+                               by its own cells; PRIO and RANK of a class with 0x3FFF cells
+                               but not busy accepted; each of the 14 count bits alone, for
+                               another class and for the written class; the count changed
+                               at the start of the execute cycle, from 1 to 0, 0 to 2, 0 to
+                               1 and 4 to 0; 400 random CLASS_CFG writes under random busy
+                               vectors and occupancies, one in six with the count changed
+                               in the execute cycle
 lossless fit                   each of CLASS_CFG, MIN_CELLS, HDRM_CELLS, SHARED_CELLS and MTU
                                refused and accepted at the 36-cell boundary of an MTU of
                                9,216 bytes, MTU 0, 1 and 16,383, disabled and lossy classes
@@ -491,23 +557,50 @@ reset in operation             reset during a flush with stats running and a flo
                                and reads zero
 ============================== =================================================================
 
+The class cases from the class rule case to the lossless fit case run with
+no cells charged, so that their stated outcomes depend on ENABLE and BUSY
+alone. The occupancy is random before and after them.
+
 The register map model covers every word of the global region, so the 300
 random accesses of the errors case also reach the memory error and audit
 registers. The results of ``make unit-csr`` on the four seeds in
-``dv/unit/csr/seeds``, measured on a49dee9 within a full ``make ci`` run, are
-listed below with the counts that each log prints.
+``dv/unit/csr/seeds``, measured on c64cc04, are listed below with the counts
+that each log prints.
 
 ===== ====== ======= ============== ======
 Seed  Checks Flushes Bus operations Result
 ===== ====== ======= ============== ======
-1     12,642 4       598            PASS
-7     12,590 4       584            PASS
-42    12,685 4       580            PASS
-1234  12,580 4       579            PASS
+1     15,657 4       589            PASS
+7     15,757 4       584            PASS
+42    15,604 4       583            PASS
+1234  15,676 4       587            PASS
 ===== ====== ======= ============== ======
 
-``agt_rank_weights``, which the testbench instantiates, and the testbench itself
-changed after a49dee9, so these figures are not from the current revision.
+The class cells case was run against the agt_csr_regs of 82c068a, whose
+check counts a class in use only while it is enabled or busy. It fails seed 1
+on its first refused write, a FINISH_TAG class taking the priority of a
+disabled START_TAG class with one cell. With the tag writes taken out of a
+copy of the test, it fails on the first write of the PACING part instead.
+Five more faults were planted in copies of agt_csr_regs and run on seed 1,
+and each was caught, as listed below.
+
+============================================ ========================================
+Fault                                        Caught by
+============================================ ========================================
+occupancy taken from a register one cycle    first execute-cycle case, 1 to 0 (PSLVERR
+old                                          high)
+occupancy required in both the execute cycle execute-cycle case 0 to 2 (PSLVERR low)
+and the cycle before
+written class not counted by its own cells   ``ap_written_class_alone``
+count bit 13 left out of the zero test       bit loop, bit 13 (PSLVERR low)
+cells counted in the PRIO and RANK lock      written class moved while holding its
+                                             own cells (PSLVERR high)
+============================================ ========================================
+
+The INV_WEIGHT case was checked against the RTL of agt_csr_regs before the
+refusal. Run first, it fails every seed on the first write of 0x2000 (PSLVERR
+low). In its place in the order, the random tier writes of the read and write
+case fail every seed first.
 
 Injected faults in the forwarding path, the class rule, the
 high-word latch, the ack collection and the ECC pulse count were each caught
@@ -515,4 +608,9 @@ by the test or by the unit's assertions. Three faults planted in a copy of
 ``agt_csr_errors`` (capture priority reversed, no capture in the cycle of a
 clear, equal BIT and BIT2 accepted) were each caught by the test on seed 1.
 The same test run against ``agt_csr`` without the corrected-error mask fails
-every seed on the first ECC_CORR_COUNT read in the fatal state.
+every seed on the first ECC_CORR_COUNT read in the fatal state. Two faults
+planted in a copy of ``agt_csr_regs``, with the INV_WEIGHT case run first,
+were caught on seed 1. A strobe without the refusal trips
+``ap_weight_write_range``, and without the weight assertions the test
+counts one table write for a refused 0x2000. PSLVERR left low on a refused
+write trips ``ap_weight_write_kept``.

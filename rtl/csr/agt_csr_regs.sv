@@ -82,6 +82,7 @@ module agt_csr_regs
   logic       [APB_DATA_W-1:0] wdata;
   logic                        class_refused;
   logic                        const_refused;
+  logic                        weight_refused;
   logic                        flush_refused;
   logic                        fit_refused;
   logic                        wr_ok;
@@ -100,8 +101,23 @@ module agt_csr_regs
   // Refuse a program above CONSTANT, a new priority or program while the
   // class is busy, or a class in use that would share its priority with
   // another class in use of a different program, or with any class in use
-  // when the program is a tag program. A class is in use while it is enabled
-  // or busy.
+  // when the program is a tag program. A class is in use while it is enabled,
+  // busy or charged with cells.
+  //
+  // The occupancy is taken as it is in the execute cycle, without a register.
+  // A copy one cycle old would accept a write in the cycle in which the first
+  // cell of the written class is charged, and refuse one in the cycle in which
+  // the last cell of a class is released.
+  logic [NUM_CLASS-1:0] cells_held;
+  logic [NUM_CLASS-1:0] class_in_use;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLASS; c++) begin
+      cells_held[c]   = (i_occ.class_cells[c] != '0);
+      class_in_use[c] = class_r[c].enable || i_class_busy[c] || cells_held[c];
+    end
+  end
+
   always_comb begin
     logic              new_enable;
     logic [PRIO_W-1:0] new_prio;
@@ -114,14 +130,14 @@ module agt_csr_regs
     new_prio      = wdata[3:1];
     new_prog      = wdata[7:5];
     new_tag       = (new_prog == RANK_START_TAG) || (new_prog == RANK_FINISH_TAG);
-    new_used      = new_enable || i_class_busy[cls];
+    new_used      = new_enable || i_class_busy[cls] || cells_held[cls];
     changed       = (new_prio != class_r[cls].prio) || (new_prog != 3'(class_r[cls].prog));
     class_refused = (new_prog > RANK_CONSTANT);
     if (i_class_busy[cls] && changed) begin
       class_refused = 1'b1;
     end
     for (int unsigned c = 0; c < NUM_CLASS; c++) begin
-      if (CLASS_W'(c) != cls && new_used && (class_r[c].enable || i_class_busy[c]) &&
+      if (CLASS_W'(c) != cls && new_used && class_in_use[c] &&
           class_r[c].prio == new_prio &&
           (class_r[c].prog != rank_prog_e'(new_prog) || new_tag)) begin
         class_refused = 1'b1;
@@ -188,8 +204,11 @@ module agt_csr_regs
   end
 
   // CONSTANT values stay below 2^31, where serial order is a total order
-  assign const_refused = wdata[VALUE_W-1];
-  assign flush_refused = i_flush_busy;
+  assign const_refused  = wdata[VALUE_W-1];
+
+  // INV_WEIGHT stays below 2^13, so that L x INV_WEIGHT is below 2^27
+  assign weight_refused = |wdata[WEIGHT_W-1:WEIGHT_LIMIT_W];
+  assign flush_refused  = i_flush_busy;
 
   always_comb begin
     o_err = 1'b0;
@@ -198,6 +217,8 @@ module agt_csr_regs
         o_err = class_refused;
       end else if (i_req.region == RGN_CLASS && word == C_CONST_VALUE) begin
         o_err = const_refused;
+      end else if (i_req.region == RGN_TIER) begin
+        o_err = weight_refused;
       end else if (rd_global && word == G_FLUSH_CTRL) begin
         o_err = flush_refused;
       end
@@ -371,9 +392,10 @@ module agt_csr_regs
   // ---------------------------------------------------------------------------
   // Tier weights
   // ---------------------------------------------------------------------------
-  // No check refuses a tier weight write, so the strobe is taken from the
-  // decoded access alone and not through the refusal logic.
-  assign o_weight_wr_valid = wr && (i_req.region == RGN_TIER);
+  // The strobe takes the weight refusal directly rather than o_err, which
+  // also carries the deeper class and fit checks. Neither of those applies to
+  // a tier write, so the two agree.
+  assign o_weight_wr_valid = wr && (i_req.region == RGN_TIER) && !weight_refused;
   assign o_weight_wr_list  = i_req.index[LIST_W-1:0];
   assign o_weight_wr_value = wdata[WEIGHT_W-1:0];
 
@@ -527,6 +549,37 @@ module agt_csr_regs
         class_r[c].prog
     ));
   end
+
+  // An accepted CLASS_CFG write leaves no class in use in its execute cycle
+  // sharing a priority in conflict with the written class, if that is in use
+  logic                 cfg_write_ok;
+  logic [NUM_CLASS-1:0] busy_or_held_r;
+
+  assign cfg_write_ok = wr_ok && (i_req.region == RGN_CLASS) && (word == C_CFG);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_or_held_r <= '0;
+    end else begin
+      busy_or_held_r <= i_class_busy | cells_held;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLASS; c++) begin : g_write_check
+    for (genvar d = 0; d < NUM_CLASS; d++) begin : g_other
+      if (c != d) begin : g_pair
+        ap_written_class_alone :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          cfg_write_ok && cls == CLASS_W'(c) |=>
+            !((class_r[c].enable || busy_or_held_r[c]) &&
+              (class_r[d].enable || busy_or_held_r[d]) &&
+              class_r[c].prio == class_r[d].prio &&
+              (class_r[c].prog != class_r[d].prog || class_r[c].prog == RANK_START_TAG ||
+               class_r[c].prog == RANK_FINISH_TAG)));
+      end
+    end
+  end
+
   // Every enabled lossless class fits a packet of MTU size somewhere
   logic [NEED_W-1:0] mtu_need;
 
@@ -548,7 +601,11 @@ module agt_csr_regs
   ap_shared_cells_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(shared_cells_r) <= CELLS);
   ap_weight_write_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_weight_wr_valid |-> !o_err);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_weight_wr_valid == (wr && i_req.region == RGN_TIER && !o_err));
+  ap_weight_write_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_weight_wr_valid |-> o_weight_wr_value[WEIGHT_W-1:WEIGHT_LIMIT_W] == '0);
   ap_tier_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid && i_req.region == RGN_TIER |-> 32'(tier) < TIERS);

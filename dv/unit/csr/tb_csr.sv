@@ -378,15 +378,19 @@ module tb_csr;
   endfunction
 
   // A class configuration is accepted when its program is at most 4, it keeps
-  // the priority and program of a busy class, and no class in use (enabled
-  // or busy) shares its priority with the written class in use with another
-  // program or with a tag program.
+  // the priority and program of a busy class, and no class in use (enabled,
+  // busy or charged with cells) shares its priority with the written class in
+  // use with another program or with a tag program.
   function automatic bit class_cfg_ok(input int cls, input logic [31:0] wd);
-    logic [31:0] cfgs[NUM_CLASS];
+    logic [31:0] cfgs   [NUM_CLASS];
+    bit          in_use [NUM_CLASS];
     for (int c = 0; c < NUM_CLASS; c++) begin
       cfgs[c] = m_class[c][0];
     end
     cfgs[cls] = wd & CLASS_MASK[0];
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      in_use[c] = cfgs[c][0] || class_busy[c] || occ.class_cells[c] != 0;
+    end
     if (wd[7:5] > 3'd4) begin
       return 1'b0;
     end
@@ -394,8 +398,7 @@ module tb_csr;
       return 1'b0;
     end
     for (int b = 0; b < NUM_CLASS; b++) begin
-      if (b != cls && (cfgs[cls][0] || class_busy[cls]) && (cfgs[b][0] || class_busy[b])
-          && cfgs[cls][3:1] == cfgs[b][3:1]) begin
+      if (b != cls && in_use[cls] && in_use[b] && cfgs[cls][3:1] == cfgs[b][3:1]) begin
         if (cfgs[cls][7:5] != cfgs[b][7:5]) begin
           return 1'b0;
         end
@@ -675,7 +678,9 @@ module tb_csr;
         err = 1'b1;
       end else begin
         rd = 32'(m_weight[idx][word]);
-        if (wr) begin
+        if (wr && wd[15:13] != '0) begin
+          err = 1'b1;
+        end else if (wr) begin
           m_weight[idx][word] = wd[15:0];
         end
       end
@@ -1147,6 +1152,15 @@ module tb_csr;
     rst_seen <= rst_n;
   end
 
+  // Weight table writes, counted at the edge that loads them
+  int unsigned weight_strobes;
+
+  always @(posedge clk) begin
+    if (rst_n && weight_wr_valid) begin
+      weight_strobes++;
+    end
+  end
+
   // Sampled after the inputs of the falling edge have settled
   always @(negedge clk) begin
     #2;
@@ -1518,7 +1532,13 @@ module tb_csr;
     end
     addrs.shuffle();
     foreach (addrs[i]) begin
-      write(addrs[i], $urandom);
+      logic [31:0] wd;
+      wd = $urandom;
+      // Half of the tier writes keep INV_WEIGHT below 8,192
+      if (addrs[i] >= A_TIER && addrs[i] < A_TIER + 20'h400 && rnd(2) == 0) begin
+        wd[15:13] = '0;
+      end
+      write(addrs[i], wd);
       read(addrs[i]);
     end
     // FLOW_COUNT limit
@@ -1770,6 +1790,77 @@ module tb_csr;
     end
   endtask
 
+  // INV_WEIGHT refuses a value with any of bits 15:13 set and keeps the old
+  // value. Bits 31:16 are ignored. The directed cases state their own outcome,
+  // which must also be the model's, and a refused write must not reach the
+  // weight table port.
+  task automatic weight_case(input int c, input int t, input logic [31:0] wd, input bit ok);
+    logic        [19:0] a;
+    logic        [15:0] old_value;
+    bit                 exp_err;
+    bit                 chk;
+    logic        [31:0] exp_rd;
+    logic        [31:0] rd;
+    bit                 err;
+    int unsigned        waits;
+    int unsigned        strobes;
+    a         = A_TIER + 20'((c * MAX_TIERS + t) * 4);
+    old_value = m_weight[c][t];
+    model_access(1'b1, a, wd, 4'hF, exp_err, chk, exp_rd);
+    if (exp_err == ok) begin
+      fail($sformatf("INV_WEIGHT model disagrees on list %0d/%0d data %08h", c, t, wd));
+    end
+    strobes = weight_strobes;
+    apb(1'b1, a, wd, 4'hF, rd, err, waits);
+    checks++;
+    if (err !== !ok) begin
+      fail($sformatf("INV_WEIGHT write %08h to list %0d/%0d: PSLVERR %0d expected %0d", wd, c, t,
+                     err, !ok));
+    end
+    checks++;
+    if (weight_strobes - strobes != 32'(ok)) begin
+      fail($sformatf("INV_WEIGHT write %08h to list %0d/%0d: %0d table writes expected %0d", wd, c,
+                     t, weight_strobes - strobes, ok));
+    end
+    apb(1'b0, a, '0, 4'h0, rd, err, waits);
+    checks++;
+    if (err !== 1'b0) begin
+      fail($sformatf("INV_WEIGHT read of list %0d/%0d refused", c, t));
+    end
+    check32($sformatf("INV_WEIGHT of list %0d/%0d after writing %08h", c, t, wd), rd,
+            ok ? 32'(wd[15:0]) : 32'(old_value));
+  endtask
+
+  task automatic test_inv_weight();
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      int t;
+      t = (c == 0) ? 0 : (c == 1) ? TIERS - 1 : rnd(TIERS);
+      weight_case(c, t, 32'h0000_1FFF, 1'b1);
+      weight_case(c, t, 32'h0000_2000, 1'b0);
+      weight_case(c, t, 32'h0000_2001, 1'b0);
+      weight_case(c, t, 32'h0000_FFFF, 1'b0);
+      weight_case(c, t, 32'h0000_4000, 1'b0);
+      weight_case(c, t, 32'h0000_8000, 1'b0);
+      weight_case(c, t, 32'(c + 2), 1'b1);
+      weight_case(c, t, 32'h0000_2000, 1'b0);
+      weight_case(c, t, 32'h0000_A000, 1'b0);
+      weight_case(c, t, 32'hFFFF_1FFF, 1'b1);
+      weight_case(c, t, 32'h0000_0000, 1'b1);
+      weight_case(c, t, 32'hFFFF_E000, 1'b0);
+      weight_case(c, t, 32'h0001_0000, 1'b1);
+    end
+    // Random values with bits 15:13 clear in half of them
+    for (int k = 0; k < 60; k++) begin
+      logic [31:0] wd;
+      wd = $urandom;
+      if (rnd(2) == 0) begin
+        wd[15:13] = '0;
+      end
+      weight_case(rnd(NUM_CLASS), rnd(TIERS), wd, wd[15:13] == '0);
+    end
+    read_all_regs();
+  endtask
+
   // Busy classes keep their priority and program and count in the sharing
   // rule. Busy changes only between accesses, at a falling edge.
   task automatic test_class_busy();
@@ -1818,6 +1909,159 @@ module tb_csr;
     class_busy = '0;
     for (int c = 0; c < NUM_CLASS; c++) begin
       read(class_addr(c, 0));
+    end
+  endtask
+
+  // A CLASS_CFG write with the occupancy of class a changed at the start of
+  // its execute cycle. A check on an occupancy one cycle old sees the prior
+  // count.
+  task automatic class_edge_write(input int c, input logic [31:0] wd, input int a,
+                                  input logic [13:0] prior_cells,
+                                  input logic [13:0] execute_cells);
+    bit                 exp_err;
+    bit                 chk;
+    logic        [31:0] exp_rd;
+    logic        [31:0] rd;
+    bit                 err;
+    int unsigned        waits;
+    occ.class_cells[a] = execute_cells;
+    model_access(1'b1, class_addr(c, 0), wd, 4'hF, exp_err, chk, exp_rd);
+    occ.class_cells[a] = prior_cells;
+    // The access is captured in its first access-phase cycle and executed
+    // two cycles later, so the change lands in the third cycle from here.
+    fork
+      begin
+        repeat (3) @(negedge clk);
+        if (u_dut.reg_valid !== 1'b1) begin
+          fail("occupancy change missed the execute cycle");
+        end
+        occ.class_cells[a] = execute_cells;
+      end
+    join_none
+    apb(1'b1, class_addr(c, 0), wd, 4'hF, rd, err, waits);
+    checks++;
+    if (err !== exp_err) begin
+      fail($sformatf(
+           "write %08h to class %0d, class %0d cells %0d then %0d: PSLVERR %0d expected %0d",
+           wd, c, a, prior_cells, execute_cells, err, exp_err));
+    end
+  endtask
+
+  // The same with its outcome stated, which must also be the model's
+  task automatic class_edge_case(input int c, input logic [31:0] wd, input int a,
+                                 input logic [13:0] prior_cells,
+                                 input logic [13:0] execute_cells, input bit ok);
+    occ.class_cells[a] = execute_cells;
+    if (class_cfg_ok(c, wd) != ok) begin
+      fail($sformatf("class rule model disagrees on class %0d data %08h", c, wd));
+    end
+    class_edge_write(c, wd, a, prior_cells, execute_cells);
+  endtask
+
+  // A class charged with cells is in use although disabled and not busy, as
+  // its flows may hold packets in the pacing wheel. The occupancy changes
+  // only between accesses, at a falling edge, except in the edge cases.
+  task automatic test_class_cells();
+    localparam int A = 2;
+    localparam int B = 5;
+    occ.class_cells = '0;
+    class_busy = '0;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      class_case(c, class_word(0, c, RANK_ARRIVAL), 1'b1);
+    end
+    // A tag class disabled with cells left, then B on its priority
+    class_case(A, class_word(1, 4, RANK_START_TAG), 1'b1);
+    class_case(A, class_word(0, 4, RANK_START_TAG), 1'b1);
+    occ.class_cells[A] = 14'd1;
+    read(class_addr(A, 0));
+    read(class_addr(A, 10));
+    class_case(B, class_word(1, 4, RANK_FINISH_TAG), 1'b0);
+    class_case(B, class_word(1, 4, RANK_START_TAG), 1'b0);
+    class_case(B, class_word(1, 4, RANK_ARRIVAL), 1'b0);
+    // B disabled on the same priority is not in use
+    class_case(B, class_word(0, 4, RANK_FINISH_TAG), 1'b1);
+    // nor is A, once its cells are released
+    occ.class_cells[A] = 14'd0;
+    read(class_addr(A, 10));
+    class_case(B, class_word(1, 4, RANK_FINISH_TAG), 1'b1);
+    class_case(B, class_word(0, 4, RANK_FINISH_TAG), 1'b1);
+    // Different programs: A on PACING with cells
+    class_case(A, class_word(0, 4, RANK_PACING), 1'b1);
+    occ.class_cells[A] = 14'd300;
+    class_case(B, class_word(1, 4, RANK_ARRIVAL), 1'b0);
+    class_case(B, class_word(1, 4, RANK_CONSTANT), 1'b0);
+    class_case(B, class_word(1, 4, RANK_PACING), 1'b1);
+    class_case(B, class_word(0, 4, RANK_ARRIVAL), 1'b1);
+    occ.class_cells[A] = 14'd0;
+    class_case(B, class_word(1, 4, RANK_ARRIVAL), 1'b1);
+    class_case(B, class_word(0, 4, RANK_ARRIVAL), 1'b1);
+    // The written class in use by its own cells, enabled class elsewhere
+    class_case(A, class_word(1, 4, RANK_START_TAG), 1'b1);
+    occ.class_cells[B] = 14'd7;
+    class_case(B, class_word(0, 4, RANK_FINISH_TAG), 1'b0);
+    class_case(B, class_word(0, 4, RANK_ARRIVAL), 1'b0);
+    class_case(B, class_word(0, 5, RANK_ARRIVAL), 1'b1);
+    occ.class_cells[B] = 14'd0;
+    class_case(B, class_word(0, 4, RANK_FINISH_TAG), 1'b1);
+    // Cells alone do not lock PRIO and RANK, which only BUSY does
+    class_case(A, class_word(0, 4, RANK_START_TAG), 1'b1);
+    occ.class_cells[A] = 14'h3FFF;
+    class_case(A, class_word(0, 6, RANK_FINISH_TAG), 1'b1);
+    class_case(A, class_word(1, 6, RANK_CONSTANT), 1'b1);
+    class_case(A, class_word(0, 6, RANK_START_TAG), 1'b1);
+    // Every bit of the count, for another class and for the written one
+    for (int b = 0; b < 14; b++) begin
+      occ.class_cells[A] = 14'(1 << b);
+      class_case(B, class_word(1, 6, RANK_START_TAG), 1'b0);
+      occ.class_cells[A] = '0;
+      occ.class_cells[B] = 14'(1 << b);
+      class_case(A, class_word(1, 6, RANK_START_TAG), 1'b1);
+      class_case(B, class_word(0, 6, RANK_START_TAG), 1'b0);
+      class_case(A, class_word(0, 6, RANK_START_TAG), 1'b1);
+      occ.class_cells[B] = '0;
+    end
+    // Occupancy that changes in the execute cycle
+    class_case(A, class_word(0, 6, RANK_START_TAG), 1'b1);
+    class_case(B, class_word(0, 6, RANK_FINISH_TAG), 1'b1);
+    class_edge_case(B, class_word(1, 6, RANK_FINISH_TAG), A, 14'd1, 14'd0, 1'b1);
+    class_edge_case(B, class_word(0, 6, RANK_FINISH_TAG), A, 14'd0, 14'd0, 1'b1);
+    class_edge_case(B, class_word(1, 6, RANK_FINISH_TAG), A, 14'd0, 14'd2, 1'b0);
+    class_case(A, class_word(1, 6, RANK_START_TAG), 1'b1);
+    class_edge_case(B, class_word(0, 6, RANK_ARRIVAL), B, 14'd0, 14'd1, 1'b0);
+    class_edge_case(B, class_word(0, 6, RANK_ARRIVAL), B, 14'd4, 14'd0, 1'b1);
+    occ.class_cells = '0;
+    class_case(A, class_word(0, 6, RANK_START_TAG), 1'b1);
+    // Random configurations with random busy classes and occupancy
+    for (int k = 0; k < 400; k++) begin
+      logic [31:0] wd;
+      if (rnd(8) == 0) begin
+        class_busy = 8'($urandom) & 8'($urandom) & 8'($urandom);
+      end
+      if (rnd(4) == 0) begin
+        for (int c = 0; c < NUM_CLASS; c++) begin
+          unique case (rnd(4))
+            0: occ.class_cells[c] = 14'(1 << rnd(14));
+            1: occ.class_cells[c] = 14'($urandom);
+            default: occ.class_cells[c] = '0;
+          endcase
+        end
+      end
+      wd = class_word(rnd(3) == 0, rnd(3), rnd(5));
+      if (rnd(6) == 0) begin
+        class_edge_write(rnd(NUM_CLASS), wd, rnd(NUM_CLASS), 14'(rnd(2) * (1 + rnd(100))),
+                         14'(rnd(2) * (1 + rnd(100))));
+      end else begin
+        access (1'b1, class_addr(rnd(NUM_CLASS), 0), wd);
+      end
+      if (rnd(4) == 0) begin
+        read(class_addr(rnd(NUM_CLASS), 0));
+      end
+    end
+    class_busy = '0;
+    occ.class_cells = '0;
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      read(class_addr(c, 0));
+      class_case(c, class_word(0, 0, 0), 1'b1);
     end
   endtask
 
@@ -2480,10 +2724,18 @@ module tb_csr;
 
     test_read_write();
     test_errors();
+    // The class cases up to the fit case state their outcomes for classes
+    // with no cells charged
+    occ.class_cells = '0;
     test_class_rule();
     test_const_value();
+    test_inv_weight();
     test_class_busy();
+    test_class_cells();
     test_lossless_fit();
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      occ.class_cells[c] = 14'($urandom);
+    end
     test_flow_table(150);
 
     // Pace holding register survives a FLOW_CFG write and applies to the next
