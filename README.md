@@ -116,12 +116,16 @@ that reach each cover point.
   flow starts from `V` of its head packet's arrival or due cycle, kept for
   the last 128 cycles, so the delay before ranking does not shift its tags
   (Interface Specification, Section 6.2).
-- 32-bit start and finish tags with lap counts, five rank programs, 256 tier
+- 32-bit start and finish tags with lap counts, kept within 2^31 of each
+  other in one priority by three rules: INV_WEIGHT of at most 8,191, start
+  tags at most `3 x 2^27` ahead of `V`, and a window around `V` on every tag
+  that enters the PIFO (Section 6.3).
+- Five rank programs, 256 tier
   lists with two-deep list records, and a PIFO with fused replace, bypass,
   raise and time-value aging. The key is `{7 - PRIO, value, tie}`, so lists
   of a tag program with equal tags are served in list order, and lists with
   one CONSTANT value take turns in entry order (Section 6.1).
-- The 256 x 16-bit inverse weight table sits in agt_rank, written and read by
+- The 256-entry inverse weight table (16-bit fields holding 0 to 8,191) sits in agt_rank, written and read by
   agt_csr through a port of one entry. The start tag of a FINISH_TAG decision
   uses the weight in force at the decision, because the table keeps the old
   value of a write for two cycles.
@@ -708,7 +712,11 @@ packet, or stops a port or the APB for good.
   reports this as a known issue and
   does not fail. A bound from the slot in which a list began to wait needs the
   waiting lists kept in order, or more than one list entering the PIFO in a
-  slot, and neither was built.
+  slot, and neither was built. A list of a tag class passed over for so long
+  that `V` moves more than 2^31 past its tag enters the PIFO at `V + 2^29 - 1`
+  and is served after the lists of its class that entered meanwhile, and the
+  wait order compares it wrongly (Section 6.3, design review R39). The PIFO
+  stays sorted. No test reaches this case.
 - Lists of one key lose their fixed rotation while lists of an earlier key
   join the four from the queue, as the specification allows. In the `catch`
   runs of `make unit-tiers32` (16 lists of one key beside single flows of
@@ -770,8 +778,10 @@ packet, or stops a port or the APB for good.
 - The PIFO proofs assume that a class changes PRIO or RANK only while
   it is not busy. The agt_rank side of the busy bit is checked by assertions
   and its unit testbench, not by a proof, and `class_change` is bounded at
-  depth 10. START_TAG and FINISH_TAG values more than 2^31 apart and the
-  first slot after reset are outside the proofs. The free-list proofs run without ECC errors
+  depth 10. They also assume what Section 6.3 derives, that the `V` of the
+  next slot lies within `-3 x 2^29` to `+2^29` of every held tag and of the
+  push (`am_vtime_reach`), and that a tag program has a priority to itself.
+  The first slot after reset is outside the proofs. The free-list proofs run without ECC errors
   and without the rest of agt_cellbuf (Agouti-TM Formal Verification,
   Section 5).
 - The rule check of the scenario runs can seldom tell `V` of the time cycle
@@ -824,23 +834,6 @@ packet, or stops a port or the APB for good.
   charged in every cycle for long, because the flow queues take one packet
   per two-cycle slot, so every other lossy packet of the test carries a TKEEP
   error and is charged and then dropped.
-- The refusal of CONST_VALUE at 2^31 or more keeps CONSTANT values
-  comparable, but nothing keeps FINISH_TAG values of one class within 2^31
-  of each other. A head can run `(3 x MTU + 1,216) x INV_WEIGHT` ahead of
-  `V`, the work of the last packet started, of the packets decided after it
-  and of the head itself (Agouti-TM Scheduling Verification, Section "Spread
-  of finish tags"). With INV_WEIGHT 0xFFFF and 1 in one class, heads can lie
-  1,891,602,239 apart at the default MTU of 9,216 bytes, 255,881,409 below
-  2^31, and 3,300,670,274 apart at an MTU of 16,383 bytes, above it. The
-  spread reaches 2^31 from an MTU of 10,518 bytes. `sched_tag_spread`
-  (`make top`, seeds 1 to 3, in the `.ci/run` of 3592976) drives a class to
-  3,300,670,274 at 16,383 bytes while `V` has passed 2^32, and in each of
-  its three rounds the block sends the head of the 0xFFFF flow ahead of 30
-  packets whose tags precede it by that spread. The test is a known failure. It covers heads ranked at `V` at the
-  largest MTU. It does not cover heads ranked from an older `V` or held
-  behind another flow of their list, which can lie further apart, and the
-  margin at the default MTU rests on the derivation alone. No proof covers
-  either.
 - The 1R1W RAM tiling at read latency 2 drops a write requested in the cycle
   before a reset, because the reset clears its write enable register before
   the falling-edge write. `make unit-ram` reports it as a known issue and does
