@@ -298,6 +298,9 @@ Cover point                                     Condition                       
 ``rank:cp_lap_change``                          the lap count of a class's V changes         tag lap change
 ``rank:cp_vtime_wrap``                          V of a class wraps past 2^32                 tag wraparound
 ``rank:cp_finish_lap_ahead``                    a finish tag in a later lap than its start   tag lap change
+``rank:cp_start_limited``                       a start tag taken as ``V + 3 x 2^27``        start tag limit (R38)
+``pifo:cp_window_ahead``,                       a tag-class push taken as ``V + 2^29 - 1``   tag window (R37)
+``pifo:cp_window_behind``                       or as ``V - 2^30``
 ``egress:cp_mac_abort``                         a frame ended with the abort bit             uncorrectable link (R10)
 =============================================== ============================================ ======================================
 
