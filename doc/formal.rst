@@ -78,12 +78,18 @@ am_push_legal      A time value (ARRIVAL or PACING) is at most 256  Agouti-TM In
                    2^31 - 256 behind it. In the first two slots
                    after reset it is at most 8 cycles behind,
                    because ``i_now`` counts from the end of reset.
-am_push_legal      Any other value keeps the values of its priority Agouti-TM Interface Specification,
-                   in the array and the push within one window of   Eligibility and order of choice
-                   less than 2^31 (the push is not both before the
-                   first and after the last entry of its priority).
+am_push_legal      A CONSTANT value keeps the values of its         Agouti-TM Interface Specification,
+                   priority in the array and the push within one    Eligibility and order of choice
+                   window of less than 2^31 (the push is not both
+                   before the first and after the last entry of
+                   its priority).
+am_vtime_reach     The ``i_vtime`` of a class sampled for the next  Agouti-TM Interface Specification,
+                   slot lies from ``3 x 2^29`` below to less than   Eligibility and order of choice
+                   ``2^29`` above every held tag of the class and
+                   the tag of the push. It may also move backwards.
 am_class_rule      Classes that are enabled or busy and share a     Agouti-TM Interface Specification,
-                   priority share a program.                        Eligibility and order of choice
+                   priority share a program, and a class on a tag   Eligibility and order of choice
+                   program has its priority to itself.
 am_class_steady    The priority and program of a class change only  Agouti-TM Interface Specification,
                    between two cycles in which it is not busy.      Eligibility and order of choice
 am_time_base       ``i_now`` advances by one every cycle.           Agouti-TM Microarchitecture, Time base
@@ -95,8 +101,12 @@ the program of a class that is not busy. The pause, maximum, minimum, short
 and near flags, the port and budget inputs and ``i_pop_ready`` are free in
 every cycle. The window rule is checked against the array, which matches the
 real contract, in which values stay comparable for as long as they are held.
-Two tag programs are not kept on separate priorities and program codes 5 to 7
-are allowed, which makes the proof more general than the class table rule.
+Program codes 5 to 7 are allowed, which makes the proof more general than the
+class table rule. Tag values are kept near ``V`` by am_vtime_reach, the bound
+that Section 6.3 derives for held tags, rather than by the window on the push,
+so a unit without the window fails these proofs only through the group
+register lemmas, and a probe with the window taken out of both the unit and
+the wrapper passed the bmc task.
 Keys are full keys ``{prio_inv, value, tie}``, where ``tie`` is the list of
 an entry whose class has a tag program (START_TAG or FINISH_TAG) in the class
 table, and zero otherwise.
