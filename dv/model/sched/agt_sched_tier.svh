@@ -831,13 +831,17 @@ class agt_sched_tier;
   endfunction
 
   // A list of a class that may be ineligible, with a key that may precede
-  // the passed-over one, may have taken the push in its place.
-  protected function bit ineligible_ahead(int prio, longint value_hi, longint dlo, longint dhi);
+  // the passed-over one, may have taken the push in its place. Lists of the
+  // chosen class are skipped, because eligibility is per class and that
+  // class was eligible at the decision, whatever its pauses in the window.
+  protected function bit ineligible_ahead(int prio, longint value_hi, int chosen_cls, longint dlo,
+                                          longint dhi);
     agt_sched_tier_flow heads[$];
     longint             lo, hi, start_lo, start_hi;
     int                 other_cls;
     for (int l = 0; l < LISTS; l++) begin
       other_cls = l / TIERS;
+      if (other_cls == chosen_cls) continue;
       if (!class_enable[other_cls] || members[l].size() == 0) continue;
       if (class_max_rate[other_cls] == 0 && !paused_any(other_cls, dlo - pause_lag - 4, dhi)) continue;
       if (class_prio[other_cls] > prio) return 1;
@@ -992,7 +996,8 @@ class agt_sched_tier;
     beyond = waiting_between(begin_lo, dhi) > 4;
     if (beyond && wait_slots(list, dlo, dhi) <= pass_bound()) return "within B slots of its wait";
     if (four_ahead(list, prio, value_hi, dlo, dhi)) return "within B slots of four lists ahead";
-    if (waiting > 0 && ineligible_ahead(prio, value_hi, dlo, dhi)) return "ineligible list took the push";
+    if (waiting > 0 && ineligible_ahead(prio, value_hi, chosen / TIERS, dlo, dhi))
+      return "ineligible list took the push";
     if (equal && beyond) begin
       if (dhi - begin_lo > stamp_clamp) return "stamps clamped";
       key = longint'(list) * LISTS + chosen;
