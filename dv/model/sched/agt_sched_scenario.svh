@@ -733,22 +733,40 @@ endclass
 // -----------------------------------------------------------------------------
 // Tag wraparound
 // -----------------------------------------------------------------------------
-// Flows A and B (0x7FFF) and C and D (0xFFFF) carry V across 2^32 every 14 to
-// 18 packets of A. Flow E (0x7FFF) sends once at the start and again while V
-// is between 2^31 and 2^32 past its F_prev, modulo 2^32, where a plain serial
-// compare would take the stale F_prev for a future tag. The moment is taken
-// from the ideal order, with six more decisions inside that range, and E
-// sends once that decision's packet has started, because V moves at the wire.
+// Flows A and B (INV_WEIGHT 4,095) and C and D (8,191) send rounds of 30, 30,
+// 15 and 15 packets until the ideal order has carried V past 2^32. At these
+// weights that takes four or five rounds, more than the buffer holds at once,
+// so each round is loaded behind a pause and drained before the next, and its
+// ideal order starts from the V and F_prev that the round before left.
+//
+// Flow E (4,095) sends once at the start and again while V is between 2^31
+// and 2^32 past its F_prev, modulo 2^32, where a plain serial compare would
+// take the stale F_prev for a future tag. The moment is the first decision of
+// a round with six more inside that range and REJOIN_ROOM after it, so that a
+// stale tag would hold E behind the rest of the round. E sends once that
+// decision's packet has started, because V moves at the wire.
+//
 // Seed 1 runs flows 5 and 8 in tier 1, 6 and 9 in tier 0 and 7 in tier 2 with
-// 9,216-byte packets, and sends the backlog at once. Other seeds draw the flow
-// ids, the three tiers and one packet length of 7,168 to 9,216 bytes. Their
-// backlog flows send their first packets one at a time in a drawn order, each
-// arrived before the next, so that each list holds its flows in arrival order
-// whatever sources the flows use.
+// 9,216-byte packets and sends each round at once. Other seeds draw the flow
+// ids, the three tiers and one packet length of 7,168 to 9,216 bytes, and in
+// each round send the first packets of the four flows one at a time in a
+// drawn order, each arrived before the next, so that each list holds its
+// flows in arrival order whatever sources the flows use.
 class agt_sched_wrap_test extends agt_sched_scenario;
+  localparam int     FAST_INV    = 4095;
+  localparam int     SLOW_INV    = 8191;  // largest INV_WEIGHT accepted
+  localparam int     FAST_PKTS   = 30;
+  localparam int     SLOW_PKTS   = 15;
+  localparam int     ROUND_PKTS  = 2 * (FAST_PKTS + SLOW_PKTS);
+  localparam int     REJOIN_ROOM = 30;
+  localparam int     ROUNDS_MOST = 8;
+  localparam longint WRAP        = 64'sd1 <<< 32;
+  localparam longint HALF_WRAP   = 64'sd1 <<< 31;
+
   int backlog_ids[$];
   int length      = 9216;
   int rejoin_wait = 100000;   // release to the rejoin decision's start, most
+  int rounds;
   int flows[$]    = '{5, 8, 6, 9, 7};
   int tiers[$]    = '{0, 1, 2};
 
@@ -756,11 +774,67 @@ class agt_sched_wrap_test extends agt_sched_scenario;
     super.new(name, env, seed);
   endfunction
 
+  // One round behind the pause, with its packet ids
+  protected task load_round(int arrived, ref bit in_round[int]);
+    int starters[$];
+    int id, first;
+    in_round.delete();
+    first = 0;
+    if (seed != 1) begin
+      starters = '{flows[0], flows[1], flows[2], flows[3]};
+      shuffle(starters);
+      foreach (starters[i]) begin
+        send(starters[i], length, id);
+        in_round[id] = 1;
+        wait_arrived(arrived + i + 1);
+        env.wait_cycles(rng.range(64, 256));
+      end
+      first = 1;
+    end
+    for (int p = first; p < FAST_PKTS; p++) begin
+      send(flows[0], length, id);
+      in_round[id] = 1;
+      send(flows[1], length, id);
+      in_round[id] = 1;
+    end
+    for (int p = first; p < SLOW_PKTS; p++) begin
+      send(flows[2], length, id);
+      in_round[id] = 1;
+      send(flows[3], length, id);
+      in_round[id] = 1;
+    end
+  endtask
+
+  // The first decision of the round with six more inside the stale-tag range
+  // and REJOIN_ROOM after it, or -1
+  protected function int rejoin_decision(longint fprev);
+    longint distance;
+    int     found;
+    for (int k = 0; k + REJOIN_ROOM < model.ideal_start.size(); k++) begin
+      found = k;
+      for (int j = k; j <= k + 6; j++) begin
+        distance = model.ideal_start[j] - fprev;
+        if (distance <= 0 || distance % WRAP <= HALF_WRAP) found = -1;
+      end
+      if (found >= 0) return found;
+    end
+    return -1;
+  endfunction
+
+  // packets of the round that left, in order of their first beat
+  protected function void round_departures(agt_sched_packet_t packets[$], bit in_round[int],
+                                           ref agt_sched_packet_t sent[$]);
+    agt_sched_packet_t all[$];
+    departures(packets, all);
+    sent.delete();
+    foreach (all[i]) if (in_round.exists(all[i].id)) sent.push_back(all[i]);
+  endfunction
+
   virtual task run();
     agt_sched_packet_t record_q[$], backlog_q[$], sent[$];
-    longint            fprev, distance, rejoined_at;
-    int                starters[$];
-    int                id, rejoin, cut, others, first, a, b, c, d, e;
+    bit                in_round[int];
+    longint            fprev, v_from, rejoined_at;
+    int                id, late_id, rejoin, rejoin_round, cut, others, arrived, a, b, c, d, e;
 
     if (seed != 1) begin
       draw_distinct(5, 1, 1000, flows);
@@ -776,9 +850,9 @@ class agt_sched_wrap_test extends agt_sched_scenario;
              name, a, b, tiers[1], c, d, tiers[0], e, tiers[2], length);
 
     configure_class(2, 3, RANK_START_TAG);
-    configure_tier(2, tiers[0], 16'hFFFF);
-    configure_tier(2, tiers[1], 16'h7FFF);
-    configure_tier(2, tiers[2], 16'h7FFF);
+    configure_tier(2, tiers[0], SLOW_INV);
+    configure_tier(2, tiers[1], FAST_INV);
+    configure_tier(2, tiers[2], FAST_INV);
     configure_flow(a, 2, tiers[1]);
     configure_flow(b, 2, tiers[1]);
     configure_flow(c, 2, tiers[0]);
@@ -788,85 +862,82 @@ class agt_sched_wrap_test extends agt_sched_scenario;
 
     send(e, length, id);
     wait_drained();
-    pause(8'h04);
+    arrived      = 1;
+    fprev        = longint'(length) * FAST_INV;
+    late_id      = -1;
+    rejoin_round = -1;
 
-    // first packets one at a time, then the rest
-    first = 0;
-    if (seed != 1) begin
-      starters = '{a, b, c, d};
-      shuffle(starters);
-      foreach (starters[i]) begin
-        send(starters[i], length, id);
-        wait_arrived(i + 2);
-        env.wait_cycles(rng.range(64, 256));
-      end
-      first = 1;
-    end
-    for (int p = first; p < 30; p++) begin
-      send(a, length, id);
-      send(b, length, id);
-    end
-    for (int p = first; p < 15; p++) begin
-      send(c, length, id);
-      send(d, length, id);
-    end
-    wait_arrived(91);
-    env.record(record_q);
-    foreach (record_q[i]) if (record_q[i].flow != e) backlog_q.push_back(record_q[i]);
-    model.ideal_order(backlog_q, backlog_ids);
-
-    // first decision with six more inside the range
-    fprev  = longint'(length) * 16'h7FFF;
-    rejoin = -1;
-    for (int k = 0; k + 6 < model.ideal_start.size() && rejoin < 0; k++) begin
-      rejoin = k;
-      for (int j = k; j <= k + 6; j++) begin
-        distance = model.ideal_start[j] - fprev;
-        if (distance <= 0 || distance % 64'sd4294967296 <= 64'sd2147483648) rejoin = -1;
-      end
-    end
-    check(rejoin >= 0, "the backlog carries V into the stale-tag range");
-    $display("[sched] %-28s flow %0d rejoins after decision %0d", name, e, rejoin);
-    if (rejoin < 0) rejoin = 40;
-    pause(8'h00);
-
-    // once backlog packet rejoin has started, V is inside the range
-    env.record(record_q);
-    departures(record_q, sent);
-    for (int waited = 0; sent.size() < rejoin + 2 && waited < rejoin_wait; waited += 64) begin
-      env.wait_cycles(64);
+    rounds = 0;
+    while (rounds < ROUNDS_MOST && (late_id < 0 || model.ideal_v_of(2) < WRAP)) begin
+      // backlog behind the pause, and its order
+      pause(8'h04);
+      load_round(arrived, in_round);
+      arrived += ROUND_PKTS;
+      wait_arrived(arrived);
       env.record(record_q);
-      departures(record_q, sent);
+      backlog_q.delete();
+      foreach (record_q[i]) if (in_round.exists(record_q[i].id)) backlog_q.push_back(record_q[i]);
+      v_from = model.ideal_v_of(2);
+      model.ideal_order(backlog_q, backlog_ids, rounds > 0);
+      rejoin = (late_id < 0) ? rejoin_decision(fprev) : -1;
+      pause(8'h00);
+
+      // once decision rejoin of the round has started, V is inside the range
+      if (rejoin >= 0) begin
+        rejoin_round = rounds;
+        $display("[sched] %-28s flow %0d rejoins after decision %0d of round %0d", name, e, rejoin, rounds + 1);
+        env.record(record_q);
+        round_departures(record_q, in_round, sent);
+        for (int waited = 0; sent.size() < rejoin + 1 && waited < rejoin_wait; waited += 64) begin
+          env.wait_cycles(64);
+          env.record(record_q);
+          round_departures(record_q, in_round, sent);
+        end
+        check(sent.size() >= rejoin + 1,
+              $sformatf("decision %0d of round %0d started within %0d cycles of the release (%0d started)",
+                        rejoin, rounds + 1, rejoin_wait, sent.size()));
+        send(e, length, late_id);
+        arrived++;
+      end
+      wait_drained();
+
+      // the whole round in the ideal order, E left out
+      env.record(record_q);
+      round_departures(record_q, in_round, sent);
+      cut = -1;
+      foreach (backlog_ids[i])
+        if (i >= sent.size() || sent[i].id != backlog_ids[i]) begin
+          cut = i;
+          break;
+        end
+      $display("[sched] %-28s round %0d: V from %0d to %0d in the ideal order, V ahead of F_prev in %0d ranks",
+               name, rounds + 1, v_from, model.ideal_v_of(2), model.ideal_v_binds);
+      check(sent.size() == ROUND_PKTS && cut < 0,
+            $sformatf("round %0d in the ideal order (%0d of %0d sent, first difference at %0d)", rounds + 1,
+                      sent.size(), ROUND_PKTS, cut));
+      rounds++;
     end
-    check(sent.size() >= rejoin + 2,
-          $sformatf("decision %0d of the backlog started within %0d cycles of the release (%0d started)",
-                    rejoin, rejoin_wait, sent.size() - 1));
-    send(e, length, id);
-    wait_drained();
+    check(rejoin_round >= 0, "the backlog carries V into the stale-tag range with room for the return");
+    check(model.ideal_v_of(2) >= WRAP,
+          $sformatf("the backlog carries V across 2^32 in %0d rounds (V %0d)", rounds, model.ideal_v_of(2)));
 
     env.record(record_q);
     departures(record_q, sent);
-    check(sent.size() == 92, $sformatf("%0d of 92 packets sent", sent.size()));
-
-    // E can only cut in after its second arrival
-    cut = -1;
-    for (int i = 0; i < rejoin; i++)
-      if (i + 1 >= sent.size() || sent[i + 1].id != backlog_ids[i]) begin
-        cut = i;
-        break;
-      end
-    check(cut < 0, $sformatf("backlog across 2^32 in the ideal order (first difference at %0d)", cut));
+    check(sent.size() == arrived, $sformatf("%0d of %0d packets sent", sent.size(), arrived));
 
     // at most the decided work and the packet in flight go ahead of E
     rejoined_at = -1;
-    foreach (record_q[i]) if (record_q[i].id == id) rejoined_at = record_q[i].arrival;
+    foreach (record_q[i]) if (record_q[i].id == late_id) rejoined_at = record_q[i].arrival;
     others = 0;
     foreach (sent[i]) begin
-      if (sent[i].id == id) break;
+      if (sent[i].id == late_id) break;
       if (sent[i].first_beat > rejoined_at) others++;
     end
-    check(others <= 3, $sformatf("flow %0d restarts at V (%0d packets went ahead of it)", e, others));
+    check(late_id >= 0 && rejoined_at >= 0 && others <= 3,
+          $sformatf("flow %0d restarts at V (%0d packets went ahead of it)", e, others));
     replay(record_q);
+    $display("[sched] %-28s V of the rule check %0d to %0d after %0d rounds", name, model.v_low(2),
+             model.v_high(2), rounds);
     check(model.report(name), "tier rules");
     release_class(2);
   endtask
