@@ -300,6 +300,29 @@ module tb_sched_model;
     void'(pm.choose(demand, 3));
     check(pm.inv_weight(2) == 64 && pm.inv_weight(1) == 128 && pm.inv_weight(0) == 256,
           "pmedian inverse weights");
+
+    // Largest inverse weight of the demand sets of the top-level fairness
+    // tests, drawn as their scenarios draw them. Printed only, because the
+    // rates of 1 to 100 keep every set below the clamp at 8,191.
+    begin
+      string           names[6] = '{"uniform", "triangle", "increasing", "decreasing", "unimodal", "bimodal"};
+      string           groups[4] = '{"256 flows, seed 1 (plain, onoff and 64)", "128 flows, seed 1 (bursty)",
+                                     "128 flows, seed 2 (bursty_64)", "128 flows, seed 1, rates 1 to 2 (narrow_bursty)"};
+      agt_sched_random scenario_rng;
+      string           text;
+      for (int group = 0; group < 4; group++) begin
+        text = "";
+        foreach (names[shape]) begin
+          if (group == 3 && shape != DIST_UNIFORM) continue;
+          scenario_rng = new((group == 2) ? 2 : 1);
+          gen          = new(scenario_rng.next());
+          gen.draw(agt_sched_dist_e'(shape), (group == 0) ? 256 : 128, 1.0, (group == 3) ? 2.0 : 100.0, demand);
+          void'(pm.choose(demand, TIERS));
+          text = {text, $sformatf(" %s %0d", names[shape], pm.inv_weight(0))};
+        end
+        $display("[tb] largest inverse weight, %s:%s", groups[group], text);
+      end
+    end
   endtask
 
   // ===========================================================================
@@ -779,6 +802,25 @@ module tb_sched_model;
     model.depart(600, 12);
     model.depart(601, 14);
     check(model.errors == 0 && model.excused_by_kind.size() == 1, "rule check ineligible list ahead");
+
+    // A pause of class 0 that ends inside the window excuses no pass-over
+    // of one class 0 list by another, because the class was eligible at the
+    // decision
+    model = narrow_model();
+    model.entry_max = 0;
+    model.set_tier(0, 8, 1);
+    model.set_tier(0, 9, 1);
+    model.set_flow(60, 0, 8);
+    model.set_flow(61, 0, 9);
+    model.pause(0, 8'b0000_0001);
+    model.pause(5, 8'b0000_0000);
+    model.arrive(packet(600, 60, 100, 0));
+    model.arrive(packet(601, 60, 100, 0));
+    model.arrive(packet(610, 61, 100, 0));
+    model.depart(600, 20);
+    model.depart(601, 22);
+    check(model.errors == 1 && model.errors_by_kind.exists("rank") && model.excused_by_kind.size() == 0,
+          "rule check list of the chosen class after its release");
 
     // equal start tags: list 0 goes ahead of list 1 under a tag program, and
     // either goes first under CONSTANT
