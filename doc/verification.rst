@@ -403,15 +403,16 @@ regs                   default  every register of the map addressed through ``sw
                                 counter words, all ones and both checkerboards on every read-write
                                 register, FLOW_COUNT stored as FLOWS above it, refused CLASS_CFG
                                 programs and priority clashes, refused CONST_VALUE writes with bit
-                                31 set, refused ECC_INJECT arming and rearming, PACE_INTERVAL held
+                                31 set, refused INV_WEIGHT writes with any of bits 15:13 set,
+                                refused ECC_INJECT arming and rearming, PACE_INTERVAL held
                                 until the next FLOW_CFG write, partial strobes, unmapped addresses,
                                 the W1C bits of IRQ_STATUS and AUDIT_STATUS, ``o_irq`` against
                                 IRQ_ENABLE, AUDIT_CTRL.CHECK reading 0, FLUSH_CTRL and
                                 FLOW_CFG.FLUSHING, FLUSH_CTRL refused while busy, counters after
                                 traffic. The flow table and flow counters are sampled every 97th
                                 flow and the last. MTU takes 0x3F00 for all ones, CONST_VALUE takes
-                                each refused pattern again with bit 31 clear, and SHARED_CELLS is
-                                kept below CELLS
+                                each refused pattern again with bit 31 clear, INV_WEIGHT each with
+                                bits 15:13 clear, and SHARED_CELLS is kept below CELLS
 regs_mtu_max           default  MTU written at its field maximum (16,383 bytes, 64 cells) and
                                 read back, then a lossy packet of that length sent
 regs_shared_max        default  SHARED_CELLS written above CELLS (all ones, CELLS + 1 and
@@ -436,7 +437,9 @@ flush                  default  DRAIN and DISCARD in mid-traffic, DISCARD and DR
 admission              default  reserve, threshold, drops and CE marks predicted exactly for two
                                 paused classes, registers against the model
 apb                    default  reset values, read-only and unmapped addresses, partial strobes,
-                                unused bits, refused CLASS_CFG writes, TIME, FLUSH_CTRL while busy
+                                unused bits, refused CLASS_CFG writes, INV_WEIGHT writes of 0x2000,
+                                0x4000, 0x8000, 0xFFFF and 0x1E000 refused with the tier unchanged
+                                and 0xFFFF1FFF taken as 8,191, TIME, FLUSH_CTRL while busy
 pause                  default  random pauses of four classes under load, two of them sharing a
                                 priority with the ARRIVAL program, pause bound
 shaper                 default  class maximum rates of 30 and 20 Gb/s and a port maximum of
@@ -646,7 +649,7 @@ sched3_prog_finish     reduced  the same steps with FINISH_TAG and START_TAG in 
                                 ahead of V and behind it
 sched3_prog_stalled    default  class 3 under ARRIVAL, later CONSTANT, shaped to 10 to 15 Gb/s with
                                 3 to 7 packets of 8,192 to 9,216 bytes in each of four flows of
-                                inverse weight 0xFFFF, so that V stands still while the backlog
+                                inverse weight 8,191, so that V stands still while the backlog
                                 leaves slowly. Writes of the next program are refused under the
                                 backlog with ENABLE set and clear, ENABLE is cleared under it, and
                                 the change to START_TAG, later FINISH_TAG, is made once the class
@@ -661,17 +664,33 @@ sched3_prog_race       reduced  a write of START_TAG to the idle ARRIVAL class i
                                 refused one P's packet leaves first, as under ARRIVAL. Both
                                 outcomes and an acceptance during P's arrival are reached, the
                                 class goes back to ARRIVAL while idle, the tier rules hold, no loss
-sched_tag_spread       default  one FINISH_TAG class at an MTU of 16,383 bytes, a flow H at inverse
-                                weight 0xFFFF kept four packets deep and 30 flows at weight 1. In
-                                three rounds the MAC stalls from the last beat of one packet of H,
-                                the next packet of 1,216 bytes lets the one after it be decided in
-                                the stall, and the 30 flows send a 1-byte packet each, ranked at
-                                V. The tier rules of the scheduling model, every light packet of a
-                                round before H's head, a spread of surely coexisting tags of at
-                                least 99% of (3 x MTU + 1,216) x 0xFFFF - 1 (Agouti-TM Scheduling
-                                Verification, Section "Spread of finish tags"), V of the rule check
-                                equal to the value from the MAC port and past 2^32, no loss, in
-                                order
+sched_tag_spread       default  FINISH_TAG class 2 at an MTU of 16,383 bytes. Writes of 0xFFFF and
+                                0xC000 to two tiers end in PSLVERR and leave them unchanged, and the
+                                tiers then take 8,191, 6,144 and 1. Flow H at 8,191 queues eight
+                                packets of MTU size behind a pause and is released at the line
+                                rate, and eight flows at 1 send four 1-byte packets each 100 to
+                                300 cycles after the first MAC beat. Tag ranges from the port
+                                events, each light packet behind no more heavy packets of later
+                                finish tags, started after its listing, than there are heavy flows,
+                                the tier rules of the scheduling model, no loss, in order.
+                                ``sched_tag_spread_two`` adds a second heavy flow at 6,144
+sched_tag_range_random default  INV_WEIGHT writes of 0xFFFF, 0xC000 and 0x8000 refused, then tiers
+                                of 8,191, 6,144, 4,096 and 1 with three flows each in FINISH_TAG
+                                class 2 beside four flows of START_TAG class 0, both lossy. Sources
+                                kept four packets deep with MTU, random, 1 to 128-byte and up to
+                                1,518-byte packets for 40,000 cycles while the MAC stops and starts
+                                and class 2 is paused at random. The tier rules of the scheduling
+                                model over both classes, no span of 30,000 cycles without a MAC
+                                beat while eligible work waits and the MAC runs, every drop against
+                                the admission rule, no loss of an admitted packet
+sched_flush_chain      default  a flow at INV_WEIGHT 8,191 DISCARD-flushed with one packet of 16,383
+                                bytes in each of 16 rounds of an idle FINISH_TAG class and 17 of
+                                an idle START_TAG class, then probed with one more packet beside
+                                eight 1-byte packets of light flows at weight 1. Each flush waits
+                                for the pause and frees its packet, no packet of the class starts
+                                before the probe, every light packet leaves before the probe under
+                                the start tag limit, and the tier rules of the scheduling model
+                                hold with an empty decision for each flushed head
 const_share_*          default  class 0 on START_TAG at PRIO 0 and CONSTANT classes at PRIO 2 with
                                 CONST_VALUE 0, 0x60000000 and 0xC0000000 (``const_share_3``), 0 and
                                 0x80000000 (``const_share_2``) or 0 and 0x7FFFFFFF
@@ -757,6 +776,11 @@ flush with the head packet chosen but not yet sent       flush_in_fetch
 new packet of a flushing flow                            errors, flush
 FLUSH_CTRL while busy                                    apb
 refused CLASS_CFG                                        apb, regs
+refused INV_WEIGHT with any of bits 15:13 set            apb, regs, sched_tag_spread,
+                                                         sched_tag_range_random
+one-byte packets against MTU packets at INV_WEIGHT 8,191 sched_tag_spread, sched_tag_spread_two
+FINISH_TAG and START_TAG classes under MAC stops         sched_tag_range_random
+start tag limit after chains of flushed heads            sched_flush_chain
 every register through the C header                      regs
 flow id at FLOW_COUNT and at FLOWS                       flow_range
 MTU change between packets                               errors
@@ -792,14 +816,16 @@ late-activating flow   sched_late_flow   Flows 1 to 3 wait in one tier of class 
                                          within two places of its place in exact WFQ on a link of
                                          10% of the line, and the record must keep the tier rules
                                          of the scheduling model.
-tag wraparound         sched_wrap        Four flows on tier weights 0x7FFF and 0xFFFF send packets
-                                         of 7,168 to 9,216 bytes, which carry V across 2^32 every
-                                         14 to 18 packets of a 0x7FFF flow. A fifth flow sends
-                                         once at the start and again when V lies between 2^31 and
-                                         2^32 past its F_prev. The backlog must leave in the ideal
-                                         order up to the fifth flow's return, at most three packets
-                                         may start ahead of it once it has arrived, and the tier
-                                         rules must hold.
+tag wraparound         sched_wrap        Four flows on tier weights 4,095 and 8,191 send rounds of
+                                         90 packets of 7,168 to 9,216 bytes, each round loaded
+                                         behind a pause and drained before the next, until V has
+                                         passed 2^32 (four or five rounds). A fifth flow sends once
+                                         at the start and again when V lies between 2^31 and 2^32
+                                         past its F_prev, with 30 or more decisions of its round
+                                         still to come. Every round must leave in the ideal order
+                                         from the V and F_prev of the round before, at most three
+                                         packets may start ahead of the fifth flow once it has
+                                         arrived, and the tier rules must hold.
 flows that empty and   sched_fairness\_  128 flows of one lossy FINISH_TAG class on 32 p-median
 come back              <shape>_bursty,   tiers send bursts of 1 to 24 packets of 1,024 bytes, at
                        sched_fairness\_  most three queued, and go idle for up to 30,000 cycles
@@ -881,8 +907,11 @@ seed draws what the situation leaves free, so seed 2 of ``dv/tb/tests.list``
 runs stimulus of its own. Each test keeps its checks on every seed. The
 ranges were chosen from the specification so that every seed reaches the
 situation. The drawn seeds ran at the top level in the ``.ci/run`` of
-3592976 (Section "Results") and passed, except those of
-``sched_tag_spread``, which fail on rank as seed 1 does, a known failure.
+3592976 (Section "Results") and passed, except those of the earlier
+``sched_tag_spread``, which failed on rank as seed 1 did. The drawn seeds of
+``sched_wrap``, ``sched_flush_chain``, ``sched_tag_spread`` and
+``sched_tag_spread_two`` ran again on 5269feb (Section "Runs after the
+INV_WEIGHT limit").
 ``sched_tie_finish`` shares the tie scenario and runs only seed 1, so it runs
 the hand-written stimulus.
 
@@ -904,7 +933,7 @@ pause_budget         flow 700 in tier 0 on source 0, a 9,216-byte head held 4 be
                      20 and 60, waits of 600 cycles before the pause and 200 after it
 sched_late_flow      flows 1 to 4, 1,518-byte packets, the join 200 cycles after the second start
 sched_wrap           flows 5 and 8 in tier 1, 6 and 9 in tier 0 and 7 in tier 2, 9,216-byte
-                     packets, the backlog sent at once
+                     packets, each round sent at once
 sched_tie_start,     tiers 0 to 3, flows 20 to 27, PRIO 3, 512-byte packets, CONST_VALUE
 sched_tie_constant   0x12345, the two flows of a list sent together and 64 cycles between lists
 sched2_weight_change flows 40 to 42 and 43 (B), tiers 0 and 1, 1,024-byte packets
@@ -931,9 +960,12 @@ sched3_prog_stalled  X flows 60 to 63 in tiers 0 and 1 with 3, 5, 4 and 6 packet
 sched3_prog_race     P flow 103 in tier 1 (inverse weight 160), Q flows 40 and 41 in tier 0
                      (64), writes started 80 cycles before P's packet, 600 after it, and from 30
                      before to 102 after in steps of 12
-sched_tag_spread     class 0 at PRIO 3, H flow 8 in tier 0, the light flows 65 to 103 but the
-                     multiples of 4 in tier 1, rounds at packets 6, 12 and 18 of H, the light
-                     packets 100 cycles into each stall
+sched_flush_chain    the FINISH_TAG phase on class 1 (PRIO 3) with X as flow 800 and the light
+                     flows 801 to 808, the START_TAG phase on class 2 (PRIO 5) with flows 900
+                     to 908, X in tier 0 and the light flows in tier 1
+sched_tag_spread     H as flow 700, the light flows 710 to 717, the light packets 100 cycles
+                     after the first MAC beat
+sched_tag_spread_two as sched_tag_spread, with flow 701 as the second heavy flow
 ==================== =============================================================================
 
 The ranges that the other seeds draw from are listed below.
@@ -969,8 +1001,8 @@ sched_late_flow      the four flows, one length of 1,344 to 1,518     flow 4 joi
                      bytes, the join 100 to 200 cycles after the      and third decisions of the shaped class
                      second start
 sched_wrap           the five flows, the three tiers, the order in    V carried across 2^32 and the fifth flow
-                     which the four backlog flows first arrive, one   back while V is 2^31 to 2^32 past its
-                     length of 7,168 to 9,216 bytes                   F_prev
+                     which the four backlog flows first arrive in     back while V is 2^31 to 2^32 past its
+                     each round, one length of 7,168 to 9,216 bytes   F_prev
 sched_tie_start,     the four tiers, the eight flows, PRIO, one       four lists of equal ranks made non-empty
 sched_tie_constant   length of 512 to 1,518 bytes, CONST_VALUE, the   from the highest tier down, each flow
                      gaps between the first packets (64 to 256        listed before the next arrives
@@ -1006,10 +1038,12 @@ sched3_prog_race     P on source 3, Q1 and Q2, the two tiers, Q's     writes bef
                      inverse weight (16 to 128) and P's (more than    arrival and long after it
                      two and less than five times it), one shift of 0
                      to 11 cycles for the offsets from 30 to 102
-sched_tag_spread     the class, PRIO, H (4 to FLOWS - 1), the light   H's head ranked with V held at the start
-                     flows off H's source, the two tiers, the first   tag of the stalled packet, and the light
-                     round (packet 6 to 8 of H), the delay of the     flows ranked in the stall after V has
-                     light packets (60 to 140 cycles)                 passed 2^32
+sched_flush_chain    the two classes, their PRIOs, the 18 flows (100  X's F_prev carried to the start tag limit
+                     to 4,000) and the two tiers, X in the lower      by flushed heads in an idle class, in
+                                                                      both phases
+sched_tag_spread     the delay of the light packets (100 to 300       light packets listed while a heavy packet
+                     cycles)                                          of a later finish tag waits
+sched_tag_spread_two as sched_tag_spread                              as sched_tag_spread
 ==================== ================================================ ==========================================
 
 The sources follow from the flow ids in the scheduling tests (flow modulo 4).
@@ -1614,9 +1648,10 @@ were reached, and the coverage came to 99.9% of lines, 99.9% of blocks and
 ``dv/tb/known_fail.list`` gives for it, and are known failures. They are the
 ten bursty fairness tests on their target (Agouti-TM Scheduling Verification,
 Section "Fairness"), the four back-to-back tests on one flow at 65 to 1,024
-bytes on their idle cycles, ``sched_tag_spread`` on rank (Agouti-TM
-Scheduling Verification, Section "Results at the top level"), and ``mac_gap``
-and ``mac_gap_reduced`` on their release load. Every other run passed.
+bytes on their idle cycles, the earlier ``sched_tag_spread`` on rank
+(Agouti-TM Scheduling Verification, Section "Results at the top level"),
+and ``mac_gap`` and ``mac_gap_reduced`` on their release load. Every other
+run passed.
 
 Every unit testbench passed on every seed, 49 runs of 15 testbenches. The
 figures that each log prints on its last lines are listed below, per seed in
@@ -1680,9 +1715,9 @@ with the check count of the SUMMARY line of each log. The reduced build is
 the one with ``FLOWS=1024``, ``CELLS=1024`` and ``TIERS=4``. The 21 runs
 that did not pass are the known failures named above. A bursty fairness,
 back-to-back or ``mac_gap`` run ends with one error, its missed fairness
-target, its idle MAC cycles or its release load, and a ``sched_tag_spread``
-run with four, the light packets sent after H's head in each of three rounds
-and the rank violations of the rule check.
+target, its idle MAC cycles or its release load, and a run of the earlier
+``sched_tag_spread`` with four, the light packets sent after H's head in
+each of three rounds and the rank violations of the rule check.
 
 =================================== ======= ================= ====== =========================================================
 Test                                Build   Seeds             Passed Checks per seed
@@ -1891,6 +1926,61 @@ The egress rate is the wire bytes (length plus 20) of the frames that ended
 inside a window of about 40,000 cycles, divided by the line rate over the
 window. A figure slightly above 100% comes from the MAC credit of up to 128
 bytes held at the start of the window.
+
+Runs after the INV_WEIGHT limit
+-------------------------------
+
+After 3592976 the RTL took the start tag limit (Interface Specification,
+Section 6.1), the tests that wrote INV_WEIGHT above 8,191 were reworked, and
+the scheduling rule check stopped taking a list of the chosen class for an
+ineligible one. The runs below were made on 5269feb by ``make
+top-<test>-seed<n> JOBS=2`` and ``make unit-sched_model JOBS=2``, outside a
+``.ci/run``. For these tests they replace the rows of 3592976 above, which
+describe the earlier versions of ``sched_wrap``, ``sched_tag_spread``,
+``sched3_prog_stalled`` and ``case_3``. The RTL of 5269feb does not yet
+refuse INV_WEIGHT writes with any of bits 15:13 set, so every test that
+writes such a value fails on that check, and its verdict depends on the
+refusal.
+
+=============================== ======= ============ ====== ============================================ ======
+Test                            Build   Seeds        Passed Checks per seed                              Errors
+=============================== ======= ============ ====== ============================================ ======
+apb                             default 1            0 of 1 6,702                                        10
+case_3                          default 1, 2         2 of 2 179,247 / 173,064                            0
+regs                            default 1            0 of 1 none, stopped at the error limit             100
+sched2_pace_pause               default 1, 2         2 of 2 86,470 / 88,196                              0
+sched3_prog_stalled             default 1, 2         2 of 2 109,243 / 117,350                            0
+sched3_wait_bound_reduced       reduced 1, 2         2 of 2 9,084 / 9,084                                0
+sched_fairness_bimodal_onoff    default 1            1 of 1 195,713                                      0
+sched_fairness_uniform          default 1            1 of 1 199,145                                      0
+sched_flush_chain               default 1, 2, 3      3 of 3 9,605 / 9,605 / 9,605                        0
+sched_tag_range_random          default 1 to 6       0 of 6 128,690 / 126,014 / 96,646 / 88,535 /        6 each
+                                                            121,940 / 109,907
+sched_tag_spread                default 1, 2, 3      0 of 3 16,800 / 16,800 / 16,800                     4 each
+sched_tag_spread_two            default 1, 2, 3      0 of 3 27,284 / 27,284 / 27,284                     4 each
+sched_wrap                      default 1, 2         2 of 2 273,242 / 271,216                            0
+unit-sched_model                unit    1, 7, 42     3 of 3 186 / 186 / 186                              0
+=============================== ======= ============ ====== ============================================ ======
+
+Every error of the failing runs comes from an INV_WEIGHT write that the
+specification refuses: the write ends without PSLVERR and the tier reads
+back the value written (0xE000 for the write of 0x1E000, whose bit 16 is
+unused). ``apb`` ran to its end with its ten errors from five refused
+values. ``regs`` stopped at its limit of 100 errors in the read-write sweep
+of INV_WEIGHT, at tier 16 of class 0, so the rest of its sweep and its later
+checks did not run on 5269feb, and it printed no check count. The scheduling
+tests that fail wrote their refused values before any traffic and then the
+weights of their traffic, and their other checks passed (Agouti-TM
+Scheduling Verification, Section "Results at the top level").
+
+``sched_flush_chain`` passes on every seed with the start tag limit in the
+RTL. Its entry in ``dv/tb/known_fail.list`` names the RTL before the limit
+and no longer applies. ``sched_wrap`` now runs four rounds of its backlog
+and ends in cycles 177,614 and 180,898, within the limit of 400,000 of its
+row in ``dv/tb/tests.list``. The fairness, ``case_3`` and
+``sched3_prog_stalled`` runs give one check more per ``agt_tier`` call than
+on 3592976, the check that the inverse weight fits the 16-bit field, and
+their figures are otherwise those of the scheduling verification.
 
 Figures of the directed tests
 -----------------------------

@@ -218,9 +218,10 @@ ahead                          slots before the decision, and four other lists
                                a head chosen in those slots or held now whose key
                                is at or before that of ``W``) may have been
                                non-empty then
-ineligible list took the push  a list of a class that may be paused or over its
-                               maximum rate in the window, with a key that may
-                               precede that of ``W``, is non-empty
+ineligible list took the push  a list of a class other than the chosen one that
+                               may be paused or over its maximum rate in the
+                               window, with a key that may precede that of ``W``,
+                               is non-empty
 list of its key entered during turn errors only: more than four lists may have
 the wait                       waited, and the chosen list has not yet passed over
                                ``W`` by this case in the present wait of ``W``
@@ -239,7 +240,10 @@ started by the wait or by a lost rotation. The specification bounds how long
 a list can meet four lists ahead of it only by ``B`` after each meeting, so
 the third case is wide: any four lists of earlier or equal keys that were
 busy in the ``B`` slots count, whether they waited or sat in the PIFO. The
-last two cases are its third and fourth bullets.
+fourth case is the second bullet. Eligibility is per class, and the chosen
+class was eligible at the decision, so a list of that class cannot be the
+ineligible list however its pauses fall in the window. The last two cases
+are the third and fourth bullets.
 
 The number of waiting lists is bounded from the port events. One list
 enters in every two-cycle slot, and a slot whose pop leaves the popped list
@@ -353,8 +357,25 @@ programming in ``O(n^2 p)``. Each of the ``p`` supply points is the largest
 demand it serves, and the total excess of supply over demand is the least
 possible. ``tier_of()`` maps a demand to the smallest supply point at or
 above it, and ``inv_weight()`` turns a supply point into an inverse weight,
-the highest rate getting 64. The demand spread must then stay within 1,024
-to keep ``INV_WEIGHT`` within 16 bits.
+the highest rate getting 64. A write of ``INV_WEIGHT`` above 8,191 is refused
+(Interface Specification, Section 6.3), so the demand spread must stay within
+128 at that base, and a larger inverse weight is clamped at 8,191, which would
+change the ratios of the tiers. The fairness tests draw rates of 1 to 100, so
+no set reaches the clamp.
+
+The largest inverse weight of the set of each fairness test is listed below,
+as ``make unit-sched_model`` prints it. Each set is drawn as its test draws
+it. The backlogged, on-and-off and ``_64`` tests of one shape share their set
+of 256 flows, and the bursty tests draw 128. ``sched_fairness_narrow_bursty``
+draws rates of 1 to 2 from the uniform shape and takes 126.
+
+============ ==== ===== ======= ======== ========== ========== ======== =======
+Tests        Seed Flows Uniform Triangle Increasing Decreasing Unimodal Bimodal
+============ ==== ===== ======= ======== ========== ========== ======== =======
+backlogged   1    256   2,123   784      734        2,940      337      752
+bursty       1    128   2,958   784      1,708      2,455      337      484
+bursty_64    2    128   1,430   2,565    1,106      3,343      422      608
+============ ==== ===== ======= ======== ========== ========== ======== =======
 
 ``agt_sched_demand`` draws demand sets from the six distributions of the
 thesis, Section 2.5, with a seeded xorshift generator. The shapes on
@@ -506,13 +527,16 @@ Scenario                                  Checks
                                           second packet starts. Packets of 1,344 to 1,518 bytes, so that the
                                           decisions are 436 to 492 cycles apart. Decision order 1, 2, 3, 1, 2,
                                           4, 3 and the late flow no more than n - 2 = 2 places behind WFQ.
-``agt_sched_wrap_test``                   Four flows at 0x7FFF and 0xFFFF, two per list, with packets of 7,168
-                                          to 9,216 bytes, carry V across 2^32 every 14 to 18 packets of a
-                                          0x7FFF flow and leave in the ideal order. Their first packets arrive
-                                          one at a time in a drawn order. An idle flow comes back while V is
-                                          2^31 to 2^32 past its F_prev modulo 2^32, the moment taken from the
-                                          ideal order, and must restart at V with at most three packets going
-                                          ahead of it.
+``agt_sched_wrap_test``                   Four flows at INV_WEIGHT 4,095 and 8,191, two per list, with packets
+                                          of 7,168 to 9,216 bytes, send rounds of 90 packets, each loaded
+                                          while paused and drained before the next, until V has passed 2^32
+                                          (four rounds at 9,216 bytes, five at 7,168). Every round leaves in
+                                          the ideal order carried from the round before. On drawn seeds the
+                                          first packets of a round arrive one at a time in a drawn order. An
+                                          idle flow comes back while V is 2^31 to 2^32 past its F_prev modulo
+                                          2^32, at the first decision of a round with six more inside that
+                                          range and 30 after it, and must restart at V with at most three
+                                          packets going ahead of it.
 ``agt_sched_pause_test``                  Class 1 (PRIO 6) preloaded, class 0 (PRIO 2) at line rate, class 1
                                           paused for 8,000 cycles. Class 1 starts at most 20 beats plus two
                                           of its packets after the pause, class 0 fills the line during it, class 1
@@ -559,7 +583,7 @@ low-weight packet. The reactivating figure measures that cost.
 The late-flow, wraparound and tie scenarios run their hand-written stimulus
 on seed 1 and draw nothing: flows 1 to 4 with 1,518-byte packets and the join
 200 cycles after the second start, flows 5 to 9 in tiers 0 to 2 with
-9,216-byte packets and the backlog sent at once, and tiers 0 to 3 with flows
+9,216-byte packets and each round sent at once, and tiers 0 to 3 with flows
 20 to 27, PRIO 3, 512-byte packets and CONST_VALUE 0x12345. Every other seed
 draws their flow ids, tiers, lengths and waits within the ranges above, so
 that it runs its own stimulus and reaches the same situation. The horizon
@@ -571,7 +595,7 @@ The two waits of the late-flow and wraparound scenarios for a packet to start
 are bounded, and a check fails if the bound is reached. The second packet of
 the late-flow scenario must start within 20,000 cycles of the release, and the
 backlog decision after which the idle flow of the wraparound scenario returns
-must start within 100,000 cycles of the release.
+must start within 100,000 cycles of the release of its round.
 
 The horizon filing follows from the pacing rule (Interface Specification,
 Section 6.4) and the timing wheel of the agt_pace datasheet (Section 4). With
@@ -599,8 +623,10 @@ earlier version sent the three flows at one place of a slot, where the filing
 can fall one slot short when the due cycle less the lead and the filing lie in
 different slots.
 
-The horizon scenario runs for about 1.05 million cycles. The others run for
-under 100,000 cycles each.
+The horizon scenario runs for about 1.05 million cycles, and the wraparound
+scenario ends in cycle 177,614 on seed 1 and 180,898 on seed 2 at the top
+level (``make top-sched_wrap-seed<n>``), within its limit of 400,000. The
+others run for under 100,000 cycles each.
 
 Top-level cases
 ---------------
@@ -664,10 +690,11 @@ Spread of finish tags
 
 Values of one priority are compared as serial numbers, so they must lie
 within fewer than 2^31 consecutive values (Interface Specification, Section
-6.3). Under FINISH_TAG nothing refuses a configuration that breaks this, and
-the spread of one class follows from the lead and the field limits. Below,
-``W_max`` and ``W_min`` are the largest and least INV_WEIGHT of the class
-and ``MTU`` is the MTU register, at most 16,383 bytes.
+6.3). Under FINISH_TAG the spread of one class follows from the lead and the
+field limits. Below, ``W_max`` and ``W_min`` are the largest and least
+INV_WEIGHT of the class and ``MTU`` is the MTU register, at most 16,383
+bytes. A write of INV_WEIGHT with any of bits 15:13 set is refused, so
+``W_max`` is at most 8,191.
 
 A head is ranked at ``max(F_prev, V) + L x W``. Let ``q`` be the last
 packet of flow ``X`` to start on the MAC port. ``V`` took the start tag of
@@ -686,44 +713,60 @@ ahead of ``V``, and a head ranked at ``V`` (a 1-byte packet) is at least
 ``V + W_min``, so two heads of one class can lie ``A - W_min`` apart. The
 1,216 bytes are reached only when ``q`` has ended and the packet after it
 waits at the MAC port, for example while ``i_mac_tready`` is low. The
-figures at ``W_max`` of 0xFFFF and ``W_min`` of 1 are listed below.
+figures at ``W_max`` of 8,191 and ``W_min`` of 1 are listed below.
 
-========= ============= ======================
-MTU       A - W_min     Against 2^31
-========= ============= ======================
-9,216     1,891,602,239 255,881,409 below
-16,383    3,300,670,274 1,153,186,626 above
-========= ============= ======================
+========= =========== ======================
+MTU       A - W_min   Against 2^31
+========= =========== ======================
+9,216     236,425,023 1,911,058,625 below
+16,383    412,539,714 1,734,943,934 below
+========= =========== ======================
 
-The spread reaches 2^31 from an MTU of 10,518 bytes at ``W_max`` of 0xFFFF.
-Two packets of work (``2 x MTU x W_max``, 2^31 less 163,838 at 16,383
-bytes) leave out the packet decided ahead of the wire and the head. Heads
-ranked from an older ``V`` lie further below it, because the time cycle can
-be up to 127 cycles before the rank, and a flow can wait behind another
-flow of its list, or outside the PIFO, while ``V`` moves on. The bound does
-not cover such heads.
+The head's start tag is ``A`` less its own work, ``(2 x MTU + 1,216) x
+W_max``, which is 278,346,562 at 16,383 bytes and below the start tag limit
+of ``3 x 2^27`` (402,653,184), so the limit leaves these tags as they are.
+Heads ranked from an older ``V`` lie further below it, because the time
+cycle can be up to 127 cycles before the rank, and a flow can wait behind
+another flow of its list, or outside the PIFO, while ``V`` moves on. The
+bound does not cover such heads, and the window of the PIFO entry
+(Interface Specification, Section 6.3) keeps them comparable.
 
 ``sched_tag_spread`` (``dv/tb/agt_tests_spread.svh``) drives one class to
-``A - W_min`` at an MTU of 16,383 bytes. A flow H at 0xFFFF is kept four
-packets deep with packets of MTU size, and 30 flows at INV_WEIGHT 1 wait
-idle. In each of three rounds the MAC stalls for 800 cycles from the last
-beat of H's packet ``k``, which holds ``V`` at its start tag ``S``. Packet
-``k + 1`` is 1,216 bytes and was decided before the stall, so packet
-``k + 2`` is decided in it and H's head is ranked at ``S + A``. The light
-flows then send one 1-byte packet each, ranked at ``S + 1``. The rounds
-come at packets 6, 12 and 18 on seed 1, after ``V`` has passed 2^32.
+the limits. Writes of 0xFFFF to tier 0 and 0xC000 to tier 1 of FINISH_TAG
+class 2 must end in PSLVERR and leave the tiers unchanged. The tiers then
+take 8,191, 6,144 and 1 (tier 2), and the MTU is 16,383 bytes. Flow H
+(tier 0) queues eight packets of MTU size while the class is paused, and in
+``sched_tag_spread_two`` a second heavy flow (tier 1) queues eight more. The
+class is released at the line rate, and 100 cycles after the first MAC beat
+(100 to 300 on the other seeds) eight light flows of tier 2 send four 1-byte
+packets each.
 
-The test checks the record against the tier rules of the rule check, with
-``lead_max`` raised by the stall, and checks that every light packet of a
-round leaves before H's head. With ``measure_spread`` set, the rule check
-takes at every decision of a tag class the chosen head against each head of
-the class surely listed by the least cycle of the decision window, and
-keeps the least spread that their value ranges allow. In each round the
-largest, from the decision after packet ``k`` to the decision of H's head,
-must be at least 99% of ``A - W_min``. ``V`` after H's ``n``-th first beat is
-0xFFFF times the bytes of H's earlier packets, because H's start tags are
-its ``F_prev`` and the light packets start behind ``V``, and the rule check
-must hold exactly that value at the end.
+The test computes the start and finish tag of every packet as a range from
+the port events, in the order of the first beats: a packet starts at
+``max(F_prev, V)`` for a ``V`` between the one seen at its arrival and the
+one seen ``lead_min`` cycles before its first beat, and ``V`` takes the
+start tag at each first beat. A light packet is surely listed by
+``act_max`` cycles after its arrival, or ``cont_max`` after its flow's
+previous decision, plus ``entry_max``. A heavy packet is 256 beats against
+the lead of 20, so once a light packet is listed at most one packet of each
+heavy flow can have been chosen and not yet started. The test fails a light
+packet that leaves after more heavy packets with later finish tags, started
+after its listing, than there are heavy flows. Every light packet must
+precede such a heavy packet, so that the check is never empty. The record
+must also keep the tier rules of the rule check, and no packet may be lost.
+
+``sched_tag_range_random`` refuses 0xFFFF, 0xC000 and 0x8000 to tiers 0 to
+2 of class 2 and then sets the tiers to 8,191, 6,144, 4,096 and 1, with
+three flows in each. Class 0 (START_TAG, PRIO 0) has four flows. For 40,000
+cycles the sources keep four packets queued each, of MTU size or random
+lengths to tiers 0 to 2, of 1 to 128 bytes to tier 3 and of up to 1,518
+bytes to class 0, while the MAC stops and starts and class 2 is paused and
+released at random. The record of both classes must keep the tier rules,
+with ``lead_max`` taken from the slowest run of the MAC, and the port must
+not stay without a beat for 30,000 cycles while eligible work waits and the
+MAC runs. Neither the start tag limit nor the window changes a tag in
+either test, because no flow is flushed, a start tag then leads ``V`` by at
+most ``(2 x MTU + 1,216) x 8,191``, and ``V`` passes no waiting tag by 2^30.
 
 Start tags after flushed heads
 ------------------------------
@@ -777,7 +820,8 @@ WFQ against GPS     20 random sets per seed of 2 to 6 flows and 150 packets. A d
                     order, and each WFQ departure must lie within one largest frame of its
                     GPS finish (Parekh and Gallager)
 p-median            a six-point set worked by hand for p = 1, 2, 3 and 6, and 120 random
-                    sets from the six shapes against exhaustive search
+                    sets from the six shapes against exhaustive search. The largest
+                    inverse weight of each top-level fairness set is printed, not checked
 Demand shapes       20,000 draws of each shape against the exact mean and one or two
                     interval probabilities
 Measurements        targets hit exactly and missed by one, window edges, pacing interval
@@ -796,7 +840,9 @@ Rule check          hand sequences for each error kind and their legal twins (eq
                     ranked before a first beat taken at the V before it), a list passed
                     over by the second decision after six lists became non-empty at once
                     (allowed) and after two (an error), a list passed over while a
-                    paused class of a higher PRIO holds a list (allowed), and a class of
+                    paused class of a higher PRIO holds a list (allowed), a list passed
+                    over by another list of its class in the window of that class's
+                    release (an error, with no case allowed), and a class of
                     a higher PRIO passed over while a minimum rate is in force (not
                     judged), within ``rate_lag`` of its clearing (not judged), after it
                     (an error) and after a clearing with no cycles (not judged), and
@@ -817,22 +863,26 @@ Scenarios           every scenario run on a cycle-stepped stand-in written from 
                     constants by list, which must all fail
 =================== ========================================================================
 
-The results below were measured on 3592976 by ``make unit-sched_model``
-within the whole ``.ci/run`` (Verilator 5.052). The check count is the one
-that each log prints on its PASS line.
+The results below were measured on 5269feb by ``make unit-sched_model``
+(Verilator 5.052). The check count is the one that each log prints on its
+PASS line.
 
 ======================= ====== ======== ========
 Command                 Seeds  Checks   Result
 ======================= ====== ======== ========
-make unit-sched_model   3      175 each PASS
+make unit-sched_model   3      186 each PASS
 ======================= ====== ======== ========
 
-With the start tag limit in the models, ``make unit-sched_model`` runs 185
-checks on each of the three seeds and fails one of them on every seed. The
-wraparound scenario fails on the conforming stand-in, because its flows at
-INV_WEIGHT 0xFFFF and 0x7FFF, which the block now refuses, meet the limit in
-normal operation (Section "Flushed heads and the start tag limit" of the
-results at the top level).
+The wraparound scenario passes on the conforming stand-in in four rounds on
+seeds 1 and 42 and five on seed 7 (7,725-byte packets), with ``V`` carried
+to between 4,415,957,910 and 4,713,447,375 and the idle flow back after
+decision 0 of round 3 (seeds 1 and 42) and decision 28 of round 3 (seed 7).
+The stand-in that serves by arrival breaks the order of every round and the
+rank rule, and the stand-in with no lap count lets 33 to 37 packets go ahead
+of the returning flow, with 28 rank errors on seed 1. The hand sequence of a
+list passed over by another list of its class was also run against a copy
+of the rule check that does not skip the chosen class, where it was excused
+as an ineligible list and the check failed. No make target runs that copy.
 
 The hand sequences of two lists made non-empty at once and of a waiting list
 of a higher PRIO raise their errors, because their decisions come after the
@@ -886,15 +936,25 @@ Results at the top level
 The scenarios run on the full-size top-level testbench through ``make top``
 with ``TOP_LIST`` naming the scheduling lines of ``dv/tb/tests.list``, each on
 every seed listed there. The figures below were measured on 3592976 by ``make
-top`` within a whole ``.ci/run``, and the RTL did not change after 3592976.
-Each figure is taken from the log of seed 1, or of seed 2 where a row names
-it.
+top`` within a whole ``.ci/run``, unless a section names a later run. Each
+figure is taken from the log of seed 1, or of seed 2 where a row names it.
 
 In that run every scheduling test passed on every seed except the ten bursty
-fairness tests, which miss their target (Section "Fairness"), and
-``sched_tag_spread``, which fails on rank on all three seeds (Section "Spread
-of finish tags" below). All eleven are listed in ``dv/tb/known_fail.list``.
-The rule check raised no error in any other scheduling run.
+fairness tests, which miss their target (Section "Fairness"), and the earlier
+``sched_tag_spread``, which failed on rank on all three seeds. All eleven were
+listed in ``dv/tb/known_fail.list``. The rule check raised no error in any
+other scheduling run.
+
+After 3592976 the RTL took the start tag limit of the interface
+specification (Section 6.1), the tests that wrote INV_WEIGHT above 8,191 were
+reworked, and the rule check stopped taking a list of the chosen class for
+an ineligible one. The tests that these changes touch were run again on
+5269feb by ``make top-<test>-seed<n> JOBS=2``, outside a ``.ci/run``. The RTL
+of 5269feb has neither the refusal of INV_WEIGHT writes above 8,191 nor the
+window of the PIFO entry. A test that writes such a weight expects PSLVERR
+and fails on that check alone there, so its verdict depends on the refusal
+and its other figures do not. The sections below give the figures of these
+runs where they name 5269feb.
 
 Waiting lists
 -------------
@@ -929,6 +989,35 @@ the check before the order stamp would have allowed every pass-over. More
 than four lists must have waited at 1,914 decisions of ``sched3_wait_bound``
 (at most 132 at once) and 842 of ``sched3_wait_bound_reduced`` (at most 16),
 and at none of ``sched3_const_turns``.
+
+The runs below were made on 5269feb, whose rule check no longer takes a list
+of the chosen class for an ineligible list. The fairness tests,
+``sched2_pace_pause`` and ``sched3_wait_bound_reduced`` gave the figures of
+3592976 where both runs printed them, and no run of the table allowed a
+pass-over for an ineligible list. None of them meets that case, so the change
+shows only in the self-test (Section "Self-test") and in the probe of Section
+"Flushed heads and the start tag limit".
+
+============================ ====== ========= ============ ============== ========== ========== ======
+Test                         Seeds  Decisions Judged on    More than four Pass-overs Violations Result
+                                              waiting rule may wait       allowed
+============================ ====== ========= ============ ============== ========== ========== ======
+sched_fairness_uniform       1      2,219     2,219        1,353          0          0          pass
+sched_fairness_bimodal_onoff 1      2,179     2,179        1,101          0          0          pass
+sched2_pace_pause            1      2,312     2,164        565            0          0          pass
+sched2_pace_pause            2      2,285     2,121        479            0          0          pass
+sched3_wait_bound_reduced    1, 2   1,024     962          1,016          5          0          pass
+sched_flush_chain            1 to 3 51        51           0              0          0          pass
+sched_tag_range_random       1      326       313          252            0          0          fail
+sched_wrap                   1, 2   362       362          0              0          0          pass
+============================ ====== ========= ============ ============== ========== ========== ======
+
+``sched3_wait_bound_reduced`` gave the same figures on both seeds, with its 5
+pass-overs allowed as rank pass-overs within ``B`` slots of four lists ahead,
+and ``sched_flush_chain`` the same on all three. Every decision of these runs
+was judged on rank. ``sched_tag_range_random`` fails only on the refusal of
+its INV_WEIGHT writes (Section "Spread of finish tags" below). The tests were
+run by ``make top-<test>-seed<n> JOBS=2``.
 
 The table below gives, for seed 1 of each backlogged and on-and-off fairness
 test, the decisions, those judged on rank and on the waiting rule, and those
@@ -1001,8 +1090,10 @@ sched_tie_constant   first departures from tiers 3, 2, 1 and 0, seed 1, and 22, 
 sched_rate_64_two    departure order equal to the ideal tiered order, 0.5000     pass
                      decisions per cycle
 sched_rate_65_two    the same as sched_rate_64_two                               pass
-sched_wrap           the fifth flow rejoins after decision 28, 92 decisions all  pass
-                     judged on rank, seeds 1 and 2
+sched_wrap           every round of the backlog in the ideal order, four rounds  pass
+                     carrying V to 4,491,002,880 (seed 1) and 4,455,916,920
+                     (seed 2), the fifth flow back after decision 0 of round 3,
+                     362 decisions all judged on rank, on 5269feb
 ==================== =========================================================== =======
 
 The block serves equal tag ranks in list order and equal CONSTANT values in
@@ -1193,85 +1284,117 @@ situation leaves free, and they differ in check count and final cycle.
 Spread of finish tags
 ---------------------
 
-``sched_tag_spread`` ran on seeds 1 to 3 in the ``.ci/run`` of 3592976
-(``make top``). Its figures are listed below. Each round reached the spread ``A - W_min``
-of Section "Spread of finish tags" (3,300,670,274, 1.0000 of the bound) by
-the decision of H's head, and ``V`` had passed 2^32 once before the first
-round and five times by the end, the value of the rule check equal to the
-value from the MAC port.
+The earlier ``sched_tag_spread``, with H at 0xFFFF, failed on rank on all
+three seeds in the ``.ci/run`` of 3592976, because H's head lay
+3,300,670,275 after the light packets, more than 2^31, so that as serial
+numbers it was the earlier value. The reworked tests ran on 5269feb by
+``make top-sched_tag_spread-seed<n>`` and ``make
+top-sched_tag_spread_two-seed<n>``. Their figures are listed below.
 
-==== ========== ========= ========== ========== ====== ========
-Seed Rounds at  Decisions Rank       Light      Wraps  Cycles
-     packet               violations packets
-                                     after head
-==== ========== ========= ========== ========== ====== ========
-1    6, 12, 18  114       3          30, 30, 30 5      27,952
-2    6, 12, 18  114       3          30, 30, 30 5      27,984
-3    7, 13, 19  115       3          30, 30, 30 5      28,240
-==== ========== ========= ========== ========== ====== ========
+==================== ==== ===== ========= ======== ============ ====== ======
+Test                 Seed Delay Decisions Light    Heavy ahead  Errors Cycles
+                                          packets  of a light
+                                          judged   packet, most
+==================== ==== ===== ========= ======== ============ ====== ======
+sched_tag_spread     1    100   40        32 of 32 0 of 1       4      25,439
+sched_tag_spread     2    204   40        32 of 32 0 of 1       4      25,479
+sched_tag_spread     3    201   40        32 of 32 0 of 1       4      25,476
+sched_tag_spread_two 1    100   48        32 of 32 1 of 2       4      31,747
+sched_tag_spread_two 2    204   48        32 of 32 1 of 2       4      31,723
+sched_tag_spread_two 3    201   48        32 of 32 1 of 2       4      31,720
+==================== ==== ===== ========= ======== ============ ====== ======
 
-The test fails on every seed and is listed in ``dv/tb/known_fail.list``.
-In every round the block sends H's packets ``k + 1`` to ``k + 3``, then the
-30 light packets, then packet ``k + 4``. H's head lies 3,300,670,275 after
-the light packets, more than 2^31, so as serial numbers it is the earlier
-value (Interface Specification, Section 6.1), and the rule check raises one rank violation per round, at
-the decision of the head. No other rule was broken, no packet was lost and
-every flow kept its order. After the head has left, the next head of H is
-4,374,330,179 after the light packets still listed, which the rule check
-reports as the largest spread of the run. Seed 2 draws the first round and
-the delay of seed 1 (packet 6, 100 cycles), and seed 3 draws packet 7 and
-112 cycles.
+Both tests fail on every seed, and only on the refused writes. The RTL of
+5269feb accepts 0xFFFF and 0xC000 without PSLVERR and reads them back, which
+gives the four errors of each run. The tiers are then written with 8,191 and
+6,144 before any packet is sent, so the other checks do not depend on the
+refusal. The rule check found no violation, no packet was lost and every
+flow kept its order. The block sends H's first packet, then one packet of
+each light flow, then H's next packet, and so on until the 32 light packets
+have left, and H's last four packets after them. In
+``sched_tag_spread_two`` each packet of H follows one of the second flow, and
+a light packet has at most the one heavy packet ahead that the lead allows
+for each heavy flow.
+
+``sched_tag_range_random`` ran on seeds 1 to 6 by ``make
+top-sched_tag_range_random-seed<n>``. Its figures are listed below, with the
+longest span without a MAC beat while eligible work waited and the MAC ran.
+
+==== ========= ============ ============== ========== ======= ======= ====== ======
+Seed Decisions Judged on    More than four Violations Sent    Dropped Idle   Cycles
+               waiting rule may wait                                  span
+==== ========= ============ ============== ========== ======= ======= ====== ======
+1    326       313          252            0          326     96      43     93,282
+2    293       265          196            0          293     89      44     93,376
+3    256       256          201            0          256     166     44     93,600
+4    178       177          129            0          178     179     43     93,465
+5    362       353          193            0          362     88      42     93,819
+6    331       327          161            0          331     93      43     94,003
+==== ========= ============ ============== ========== ======= ======= ====== ======
+
+Every seed fails on its three refused writes alone (six errors, the missing
+PSLVERR and the read-back of each), for the reason above. Every decision was
+judged on rank, the drops were those of the admission rule, and the idle
+spans stayed far below the limit of 30,000 cycles. ``V`` of class 2 ended
+below 1.73 x 2^30 on every seed, so these runs do not carry ``V`` across
+2^32.
 
 Flushed heads and the start tag limit
 -------------------------------------
 
 ``sched_flush_chain`` ran on seeds 1 to 3 by ``make
-top-sched_flush_chain-seed<n>`` on e48f1b9, whose RTL has no start tag limit
-yet. It fails on every seed and is listed in ``dv/tb/known_fail.list``. Its
-figures are listed below.
+top-sched_flush_chain-seed<n>`` on 5269feb, whose RTL holds the start tag
+limit, and passed on every seed. It is still listed in
+``dv/tb/known_fail.list`` from the RTL before the limit. Its figures are
+listed below.
 
 ==== ============ ============ ============== =========== ===========
 Seed Classes      Rounds       Light packets  Rule check  Cycles
      (FINISH_TAG, (FINISH_TAG, after X's      decisions,
      START_TAG)   START_TAG)   probe          violations
 ==== ============ ============ ============== =========== ===========
-1    1, 2         16, 17       8 and 8 of 8   51, 0       52,644
-2    5, 3         16, 17       8 and 8 of 8   51, 0       52,644
-3    0, 4         16, 17       8 and 8 of 8   51, 0       52,635
+1    1, 2         16, 17       0 and 0 of 8   51, 0       52,644
+2    5, 3         16, 17       0 and 0 of 8   51, 0       52,644
+3    0, 4         16, 17       0 and 0 of 8   51, 0       52,635
 ==== ============ ============ ============== =========== ===========
 
 In every round the flush waited for the pause, the packet was freed before
-the release and never sent, and no packet of the class started. In both
-phases the block sends X's probe ahead of all eight light packets, as it
-does when the serial compare takes X's tag for the earlier one. The rule
-check does not flag these two decisions. It allows them as passing over a
-list that an ineligible list may have displaced, because the light list's
-own class was paused within the decision window, which opens before the
-release. A list of the chosen class is eligible at the decision, so that
-case cannot hold for it, but the check does not exclude the chosen class.
+the release and never sent, and no packet of the class started. X's probe
+took 536,846,337 in the FINISH_TAG phase and 402,653,184 in the START_TAG
+phase, the values under the limit, and left after all eight light packets in
+both. The rule check allowed no pass-over.
 
-The tests below configure tiers at INV_WEIGHT above 8,191, which the block
-now refuses, so the limit acts in their normal operation. With the limit in
-the models each was run on seed 1 by ``make top-<test>-seed1`` on e48f1b9.
+On e48f1b9, whose RTL had no limit, the block sent X's probe ahead of all
+eight light packets in both phases, and the rule check of that commit let
+both decisions pass as displaced by an ineligible list, because the light
+list's own class was paused within the decision window, which opens before
+the release. The same testbench as 5269feb was therefore also built with the
+``agt_rank`` files and rank cover of b4d0fd6, the RTL before the limit, and
+run on seeds 1 to 3 by hand, with no make target. Each run failed its two
+probe checks and raised two rank violations, one at each probe, where the
+light list held tags of 1 and 0 against X's 536,846,337 and 402,653,184. The
+rule check therefore no longer needs the probe checks of the test to catch
+a block without the limit.
 
-=================== ============ =========================================================
-Test                INV_WEIGHT   Result against the RTL without the limit
-=================== ============ =========================================================
-sched_wrap          0xFFFF,      fails, the backlog leaves the ideal order at decision 6
-                    0x7FFF       and the rule check raises 2 tie errors
-sched_tag_spread    0xFFFF       fails, besides its 3 rank errors, the spread check (largest
-                                 0x57FEC000 against the bound 0xC4BC3B42) and the check
-                                 of ``V`` (0x48000000 in the rule check, 0x50E26F1D4 from
-                                 the MAC port)
-sched3_prog_stalled 65,535       fails, the order leaves the ideal order at place 4 of 20
-                                 (START_TAG after ARRIVAL) and place 2 of 20 (FINISH_TAG
-                                 after CONSTANT)
-case_3              16,384       passes, because its spans of 1,518 bytes at most stay
-                                 below the limit
-=================== ============ =========================================================
+The tests below run their traffic at INV_WEIGHT 8,191 or less. All but
+``sched_tag_spread_two`` were reworked from versions that wrote larger
+weights, which the block must refuse. Each ran on 5269feb by ``make
+top-<test>-seed<n>`` on the seeds of ``dv/tb/tests.list``.
 
-``sched_fairness_uniform`` and ``sched2_pace_pause``, on seeds 1 and 2 for
-the latter, gave the figures of the ``.ci/run`` of 3592976 with the limit in
-the models: 100% within 1.47 us, worst 22.2 cycles early and 45.6 late, and
-2,219 decisions judged with 1,353 where more than four lists may wait, and
-86,470 and 88,196 checks with no violation of the tier rules.
+==================== ================== ===============================================
+Test                 INV_WEIGHT, before Result on 5269feb
+                     and after
+==================== ================== ===============================================
+sched_wrap           0xFFFF and 0x7FFF, passes on seeds 1 and 2 (Section "Order of equal
+                     8,191 and 4,095    ranks")
+sched_tag_spread     0xFFFF, 8,191      fails on the refused writes alone, on seeds 1
+                                        to 3 (Section "Spread of finish tags")
+sched_tag_spread_two new, 8,191 and     fails on the refused writes alone, on seeds 1
+                     6,144              to 3
+sched3_prog_stalled  65,535, 8,191      passes on seeds 1 and 2, both tag phases in the
+                                        ideal order with each X record one span ahead
+                                        of ``V``
+case_3               16,384 against 64, passes on seeds 1 and 2, 1,021 and 1,022 light
+                     4,096 against 16   packets between X's two packets, runs of W1 and
+                                        W2 of four packets
+==================== ================== ===============================================
