@@ -9,10 +9,10 @@
 // of INV_WEIGHT with any of bits 15:13 set must end in PSLVERR and leave the
 // tier as it was (Agouti-TM Interface Specification, Section 6.3).
 //
-// The rule check keeps tags unwrapped and models neither the limit of
-// 3 x 2^27 on start tags nor the window on the PIFO entry. Without flushes
-// neither changes a tag here, because a start tag then leads V by at most
-// (2 x MTU + 1,216) x INV_WEIGHT, and V passes no waiting tag by 2^30.
+// The rule check models the limit of 3 x 2^27 on start tags and the window
+// on the PIFO entry. Without flushes neither changes a tag here, because a
+// start tag then leads V by less than (2 x MTU + 1,280) x INV_WEIGHT, and V
+// passes no waiting tag by 2^30.
 class agt_test_tag_range extends agt_test_sched2;
   localparam int TAG_CLASS = 2;
   localparam int TAG_PRIO  = 3;
