@@ -621,20 +621,17 @@ run on 75d3605 given there is the only run that includes all four. The
 full-size run on 1d4fabb and the synthesis steps of layout attempts 2 and 3
 below include the first three, and layout attempt 4 includes all four.
 
-The start tag limit was synthesized on acfc317 by ``make synth UNIT=agt_rank
-SYN_PARAMS="FLOWS=1024 TIERS=4" NUM_CORES=2``. The run gives 41,184 cells and
-13 macros and a worst setup slack at the WC corner of +329.9 ps, as mapped
-and buffered, with no failing endpoint. The worst path runs from the program
-bits of ``i_class_cfg`` through the start tag select and the finish tag adder
-to the write data of the tag memory. The program select of the tag stage came
-with 175da96, after the run on 6c2c215 that gave +608.8 ps (Agouti-TM
-Synthesis and Timing, Section 7), and no run of the RTL just before the limit
-was made, so the two figures do not isolate the cost of the limit. The unit
-has not been laid out with the limit.
+``make synth UNIT=agt_rank SYN_PARAMS="FLOWS=1024 TIERS=4"`` on 02d0ef5,
+with the start tag limit, gives 41,523 cells and 13 macros and a worst setup
+slack at the WC corner of +732.1 ps, as mapped and buffered, from the flow
+schedule memory read data to ``tag_span_r``. Both finish tags are formed
+before the program select of the tag stage, so the program bits of
+``i_class_cfg`` only pick the result.
 
-The unit has been laid out four times at ``FLOWS=1024 TIERS=4`` by
-``make pnr-agt_rank``, and attempts 3 and 4 pass, attempt 4 on 75d3605,
-before the start tag limit and ``o_vtime`` (Agouti-TM Synthesis and Timing, Section 7.1). The table below gives the figures after routing, with
+The unit has been laid out five times at ``FLOWS=1024 TIERS=4`` by
+``make pnr-agt_rank``, and attempts 3, 4 and 5 pass. Attempt 5, on 02d0ef5,
+is of the final RTL, with the start tag limit and ``o_vtime`` (Agouti-TM
+Synthesis and Timing, Section 7.1). The table below gives the figures after routing, with
 the slack at the WC and BC corners.
 
 ========= ======== ========== ================== ============== =============== ======
@@ -644,6 +641,7 @@ Attempt   Commit   Instances  Setup WC / BC      Hold WC / BC   Slew violations 
 2         1d4fabb  105,078    +184.9 / +1,020.5  +23.7 / +19.3  43              fail
 3         df21fab  105,080    +202.3 / +1,026.0  +20.0 / +18.2  0               pass
 4         75d3605  109,323    +132.2 / +991.8    +13.8 / +19.0  0               pass
+5         02d0ef5  113,596    +295.3 / +988.7    +27.0 / +25.5  0               pass
 ========= ======== ========== ================== ============== =============== ======
 
 Attempt 1 failed on slew inside the history RAM tiling. The history tied
@@ -660,6 +658,8 @@ placement and global route wires and which detailed routing put 7% over it.
 Attempt 3 has the same RTL, with the resizer buffering agt_rank nets to 80%
 of the slew limit (``SLEW_MARGIN`` in ``syn/config.mk``), and passes.
 Attempt 4 adds the start tag queues of 20 entries with the settings of
-attempt 3, and passes. ``make gate UNIT=agt_rank`` and the smoke and
+attempt 3, and passes. Attempt 5 adds the start tag limit and passes, with
+detailed routing from 10,188 violations to 0 in five iterations, in 46
+minutes on 6 threads with a router peak of 14.8 GB. ``make gate UNIT=agt_rank`` and the smoke and
 ``random_reduced`` (seed 5) runs of ``make gate-top UNIT=agt_rank`` pass on
 the netlists of attempts 2, 3 and 4.
