@@ -661,11 +661,11 @@ A class with traffic is busy most of the time, so a change of PRIO or RANK is
 made as follows:
 
 #. Clear ENABLE of the class, leaving PRIO and RANK as they are. New packets
-   of the class are then dropped with error 3. A single write that clears
-   ENABLE and changes PRIO or RANK is checked against a class with no cells,
-   and a packet of the class admitted in the cycle of that write is then
-   ranked under the new PRIO beside the classes it was checked against, so
-   the two steps must be separate writes.
+   of the class are then dropped with error 3. This must be a write of its
+   own. A write that clears ENABLE and also changes PRIO or RANK can find
+   the class without cells and be accepted while a packet of the class is
+   admitted in the same cycle, and that packet is then ranked under the new
+   PRIO beside the classes that the write was checked against.
 #. Wait until OCC_CELLS of the class and CLASS_CFG.BUSY both read zero.
 #. Write CLASS_CFG with the new PRIO and RANK and ENABLE set. If the write
    ends in PSLVERR, read CLASS_CFG and repeat from step 2.
