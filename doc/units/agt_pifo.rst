@@ -80,6 +80,11 @@ At 256 entries ``make synth UNIT=agt_pifo`` gives a worst setup slack at WC
 of +458.7 ps as mapped and +526.4 ps with high-fanout nets buffered, with
 262,325 cells. The worst path as mapped runs from ``class_tag_r`` through the
 phase B compare, the bypass decision and the shift to ``valid_r``.
+``make pnr-agt_pifo`` at ``ENTRIES=32`` on 43d8603 passes with 112,628
+instances, a setup slack of +173.5 ps at WC and +1,006.1 ps at BC, and a hold
+slack of +56.8 ps and +40.0 ps, on the path from ``class_tag_r`` to
+``o_pop``. ``make gate UNIT=agt_pifo`` passes on its netlist, with 9 control
+bits known for 256 cycles after reset.
 
 Interface
 =========
