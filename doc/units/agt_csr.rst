@@ -144,8 +144,10 @@ refused. A write executed in the cycle in which the first cell of the written
 class is charged would be accepted, and it could leave a disabled class with a
 packet on a priority it shares with a tag class. The zero test of each 14-bit
 count runs beside the priority compare and adds one input to each in-use
-term. The layout of ``make pnr-agt_csr_regs`` has not been repeated with the
-occupancy term. CLASS_CFG bit 16 reads ``i_class_busy`` of the class and is
+term. ``make pnr-agt_csr_regs`` on 11c7eca, with the occupancy term and the
+INV_WEIGHT refusal, passes with 43,929 instances, a setup slack of +25.0 ps at
+WC and +516.0 ps at BC on the port path from ``i_req`` to ``o_flush_start``,
+and a hold slack of +27.5 ps and +21.0 ps. CLASS_CFG bit 16 reads ``i_class_busy`` of the class and is
 ignored on a write.
 
 Only the rule among enabled classes is an invariant of the table, and

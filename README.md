@@ -319,12 +319,16 @@ row. Instances include fill and tap cells, and slack is in picoseconds.
 | `make pnr-agt_egress` | none | 58,276 / 0 | +152.7 / +610.8 | +53.2 / +27.9 | 0 after 3 iterations | 0 / 0 | badb793 | yes |
 | `make pnr-agt_rank`, attempt 5 | `FLOWS=1024 TIERS=4` | 113,596 / 13 | +295.3 / +988.7 | +27.0 / +25.5 | 0 after 5 iterations | 0 / 0 | 02d0ef5 | yes |
 | `make pnr-agt_pifo`, attempt 4 | `ENTRIES=32` | 112,628 / 0 | +173.5 / +1,006.1 | +56.8 / +40.0 | 0 after 7 iterations | 0 / 0 | 43d8603 | yes |
+| `make pnr-agt_csr_regs` | `FLOWS=1024 CELLS=1024 TIERS=4` | 43,929 / 0 | +25.0 / +516.0 | +27.5 / +21.0 | 0 after 5 iterations | 0 / 0 | 11c7eca | yes |
 
-The RTL of agt_rank at 02d0ef5 and of agt_pifo at 43d8603, after the start
-tag limit and the tag window (Interface Specification, Section 6.3), is that
-of the final commit. agt_rank ran alone on 6 threads in 46 minutes with a
-router peak of 14.8 GB, and agt_pifo alone on 6 threads in 45 minutes with a
-peak of 14.4 GB. The worst setup path of agt_pifo at WC runs from
+The RTL of agt_rank at 02d0ef5, of agt_pifo at 43d8603 and of agt_csr_regs
+at 11c7eca, after the three tag range rules and the class in use with cells
+(Interface Specification, Section 6.3), is that of the final commit. agt_rank
+ran alone on 6 threads in 46 minutes with a router peak of 14.8 GB, agt_pifo
+alone on 6 threads in 45 minutes with a peak of 14.4 GB, and agt_csr_regs on
+4 threads in 20 minutes with a peak of 6.5 GB, beside the full-size
+synthesis. The worst setup path of agt_csr_regs at WC is the port path from
+`i_req` to `o_flush_start`, +25.0 ps. The worst setup path of agt_pifo at WC runs from
 `class_tag_r` to `o_pop`, through the push key compare that the window moved
 to phase B. The RTL of agt_egress at badb793, after its release FIFO wait moved to a
 packet's first beat (49fd1f1), is that of the final commit. Its run took 30
