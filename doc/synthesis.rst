@@ -718,25 +718,33 @@ total                                         139,596   28,468    4,692
 ============================================= ========= ========= =========
 
 The full-size top was synthesized and timed by ``make synth`` with
-``NUM_CORES=2`` on badb793, whose RTL is that of the final commit. It has
-1,016,700 standard cells and 1,442 macros. The worst setup slack at WC is
-+305.5 ps as mapped, from ``pop_idx`` of agt_tiers to the node memory read
-address, and +374.2 ps with high-fanout nets buffered, from a waiting set
-entry of agt_tiers to another entry of the set, and +773.9 ps at the fast
-corner, with no failing endpoint. The worst crossing setup path has
-+542.0 ps in both columns and the worst crossing hold path +28.6 ps, from
-agt_ingress to agt_admit. The worst hold slack at BC is -3.1 ps with ideal
-clocks. Yosys and ABC took 46 minutes with a peak of 3.8 GB beside a layout
-and unit and top-level test runs, and the report step 24 minutes with a
-peak of 8.8 GB. The report step also writes ``unit_paths.txt``, the worst
-slack through each pair of an input and an output port of a unit that
-``syn/report.tcl`` lists for agt_top. The agt_egress datasheet gives the
-figures of this run, and the other unit datasheets those of the run on
-75d3605, whose RTL of those units is that of the final commit. The two runs
-list the same 38 pairs, and outside agt_egress their slacks differ by at
-most 31.5 ps. The script times that fixed list and does not search for
-pairs, so a pair that the RTL adds is timed only once it is added to the
-list. The list of this run is that of the run on 034f571.
+``NUM_CORES=2`` on 11c7eca, whose RTL is that of the final commit. It has
+1,050,347 standard cells and 1,442 macros. The worst setup slack at WC is
++184.5 ps as mapped and +208.6 ps with high-fanout nets buffered, and
++738.0 ps at the fast corner, with no failing endpoint. The worst path in
+both columns crosses from agt_pifo to agt_tiers: it starts at the tag flag
+``class_tag_r`` (as mapped) or a group's registered push key
+``push_key_r`` (buffered) of agt_pifo, runs through the push key compare,
+which the tag window moved to phase B, and the push handshake, and ends at a
+waiting set entry of agt_tiers. It is therefore also the worst crossing
+setup path, +184.5 ps and +208.6 ps. The worst crossing hold path has
++28.6 ps, from agt_ingress to agt_admit, and the worst hold slack at BC is
+-3.1 ps with ideal clocks. Yosys and ABC took 38 minutes with a peak of
+3.9 GB, beside three layouts, and the whole run 60 minutes. The report step
+also writes ``unit_paths.txt``, the worst slack through each pair of an
+input and an output port of a unit that ``syn/report.tcl`` lists for
+agt_top. It lists the same 38 pairs as the runs before, and its worst pair
+is 458.3 ps, from ``i_src_tvalid`` to ``o_src_tready`` of agt_ingress. The
+script times that fixed list and does not search for pairs, so a pair that
+the RTL adds is timed only once it is added to the list. The unit datasheets
+give the pairs of the runs named in them.
+
+The run on badb793, before the three tag range rules of Agouti-TM Interface
+Specification, Section 6.3, had 1,016,700 standard cells, +305.5 ps as
+mapped, from ``pop_idx`` of agt_tiers to the node memory read address,
++374.2 ps buffered and +542.0 ps on the worst crossing path. The window
+costs 121 ps of the worst slack through the push compare of agt_pifo and
+adds 33,647 cells, most of them in agt_pifo.
 
 The run on 75d3605, before the release FIFO wait of agt_egress moved to a
 packet's first beat (49fd1f1), has 1,016,478 standard cells and 1,442

@@ -3,10 +3,8 @@
 Agouti-TM is not yet signed off for release 1.0, although every layout
 target now passes on its final RTL (Layout). The fairness target is missed by flows that empty and come back every few packets, a
 single flow of packets shorter than 24 beats does not fill the MAC port,
-a list waiting to enter the PIFO can still be passed over without
-limit by periodic bursts of earlier keys, and a FINISH_TAG class with
-INV_WEIGHT 0xFFFF at an MTU above 10,517 bytes can send a head ahead of
-tags that precede it (Known issues).
+and a list waiting to enter the PIFO can still be passed over without
+limit by periodic bursts of earlier keys (Known issues).
 
 Agouti-TM is a 100 GbE egress traffic manager IP block in SystemVerilog. One
 instance takes packets from four 512-bit AXI4-Stream sources, stores them in
@@ -201,17 +199,22 @@ Agouti-TM Synthesis and Timing, Section 7, gives the worst paths.
 | agt_pace | default | 91,503 | 448 | +257.2 ps | +398.4 ps | c3b8998 |
 | agt_pace | `FLOWS=1024` | 55,711 | 40 | +331.9 ps | +437.9 ps | c3b8998 |
 | agt_rank | default | 77,226 | 148 | +407.9 ps | +407.9 ps | 6c2c215 |
-| agt_rank | `FLOWS=1024 TIERS=4` | 38,328 | 13 | +608.8 ps | +608.8 ps | 6c2c215 |
+| agt_rank | `FLOWS=1024 TIERS=4` | 41,523 | 13 | +732.1 ps | +732.1 ps | 02d0ef5 |
 | agt_tiers | default | 319,004 | 146 | +290.3 ps | +303.4 ps | e5af03e |
-| agt_pifo | default | 235,322 | 0 | +698.4 ps | +871.0 ps | ec8d102 |
+| agt_pifo | default | 262,325 | 0 | +458.7 ps | +526.4 ps | 6aebbec |
 | agt_egress | default | 22,051 | 0 | +261.9 ps | +261.9 ps | a49dee9 |
 | agt_csr | default | 55,893 | 128 | +857.6 ps | +857.6 ps | c3b8998 |
 
 After 6c2c215 agt_rank changed in its assertions (ae599ec), which synthesis
-does not read, and in two places that synthesis reads: the start tag
-selection (175da96) and the write enable of the virtual time history, now the
-reset net instead of a constant (6294e7c). Both agt_rank rows therefore
-predate the final agt_rank RTL. The agt_tiers row is of the order stamp of the
+does not read, and in places that synthesis reads: the start tag selection
+(175da96), the write enable of the virtual time history, now the reset net
+instead of a constant (6294e7c), and the start tag limit. The default agt_rank
+row therefore predates the final agt_rank RTL. The reduced agt_rank row is of 02d0ef5,
+the final agt_rank RTL with the start tag limit, and its worst path runs from
+the flow schedule memory read data to `tag_span_r`. The agt_pifo row is of
+the tag window (6aebbec), the final agt_pifo RTL, and took 9 minutes; its
+worst path as mapped runs from `class_tag_r` through the push key compare in
+phase B to `valid_r`. The agt_tiers row is of the order stamp of the
 waiting lists (f969042), the final agt_tiers RTL, and took 13 minutes with a
 peak of 2.6 GB. Its worst path as mapped runs from the pop index to the node
 memory read address, and with the high-fanout nets buffered from a waiting
@@ -219,12 +222,12 @@ set entry to the push register. At the `make pnr` size the same RTL gives
 50,651 cells, 10 macros and +458.5 ps
 (`make synth UNIT=agt_tiers SYN_PARAMS="FLOWS=1024 TIERS=4"`).
 
-Five units changed RTL after the commit of their rows, and none of these
+Four units changed RTL after the commit of their rows, and none of these
 rows was measured again: agt_admit (9de6245, the source hold of a disabled
 class, and 3cd869c, the XOFF release at zero occupancy), agt_csr (c7537d8,
-the CONST_VALUE refusal in agt_csr_regs), agt_pifo (188476d, the group stage
-registers reset), agt_egress (4dbb0b7, `BUDGET_LEAD` 20 in agt_egress_budget,
-and 49fd1f1, the release FIFO wait at a packet's first beat) and agt_rank (4dbb0b7, the start tag queues of 20 entries, `START_DEPTH`).
+the CONST_VALUE refusal, the INV_WEIGHT refusal and the class in use with
+cells, all in agt_csr_regs), agt_egress (4dbb0b7, `BUDGET_LEAD` 20 in agt_egress_budget,
+and 49fd1f1, the release FIFO wait at a packet's first beat) and agt_rank at its default size (4dbb0b7, the start tag queues of 20 entries, `START_DEPTH`, and the start tag limit).
 The RAM wrapper change 4f49011 gates the write of the behavioural 1R1W model
 with `i_rst_n`, which synthesis uses for arrays of 4,096 bits or fewer. Of
 the units of the table only agt_cellbuf_audit at the `make pnr` size
@@ -234,24 +237,24 @@ which no synthesized unit uses, and 09f99b0 changed an assertion. No other
 unit's RTL changed after the commit of its row.
 
 The full-size `agt_top` was synthesized and timed as one netlist by
-`make synth` on badb793, whose RTL is that of the final commit. It has
-1,016,700 standard cells and 1,442 macros, and its worst setup slack at the
-slow corner is +305.5 ps as mapped, from `pop_idx` of agt_tiers to the node
-memory read address, and +374.2 ps with high-fanout nets buffered, with no
-failing endpoint, and +773.9 ps at the fast corner. The worst path between
-two units has +542.0 ps in both columns, from `i_src_tvalid` to
-`o_src_tready` through agt_ingress, and the worst crossing hold path
-+28.6 ps. The worst hold slack at the fast corner is -3.1 ps on this netlist
-with ideal clocks, before clock tree synthesis, as in the unit runs of
-Agouti-TM Synthesis and Timing. Yosys and ABC took 46 minutes with a peak of
-3.8 GB, beside a layout and test runs, and the timing report 24 minutes with
-a peak of 8.8 GB. The run on 75d3605, before the agt_egress change, gave
-1,016,478 cells and +304.7 ps. The report lists the worst slack of every
-input-to-output path
-through each unit (`unit_paths.txt`, given in each unit datasheet). The run on 034f571, before the repairs listed above, gave
-1,027,756 cells, +294.4 ps as mapped, +299.1 ps buffered and +542.0 ps
-between units. Agouti-TM Synthesis and Timing, Section 7, gives the run on 1d4fabb in
-full, with its 20 worst paths between units.
+`make synth` on 11c7eca, whose RTL is that of the final commit. It has
+1,050,347 standard cells and 1,442 macros, and its worst setup slack at the
+slow corner is +184.5 ps as mapped and +208.6 ps with high-fanout nets
+buffered, with no failing endpoint, and +738.0 ps at the fast corner. The
+worst path crosses from agt_pifo to agt_tiers, from the tag flag
+`class_tag_r` or a group's push key register through the push key compare
+that the tag window moved to phase B, and the push handshake, to a waiting
+set entry of agt_tiers, so it is also the worst path between two units. The
+worst crossing hold path has +28.6 ps. The worst hold slack at the fast
+corner is -3.1 ps on this netlist with ideal clocks, before clock tree
+synthesis, as in the unit runs of Agouti-TM Synthesis and Timing. Yosys and
+ABC took 38 minutes with a peak of 3.9 GB, beside three layouts and test
+runs, and the whole run 60 minutes. The run on badb793, before the tag range
+rules, gave 1,016,700 cells, +305.5 ps as mapped, +374.2 ps buffered and
++542.0 ps between units. The report lists the worst slack of every
+input-to-output path through each unit (`unit_paths.txt`, given in each unit
+datasheet). Agouti-TM Synthesis and Timing, Section 7, gives the run on
+1d4fabb in full, with its 20 worst paths between units.
 
 ## Layout
 
@@ -585,12 +588,12 @@ reset in Icarus. Each run below was made by `make gate UNIT=<unit>` on the
 netlist of `make synth UNIT=<unit>` at the parameters of its `make pnr`
 target, and passed, with every checked control bit known after reset and
 the initialization sweep, where the unit has one, done within the window.
-The agt_rank and agt_tiers netlists are those of `make pnr-agt_rank` attempt 4
-and `make pnr-agt_tiers` attempt 2 (75d3605). The agt_egress netlist is that
+The agt_rank netlist is that of `make pnr-agt_rank` attempt 5 (02d0ef5), the
+agt_pifo netlist that of `make pnr-agt_pifo` attempt 4 (43d8603), and the
+agt_tiers netlist that of `make pnr-agt_tiers` attempt 2 (75d3605). The agt_egress netlist is that
 of its `make pnr` run on badb793, the agt_admit netlist that of its `make pnr`
-run on 75d3605, and the agt_csr and agt_cellbuf netlists those of
-`make synth` on 75d3605, all of the final RTL. The agt_pifo netlist is that
-of `make pnr-agt_pifo` attempt 3 (75d3605).
+run on 75d3605, the agt_csr netlist that of `make synth` on 11c7eca, and the
+agt_cellbuf netlist that of `make synth` on 75d3605, all of the final RTL.
 
 | Unit | Parameters | Control bits checked | Cycles checked | Netlist commit |
 |---|---|---|---|---|
@@ -598,36 +601,37 @@ of `make pnr-agt_pifo` attempt 3 (75d3605).
 | agt_admit | `FLOWS=1024 CELLS=1024` | 340 | 2,048 | 75d3605 |
 | agt_cellbuf | `CELLS=1024` | 75 | 2,048 | 75d3605 |
 | agt_flowq | `FLOWS=1024 CELLS=1024` | 31 | 2,048 | c3b8998 |
-| agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | 75d3605 |
+| agt_rank | `FLOWS=1024 TIERS=4` | 28 | 2,048 | 02d0ef5 |
 | agt_tiers | `FLOWS=1024 TIERS=4` | 19 | 2,048 | 75d3605 |
-| agt_pifo | `ENTRIES=32` | 9 | 256 | 75d3605 |
+| agt_pifo | `ENTRIES=32` | 9 | 256 | 43d8603 |
 | agt_pace | `FLOWS=1024` | 46 | 8,192 | c3b8998 |
 | agt_egress | none | 11 | 64 | badb793 |
-| agt_csr | `FLOWS=1024 CELLS=1024 TIERS=4` | 1,639 | 2,048 | 75d3605 |
+| agt_csr | `FLOWS=1024 CELLS=1024 TIERS=4` | 1,639 | 2,048 | 11c7eca |
 
 `make gate-top` runs a top-level test, with all of its checks, with one
 unit replaced by its netlist. It was run on the netlist of every unit, and
 every run below passed. The netlist of agt_flowq is from its `make pnr`
 run, that of agt_egress from its `make pnr` run on badb793, those of
-agt_admit, agt_rank, agt_tiers, agt_pifo, agt_csr_regs and agt_cellbuf_audit
-from their `make pnr` runs on 75d3605 (the last two in place of the whole
-agt_csr and agt_cellbuf), and the others are the netlists
+agt_admit, agt_tiers and agt_cellbuf_audit from their `make pnr` runs on
+75d3605, those of agt_rank (02d0ef5), agt_pifo (43d8603) and agt_csr_regs
+(11c7eca) from their `make pnr` runs with the tag range rules (agt_csr_regs
+and agt_cellbuf_audit in place of the whole agt_csr and agt_cellbuf), and the others are the netlists
 of the `make gate` table above. The reduced-size netlists ran
-smoke with `TEST_SIZE=reduced`. The traffic runs on 75d3605 and badb793 used
+smoke with `TEST_SIZE=reduced`. The traffic runs on 75d3605, badb793 and later used
 the testbench of their commit, so their counts differ from the older rows.
 
 | Unit | Netlist commit | Smoke | Traffic test |
 |---|---|---|---|
 | agt_flowq | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
-| agt_pifo | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
+| agt_pifo | 43d8603 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,203 checks, cycle 98,542 |
 | agt_egress | badb793 | pass, 7,302 checks, cycle 19,356 | `throughput_mixed`: pass, 314,619 checks, 100.005% of line rate |
 | agt_ingress | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
 | agt_admit | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
 | agt_cellbuf_audit | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
-| agt_rank | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
+| agt_rank | 02d0ef5 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,203 checks, cycle 98,542 |
 | agt_tiers | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
 | agt_pace | c3b8998 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 229,444 checks, cycle 120,277 |
-| agt_csr_regs | 75d3605 | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,193 checks, cycle 98,542 |
+| agt_csr_regs | 11c7eca | pass, 3,206 checks, cycle 7,068 | `random_reduced` seed 5: pass, 226,203 checks, cycle 98,542 |
 
 ## Verification
 
@@ -893,12 +897,12 @@ measured on.
 | formal | `make formal` | 22 of 22 jobs | yes | 3592976 |
 | mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 3 chosen rows, all killed, none waived | yes | 3592976 |
 | whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 31 minutes (29 on 3592976) | yes | 3d030d6 |
-| full-size synthesis and timing | `make synth` | 1,016,700 cells and 1,442 macros, +305.5 ps as mapped and +374.2 ps buffered, no failing endpoint, paths between units +542.0 ps | yes | badb793 |
+| full-size synthesis and timing | `make synth` | 1,050,347 cells and 1,442 macros, +184.5 ps as mapped and +208.6 ps buffered, no failing endpoint, paths between units +184.5 ps | yes | 11c7eca |
 | agt_egress layout | `make pnr-agt_egress` | pass on the final RTL | yes | badb793 |
 | agt_admit layout | `make pnr-agt_admit` | pass on the final RTL | yes | 75d3605 |
-| agt_rank layout | `make pnr-agt_rank` | pass on attempt 4, the final RTL, and on attempt 3 (df21fab); attempts 1 (73de44b) and 2 (1d4fabb) failed on 353 and 43 slew violations | yes | 75d3605 |
+| agt_rank layout | `make pnr-agt_rank` | pass on attempt 5, the final RTL, and on attempts 3 (df21fab) and 4 (75d3605); attempts 1 (73de44b) and 2 (1d4fabb) failed on 353 and 43 slew violations | yes | 02d0ef5 |
 | agt_tiers layout | `make pnr-agt_tiers` | pass on attempt 2, the final RTL; attempt 1 (b3b3e10, before the last agt_tiers changes) and a padded run (984966a) were stopped in detailed routing | yes | 75d3605 |
-| agt_pifo layout | `make pnr-agt_pifo` | pass on attempt 3, the final RTL, and on attempt 2 (ec8d102); attempt 1 (abe9e35) failed on 90 slew violations | yes | 75d3605 |
+| agt_pifo layout | `make pnr-agt_pifo` | pass on attempt 4, the final RTL, and on attempts 2 (ec8d102) and 3 (75d3605); attempt 1 (abe9e35) failed on 90 slew violations | yes | 43d8603 |
 | agt_flowq layout | `make pnr-agt_flowq` | pass | yes | c3b8998 |
 | agt_ingress layout | `make pnr-agt_ingress` | pass | yes | daf22b4 |
 | agt_cellbuf_bank layout | `make pnr-agt_cellbuf_bank` | pass on attempt 3; attempt 2 (26c43ba) failed on -33.2 ps of hold at BC and 10 slew violations | yes | 3db754a |
@@ -910,11 +914,11 @@ measured on.
 | agt_pace_wheel layout | `make pnr-agt_pace_wheel` | pass | yes | 9faf4fc |
 | agt_pace_shaper layout | `make pnr-agt_pace_shaper` | pass | yes | daf22b4 |
 | agt_csr_stats layout | `make pnr-agt_csr_stats` | pass | yes | daf22b4 |
-| agt_csr_regs layout | `make pnr-agt_csr_regs` | pass on the final RTL | yes | 75d3605 |
+| agt_csr_regs layout | `make pnr-agt_csr_regs` | pass on the final RTL | yes | 11c7eca |
 | agt_csr_errors layout | `make pnr-agt_csr_errors` | pass | yes | 1e79bb9 |
 | agt_csr_flow_bytes layout | `make pnr-agt_csr_flow_bytes` | pass | yes | 1e79bb9 |
 | agt_csr_apb layout | `make pnr-agt_csr_apb` | pass | yes | abe9e35 |
 | agt_csr_cfg layout | `make pnr-agt_csr_cfg` | pass | yes | abe9e35 |
 | agt_csr_flush layout | `make pnr-agt_csr_flush` | pass | yes | a49dee9 |
-| netlist reset, ten units | `make gate UNIT=...` | pass for all ten, each on a netlist of its final RTL | yes | c3b8998, agt_egress badb793, agt_admit, agt_cellbuf, agt_csr, agt_rank, agt_tiers and agt_pifo 75d3605 |
-| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each, each on a netlist of its final RTL | yes | c3b8998, agt_egress badb793, agt_admit, agt_csr_regs, agt_cellbuf_audit, agt_rank, agt_tiers and agt_pifo 75d3605 |
+| netlist reset, ten units | `make gate UNIT=...` | pass for all ten, each on a netlist of its final RTL | yes | c3b8998, agt_egress badb793, agt_admit, agt_cellbuf and agt_tiers 75d3605, agt_rank 02d0ef5, agt_pifo 43d8603, agt_csr 11c7eca |
+| netlist in the top | `make gate-top UNIT=... TEST=...` | pass for all ten units, smoke and one traffic test each, each on a netlist of its final RTL | yes | c3b8998, agt_egress badb793, agt_admit, agt_cellbuf_audit and agt_tiers 75d3605, agt_rank 02d0ef5, agt_pifo 43d8603, agt_csr_regs 11c7eca |
