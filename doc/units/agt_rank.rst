@@ -662,4 +662,4 @@ attempt 3, and passes. Attempt 5 adds the start tag limit and passes, with
 detailed routing from 10,188 violations to 0 in five iterations, in 46
 minutes on 6 threads with a router peak of 14.8 GB. ``make gate UNIT=agt_rank`` and the smoke and
 ``random_reduced`` (seed 5) runs of ``make gate-top UNIT=agt_rank`` pass on
-the netlists of attempts 2, 3 and 4.
+the netlists of attempts 2, 3, 4 and 5.
