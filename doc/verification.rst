@@ -1710,20 +1710,19 @@ checked was sent in the ideal order of its program. ``sched3_prog_race``
 accepted the write in 8 and 7 of its 14 rounds, 4 of them on each seed with
 the write after the first beat of P.
 
-The top-level suite ran 243 runs of 154 tests. The runs are listed below
+The top-level suite ran 255 runs of 157 tests in the ``.ci/run`` on
+0b607f8. The runs are listed below
 with the check count of the SUMMARY line of each log. The reduced build is
-the one with ``FLOWS=1024``, ``CELLS=1024`` and ``TIERS=4``. The 21 runs
+the one with ``FLOWS=1024``, ``CELLS=1024`` and ``TIERS=4``. The 18 runs
 that did not pass are the known failures named above. A bursty fairness,
 back-to-back or ``mac_gap`` run ends with one error, its missed fairness
-target, its idle MAC cycles or its release load, and a run of the earlier
-``sched_tag_spread`` with four, the light packets sent after H's head in
-each of three rounds and the rank violations of the rule check.
+target, its idle MAC cycles or its release load.
 
 =================================== ======= ================= ====== =========================================================
 Test                                Build   Seeds             Passed Checks per seed
 =================================== ======= ================= ====== =========================================================
 admission                           default 1                 1 of 1 19,743
-apb                                 default 1                 1 of 1 6,670
+apb                                 default 1                 1 of 1 6,702
 back_to_back_1024                   default 1                 1 of 1 57,374
 back_to_back_1518                   default 1                 1 of 1 56,324
 back_to_back_257                    default 1                 1 of 1 42,374
@@ -1736,11 +1735,11 @@ back_to_back_one_flow_257           default 1                 0 of 1 42,033
 back_to_back_one_flow_512           default 1                 0 of 1 60,033
 back_to_back_one_flow_65            default 1                 0 of 1 24,033
 back_to_back_one_flow_9216          default 1                 1 of 1 54,318
-case_1                              default 1, 2              2 of 2 182,864 / 183,024
-case_2                              default 1, 2              2 of 2 6,748 / 6,657
-case_3                              default 1, 2              2 of 2 179,244 / 173,061
-case_4                              default 1, 2              2 of 2 387,747 / 386,583
-class_cfg_traffic                   default 1, 2, 3           3 of 3 657,005 / 644,736 / 677,155
+case_1                              default 1, 2              2 of 2 182,866 / 183,026
+case_2                              default 1, 2              2 of 2 6,750 / 6,659
+case_3                              default 1, 2              2 of 2 179,247 / 173,064
+case_4                              default 1, 2              2 of 2 387,752 / 386,588
+class_cfg_traffic                   default 1, 2, 3           3 of 3 657,025 / 644,756 / 677,175
 const_share_2                       default 1, 2              2 of 2 44,133 / 38,687
 const_share_3                       default 1, 2              2 of 2 42,886 / 38,940
 const_share_max                     default 1, 2              2 of 2 39,038 / 40,554
@@ -1770,7 +1769,7 @@ ecc_link_abort                      default 1, 2              2 of 2 60,046 / 50
 ecc_regs                            default 1, 2              2 of 2 180,063 / 144,271
 ecc_regs_reduced                    reduced 1, 2              2 of 2 175,983 / 139,893
 errors                              default 1, 2              2 of 2 226,727 / 181,435
-flow_range                          reduced 1                 1 of 1 2,111
+flow_range                          reduced 1                 1 of 1 2,113
 flush                               default 1, 2              2 of 2 446,405 / 418,724
 flush_in_fetch                      default 1, 2              2 of 2 29,961 / 22,681
 flush_on_mac                        default 1, 2              2 of 2 88,451 / 77,054
@@ -1785,8 +1784,8 @@ lossless_all                        default 1                 1 of 1 437,208
 lossless_all_reduced                reduced 2, 3              2 of 2 385,352 / 385,491
 mac_gap                             default 1, 2              0 of 2 72,775 / 72,715
 mac_gap_reduced                     reduced 1, 2              0 of 2 13,647 / 13,512
-many_flows                          default 1                 1 of 1 429,675
-many_flows_reduced                  reduced 2                 1 of 1 419,112
+many_flows                          default 1                 1 of 1 429,739
+many_flows_reduced                  reduced 2                 1 of 1 419,144
 pace                                default 1                 1 of 1 9,130
 pause                               default 1, 2              2 of 2 282,371 / 240,997
 pause_budget                        default 1, 2              2 of 2 45,137 / 35,855
@@ -1799,10 +1798,10 @@ pools_small_1518                    default 1, 2              2 of 2 52,909 / 53
 pools_small_jumbo                   default 1, 2              2 of 2 101,692 / 107,087
 pools_xon_margin_jumbo              default 1, 2              2 of 2 101,707 / 107,114
 pools_xon_zero_1518                 default 1, 2              2 of 2 52,912 / 53,741
-random                              default 1, 2, 3, 4, 5, 6  6 of 6 296,008 / 310,812 / 258,810 / 256,543 / 269,090 / 274,063
-random_reduced                      reduced 5, 6, 7, 8, 9, 10 6 of 6 226,193 / 206,579 / 177,949 / 196,883 / 173,757 / 214,592
+random                              default 1, 2, 3, 4, 5, 6  6 of 6 296,204 / 310,952 / 258,865 / 256,618 / 269,220 / 274,093
+random_reduced                      reduced 5, 6, 7, 8, 9, 10 6 of 6 226,203 / 206,585 / 177,970 / 196,901 / 173,781 / 214,601
 reconfig                            default 1, 2              2 of 2 215,076 / 174,057
-regs                                default 1                 1 of 1 28,262
+regs                                default 1                 1 of 1 32,102
 regs_mtu_max                        default 1                 1 of 1 8,393
 regs_shared_max                     default 1                 1 of 1 30,211
 reset                               default 1, 2              2 of 2 244,010 / 247,047
@@ -1811,58 +1810,61 @@ reset_in_flush                      default 1, 2              2 of 2 14,683 / 13
 reset_one_cycle                     default 1, 2, 3, 4        4 of 4 87,377 / 68,580 / 80,899 / 81,907
 sched2_pace_pause                   default 1, 2              2 of 2 86,470 / 88,196
 sched2_shaper_change                default 1, 2              2 of 2 359,484 / 359,063
-sched2_weight_change                default 1, 2              2 of 2 147,767 / 148,232
+sched2_weight_change                default 1, 2              2 of 2 147,770 / 148,235
 sched3_const_turns                  reduced 1, 2              2 of 2 162,818 / 161,832
 sched3_const_write                  reduced 1, 2              2 of 2 97,466 / 97,267
-sched3_prog_finish                  reduced 1, 2              2 of 2 58,447 / 70,130
-sched3_prog_race                    reduced 1, 2              2 of 2 91,929 / 95,289
-sched3_prog_round                   reduced 1, 2              2 of 2 125,115 / 152,327
-sched3_prog_stalled                 default 1, 2              2 of 2 109,237 / 117,344
+sched3_prog_finish                  reduced 1, 2              2 of 2 58,454 / 70,137
+sched3_prog_race                    reduced 1, 2              2 of 2 91,934 / 95,294
+sched3_prog_round                   reduced 1, 2              2 of 2 125,122 / 152,334
+sched3_prog_stalled                 default 1, 2              2 of 2 109,243 / 117,350
 sched3_wait_bound                   default 1, 2              2 of 2 21,868 / 21,868
 sched3_wait_bound_reduced           reduced 1, 2              2 of 2 9,084 / 9,084
-sched_fairness_bimodal              default 1                 1 of 1 199,113
-sched_fairness_bimodal_bursty       default 1                 0 of 1 150,119
-sched_fairness_bimodal_bursty_64    default 2                 0 of 1 66,830
-sched_fairness_bimodal_onoff        default 1                 1 of 1 195,681
-sched_fairness_bimodal_onoff_64     default 1                 1 of 1 153,544
-sched_fairness_decreasing           default 1                 1 of 1 199,113
-sched_fairness_decreasing_64        default 1                 1 of 1 157,528
-sched_fairness_decreasing_bursty    default 1                 0 of 1 149,777
-sched_fairness_decreasing_bursty_64 default 2                 0 of 1 66,672
-sched_fairness_decreasing_onoff     default 1                 1 of 1 195,766
-sched_fairness_increasing           default 1                 1 of 1 199,113
-sched_fairness_increasing_bursty    default 1                 0 of 1 150,034
-sched_fairness_increasing_bursty_64 default 2                 1 of 1 66,752
-sched_fairness_increasing_onoff     default 1                 1 of 1 194,908
-sched_fairness_narrow_bursty        default 1                 0 of 1 150,720
-sched_fairness_triangle             default 1                 1 of 1 199,113
-sched_fairness_triangle_bursty      default 1                 0 of 1 149,433
-sched_fairness_triangle_bursty_64   default 2                 1 of 1 66,762
-sched_fairness_triangle_onoff       default 1                 1 of 1 195,337
-sched_fairness_uniform              default 1                 1 of 1 199,113
-sched_fairness_uniform_bursty       default 1                 0 of 1 149,605
-sched_fairness_uniform_bursty_64    default 2                 0 of 1 66,980
-sched_fairness_uniform_onoff        default 1                 1 of 1 195,080
-sched_fairness_unimodal             default 1                 1 of 1 199,113
-sched_fairness_unimodal_bursty      default 1                 0 of 1 150,548
-sched_fairness_unimodal_bursty_64   default 2                 1 of 1 66,718
-sched_fairness_unimodal_onoff       default 1                 1 of 1 194,479
-sched_horizon                       default 1                 1 of 1 6,526
-sched_late_flow                     default 1, 2              2 of 2 8,308 / 8,175
-sched_pacing                        default 1                 1 of 1 152,611
-sched_pacing_mixed                  default 1                 1 of 1 90,491
-sched_pacing_overload               default 1                 1 of 1 138,266
-sched_pause                         default 1                 1 of 1 100,937
-sched_rate_64_one                   default 1                 1 of 1 25,120
-sched_rate_64_two                   default 1                 1 of 1 25,120
-sched_rate_65_one                   default 1                 1 of 1 34,336
-sched_rate_65_two                   default 1                 1 of 1 34,336
+sched_fairness_bimodal              default 1                 1 of 1 199,145
+sched_fairness_bimodal_bursty       default 1                 0 of 1 150,151
+sched_fairness_bimodal_bursty_64    default 2                 0 of 1 66,862
+sched_fairness_bimodal_onoff        default 1                 1 of 1 195,713
+sched_fairness_bimodal_onoff_64     default 1                 1 of 1 153,576
+sched_fairness_decreasing           default 1                 1 of 1 199,145
+sched_fairness_decreasing_64        default 1                 1 of 1 157,560
+sched_fairness_decreasing_bursty    default 1                 0 of 1 149,809
+sched_fairness_decreasing_bursty_64 default 2                 0 of 1 66,704
+sched_fairness_decreasing_onoff     default 1                 1 of 1 195,798
+sched_fairness_increasing           default 1                 1 of 1 199,145
+sched_fairness_increasing_bursty    default 1                 0 of 1 150,066
+sched_fairness_increasing_bursty_64 default 2                 1 of 1 66,784
+sched_fairness_increasing_onoff     default 1                 1 of 1 194,940
+sched_fairness_narrow_bursty        default 1                 0 of 1 150,752
+sched_fairness_triangle             default 1                 1 of 1 199,145
+sched_fairness_triangle_bursty      default 1                 0 of 1 149,465
+sched_fairness_triangle_bursty_64   default 2                 1 of 1 66,794
+sched_fairness_triangle_onoff       default 1                 1 of 1 195,369
+sched_fairness_uniform              default 1                 1 of 1 199,145
+sched_fairness_uniform_bursty       default 1                 0 of 1 149,637
+sched_fairness_uniform_bursty_64    default 2                 0 of 1 67,012
+sched_fairness_uniform_onoff        default 1                 1 of 1 195,112
+sched_fairness_unimodal             default 1                 1 of 1 199,145
+sched_fairness_unimodal_bursty      default 1                 0 of 1 150,580
+sched_fairness_unimodal_bursty_64   default 2                 1 of 1 66,750
+sched_fairness_unimodal_onoff       default 1                 1 of 1 194,511
+sched_flush_chain                   default 1, 2, 3           3 of 3 9,605 / 9,605 / 9,605
+sched_horizon                       default 1                 1 of 1 6,527
+sched_late_flow                     default 1, 2              2 of 2 8,309 / 8,176
+sched_pacing                        default 1                 1 of 1 152,612
+sched_pacing_mixed                  default 1                 1 of 1 90,496
+sched_pacing_overload               default 1                 1 of 1 138,271
+sched_pause                         default 1                 1 of 1 100,939
+sched_rate_64_one                   default 1                 1 of 1 25,122
+sched_rate_64_two                   default 1                 1 of 1 25,122
+sched_rate_65_one                   default 1                 1 of 1 34,338
+sched_rate_65_two                   default 1                 1 of 1 34,338
 sched_refusal                       default 1                 1 of 1 6,094
-sched_tag_spread                    default 1, 2, 3           0 of 3 28,121 / 28,121 / 28,892
-sched_tie_constant                  default 1, 2              2 of 2 9,006 / 9,454
-sched_tie_finish                    default 1                 1 of 1 9,006
-sched_tie_start                     default 1, 2              2 of 2 9,006 / 9,454
-sched_wrap                          default 1, 2              2 of 2 73,985 / 73,471
+sched_tag_range_random              default 1, 2, 3, 4, 5, 6  6 of 6 128,690 / 126,014 / 96,646 / 88,535 / 121,940 / 109,907
+sched_tag_spread                    default 1, 2, 3           3 of 3 16,800 / 16,800 / 16,800
+sched_tag_spread_two                default 1, 2, 3           3 of 3 27,284 / 27,284 / 27,284
+sched_tie_constant                  default 1, 2              2 of 2 9,010 / 9,458
+sched_tie_finish                    default 1                 1 of 1 9,010
+sched_tie_start                     default 1, 2              2 of 2 9,010 / 9,458
+sched_wrap                          default 1, 2              2 of 2 273,242 / 271,216
 shaper                              default 1                 1 of 1 566,861
 smoke                               default 1                 1 of 1 7,302
 throughput_129                      default 1                 1 of 1 402,442
