@@ -75,13 +75,14 @@ tools and calls it.
 | `make gate UNIT=NAME` | the unit's netlist in Icarus from X through reset, every control output checked, outside CI |
 | `make gate-top UNIT=NAME TEST=name` | one top-level test with the unit replaced by its netlist, outside CI |
 
-A whole `.ci/run` on a clean clone of 3d030d6, with an empty HOME and
-alone on the 8-core, 24 GiB build machine, passed with status 0 in 31
-minutes, and one on 3592976 in 29 minutes, with the same results. Between
-the two the RTL did not change, and of the testbenches only the watchdog
-limit of the agt_csr unit testbench changed. After 3d030d6 only documents
-changed. The Measured results, Verification and Release sign-off figures
-come from the run on 3592976. A whole run leaves about 2 GB in `build/`.
+A whole `.ci/run` on a clean clone of 0b607f8, with an empty HOME and
+alone on the 8-core, 24 GiB build machine, passed with status 0 in 28
+minutes. The unit testbenches are built without Verilator's precompiled
+header, so that a mutant copy recompiles only the files its fault changes
+(most mutants now build and run in 12 to 100 seconds). The Verification and
+Release sign-off figures come from that run. The Measured results figures
+come from the run on 3592976, and the run on 0b607f8 gave the same fairness
+figures for all 13 bursty tests, the ones read. A whole run leaves about 2 GB in `build/`.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, sby, eqy,
 Verible, ccache and Python 3. `make synth` and `make pnr` use the OpenROAD
@@ -635,14 +636,14 @@ the testbench of their commit, so their counts differ from the older rows.
 
 ## Verification
 
-The checks below were run in the whole `.ci/run` on 3592976.
+The checks below were run in the whole `.ci/run` on 0b607f8.
 
 | Check | Make target | Result |
 |---|---|---|
 | Lint and elaboration | `make lint`, `make elab` | pass |
 | Unit testbenches (ten units, agt_tiers also at 256 lists, the cell audit, the RAM macro tilings and the scheduling models) | `make unit` | 49 of 49 runs pass (15 testbenches) |
-| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 222 of 243 runs pass, and the other 21 are the known failures of `dv/tb/known_fail.list` (10 bursty fairness, 4 back-to-back on one flow, 3 `sched_tag_spread`, 2 `mac_gap` and 2 `mac_gap_reduced`), each failing only on its listed check |
-| Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 119 of 119 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 97.9% of branches (agt_admit), and 99.9%, 99.9% and 99.5% overall |
+| Top-level suite (default and reduced size), with the register header test and the reset tests | `make top` | 237 of 255 runs pass, and the other 18 are the known failures of `dv/tb/known_fail.list` (10 bursty fairness, 4 back-to-back on one flow, 2 `mac_gap` and 2 `mac_gap_reduced`), each failing only on its listed check |
+| Line, block and branch coverage, and the cover properties bound into the units and the top | `make coverage` | 122 of 122 cover points, every unit at or above 99.8% of lines, 99.5% of blocks and 97.9% of branches (agt_admit), and 99.9%, 99.9% and 99.5% overall |
 | agt_pifo at 8 entries in 13 induction tasks, bmc to depth 8 and 12 covers, and its order under class table changes (`class_change`, bmc to depth 10). The free list at 16 and at 8 cells by induction, bmc to depth 22 and 6 covers. The same properties as SVA in Verilator | `make formal` | 22 of 22 jobs pass |
 | 33 deliberate one-line RTL faults (`dv/mutants/table.tsv`), 30 drawn by the runner and 3 chosen by hand | `make mutants` | of the drawn rows 27 killed by their unit tests and 3 proved equivalent by eqy, all three chosen rows killed, none waived |
 
@@ -655,8 +656,8 @@ the coverage method and exclusions in Agouti-TM RTL Coverage.
 
 Each failing test stays in the suite and is listed in `dv/tb/known_fail.list`,
 which keeps it from failing CI. The ten fairness tests, the four
-back-to-back tests on one flow, `sched_tag_spread`, `mac_gap` and
-`mac_gap_reduced` below are listed there. No known issue loses, duplicates
+back-to-back tests on one flow, `mac_gap` and `mac_gap_reduced` below are
+listed there. No known issue loses, duplicates
 or corrupts a cell or a packet, breaks per-flow order, drops a lossless
 packet, or stops a port or the APB for good.
 
@@ -890,13 +891,13 @@ measured on.
 
 | Check | Make target | Result | Met | Commit |
 |---|---|---|---|---|
-| lint | `make lint` | pass | yes | 3592976 |
-| elab | `make elab` | pass | yes | 3592976 |
-| test | `make test` | unit 49 of 49 runs, top 222 of 243 runs; the other 21 are the bursty fairness tests, which miss the fairness target, the back-to-back tests on one flow, `sched_tag_spread`, `mac_gap` and `mac_gap_reduced` (Known issues) | no | 3592976 |
-| coverage | `make coverage` | 119 of 119 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | 3592976 |
-| formal | `make formal` | 22 of 22 jobs | yes | 3592976 |
-| mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 3 chosen rows, all killed, none waived | yes | 3592976 |
-| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 31 minutes (29 on 3592976) | yes | 3d030d6 |
+| lint | `make lint` | pass | yes | 0b607f8 |
+| elab | `make elab` | pass | yes | 0b607f8 |
+| test | `make test` | unit 49 of 49 runs, top 237 of 255 runs; the other 18 are the bursty fairness tests, which miss the fairness target, the back-to-back tests on one flow, `mac_gap` and `mac_gap_reduced` (Known issues) | no | 0b607f8 |
+| coverage | `make coverage` | 122 of 122 cover points, every unit at or above 97.9% of lines, blocks and branches | yes | 0b607f8 |
+| formal | `make formal` | 22 of 22 jobs | yes | 0b607f8 |
+| mutants | `make mutants` | 30 drawn rows, 27 killed and 3 proved equivalent, and 3 chosen rows, all killed, none waived | yes | 0b607f8 |
+| whole `.ci/run`, clean clone, empty HOME | `make ci` | passed, status 0, 28 minutes | yes | 0b607f8 |
 | full-size synthesis and timing | `make synth` | 1,050,347 cells and 1,442 macros, +184.5 ps as mapped and +208.6 ps buffered, no failing endpoint, paths between units +184.5 ps | yes | 11c7eca |
 | agt_egress layout | `make pnr-agt_egress` | pass on the final RTL | yes | badb793 |
 | agt_admit layout | `make pnr-agt_admit` | pass on the final RTL | yes | 75d3605 |
