@@ -79,7 +79,7 @@ A whole `.ci/run` on a clean clone of 0b607f8, with an empty HOME and
 alone on the 8-core, 24 GiB build machine, passed with status 0 in 28
 minutes. The unit testbenches are built without Verilator's precompiled
 header, so that a mutant copy recompiles only the files its fault changes
-(most mutants now build and run in 12 to 100 seconds). The Verification and
+(in this run a mutant took 15 to 538 seconds from copy to verdict, 78 at the median, under the load of the whole run). The Verification and
 Release sign-off figures come from that run. The Measured results figures
 come from the run on 3592976, and the run on 0b607f8 gave the same fairness
 figures for all 13 bursty tests, the ones read. A whole run leaves about 2 GB in `build/`.
