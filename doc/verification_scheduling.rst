@@ -1304,9 +1304,10 @@ sched_tag_spread_two 2    204   48        32 of 32 1 of 2       4      31,723
 sched_tag_spread_two 3    201   48        32 of 32 1 of 2       4      31,720
 ==================== ==== ===== ========= ======== ============ ====== ======
 
-Both tests fail on every seed, and only on the refused writes. The RTL of
-5269feb accepts 0xFFFF and 0xC000 without PSLVERR and reads them back, which
-gives the four errors of each run. The tiers are then written with 8,191 and
+On 5269feb, before the INV_WEIGHT refusal, both tests failed on every seed,
+and only on the refused writes: that RTL accepted 0xFFFF and 0xC000 without
+PSLVERR and read them back, which gives the four errors of each run. In the
+``.ci/run`` on 0b607f8, with the refusal, both pass on every seed. The tiers are then written with 8,191 and
 6,144 before any packet is sent, so the other checks do not depend on the
 refusal. The rule check found no violation, no packet was lost and every
 flow kept its order. The block sends H's first packet, then one packet of
@@ -1332,8 +1333,9 @@ Seed Decisions Judged on    More than four Violations Sent    Dropped Idle   Cyc
 6    331       327          161            0          331     93      43     94,003
 ==== ========= ============ ============== ========== ======= ======= ====== ======
 
-Every seed fails on its three refused writes alone (six errors, the missing
-PSLVERR and the read-back of each), for the reason above. Every decision was
+On 5269feb every seed failed on its three refused writes alone (six errors,
+the missing PSLVERR and the read-back of each), for the reason above, and in
+the ``.ci/run`` on 0b607f8 every seed passes. Every decision was
 judged on rank, the drops were those of the admission rule, and the idle
 spans stayed far below the limit of 30,000 cycles. ``V`` of class 2 ended
 below 1.73 x 2^30 on every seed, so these runs do not carry ``V`` across
@@ -1344,9 +1346,8 @@ Flushed heads and the start tag limit
 
 ``sched_flush_chain`` ran on seeds 1 to 3 by ``make
 top-sched_flush_chain-seed<n>`` on 5269feb, whose RTL holds the start tag
-limit, and passed on every seed. It is still listed in
-``dv/tb/known_fail.list`` from the RTL before the limit. Its figures are
-listed below.
+limit, and passed on every seed, as it does in the ``.ci/run`` on 0b607f8.
+Its figures are listed below.
 
 ==== ============ ============ ============== =========== ===========
 Seed Classes      Rounds       Light packets  Rule check  Cycles
