@@ -1399,3 +1399,6 @@ case_3               16,384 against 64, passes on seeds 1 and 2, 1,021 and 1,022
                      4,096 against 16   packets between X's two packets, runs of W1 and
                                         W2 of four packets
 ==================== ================== ===============================================
+
+All five pass on their seeds in the ``.ci/run`` on 0b607f8, whose RTL
+refuses the larger weights.
