@@ -910,8 +910,7 @@ situation. The drawn seeds ran at the top level in the ``.ci/run`` of
 3592976 (Section "Results") and passed, except those of the earlier
 ``sched_tag_spread``, which failed on rank as seed 1 did. The drawn seeds of
 ``sched_wrap``, ``sched_flush_chain``, ``sched_tag_spread`` and
-``sched_tag_spread_two`` ran again on 5269feb (Section "Runs after the
-INV_WEIGHT limit").
+``sched_tag_spread_two`` ran again in the ``.ci/run`` on 0b607f8 and passed.
 ``sched_tie_finish`` shares the tie scenario and runs only seed 1, so it runs
 the hand-written stimulus.
 
@@ -1932,57 +1931,18 @@ bytes held at the start of the window.
 Runs after the INV_WEIGHT limit
 -------------------------------
 
-After 3592976 the RTL took the start tag limit (Interface Specification,
-Section 6.1), the tests that wrote INV_WEIGHT above 8,191 were reworked, and
-the scheduling rule check stopped taking a list of the chosen class for an
-ineligible one. The runs below were made on 5269feb by ``make
-top-<test>-seed<n> JOBS=2`` and ``make unit-sched_model JOBS=2``, outside a
-``.ci/run``. For these tests they replace the rows of 3592976 above, which
-describe the earlier versions of ``sched_wrap``, ``sched_tag_spread``,
-``sched3_prog_stalled`` and ``case_3``. The RTL of 5269feb does not yet
-refuse INV_WEIGHT writes with any of bits 15:13 set, so every test that
-writes such a value fails on that check, and its verdict depends on the
-refusal.
-
-=============================== ======= ============ ====== ============================================ ======
-Test                            Build   Seeds        Passed Checks per seed                              Errors
-=============================== ======= ============ ====== ============================================ ======
-apb                             default 1            0 of 1 6,702                                        10
-case_3                          default 1, 2         2 of 2 179,247 / 173,064                            0
-regs                            default 1            0 of 1 none, stopped at the error limit             100
-sched2_pace_pause               default 1, 2         2 of 2 86,470 / 88,196                              0
-sched3_prog_stalled             default 1, 2         2 of 2 109,243 / 117,350                            0
-sched3_wait_bound_reduced       reduced 1, 2         2 of 2 9,084 / 9,084                                0
-sched_fairness_bimodal_onoff    default 1            1 of 1 195,713                                      0
-sched_fairness_uniform          default 1            1 of 1 199,145                                      0
-sched_flush_chain               default 1, 2, 3      3 of 3 9,605 / 9,605 / 9,605                        0
-sched_tag_range_random          default 1 to 6       0 of 6 128,690 / 126,014 / 96,646 / 88,535 /        6 each
-                                                            121,940 / 109,907
-sched_tag_spread                default 1, 2, 3      0 of 3 16,800 / 16,800 / 16,800                     4 each
-sched_tag_spread_two            default 1, 2, 3      0 of 3 27,284 / 27,284 / 27,284                     4 each
-sched_wrap                      default 1, 2         2 of 2 273,242 / 271,216                            0
-unit-sched_model                unit    1, 7, 42     3 of 3 186 / 186 / 186                              0
-=============================== ======= ============ ====== ============================================ ======
-
-Every error of the failing runs comes from an INV_WEIGHT write that the
-specification refuses: the write ends without PSLVERR and the tier reads
-back the value written (0xE000 for the write of 0x1E000, whose bit 16 is
-unused). ``apb`` ran to its end with its ten errors from five refused
-values. ``regs`` stopped at its limit of 100 errors in the read-write sweep
-of INV_WEIGHT, at tier 16 of class 0, so the rest of its sweep and its later
-checks did not run on 5269feb, and it printed no check count. The scheduling
-tests that fail wrote their refused values before any traffic and then the
-weights of their traffic, and their other checks passed (Agouti-TM
-Scheduling Verification, Section "Results at the top level").
-
-``sched_flush_chain`` passes on every seed with the start tag limit in the
-RTL. Its entry in ``dv/tb/known_fail.list`` names the RTL before the limit
-and no longer applies. ``sched_wrap`` now runs four rounds of its backlog
-and ends in cycles 177,614 and 180,898, within the limit of 400,000 of its
-row in ``dv/tb/tests.list``. The fairness, ``case_3`` and
-``sched3_prog_stalled`` runs give one check more per ``agt_tier`` call than
-on 3592976, the check that the inverse weight fits the 16-bit field, and
-their figures are otherwise those of the scheduling verification.
+After 3592976 the RTL took the three tag range rules (Interface
+Specification, Section 6.3), the tests that wrote INV_WEIGHT above 8,191 were
+reworked to expect the refusal and run their traffic at accepted weights,
+and the scheduling rule check stopped taking a list of the chosen class for
+an ineligible one. The run table of Section "Results" is of the ``.ci/run``
+on 0b607f8, with all of these changes, and ``unit-sched_model`` passed on
+seeds 1, 7 and 42 in the same run. ``sched_wrap`` runs four rounds of its
+backlog and ends within the limit of 400,000 cycles of its row in
+``dv/tb/tests.list``. The fairness, ``case_3`` and ``sched3_prog_stalled``
+runs give one check more per ``agt_tier`` call than on 3592976, the check
+that the inverse weight fits the 16-bit field, and their figures are
+otherwise those of the scheduling verification.
 
 Figures of the directed tests
 -----------------------------
