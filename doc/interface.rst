@@ -597,7 +597,8 @@ section) keep them so. For the tag programs three rules keep them so:
 * A start tag is at most ``3 x 2^27`` ahead of ``V[c]`` (Section "Lists and
   ranks"), so a tag is less than 2^29 ahead of ``V[c]`` when it is ranked.
 * A list of a tag class enters the PIFO with its tag taken against the
-  ``V[c]`` seen in that cycle (the window). A tag more than 2^30 behind
+  ``V[c]`` seen in the last cycle of the slot before the one in which it
+  enters (the window). A tag more than 2^30 behind
   ``V[c]`` is taken as ``V[c] - 2^30``, and a tag 2^29 or more ahead as
   ``V[c] + 2^29 - 1``. The rule above leaves no tag 2^29 or more ahead when
   it is ranked, so a tag that reads as that far ahead is one that ``V[c]``
